@@ -1,0 +1,31 @@
+// =============================================================================
+// bw_acl_walk.sv : level-pipelined ACL decision graph
+// =============================================================================
+
+module bw_acl_walk #(
+  parameter bw_pkg::bw_cfg_t CFG = bw_pkg::BW_CFG_DEFAULT,
+  parameter type keys_t    = bw_pkg::bw_keys_t,
+  parameter type walk_out_t = bw_pkg::bw_walk_out_t,
+  parameter type mop_t     = bw_pkg::bw_mop_t,
+  parameter type rd_ret_t  = bw_pkg::bw_rd_ret_t
+) (
+  input  logic                   clk,
+  input  logic                   rst_n,
+  input  bw_pkg::bw_init_t       init_i,
+  input  mop_t                   mop_i,
+  output logic [bw_pkg::BANKS-1:0] done_o,
+  output rd_ret_t                rd_ret_o,
+  output bw_pkg::bw_ecc_evt_t    ecc_evt_o,
+  input  bw_pkg::bw_slot_t       slot_i,
+  input  keys_t                  keys_i,
+  output bw_pkg::bw_slot_t       slot_o,
+  output walk_out_t              walk_o
+);
+
+  assign done_o = '0;
+  assign rd_ret_o = '0;
+  assign ecc_evt_o = '0;
+  assign slot_o = '0;
+  assign walk_o = '0;
+
+endmodule

@@ -1,0 +1,27 @@
+rtl/pkg/bw_pkg.sv
+rtl/infra/bw_sim_pkg.sv
+rtl/infra/bw_sram_1rw.sv
+rtl/infra/bw_sram_1r1w.sv
+rtl/infra/bw_fifo.sv
+rtl/infra/bw_delay.sv
+rtl/infra/bw_slot_delay.sv
+rtl/infra/bw_rst_sync.sv
+rtl/infra/bw_skid.sv
+rtl/ecc/bw_secded_enc.sv
+rtl/ecc/bw_secded_dec.sv
+rtl/ecc/bw_tbl_bank.sv
+rtl/ecc/bw_ecc.sv
+rtl/hdr_parse/bw_hdr_parse.sv
+rtl/key_build/bw_key_build.sv
+rtl/lpm/bw_lpm.sv
+rtl/em/bw_em.sv
+rtl/acl_walk/bw_acl_walk.sv
+rtl/acl_bucket/bw_acl_bucket.sv
+rtl/resolve/bw_route_sel.sv
+rtl/resolve/bw_resolve.sv
+rtl/ecmp/bw_ecmp.sv
+rtl/update/bw_update.sv
+rtl/csr_stats/bw_csr_stats.sv
+rtl/top/bw_admit.sv
+rtl/top/bw_result_fifo.sv
+rtl/top/bw_top.sv

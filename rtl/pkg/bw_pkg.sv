@@ -1,0 +1,846 @@
+// =============================================================================
+// bw_pkg.sv : shared types, configuration and constants
+// =============================================================================
+
+package bw_pkg;
+
+  // ===========================================================================
+  // Configuration
+  // ===========================================================================
+
+  typedef struct packed {
+    int unsigned ports;            // ingress ports
+    int unsigned vrf_bits;         // log2 of VRF count
+    int unsigned acl_tables;       // ACL tables selectable by profile
+    int unsigned acl_rules;        // rated rule count
+    int unsigned acl_node_aw;      // node bank address width, per level
+    int unsigned acl_hash_aw;      // hash bank address width, per level
+    int unsigned acl_leaf_aw;      // leaf bank address width
+    int unsigned em_entries;       // rated entries, host plus flow
+    int unsigned em_host_aw;       // host buckets per choice bank, log2
+    int unsigned em_flow_aw;       // flow buckets per choice bank, log2
+    int unsigned em_stash;         // stash entries per table
+    int unsigned ecmp_groups;      // ECMP groups
+    int unsigned ecmp_members;     // member entries per group (4 to 32)
+    int unsigned lpm_n1_aw;        // node bank 1 address width
+    int unsigned lpm_n2_aw;        // node bank 2
+    int unsigned lpm_n3_aw;        // node bank 3
+    int unsigned lpm_deep_aw;      // node banks 4 to 15
+    int unsigned lpm_res_aw;       // result array
+    int unsigned res_fifo_depth;   // result FIFO entries and credits
+    int unsigned cmd_queue_depth;  // command queue, 128-bit words
+    int unsigned rb_queue_depth;   // read-back queue, 128-bit words
+  } bw_cfg_t;
+
+  localparam bw_cfg_t BW_CFG_MIN = '{
+    ports:           64,
+    vrf_bits:        8,
+    acl_tables:      16,
+    acl_rules:       512,
+    acl_node_aw:     10,
+    acl_hash_aw:     10,
+    acl_leaf_aw:     10,
+    em_entries:      1024,
+    em_host_aw:      7,
+    em_flow_aw:      7,
+    em_stash:        4,
+    ecmp_groups:     1024,
+    ecmp_members:    4,
+    lpm_n1_aw:       11,
+    lpm_n2_aw:       12,
+    lpm_n3_aw:       12,
+    lpm_deep_aw:     10,
+    lpm_res_aw:      13,
+    res_fifo_depth:  128,
+    cmd_queue_depth: 64,
+    rb_queue_depth:  32
+  };
+
+  localparam bw_cfg_t BW_CFG_DEFAULT = '{
+    ports:           64,
+    vrf_bits:        8,
+    acl_tables:      16,
+    acl_rules:       2048,
+    acl_node_aw:     12,
+    acl_hash_aw:     12,
+    acl_leaf_aw:     12,
+    em_entries:      8192,
+    em_host_aw:      10,
+    em_flow_aw:      10,
+    em_stash:        4,
+    ecmp_groups:     1024,
+    ecmp_members:    16,
+    lpm_n1_aw:       14,
+    lpm_n2_aw:       15,
+    lpm_n3_aw:       15,
+    lpm_deep_aw:     12,
+    lpm_res_aw:      16,
+    res_fifo_depth:  128,
+    cmd_queue_depth: 64,
+    rb_queue_depth:  32
+  };
+
+  localparam bw_cfg_t BW_CFG_MAX = '{
+    ports:           64,
+    vrf_bits:        8,
+    acl_tables:      16,
+    acl_rules:       4096,
+    acl_node_aw:     13,
+    acl_hash_aw:     13,
+    acl_leaf_aw:     13,
+    em_entries:      16384,
+    em_host_aw:      11,
+    em_flow_aw:      11,
+    em_stash:        4,
+    ecmp_groups:     1024,
+    ecmp_members:    32,
+    lpm_n1_aw:       16,
+    lpm_n2_aw:       16,
+    lpm_n3_aw:       16,
+    lpm_deep_aw:     14,
+    lpm_res_aw:      17,
+    res_fifo_depth:  128,
+    cmd_queue_depth: 64,
+    rb_queue_depth:  32
+  };
+
+  // ===========================================================================
+  // Fixed widths
+  // ===========================================================================
+
+  localparam int HDR_BYTES   = 128;
+  localparam int HDR_W       = HDR_BYTES * 8;
+  localparam int PORT_W      = 6;
+  localparam int PKT_LEN_W   = 16;
+  localparam int MAC_ERR_W   = 4;
+  localparam int TUSER_W     = MAC_ERR_W + PKT_LEN_W + PORT_W;
+  localparam int VRF_W       = 8;
+  localparam int NH_W        = 16;
+  localparam int GROUP_W     = 10;
+  localparam int MEMBER_W    = 5;
+  localparam int RULE_W      = 12;
+  localparam int QOS_W       = 3;
+  localparam int EPOCH_W     = 16;
+  localparam int HASH_W      = 32;
+  localparam int TKEY_BYTES  = 40;
+  localparam int TKEY_W      = TKEY_BYTES * 8;
+  localparam int BANKS       = 64;
+  localparam int BANK_W      = 6;
+  localparam int ADDR_W      = 20;
+  localparam int CMD_W       = 128;
+  localparam int WORD_BEATS  = 6;
+  localparam int WORD_W      = WORD_BEATS * CMD_W;
+  localparam int PTR_W       = 20;
+  localparam int TILE_DEPTH  = 256;
+  localparam int ACL_TBL_W   = 4;
+  localparam int ACL_LEVELS  = 8;
+  localparam int ACL_SLOTS   = 8;
+  localparam int LPM_STAGES  = 15;
+  localparam int ECMP_STAGES = 4;
+  localparam int ECMP_PER_STAGE = 8;
+  localparam int EXC_W       = 5;
+
+  // ===========================================================================
+  // Pipeline latencies, in cycles from a unit's input register to its output
+  // ===========================================================================
+
+  localparam int LAT_ADMIT     = 1;
+  localparam int LAT_PARSE     = 10;
+  localparam int LAT_KEY       = 3;
+  localparam int LAT_LPM       = 34;
+  localparam int LAT_ROUTE     = 1;
+  localparam int LAT_ECMP      = 9;
+  localparam int LAT_ACL_WALK  = 32;
+  localparam int LAT_ACL_BUCKET = 6;
+  localparam int LAT_FINAL     = 1;
+
+  localparam int T_KEY    = LAT_ADMIT + LAT_PARSE;
+  localparam int T_LOOKUP = T_KEY + LAT_KEY;
+  localparam int T_ROUTE  = T_LOOKUP + LAT_LPM;
+  localparam int T_ECMP   = T_ROUTE + LAT_ROUTE;
+  localparam int T_FINAL  = T_ECMP + LAT_ECMP;
+  localparam int T_BUCKET = T_LOOKUP + LAT_ACL_WALK;
+  localparam int T_ACL_DONE = T_BUCKET + LAT_ACL_BUCKET;
+  localparam int T_RESULT = T_FINAL + LAT_FINAL;
+
+  // ===========================================================================
+  // Table banks
+  // ===========================================================================
+
+  typedef enum logic [BANK_W-1:0] {
+    BK_PROFILE   = 6'd0,
+    BK_VRF       = 6'd1,
+    BK_LPM_L0    = 6'd2,
+    BK_LPM_N1    = 6'd3,   // node banks 1 to 15 are 3 to 17
+    BK_LPM_RES   = 6'd18,
+    BK_EM_H0     = 6'd19,
+    BK_EM_H1     = 6'd20,
+    BK_EM_F0     = 6'd21,
+    BK_EM_F1     = 6'd22,
+    BK_EM_HSTASH = 6'd23,
+    BK_EM_FSTASH = 6'd24,
+    BK_ACL_ROOT  = 6'd25,
+    BK_ACL_NODE0 = 6'd26,  // node banks of levels 0 to 7 are 26 to 33
+    BK_ACL_HASH0 = 6'd34,  // hash banks of levels 0 to 7 are 34 to 41
+    BK_ACL_LEAF0 = 6'd42,  // leaf banks of slots 0 to 7 are 42 to 49
+    BK_ECMP0     = 6'd50,  // member banks of stages 0 to 3 are 50 to 53
+    BK_NONE      = 6'd63
+  } bw_bank_e;
+
+  localparam int NUM_BANKS = 54;
+
+  function automatic logic [BANK_W-1:0] bk_lpm_node(input int stage);
+    return BANK_W'(int'(BK_LPM_N1) + stage - 1);
+  endfunction
+
+  function automatic logic [BANK_W-1:0] bk_acl_node(input int level);
+    return BANK_W'(int'(BK_ACL_NODE0) + level);
+  endfunction
+
+  function automatic logic [BANK_W-1:0] bk_acl_hash(input int level);
+    return BANK_W'(int'(BK_ACL_HASH0) + level);
+  endfunction
+
+  function automatic logic [BANK_W-1:0] bk_acl_leaf(input int slot);
+    return BANK_W'(int'(BK_ACL_LEAF0) + slot);
+  endfunction
+
+  function automatic logic [BANK_W-1:0] bk_ecmp(input int stage);
+    return BANK_W'(int'(BK_ECMP0) + stage);
+  endfunction
+
+  // ===========================================================================
+  // Actions, route sources and exception codes
+  // ===========================================================================
+
+  typedef enum logic [2:0] {
+    ACT_PERMIT   = 3'd0,
+    ACT_DENY     = 3'd1,
+    ACT_PUNT     = 3'd2,
+    ACT_MIRROR   = 3'd3,
+    ACT_REDIRECT = 3'd4
+  } bw_action_e;
+
+  typedef enum logic [2:0] {
+    SRC_NONE    = 3'd0,
+    SRC_FLOW    = 3'd1,
+    SRC_HOST    = 3'd2,
+    SRC_LPM     = 3'd3,
+    SRC_DEFAULT = 3'd4
+  } bw_route_src_e;
+
+  typedef enum logic [EXC_W-1:0] {
+    EXC_NONE      = 5'd0,
+    EXC_MAC       = 5'd1,   // MAC error flag in tuser
+    EXC_TRUNC     = 5'd2,   // needed header past the present bytes
+    EXC_KEEP      = 5'd3,   // tkeep not contiguous from byte 0, or disagrees with length
+    EXC_IHL       = 5'd4,   // IPv4 IHL below 5
+    EXC_IPV4_LEN  = 5'd5,   // IPv4 total length contradicts the header
+    EXC_IPV6_LEN  = 5'd6,   // IPv6 payload length contradicts the header
+    EXC_UDP_LEN   = 5'd7,   // UDP length contradicts the header
+    EXC_TCP_DOFF  = 5'd8,   // TCP data offset below 5 or past the datagram
+    EXC_EXT_LEN   = 5'd9,   // extension header length past the datagram
+    EXC_EXT_CHAIN = 5'd10,  // fifth IPv6 extension header
+    EXC_ETYPE     = 5'd11,  // unknown ethertype
+    EXC_IP_VER    = 5'd12,  // IP version disagrees with the ethertype
+    EXC_ECC       = 5'd16   // uncorrectable table error
+  } bw_exc_e;
+
+  // ===========================================================================
+  // Header beat and slot
+  // ===========================================================================
+
+  typedef struct packed {
+    logic [MAC_ERR_W-1:0] mac_err;
+    logic [PKT_LEN_W-1:0] pkt_len;
+    logic [PORT_W-1:0]    port;
+  } bw_tuser_t;
+
+  typedef struct packed {
+    logic [HDR_W-1:0]     data;   // packet byte i in data[8i+7:8i]
+    logic [HDR_BYTES-1:0] keep;
+    bw_tuser_t            user;
+  } bw_beat_t;
+
+  typedef struct packed {
+    logic             hdr;      // header lookup
+    logic             maint;    // maintenance slot
+    logic             version;  // table version of a header
+    logic [BANKS-1:0] mask;     // banks with an operation bound to this slot
+  } bw_slot_t;
+
+  // ===========================================================================
+  // Parse result
+  // ===========================================================================
+
+  typedef struct packed {
+    logic         dmac_v;
+    logic [47:0]  dmac;
+    logic         smac_v;
+    logic [47:0]  smac;
+    logic         vlan0_v;      // first tag (802.1ad or 802.1Q)
+    logic [15:0]  vlan0_tci;
+    logic         vlan1_v;      // second tag (802.1Q)
+    logic [15:0]  vlan1_tci;
+    logic         etype_v;      // ethertype after the tags
+    logic [15:0]  etype;
+    logic         ipv4;         // L3 is IPv4 and its base header was parsed
+    logic         ipv6;         // L3 is IPv6 and its base header was parsed
+    logic         src_v;
+    logic [127:0] src;          // IPv4 address in bits 127:96, zero below
+    logic         dst_v;
+    logic [127:0] dst;
+    logic         proto_v;      // upper-layer protocol reached by the walk
+    logic [7:0]   proto;
+    logic         dscp_v;
+    logic [5:0]   dscp;
+    logic         ttl_v;        // TTL or hop limit
+    logic [7:0]   ttl;
+    logic         frag_v;       // fragment fields below are meaningful
+    logic         is_frag;      // MF set or offset nonzero, or IPv6 fragment header
+    logic [12:0]  frag_off;
+    logic         frag_mf;
+    logic [2:0]   ext_count;    // IPv6 extension headers walked
+    logic         sport_v;
+    logic [15:0]  sport;
+    logic         dport_v;
+    logic [15:0]  dport;
+    logic         tcp_flags_v;
+    logic [7:0]   tcp_flags;
+    logic         icmp_v;
+    logic [7:0]   icmp_type;
+    logic [7:0]   icmp_code;
+  } bw_fields_t;
+
+  typedef struct packed {
+    bw_fields_t            outer;
+    logic                  vxlan_v;
+    logic [23:0]           vni;
+    bw_fields_t            inner;
+    logic [EXC_W-1:0]      outer_exc;
+    logic [EXC_W-1:0]      inner_exc;
+    logic [3:0]            steps;      // walk steps used
+    logic [PORT_W-1:0]     port;
+    logic [PKT_LEN_W-1:0]  pkt_len;
+  } bw_parse_t;
+
+  // ===========================================================================
+  // Routes and table words
+  // ===========================================================================
+
+  typedef struct packed {
+    logic            valid;
+    logic            is_group;  // id is an ECMP group, else a next hop
+    logic [NH_W-1:0] id;
+  } bw_route_t;
+
+  // per-port profile, address {version, port}
+  typedef struct packed {
+    logic [VRF_W-1:0]     vrf;
+    logic                 inner_key;   // key on the VXLAN inner headers
+    logic                 acl_en;
+    logic [ACL_TBL_W-1:0] acl_table;
+    logic [2:0]           exc_action;  // action for an applied exception
+    logic [2:0]           def_action;  // action when no ACL rule matches
+    logic [QOS_W-1:0]     def_qos;
+    logic [NH_W-1:0]      def_nh;      // next hop of a default redirect
+    logic                 sym_hash;
+  } bw_profile_t;
+
+  // VRF table, address {version, vrf}
+  typedef struct packed {
+    bw_route_t v4_default;
+    bw_route_t v6_default;
+  } bw_vrf_word_t;
+
+  // LPM level 0, address {version, family, vrf, dst[127:120]}
+  typedef struct packed {
+    logic             best_v;      // a prefix of length 0 to 8 covers this entry
+    logic [PTR_W-1:0] best_res;    // its result-array index
+    logic             child_v;
+    logic [PTR_W-1:0] child;       // stage-1 node address
+  } bw_lpm_l0_t;
+
+  // LPM tree-bitmap node, stages 1 to 15
+  typedef struct packed {
+    logic [254:0]      int_bmp;    // prefix of relative length l, value v at bit 2^l-1+v
+    logic [255:0]      ext_bmp;    // child for stride value v at bit v
+    logic [7:0][7:0]   int_cnt;    // set bits of int_bmp below chunk c (32 bits a chunk)
+    logic [7:0][7:0]   ext_cnt;    // set bits of ext_bmp below chunk c
+    logic [PTR_W-1:0]  child_base;
+    logic [PTR_W-1:0]  res_base;
+  } bw_lpm_node_t;
+
+  typedef bw_route_t bw_lpm_res_word_t;
+
+  // EM host entry, one way of a bucket
+  typedef struct packed {
+    logic [1:0]       live;      // visible in version v when live[v]
+    logic [VRF_W-1:0] vrf;
+    logic             ipv6;
+    logic [127:0]     dst;
+    bw_route_t        route;
+  } bw_em_host_t;
+
+  // EM flow entry, one way of a bucket
+  typedef struct packed {
+    logic [1:0]       live;
+    logic [VRF_W-1:0] vrf;
+    logic             ipv6;
+    logic [127:0]     src;
+    logic [127:0]     dst;
+    logic [15:0]      sport;
+    logic [15:0]      dport;
+    logic [7:0]       proto;
+    bw_route_t        route;
+  } bw_em_flow_t;
+
+  localparam int EM_WAYS = 4;
+
+  // ECMP member entry and bank word, address {version, group}
+  typedef struct packed {
+    logic            valid;
+    logic [NH_W-1:0] nh;
+    logic [7:0]      replica;
+  } bw_member_t;
+
+  typedef bw_member_t [ECMP_PER_STAGE-1:0] bw_member_word_t;
+
+  // ===========================================================================
+  // ACL key, graph and rules
+  // ===========================================================================
+
+  typedef enum logic [3:0] {
+    AF_SRC      = 4'd0,
+    AF_DST      = 4'd1,
+    AF_SPORT    = 4'd2,   // ICMP type for ICMP and ICMPv6
+    AF_DPORT    = 4'd3,   // ICMP code for ICMP and ICMPv6
+    AF_PROTO    = 4'd4,
+    AF_DSCP     = 4'd5,
+    AF_TCPFLAGS = 4'd6,
+    AF_INPORT   = 4'd7,
+    AF_FLAGS    = 4'd8    // {ipv6, is_frag}
+  } bw_acl_field_e;
+
+  localparam int ACL_FIELDS = 9;
+
+  typedef struct packed {
+    logic [ACL_FIELDS-1:0] v;     // valid bit per field, indexed by bw_acl_field_e
+    logic [127:0] src;
+    logic [127:0] dst;
+    logic [15:0]  sport;
+    logic [15:0]  dport;
+    logic [7:0]   proto;
+    logic [5:0]   dscp;
+    logic [7:0]   tcp_flags;
+    logic [5:0]   inport;
+    logic [1:0]   flags;
+  } bw_acl_key_t;
+
+  typedef enum logic [1:0] {
+    PRED_PREFIX = 2'd0,   // top arg bits of the field equal value
+    PRED_RANGE  = 2'd1,   // value <= field <= arg
+    PRED_EXACT  = 2'd2    // field equals value
+  } bw_pred_op_e;
+
+  typedef struct packed {
+    logic [3:0]   field;
+    logic [1:0]   op;
+    logic [127:0] value;  // right-aligned for fields narrower than 128 bits
+    logic [15:0]  arg;    // prefix length or range upper bound
+  } bw_pred_t;
+
+  typedef struct packed {
+    logic                      valid;
+    logic                      leaf;  // idx names a leaf, else a node of the next level
+    logic [PTR_W-3:0]          idx;
+  } bw_acl_ptr_t;
+
+  typedef enum logic [1:0] {
+    NODE_BIN  = 2'd0,  // child[p0]
+    NODE_QUAD = 2'd1,  // child[{p0, p1}]
+    NODE_HASH = 2'd2   // entry child on a hit, child[0] on a miss
+  } bw_node_kind_e;
+
+  // ACL graph node, levels 0 to 7; a hash node keeps its field in pred0.field
+  // and finds its entry at hash_base + (crc32(value, hash_seed) & (2^hash_bits - 1))
+  typedef struct packed {
+    logic [1:0]           kind;
+    bw_pred_t             pred0;
+    bw_pred_t             pred1;
+    bw_acl_ptr_t [3:0]    child;
+    logic [PTR_W-1:0]     hash_base;
+    logic [4:0]           hash_bits;
+    logic [31:0]          hash_seed;
+  } bw_acl_node_t;
+
+  typedef struct packed {
+    logic             valid;
+    logic [PTR_W-1:0] owner;   // node index of the owning hash node
+    logic [127:0]     value;
+    bw_acl_ptr_t      child;
+  } bw_acl_hash_t;
+
+  typedef struct packed {
+    logic         care;
+    logic [7:0]   len;
+    logic [127:0] value;
+  } bw_rc_addr_t;
+
+  typedef struct packed {
+    logic         care;
+    logic [15:0]  lo;
+    logic [15:0]  hi;
+  } bw_rc_range_t;
+
+  typedef struct packed {
+    logic         care;
+    logic [7:0]   value;
+    logic [7:0]   mask;
+  } bw_rc_mask8_t;
+
+  // one rule in a leaf slot
+  typedef struct packed {
+    logic               valid;
+    logic [RULE_W-1:0]  rule;
+    logic [2:0]         action;
+    logic [QOS_W-1:0]   qos;
+    logic [NH_W-1:0]    nh;       // redirect target
+    bw_rc_addr_t        src;
+    bw_rc_addr_t        dst;
+    bw_rc_range_t       sport;
+    bw_rc_range_t       dport;
+    bw_rc_mask8_t       proto;
+    bw_rc_mask8_t       dscp;     // low six bits used
+    bw_rc_mask8_t       tcp_flags;
+    bw_rc_mask8_t       inport;   // low six bits used
+    bw_rc_mask8_t       flags;    // low two bits used
+  } bw_acl_rule_t;
+
+  // ===========================================================================
+  // Key bundle and branch results
+  // ===========================================================================
+
+  typedef struct packed {
+    logic             valid;
+    logic             ipv6;
+    logic [VRF_W-1:0] vrf;
+    logic [127:0]     dst;
+  } bw_route_key_t;
+
+  typedef struct packed {
+    logic             valid;
+    logic [VRF_W-1:0] vrf;
+    logic             ipv6;
+    logic [127:0]     src;
+    logic [127:0]     dst;
+    logic [15:0]      sport;
+    logic [15:0]      dport;
+    logic [7:0]       proto;
+  } bw_flow_key_t;
+
+  localparam int EM_HASH_W = 16;
+
+  // travels beside the lookups from key build to final resolution
+  typedef struct packed {
+    logic [PORT_W-1:0]     port;
+    logic [EPOCH_W-1:0]    epoch;
+    logic [EXC_W-1:0]      exc;        // applied parse exception
+    logic                  exc_inner;
+    logic                  kb_dbe;     // uncorrectable profile or VRF word
+    logic [BANK_W-1:0]     kb_dbe_bank;
+    logic [2:0]            exc_action;
+    logic [2:0]            def_action;
+    logic [QOS_W-1:0]      def_qos;
+    logic [NH_W-1:0]       def_nh;
+    bw_route_t             vrf_default;
+    logic [HASH_W-1:0]     hash;
+  } bw_meta_t;
+
+  typedef struct packed {
+    bw_meta_t              meta;
+    bw_route_key_t         route_key;
+    bw_route_key_t         host_key;   // same layout as the route key
+    logic [EM_HASH_W-1:0]  host_h0;
+    logic [EM_HASH_W-1:0]  host_h1;
+    bw_flow_key_t          flow_key;
+    logic [EM_HASH_W-1:0]  flow_h0;
+    logic [EM_HASH_W-1:0]  flow_h1;
+    logic                  acl_valid;  // run the ACL for this header
+    logic [ACL_TBL_W-1:0]  acl_table;
+    bw_acl_key_t           acl_key;
+  } bw_keys_t;
+
+  typedef struct packed {
+    logic              dbe;
+    logic [BANK_W-1:0] bank;   // lowest bank with an uncorrectable word
+  } bw_err_t;
+
+  typedef struct packed {
+    logic      hit;
+    bw_route_t route;
+    bw_err_t   err;
+  } bw_lpm_out_t;
+
+  typedef struct packed {
+    logic      host_hit;
+    bw_route_t host_route;
+    logic      flow_hit;
+    bw_route_t flow_route;
+    bw_err_t   err;
+  } bw_em_out_t;
+
+  typedef struct packed {
+    logic              leaf_v;
+    logic [PTR_W-3:0]  leaf;
+    bw_acl_key_t       key;
+    bw_err_t           err;
+  } bw_walk_out_t;
+
+  typedef struct packed {
+    logic              hit;
+    logic [RULE_W-1:0] rule;
+    logic [2:0]        action;
+    logic [QOS_W-1:0]  qos;
+    logic [NH_W-1:0]   nh;
+    bw_err_t           err;
+  } bw_acl_out_t;
+
+  typedef struct packed {
+    bw_route_t route;
+    logic [2:0] src;
+    bw_err_t   err;
+  } bw_route_sel_t;
+
+  typedef struct packed {
+    logic [2:0]          src;
+    logic                nh_v;
+    logic [NH_W-1:0]     nh;
+    logic                ecmp_v;
+    logic [GROUP_W-1:0]  group;
+    logic [MEMBER_W-1:0] member;
+    bw_err_t             err;
+  } bw_ecmp_out_t;
+
+  // ===========================================================================
+  // Result
+  // ===========================================================================
+
+  localparam int RES_W = 128;
+
+  typedef struct packed {
+    logic [6:0]          rsvd;
+    logic [EPOCH_W-1:0]  epoch;
+    logic [HASH_W-1:0]   hash;
+    logic [EXC_W-1:0]    exc;
+    logic                exc_inner;
+    logic [BANK_W-1:0]   ecc_bank;
+    logic                rule_v;
+    logic [RULE_W-1:0]   rule;
+    logic [2:0]          route_src;
+    logic                ecmp_v;
+    logic [GROUP_W-1:0]  group;
+    logic [MEMBER_W-1:0] member;
+    logic                nh_v;
+    logic [NH_W-1:0]     nh;
+    logic [QOS_W-1:0]    qos;
+    logic [2:0]          action;
+    logic [PORT_W-1:0]   port;
+  } bw_result_t;
+
+  // ===========================================================================
+  // Maintenance operations
+  // ===========================================================================
+
+  typedef enum logic [1:0] {
+    MOP_WRITE = 2'd0,
+    MOP_READ  = 2'd1,
+    MOP_SCRUB = 2'd2,   // read for the scrubber
+    MOP_MOVE  = 2'd3    // read for an EM move
+  } bw_mop_kind_e;
+
+  typedef struct packed {
+    logic              valid;
+    logic [1:0]        kind;
+    logic [BANK_W-1:0] bank;
+    logic [ADDR_W-1:0] addr;
+    logic              poison;  // write check bits that decode as uncorrectable
+    logic [WORD_W-1:0] data;
+  } bw_mop_t;
+
+  typedef struct packed {
+    logic              valid;
+    logic [1:0]        kind;
+    logic [BANK_W-1:0] bank;
+    logic [ADDR_W-1:0] addr;
+    logic              sbe;
+    logic              dbe;
+    logic [WORD_W-1:0] data;    // corrected word
+  } bw_rd_ret_t;
+
+  typedef struct packed {
+    logic              active;
+    logic [$clog2(TILE_DEPTH)-1:0] row;
+  } bw_init_t;
+
+  // one per unit and cycle; counters take every bit, the log takes the address
+  typedef struct packed {
+    logic [BANKS-1:0]  sbe;
+    logic [BANKS-1:0]  dbe;
+    logic [BANK_W-1:0] bank;    // lowest bank with an error this cycle
+    logic [ADDR_W-1:0] addr;
+  } bw_ecc_evt_t;
+
+  // ===========================================================================
+  // Scrubber, status and event records
+  // ===========================================================================
+
+  typedef struct packed {
+    logic              valid;
+    logic [BANK_W-1:0] bank;
+    logic [ADDR_W-1:0] addr;
+  } bw_scrub_rd_t;
+
+  typedef struct packed {
+    logic              valid;
+    logic [BANK_W-1:0] bank;
+    logic [ADDR_W-1:0] addr;
+    logic [WORD_W-1:0] data;
+  } bw_scrub_wb_t;
+
+  typedef struct packed {
+    logic              drain_pending;
+    logic [7:0]        queue_level;    // command queue words in use
+    logic [7:0]        rb_level;       // read-back words waiting
+    logic [31:0]       seq_done;       // tag of the last completed marker
+    logic [7:0]        cmd_err_code;   // reason of the last dropped command
+    logic [31:0]       drain_count;    // completed drains
+    logic [31:0]       drain_wait;     // cycles a command waited on a drain
+    logic [31:0]       writes;         // table writes executed
+  } bw_upd_status_t;
+
+  typedef struct packed {
+    logic drain_done;
+    logic cmd_err;
+    logic seq_done;
+  } bw_upd_evt_t;
+
+  typedef struct packed {
+    logic              valid;
+    logic              dbe;
+    logic [BANK_W-1:0] bank;
+    logic [ADDR_W-1:0] addr;
+  } bw_err_log_t;
+
+  typedef struct packed {
+    bw_err_log_t       head;           // oldest log entry
+    logic [7:0]        level;          // entries waiting
+    logic              overflow;       // an entry was lost since the last read
+    logic [31:0]       scrub_passes;   // completed scrub passes
+  } bw_ecc_status_t;
+
+  typedef struct packed {
+    logic sbe;
+    logic dbe;
+    logic scrub_fixed;
+  } bw_ecc_irq_t;
+
+  // one per result, from final resolution to the counters
+  typedef struct packed {
+    logic              valid;
+    logic [EXC_W-1:0]  exc;
+    logic              rule_hit;       // counts toward the rule's hit counter
+    logic [RULE_W-1:0] rule;
+    logic [2:0]        action;
+  } bw_stat_evt_t;
+
+  // ===========================================================================
+  // Command words
+  // ===========================================================================
+
+  typedef enum logic [7:0] {
+    OP_NOP    = 8'h00,
+    OP_WRITE  = 8'h01,
+    OP_READ   = 8'h02,
+    OP_COMMIT = 8'h03,
+    OP_MARK   = 8'h04,
+    OP_MOVE   = 8'h05
+  } bw_opcode_e;
+
+  typedef struct packed {
+    logic [7:0]        opcode;
+    logic [BANK_W-1:0] bank;
+    logic [1:0]        rsvd0;
+    logic [ADDR_W-1:0] addr;
+    logic [3:0]        len;       // data words that follow
+    logic [BANK_W-1:0] bank2;     // move destination bank
+    logic [1:0]        rsvd1;
+    logic [ADDR_W-1:0] addr2;     // move destination address
+    logic [27:0]       rsvd2;
+    logic [31:0]       tag;       // sequence marker value
+  } bw_cmd_hdr_t;
+
+  // ===========================================================================
+  // Bank word widths and data words per command
+  // ===========================================================================
+
+  function automatic int bank_width(input logic [BANK_W-1:0] bank);
+    if (bank == BK_PROFILE) return $bits(bw_profile_t);
+    if (bank == BK_VRF) return $bits(bw_vrf_word_t);
+    if (bank == BK_LPM_L0) return $bits(bw_lpm_l0_t);
+    if (bank >= BK_LPM_N1 && bank < BK_LPM_RES) return $bits(bw_lpm_node_t);
+    if (bank == BK_LPM_RES) return $bits(bw_lpm_res_word_t);
+    if (bank == BK_EM_H0 || bank == BK_EM_H1 || bank == BK_EM_HSTASH) return $bits(bw_em_host_t);
+    if (bank == BK_EM_F0 || bank == BK_EM_F1 || bank == BK_EM_FSTASH) return $bits(bw_em_flow_t);
+    if (bank == BK_ACL_ROOT) return $bits(bw_acl_ptr_t);
+    if (bank >= BK_ACL_NODE0 && bank < BK_ACL_HASH0) return $bits(bw_acl_node_t);
+    if (bank >= BK_ACL_HASH0 && bank < BK_ACL_LEAF0) return $bits(bw_acl_hash_t);
+    if (bank >= BK_ACL_LEAF0 && bank < BK_ECMP0) return $bits(bw_acl_rule_t);
+    if (int'(bank) >= int'(BK_ECMP0) && int'(bank) < int'(BK_ECMP0) + ECMP_STAGES) return $bits(bw_member_word_t);
+    return 0;
+  endfunction
+
+  function automatic int bank_beats(input logic [BANK_W-1:0] bank);
+    return (bank_width(bank) + CMD_W - 1) / CMD_W;
+  endfunction
+
+  // ===========================================================================
+  // SECDED sizing
+  // ===========================================================================
+
+  function automatic int secded_r(input int k);
+    int r;
+    r = 1;
+    while ((1 << r) < k + r + 1) r++;
+    return r;
+  endfunction
+
+  function automatic int secded_w(input int k);
+    return k + secded_r(k) + 1;
+  endfunction
+
+  // ===========================================================================
+  // Hash functions shared by key build and the tables
+  // ===========================================================================
+
+  localparam logic [31:0] CRC_POLY_H0 = 32'h04C1_1DB7;
+  localparam logic [31:0] CRC_POLY_H1 = 32'h1EDC_6F41;
+  localparam logic [31:0] CRC_INIT    = 32'hFFFF_FFFF;
+  localparam int          MOP_FIFO_DEPTH = 4;
+
+  // MSB-first shift register, no reflection, no final inversion
+  function automatic logic [31:0] crc32_bits(input logic [31:0] poly, input logic [31:0] init,
+                                             input logic [511:0] bits, input int n);
+    logic [31:0] crc;
+    logic        fb;
+    crc = init;
+    for (int i = 511; i >= 0; i--) begin
+      if (i < n) begin
+        fb  = crc[31] ^ bits[i];
+        crc = {crc[30:0], 1'b0} ^ (fb ? poly : 32'h0);
+      end
+    end
+    return crc;
+  endfunction
+
+endpackage
