@@ -104,6 +104,12 @@ package bw_pkg;
     rb_queue_depth:  32
   };
 
+  // build selection, set with +define+BW_CONFIG=<name>
+`ifndef BW_CONFIG
+`define BW_CONFIG BW_CFG_DEFAULT
+`endif
+  localparam bw_cfg_t BW_CFG_BUILD = `BW_CONFIG;
+
   // ===========================================================================
   // Fixed widths
   // ===========================================================================

@@ -3,7 +3,7 @@
 // =============================================================================
 
 module bw_top #(
-  parameter bw_pkg::bw_cfg_t CFG = bw_pkg::BW_CFG_DEFAULT,
+  parameter bw_pkg::bw_cfg_t CFG = bw_pkg::BW_CFG_BUILD,
   parameter int  AXI_ID_W  = 4,
   parameter int  AXI_AW    = 16,
   parameter int  AXIL_AW   = 12,

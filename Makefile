@@ -1,0 +1,70 @@
+# =============================================================================
+# Makefile : lint, test, elaboration, models and implementation
+# =============================================================================
+
+CONFIGS    := BW_CFG_MIN BW_CFG_DEFAULT BW_CFG_MAX
+TOP        := bw_top
+FLIST      := rtl/bw_top.f
+BUILD      := build
+PYTHON     ?= python3
+export TMPDIR ?= /tmp
+
+.PHONY: all setup lint lint-verilator lint-slang test elab model corpus synth pnr clean
+
+all: lint test elab
+
+setup:
+	$(PYTHON) -m pip install --quiet scapy==2.8.0
+
+# -----------------------------------------------------------------------------
+# lint
+# -----------------------------------------------------------------------------
+
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	@set -e; for cfg in $(CONFIGS); do \
+	  echo "verilator -Wall $$cfg"; \
+	  verilator --lint-only -Wall +define+BW_CONFIG=$$cfg rtl/lint.vlt -f $(FLIST) --top-module $(TOP); \
+	done
+
+lint-slang:
+	@set -e; for cfg in $(CONFIGS); do \
+	  echo "slang $$cfg"; \
+	  slang -DBW_CONFIG=$$cfg -DSYNTHESIS -f $(FLIST) --top $(TOP) -q; \
+	done
+
+# -----------------------------------------------------------------------------
+# test
+# -----------------------------------------------------------------------------
+
+test:
+	$(PYTHON) dv/run_tests.py
+
+corpus:
+	$(PYTHON) dv/tests/cases/gen_parse_corpus.py
+
+# -----------------------------------------------------------------------------
+# elab
+# -----------------------------------------------------------------------------
+
+elab:
+	@mkdir -p $(BUILD)/elab
+	yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
+	@echo "elab: no latch, loop, undriven or multiply driven net"
+
+# -----------------------------------------------------------------------------
+# outside CI
+# -----------------------------------------------------------------------------
+
+model:
+	bash dv/model/run_models.sh
+
+synth:
+	bash syn/run_synth.sh
+
+pnr:
+	bash syn/run_pnr.sh
+
+clean:
+	rm -rf $(BUILD)
