@@ -1,0 +1,415 @@
+.. ============================================================================
+.. interface.rst : Bilgewater-ACL interface specification
+.. ============================================================================
+
+==========================================
+Bilgewater-ACL Interface Specification
+==========================================
+
+1. Design
+=========
+
+Bilgewater-ACL classifies one packet header per clock cycle. A header beat
+enters on ``s_hdr``, is parsed, and is looked up in the route trie (LPM), the
+exact-match host and flow tables (EM) and the ACL decision graph with its rule
+buckets. Route resolution picks the route, ECMP picks a group member, final
+resolution applies the ACL action and any exception, and the result leaves on
+``m_res`` in admission order.
+
+The block is one fixed-latency pipeline in one clock domain. Every cycle the
+admission point issues one slot into the pipeline: a header, a maintenance
+slot, or a bubble. Nothing inside the pipeline stalls, so every slot reaches
+every table bank at a cycle fixed by the bank's position. Table writes and
+reads by software travel in maintenance slots, which keeps every table
+operation in admission order relative to the headers around it.
+
+Every table exists in two versions. A header is stamped at admission with the
+current epoch and uses the low epoch bit, its version, for every versioned
+read. A commit command increments the epoch. Results are therefore exactly
+those of a linear search of the tables of the stamped version.
+
+The unit sections give the internal structure. This document gives what is
+seen at the ports and registers.
+
+2. Configurations
+=================
+
+One configuration struct, ``bw_cfg_t`` in ``bw_pkg``, holds every size. A
+build selects it with ``+define+BW_CONFIG=<name>``. The three shipped builds
+are listed below.
+
+================================  ===========  ===============  ===========
+Size                              BW_CFG_MIN   BW_CFG_DEFAULT   BW_CFG_MAX
+================================  ===========  ===============  ===========
+Ingress ports                     64           64               64
+VRFs                              256          256              256
+ACL tables                        16           16               16
+ACL rules (rated)                 512          2,048            4,096
+ACL node, hash, leaf rows         1,024        4,096            8,192
+EM entries, host plus flow        1,024        8,192            16,384
+EM buckets per choice bank        128          1,024            2,048
+EM stash entries per table        4            4                4
+ECMP groups                       1,024        1,024            1,024
+ECMP members per group            4            16               32
+LPM node rows, stages 1, 2, 3     2K, 4K, 4K   16K, 32K, 32K    64K each
+LPM node rows, stages 4 to 15     1,024        4,096            16,384
+LPM result rows                   8,192        65,536           131,072
+Result FIFO entries               128          128              128
+Command queue words               64           64               64
+Read-back queue words             32           32               32
+================================  ===========  ===============  ===========
+
+3. Ports
+========
+
+The ports of ``bw_top`` are listed below. Widths other than the header beat
+are fixed for a build.
+
+==================  =====  ======  ====================================================
+Port                Dir    Width   Description
+==================  =====  ======  ====================================================
+clk                 in     1       Clock, 360 MHz
+rst_n               in     1       Asynchronous reset, active low
+s_hdr_tvalid        in     1       Header beat valid
+s_hdr_tready        out    1       Header beat accepted
+s_hdr_tdata         in     1024    Packet bytes 0 to 127, byte i in bits 8i+7:8i
+s_hdr_tkeep         in     128     Byte i present when bit i is set
+s_hdr_tlast         in     1       Ignored, every beat is one header
+s_hdr_tuser         in     26      {mac_err[3:0], pkt_len[15:0], port[5:0]}
+m_res_tvalid        out    1       Result valid
+m_res_tready        in     1       Result accepted
+m_res_tdata         out    128     Result struct (section 5)
+m_res_tlast         out    1       Always 1
+s_axi_*             in/out         AXI4 slave, 128-bit data, 16-bit address, 4-bit ID
+s_axil_*            in/out         AXI4-Lite slave, 32-bit data, 12-bit address
+irq                 out    1       Level, any enabled interrupt cause
+==================  =====  ======  ====================================================
+
+``pkt_len`` is the length of the whole packet in bytes. ``mac_err`` carries
+the MAC's error flags, and any set bit is an exception.
+
+4. Header admission and flow control
+====================================
+
+A header is accepted in a cycle in which ``s_hdr_tvalid`` and
+``s_hdr_tready`` are both high. ``s_hdr_tready`` is high when
+initialization is complete, admission is enabled (CTRL.admit_en), a
+result-FIFO credit is free, and the cycle is not given to a maintenance slot.
+``s_hdr_tready`` may depend on ``s_hdr_tvalid``.
+
+The result FIFO holds 128 results and admission holds one credit per entry. A
+credit is taken when a header is accepted and returned when its result is
+accepted on ``m_res``. Backpressure on ``m_res`` therefore fills the FIFO and
+stops admission. A result is never dropped or reordered. Every accepted header
+produces exactly one result, in acceptance order.
+
+A maintenance slot takes any cycle in which no header is accepted. It takes a
+cycle from a waiting header only if no maintenance slot was issued in the
+previous 15 cycles, so headers lose at most one cycle in 16.
+
+The latency from the accepting handshake to ``m_res_tvalid`` is 61 cycles when
+the result FIFO is empty and ``m_res_tready`` is high. The requirement is at
+most 64 cycles.
+
+5. Result
+=========
+
+Each result is one ``bw_result_t`` in ``m_res_tdata``. The fields are listed
+below from bit 0 upward.
+
+===========  ========  =============================================================
+Field        Bits      Meaning
+===========  ========  =============================================================
+port         5:0       Ingress port from tuser
+action       8:6       0 permit, 1 deny, 2 punt, 3 mirror, 4 redirect
+qos          11:9      QoS class
+nh           27:12     Next hop
+nh_v         28        Next hop valid
+member       33:29     Selected ECMP member entry (stage times 8 plus slot)
+group        43:34     ECMP group
+ecmp_v       44        The route was an ECMP group
+route_src    47:45     0 none, 1 flow override, 2 host route, 3 LPM, 4 VRF default
+rule         59:48     Matched ACL rule number
+rule_v       60        An ACL rule matched
+ecc_bank     66:61     Bank of an uncorrectable table error (with exc = 16)
+exc_inner    67        The applied exception came from the VXLAN inner headers
+exc          72:68     Exception code (section 6), 0 for none
+hash         104:73    Toeplitz hash
+epoch        120:105   Epoch stamped at admission
+rsvd         127:121   Zero
+===========  ========  =============================================================
+
+Final resolution applies these rules in order.
+
+1. If any table word that the header read was uncorrectable (section 10), the
+   action is punt, exc is 16 and ecc_bank names the lowest such bank. qos and
+   every route and rule field are zero.
+2. Else, if a parse exception is applied (section 6), the action is the
+   profile's exception action, exc and exc_inner are set, qos is the profile's
+   default QoS, and every route and rule field is zero.
+3. Else the ACL gives the action and QoS of the lowest-numbered matching rule
+   (rule_v set), or the profile's default action and QoS when no rule matches.
+   The route fields come from route resolution and ECMP. A redirect sets nh to
+   the rule's next hop (or the profile's default next hop when no rule
+   matched) and nh_v. A permit or mirror with no valid next hop (no route, or
+   an ECMP group with no valid member) becomes a punt.
+
+port, hash and epoch are always set.
+
+6. Exceptions
+=============
+
+The parser reports one code for the outer headers and one for the VXLAN inner
+headers. Key build applies the outer code whenever it is nonzero, and applies
+the inner code only when the port's profile selects the inner key and the
+header is VXLAN. A header with an applied exception makes no lookup, matches
+nothing, updates no rule counter and takes the profile's exception action.
+The codes are listed below. The checks that raise them are in the parser
+section.
+
+=====  =============  ==========================================================
+Code   Name           Cause
+=====  =============  ==========================================================
+0      NONE           No exception
+1      MAC            A MAC error flag in tuser
+2      TRUNC          A needed header runs past the packet or the datagram
+3      KEEP           tkeep not contiguous from byte 0 or not min(pkt_len, 128)
+4      IHL            IPv4 IHL below 5
+5      IPV4_LEN       IPv4 total length contradicts the header or packet
+6      IPV6_LEN       IPv6 payload length runs past the packet
+7      UDP_LEN        UDP length below 8 or past the datagram
+8      TCP_DOFF       TCP data offset below 5 or past the datagram
+9      EXT_LEN        IPv6 extension header length past the datagram
+10     EXT_CHAIN      A fifth IPv6 extension header in one chain
+11     ETYPE          Ethertype after the tags is neither IPv4 nor IPv6
+12     IP_VER         IP version nibble disagrees with the ethertype
+16     ECC            Uncorrectable table word on the header's lookup path
+=====  =============  ==========================================================
+
+Fields past the parsed, present region are invalid, and a header that
+continues past byte 128 is not an exception. Non-first fragments have invalid
+L4 fields. An invalid field matches only a wildcard.
+
+7. Lookups
+==========
+
+7.1 Profile and keys
+--------------------
+
+The port's profile (``bw_profile_t``, bank PROFILE at ``{version, port}``)
+selects the VRF, the outer or inner key, the ACL table, the exception action,
+the default ACL action, QoS and next hop, and the symmetric hash. The inner
+headers are used when the profile's inner_key bit is set and the header is
+VXLAN. The VRF word (``bw_vrf_word_t``, bank VRF at ``{version, vrf}``) holds
+a default route per family.
+
+IPv4 addresses are placed in bits 127:96 of the 128-bit address fields, with
+zeros below. The route key is {VRF, family, destination}, valid when the
+destination is valid. The flow key is {VRF, family, source, destination,
+source port, destination port, protocol}, valid when all five fields are
+valid. Only TCP and UDP have valid ports.
+
+The Toeplitz hash follows the Microsoft RSS definition over source address,
+destination address, and for TCP and UDP source and destination port, with
+the 40-byte key of the TOEPLITZ_KEY registers. A header with no IP layer
+hashes to zero. With the profile's symmetric option the two addresses (and
+with them the two ports) are swapped when the source address is greater than
+the destination address, or equal with the source port greater, so both
+directions of a flow hash alike.
+
+7.2 Exact match
+---------------
+
+The host table holds host routes (/32 and /128) keyed on {VRF, family,
+destination}, and the flow table holds flow overrides keyed on the flow key.
+Each table is a two-choice cuckoo table with four-way buckets and a stash of
+four entries. An entry (``bw_em_host_t``, ``bw_em_flow_t``) is visible in
+version v when its live bit v is set. A lookup hits when a visible entry's
+key equals the lookup key, family included. An invalid key misses.
+
+Bucket choice c of a key is the low bits of a CRC-32 over the key fields
+packed MSB first, {vrf, ipv6, dst} (137 bits) for the host table and {vrf,
+ipv6, src, dst, sport, dport, proto} (313 bits) for the flow table. Choice 0
+uses the polynomial 0x04C11DB7 and choice 1 uses 0x1EDC6F41, both with the
+register preset to 0xFFFFFFFF, no reflection and no final inversion. The
+stash is searched with both choices. A key found twice with identical routes
+is one hit.
+
+7.3 Longest-prefix match
+------------------------
+
+The trie holds prefixes of length 0 to 31 (IPv4) and 0 to 127 (IPv6) per VRF.
+The walk and the node format are given in the LPM section. A lookup returns
+the route of the longest matching prefix of the stamped version, and misses
+when the route key is invalid.
+
+7.4 ACL
+-------
+
+The ACL key (``bw_acl_key_t``) has nine fields with a valid bit each:
+source and destination address, source and destination port (ICMP type and
+code for ICMP and ICMPv6), protocol, DSCP, TCP flags, ingress port, and flags
+{ipv6, is_fragment}. The ACL is the rule list of the profile's ACL table. A
+rule (``bw_acl_rule_t``) holds its number, a constraint per field, its action,
+QoS class and redirect next hop. A constraint with care clear matches any
+value, an invalid field included. A constraint with care set matches only a
+valid field: an address field when its top len bits equal the rule's, a port
+field when it lies in [lo, hi], and the other fields when (field & mask) equals
+(value & mask). The result is the matching rule with the lowest number. The
+graph that implements this search is given in the ACL section.
+
+7.5 Route resolution and ECMP
+-----------------------------
+
+The route comes from the flow override if one hits, else the host route, else
+the LPM, else the VRF default route of the header's family, else there is no
+route. A route (``bw_route_t``) is either a next hop or an ECMP group.
+
+An ECMP group lists up to 32 member entries (``bw_member_t``), eight in each
+member bank. The score of an entry is computed from the Toeplitz hash h, the
+entry's next hop nh and replica r, in 32-bit arithmetic with rotl a left
+rotation.
+
+::
+
+    m     = {nh[15:0], r[7:0], 8'h00}
+    a     = h ^ 32'h9E3779B9
+    b     = m ^ 32'h7F4A7C15
+    a     = a + b
+    b     = rotl(b, 13) ^ a
+    a     = rotl(a, 16) + b
+    score = a ^ rotl(b, 7)
+
+The valid entry with the highest score is selected. Ties go to the smaller
+{nh, r}, and then to the lower member index. Weighting is done by listing one
+next hop with several replica numbers.
+
+8. Table banks
+==============
+
+Every table word is stored with SECDED check bits. The banks, their words and
+their rows are listed below. The word formats are the packed structs of
+``bw_pkg``, bit 0 being the last field of the struct.
+
+======  ==============  ==================  ===========================  ================
+Bank    Name            Word                Rows (address)               Versioning
+======  ==============  ==================  ===========================  ================
+0       PROFILE         bw_profile_t        2 x ports {v, port}          Version address
+1       VRF             bw_vrf_word_t       2 x 2^8 {v, vrf}             Version address
+2       LPM_L0          bw_lpm_l0_t         2^18 {v, ipv6, vrf, dst8}    Version address
+3-17    LPM_N1..N15     bw_lpm_node_t       per configuration            Copy on write
+18      LPM_RES         bw_route_t          per configuration            Copy on write
+19, 20  EM_H0, EM_H1    bw_em_host_t        buckets x 4 {bucket, way}    Live bits
+21, 22  EM_F0, EM_F1    bw_em_flow_t        buckets x 4 {bucket, way}    Live bits
+23      EM_HSTASH       bw_em_host_t        4                            Live bits
+24      EM_FSTASH       bw_em_flow_t        4                            Live bits
+25      ACL_ROOT        bw_acl_ptr_t        2 x 16 {v, table}            Version address
+26-33   ACL_NODE0..7    bw_acl_node_t       per configuration            Copy on write
+34-41   ACL_HASH0..7    bw_acl_hash_t       per configuration            Copy on write
+42-49   ACL_LEAF0..7    bw_acl_rule_t       per configuration            Copy on write
+50-53   ECMP0..3        bw_member_word_t    2 x 1,024 {v, group}         Version address
+======  ==============  ==================  ===========================  ================
+
+Only the ECMP banks needed for the configuration's member count exist
+(ceil(members / 8)). Software writes the version that is not current, and
+writes copy-on-write words only into free space.
+
+9. Commands, commits and drain
+==============================
+
+9.1 Command port
+----------------
+
+Software writes 128-bit command words to the command window of the AXI4
+slave and reads results from the read-back window. The command words, the
+opcodes, the read-back format, the error codes and the AXI responses are given
+in the update section. The opcodes are write table word, read table word,
+commit, sequence marker, move (EM relocation) and no-operation. Commands
+execute strictly in queue order.
+
+9.2 Maintenance slots
+---------------------
+
+A table operation names one bank, one address and, for a write, one word.
+When the update unit issues a maintenance slot it binds up to one operation
+per bank to it, at most one of them a read, and only one read is in flight in
+the whole block. Each bank executes its operation in the cycle in which the
+slot passes it. A header admitted before the slot therefore sees the old word
+in every bank, and a header admitted after the slot sees the new word.
+
+9.3 Commit and drain
+--------------------
+
+A commit increments the epoch in one cycle. Headers admitted after it carry
+the new epoch, and operations queued before it are in slots ahead of those
+headers. The previous version then drains until no admitted header carries it.
+While a drain is pending, a further commit, a write to a version-addressed
+bank (PROFILE, VRF, LPM_L0, ACL_ROOT, ECMP) and any EM write or move wait at
+the head of the queue, because the next version shares that storage with the
+draining one. Writes to copy-on-write banks and reads proceed. Drain
+completion sets STATUS.drain_pending low, increments DRAIN_COUNT and raises
+the drain interrupt cause.
+
+An EM move copies an entry to its new place and then deletes the original, as
+two writes in order. A lookup between the two finds the key in both places
+with identical data and reports one hit. No lookup finds neither.
+
+10. ECC and initialization
+==========================
+
+A single-bit error in a table word is corrected on the read path and logged.
+An uncorrectable word read by a header's lookup punts that header with code
+16 and the bank number. The words that a header reads are: its profile and
+VRF words, and, for each valid key, the LPM level-0 word, the trie nodes on
+its path and its result word, both EM buckets of each valid EM key with the
+stashes, the ACL root, the nodes and hash entries on its path and the eight
+rule words of its leaf, and for an ECMP route the member words of its group.
+A header with an applied exception reads only its profile and VRF words.
+
+After reset every bank is cleared in parallel to the all-zero word with valid
+check bits, while ``s_hdr_tready`` is low. Initialization takes 256 cycles at
+every configuration, because its length is set by the depth of one macro.
+Commands are accepted during initialization and executed afterwards.
+
+A background scrubber, enabled by CTRL.scrub_en, reads every word of every
+bank in maintenance slots and writes back the corrected word of a correctable
+error. A write-back is cancelled when software wrote the same word after the
+scrub read, and the repair is retried on the next pass.
+
+11. Reset
+=========
+
+``rst_n`` resets the whole block, which has one clock domain. The reset is
+asserted asynchronously and released through a two-stage synchronizer. While
+reset is asserted and for two cycles after its release, no port accepts a
+transfer: ``s_hdr_tready``, ``s_axi_awready``, ``s_axi_wready``,
+``s_axi_arready`` and ``s_axil_*ready`` are low and ``m_res_tvalid`` is low.
+A reset in mid-traffic discards every header and result in flight and every
+queued command. Every table word is cleared by the initialization that
+follows, and the epoch returns to 0.
+
+12. Registers
+=============
+
+The registers are given in the register section. Software sees them through
+``sw/bw_regs.h``.
+
+13. Where requests meet
+=======================
+
+The outcome is defined wherever two requests meet on one address or
+resource.
+
+* A header and a table write to a word it reads: the header sees the old word
+  when it was admitted before the maintenance slot, and the new word otherwise.
+* A header and a commit: the header uses the version current at its admission.
+* Two commands: they execute in queue order. Two writes to one word in one
+  slot are impossible, because a slot carries one operation per bank.
+* A scrub write-back and a software write to the same word: the software
+  write wins. The scrub write-back is cancelled if the software write was
+  bound after the scrub read.
+* Two results: they leave in admission order.
+* A rule counter increment and a software snapshot of the same counter: the
+  snapshot is taken in a cycle with no increment and includes every earlier
+  increment.
+* An EM lookup during a move: one hit (section 9.3).
