@@ -1,0 +1,155 @@
+.. ============================================================================
+.. design_review.rst : design review findings and their coverage
+.. ============================================================================
+
+==========================
+Design Review Findings
+==========================
+
+1. Method
+=========
+
+The architecture plan was reviewed before design work by reviewers who had
+only the requirements and the plan. They worked concrete cases through it
+(operations meeting on one state, full queues, errors and resets in
+mid-operation) and recomputed its budgets. A second reading of the plan
+against the requirements found further cases. Each finding that held is
+listed below with its severity, the fix now in the design and the test or
+run that covers it.
+
+2. Findings
+===========
+
+The findings are listed in the table below. A test named in the last column
+is a line of ``dv/tests.list``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 28 20
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - The scrubber reads a word with a single-bit error, software then moves
+       or rewrites the word, and the scrub write-back restores the old word.
+       A moved EM entry stays live twice, or a new trie node is lost.
+     - High
+     - The update unit records the scrub in flight and cancels its
+       write-back when a write to the same word was bound after the scrub
+       read. The repair is retried on the next pass.
+     - update_scrub_cancel, Murphi pipeline model
+   * - 2
+     - With one in-order maintenance queue per unit, a bottom-up trie path
+       write on idle input puts a word into the wrong bank or loses it, and
+       back-to-back slots overflow a small queue.
+     - High
+     - Slots carry a bank mask. Operations are bound at issue into per-bank
+       FIFOs guarded by per-bank credits.
+     - top_bulk_load, update_credits
+   * - 3
+     - A VXLAN header with a bad inner IPv4 IHL is wrong on either an
+       outer-key or an inner-key port, because the parser cannot know the
+       profile.
+     - High
+     - The parser reports outer and inner exception codes separately. Key
+       build applies the inner code only for inner-key profiles.
+     - top_vxlan_inner_exc, key_build_unit
+   * - 4
+     - A non-first UDP fragment uses payload bytes as ports in the flow key,
+       and a destination past byte 128 is used in the host and LPM keys.
+     - High
+     - Every lookup key carries a valid bit. The flow lookup misses on any
+       invalid 5-tuple field, and the host and LPM lookups miss on an invalid
+       destination.
+     - top_fragment_flow, top_ipv6_past_window
+   * - 5
+     - At full input load every maintenance slot carries one write, so the
+       scrubber never runs and moves or read-backs lower the write rate.
+     - High
+     - One slot carries up to one operation per bank. The scrubber uses the
+       read place of slots that commands leave free.
+     - top_throughput
+   * - 6
+     - A drain after each commit held every write for about 59 cycles, and
+       with a commit every eight writes the write rate fell to 68 percent of
+       one per 16 cycles.
+     - High
+     - During a drain only commits, version-addressed writes and EM writes
+       wait. Copy-on-write writes proceed.
+     - top_throughput, update_drain
+   * - 7
+     - EM tables sized at full load cannot insert near 95 percent load, and
+       hitless modify and copy-first moves need a free slot.
+     - High
+     - Each table holds its rated entries in at most 80 percent of its
+       slots, with a stash in flops.
+     - em_unit_fill
+   * - 8
+     - QinQ with IPv6, four extension headers and TCP, or QinQ with VXLAN
+       over IPv4 and TCP, needs nine walk steps if each tag is a step.
+     - Medium-high
+     - The L2 step takes Ethernet and both tags. A header that needs a ninth
+       step leaves its remaining fields invalid without an exception.
+     - hdr_parse_corpus, top_long_chains
+   * - 9
+     - A one-word-per-cycle initialization sweep of level 0 holds
+       ``s_hdr_tready`` low for 262,144 cycles after every reset.
+     - Medium
+     - Initialization clears every macro of a bank in parallel, so it lasts
+       one macro depth (256 cycles).
+     - ecc_unit_init, top_reset
+   * - 10
+     - Back-to-back hits on one rule lose a count, software counter reads
+       find no free port under load, and a 48-bit value can tear.
+     - Medium
+     - In-flight increments are forwarded, snapshots are taken in a cycle
+       with no increment, and the two halves are read from the snapshot.
+     - csr_stats_unit
+   * - 11
+     - The exact-match keys lacked the address family, so the IPv6 address
+       ::a00:1 hit the IPv4 host route 10.0.0.1 of the same VRF.
+     - High
+     - The family bit is part of the host and flow keys, the stored entries
+       and the comparison.
+     - top_em_family, em_unit
+   * - 12
+     - Maintenance reads in different slots could return in one cycle or in
+       reverse order, because banks sit at different pipeline depths.
+     - High
+     - Only one maintenance read is in flight in the whole block, scrubber
+       and move reads included.
+     - update_one_read, top_bulk_load
+   * - 13
+     - The UDP length check rejected a legal first fragment, whose UDP length
+       covers the whole datagram.
+     - Medium
+     - For a first fragment with more fragments to follow the UDP length is
+       not compared with the end of the packet. The minimum-length check
+       stays.
+     - hdr_parse_corpus
+   * - 14
+     - Ethernet padding after a short IPv4 datagram was parsed as an ICMP
+       header or as VXLAN.
+     - High
+     - The parsed region ends at the earliest of the present end, the
+       datagram end and the UDP payload end. A header that crosses the
+       datagram end is a truncation.
+     - hdr_parse_corpus
+   * - 15
+     - After an IPv6 fragment header with a nonzero offset the walk read
+       payload bytes as a further extension header or as an upper-layer
+       header.
+     - High
+     - The walk stops at a fragment header with a nonzero offset, and
+       everything after it is invalid.
+     - hdr_parse_corpus
+   * - 16
+     - An EM move of an uncorrectable entry re-encoded the damaged word, so
+       the copy became a valid wrong entry.
+     - High
+     - A move whose read is uncorrectable writes the copy with check bits
+       that decode as uncorrectable, and then deletes the original.
+     - update_move_poison
