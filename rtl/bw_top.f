@@ -12,6 +12,8 @@ rtl/ecc/bw_secded_dec.sv
 rtl/ecc/bw_tbl_bank.sv
 rtl/ecc/bw_ecc.sv
 rtl/hdr_parse/bw_hdr_parse.sv
+rtl/key_build/bw_key_crc.sv
+rtl/key_build/bw_key_toeplitz.sv
 rtl/key_build/bw_key_build.sv
 rtl/lpm/bw_lpm.sv
 rtl/em/bw_em.sv

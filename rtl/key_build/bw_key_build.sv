@@ -24,10 +24,564 @@ module bw_key_build #(
   output keys_t                  keys_o
 );
 
-  assign done_o = '0;
-  assign rd_ret_o = '0;
-  assign ecc_evt_o = '0;
-  assign slot_o = '0;
-  assign keys_o = '0;
+  import bw_pkg::*;
+
+  localparam int PORT_AW      = $clog2(CFG.ports);
+  localparam int PROFILE_ROWS = 2 * CFG.ports;
+  localparam int VRF_AW       = CFG.vrf_bits;
+  localparam int VRF_ROWS     = 2 << CFG.vrf_bits;
+  localparam int CHUNK        = 64;
+  localparam int HOST_BITS    = 137;
+  localparam int FLOW_BITS    = 313;
+  localparam int RSS_BITS     = 288;
+  localparam int RSS_KEY_W    = RSS_BITS + HASH_W - 1;
+
+  // ===========================================================================
+  // Layer fields used by the keys
+  // ===========================================================================
+
+  typedef struct packed {
+    logic         ipv4;
+    logic         ipv6;
+    logic         src_v;
+    logic [127:0] src;
+    logic         dst_v;
+    logic [127:0] dst;
+    logic         proto_v;
+    logic [7:0]   proto;
+    logic         dscp_v;
+    logic [5:0]   dscp;
+    logic         is_frag;
+    logic         sport_v;
+    logic [15:0]  sport;
+    logic         dport_v;
+    logic [15:0]  dport;
+    logic         tcp_flags_v;
+    logic [7:0]   tcp_flags;
+    logic         icmp_v;
+    logic [7:0]   icmp_type;
+    logic [7:0]   icmp_code;
+  } layer_t;
+
+  // link-layer fields, TTL and fragment details feed no key
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic layer_t layer_of(input bw_fields_t fields);
+    layer_t layer;
+    layer.ipv4        = fields.ipv4;
+    layer.ipv6        = fields.ipv6;
+    layer.src_v       = fields.src_v;
+    layer.src         = fields.src;
+    layer.dst_v       = fields.dst_v;
+    layer.dst         = fields.dst;
+    layer.proto_v     = fields.proto_v;
+    layer.proto       = fields.proto;
+    layer.dscp_v      = fields.dscp_v;
+    layer.dscp        = fields.dscp;
+    layer.is_frag     = fields.is_frag;
+    layer.sport_v     = fields.sport_v;
+    layer.sport       = fields.sport;
+    layer.dport_v     = fields.dport_v;
+    layer.dport       = fields.dport;
+    layer.tcp_flags_v = fields.tcp_flags_v;
+    layer.tcp_flags   = fields.tcp_flags;
+    layer.icmp_v      = fields.icmp_v;
+    layer.icmp_type   = fields.icmp_type;
+    layer.icmp_code   = fields.icmp_code;
+    return layer;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // source above destination, so the symmetric hash swaps them
+  function automatic logic reversed(input logic [127:0] src, input logic [127:0] dst,
+                                    input logic [15:0] sport, input logic [15:0] dport);
+    return (src > dst) || ((src == dst) && (sport > dport));
+  endfunction
+
+  // ===========================================================================
+  // Stage 0: profile access, direction compare
+  // ===========================================================================
+
+  logic                   profile_go;
+  logic                   profile_lk;
+  logic [PORT_AW:0]       profile_addr;
+  logic                   unused_parse;
+
+  // the parser's walk count, length and VXLAN VNI are not keyed on
+  assign unused_parse = ^{parse_i.vni, parse_i.steps, parse_i.pkt_len};
+
+  assign profile_go   = slot_i.maint && slot_i.mask[BK_PROFILE];
+  assign profile_lk   = slot_i.hdr;
+  assign profile_addr = {slot_i.version, parse_i.port[PORT_AW-1:0]};
+
+  bw_slot_t               s1_slot;
+  layer_t                 s1_outer;
+  layer_t                 s1_inner;
+  logic                   s1_vxlan;
+  logic [EXC_W-1:0]       s1_outer_exc;
+  logic [EXC_W-1:0]       s1_inner_exc;
+  logic [PORT_W-1:0]      s1_port;
+  logic [EPOCH_W-1:0]     s1_epoch;
+  logic                   s1_swap_outer;
+  logic                   s1_swap_inner;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_slot <= '0;
+    end else begin
+      s1_slot <= slot_i;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s1_outer      <= layer_of(parse_i.outer);
+    s1_inner      <= layer_of(parse_i.inner);
+    s1_vxlan      <= parse_i.vxlan_v;
+    s1_outer_exc  <= parse_i.outer_exc;
+    s1_inner_exc  <= parse_i.inner_exc;
+    s1_port       <= parse_i.port;
+    s1_epoch      <= epoch_i;
+    s1_swap_outer <= reversed(parse_i.outer.src, parse_i.outer.dst, parse_i.outer.sport,
+                              parse_i.outer.dport);
+    s1_swap_inner <= reversed(parse_i.inner.src, parse_i.inner.dst, parse_i.inner.sport,
+                              parse_i.inner.dport);
+  end
+
+  // ===========================================================================
+  // Profile bank
+  // ===========================================================================
+
+  logic [0:0][$bits(bw_profile_t)-1:0] profile_rdata;
+  logic [0:0]                          profile_sbe;
+  logic [0:0]                          profile_dbe;
+  logic                                profile_done;
+  rd_ret_t                             profile_ret;
+  logic                                profile_err_sbe;
+  logic                                profile_err_dbe;
+  logic [ADDR_W-1:0]                   profile_err_addr;
+  logic                                unused_profile_sbe;
+
+  assign unused_profile_sbe = profile_sbe[0];
+
+  bw_tbl_bank #(
+    .BANK    (BK_PROFILE),
+    .DEPTH   (PROFILE_ROWS),
+    .DATA_W  ($bits(bw_profile_t)),
+    .mop_t   (mop_t),
+    .rd_ret_t(rd_ret_t)
+  ) u_profile (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .init_i    (init_i),
+    .mop_i     (mop_i),
+    .mnt_go_i  (profile_go),
+    .lk_en_i   (profile_lk),
+    .lk_addr_i (profile_addr),
+    .rdata_o   (profile_rdata),
+    .sbe_o     (profile_sbe),
+    .dbe_o     (profile_dbe),
+    .done_o    (profile_done),
+    .rd_ret_o  (profile_ret),
+    .err_sbe_o (profile_err_sbe),
+    .err_dbe_o (profile_err_dbe),
+    .err_addr_o(profile_err_addr)
+  );
+
+  // ===========================================================================
+  // Stage 1: layer select, exception, keys, VRF access
+  // ===========================================================================
+
+  bw_profile_t            profile;
+  logic                   inner;
+  layer_t                 sel;
+  logic [EXC_W-1:0]       exc;
+  logic                   exc_inner;
+  logic                   has_ip;
+  logic                   key_ok;
+  logic                   swap;
+  keys_t                  keys_d;
+
+  assign profile = bw_profile_t'(profile_rdata[0]);
+  assign inner   = profile.inner_key && s1_vxlan;
+  assign sel     = inner ? s1_inner : s1_outer;
+  assign has_ip  = sel.ipv4 || sel.ipv6;
+  assign swap    = profile.sym_hash && (inner ? s1_swap_inner : s1_swap_outer);
+
+  // applied exception
+  always_comb begin
+    exc       = '0;
+    exc_inner = 1'b0;
+    if (s1_outer_exc != '0) begin
+      exc = s1_outer_exc;
+    end else if (inner && (s1_inner_exc != '0)) begin
+      exc       = s1_inner_exc;
+      exc_inner = 1'b1;
+    end
+  end
+
+  assign key_ok = s1_slot.hdr && (exc == '0);
+
+  // key bundle
+  always_comb begin
+    keys_d = '0;
+
+    keys_d.meta.port       = s1_port;
+    keys_d.meta.epoch      = s1_epoch;
+    keys_d.meta.exc        = exc;
+    keys_d.meta.exc_inner  = exc_inner;
+    keys_d.meta.exc_action = profile.exc_action;
+    keys_d.meta.def_action = profile.def_action;
+    keys_d.meta.def_qos    = profile.def_qos;
+    keys_d.meta.def_nh     = profile.def_nh;
+
+    keys_d.route_key.valid = key_ok && sel.dst_v && has_ip;
+    keys_d.route_key.ipv6  = sel.ipv6;
+    keys_d.route_key.vrf   = profile.vrf;
+    keys_d.route_key.dst   = sel.dst;
+    keys_d.host_key        = keys_d.route_key;
+
+    keys_d.flow_key.valid = key_ok && sel.src_v && sel.dst_v && sel.sport_v && sel.dport_v
+                            && sel.proto_v;
+    keys_d.flow_key.vrf   = profile.vrf;
+    keys_d.flow_key.ipv6  = sel.ipv6;
+    keys_d.flow_key.src   = sel.src;
+    keys_d.flow_key.dst   = sel.dst;
+    keys_d.flow_key.sport = sel.sport;
+    keys_d.flow_key.dport = sel.dport;
+    keys_d.flow_key.proto = sel.proto;
+
+    keys_d.acl_valid = key_ok && profile.acl_en;
+    keys_d.acl_table = profile.acl_table;
+
+    keys_d.acl_key.v[AF_SRC]      = sel.src_v;
+    keys_d.acl_key.src            = sel.src;
+    keys_d.acl_key.v[AF_DST]      = sel.dst_v;
+    keys_d.acl_key.dst            = sel.dst;
+    if (sel.icmp_v) begin
+      keys_d.acl_key.v[AF_SPORT]  = 1'b1;
+      keys_d.acl_key.sport        = {8'h00, sel.icmp_type};
+      keys_d.acl_key.v[AF_DPORT]  = 1'b1;
+      keys_d.acl_key.dport        = {8'h00, sel.icmp_code};
+    end else begin
+      keys_d.acl_key.v[AF_SPORT]  = sel.sport_v;
+      keys_d.acl_key.sport        = sel.sport;
+      keys_d.acl_key.v[AF_DPORT]  = sel.dport_v;
+      keys_d.acl_key.dport        = sel.dport;
+    end
+    keys_d.acl_key.v[AF_PROTO]    = sel.proto_v;
+    keys_d.acl_key.proto          = sel.proto;
+    keys_d.acl_key.v[AF_DSCP]     = sel.dscp_v;
+    keys_d.acl_key.dscp           = sel.dscp;
+    keys_d.acl_key.v[AF_TCPFLAGS] = sel.tcp_flags_v;
+    keys_d.acl_key.tcp_flags      = sel.tcp_flags;
+    keys_d.acl_key.v[AF_INPORT]   = 1'b1;
+    keys_d.acl_key.inport         = s1_port;
+    keys_d.acl_key.v[AF_FLAGS]    = has_ip;
+    keys_d.acl_key.flags          = {sel.ipv6, sel.is_frag};
+  end
+
+  // VRF access, only for headers that can fall back to a default route
+  logic                   vrf_go;
+  logic                   vrf_lk;
+  logic [VRF_AW:0]        vrf_addr;
+
+  assign vrf_go   = s1_slot.maint && s1_slot.mask[BK_VRF];
+  assign vrf_lk   = key_ok && has_ip;
+  assign vrf_addr = {s1_slot.version, profile.vrf[VRF_AW-1:0]};
+
+  // ===========================================================================
+  // Hash inputs
+  // ===========================================================================
+
+  logic [127:0]           rss_src;
+  logic [127:0]           rss_dst;
+  logic [15:0]            rss_sport;
+  logic [15:0]            rss_dport;
+  logic [31:0]            rss_ports;
+  logic [RSS_BITS-1:0]    rss_data;
+  logic [TKEY_W-1:0]      rss_key;
+  logic                   unused_rss_key;
+  logic [HOST_BITS-1:0]   host_data;
+  logic [FLOW_BITS-1:0]   flow_data;
+
+  assign rss_src   = swap ? sel.dst : sel.src;
+  assign rss_dst   = swap ? sel.src : sel.dst;
+  assign rss_sport = swap ? sel.dport : sel.sport;
+  assign rss_dport = swap ? sel.sport : sel.dport;
+  assign rss_ports = (sel.sport_v && sel.dport_v) ? {rss_sport, rss_dport} : '0;
+
+  always_comb begin
+    rss_data = '0;
+    if (sel.ipv6) begin
+      rss_data = {rss_src, rss_dst, rss_ports};
+    end else if (sel.ipv4) begin
+      rss_data[RSS_BITS-1-:96] = {rss_src[127:96], rss_dst[127:96], rss_ports};
+    end
+  end
+
+  // key byte 0 leads the bit stream
+  for (genvar k = 0; k < TKEY_BYTES; k++) begin : g_rss_key
+    assign rss_key[TKEY_W-1-8*k-:8] = tkey_i[8*k+:8];
+  end
+
+  // the last key bit would only meet a 289th input bit
+  assign unused_rss_key = rss_key[0];
+
+  assign host_data = {profile.vrf, sel.ipv6, sel.dst};
+  assign flow_data = FLOW_BITS'({profile.vrf, sel.ipv6, sel.src, sel.dst, sel.sport, sel.dport,
+                                 sel.proto});
+
+  // ===========================================================================
+  // Hash networks, stage 1 partial sums and stage 2 fold
+  // ===========================================================================
+
+  logic [HASH_W-1:0]      rss_hash;
+  logic [EM_HASH_W-1:0]   host_h0;
+  logic [EM_HASH_W-1:0]   host_h1;
+  logic [EM_HASH_W-1:0]   flow_h0;
+  logic [EM_HASH_W-1:0]   flow_h1;
+
+  bw_key_toeplitz #(
+    .IN_W (RSS_BITS),
+    .OUT_W(HASH_W),
+    .CHUNK(CHUNK)
+  ) u_rss (
+    .clk   (clk),
+    .data_i(rss_data),
+    .key_i (rss_key[TKEY_W-1-:RSS_KEY_W]),
+    .hash_o(rss_hash)
+  );
+
+  bw_key_crc #(
+    .POLY (CRC_POLY_H0),
+    .INIT (CRC_INIT),
+    .N    (HOST_BITS),
+    .OUT_W(EM_HASH_W),
+    .CHUNK(CHUNK)
+  ) u_host_h0 (
+    .clk   (clk),
+    .data_i(host_data),
+    .hash_o(host_h0)
+  );
+
+  bw_key_crc #(
+    .POLY (CRC_POLY_H1),
+    .INIT (CRC_INIT),
+    .N    (HOST_BITS),
+    .OUT_W(EM_HASH_W),
+    .CHUNK(CHUNK)
+  ) u_host_h1 (
+    .clk   (clk),
+    .data_i(host_data),
+    .hash_o(host_h1)
+  );
+
+  bw_key_crc #(
+    .POLY (CRC_POLY_H0),
+    .INIT (CRC_INIT),
+    .N    (FLOW_BITS),
+    .OUT_W(EM_HASH_W),
+    .CHUNK(CHUNK)
+  ) u_flow_h0 (
+    .clk   (clk),
+    .data_i(flow_data),
+    .hash_o(flow_h0)
+  );
+
+  bw_key_crc #(
+    .POLY (CRC_POLY_H1),
+    .INIT (CRC_INIT),
+    .N    (FLOW_BITS),
+    .OUT_W(EM_HASH_W),
+    .CHUNK(CHUNK)
+  ) u_flow_h1 (
+    .clk   (clk),
+    .data_i(flow_data),
+    .hash_o(flow_h1)
+  );
+
+  // ===========================================================================
+  // Stage 1 registers
+  // ===========================================================================
+
+  bw_slot_t               s2_slot;
+  keys_t                  s2_keys;
+  logic                   s2_profile_dbe;
+  logic                   s2_vrf_lk;
+  logic                   s2_ipv6;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s2_slot        <= '0;
+      s2_profile_dbe <= 1'b0;
+      s2_vrf_lk      <= 1'b0;
+    end else begin
+      s2_slot        <= s1_slot;
+      s2_profile_dbe <= s1_slot.hdr && profile_dbe[0];
+      s2_vrf_lk      <= vrf_lk;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s2_keys <= keys_d;
+    s2_ipv6 <= sel.ipv6;
+  end
+
+  // ===========================================================================
+  // VRF bank
+  // ===========================================================================
+
+  logic [0:0][$bits(bw_vrf_word_t)-1:0] vrf_rdata;
+  logic [0:0]                           vrf_sbe;
+  logic [0:0]                           vrf_dbe;
+  logic                                 vrf_done;
+  rd_ret_t                              vrf_ret;
+  logic                                 vrf_err_sbe;
+  logic                                 vrf_err_dbe;
+  logic [ADDR_W-1:0]                    vrf_err_addr;
+  logic                                 unused_vrf_sbe;
+
+  assign unused_vrf_sbe = vrf_sbe[0];
+
+  bw_tbl_bank #(
+    .BANK    (BK_VRF),
+    .DEPTH   (VRF_ROWS),
+    .DATA_W  ($bits(bw_vrf_word_t)),
+    .mop_t   (mop_t),
+    .rd_ret_t(rd_ret_t)
+  ) u_vrf (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .init_i    (init_i),
+    .mop_i     (mop_i),
+    .mnt_go_i  (vrf_go),
+    .lk_en_i   (vrf_lk),
+    .lk_addr_i (vrf_addr),
+    .rdata_o   (vrf_rdata),
+    .sbe_o     (vrf_sbe),
+    .dbe_o     (vrf_dbe),
+    .done_o    (vrf_done),
+    .rd_ret_o  (vrf_ret),
+    .err_sbe_o (vrf_err_sbe),
+    .err_dbe_o (vrf_err_dbe),
+    .err_addr_o(vrf_err_addr)
+  );
+
+  // ===========================================================================
+  // Stage 2: default route, error merge, output registers
+  // ===========================================================================
+
+  bw_vrf_word_t           vrf_word;
+  logic                   vrf_word_dbe;
+  keys_t                  keys_q;
+  bw_slot_t               s3_slot;
+
+  assign vrf_word     = bw_vrf_word_t'(vrf_rdata[0]);
+  assign vrf_word_dbe = s2_vrf_lk && vrf_dbe[0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s3_slot <= '0;
+    end else begin
+      s3_slot <= s2_slot;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    keys_q         <= s2_keys;
+    keys_q.host_h0 <= host_h0;
+    keys_q.host_h1 <= host_h1;
+    keys_q.flow_h0 <= flow_h0;
+    keys_q.flow_h1 <= flow_h1;
+
+    keys_q.meta.hash <= rss_hash;
+
+    if (!s2_vrf_lk) begin
+      keys_q.meta.vrf_default <= '0;
+    end else if (s2_ipv6) begin
+      keys_q.meta.vrf_default <= vrf_word.v6_default;
+    end else begin
+      keys_q.meta.vrf_default <= vrf_word.v4_default;
+    end
+
+    keys_q.meta.kb_dbe      <= s2_profile_dbe || vrf_word_dbe;
+    keys_q.meta.kb_dbe_bank <= s2_profile_dbe ? BK_PROFILE : (vrf_word_dbe ? BK_VRF : '0);
+  end
+
+  assign slot_o = s3_slot;
+  assign keys_o = keys_q;
+
+  // ===========================================================================
+  // Maintenance and ECC reporting
+  // ===========================================================================
+
+  always_comb begin
+    done_o             = '0;
+    done_o[BK_PROFILE] = profile_done;
+    done_o[BK_VRF]     = vrf_done;
+  end
+
+  assign rd_ret_o = profile_ret | vrf_ret;
+
+  bw_ecc_evt_t            ecc_evt_d;
+
+  always_comb begin
+    ecc_evt_d                 = '0;
+    ecc_evt_d.sbe[BK_PROFILE] = profile_err_sbe;
+    ecc_evt_d.dbe[BK_PROFILE] = profile_err_dbe;
+    ecc_evt_d.sbe[BK_VRF]     = vrf_err_sbe;
+    ecc_evt_d.dbe[BK_VRF]     = vrf_err_dbe;
+    if (profile_err_sbe || profile_err_dbe) begin
+      ecc_evt_d.bank = BK_PROFILE;
+      ecc_evt_d.addr = profile_err_addr;
+    end else begin
+      ecc_evt_d.bank = BK_VRF;
+      ecc_evt_d.addr = vrf_err_addr;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ecc_evt_o <= '0;
+    end else begin
+      ecc_evt_o <= ecc_evt_d;
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  initial begin
+    assert ((1 << PORT_AW) == CFG.ports)
+    else $fatal(1, "bw_key_build: port count %0d is not a power of two", CFG.ports);
+  end
+
+  property p_slot_kind;
+    @(posedge clk) disable iff (!rst_n) !(slot_i.hdr && slot_i.maint);
+  endproperty
+  a_slot_kind : assert property (p_slot_kind);
+
+  property p_exception_kills_keys;
+    @(posedge clk) disable iff (!rst_n)
+      slot_o.hdr && (keys_o.meta.exc != '0) |->
+        !keys_o.acl_valid && !keys_o.route_key.valid && !keys_o.host_key.valid
+        && !keys_o.flow_key.valid && !keys_o.meta.vrf_default.valid;
+  endproperty
+  a_exception_kills_keys : assert property (p_exception_kills_keys);
+
+  property p_keys_need_header;
+    @(posedge clk) disable iff (!rst_n)
+      !slot_o.hdr |-> !keys_o.acl_valid && !keys_o.route_key.valid && !keys_o.flow_key.valid;
+  endproperty
+  a_keys_need_header : assert property (p_keys_need_header);
+
+  property p_dbe_bank;
+    @(posedge clk) disable iff (!rst_n)
+      slot_o.hdr && keys_o.meta.kb_dbe |->
+        keys_o.meta.kb_dbe_bank inside {BK_PROFILE, BK_VRF};
+  endproperty
+  a_dbe_bank : assert property (p_dbe_bank);
+`endif
 
 endmodule
