@@ -3,30 +3,443 @@
 // =============================================================================
 
 module bw_ecmp #(
-  parameter bw_pkg::bw_cfg_t CFG = bw_pkg::BW_CFG_DEFAULT,
-  parameter type route_sel_t = bw_pkg::bw_route_sel_t,
-  parameter type ecmp_out_t = bw_pkg::bw_ecmp_out_t,
-  parameter type mop_t     = bw_pkg::bw_mop_t,
-  parameter type rd_ret_t  = bw_pkg::bw_rd_ret_t
+  parameter bw_pkg::bw_cfg_t CFG         = bw_pkg::BW_CFG_DEFAULT,
+  parameter type             route_sel_t = bw_pkg::bw_route_sel_t,
+  parameter type             ecmp_out_t  = bw_pkg::bw_ecmp_out_t,
+  parameter type             mop_t       = bw_pkg::bw_mop_t,
+  parameter type             rd_ret_t    = bw_pkg::bw_rd_ret_t
 ) (
-  input  logic                   clk,
-  input  logic                   rst_n,
-  input  bw_pkg::bw_init_t       init_i,
-  input  mop_t                   mop_i,
-  output logic [bw_pkg::BANKS-1:0] done_o,
-  output rd_ret_t                rd_ret_o,
-  output bw_pkg::bw_ecc_evt_t    ecc_evt_o,
-  input  bw_pkg::bw_slot_t       slot_i,
-  input  route_sel_t             route_i,
-  input  logic [bw_pkg::HASH_W-1:0] hash_i,
-  output bw_pkg::bw_slot_t       slot_o,
-  output ecmp_out_t              ecmp_o
+  input  logic                                     clk,
+  input  logic                                     rst_n,
+  input  bw_pkg::bw_init_t                         init_i,
+  input  mop_t                                     mop_i,
+  output logic                [ bw_pkg::BANKS-1:0] done_o,
+  output rd_ret_t                                  rd_ret_o,
+  output bw_pkg::bw_ecc_evt_t                      ecc_evt_o,
+  input  bw_pkg::bw_slot_t                         slot_i,
+  input  route_sel_t                               route_i,
+  input  logic                [bw_pkg::HASH_W-1:0] hash_i,
+  output bw_pkg::bw_slot_t                         slot_o,
+  output ecmp_out_t                                ecmp_o
 );
 
-  assign done_o = '0;
-  assign rd_ret_o = '0;
-  assign ecc_evt_o = '0;
-  assign slot_o = '0;
-  assign ecmp_o = '0;
+  import bw_pkg::*;
+
+  localparam int STAGES = (CFG.ecmp_members + ECMP_PER_STAGE - 1) / ECMP_PER_STAGE;
+  localparam int SLOTS = (CFG.ecmp_members < ECMP_PER_STAGE) ? CFG.ecmp_members : ECMP_PER_STAGE;
+  localparam int GROUP_AW = $clog2(CFG.ecmp_groups);
+  localparam int ROW_W = GROUP_AW + 1;
+  localparam int WORD_BITS = $bits(bw_member_word_t);
+  localparam int CANDS = ECMP_STAGES * ECMP_PER_STAGE;
+  localparam int LEVELS = $clog2(CANDS);
+  localparam int TIE_W = NH_W + 8;
+  localparam int RANK_W = 32 + TIE_W;
+  localparam int ROUTE_DELAY = LAT_ECMP - 1;
+  localparam logic [31:0] SEED_HASH = 32'h9E37_79B9;
+  localparam logic [31:0] SEED_MEMBER = 32'h7F4A_7C15;
+
+  typedef struct packed {
+    logic [RANK_W-1:0]   rank;   // {score, inverted {nh, replica}}
+    logic [MEMBER_W-1:0] index;
+  } cand_t;
+
+  function automatic logic [31:0] rotl(input logic [31:0] x, input int n);
+    return (x << n) | (x >> (32 - n));
+  endfunction
+
+  // ===========================================================================
+  // Member banks
+  // ===========================================================================
+
+  logic                                group_lk;
+  logic    [ ROW_W-1:0]                row;
+  logic    [STAGES-1:0][WORD_BITS-1:0] bank_data;
+  logic    [STAGES-1:0]                bank_sbe;
+  logic    [STAGES-1:0]                bank_dbe;
+  logic    [STAGES-1:0]                bank_done;
+  rd_ret_t [STAGES-1:0]                bank_ret;
+  logic    [STAGES-1:0]                bank_err_sbe;
+  logic    [STAGES-1:0]                bank_err_dbe;
+  logic    [STAGES-1:0][   ADDR_W-1:0] bank_err_addr;
+  logic                                unused_bank;
+
+  assign group_lk    = slot_i.hdr && route_i.route.valid && route_i.route.is_group && !init_i.active;
+  assign row         = {slot_i.version, route_i.route.id[GROUP_AW-1:0]};
+
+  // corrected silently, reported through the bank error events
+  assign unused_bank = ^bank_sbe;
+
+  for (genvar k = 0; k < STAGES; k++) begin : g_bank
+    bw_tbl_bank #(
+      .BANK    (int'(bk_ecmp(k))),
+      .DEPTH   (2 * CFG.ecmp_groups),
+      .DATA_W  (WORD_BITS),
+      .COLS    (1),
+      .mop_t   (mop_t),
+      .rd_ret_t(rd_ret_t)
+    ) u_bank (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .init_i    (init_i),
+      .mop_i     (mop_i),
+      .mnt_go_i  (slot_i.maint && slot_i.mask[bk_ecmp(k)]),
+      .lk_en_i   (group_lk),
+      .lk_addr_i (row),
+      .rdata_o   (bank_data[k]),
+      .sbe_o     (bank_sbe[k]),
+      .dbe_o     (bank_dbe[k]),
+      .done_o    (bank_done[k]),
+      .rd_ret_o  (bank_ret[k]),
+      .err_sbe_o (bank_err_sbe[k]),
+      .err_dbe_o (bank_err_dbe[k]),
+      .err_addr_o(bank_err_addr[k])
+    );
+  end
+
+  always_comb begin
+    done_o   = '0;
+    rd_ret_o = '0;
+    for (int k = 0; k < STAGES; k++) begin
+      done_o[bk_ecmp(k)] = bank_done[k];
+      rd_ret_o           = rd_ret_o | bank_ret[k];
+    end
+  end
+
+  // ===========================================================================
+  // Read stage
+  // ===========================================================================
+
+  logic                   lk_read;
+  logic       [     31:0] hash_read;
+  bw_member_t [CANDS-1:0] member_mix;
+  logic       [CANDS-1:0] valid_mix;
+  logic       [     31:0] seed_mix;
+  bw_err_t                dbe_read;
+  bw_err_t                dbe_mix;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lk_read <= 1'b0;
+    end else begin
+      lk_read <= group_lk;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    hash_read <= hash_i;
+  end
+
+  // lowest member bank with an uncorrectable word
+  always_comb begin
+    dbe_read = '0;
+    for (int k = STAGES - 1; k >= 0; k--) begin
+      if (bank_dbe[k]) begin
+        dbe_read.dbe  = lk_read;
+        dbe_read.bank = bk_ecmp(k);
+      end
+    end
+  end
+
+  // Members of a word with an uncorrectable error are dropped.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_mix <= '0;
+      dbe_mix   <= '0;
+    end else begin
+      valid_mix <= '0;
+      for (int k = 0; k < STAGES; k++) begin
+        for (int s = 0; s < SLOTS; s++) begin
+          valid_mix[k*ECMP_PER_STAGE+s] <= lk_read && !bank_dbe[k] &&
+            bank_data[k][s*$bits(bw_member_t)+$bits(bw_member_t)-1];
+        end
+      end
+      dbe_mix <= dbe_read;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    seed_mix   <= hash_read ^ SEED_HASH;
+    member_mix <= '0;
+    for (int k = 0; k < STAGES; k++) begin
+      for (int s = 0; s < SLOTS; s++) begin
+        member_mix[k*ECMP_PER_STAGE+s] <= bw_member_t'(bank_data[k][s*$bits(bw_member_t)+:$bits(bw_member_t)]);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Score, first add
+  // ===========================================================================
+
+  logic    [CANDS-1:0][     31:0] member_key;
+  logic    [CANDS-1:0][     31:0] sum_first;
+  logic    [CANDS-1:0]            valid_add;
+  logic    [CANDS-1:0][     31:0] a_add;
+  logic    [CANDS-1:0][     31:0] b_add;
+  logic    [CANDS-1:0][TIE_W-1:0] tie_add;
+  bw_err_t                        dbe_add;
+
+  always_comb begin
+    for (int c = 0; c < CANDS; c++) begin
+      member_key[c] = {member_mix[c].nh, member_mix[c].replica, 8'h00} ^ SEED_MEMBER;
+      sum_first[c]  = seed_mix + member_key[c];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_add <= '0;
+      dbe_add   <= '0;
+    end else begin
+      valid_add <= valid_mix;
+      dbe_add   <= dbe_mix;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < CANDS; c++) begin
+      a_add[c]   <= sum_first[c];
+      b_add[c]   <= rotl(member_key[c], 13) ^ sum_first[c];
+      tie_add[c] <= ~{member_mix[c].nh, member_mix[c].replica};
+    end
+  end
+
+  // ===========================================================================
+  // Score, second add
+  // ===========================================================================
+
+  logic    [CANDS-1:0][31:0] sum_second;
+  logic    [CANDS-1:0]       scored_valid;
+  cand_t   [CANDS-1:0]       scored;
+  bw_err_t                   dbe_scored;
+
+  always_comb begin
+    for (int c = 0; c < CANDS; c++) begin
+      sum_second[c] = rotl(a_add[c], 16) + b_add[c];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scored_valid <= '0;
+      dbe_scored   <= '0;
+    end else begin
+      scored_valid <= valid_add;
+      dbe_scored   <= dbe_add;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < CANDS; c++) begin
+      scored[c].rank  <= {sum_second[c] ^ rotl(b_add[c], 7), tie_add[c]};
+      scored[c].index <= MEMBER_W'(c);
+    end
+  end
+
+  // ===========================================================================
+  // Maximum tree
+  // ===========================================================================
+
+  // One pairwise level a cycle, the last one in the output stage. The left
+  // input always holds the lower member indices, so it keeps full ties.
+  for (genvar l = 0; l < LEVELS - 1; l++) begin : g_level
+    localparam int NODES = CANDS >> (l + 1);
+
+    logic  [2*NODES-1:0] valid_in;
+    cand_t [2*NODES-1:0] level_in;
+    logic  [  NODES-1:0] valid_out;
+    cand_t [  NODES-1:0] level_out;
+
+    if (l == 0) begin : g_first
+      assign valid_in = scored_valid;
+      assign level_in = scored;
+    end else begin : g_next
+      assign valid_in = g_level[l-1].valid_out;
+      assign level_in = g_level[l-1].level_out;
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        valid_out <= '0;
+      end else begin
+        for (int n = 0; n < NODES; n++) begin
+          valid_out[n] <= valid_in[2*n] || valid_in[2*n+1];
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      for (int n = 0; n < NODES; n++) begin
+        if (valid_in[2*n+1] && (!valid_in[2*n] || level_in[2*n+1].rank > level_in[2*n].rank)) begin
+          level_out[n] <= level_in[2*n+1];
+        end else begin
+          level_out[n] <= level_in[2*n];
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Route and error alignment
+  // ===========================================================================
+
+  localparam int DBE_TAIL = LEVELS - 1;
+
+  route_sel_t             route_late;
+  bw_pkg::bw_slot_t       slot_late;
+  bw_err_t                dbe_line       [DBE_TAIL];
+  bw_err_t                dbe_late;
+  logic             [1:0] finalist_valid;
+  cand_t            [1:0] finalists;
+  logic                   winner_valid;
+  cand_t                  winner;
+
+  bw_delay #(
+    .data_t(route_sel_t),
+    .CYCLES(ROUTE_DELAY)
+  ) u_route_delay (
+    .clk (clk),
+    .din (route_i),
+    .dout(route_late)
+  );
+
+  bw_slot_delay #(
+    .CYCLES(ROUTE_DELAY)
+  ) u_slot_delay (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .din  (slot_i),
+    .dout (slot_late)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < DBE_TAIL; i++) begin
+        dbe_line[i] <= '0;
+      end
+    end else begin
+      dbe_line[0] <= dbe_scored;
+      for (int i = 1; i < DBE_TAIL; i++) begin
+        dbe_line[i] <= dbe_line[i-1];
+      end
+    end
+  end
+
+  assign dbe_late       = dbe_line[DBE_TAIL-1];
+  assign finalist_valid = g_level[LEVELS-2].valid_out;
+  assign finalists      = g_level[LEVELS-2].level_out;
+  assign winner_valid   = |finalist_valid;
+
+  always_comb begin
+    winner = finalists[0];
+    if (finalist_valid[1] && (!finalist_valid[0] || finalists[1].rank > finalists[0].rank)) begin
+      winner = finalists[1];
+    end
+  end
+
+  // ===========================================================================
+  // Output
+  // ===========================================================================
+
+  logic      is_group;
+  ecmp_out_t result;
+
+  assign is_group = route_late.route.valid && route_late.route.is_group;
+
+  always_comb begin
+    result     = '0;
+    result.src = route_late.src;
+    if (is_group) begin
+      result.ecmp_v = 1'b1;
+      result.group  = route_late.route.id[GROUP_W-1:0];
+      if (winner_valid) begin
+        result.nh_v   = 1'b1;
+        result.nh     = ~winner.rank[8+:NH_W];
+        result.member = winner.index;
+      end
+    end else begin
+      result.nh_v = route_late.route.valid;
+      result.nh   = route_late.route.id;
+    end
+
+    result.err = route_late.err;
+    if (dbe_late.dbe && (!route_late.err.dbe || dbe_late.bank < route_late.err.bank)) begin
+      result.err = dbe_late;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ecmp_o <= '0;
+    end else if (slot_late.hdr) begin
+      ecmp_o <= result;
+    end else begin
+      ecmp_o <= '0;
+    end
+  end
+
+  bw_slot_delay #(
+    .CYCLES(1)
+  ) u_slot_out (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .din  (slot_late),
+    .dout (slot_o)
+  );
+
+  // ===========================================================================
+  // ECC events
+  // ===========================================================================
+
+  bw_ecc_evt_t evt;
+
+  always_comb begin
+    evt = '0;
+    for (int k = STAGES - 1; k >= 0; k--) begin
+      evt.sbe[bk_ecmp(k)] = bank_err_sbe[k];
+      evt.dbe[bk_ecmp(k)] = bank_err_dbe[k];
+      if (bank_err_sbe[k] || bank_err_dbe[k]) begin
+        evt.bank = bk_ecmp(k);
+        evt.addr = bank_err_addr[k];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ecc_evt_o <= '0;
+    end else begin
+      ecc_evt_o <= evt;
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  property p_hdr_xor_maint;
+    @(posedge clk) disable iff (!rst_n) !(slot_i.hdr && slot_i.maint);
+  endproperty
+  a_hdr_xor_maint :
+  assert property (p_hdr_xor_maint);
+
+  property p_member_needs_group;
+    @(posedge clk) disable iff (!rst_n) ecmp_o.nh_v && ecmp_o.ecmp_v |-> ecmp_o.member < MEMBER_W'(STAGES * ECMP_PER_STAGE);
+  endproperty
+  a_member_needs_group :
+  assert property (p_member_needs_group);
+
+  property p_no_valid_past_slots;
+    @(posedge clk) disable iff (!rst_n) ecmp_o.nh_v && ecmp_o.ecmp_v |-> int'(ecmp_o.member[2:0]) < SLOTS;
+  endproperty
+  a_no_valid_past_slots :
+  assert property (p_no_valid_past_slots);
+
+  initial begin
+    assert (CFG.ecmp_members >= 1 && CFG.ecmp_members <= CANDS)
+    else $fatal(1, "bw_ecmp: %0d members per group not supported", CFG.ecmp_members);
+  end
+`endif
 
 endmodule

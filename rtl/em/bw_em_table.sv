@@ -1,0 +1,292 @@
+// =============================================================================
+// bw_em_table.sv : one cuckoo table, two choice banks and stash
+// =============================================================================
+
+module bw_em_table #(
+  parameter  type entry_t    = bw_pkg::bw_em_host_t,
+  parameter  int  AW         = 7,
+  parameter  int  STASH      = 4,
+  parameter  int  BANK_C0    = int'(bw_pkg::BK_EM_H0),
+  parameter  int  BANK_C1    = int'(bw_pkg::BK_EM_H1),
+  parameter  int  BANK_STASH = int'(bw_pkg::BK_EM_HSTASH),
+  parameter  type mop_t      = bw_pkg::bw_mop_t,
+  parameter  type rd_ret_t   = bw_pkg::bw_rd_ret_t,
+  localparam int  ENTRY_W    = $bits(entry_t),
+  localparam int  ROUTE_W    = $bits(bw_pkg::bw_route_t),
+  localparam int  LIVE_W     = 2,
+  localparam int  KEY_W      = ENTRY_W - LIVE_W - ROUTE_W,
+  localparam int  SOURCES    = 3
+) (
+  input  logic                                                          clk,
+  input  logic                                                          rst_n,
+  input  bw_pkg::bw_init_t                                              init_i,
+  input  mop_t                                                          mop_i,
+  input  bw_pkg::bw_slot_t                                              slot_i,
+  input  logic                                                          lk_i,
+  input  logic              [            KEY_W-1:0]                     key_i,
+  input  logic              [bw_pkg::EM_HASH_W-1:0]                     h0_i,
+  input  logic              [bw_pkg::EM_HASH_W-1:0]                     h1_i,
+  output logic              [    bw_pkg::BANKS-1:0]                     done_o,
+  output rd_ret_t                                                       rd_ret_o,
+  output logic              [          SOURCES-1:0]                     err_sbe_o,
+  output logic              [          SOURCES-1:0]                     err_dbe_o,
+  output logic              [          SOURCES-1:0][bw_pkg::ADDR_W-1:0] err_addr_o,
+  output logic                                                          hit_o,
+  output bw_pkg::bw_route_t                                             route_o,
+  output logic              [          SOURCES-1:0]                     dbe_o
+);
+
+  import bw_pkg::*;
+
+  localparam int SRC_C0 = 0;
+  localparam int SRC_C1 = 1;
+  localparam int SRC_STASH = 2;
+  localparam int CANDS = 2 * EM_WAYS + STASH;
+  localparam int KEY_LO_W = KEY_W / 2;
+  localparam int KEY_HI_W = KEY_W - KEY_LO_W;
+
+  // ===========================================================================
+  // Access stage
+  // ===========================================================================
+
+  logic                               lk_en;
+  logic    [     AW-1:0]              bucket0;
+  logic    [     AW-1:0]              bucket1;
+  logic    [EM_WAYS-1:0][ENTRY_W-1:0] c0_data;
+  logic    [EM_WAYS-1:0][ENTRY_W-1:0] c1_data;
+  logic    [  STASH-1:0][ENTRY_W-1:0] stash_data;
+  logic    [EM_WAYS-1:0]              c0_sbe;
+  logic    [EM_WAYS-1:0]              c0_dbe;
+  logic    [EM_WAYS-1:0]              c1_sbe;
+  logic    [EM_WAYS-1:0]              c1_dbe;
+  logic    [  STASH-1:0]              stash_sbe;
+  logic    [  STASH-1:0]              stash_dbe;
+  logic    [SOURCES-1:0]              bank_done;
+  rd_ret_t [SOURCES-1:0]              bank_ret;
+  logic                               unused_sbe;
+
+  assign lk_en      = lk_i && !init_i.active;
+  assign bucket0    = h0_i[AW-1:0];
+  assign bucket1    = h1_i[AW-1:0];
+
+  // corrected silently, reported through the bank error events
+  assign unused_sbe = ^{c0_sbe, c1_sbe, stash_sbe, h0_i[EM_HASH_W-1:AW], h1_i[EM_HASH_W-1:AW], slot_i.hdr};
+
+  bw_tbl_bank #(
+    .BANK    (BANK_C0),
+    .DEPTH   (2 ** AW),
+    .DATA_W  (ENTRY_W),
+    .COLS    (EM_WAYS),
+    .mop_t   (mop_t),
+    .rd_ret_t(rd_ret_t)
+  ) u_choice0 (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .init_i    (init_i),
+    .mop_i     (mop_i),
+    .mnt_go_i  (slot_i.maint && slot_i.mask[BANK_C0]),
+    .lk_en_i   (lk_en),
+    .lk_addr_i (bucket0),
+    .rdata_o   (c0_data),
+    .sbe_o     (c0_sbe),
+    .dbe_o     (c0_dbe),
+    .done_o    (bank_done[SRC_C0]),
+    .rd_ret_o  (bank_ret[SRC_C0]),
+    .err_sbe_o (err_sbe_o[SRC_C0]),
+    .err_dbe_o (err_dbe_o[SRC_C0]),
+    .err_addr_o(err_addr_o[SRC_C0])
+  );
+
+  bw_tbl_bank #(
+    .BANK    (BANK_C1),
+    .DEPTH   (2 ** AW),
+    .DATA_W  (ENTRY_W),
+    .COLS    (EM_WAYS),
+    .mop_t   (mop_t),
+    .rd_ret_t(rd_ret_t)
+  ) u_choice1 (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .init_i    (init_i),
+    .mop_i     (mop_i),
+    .mnt_go_i  (slot_i.maint && slot_i.mask[BANK_C1]),
+    .lk_en_i   (lk_en),
+    .lk_addr_i (bucket1),
+    .rdata_o   (c1_data),
+    .sbe_o     (c1_sbe),
+    .dbe_o     (c1_dbe),
+    .done_o    (bank_done[SRC_C1]),
+    .rd_ret_o  (bank_ret[SRC_C1]),
+    .err_sbe_o (err_sbe_o[SRC_C1]),
+    .err_dbe_o (err_dbe_o[SRC_C1]),
+    .err_addr_o(err_addr_o[SRC_C1])
+  );
+
+  bw_em_stash #(
+    .BANK    (BANK_STASH),
+    .ENTRIES (STASH),
+    .DATA_W  (ENTRY_W),
+    .mop_t   (mop_t),
+    .rd_ret_t(rd_ret_t)
+  ) u_stash (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .init_i    (init_i),
+    .mop_i     (mop_i),
+    .mnt_go_i  (slot_i.maint && slot_i.mask[BANK_STASH]),
+    .lk_en_i   (lk_en),
+    .rdata_o   (stash_data),
+    .sbe_o     (stash_sbe),
+    .dbe_o     (stash_dbe),
+    .done_o    (bank_done[SRC_STASH]),
+    .rd_ret_o  (bank_ret[SRC_STASH]),
+    .err_sbe_o (err_sbe_o[SRC_STASH]),
+    .err_dbe_o (err_dbe_o[SRC_STASH]),
+    .err_addr_o(err_addr_o[SRC_STASH])
+  );
+
+  always_comb begin
+    done_o             = '0;
+    done_o[BANK_C0]    = bank_done[SRC_C0];
+    done_o[BANK_C1]    = bank_done[SRC_C1];
+    done_o[BANK_STASH] = bank_done[SRC_STASH];
+  end
+
+  assign rd_ret_o = bank_ret[SRC_C0] | bank_ret[SRC_C1] | bank_ret[SRC_STASH];
+
+  // ===========================================================================
+  // Read stage
+  // ===========================================================================
+
+  logic               lk_read;
+  logic               version_read;
+  logic   [KEY_W-1:0] key_read;
+  logic               lk_match;
+  logic               version_match;
+  logic   [KEY_W-1:0] key_match;
+  entry_t [CANDS-1:0] word_match;
+  logic   [CANDS-1:0] dbe_match;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lk_read  <= 1'b0;
+      lk_match <= 1'b0;
+    end else begin
+      lk_read  <= lk_en;
+      lk_match <= lk_read;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    version_read  <= slot_i.version;
+    key_read      <= key_i;
+    version_match <= version_read;
+    key_match     <= key_read;
+    for (int w = 0; w < EM_WAYS; w++) begin
+      word_match[w]         <= entry_t'(c0_data[w]);
+      word_match[EM_WAYS+w] <= entry_t'(c1_data[w]);
+    end
+    for (int s = 0; s < STASH; s++) begin
+      word_match[2*EM_WAYS+s] <= entry_t'(stash_data[s]);
+    end
+    dbe_match <= {stash_dbe, c1_dbe, c0_dbe};
+  end
+
+  // ===========================================================================
+  // Match stage
+  // ===========================================================================
+
+  // The key compare is split in two halves here and joined in the select
+  // stage to keep the flow key (over 300 bits) out of one cycle.
+  logic                  lk_select;
+  logic      [CANDS-1:0] eq_lo;
+  logic      [CANDS-1:0] eq_hi;
+  logic      [CANDS-1:0] usable;
+  bw_route_t [CANDS-1:0] route_select;
+  logic      [CANDS-1:0] dbe_select;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lk_select <= 1'b0;
+    end else begin
+      lk_select <= lk_match;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < CANDS; c++) begin
+      eq_lo[c]        <= word_match[c][ROUTE_W+:KEY_LO_W] == key_match[KEY_LO_W-1:0];
+      eq_hi[c]        <= word_match[c][ROUTE_W+KEY_LO_W+:KEY_HI_W] == key_match[KEY_W-1:KEY_LO_W];
+      usable[c]       <= word_match[c].live[version_match] && !dbe_match[c];
+      route_select[c] <= word_match[c].route;
+    end
+    dbe_select <= dbe_match;
+  end
+
+  // ===========================================================================
+  // Select stage
+  // ===========================================================================
+
+  logic      [CANDS-1:0] hits;
+  logic                  any_hit;
+  bw_route_t             first_route;
+
+  assign hits = eq_lo & eq_hi & usable;
+
+  // first hit in the order choice 0, choice 1, stash
+  always_comb begin
+    any_hit     = 1'b0;
+    first_route = '0;
+    for (int c = CANDS - 1; c >= 0; c--) begin
+      if (hits[c]) begin
+        any_hit     = 1'b1;
+        first_route = route_select[c];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hit_o <= 1'b0;
+      dbe_o <= '0;
+    end else begin
+      hit_o            <= lk_select && any_hit;
+      dbe_o[SRC_C0]    <= lk_select && (|dbe_select[0+:EM_WAYS]);
+      dbe_o[SRC_C1]    <= lk_select && (|dbe_select[EM_WAYS+:EM_WAYS]);
+      dbe_o[SRC_STASH] <= lk_select && (|dbe_select[2*EM_WAYS+:STASH]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    route_o <= first_route;
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  property p_lookup_not_maint;
+    @(posedge clk) disable iff (!rst_n) lk_i |-> !slot_i.maint;
+  endproperty
+  a_lookup_not_maint :
+  assert property (p_lookup_not_maint);
+
+  property p_hit_needs_lookup;
+    @(posedge clk) disable iff (!rst_n) hit_o |-> $past(
+      lk_en, 4
+    );
+  endproperty
+  a_hit_needs_lookup :
+  assert property (p_hit_needs_lookup);
+
+  property p_one_return;
+    @(posedge clk) disable iff (!rst_n) $onehot0(
+      {bank_ret[SRC_C0].valid, bank_ret[SRC_C1].valid, bank_ret[SRC_STASH].valid}
+    );
+  endproperty
+  a_one_return :
+  assert property (p_one_return);
+`endif
+
+endmodule
