@@ -19,6 +19,7 @@ rtl/lpm/bw_lpm.sv
 rtl/em/bw_em_stash.sv
 rtl/em/bw_em_table.sv
 rtl/em/bw_em.sv
+rtl/acl_walk/bw_acl_level.sv
 rtl/acl_walk/bw_acl_walk.sv
 rtl/acl_bucket/bw_acl_bucket.sv
 rtl/resolve/bw_route_sel.sv

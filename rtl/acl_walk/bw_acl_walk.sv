@@ -3,29 +3,302 @@
 // =============================================================================
 
 module bw_acl_walk #(
-  parameter bw_pkg::bw_cfg_t CFG = bw_pkg::BW_CFG_DEFAULT,
-  parameter type keys_t    = bw_pkg::bw_keys_t,
-  parameter type walk_out_t = bw_pkg::bw_walk_out_t,
-  parameter type mop_t     = bw_pkg::bw_mop_t,
-  parameter type rd_ret_t  = bw_pkg::bw_rd_ret_t
+    parameter bw_pkg::bw_cfg_t CFG        = bw_pkg::BW_CFG_DEFAULT,
+    parameter type             keys_t     = bw_pkg::bw_keys_t,
+    parameter type             walk_out_t = bw_pkg::bw_walk_out_t,
+    parameter type             mop_t      = bw_pkg::bw_mop_t,
+    parameter type             rd_ret_t   = bw_pkg::bw_rd_ret_t
 ) (
-  input  logic                   clk,
-  input  logic                   rst_n,
-  input  bw_pkg::bw_init_t       init_i,
-  input  mop_t                   mop_i,
-  output logic [bw_pkg::BANKS-1:0] done_o,
-  output rd_ret_t                rd_ret_o,
-  output bw_pkg::bw_ecc_evt_t    ecc_evt_o,
-  input  bw_pkg::bw_slot_t       slot_i,
-  input  keys_t                  keys_i,
-  output bw_pkg::bw_slot_t       slot_o,
-  output walk_out_t              walk_o
+    input  logic                                    clk,
+    input  logic                                    rst_n,
+    input  bw_pkg::bw_init_t                        init_i,
+    input  mop_t                                    mop_i,
+    output logic                [bw_pkg::BANKS-1:0] done_o,
+    output rd_ret_t                                 rd_ret_o,
+    output bw_pkg::bw_ecc_evt_t                     ecc_evt_o,
+    input  bw_pkg::bw_slot_t                        slot_i,
+    input  keys_t                                   keys_i,
+    output bw_pkg::bw_slot_t                        slot_o,
+    output walk_out_t                               walk_o
 );
 
-  assign done_o = '0;
-  assign rd_ret_o = '0;
-  assign ecc_evt_o = '0;
-  assign slot_o = '0;
-  assign walk_o = '0;
+  import bw_pkg::*;
+
+  localparam int TABLE_AW = $clog2(CFG.acl_tables);
+  localparam int ROOT_ROWS = 2 * CFG.acl_tables;
+  localparam int PTR_BITS = $bits(bw_acl_ptr_t);
+
+  // Levels 0 and 7 fold the hash index into the node read cycle. Level 0
+  // needs the cycle for the root read and level 7 for the output register.
+  function automatic bit level_fold(input int level);
+    return (level == 0) || (level == ACL_LEVELS - 1);
+  endfunction
+
+  function automatic int walk_cycles();
+    int cycles;
+    cycles = 2;
+    for (int k = 0; k < ACL_LEVELS; k++) begin
+      cycles += level_fold(k) ? 3 : 4;
+    end
+    return cycles;
+  endfunction
+
+  // ===========================================================================
+  // Root bank
+  // ===========================================================================
+
+  logic                   root_rd;
+  logic    [  TABLE_AW:0] root_row;
+  logic    [PTR_BITS-1:0] root_data;
+  logic                   root_sbe;
+  logic                   root_dbe;
+  logic                   root_done;
+  rd_ret_t                root_ret;
+  logic                   root_err_sbe;
+  logic                   root_err_dbe;
+  logic    [  ADDR_W-1:0] root_err_addr;
+
+  assign root_rd  = slot_i.hdr && keys_i.acl_valid && !init_i.active;
+  assign root_row = {slot_i.version, keys_i.acl_table[TABLE_AW-1:0]};
+
+  bw_tbl_bank #(
+      .BANK    (int'(BK_ACL_ROOT)),
+      .DEPTH   (ROOT_ROWS),
+      .DATA_W  (PTR_BITS),
+      .COLS    (1),
+      .mop_t   (mop_t),
+      .rd_ret_t(rd_ret_t)
+  ) u_root_bank (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .init_i    (init_i),
+      .mop_i     (mop_i),
+      .mnt_go_i  (slot_i.maint && slot_i.mask[BK_ACL_ROOT]),
+      .lk_en_i   (root_rd),
+      .lk_addr_i (root_row),
+      .rdata_o   (root_data),
+      .sbe_o     (root_sbe),
+      .dbe_o     (root_dbe),
+      .done_o    (root_done),
+      .rd_ret_o  (root_ret),
+      .err_sbe_o (root_err_sbe),
+      .err_dbe_o (root_err_dbe),
+      .err_addr_o(root_err_addr)
+  );
+
+  // ===========================================================================
+  // Root read with ECC
+  // ===========================================================================
+
+  bw_slot_t    slot_r;
+  bw_acl_key_t key_r;
+  logic        root_rd_r;
+  logic        root_bad;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_r    <= '0;
+      root_rd_r <= 1'b0;
+    end else begin
+      slot_r    <= slot_i;
+      root_rd_r <= root_rd;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    key_r <= keys_i.acl_key;
+  end
+
+  assign root_bad = root_rd_r && root_dbe;
+
+  // ===========================================================================
+  // Levels
+  // ===========================================================================
+
+  bw_slot_t    [  ACL_LEVELS:0]             level_slot;
+  bw_acl_key_t [  ACL_LEVELS:0]             level_key;
+  bw_err_t     [  ACL_LEVELS:0]             level_err;
+  bw_acl_ptr_t [  ACL_LEVELS:0]             level_ptr;
+
+  logic        [ACL_LEVELS-1:0]             node_done;
+  logic        [ACL_LEVELS-1:0]             hash_done;
+  rd_ret_t     [ACL_LEVELS-1:0]             level_ret;
+  logic        [ACL_LEVELS-1:0]             node_err_sbe;
+  logic        [ACL_LEVELS-1:0]             node_err_dbe;
+  logic        [ACL_LEVELS-1:0][ADDR_W-1:0] node_err_addr;
+  logic        [ACL_LEVELS-1:0]             hash_err_sbe;
+  logic        [ACL_LEVELS-1:0]             hash_err_dbe;
+  logic        [ACL_LEVELS-1:0][ADDR_W-1:0] hash_err_addr;
+
+  assign level_slot[0]     = slot_r;
+  assign level_key[0]      = key_r;
+  assign level_err[0].dbe  = root_bad;
+  assign level_err[0].bank = root_bad ? BK_ACL_ROOT : '0;
+  assign level_ptr[0]      = (root_rd_r && !root_bad) ? bw_acl_ptr_t'(root_data) : '0;
+
+  for (genvar k = 0; k < ACL_LEVELS; k++) begin : g_level
+    bw_acl_level #(
+        .CFG     (CFG),
+        .LEVEL   (k),
+        .FOLD    (level_fold(k)),
+        .mop_t   (mop_t),
+        .rd_ret_t(rd_ret_t)
+    ) u_level (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .init_i         (init_i),
+        .mop_i          (mop_i),
+        .node_done_o    (node_done[k]),
+        .hash_done_o    (hash_done[k]),
+        .rd_ret_o       (level_ret[k]),
+        .node_sbe_o     (node_err_sbe[k]),
+        .node_dbe_o     (node_err_dbe[k]),
+        .node_err_addr_o(node_err_addr[k]),
+        .hash_sbe_o     (hash_err_sbe[k]),
+        .hash_dbe_o     (hash_err_dbe[k]),
+        .hash_err_addr_o(hash_err_addr[k]),
+        .slot_i         (level_slot[k]),
+        .key_i          (level_key[k]),
+        .err_i          (level_err[k]),
+        .ptr_i          (level_ptr[k]),
+        .slot_o         (level_slot[k+1]),
+        .key_o          (level_key[k+1]),
+        .err_o          (level_err[k+1]),
+        .ptr_o          (level_ptr[k+1])
+    );
+  end
+
+  // ===========================================================================
+  // Output
+  // ===========================================================================
+
+  bw_acl_ptr_t             last_ptr;
+  logic                    last_hdr;
+  logic                    leaf_v_q;
+  bw_err_t                 err_q;
+  logic        [PTR_W-3:0] leaf_q;
+  bw_acl_key_t             key_q;
+
+  // a node pointer that survives the last level is treated as no leaf
+  assign last_ptr = level_ptr[ACL_LEVELS];
+  assign last_hdr = level_slot[ACL_LEVELS].hdr;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_o   <= '0;
+      leaf_v_q <= 1'b0;
+      err_q    <= '0;
+    end else begin
+      slot_o   <= level_slot[ACL_LEVELS];
+      leaf_v_q <= last_hdr && last_ptr.valid && last_ptr.leaf;
+      err_q    <= last_hdr ? level_err[ACL_LEVELS] : '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    leaf_q <= last_ptr.idx;
+    key_q  <= level_key[ACL_LEVELS];
+  end
+
+  always_comb begin
+    walk_o        = '0;
+    walk_o.leaf_v = leaf_v_q;
+    walk_o.leaf   = leaf_q;
+    walk_o.key    = key_q;
+    walk_o.err    = err_q;
+  end
+
+  // ===========================================================================
+  // Maintenance and error events
+  // ===========================================================================
+
+  always_comb begin
+    done_o              = '0;
+    done_o[BK_ACL_ROOT] = root_done;
+    rd_ret_o            = root_ret;
+    for (int k = 0; k < ACL_LEVELS; k++) begin
+      done_o[bk_acl_node(k)] = node_done[k];
+      done_o[bk_acl_hash(k)] = hash_done[k];
+      rd_ret_o               = rd_ret_o | level_ret[k];
+    end
+  end
+
+  bw_ecc_evt_t evt;
+
+  // root, then node banks, then hash banks is ascending bank order
+  always_comb begin
+    evt                  = '0;
+    evt.sbe[BK_ACL_ROOT] = root_err_sbe;
+    evt.dbe[BK_ACL_ROOT] = root_err_dbe;
+    for (int k = 0; k < ACL_LEVELS; k++) begin
+      evt.sbe[bk_acl_node(k)] = node_err_sbe[k];
+      evt.dbe[bk_acl_node(k)] = node_err_dbe[k];
+      evt.sbe[bk_acl_hash(k)] = hash_err_sbe[k];
+      evt.dbe[bk_acl_hash(k)] = hash_err_dbe[k];
+    end
+    for (int k = ACL_LEVELS - 1; k >= 0; k--) begin
+      if (hash_err_sbe[k] || hash_err_dbe[k]) begin
+        evt.bank = bk_acl_hash(k);
+        evt.addr = hash_err_addr[k];
+      end
+    end
+    for (int k = ACL_LEVELS - 1; k >= 0; k--) begin
+      if (node_err_sbe[k] || node_err_dbe[k]) begin
+        evt.bank = bk_acl_node(k);
+        evt.addr = node_err_addr[k];
+      end
+    end
+    if (root_err_sbe || root_err_dbe) begin
+      evt.bank = BK_ACL_ROOT;
+      evt.addr = root_err_addr;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ecc_evt_o <= '0;
+    end else begin
+      ecc_evt_o <= evt;
+    end
+  end
+
+  // corrected silently, reported through the bank error events
+  logic unused_root_sbe;
+  assign unused_root_sbe = root_sbe;
+
+  // the bundle carries the keys of every lookup
+  logic unused_keys;
+  assign unused_keys = ^keys_i;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  initial begin
+    assert (walk_cycles() == LAT_ACL_WALK)
+    else $fatal(1, "bw_acl_walk: %0d cycles against LAT_ACL_WALK %0d", walk_cycles(), LAT_ACL_WALK);
+    assert (ROOT_ROWS == 2 ** (TABLE_AW + 1))
+    else $fatal(1, "bw_acl_walk: acl_tables %0d is not a power of two", CFG.acl_tables);
+  end
+
+  property p_slot_kind;
+    @(posedge clk) disable iff (!rst_n) !(slot_i.hdr && slot_i.maint);
+  endproperty
+  a_slot_kind :
+  assert property (p_slot_kind);
+
+  property p_leaf_needs_header;
+    @(posedge clk) disable iff (!rst_n) leaf_v_q |-> slot_o.hdr && !err_q.dbe;
+  endproperty
+  a_leaf_needs_header :
+  assert property (p_leaf_needs_header);
+
+  property p_root_on_table;
+    @(posedge clk) disable iff (!rst_n) root_rd |-> int'(keys_i.acl_table) < CFG.acl_tables;
+  endproperty
+  a_root_on_table :
+  assert property (p_root_on_table);
+`endif
 
 endmodule
