@@ -11,6 +11,8 @@ rtl/ecc/bw_secded_enc.sv
 rtl/ecc/bw_secded_dec.sv
 rtl/ecc/bw_tbl_bank.sv
 rtl/ecc/bw_ecc.sv
+rtl/hdr_parse/bw_hdr_parse_pkg.sv
+rtl/hdr_parse/bw_hdr_step.sv
 rtl/hdr_parse/bw_hdr_parse.sv
 rtl/key_build/bw_key_crc.sv
 rtl/key_build/bw_key_toeplitz.sv
