@@ -96,12 +96,16 @@ module bw_ecmp #(
     );
   end
 
+  // A bank holds the fields of its last read while valid is low, so only a
+  // valid return may enter the OR.
   always_comb begin
     done_o   = '0;
     rd_ret_o = '0;
     for (int k = 0; k < STAGES; k++) begin
       done_o[bk_ecmp(k)] = bank_done[k];
-      rd_ret_o           = rd_ret_o | bank_ret[k];
+      if (bank_ret[k].valid) begin
+        rd_ret_o = rd_ret_o | bank_ret[k];
+      end
     end
   end
 
@@ -424,11 +428,11 @@ module bw_ecmp #(
   a_hdr_xor_maint :
   assert property (p_hdr_xor_maint);
 
-  property p_member_needs_group;
-    @(posedge clk) disable iff (!rst_n) ecmp_o.nh_v && ecmp_o.ecmp_v |-> ecmp_o.member < MEMBER_W'(STAGES * ECMP_PER_STAGE);
+  property p_member_in_range;
+    @(posedge clk) disable iff (!rst_n) ecmp_o.nh_v && ecmp_o.ecmp_v |-> int'(ecmp_o.member) < STAGES * ECMP_PER_STAGE;
   endproperty
-  a_member_needs_group :
-  assert property (p_member_needs_group);
+  a_member_in_range :
+  assert property (p_member_in_range);
 
   property p_no_valid_past_slots;
     @(posedge clk) disable iff (!rst_n) ecmp_o.nh_v && ecmp_o.ecmp_v |-> int'(ecmp_o.member[2:0]) < SLOTS;

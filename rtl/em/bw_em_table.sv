@@ -152,7 +152,16 @@ module bw_em_table #(
     done_o[BANK_STASH] = bank_done[SRC_STASH];
   end
 
-  assign rd_ret_o = bank_ret[SRC_C0] | bank_ret[SRC_C1] | bank_ret[SRC_STASH];
+  // A bank holds the fields of its last read while valid is low, so only a
+  // valid return may enter the OR.
+  always_comb begin
+    rd_ret_o = '0;
+    for (int b = 0; b < SOURCES; b++) begin
+      if (bank_ret[b].valid) begin
+        rd_ret_o = rd_ret_o | bank_ret[b];
+      end
+    end
+  end
 
   // ===========================================================================
   // Read stage

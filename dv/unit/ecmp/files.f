@@ -1,0 +1,11 @@
+rtl/pkg/bw_pkg.sv
+rtl/infra/bw_sim_pkg.sv
+rtl/infra/bw_sram_1rw.sv
+rtl/infra/bw_fifo.sv
+rtl/infra/bw_delay.sv
+rtl/infra/bw_slot_delay.sv
+rtl/ecc/bw_secded_enc.sv
+rtl/ecc/bw_secded_dec.sv
+rtl/ecc/bw_tbl_bank.sv
+rtl/ecmp/bw_ecmp.sv
+dv/unit/ecmp/tb_ecmp.sv
