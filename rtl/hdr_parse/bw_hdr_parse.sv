@@ -3,23 +3,23 @@
 // =============================================================================
 
 module bw_hdr_parse #(
-  parameter bw_pkg::bw_cfg_t CFG = bw_pkg::BW_CFG_DEFAULT,
-  parameter type beat_t    = bw_pkg::bw_beat_t,
-  parameter type parse_t   = bw_pkg::bw_parse_t
+    parameter bw_pkg::bw_cfg_t CFG = bw_pkg::BW_CFG_DEFAULT,
+    parameter type beat_t    = bw_pkg::bw_beat_t,
+    parameter type parse_t   = bw_pkg::bw_parse_t
 ) (
-  input  logic                   clk,
-  input  logic                   rst_n,
-  input  bw_pkg::bw_slot_t       slot_i,
-  input  beat_t                  beat_i,
-  output bw_pkg::bw_slot_t       slot_o,
-  output parse_t                 parse_o
+    input  logic             clk,
+    input  logic             rst_n,
+    input  bw_pkg::bw_slot_t slot_i,
+    input  beat_t            beat_i,
+    output bw_pkg::bw_slot_t slot_o,
+    output parse_t           parse_o
 );
 
   import bw_pkg::*;
   import bw_hdr_parse_pkg::*;
 
   localparam int ENTRY_STAGES = 1;
-  localparam int EXIT_STAGES  = 1;
+  localparam int EXIT_STAGES = 1;
 
   logic unused_cfg;
 
@@ -29,12 +29,12 @@ module bw_hdr_parse #(
   // Entry checks
   // ===========================================================================
 
-  logic [PRESENT_W-1:0] present;
-  logic [HDR_BYTES-1:0] keep_expect;
-  logic                 keep_bad;
-  logic                 mac_bad;
-  walk_t                walk_entry;
-  acc_t                 acc_entry;
+  logic  [PRESENT_W-1:0] present;
+  logic  [HDR_BYTES-1:0] keep_expect;
+  logic                  keep_bad;
+  logic                  mac_bad;
+  walk_t                 walk_entry;
+  acc_t                  acc_entry;
 
   assign present = (beat_i.user.pkt_len >= PKT_LEN_W'(HDR_BYTES))
                    ? PRESENT_W'(HDR_BYTES) : beat_i.user.pkt_len[PRESENT_W-1:0];
@@ -73,9 +73,9 @@ module bw_hdr_parse #(
   // Entry registers
   // ===========================================================================
 
-  walk_t            walk_q [MAX_STEPS+1];
-  acc_t             acc_q  [MAX_STEPS+1];
-  logic [HDR_W-1:0] win_q;
+  walk_t             walk_q[MAX_STEPS+1];
+  acc_t              acc_q [MAX_STEPS+1];
+  logic  [HDR_W-1:0] win_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -99,10 +99,10 @@ module bw_hdr_parse #(
   // ===========================================================================
 
   for (genvar s = 1; s <= MAX_STEPS; s++) begin : g_step
-    localparam int WIN_IN  = step_window(4'(s));
-    localparam int WIN_OUT = (s < MAX_STEPS) ? step_window(4'(s + 1)) : 1;
+    localparam int WIN_IN = step_window(4'(s));
+    localparam int WIN_OUT = step_window_out(4'(s));
 
-    logic [WIN_IN*8-1:0]  win_in;
+    logic [ WIN_IN*8-1:0] win_in;
     logic [WIN_OUT*8-1:0] win_out;
 
     if (s == 1) begin : g_first
@@ -112,16 +112,16 @@ module bw_hdr_parse #(
     end
 
     bw_hdr_step #(
-      .STEP(s)
+        .STEP(s)
     ) u_step (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .walk_i(walk_q[s-1]),
-      .win_i (win_in),
-      .acc_i (acc_q[s-1]),
-      .walk_o(walk_q[s]),
-      .win_o (win_out),
-      .acc_o (acc_q[s])
+        .clk   (clk),
+        .rst_n (rst_n),
+        .walk_i(walk_q[s-1]),
+        .win_i (win_in),
+        .acc_i (acc_q[s-1]),
+        .walk_o(walk_q[s]),
+        .win_o (win_out),
+        .acc_o (acc_q[s])
     );
   end
 
@@ -137,17 +137,17 @@ module bw_hdr_parse #(
   acc_t  acc_last;
   logic  unused_walk;
 
-  assign walk_last   = walk_q[MAX_STEPS];
-  assign acc_last    = acc_q[MAX_STEPS];
+  assign walk_last = walk_q[MAX_STEPS];
+  assign acc_last = acc_q[MAX_STEPS];
   assign unused_walk = ^{walk_last.active, walk_last.inner, walk_last.kind, walk_last.off,
                          walk_last.lim, walk_last.present, walk_last.first_more,
                          walk_last.ext_count};
 
-  logic                 result_hdr;
-  logic [EXC_W-1:0]     result_outer_exc;
-  logic [EXC_W-1:0]     result_inner_exc;
-  logic [3:0]           result_steps;
-  acc_t                 result_acc;
+  logic             result_hdr;
+  logic [EXC_W-1:0] result_outer_exc;
+  logic [EXC_W-1:0] result_inner_exc;
+  logic [      3:0] result_steps;
+  acc_t             result_acc;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -187,39 +187,42 @@ module bw_hdr_parse #(
   // ===========================================================================
 
   bw_slot_delay #(
-    .CYCLES(ENTRY_STAGES + MAX_STEPS + EXIT_STAGES)
+      .CYCLES(ENTRY_STAGES + MAX_STEPS + EXIT_STAGES)
   ) u_slot_delay (
-    .clk  (clk),
-    .rst_n(rst_n),
-    .din  (slot_i),
-    .dout (slot_o)
+      .clk  (clk),
+      .rst_n(rst_n),
+      .din  (slot_i),
+      .dout (slot_o)
   );
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
 
-`ifndef SYNTHESIS
-  initial begin
-    assert (ENTRY_STAGES + MAX_STEPS + EXIT_STAGES == LAT_PARSE)
-    else $fatal(1, "bw_hdr_parse: stage count does not match LAT_PARSE");
+  if (ENTRY_STAGES + MAX_STEPS + EXIT_STAGES != LAT_PARSE) begin : g_latency_check
+    $error("bw_hdr_parse: stage count does not match LAT_PARSE");
   end
 
-  a_slot_header : assert property (@(posedge clk) disable iff (!rst_n)
-    result_hdr == slot_o.hdr);
+`ifndef SYNTHESIS
+  a_slot_header :
+  assert property (@(posedge clk) disable iff (!rst_n) result_hdr == slot_o.hdr);
 
-  a_outer_stops_inner : assert property (@(posedge clk) disable iff (!rst_n)
+  a_outer_stops_inner :
+  assert property (@(posedge clk) disable iff (!rst_n)
     slot_o.hdr && parse_o.outer_exc != EXC_NONE |-> parse_o.inner_exc == EXC_NONE
                                                     && !parse_o.inner.etype_v);
 
-  a_inner_needs_vxlan : assert property (@(posedge clk) disable iff (!rst_n)
+  a_inner_needs_vxlan :
+  assert property (@(posedge clk) disable iff (!rst_n)
     slot_o.hdr && parse_o.inner.dmac_v |-> parse_o.outer.dport_v
                                            && parse_o.outer.dport == VXLAN_PORT);
 
-  a_step_budget : assert property (@(posedge clk) disable iff (!rst_n)
+  a_step_budget :
+  assert property (@(posedge clk) disable iff (!rst_n)
     slot_o.hdr |-> parse_o.steps <= 4'(MAX_STEPS));
 
-  a_l4_needs_ip : assert property (@(posedge clk) disable iff (!rst_n)
+  a_l4_needs_ip :
+  assert property (@(posedge clk) disable iff (!rst_n)
     slot_o.hdr && parse_o.outer.sport_v |-> parse_o.outer.ipv4 || parse_o.outer.ipv6);
 `endif
 

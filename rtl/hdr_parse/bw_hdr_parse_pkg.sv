@@ -10,12 +10,14 @@ package bw_hdr_parse_pkg;
   // Walk geometry
   // ===========================================================================
 
+  // verilog_format: off
   localparam int MAX_STEPS   = 8;
   localparam int OFF_W       = 12;   // header offset, up to 128 + 2048
   localparam int LIM_W       = 17;   // region end, up to 128 + 65535
   localparam int PRESENT_W   = 8;    // present bytes, 0 to 128
   localparam int HEAD_BYTES  = 40;   // bytes visible to the decoders
   localparam int MAX_EXT     = 4;    // IPv6 extension headers in one chain
+  // verilog_format: on
 
   // Lowest offset at which the header of step s (1 to 8) can start. Step s
   // keeps only the window bytes below 128 - STEP_MIN_OFF[s].
@@ -25,10 +27,16 @@ package bw_hdr_parse_pkg;
     return HDR_BYTES - STEP_MIN_OFF[step];
   endfunction
 
+  // window kept after a step, one unused byte after the last
+  function automatic int step_window_out(input logic [3:0] step);
+    return (step < 4'(MAX_STEPS)) ? step_window(step + 4'd1) : 1;
+  endfunction
+
   // ===========================================================================
   // Protocol constants
   // ===========================================================================
 
+  // verilog_format: off
   localparam logic [15:0] ETH_IPV4    = 16'h0800;
   localparam logic [15:0] ETH_IPV6    = 16'h86DD;
   localparam logic [15:0] TPID_CTAG   = 16'h8100;
@@ -59,6 +67,7 @@ package bw_hdr_parse_pkg;
   localparam int SIZE_UDP   = 8;
   localparam int SIZE_ICMP  = 4;
   localparam int SIZE_VXLAN = 8;
+  // verilog_format: on
 
   // ===========================================================================
   // Walk state
@@ -79,28 +88,28 @@ package bw_hdr_parse_pkg;
 
   // control part of a stage, reset
   typedef struct packed {
-    logic                  hdr;        // slot carries a header
-    logic                  active;     // a header is waiting for this step
-    logic                  inner;      // walking the VXLAN inner frame
-    kind_e                 kind;
-    logic [OFF_W-1:0]      off;        // absolute offset of the header
-    logic [LIM_W-1:0]      lim;        // end of the enclosing region
-    logic [PRESENT_W-1:0]  present;    // bytes marked by keep
-    logic                  first_more; // first fragment with more to follow
-    logic [2:0]            ext_count;  // extension headers in this chain
-    logic [3:0]            steps;
-    logic [EXC_W-1:0]      outer_exc;
-    logic [EXC_W-1:0]      inner_exc;
+    logic                 hdr;         // slot carries a header
+    logic                 active;      // a header is waiting for this step
+    logic                 inner;       // walking the VXLAN inner frame
+    kind_e                kind;
+    logic [OFF_W-1:0]     off;         // absolute offset of the header
+    logic [LIM_W-1:0]     lim;         // end of the enclosing region
+    logic [PRESENT_W-1:0] present;     // bytes marked by keep
+    logic                 first_more;  // first fragment with more to follow
+    logic [2:0]           ext_count;   // extension headers in this chain
+    logic [3:0]           steps;
+    logic [EXC_W-1:0]     outer_exc;
+    logic [EXC_W-1:0]     inner_exc;
   } walk_t;
 
   // extracted fields, not reset
   typedef struct packed {
-    bw_fields_t            outer;
-    logic                  vxlan_v;
-    logic [23:0]           vni;
-    bw_fields_t            inner;
-    logic [PORT_W-1:0]     port;
-    logic [PKT_LEN_W-1:0]  pkt_len;
+    bw_fields_t           outer;
+    logic                 vxlan_v;
+    logic [23:0]          vni;
+    bw_fields_t           inner;
+    logic [PORT_W-1:0]    port;
+    logic [PKT_LEN_W-1:0] pkt_len;
   } acc_t;
 
 endpackage

@@ -3,19 +3,18 @@
 // =============================================================================
 
 module bw_hdr_step #(
-  parameter int  STEP    = 1,
-  localparam int WIN_IN  = bw_hdr_parse_pkg::step_window(4'(STEP)),
-  localparam int WIN_OUT = (STEP < bw_hdr_parse_pkg::MAX_STEPS)
-                           ? bw_hdr_parse_pkg::step_window(4'(STEP + 1)) : 1
+    parameter int  STEP    = 1,
+    localparam int WIN_IN  = bw_hdr_parse_pkg::step_window(4'(STEP)),
+    localparam int WIN_OUT = bw_hdr_parse_pkg::step_window_out(4'(STEP))
 ) (
-  input  logic                    clk,
-  input  logic                    rst_n,
-  input  bw_hdr_parse_pkg::walk_t walk_i,
-  input  logic [WIN_IN*8-1:0]     win_i,
-  input  bw_hdr_parse_pkg::acc_t  acc_i,
-  output bw_hdr_parse_pkg::walk_t walk_o,
-  output logic [WIN_OUT*8-1:0]    win_o,
-  output bw_hdr_parse_pkg::acc_t  acc_o
+    input  logic                                    clk,
+    input  logic                                    rst_n,
+    input  bw_hdr_parse_pkg::walk_t                 walk_i,
+    input  logic                    [ WIN_IN*8-1:0] win_i,
+    input  bw_hdr_parse_pkg::acc_t                  acc_i,
+    output bw_hdr_parse_pkg::walk_t                 walk_o,
+    output logic                    [WIN_OUT*8-1:0] win_o,
+    output bw_hdr_parse_pkg::acc_t                  acc_o
 );
 
   import bw_pkg::*;
@@ -68,7 +67,7 @@ module bw_hdr_step #(
   logic        tag1;
   logic [15:0] l2_etype;
   logic        l2_etype_ok;
-  logic [4:0]  l2_size;
+  logic [ 4:0] l2_size;
 
   assign tag0 = ({hb[12], hb[13]} == TPID_STAG) || ({hb[12], hb[13]} == TPID_CTAG);
   assign tag1 = tag0 && ({hb[16], hb[17]} == TPID_CTAG);
@@ -92,13 +91,13 @@ module bw_hdr_step #(
   // IPv4
   // ===========================================================================
 
-  logic [3:0]  v4_version;
-  logic [3:0]  v4_ihl;
+  logic [ 3:0] v4_version;
+  logic [ 3:0] v4_ihl;
   logic [15:0] v4_total;
   logic        v4_mf;
   logic [12:0] v4_frag_off;
-  logic [7:0]  v4_proto;
-  logic [5:0]  v4_size_words;
+  logic [ 7:0] v4_proto;
+  logic [ 5:0] v4_size_words;
 
   assign v4_version    = hb[0][7:4];
   assign v4_ihl        = hb[0][3:0];
@@ -112,10 +111,10 @@ module bw_hdr_step #(
   // IPv6 base, extension and fragment headers
   // ===========================================================================
 
-  logic [3:0]  v6_version;
+  logic [ 3:0] v6_version;
   logic [15:0] v6_payload;
-  logic [7:0]  v6_next;
-  logic [7:0]  ext_next;
+  logic [ 7:0] v6_next;
+  logic [ 7:0] ext_next;
   logic [11:0] ext_size;
   logic [12:0] frag_off;
   logic        frag_more;
@@ -145,7 +144,7 @@ module bw_hdr_step #(
 
   logic [15:0] l4_sport;
   logic [15:0] l4_dport;
-  logic [3:0]  tcp_doff;
+  logic [ 3:0] tcp_doff;
   logic [15:0] udp_len;
   logic        vxlan_iflag;
 
@@ -310,8 +309,8 @@ module bw_hdr_step #(
   // ===========================================================================
 
   kind_e next_kind;
-  logic  proto_here;   // this header names the upper-layer protocol
-  logic  proto_known;
+  logic proto_here;  // this header names the upper-layer protocol
+  logic proto_known;
   logic [7:0] proto;
 
   always_comb begin
@@ -573,25 +572,30 @@ module bw_hdr_step #(
 
 `ifndef SYNTHESIS
   // header start inside the narrowed window
-  a_min_offset : assert property (@(posedge clk) disable iff (!rst_n)
+  a_min_offset :
+  assert property (@(posedge clk) disable iff (!rst_n)
     walk_i.active |-> walk_i.off >= OFF_W'(STEP_MIN_OFF[STEP]));
 
-  a_offset_present : assert property (@(posedge clk) disable iff (!rst_n)
+  a_offset_present :
+  assert property (@(posedge clk) disable iff (!rst_n)
     walk_i.active |-> walk_i.off <= OFF_W'(walk_i.present));
 
-  a_even_shift : assert property (@(posedge clk) disable iff (!rst_n)
-    walk_i.active |-> !size_full[0]);
+  a_even_shift :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_i.active |-> !size_full[0]);
 
-  a_active_header : assert property (@(posedge clk) disable iff (!rst_n)
+  a_active_header :
+  assert property (@(posedge clk) disable iff (!rst_n)
     walk_i.active |-> walk_i.hdr && walk_i.kind != KIND_NONE);
 
-  a_no_walk_after_exc : assert property (@(posedge clk) disable iff (!rst_n)
+  a_no_walk_after_exc :
+  assert property (@(posedge clk) disable iff (!rst_n)
     walk_i.active |-> walk_i.outer_exc == EXC_NONE && walk_i.inner_exc == EXC_NONE);
 
-  a_step_count : assert property (@(posedge clk) disable iff (!rst_n)
-    walk_i.steps <= 4'(STEP - 1));
+  a_step_count :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_i.steps <= 4'(STEP - 1));
 
-  a_chain_length : assert property (@(posedge clk) disable iff (!rst_n)
+  a_chain_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
     walk_i.active |-> walk_i.ext_count <= 3'(MAX_EXT));
 `endif
 

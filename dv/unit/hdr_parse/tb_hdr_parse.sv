@@ -6,19 +6,19 @@ module tb_hdr_parse;
 
   import bw_pkg::*;
 
-  localparam int FIELDS_W    = $bits(bw_fields_t);
-  localparam int LATENCY     = LAT_PARSE;
-  localparam int MAX_CASES   = 4096;
-  localparam int HISTORY     = 16;
-  localparam int WATCHDOG    = 2_000_000;
-  localparam int NO_HOLE     = 255;
-  localparam int MIN_ETH     = 14;
-  localparam int MIN_V4      = 34;
-  localparam int MIN_V6      = 54;
-  localparam int MIN_ICMP    = 38;
-  localparam int MIN_UDP     = 42;
-  localparam int MIN_VXLAN   = 50;
-  localparam int MIN_INNER   = 64;
+  localparam int FIELDS_W = $bits(bw_fields_t);
+  localparam int LATENCY = LAT_PARSE;
+  localparam int MAX_CASES = 4096;
+  localparam int HISTORY = 16;
+  localparam int WATCHDOG = 2_000_000;
+  localparam int NO_HOLE = 255;
+  localparam int MIN_ETH = 14;
+  localparam int MIN_V4 = 34;
+  localparam int MIN_V6 = 54;
+  localparam int MIN_ICMP = 38;
+  localparam int MIN_UDP = 42;
+  localparam int MIN_VXLAN = 50;
+  localparam int MIN_INNER = 64;
   localparam int MIN_INNER_IP = 84;
 
   // ===========================================================================
@@ -35,16 +35,16 @@ module tb_hdr_parse;
   always #5 clk = ~clk;
 
   bw_hdr_parse #(
-    .CFG    (BW_CFG_DEFAULT),
-    .beat_t (bw_beat_t),
-    .parse_t(bw_parse_t)
+      .CFG    (BW_CFG_DEFAULT),
+      .beat_t (bw_beat_t),
+      .parse_t(bw_parse_t)
   ) dut (
-    .clk    (clk),
-    .rst_n  (rst_n),
-    .slot_i (slot_i),
-    .beat_i (beat_i),
-    .slot_o (slot_o),
-    .parse_o(parse_o)
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .slot_i (slot_i),
+      .beat_i (beat_i),
+      .slot_o (slot_o),
+      .parse_o(parse_o)
   );
 
   // ===========================================================================
@@ -66,61 +66,78 @@ module tb_hdr_parse;
   int    num_cases;
 
   task automatic load_corpus(input string path);
-    int                  fd;
-    int                  got;
-    string               line;
-    int                  port;
-    int                  pkt_len;
-    int                  mac_err;
-    int                  keep_count;
-    int                  keep_hole;
-    logic [HDR_W-1:0]    data;
-    int                  outer_exc;
-    int                  inner_exc;
-    int                  steps;
-    int                  vxlan_v;
-    logic [23:0]         vni;
-    logic [FIELDS_W-1:0] outer;
-    logic [FIELDS_W-1:0] inner;
-    string               name;
+    int                   fd;
+    int                   got;
+    string                line;
+    int                   port;
+    int                   pkt_len;
+    int                   mac_err;
+    int                   keep_count;
+    int                   keep_hole;
+    logic  [   HDR_W-1:0] data;
+    int                   outer_exc;
+    int                   inner_exc;
+    int                   steps;
+    int                   vxlan_v;
+    logic  [        23:0] vni;
+    logic  [FIELDS_W-1:0] outer;
+    logic  [FIELDS_W-1:0] inner;
+    string                name;
 
     fd = $fopen(path, "r");
     if (fd == 0) begin
       $fatal(1, "cannot open corpus %s", path);
     end
     num_cases = 0;
-    while (!$feof(fd)) begin
+    while (!$feof(
+        fd
+    )) begin
       line = "";
       got  = $fgets(line, fd);
       if (got == 0 || line.len() < 2 || line[0] == "#") begin
         continue;
       end
-      got = $sscanf(line, "%d %d %d %d %d %h %d %d %d %d %h %h %h %s", port, pkt_len, mac_err,
-                    keep_count, keep_hole, data, outer_exc, inner_exc, steps, vxlan_v, vni,
-                    outer, inner, name);
+      got = $sscanf(
+          line,
+          "%d %d %d %d %d %h %d %d %d %d %h %h %h %s",
+          port,
+          pkt_len,
+          mac_err,
+          keep_count,
+          keep_hole,
+          data,
+          outer_exc,
+          inner_exc,
+          steps,
+          vxlan_v,
+          vni,
+          outer,
+          inner,
+          name
+      );
       if (got != 14) begin
         $fatal(1, "corpus line %0d malformed (%0d items)", num_cases + 1, got);
       end
       if (num_cases == MAX_CASES) begin
         $fatal(1, "corpus larger than %0d headers", MAX_CASES);
       end
-      cases[num_cases].port              = PORT_W'(port);
-      cases[num_cases].pkt_len           = PKT_LEN_W'(pkt_len);
-      cases[num_cases].mac_err           = MAC_ERR_W'(mac_err);
-      cases[num_cases].keep_count        = keep_count;
-      cases[num_cases].keep_hole         = keep_hole;
-      cases[num_cases].data              = data;
-      cases[num_cases].expected            = '0;
-      cases[num_cases].expected.outer      = outer;
-      cases[num_cases].expected.inner      = inner;
-      cases[num_cases].expected.vxlan_v    = vxlan_v[0];
-      cases[num_cases].expected.vni        = vni;
-      cases[num_cases].expected.outer_exc  = EXC_W'(outer_exc);
-      cases[num_cases].expected.inner_exc  = EXC_W'(inner_exc);
-      cases[num_cases].expected.steps      = 4'(steps);
-      cases[num_cases].expected.port       = PORT_W'(port);
-      cases[num_cases].expected.pkt_len    = PKT_LEN_W'(pkt_len);
-      cases[num_cases].name              = name;
+      cases[num_cases].port               = PORT_W'(port);
+      cases[num_cases].pkt_len            = PKT_LEN_W'(pkt_len);
+      cases[num_cases].mac_err            = MAC_ERR_W'(mac_err);
+      cases[num_cases].keep_count         = keep_count;
+      cases[num_cases].keep_hole          = keep_hole;
+      cases[num_cases].data               = data;
+      cases[num_cases].expected           = '0;
+      cases[num_cases].expected.outer     = outer;
+      cases[num_cases].expected.inner     = inner;
+      cases[num_cases].expected.vxlan_v   = vxlan_v[0];
+      cases[num_cases].expected.vni       = vni;
+      cases[num_cases].expected.outer_exc = EXC_W'(outer_exc);
+      cases[num_cases].expected.inner_exc = EXC_W'(inner_exc);
+      cases[num_cases].expected.steps     = 4'(steps);
+      cases[num_cases].expected.port      = PORT_W'(port);
+      cases[num_cases].expected.pkt_len   = PKT_LEN_W'(pkt_len);
+      cases[num_cases].name               = name;
       num_cases++;
     end
     $fclose(fd);
@@ -150,9 +167,8 @@ module tb_hdr_parse;
   endfunction
 
   // bytes neither marked by keep nor below the packet length carry garbage
-  function automatic logic [HDR_W-1:0] fill_absent(input logic [HDR_W-1:0] data,
-                                                   input logic [HDR_BYTES-1:0] keep,
-                                                   input int pkt_len);
+  function automatic logic [HDR_W-1:0] fill_absent(
+      input logic [HDR_W-1:0] data, input logic [HDR_BYTES-1:0] keep, input int pkt_len);
     logic [HDR_W-1:0] result;
     result = data;
     for (int i = 0; i < HDR_BYTES; i++) begin
@@ -188,23 +204,126 @@ module tb_hdr_parse;
 
   task automatic compare_fields(input string name, input string side, input bw_fields_t got,
                                 input bw_fields_t exp);
-    if (got.dmac_v !== exp.dmac_v || got.dmac !== exp.dmac) $error("%s %s dmac %0d/%h exp %0d/%h", name, side, got.dmac_v, got.dmac, exp.dmac_v, exp.dmac);
-    if (got.smac_v !== exp.smac_v || got.smac !== exp.smac) $error("%s %s smac %0d/%h exp %0d/%h", name, side, got.smac_v, got.smac, exp.smac_v, exp.smac);
-    if (got.vlan0_v !== exp.vlan0_v || got.vlan0_tci !== exp.vlan0_tci) $error("%s %s vlan0 %0d/%h exp %0d/%h", name, side, got.vlan0_v, got.vlan0_tci, exp.vlan0_v, exp.vlan0_tci);
-    if (got.vlan1_v !== exp.vlan1_v || got.vlan1_tci !== exp.vlan1_tci) $error("%s %s vlan1 %0d/%h exp %0d/%h", name, side, got.vlan1_v, got.vlan1_tci, exp.vlan1_v, exp.vlan1_tci);
-    if (got.etype_v !== exp.etype_v || got.etype !== exp.etype) $error("%s %s etype %0d/%h exp %0d/%h", name, side, got.etype_v, got.etype, exp.etype_v, exp.etype);
-    if (got.ipv4 !== exp.ipv4 || got.ipv6 !== exp.ipv6) $error("%s %s ipv4/ipv6 %0d/%0d exp %0d/%0d", name, side, got.ipv4, got.ipv6, exp.ipv4, exp.ipv6);
-    if (got.src_v !== exp.src_v || got.src !== exp.src) $error("%s %s src %0d/%h exp %0d/%h", name, side, got.src_v, got.src, exp.src_v, exp.src);
-    if (got.dst_v !== exp.dst_v || got.dst !== exp.dst) $error("%s %s dst %0d/%h exp %0d/%h", name, side, got.dst_v, got.dst, exp.dst_v, exp.dst);
-    if (got.proto_v !== exp.proto_v || got.proto !== exp.proto) $error("%s %s proto %0d/%0d exp %0d/%0d", name, side, got.proto_v, got.proto, exp.proto_v, exp.proto);
-    if (got.dscp_v !== exp.dscp_v || got.dscp !== exp.dscp) $error("%s %s dscp %0d/%h exp %0d/%h", name, side, got.dscp_v, got.dscp, exp.dscp_v, exp.dscp);
-    if (got.ttl_v !== exp.ttl_v || got.ttl !== exp.ttl) $error("%s %s ttl %0d/%0d exp %0d/%0d", name, side, got.ttl_v, got.ttl, exp.ttl_v, exp.ttl);
-    if (got.frag_v !== exp.frag_v || got.is_frag !== exp.is_frag || got.frag_off !== exp.frag_off || got.frag_mf !== exp.frag_mf) $error("%s %s frag %0d/%0d/%0d/%0d exp %0d/%0d/%0d/%0d", name, side, got.frag_v, got.is_frag, got.frag_off, got.frag_mf, exp.frag_v, exp.is_frag, exp.frag_off, exp.frag_mf);
-    if (got.ext_count !== exp.ext_count) $error("%s %s ext_count %0d exp %0d", name, side, got.ext_count, exp.ext_count);
-    if (got.sport_v !== exp.sport_v || got.sport !== exp.sport) $error("%s %s sport %0d/%0d exp %0d/%0d", name, side, got.sport_v, got.sport, exp.sport_v, exp.sport);
-    if (got.dport_v !== exp.dport_v || got.dport !== exp.dport) $error("%s %s dport %0d/%0d exp %0d/%0d", name, side, got.dport_v, got.dport, exp.dport_v, exp.dport);
-    if (got.tcp_flags_v !== exp.tcp_flags_v || got.tcp_flags !== exp.tcp_flags) $error("%s %s tcp_flags %0d/%h exp %0d/%h", name, side, got.tcp_flags_v, got.tcp_flags, exp.tcp_flags_v, exp.tcp_flags);
-    if (got.icmp_v !== exp.icmp_v || got.icmp_type !== exp.icmp_type || got.icmp_code !== exp.icmp_code) $error("%s %s icmp %0d/%0d/%0d exp %0d/%0d/%0d", name, side, got.icmp_v, got.icmp_type, got.icmp_code, exp.icmp_v, exp.icmp_type, exp.icmp_code);
+    if (got.dmac_v !== exp.dmac_v || got.dmac !== exp.dmac)
+      $error(
+          "%s %s dmac %0d/%h exp %0d/%h", name, side, got.dmac_v, got.dmac, exp.dmac_v, exp.dmac
+      );
+    if (got.smac_v !== exp.smac_v || got.smac !== exp.smac)
+      $error(
+          "%s %s smac %0d/%h exp %0d/%h", name, side, got.smac_v, got.smac, exp.smac_v, exp.smac
+      );
+    if (got.vlan0_v !== exp.vlan0_v || got.vlan0_tci !== exp.vlan0_tci)
+      $error(
+          "%s %s vlan0 %0d/%h exp %0d/%h",
+          name,
+          side,
+          got.vlan0_v,
+          got.vlan0_tci,
+          exp.vlan0_v,
+          exp.vlan0_tci
+      );
+    if (got.vlan1_v !== exp.vlan1_v || got.vlan1_tci !== exp.vlan1_tci)
+      $error(
+          "%s %s vlan1 %0d/%h exp %0d/%h",
+          name,
+          side,
+          got.vlan1_v,
+          got.vlan1_tci,
+          exp.vlan1_v,
+          exp.vlan1_tci
+      );
+    if (got.etype_v !== exp.etype_v || got.etype !== exp.etype)
+      $error(
+          "%s %s etype %0d/%h exp %0d/%h",
+          name,
+          side,
+          got.etype_v,
+          got.etype,
+          exp.etype_v,
+          exp.etype
+      );
+    if (got.ipv4 !== exp.ipv4 || got.ipv6 !== exp.ipv6)
+      $error(
+          "%s %s ipv4/ipv6 %0d/%0d exp %0d/%0d", name, side, got.ipv4, got.ipv6, exp.ipv4, exp.ipv6
+      );
+    if (got.src_v !== exp.src_v || got.src !== exp.src)
+      $error("%s %s src %0d/%h exp %0d/%h", name, side, got.src_v, got.src, exp.src_v, exp.src);
+    if (got.dst_v !== exp.dst_v || got.dst !== exp.dst)
+      $error("%s %s dst %0d/%h exp %0d/%h", name, side, got.dst_v, got.dst, exp.dst_v, exp.dst);
+    if (got.proto_v !== exp.proto_v || got.proto !== exp.proto)
+      $error(
+          "%s %s proto %0d/%0d exp %0d/%0d",
+          name,
+          side,
+          got.proto_v,
+          got.proto,
+          exp.proto_v,
+          exp.proto
+      );
+    if (got.dscp_v !== exp.dscp_v || got.dscp !== exp.dscp)
+      $error(
+          "%s %s dscp %0d/%h exp %0d/%h", name, side, got.dscp_v, got.dscp, exp.dscp_v, exp.dscp
+      );
+    if (got.ttl_v !== exp.ttl_v || got.ttl !== exp.ttl)
+      $error("%s %s ttl %0d/%0d exp %0d/%0d", name, side, got.ttl_v, got.ttl, exp.ttl_v, exp.ttl);
+    if (got.frag_v !== exp.frag_v || got.is_frag !== exp.is_frag || got.frag_off !== exp.frag_off || got.frag_mf !== exp.frag_mf)
+      $error(
+          "%s %s frag %0d/%0d/%0d/%0d exp %0d/%0d/%0d/%0d",
+          name,
+          side,
+          got.frag_v,
+          got.is_frag,
+          got.frag_off,
+          got.frag_mf,
+          exp.frag_v,
+          exp.is_frag,
+          exp.frag_off,
+          exp.frag_mf
+      );
+    if (got.ext_count !== exp.ext_count)
+      $error("%s %s ext_count %0d exp %0d", name, side, got.ext_count, exp.ext_count);
+    if (got.sport_v !== exp.sport_v || got.sport !== exp.sport)
+      $error(
+          "%s %s sport %0d/%0d exp %0d/%0d",
+          name,
+          side,
+          got.sport_v,
+          got.sport,
+          exp.sport_v,
+          exp.sport
+      );
+    if (got.dport_v !== exp.dport_v || got.dport !== exp.dport)
+      $error(
+          "%s %s dport %0d/%0d exp %0d/%0d",
+          name,
+          side,
+          got.dport_v,
+          got.dport,
+          exp.dport_v,
+          exp.dport
+      );
+    if (got.tcp_flags_v !== exp.tcp_flags_v || got.tcp_flags !== exp.tcp_flags)
+      $error(
+          "%s %s tcp_flags %0d/%h exp %0d/%h",
+          name,
+          side,
+          got.tcp_flags_v,
+          got.tcp_flags,
+          exp.tcp_flags_v,
+          exp.tcp_flags
+      );
+    if (got.icmp_v !== exp.icmp_v || got.icmp_type !== exp.icmp_type || got.icmp_code !== exp.icmp_code)
+      $error(
+          "%s %s icmp %0d/%0d/%0d exp %0d/%0d/%0d",
+          name,
+          side,
+          got.icmp_v,
+          got.icmp_type,
+          got.icmp_code,
+          exp.icmp_v,
+          exp.icmp_type,
+          exp.icmp_code
+      );
   endtask
 
   task automatic compare_result(input string name, input bw_parse_t got, input bw_parse_t exp);
@@ -214,11 +333,17 @@ module tb_hdr_parse;
     errors++;
     compare_fields(name, "outer", got.outer, exp.outer);
     compare_fields(name, "inner", got.inner, exp.inner);
-    if (got.vxlan_v !== exp.vxlan_v || got.vni !== exp.vni) $error("%s vxlan %0d/%h exp %0d/%h", name, got.vxlan_v, got.vni, exp.vxlan_v, exp.vni);
-    if (got.outer_exc !== exp.outer_exc) $error("%s outer_exc %0d exp %0d", name, got.outer_exc, exp.outer_exc);
-    if (got.inner_exc !== exp.inner_exc) $error("%s inner_exc %0d exp %0d", name, got.inner_exc, exp.inner_exc);
+    if (got.vxlan_v !== exp.vxlan_v || got.vni !== exp.vni)
+      $error("%s vxlan %0d/%h exp %0d/%h", name, got.vxlan_v, got.vni, exp.vxlan_v, exp.vni);
+    if (got.outer_exc !== exp.outer_exc)
+      $error("%s outer_exc %0d exp %0d", name, got.outer_exc, exp.outer_exc);
+    if (got.inner_exc !== exp.inner_exc)
+      $error("%s inner_exc %0d exp %0d", name, got.inner_exc, exp.inner_exc);
     if (got.steps !== exp.steps) $error("%s steps %0d exp %0d", name, got.steps, exp.steps);
-    if (got.port !== exp.port || got.pkt_len !== exp.pkt_len) $error("%s port/pkt_len %0d/%0d exp %0d/%0d", name, got.port, got.pkt_len, exp.port, exp.pkt_len);
+    if (got.port !== exp.port || got.pkt_len !== exp.pkt_len)
+      $error(
+          "%s port/pkt_len %0d/%0d exp %0d/%0d", name, got.port, got.pkt_len, exp.port, exp.pkt_len
+      );
   endtask
 
   function automatic logic any_valid(input bw_fields_t f);
@@ -233,7 +358,7 @@ module tb_hdr_parse;
 
   // Invariants that hold for any input, random bytes included.
   task automatic check_structure(input string name, input bw_parse_t got, input bw_beat_t beat);
-    int present;
+    int   present;
     logic keep_ok;
     present = (int'(beat.user.pkt_len) > HDR_BYTES) ? HDR_BYTES : int'(beat.user.pkt_len);
     keep_ok = beat.keep == keep_mask(present, NO_HOLE);
@@ -253,7 +378,11 @@ module tb_hdr_parse;
     end
     if (beat.user.mac_err != '0 || !keep_ok) begin
       if (got.outer_exc !== ((beat.user.mac_err != '0) ? EXC_W'(EXC_MAC) : EXC_W'(EXC_KEEP))
-          || got.steps != '0 || any_valid(got.outer) || any_valid(got.inner) || got.vxlan_v) begin
+          || got.steps != '0 || any_valid(
+              got.outer
+          ) || any_valid(
+              got.inner
+          ) || got.vxlan_v) begin
         errors++;
         $error("%s MAC or keep error not applied first", name);
       end
@@ -262,8 +391,10 @@ module tb_hdr_parse;
       errors++;
       $error("%s inner walk after an outer exception", name);
     end
-    if ((any_valid(got.inner) || got.vxlan_v || got.inner_exc != '0)
-        && !(got.outer.dport_v && got.outer.dport == 16'd4789)) begin
+    if ((any_valid(
+            got.inner
+        ) || got.vxlan_v || got.inner_exc != '0) &&
+            !(got.outer.dport_v && got.outer.dport == 16'd4789)) begin
       errors++;
       $error("%s inner result without VXLAN", name);
     end
@@ -288,16 +419,16 @@ module tb_hdr_parse;
   // ===========================================================================
 
   typedef struct {
-    bw_slot_t  slot;
-    bw_beat_t  beat;
-    int        index;     // corpus entry, or -1 for random bytes
-    int        pair;      // stress pair number, -1 when unpaired
+    bw_slot_t slot;
+    bw_beat_t beat;
+    int       index;  // corpus entry, or -1 for random bytes
+    int       pair;   // stress pair number, -1 when unpaired
   } sent_t;
 
-  sent_t     sent[HISTORY];
+  sent_t     sent            [HISTORY];
   longint    cycle;
   int        headers_checked;
-  bw_parse_t pair_result[int];
+  bw_parse_t pair_result     [int];
 
   task automatic check_outputs();
     sent_t ref_sent;
@@ -305,7 +436,7 @@ module tb_hdr_parse;
     if (cycle < LATENCY) begin
       return;
     end
-    ref_sent = sent[int'((cycle - LATENCY) % HISTORY)];
+    ref_sent = sent[int'((cycle-LATENCY)%HISTORY)];
     if (slot_o !== ref_sent.slot) begin
       errors++;
       $error("cycle %0d slot_o %h, expected %h sent %0d cycles earlier", cycle, slot_o,
@@ -340,11 +471,10 @@ module tb_hdr_parse;
   // Stimulus
   // ===========================================================================
 
-  task automatic drive(input bw_slot_t slot, input bw_beat_t beat, input int index,
-                       input int pair);
+  task automatic drive(input bw_slot_t slot, input bw_beat_t beat, input int index, input int pair);
     slot_i = slot;
     beat_i = beat;
-    sent[int'(cycle % HISTORY)] = '{slot: slot, beat: beat, index: index, pair: pair};
+    sent[int'(cycle%HISTORY)] = '{slot: slot, beat: beat, index: index, pair: pair};
   endtask
 
   function automatic bw_beat_t corpus_beat(input int index);
@@ -370,15 +500,17 @@ module tb_hdr_parse;
       if ($urandom_range(0, 3) == 0) begin
         beat.data[8*16+:16] = 16'h0081;
       end
-      case ($urandom_range(0, 4))
+      case ($urandom_range(
+          0, 4
+      ))
         0: beat.data[8*12+:16] = 16'h0008;
         1: beat.data[8*12+:16] = 16'hDD86;
         2: beat.data[8*12+:16] = 16'h0081;
         3: beat.data[8*12+:16] = 16'hA888;
         default: ;
       endcase
-      beat.user.pkt_len = ($urandom_range(0, 3) == 0) ? PKT_LEN_W'($urandom)
-                          : PKT_LEN_W'($urandom_range(0, 200));
+      beat.user.pkt_len = ($urandom_range(0, 3) == 0) ? PKT_LEN_W'($urandom) :
+          PKT_LEN_W'($urandom_range(0, 200));
     end else begin
       index = $urandom_range(0, num_cases - 1);
       beat  = corpus_beat(index);
@@ -390,9 +522,11 @@ module tb_hdr_parse;
         beat.user.pkt_len = PKT_LEN_W'(int'(beat.user.pkt_len) + $urandom_range(0, 16) - 8);
       end
     end
-    present = (int'(beat.user.pkt_len) > HDR_BYTES) ? HDR_BYTES : int'(beat.user.pkt_len);
+    present   = (int'(beat.user.pkt_len) > HDR_BYTES) ? HDR_BYTES : int'(beat.user.pkt_len);
     beat.keep = keep_mask(present, NO_HOLE);
-    case ($urandom_range(0, 39))
+    case ($urandom_range(
+        0, 39
+    ))
       0: beat.keep = keep_mask($urandom_range(0, HDR_BYTES), NO_HOLE);
       1: beat.keep = keep_mask(present, $urandom_range(0, HDR_BYTES - 1));
       2: beat.keep = {$urandom, $urandom, $urandom, $urandom};
@@ -469,8 +603,8 @@ module tb_hdr_parse;
       if (pick < 60) begin
         if (mode == "stress") begin
           if (pending) begin
-            pending_beat.data = fill_absent(pending_beat.data, pending_beat.keep,
-                                            int'(pending_beat.user.pkt_len));
+            pending_beat.data =
+                fill_absent(pending_beat.data, pending_beat.keep, int'(pending_beat.user.pkt_len));
             drive(rand_slot(1'b1, 1'b0), pending_beat, pending_index, pair_count);
             pending = 1'b0;
             pair_count++;
