@@ -11,7 +11,7 @@ package bw_sim_pkg;
   bit              flip_req  = 1'b0;
   int unsigned     flip_id   = 0;
   int unsigned     flip_row  = 0;
-  bit [1023:0]     flip_mask = '0;
+  bit [2047:0]     flip_mask = '0;
 
 endpackage
 /* verilator lint_on UNUSEDSIGNAL */
