@@ -3,7 +3,7 @@
 // =============================================================================
 
 module bw_tbl_bank #(
-  parameter logic [bw_pkg::BANK_W-1:0] BANK = bw_pkg::BANK_W'(0),
+  parameter int  BANK       = 0,
   parameter int  DEPTH      = 256,
   parameter int  DATA_W     = 32,
   parameter int  COLS       = 1,
@@ -55,7 +55,7 @@ module bw_tbl_bank #(
 
   assign unused_count = ^fifo_count;
 
-  assign fifo_push      = mop_i.valid && (mop_i.bank == BANK);
+  assign fifo_push      = mop_i.valid && (mop_i.bank == BANK_W'(BANK));
   assign push_op.kind   = mop_i.kind;
   assign push_op.addr   = mop_i.addr;
   assign push_op.poison = mop_i.poison;
@@ -118,7 +118,7 @@ module bw_tbl_bank #(
     .WIDTH     (COLS * CODE_W),
     .COLS      (COLS),
     .TILE_DEPTH(TILE_DEPTH),
-    .BD_ID     (int'(BANK))
+    .BD_ID     (BANK)
   ) u_sram (
     .clk      (clk),
     .en       (en),
@@ -217,7 +217,7 @@ module bw_tbl_bank #(
   always_ff @(posedge clk) begin
     ret_q.valid <= 1'b0;
     ret_q.kind  <= mnt_kind_q;
-    ret_q.bank  <= BANK;
+    ret_q.bank  <= BANK_W'(BANK);
     ret_q.addr  <= mnt_addr_q;
     ret_q.sbe   <= sbe_o[mnt_col_q];
     ret_q.dbe   <= dbe_o[mnt_col_q];
