@@ -202,128 +202,36 @@ module tb_hdr_parse;
   // Result checks
   // ===========================================================================
 
+  // one field with its valid bit, printed as {valid, value}
+  task automatic diff(input string name, input string what, input logic [128:0] got,
+                      input logic [128:0] exp);
+    if (got !== exp) begin
+      $error("%s %s got %0h expected %0h", name, what, got, exp);
+    end
+  endtask
+
   task automatic compare_fields(input string name, input string side, input bw_fields_t got,
                                 input bw_fields_t exp);
-    if (got.dmac_v !== exp.dmac_v || got.dmac !== exp.dmac)
-      $error(
-          "%s %s dmac %0d/%h exp %0d/%h", name, side, got.dmac_v, got.dmac, exp.dmac_v, exp.dmac
-      );
-    if (got.smac_v !== exp.smac_v || got.smac !== exp.smac)
-      $error(
-          "%s %s smac %0d/%h exp %0d/%h", name, side, got.smac_v, got.smac, exp.smac_v, exp.smac
-      );
-    if (got.vlan0_v !== exp.vlan0_v || got.vlan0_tci !== exp.vlan0_tci)
-      $error(
-          "%s %s vlan0 %0d/%h exp %0d/%h",
-          name,
-          side,
-          got.vlan0_v,
-          got.vlan0_tci,
-          exp.vlan0_v,
-          exp.vlan0_tci
-      );
-    if (got.vlan1_v !== exp.vlan1_v || got.vlan1_tci !== exp.vlan1_tci)
-      $error(
-          "%s %s vlan1 %0d/%h exp %0d/%h",
-          name,
-          side,
-          got.vlan1_v,
-          got.vlan1_tci,
-          exp.vlan1_v,
-          exp.vlan1_tci
-      );
-    if (got.etype_v !== exp.etype_v || got.etype !== exp.etype)
-      $error(
-          "%s %s etype %0d/%h exp %0d/%h",
-          name,
-          side,
-          got.etype_v,
-          got.etype,
-          exp.etype_v,
-          exp.etype
-      );
-    if (got.ipv4 !== exp.ipv4 || got.ipv6 !== exp.ipv6)
-      $error(
-          "%s %s ipv4/ipv6 %0d/%0d exp %0d/%0d", name, side, got.ipv4, got.ipv6, exp.ipv4, exp.ipv6
-      );
-    if (got.src_v !== exp.src_v || got.src !== exp.src)
-      $error("%s %s src %0d/%h exp %0d/%h", name, side, got.src_v, got.src, exp.src_v, exp.src);
-    if (got.dst_v !== exp.dst_v || got.dst !== exp.dst)
-      $error("%s %s dst %0d/%h exp %0d/%h", name, side, got.dst_v, got.dst, exp.dst_v, exp.dst);
-    if (got.proto_v !== exp.proto_v || got.proto !== exp.proto)
-      $error(
-          "%s %s proto %0d/%0d exp %0d/%0d",
-          name,
-          side,
-          got.proto_v,
-          got.proto,
-          exp.proto_v,
-          exp.proto
-      );
-    if (got.dscp_v !== exp.dscp_v || got.dscp !== exp.dscp)
-      $error(
-          "%s %s dscp %0d/%h exp %0d/%h", name, side, got.dscp_v, got.dscp, exp.dscp_v, exp.dscp
-      );
-    if (got.ttl_v !== exp.ttl_v || got.ttl !== exp.ttl)
-      $error("%s %s ttl %0d/%0d exp %0d/%0d", name, side, got.ttl_v, got.ttl, exp.ttl_v, exp.ttl);
-    if (got.frag_v !== exp.frag_v || got.is_frag !== exp.is_frag || got.frag_off !== exp.frag_off || got.frag_mf !== exp.frag_mf)
-      $error(
-          "%s %s frag %0d/%0d/%0d/%0d exp %0d/%0d/%0d/%0d",
-          name,
-          side,
-          got.frag_v,
-          got.is_frag,
-          got.frag_off,
-          got.frag_mf,
-          exp.frag_v,
-          exp.is_frag,
-          exp.frag_off,
-          exp.frag_mf
-      );
-    if (got.ext_count !== exp.ext_count)
-      $error("%s %s ext_count %0d exp %0d", name, side, got.ext_count, exp.ext_count);
-    if (got.sport_v !== exp.sport_v || got.sport !== exp.sport)
-      $error(
-          "%s %s sport %0d/%0d exp %0d/%0d",
-          name,
-          side,
-          got.sport_v,
-          got.sport,
-          exp.sport_v,
-          exp.sport
-      );
-    if (got.dport_v !== exp.dport_v || got.dport !== exp.dport)
-      $error(
-          "%s %s dport %0d/%0d exp %0d/%0d",
-          name,
-          side,
-          got.dport_v,
-          got.dport,
-          exp.dport_v,
-          exp.dport
-      );
-    if (got.tcp_flags_v !== exp.tcp_flags_v || got.tcp_flags !== exp.tcp_flags)
-      $error(
-          "%s %s tcp_flags %0d/%h exp %0d/%h",
-          name,
-          side,
-          got.tcp_flags_v,
-          got.tcp_flags,
-          exp.tcp_flags_v,
-          exp.tcp_flags
-      );
-    if (got.icmp_v !== exp.icmp_v || got.icmp_type !== exp.icmp_type || got.icmp_code !== exp.icmp_code)
-      $error(
-          "%s %s icmp %0d/%0d/%0d exp %0d/%0d/%0d",
-          name,
-          side,
-          got.icmp_v,
-          got.icmp_type,
-          got.icmp_code,
-          exp.icmp_v,
-          exp.icmp_type,
-          exp.icmp_code
-      );
+    diff(name, {side, " dmac"}, {got.dmac_v, got.dmac}, {exp.dmac_v, exp.dmac});
+    diff(name, {side, " smac"}, {got.smac_v, got.smac}, {exp.smac_v, exp.smac});
+    diff(name, {side, " vlan0"}, {got.vlan0_v, got.vlan0_tci}, {exp.vlan0_v, exp.vlan0_tci});
+    diff(name, {side, " vlan1"}, {got.vlan1_v, got.vlan1_tci}, {exp.vlan1_v, exp.vlan1_tci});
+    diff(name, {side, " etype"}, {got.etype_v, got.etype}, {exp.etype_v, exp.etype});
+    diff(name, {side, " ipv4 ipv6"}, {got.ipv4, got.ipv6}, {exp.ipv4, exp.ipv6});
+    diff(name, {side, " src"}, {got.src_v, got.src}, {exp.src_v, exp.src});
+    diff(name, {side, " dst"}, {got.dst_v, got.dst}, {exp.dst_v, exp.dst});
+    diff(name, {side, " proto"}, {got.proto_v, got.proto}, {exp.proto_v, exp.proto});
+    diff(name, {side, " dscp"}, {got.dscp_v, got.dscp}, {exp.dscp_v, exp.dscp});
+    diff(name, {side, " ttl"}, {got.ttl_v, got.ttl}, {exp.ttl_v, exp.ttl});
+    diff(name, {side, " frag"}, {got.frag_v, got.is_frag, got.frag_off, got.frag_mf}, {
+         exp.frag_v, exp.is_frag, exp.frag_off, exp.frag_mf});
+    diff(name, {side, " ext_count"}, 129'(got.ext_count), 129'(exp.ext_count));
+    diff(name, {side, " sport"}, {got.sport_v, got.sport}, {exp.sport_v, exp.sport});
+    diff(name, {side, " dport"}, {got.dport_v, got.dport}, {exp.dport_v, exp.dport});
+    diff(name, {side, " tcp_flags"}, {got.tcp_flags_v, got.tcp_flags}, {
+         exp.tcp_flags_v, exp.tcp_flags});
+    diff(name, {side, " icmp"}, {got.icmp_v, got.icmp_type, got.icmp_code}, {
+         exp.icmp_v, exp.icmp_type, exp.icmp_code});
   endtask
 
   task automatic compare_result(input string name, input bw_parse_t got, input bw_parse_t exp);
@@ -333,17 +241,11 @@ module tb_hdr_parse;
     errors++;
     compare_fields(name, "outer", got.outer, exp.outer);
     compare_fields(name, "inner", got.inner, exp.inner);
-    if (got.vxlan_v !== exp.vxlan_v || got.vni !== exp.vni)
-      $error("%s vxlan %0d/%h exp %0d/%h", name, got.vxlan_v, got.vni, exp.vxlan_v, exp.vni);
-    if (got.outer_exc !== exp.outer_exc)
-      $error("%s outer_exc %0d exp %0d", name, got.outer_exc, exp.outer_exc);
-    if (got.inner_exc !== exp.inner_exc)
-      $error("%s inner_exc %0d exp %0d", name, got.inner_exc, exp.inner_exc);
-    if (got.steps !== exp.steps) $error("%s steps %0d exp %0d", name, got.steps, exp.steps);
-    if (got.port !== exp.port || got.pkt_len !== exp.pkt_len)
-      $error(
-          "%s port/pkt_len %0d/%0d exp %0d/%0d", name, got.port, got.pkt_len, exp.port, exp.pkt_len
-      );
+    diff(name, "vxlan", {got.vxlan_v, got.vni}, {exp.vxlan_v, exp.vni});
+    diff(name, "outer_exc", 129'(got.outer_exc), 129'(exp.outer_exc));
+    diff(name, "inner_exc", 129'(got.inner_exc), 129'(exp.inner_exc));
+    diff(name, "steps", 129'(got.steps), 129'(exp.steps));
+    diff(name, "port pkt_len", {got.port, got.pkt_len}, {exp.port, exp.pkt_len});
   endtask
 
   function automatic logic any_valid(input bw_fields_t f);
