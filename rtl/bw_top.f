@@ -10,6 +10,8 @@ rtl/infra/bw_skid.sv
 rtl/ecc/bw_secded_enc.sv
 rtl/ecc/bw_secded_dec.sv
 rtl/ecc/bw_tbl_bank.sv
+rtl/ecc/bw_ecc_scrub.sv
+rtl/ecc/bw_ecc_log.sv
 rtl/ecc/bw_ecc.sv
 rtl/hdr_parse/bw_hdr_parse_pkg.sv
 rtl/hdr_parse/bw_hdr_step.sv

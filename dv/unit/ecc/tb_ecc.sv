@@ -1,0 +1,569 @@
+// =============================================================================
+// tb_ecc.sv : initialization, scrubber and error log testbench
+// =============================================================================
+
+module tb_ecc;
+
+  import bw_pkg::*;
+
+  function automatic bw_cfg_t tb_cfg();
+    bw_cfg_t cfg;
+    cfg              = BW_CFG_MIN;
+    cfg.ports        = 4;
+    cfg.vrf_bits     = 0;
+    cfg.acl_tables   = 2;
+    cfg.acl_node_aw  = 2;
+    cfg.acl_hash_aw  = 1;
+    cfg.acl_leaf_aw  = 2;
+    cfg.em_host_aw   = 1;
+    cfg.em_flow_aw   = 2;
+    cfg.em_stash     = 2;
+    cfg.ecmp_groups  = 3;
+    cfg.ecmp_members = 12;
+    cfg.lpm_n1_aw    = 2;
+    cfg.lpm_n2_aw    = 3;
+    cfg.lpm_n3_aw    = 1;
+    cfg.lpm_deep_aw  = 1;
+    cfg.lpm_res_aw   = 3;
+    return cfg;
+  endfunction
+
+  localparam bw_cfg_t CFG = tb_cfg();
+  localparam int SOURCES = 6;
+  localparam int LOG_DEPTH = 16;
+  localparam int RECENT = 8;
+  localparam int WATCHDOG = 2000000;
+
+  // ===========================================================================
+  // Device under test
+  // ===========================================================================
+
+  logic                         clk = 1'b0;
+  logic                         rst_n = 1'b0;
+  bw_init_t                     init;
+  logic                         init_done;
+  logic                         scrub_en;
+  bw_scrub_rd_t                 scrub_rd;
+  logic                         scrub_rd_ack;
+  bw_rd_ret_t                   scrub_ret;
+  bw_scrub_wb_t                 scrub_wb;
+  logic                         scrub_wb_ack;
+  logic                         scrub_wb_cancel;
+  bw_ecc_evt_t    [SOURCES-1:0] evt;
+  logic                         log_pop;
+  logic           [ BANK_W-1:0] count_sel;
+  logic           [       31:0] count;
+  bw_ecc_status_t               status;
+  bw_ecc_irq_t                  irq;
+
+  always #5 clk = ~clk;
+
+  bw_ecc #(
+    .CFG     (CFG),
+    .SOURCES (SOURCES),
+    .rd_ret_t(bw_rd_ret_t)
+  ) dut (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .init_o           (init),
+    .init_done_o      (init_done),
+    .scrub_en_i       (scrub_en),
+    .scrub_rd_o       (scrub_rd),
+    .scrub_rd_ack_i   (scrub_rd_ack),
+    .scrub_ret_i      (scrub_ret),
+    .scrub_wb_o       (scrub_wb),
+    .scrub_wb_ack_i   (scrub_wb_ack),
+    .scrub_wb_cancel_i(scrub_wb_cancel),
+    .evt_i            (evt),
+    .log_pop_i        (log_pop),
+    .count_sel_i      (count_sel),
+    .count_o          (count),
+    .status_o         (status),
+    .irq_o            (irq)
+  );
+
+  int cycle;
+  int errors;
+
+  task automatic fail(input string msg);
+    errors++;
+    $error("cycle %0d: %s", cycle, msg);
+  endtask
+
+  always @(negedge clk) cycle <= cycle + 1;
+
+  // ===========================================================================
+  // Bank depths, written from the table of the ECC section
+  // ===========================================================================
+
+  function automatic int depth_of(input int bank);
+    int stages;
+    stages = (CFG.ecmp_members + 7) / 8;
+    case (bank)
+      0:      return 2 * CFG.ports;
+      1:      return 2 * (2 ** CFG.vrf_bits);
+      2:      return 2 ** (2 + CFG.vrf_bits + 8);
+      3:      return 2 ** CFG.lpm_n1_aw;
+      4:      return 2 ** CFG.lpm_n2_aw;
+      5:      return 2 ** CFG.lpm_n3_aw;
+      18:     return 2 ** CFG.lpm_res_aw;
+      19, 20: return 4 * (2 ** CFG.em_host_aw);
+      21, 22: return 4 * (2 ** CFG.em_flow_aw);
+      23, 24: return CFG.em_stash;
+      25:     return 2 * CFG.acl_tables;
+      default: begin
+        if (bank >= 6 && bank <= 17) return 2 ** CFG.lpm_deep_aw;
+        if (bank >= 26 && bank <= 33) return 2 ** CFG.acl_node_aw;
+        if (bank >= 34 && bank <= 41) return 2 ** CFG.acl_hash_aw;
+        if (bank >= 42 && bank <= 49) return 2 ** CFG.acl_leaf_aw;
+        if (bank >= 50 && bank < 50 + stages) return 2 * CFG.ecmp_groups;
+        return 0;
+      end
+    endcase
+  endfunction
+
+  // ===========================================================================
+  // Initialization
+  // ===========================================================================
+
+  task automatic check_init();
+    int start;
+    int row;
+    start = cycle;
+    row   = 0;
+    #1;
+    while (!init_done) begin
+      if (!init.active) fail("init not active before done");
+      if (int'(init.row) != row) fail($sformatf("init row %0d, want %0d", init.row, row));
+      row++;
+      if (cycle - start > 2 * TILE_DEPTH) begin
+        fail("initialization never finished");
+        break;
+      end
+      @(negedge clk);
+    end
+    if (row != TILE_DEPTH) fail($sformatf("initialization swept %0d rows", row));
+    if (init.active) fail("active after done");
+    repeat (20) begin
+      @(negedge clk);
+      if (!init_done || init.active) fail("init_done fell");
+    end
+    $display("initialization %0d cycles", row);
+  endtask
+
+  // ===========================================================================
+  // Fake banks for the scrubber
+  // ===========================================================================
+
+  // injected error per word: 1 correctable, 2 uncorrectable
+  int                injected        [int];
+  int                order_bank      [$];
+  int                order_addr      [$];
+  int                words_per_pass;
+  int                next_index;
+  int                reads;
+  int                fixes;
+  int                cancels;
+  int                fixed_pulses;
+  int                completed_words;
+  bit                responder_on;
+  bit                expect_fix;
+  int                fix_bank;
+  int                fix_addr;
+  logic [WORD_W-1:0] fix_data;
+
+  function automatic int word_key(input int bank, input int addr);
+    return bank * (1 << ADDR_W) + addr;
+  endfunction
+
+  function automatic logic [WORD_W-1:0] word_data(input int bank, input int addr, input int salt);
+    logic [WORD_W-1:0] d;
+    for (int i = 0; i < WORD_W; i += 32) begin
+      d[i+:32] = 32'(bank * 32'h9e37_79b9 + addr * 32'h85eb_ca6b + i + salt);
+    end
+    return d;
+  endfunction
+
+  task automatic build_order();
+    order_bank.delete();
+    order_addr.delete();
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      for (int a = 0; a < depth_of(b); a++) begin
+        order_bank.push_back(b);
+        order_addr.push_back(a);
+      end
+    end
+    words_per_pass = order_bank.size();
+  endtask
+
+  initial begin
+    scrub_rd_ack    = 1'b0;
+    scrub_ret       = '0;
+    scrub_wb_ack    = 1'b0;
+    scrub_wb_cancel = 1'b0;
+  end
+
+  // Requests are taken after a random wait and answered a few cycles later
+  always begin
+    int bank;
+    int addr;
+    int kind;
+    int salt;
+    @(negedge clk);
+    scrub_rd_ack    = 1'b0;
+    scrub_wb_ack    = 1'b0;
+    scrub_wb_cancel = 1'b0;
+    scrub_ret       = '0;
+    if (responder_on && rst_n) begin
+      if (scrub_rd.valid && scrub_wb.valid) fail("read and write-back together");
+      if (scrub_rd.valid && $urandom_range(3) == 0) begin
+        bank = int'(scrub_rd.bank);
+        addr = int'(scrub_rd.addr);
+        if (expect_fix) fail("read issued instead of the write-back");
+        if (bank != order_bank[next_index] || addr != order_addr[next_index]) begin
+          fail($sformatf(
+               "scrub read bank %0d addr %0d, want bank %0d addr %0d",
+               bank,
+               addr,
+               order_bank[next_index],
+               order_addr[next_index]
+               ));
+        end
+        scrub_rd_ack = 1'b1;
+        reads++;
+        kind = injected.exists(word_key(bank, addr)) ? injected[word_key(bank, addr)] : 0;
+        salt = $urandom();
+        @(negedge clk);
+        scrub_rd_ack = 1'b0;
+        repeat ($urandom_range(5)) @(negedge clk);
+        scrub_ret.valid = 1'b1;
+        scrub_ret.kind  = MOP_SCRUB;
+        scrub_ret.bank  = BANK_W'(bank);
+        scrub_ret.addr  = ADDR_W'(addr);
+        scrub_ret.sbe   = (kind == 1);
+        scrub_ret.dbe   = (kind == 2);
+        scrub_ret.data  = word_data(bank, addr, salt);
+        if (kind == 1) begin
+          expect_fix = 1'b1;
+          fix_bank   = bank;
+          fix_addr   = addr;
+          fix_data   = scrub_ret.data;
+        end else begin
+          completed_words++;
+        end
+        next_index = (next_index + 1) % words_per_pass;
+      end else if (scrub_wb.valid && $urandom_range(2) == 0) begin
+        if (!expect_fix) fail("write-back without a correctable read");
+        if (int'(scrub_wb.bank) != fix_bank || int'(scrub_wb.addr) != fix_addr || scrub_wb.data !== fix_data) begin
+          fail("write-back names the wrong word or data");
+        end
+        if ($urandom_range(2) == 0) begin
+          scrub_wb_cancel = 1'b1;
+          cancels++;
+        end else begin
+          scrub_wb_ack = 1'b1;
+          fixes++;
+          injected.delete(word_key(fix_bank, fix_addr));
+        end
+        expect_fix = 1'b0;
+        completed_words++;
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    if (irq.scrub_fixed) fixed_pulses++;
+  end
+
+  task automatic check_scrub();
+    int key;
+    int sbe_words;
+    build_order();
+    $display("scrub pass of %0d words", words_per_pass);
+
+    // errors on a spread of words, including first and last of a pass
+    injected[word_key(order_bank[0], order_addr[0])]                               = 1;
+    injected[word_key(order_bank[words_per_pass-1], order_addr[words_per_pass-1])] = 1;
+    for (int i = 0; i < 60; i++) begin
+      int n;
+      n                                                = $urandom_range(words_per_pass - 1);
+      injected[word_key(order_bank[n], order_addr[n])] = ($urandom_range(3) == 0) ? 2 : 1;
+    end
+
+    responder_on = 1'b1;
+    scrub_en     = 1'b1;
+
+    // run four passes, then stop at a word boundary
+    while (completed_words < 4 * words_per_pass) @(posedge clk);
+    scrub_en = 1'b0;
+    repeat (40) @(posedge clk);
+    if (scrub_rd.valid || scrub_wb.valid) fail("scrubber busy after disable");
+    key = reads;
+    repeat (200) @(posedge clk);
+    if (reads != key) fail("read issued while disabled");
+    if (int'(status.scrub_passes) != completed_words / words_per_pass) begin
+      fail($sformatf("passes %0d, want %0d", status.scrub_passes, completed_words / words_per_pass));
+    end
+    if (fixed_pulses != fixes) fail($sformatf("%0d fixed pulses for %0d repairs", fixed_pulses, fixes));
+    if (cancels == 0 || fixes == 0) fail("no cancel or no repair exercised");
+
+    // resume, finish the current pass and one more with no cancels left
+    scrub_en = 1'b1;
+    while (completed_words < 8 * words_per_pass) @(posedge clk);
+    scrub_en = 1'b0;
+    repeat (40) @(posedge clk);
+    sbe_words = 0;
+    foreach (injected[k]) if (injected[k] == 1) sbe_words++;
+    $display("scrub reads %0d repairs %0d cancels %0d, %0d correctable words left", reads, fixes, cancels, sbe_words);
+    if (int'(status.scrub_passes) != 8) fail($sformatf("passes %0d, want 8", status.scrub_passes));
+    responder_on = 1'b0;
+  endtask
+
+  // ===========================================================================
+  // Error log
+  // ===========================================================================
+
+  typedef struct {
+    bit dbe;
+    int bank;
+    int addr;
+  } entry_t;
+
+  entry_t model_log      [        $];
+  entry_t model_recent   [        $];
+  bit     model_overflow;
+  int     model_sbe      [NUM_BANKS];
+  int     model_dbe      [NUM_BANKS];
+  bit     cand_valid     [        2];
+  entry_t cand           [        2];
+  bit     irq_sbe_pipe   [        3];
+  bit     irq_dbe_pipe   [        3];
+  int     logged;
+  int     lost;
+  int     repeats;
+
+  function automatic int owner(input int bank);
+    return bank % SOURCES;
+  endfunction
+
+  // One cycle of events: each source reports on a few of its own banks
+  task automatic drive_events(input int rate, input int addr_pool, input int only_bank);
+    for (int s = 0; s < SOURCES; s++) begin
+      evt[s] = '0;
+      if ($urandom_range(99) < rate) begin
+        int lowest;
+        lowest = NUM_BANKS;
+        repeat (1 + $urandom_range(
+            2
+        )) begin
+          int b;
+          b = (only_bank >= 0) ? only_bank : s + SOURCES * $urandom_range((NUM_BANKS - 1 - s) / SOURCES);
+          if (owner(b) != s) continue;
+          if ($urandom_range(3) == 0) evt[s].dbe[b] = 1'b1;
+          else evt[s].sbe[b] = 1'b1;
+          if (b < lowest) lowest = b;
+        end
+        if (lowest < NUM_BANKS) begin
+          evt[s].bank = BANK_W'(lowest);
+          evt[s].addr = ADDR_W'($urandom_range(addr_pool - 1));
+        end
+      end
+    end
+  endtask
+
+  // Reference log: counts, lowest source, repeat filter, depth, overflow
+  task automatic model_cycle(input bit pop);
+    bit     seen;
+    bit     any_sbe;
+    bit     any_dbe;
+    entry_t pick;
+    bit     pick_valid;
+
+    // entry offered this cycle came from the events of the previous cycle
+    if (pop && model_log.size() > 0) begin
+      void'(model_log.pop_front());
+    end
+    if (pop) model_overflow = 1'b0;
+    if (cand_valid[1]) begin
+      seen = 1'b0;
+      foreach (model_recent[i]) begin
+        if (model_recent[i].bank == cand[1].bank && model_recent[i].addr == cand[1].addr) seen = 1'b1;
+      end
+      if (seen) begin
+        repeats++;
+      end else if (model_log.size() < LOG_DEPTH) begin
+        model_log.push_back(cand[1]);
+        model_recent.push_front(cand[1]);
+        if (model_recent.size() > RECENT) void'(model_recent.pop_back());
+        logged++;
+      end else begin
+        model_overflow = 1'b1;
+        lost++;
+      end
+    end
+
+    // events driven this cycle
+    pick_valid = 1'b0;
+    any_sbe    = 1'b0;
+    any_dbe    = 1'b0;
+    for (int s = SOURCES - 1; s >= 0; s--) begin
+      if (evt[s].sbe != '0 || evt[s].dbe != '0) begin
+        pick_valid = 1'b1;
+        pick.dbe   = evt[s].dbe[evt[s].bank];
+        pick.bank  = int'(evt[s].bank);
+        pick.addr  = int'(evt[s].addr);
+      end
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (evt[s].sbe[b]) begin
+          any_sbe = 1'b1;
+          if (model_sbe[b] < 65535) model_sbe[b]++;
+        end
+        if (evt[s].dbe[b]) begin
+          any_dbe = 1'b1;
+          if (model_dbe[b] < 65535) model_dbe[b]++;
+        end
+      end
+    end
+    cand_valid[1] = pick_valid;
+    cand[1]       = pick;
+    for (int i = 2; i > 0; i--) begin
+      irq_sbe_pipe[i] = irq_sbe_pipe[i-1];
+      irq_dbe_pipe[i] = irq_dbe_pipe[i-1];
+    end
+    irq_sbe_pipe[0] = any_sbe;
+    irq_dbe_pipe[0] = any_dbe;
+  endtask
+
+  task automatic compare_log();
+    if (int'(status.level) != model_log.size()) begin
+      fail($sformatf("log level %0d, want %0d", status.level, model_log.size()));
+    end
+    if (status.head.valid != (model_log.size() > 0)) fail("log head valid wrong");
+    if (model_log.size() > 0) begin
+      if (status.head.dbe != model_log[0].dbe || int'(status.head.bank) != model_log[0].bank ||
+          int'(status.head.addr) != model_log[0].addr) begin
+        fail($sformatf(
+             "log head {%0d %0d %0h}, want {%0d %0d %0h}",
+             status.head.dbe,
+             status.head.bank,
+             status.head.addr,
+             model_log[0].dbe,
+             model_log[0].bank,
+             model_log[0].addr
+             ));
+      end
+    end
+    if (status.overflow != model_overflow) fail("overflow flag wrong");
+    if (irq.sbe != irq_sbe_pipe[2] || irq.dbe != irq_dbe_pipe[2])
+      fail($sformatf("error interrupt %b%b, want %b%b", irq.sbe, irq.dbe, irq_sbe_pipe[2], irq_dbe_pipe[2]));
+  endtask
+
+  task automatic log_run(input int length, input int rate, input int pool, input int pop_pct, input int only_bank);
+    bit pop;
+    repeat (length) begin
+      @(negedge clk);
+      compare_log();
+      pop     = ($urandom_range(99) < pop_pct);
+      log_pop = pop;
+      drive_events(rate, pool, only_bank);
+      model_cycle(pop);
+    end
+    @(negedge clk);
+    log_pop = 1'b0;
+    evt     = '0;
+    model_cycle(1'b0);
+    repeat (3) begin
+      @(negedge clk);
+      compare_log();
+      model_cycle(1'b0);
+    end
+  endtask
+
+  task automatic check_counts();
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      @(negedge clk);
+      count_sel = BANK_W'(b);
+      @(negedge clk);
+      if (count[15:0] != 16'(model_sbe[b]) || count[31:16] != 16'(model_dbe[b])) begin
+        fail($sformatf("bank %0d counts %0d/%0d, want %0d/%0d", b, count[15:0], count[31:16], model_sbe[b], model_dbe[b]
+             ));
+      end
+    end
+  endtask
+
+  task automatic check_log();
+    irq_sbe_pipe = '{0, 0, 0};
+    irq_dbe_pipe = '{0, 0, 0};
+    cand_valid   = '{0, 0};
+    // repeats of a few words with no pops, so the filter and the overflow act
+    log_run(400, 30, 4, 0, -1);
+    if (repeats == 0) fail("repeat filter not exercised");
+    log_run(200, 60, 4096, 0, -1);
+    if (!model_overflow || lost == 0) fail("overflow not exercised");
+    // pops clear the overflow and drain the log
+    log_run(100, 0, 1, 100, -1);
+    // random traffic
+    log_run(20000, 20, 64, 30, -1);
+    check_counts();
+    // saturation of one bank
+    log_run(90000, 100, 1, 50, 7);
+    check_counts();
+    $display("log entries %0d, repeats %0d, lost %0d", logged, repeats, lost);
+  endtask
+
+  // ===========================================================================
+  // Main
+  // ===========================================================================
+
+  initial begin
+    int    seed;
+    string phase;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("phase=%s", phase)) phase = "all";
+    void'($urandom(seed));
+
+    cycle           = 0;
+    errors          = 0;
+    scrub_en        = 1'b0;
+    evt             = '0;
+    log_pop         = 1'b0;
+    count_sel       = '0;
+    responder_on    = 1'b0;
+    expect_fix      = 1'b0;
+    next_index      = 0;
+    reads           = 0;
+    fixes           = 0;
+    cancels         = 0;
+    fixed_pulses    = 0;
+    completed_words = 0;
+    model_overflow  = 1'b0;
+    logged          = 0;
+    lost            = 0;
+    repeats         = 0;
+    foreach (model_sbe[b]) begin
+      model_sbe[b] = 0;
+      model_dbe[b] = 0;
+    end
+
+    repeat (3) @(negedge clk);
+    if (init_done) fail("init_done in reset");
+    rst_n = 1'b1;
+
+    check_init();
+    if (phase == "all" || phase == "scrub") check_scrub();
+    if (phase == "all" || phase == "log") check_log();
+
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $fatal(1, "%0d errors", errors);
+    end
+    $finish;
+  end
+
+  initial begin
+    repeat (WATCHDOG) @(posedge clk);
+    $fatal(1, "watchdog expired");
+  end
+
+endmodule

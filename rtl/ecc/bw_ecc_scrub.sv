@@ -1,0 +1,253 @@
+// =============================================================================
+// bw_ecc_scrub.sv : background scrubber over every table bank
+// =============================================================================
+
+module bw_ecc_scrub #(
+  parameter bw_pkg::bw_cfg_t CFG      = bw_pkg::BW_CFG_DEFAULT,
+  parameter type             rd_ret_t = bw_pkg::bw_rd_ret_t
+) (
+  input  logic                        clk,
+  input  logic                        rst_n,
+  input  logic                        run_i,
+  output bw_pkg::bw_scrub_rd_t        scrub_rd_o,
+  input  logic                        scrub_rd_ack_i,
+  input  rd_ret_t                     scrub_ret_i,
+  output bw_pkg::bw_scrub_wb_t        scrub_wb_o,
+  input  logic                        scrub_wb_ack_i,
+  input  logic                        scrub_wb_cancel_i,
+  output logic                        fixed_o,
+  output logic                 [31:0] passes_o
+);
+
+  import bw_pkg::*;
+
+  // ===========================================================================
+  // Bank depths
+  // ===========================================================================
+
+  // Depth of every bank in operation addresses, zero for a bank that the
+  // configuration leaves out. EM choice banks count {bucket, way} addresses.
+  // The rated sizes and queue depths in the struct do not set a bank depth.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic int unsigned bank_depth(input bw_cfg_t cfg, input int bank);
+    int unsigned ecmp_stages;
+    ecmp_stages = (cfg.ecmp_members + ECMP_PER_STAGE - 1) / ECMP_PER_STAGE;
+    if (bank == int'(BK_PROFILE)) return 2 * cfg.ports;
+    if (bank == int'(BK_VRF)) return 2 << cfg.vrf_bits;
+    if (bank == int'(BK_LPM_L0)) return 1 << (2 + cfg.vrf_bits + 8);
+    if (bank == int'(bk_lpm_node(1))) return 1 << cfg.lpm_n1_aw;
+    if (bank == int'(bk_lpm_node(2))) return 1 << cfg.lpm_n2_aw;
+    if (bank == int'(bk_lpm_node(3))) return 1 << cfg.lpm_n3_aw;
+    if (bank >= int'(bk_lpm_node(4)) && bank <= int'(bk_lpm_node(LPM_STAGES))) return 1 << cfg.lpm_deep_aw;
+    if (bank == int'(BK_LPM_RES)) return 1 << cfg.lpm_res_aw;
+    if (bank == int'(BK_EM_H0) || bank == int'(BK_EM_H1)) return EM_WAYS << cfg.em_host_aw;
+    if (bank == int'(BK_EM_F0) || bank == int'(BK_EM_F1)) return EM_WAYS << cfg.em_flow_aw;
+    if (bank == int'(BK_EM_HSTASH) || bank == int'(BK_EM_FSTASH)) return cfg.em_stash;
+    if (bank == int'(BK_ACL_ROOT)) return 2 * cfg.acl_tables;
+    if (bank >= int'(BK_ACL_NODE0) && bank < int'(BK_ACL_HASH0)) return 1 << cfg.acl_node_aw;
+    if (bank >= int'(BK_ACL_HASH0) && bank < int'(BK_ACL_LEAF0)) return 1 << cfg.acl_hash_aw;
+    if (bank >= int'(BK_ACL_LEAF0) && bank < int'(BK_ECMP0)) return 1 << cfg.acl_leaf_aw;
+    if (bank >= int'(BK_ECMP0) && bank < int'(BK_ECMP0) + int'(ecmp_stages)) return 2 * cfg.ecmp_groups;
+    return 0;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  localparam int END_BANK = NUM_BANKS;
+
+  typedef logic [NUM_BANKS-1:0][ADDR_W-1:0] last_table_t;
+  typedef logic [NUM_BANKS-1:0][BANK_W:0] next_table_t;
+
+  // Last address of every bank
+  function automatic last_table_t last_table(input bw_cfg_t cfg);
+    last_table_t t;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      t[b] = (bank_depth(cfg, b) > 0) ? ADDR_W'(bank_depth(cfg, b) - 1) : '0;
+    end
+    return t;
+  endfunction
+
+  // Next present bank after every bank, END_BANK after the last one
+  function automatic next_table_t next_table(input bw_cfg_t cfg);
+    next_table_t            t;
+    logic        [BANK_W:0] next;
+    next = (BANK_W + 1)'(END_BANK);
+    for (int b = NUM_BANKS - 1; b >= 0; b--) begin
+      t[b] = next;
+      if (bank_depth(cfg, b) > 0) next = (BANK_W + 1)'(b);
+    end
+    return t;
+  endfunction
+
+  function automatic int first_bank(input bw_cfg_t cfg);
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (bank_depth(cfg, b) > 0) return b;
+    end
+    return 0;
+  endfunction
+
+  localparam last_table_t LAST = last_table(CFG);
+  localparam next_table_t NEXT = next_table(CFG);
+  localparam int FIRST = first_bank(CFG);
+
+  // ===========================================================================
+  // Walk position
+  // ===========================================================================
+
+  typedef enum logic [1:0] {
+    S_IDLE = 2'd0,
+    S_READ = 2'd1,
+    S_WAIT = 2'd2,
+    S_FIX  = 2'd3
+  } state_e;
+
+  state_e              state;
+  logic   [BANK_W-1:0] bank;
+  logic   [ADDR_W-1:0] addr;
+  logic   [WORD_W-1:0] fix_data;
+  logic                advance;
+  logic                bank_end;
+  logic   [  BANK_W:0] next_bank;
+
+  assign bank_end  = (addr == LAST[bank]);
+  assign next_bank = NEXT[bank];
+
+  always_comb begin
+    advance = 1'b0;
+    case (state)
+      S_WAIT:  advance = scrub_ret_i.valid && !(scrub_ret_i.sbe && !scrub_ret_i.dbe);
+      S_FIX:   advance = scrub_wb_ack_i || scrub_wb_cancel_i;
+      default: advance = 1'b0;
+    endcase
+  end
+
+  // ===========================================================================
+  // Sequencer
+  // ===========================================================================
+
+  // One read is outstanding at a time. A cancelled repair is dropped and the
+  // word is read again on the next pass.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state    <= S_IDLE;
+      bank     <= BANK_W'(FIRST);
+      addr     <= '0;
+      passes_o <= '0;
+      fixed_o  <= 1'b0;
+    end else begin
+      fixed_o <= (state == S_FIX) && scrub_wb_ack_i;
+
+      case (state)
+        S_IDLE: begin
+          if (run_i) begin
+            state <= S_READ;
+          end
+        end
+        S_READ: begin
+          if (scrub_rd_ack_i) begin
+            state <= S_WAIT;
+          end
+        end
+        S_WAIT: begin
+          if (scrub_ret_i.valid) begin
+            state <= (scrub_ret_i.sbe && !scrub_ret_i.dbe) ? S_FIX : S_IDLE;
+          end
+        end
+        S_FIX: begin
+          if (advance) begin
+            state <= S_IDLE;
+          end
+        end
+        default: state <= S_IDLE;
+      endcase
+
+      if (advance) begin
+        if (!bank_end) begin
+          addr <= addr + 1'b1;
+        end else begin
+          addr <= '0;
+          if (next_bank == (BANK_W + 1)'(END_BANK)) begin
+            bank     <= BANK_W'(FIRST);
+            passes_o <= passes_o + 1'b1;
+          end else begin
+            bank <= BANK_W'(next_bank);
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state == S_WAIT && scrub_ret_i.valid) begin
+      fix_data <= scrub_ret_i.data;
+    end
+  end
+
+  // ===========================================================================
+  // Requests
+  // ===========================================================================
+
+  assign scrub_rd_o.valid = (state == S_READ);
+  assign scrub_rd_o.bank  = bank;
+  assign scrub_rd_o.addr  = addr;
+
+  assign scrub_wb_o.valid = (state == S_FIX);
+  assign scrub_wb_o.bank  = bank;
+  assign scrub_wb_o.addr  = addr;
+  assign scrub_wb_o.data  = fix_data;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  property p_return_matches;
+    @(posedge clk) disable iff (!rst_n)
+      state == S_WAIT && scrub_ret_i.valid |->
+        scrub_ret_i.kind == MOP_SCRUB && scrub_ret_i.bank == bank && scrub_ret_i.addr == addr;
+  endproperty
+  a_return_matches :
+  assert property (p_return_matches);
+
+  property p_return_expected;
+    @(posedge clk) disable iff (!rst_n) scrub_ret_i.valid |-> state == S_WAIT;
+  endproperty
+  a_return_expected :
+  assert property (p_return_expected);
+
+  property p_read_held;
+    @(posedge clk) disable iff (!rst_n) scrub_rd_o.valid && !scrub_rd_ack_i |=> scrub_rd_o.valid && $stable(
+        scrub_rd_o
+    );
+  endproperty
+  a_read_held :
+  assert property (p_read_held);
+
+  property p_fix_held;
+    @(posedge clk) disable iff (!rst_n)
+      scrub_wb_o.valid && !scrub_wb_ack_i && !scrub_wb_cancel_i |=> scrub_wb_o.valid && $stable(
+        scrub_wb_o
+    );
+  endproperty
+  a_fix_held :
+  assert property (p_fix_held);
+
+  property p_read_ack_needs_request;
+    @(posedge clk) disable iff (!rst_n) scrub_rd_ack_i |-> scrub_rd_o.valid;
+  endproperty
+  a_read_ack_needs_request :
+  assert property (p_read_ack_needs_request);
+
+  property p_fix_ack_needs_request;
+    @(posedge clk) disable iff (!rst_n) scrub_wb_ack_i || scrub_wb_cancel_i |-> scrub_wb_o.valid;
+  endproperty
+  a_fix_ack_needs_request :
+  assert property (p_fix_ack_needs_request);
+
+  property p_addr_range;
+    @(posedge clk) disable iff (!rst_n) addr <= LAST[bank];
+  endproperty
+  a_addr_range :
+  assert property (p_addr_range);
+`endif
+
+endmodule
