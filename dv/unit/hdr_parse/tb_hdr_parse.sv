@@ -308,7 +308,8 @@ module tb_hdr_parse;
       errors++;
       $error("%s field valid past the present bytes (%0d)", name, present);
     end
-    if ((got.outer.ipv4 && got.outer.ipv6) || (got.outer.frag_v != (got.outer.ipv4 || got.outer.ipv6))
+    if ((got.outer.ipv4 && got.outer.ipv6)
+        || (got.outer.frag_v != (got.outer.ipv4 || got.outer.ipv6))
         || ((got.outer.sport_v || got.outer.icmp_v) && !got.outer.proto_v)
         || (got.outer.src_v && !got.outer.etype_v)) begin
       errors++;
