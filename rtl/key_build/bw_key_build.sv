@@ -520,7 +520,15 @@ module bw_key_build #(
     done_o[BK_VRF]     = vrf_done;
   end
 
-  assign rd_ret_o = profile_ret | vrf_ret;
+  // A bank drives its return fields while invalid, so gate each before the OR.
+  always_comb begin
+    rd_ret_o = '0;
+    if (profile_ret.valid) begin
+      rd_ret_o = profile_ret;
+    end else if (vrf_ret.valid) begin
+      rd_ret_o = vrf_ret;
+    end
+  end
 
   bw_ecc_evt_t            ecc_evt_d;
 
