@@ -29,6 +29,9 @@ rtl/acl_bucket/bw_acl_bucket.sv
 rtl/resolve/bw_route_sel.sv
 rtl/resolve/bw_resolve.sv
 rtl/ecmp/bw_ecmp.sv
+rtl/update/bw_update_axi.sv
+rtl/update/bw_update_cmd.sv
+rtl/update/bw_update_exec.sv
 rtl/update/bw_update.sv
 rtl/csr_stats/bw_csr_stats.sv
 rtl/top/bw_admit.sv

@@ -68,26 +68,241 @@ module bw_update #(
   output bw_pkg::bw_upd_evt_t    evt_o
 );
 
-  assign s_axi_awready = '0;
-  assign s_axi_wready = '0;
-  assign s_axi_bid = '0;
-  assign s_axi_bresp = '0;
-  assign s_axi_bvalid = '0;
-  assign s_axi_arready = '0;
-  assign s_axi_rid = '0;
-  assign s_axi_rdata = '0;
-  assign s_axi_rresp = '0;
-  assign s_axi_rlast = '0;
-  assign s_axi_rvalid = '0;
-  assign mslot_req_o = '0;
-  assign mslot_mask_o = '0;
-  assign epoch_o = '0;
-  assign mop_o = '0;
-  assign scrub_rd_ack_o = '0;
-  assign scrub_wb_ack_o = '0;
-  assign scrub_wb_cancel_o = '0;
-  assign scrub_ret_o = '0;
-  assign status_o = '0;
-  assign evt_o = '0;
+  import bw_pkg::*;
+
+  localparam int CQ_CW       = $clog2(CFG.cmd_queue_depth + 1);
+  localparam int RB_CW       = $clog2(CFG.rb_queue_depth + 1);
+  localparam int BEATS_W     = 3;
+  localparam int INFLIGHT_W  = 12;
+
+  // ===========================================================================
+  // Command port and queues
+  // ===========================================================================
+
+  logic [CMD_W-1:0]  cmd_word;
+  logic              cmd_valid;
+  logic              cmd_pop;
+  logic [CQ_CW-1:0]  cmd_level;
+  logic              rb_push;
+  logic [CMD_W-1:0]  rb_word;
+  logic [RB_CW-1:0]  rb_level;
+
+  bw_update_axi #(
+    .CFG     (CFG),
+    .AXI_ID_W(AXI_ID_W),
+    .AXI_AW  (AXI_AW)
+  ) u_axi (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .s_axi_awid   (s_axi_awid),
+    .s_axi_awaddr (s_axi_awaddr),
+    .s_axi_awlen  (s_axi_awlen),
+    .s_axi_awsize (s_axi_awsize),
+    .s_axi_awburst(s_axi_awburst),
+    .s_axi_awvalid(s_axi_awvalid),
+    .s_axi_awready(s_axi_awready),
+    .s_axi_wdata  (s_axi_wdata),
+    .s_axi_wstrb  (s_axi_wstrb),
+    .s_axi_wlast  (s_axi_wlast),
+    .s_axi_wvalid (s_axi_wvalid),
+    .s_axi_wready (s_axi_wready),
+    .s_axi_bid    (s_axi_bid),
+    .s_axi_bresp  (s_axi_bresp),
+    .s_axi_bvalid (s_axi_bvalid),
+    .s_axi_bready (s_axi_bready),
+    .s_axi_arid   (s_axi_arid),
+    .s_axi_araddr (s_axi_araddr),
+    .s_axi_arlen  (s_axi_arlen),
+    .s_axi_arsize (s_axi_arsize),
+    .s_axi_arburst(s_axi_arburst),
+    .s_axi_arvalid(s_axi_arvalid),
+    .s_axi_arready(s_axi_arready),
+    .s_axi_rid    (s_axi_rid),
+    .s_axi_rdata  (s_axi_rdata),
+    .s_axi_rresp  (s_axi_rresp),
+    .s_axi_rlast  (s_axi_rlast),
+    .s_axi_rvalid (s_axi_rvalid),
+    .s_axi_rready (s_axi_rready),
+    .cmd_word_o   (cmd_word),
+    .cmd_valid_o  (cmd_valid),
+    .cmd_pop_i    (cmd_pop),
+    .cmd_level_o  (cmd_level),
+    .rb_push_i    (rb_push),
+    .rb_word_i    (rb_word),
+    .rb_level_o   (rb_level)
+  );
+
+  // ===========================================================================
+  // Command checks
+  // ===========================================================================
+
+  logic                dec_valid;
+  bw_cmd_hdr_t         dec_hdr;
+  logic [WORD_W-1:0]   dec_data;
+  logic [BEATS_W-1:0]  dec_beats;
+  logic                dec_take;
+  logic                cmd_err;
+  logic [7:0]          cmd_err_code;
+
+  bw_update_cmd #(
+    .CFG(CFG)
+  ) u_cmd (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .init_done_i(init_done_i),
+    .cmd_word_i (cmd_word),
+    .cmd_valid_i(cmd_valid),
+    .cmd_pop_o  (cmd_pop),
+    .dec_valid_o(dec_valid),
+    .dec_hdr_o  (dec_hdr),
+    .dec_data_o (dec_data),
+    .dec_beats_o(dec_beats),
+    .dec_take_i (dec_take),
+    .err_o      (cmd_err),
+    .err_code_o (cmd_err_code)
+  );
+
+  // ===========================================================================
+  // Execution and binding
+  // ===========================================================================
+
+  logic              drain_pending;
+  logic              commit;
+  logic              write;
+  logic              drain_wait;
+  logic              mark_done;
+  logic [31:0]       mark_tag;
+
+  bw_update_exec #(
+    .CFG     (CFG),
+    .mop_t   (mop_t),
+    .rd_ret_t(rd_ret_t)
+  ) u_exec (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .dec_valid_i      (dec_valid),
+    .dec_hdr_i        (dec_hdr),
+    .dec_data_i       (dec_data),
+    .dec_beats_i      (dec_beats),
+    .dec_take_o       (dec_take),
+    .drain_pending_i  (drain_pending),
+    .commit_o         (commit),
+    .mslot_req_o      (mslot_req_o),
+    .mslot_mask_o     (mslot_mask_o),
+    .mslot_grant_i    (mslot_grant_i),
+    .mop_o            (mop_o),
+    .done_i           (done_i),
+    .rd_ret_i         (rd_ret_i),
+    .scrub_rd_i       (scrub_rd_i),
+    .scrub_rd_ack_o   (scrub_rd_ack_o),
+    .scrub_wb_i       (scrub_wb_i),
+    .scrub_wb_ack_o   (scrub_wb_ack_o),
+    .scrub_wb_cancel_o(scrub_wb_cancel_o),
+    .scrub_ret_o      (scrub_ret_o),
+    .rb_push_o        (rb_push),
+    .rb_word_o        (rb_word),
+    .rb_level_i       (rb_level),
+    .write_o          (write),
+    .drain_wait_o     (drain_wait),
+    .mark_done_o      (mark_done),
+    .mark_tag_o       (mark_tag)
+  );
+
+  // ===========================================================================
+  // Epoch and drain
+  // ===========================================================================
+
+  logic [INFLIGHT_W-1:0] inflight [2];
+  logic                  old_version;
+  logic                  drain_done;
+
+  // An old-version admit in the cycle after a commit is still counted
+  assign old_version = !epoch_o[0];
+  assign drain_done  = drain_pending && (inflight[old_version] == '0) &&
+                       !(hdr_admit_i && hdr_version_i == old_version);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      epoch_o       <= '0;
+      drain_pending <= 1'b0;
+    end else if (commit) begin
+      epoch_o       <= epoch_o + EPOCH_W'(1);
+      drain_pending <= 1'b1;
+    end else if (drain_done) begin
+      drain_pending <= 1'b0;
+    end
+  end
+
+  for (genvar v = 0; v < 2; v++) begin : g_inflight
+    logic up;
+    logic down;
+
+    assign up   = hdr_admit_i && (hdr_version_i == 1'(v));
+    assign down = res_push_i && (res_version_i == 1'(v));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        inflight[v] <= '0;
+      end else begin
+        inflight[v] <= inflight[v] + INFLIGHT_W'(up) - INFLIGHT_W'(down);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Status and events
+  // ===========================================================================
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      status_o <= '0;
+      evt_o    <= '0;
+    end else begin
+      status_o.drain_pending <= drain_pending;
+      status_o.queue_level   <= 8'(cmd_level);
+      status_o.rb_level      <= 8'(rb_level);
+      status_o.cmd_err_code  <= cmd_err_code;
+      if (mark_done) begin
+        status_o.seq_done <= mark_tag;
+      end
+      if (drain_done) begin
+        status_o.drain_count <= status_o.drain_count + 32'd1;
+      end
+      if (drain_wait) begin
+        status_o.drain_wait <= status_o.drain_wait + 32'd1;
+      end
+      if (write) begin
+        status_o.writes <= status_o.writes + 32'd1;
+      end
+      evt_o.drain_done <= drain_done;
+      evt_o.cmd_err    <= cmd_err;
+      evt_o.seq_done   <= mark_done;
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  property p_epoch_steps_without_drain;
+    @(posedge clk) disable iff (!rst_n) epoch_o != $past(epoch_o) |-> !$past(drain_pending);
+  endproperty
+  a_epoch_steps_without_drain : assert property (p_epoch_steps_without_drain);
+
+  property p_commit_without_drain;
+    @(posedge clk) disable iff (!rst_n) commit |-> !drain_pending;
+  endproperty
+  a_commit_without_drain : assert property (p_commit_without_drain);
+
+  for (genvar v = 0; v < 2; v++) begin : g_inflight_check
+    property p_no_underflow;
+      @(posedge clk) disable iff (!rst_n)
+        res_push_i && res_version_i == 1'(v) && !(hdr_admit_i && hdr_version_i == 1'(v)) |->
+          inflight[v] != '0;
+    endproperty
+    a_no_underflow : assert property (p_no_underflow);
+  end
+`endif
 
 endmodule

@@ -1,0 +1,258 @@
+// =============================================================================
+// bw_update_cmd.sv : command word collection and checks
+// =============================================================================
+
+module bw_update_cmd #(
+  parameter bw_pkg::bw_cfg_t CFG = bw_pkg::BW_CFG_DEFAULT,
+  localparam int BEATS_W = 3
+) (
+  input  logic                       clk,
+  input  logic                       rst_n,
+  input  logic                       init_done_i,
+  // command queue head
+  input  logic [bw_pkg::CMD_W-1:0]   cmd_word_i,
+  input  logic                       cmd_valid_i,
+  output logic                       cmd_pop_o,
+  // checked command
+  output logic                       dec_valid_o,
+  output bw_pkg::bw_cmd_hdr_t        dec_hdr_o,
+  output logic [bw_pkg::WORD_W-1:0]  dec_data_o,
+  output logic [BEATS_W-1:0]         dec_beats_o,
+  input  logic                       dec_take_i,
+  // dropped command
+  output logic                       err_o,
+  output logic [7:0]                 err_code_o
+);
+
+  import bw_pkg::*;
+
+  // ===========================================================================
+  // Error codes
+  // ===========================================================================
+
+  typedef enum logic [7:0] {
+    CMD_OK         = 8'd0,
+    CMD_ERR_OPCODE = 8'd1,
+    CMD_ERR_BANK   = 8'd2,
+    CMD_ERR_ADDR   = 8'd3,
+    CMD_ERR_LEN    = 8'd4,
+    CMD_ERR_MOVE   = 8'd5
+  } cmd_err_e;
+
+  // ===========================================================================
+  // Bank tables
+  // ===========================================================================
+
+  localparam int DEPTH_W     = ADDR_W + 1;
+  localparam int ECMP_BANKS  = (CFG.ecmp_members + ECMP_PER_STAGE - 1) / ECMP_PER_STAGE;
+
+  function automatic int unsigned bank_depth(input int b);
+    if (b == int'(BK_PROFILE)) return 2 * CFG.ports;
+    if (b == int'(BK_VRF)) return 2 << CFG.vrf_bits;
+    if (b == int'(BK_LPM_L0)) return 1 << (2 + CFG.vrf_bits + 8);
+    if (b == int'(BK_LPM_N1)) return 1 << CFG.lpm_n1_aw;
+    if (b == int'(BK_LPM_N1) + 1) return 1 << CFG.lpm_n2_aw;
+    if (b == int'(BK_LPM_N1) + 2) return 1 << CFG.lpm_n3_aw;
+    if (b > int'(BK_LPM_N1) + 2 && b < int'(BK_LPM_RES)) return 1 << CFG.lpm_deep_aw;
+    if (b == int'(BK_LPM_RES)) return 1 << CFG.lpm_res_aw;
+    if (b == int'(BK_EM_H0) || b == int'(BK_EM_H1)) return EM_WAYS << CFG.em_host_aw;
+    if (b == int'(BK_EM_F0) || b == int'(BK_EM_F1)) return EM_WAYS << CFG.em_flow_aw;
+    if (b == int'(BK_EM_HSTASH) || b == int'(BK_EM_FSTASH)) return CFG.em_stash;
+    if (b == int'(BK_ACL_ROOT)) return 2 * CFG.acl_tables;
+    if (b >= int'(BK_ACL_NODE0) && b < int'(BK_ACL_HASH0)) return 1 << CFG.acl_node_aw;
+    if (b >= int'(BK_ACL_HASH0) && b < int'(BK_ACL_LEAF0)) return 1 << CFG.acl_hash_aw;
+    if (b >= int'(BK_ACL_LEAF0) && b < int'(BK_ECMP0)) return 1 << CFG.acl_leaf_aw;
+    if (b >= int'(BK_ECMP0) && b < int'(BK_ECMP0) + ECMP_BANKS) return 2 * CFG.ecmp_groups;
+    return 0;
+  endfunction
+
+  // 0 host, 1 flow, 2 not an EM bank
+  function automatic logic [1:0] em_class(input logic [BANK_W-1:0] b);
+    case (b)
+      BK_EM_H0, BK_EM_H1, BK_EM_HSTASH: return 2'd0;
+      BK_EM_F0, BK_EM_F1, BK_EM_FSTASH: return 2'd1;
+      default:                          return 2'd2;
+    endcase
+  endfunction
+
+  logic [DEPTH_W-1:0] depth_table [BANKS];
+  logic [BEATS_W-1:0] beats_table [BANKS];
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_table
+    if (b < NUM_BANKS) begin : g_bank
+      assign depth_table[b] = DEPTH_W'(bank_depth(b));
+      assign beats_table[b] = BEATS_W'(bank_beats(BANK_W'(b)));
+    end else begin : g_none
+      assign depth_table[b] = '0;
+      assign beats_table[b] = '0;
+    end
+  end
+
+  // ===========================================================================
+  // Header checks
+  // ===========================================================================
+
+  bw_cmd_hdr_t        hdr;
+  cmd_err_e           check;
+  logic [BEATS_W-1:0] beats;
+  logic               known_op;
+  logic               uses_bank;
+  logic [3:0]         want_len;
+
+  assign beats = beats_table[hdr.bank];
+
+  always_comb begin
+    known_op  = 1'b1;
+    uses_bank = 1'b0;
+    want_len  = '0;
+    case (hdr.opcode)
+      OP_NOP, OP_COMMIT, OP_MARK: begin
+      end
+      OP_WRITE: begin
+        uses_bank = 1'b1;
+        want_len  = 4'(beats);
+      end
+      OP_READ, OP_MOVE: begin
+        uses_bank = 1'b1;
+      end
+      default: begin
+        known_op = 1'b0;
+      end
+    endcase
+  end
+
+  always_comb begin
+    check = CMD_OK;
+    if (!known_op) begin
+      check = CMD_ERR_OPCODE;
+    end else if (uses_bank && depth_table[hdr.bank] == '0) begin
+      check = CMD_ERR_BANK;
+    end else if (uses_bank && {1'b0, hdr.addr} >= depth_table[hdr.bank]) begin
+      check = CMD_ERR_ADDR;
+    end else if (hdr.len != want_len) begin
+      check = CMD_ERR_LEN;
+    end else if (hdr.opcode == OP_MOVE &&
+                 (em_class(hdr.bank) == 2'd2 || em_class(hdr.bank2) != em_class(hdr.bank) ||
+                  hdr.bank2 == hdr.bank || {1'b0, hdr.addr2} >= depth_table[hdr.bank2])) begin
+      check = CMD_ERR_MOVE;
+    end
+  end
+
+  // ===========================================================================
+  // Collection
+  // ===========================================================================
+
+  typedef enum logic [1:0] {
+    CS_HEAD  = 2'd0,
+    CS_CHECK = 2'd1,
+    CS_DATA  = 2'd2,
+    CS_DROP  = 2'd3
+  } col_state_e;
+
+  col_state_e                     state;
+  logic [3:0]                     count;
+  logic                           full;
+  logic [WORD_BEATS-1:0][CMD_W-1:0] data;
+  logic                           pop_head;
+  logic                           pop_data;
+  logic                           pop_drop;
+
+  assign pop_head  = (state == CS_HEAD) && cmd_valid_i && init_done_i && (!full || dec_take_i);
+  assign pop_data  = (state == CS_DATA) && cmd_valid_i;
+  assign pop_drop  = (state == CS_DROP) && cmd_valid_i;
+  assign cmd_pop_o = pop_head || pop_data || pop_drop;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state      <= CS_HEAD;
+      count      <= '0;
+      full       <= 1'b0;
+      err_o      <= 1'b0;
+      err_code_o <= CMD_OK;
+    end else begin
+      err_o <= 1'b0;
+      if (dec_take_i) begin
+        full <= 1'b0;
+      end
+
+      case (state)
+        CS_HEAD: begin
+          if (pop_head) begin
+            state <= CS_CHECK;
+          end
+        end
+        CS_CHECK: begin
+          count <= '0;
+          if (check != CMD_OK) begin
+            err_o      <= 1'b1;
+            err_code_o <= check;
+            state      <= (hdr.len == '0) ? CS_HEAD : CS_DROP;
+          end else if (hdr.len == '0) begin
+            full  <= 1'b1;
+            state <= CS_HEAD;
+          end else begin
+            state <= CS_DATA;
+          end
+        end
+        CS_DATA: begin
+          if (pop_data) begin
+            count <= count + 4'd1;
+            if (count == hdr.len - 4'd1) begin
+              full  <= 1'b1;
+              state <= CS_HEAD;
+            end
+          end
+        end
+        CS_DROP: begin
+          if (pop_drop) begin
+            count <= count + 4'd1;
+            if (count == hdr.len - 4'd1) begin
+              state <= CS_HEAD;
+            end
+          end
+        end
+        default: begin
+          state <= CS_HEAD;
+        end
+      endcase
+    end
+  end
+
+  // Header and data words; unused words read as zero
+  always_ff @(posedge clk) begin
+    if (pop_head) begin
+      hdr  <= bw_cmd_hdr_t'(cmd_word_i);
+      data <= '0;
+    end
+    if (pop_data) begin
+      data[count[2:0]] <= cmd_word_i;
+    end
+  end
+
+  assign dec_valid_o = full;
+  assign dec_hdr_o   = hdr;
+  assign dec_data_o  = data;
+  assign dec_beats_o = beats;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  property p_take_needs_valid;
+    @(posedge clk) disable iff (!rst_n) dec_take_i |-> full;
+  endproperty
+  a_take_needs_valid : assert property (p_take_needs_valid);
+
+  property p_data_fits;
+    @(posedge clk) disable iff (!rst_n) pop_data |-> count < 4'(WORD_BEATS);
+  endproperty
+  a_data_fits : assert property (p_data_fits);
+
+  property p_full_stable;
+    @(posedge clk) disable iff (!rst_n) full && !dec_take_i |=> full && $stable(hdr);
+  endproperty
+  a_full_stable : assert property (p_full_stable);
+`endif
+
+endmodule
