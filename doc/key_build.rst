@@ -1,0 +1,232 @@
+.. ============================================================================
+.. key_build.rst : key build section of the specification
+.. ============================================================================
+
+==========================
+Key Build (key_build)
+==========================
+
+1. Design
+=========
+
+Key build turns the parse result of every header into the lookup keys of the
+LPM, EM and ACL units, the Toeplitz hash and the metadata that travels beside
+the lookups to final resolution. It is a fixed pipeline of ``LAT_KEY`` = 3
+register stages that accepts one slot per cycle and never stalls.
+``slot_o`` is ``slot_i`` delayed by exactly 3 cycles.
+
+Two tables are held in the unit. The port profile (``bw_profile_t``, bank
+PROFILE) is read at row {version, port} in cycle 0. Its corrected vrf field
+addresses the VRF word (``bw_vrf_word_t``, bank VRF) at row {version, vrf} in
+cycle 1. Both banks hold two rows per entry, one per version, so a header
+reads only words of its own version.
+
+The profile decides whether the keys use the outer or the VXLAN inner fields.
+The inner fields are selected when the profile's inner_key bit is set and the
+header is VXLAN. In what follows, sel names the selected field set.
+
+2. Ports
+========
+
+The ports are listed below. Every input is a registered output of the
+previous unit, and every output is registered.
+
+===============  =====  ====================  ==========================================
+Port             Dir    Type                  Description
+===============  =====  ====================  ==========================================
+``clk``          in     logic                 Clock
+``rst_n``        in     logic                 Asynchronous reset, active low
+``init_i``       in     ``bw_init_t``         Bank clear after reset
+``mop_i``        in     ``bw_mop_t``          Maintenance operation broadcast
+``done_o``       out    logic [63:0]          Bank executes an operation this cycle
+``rd_ret_o``     out    ``bw_rd_ret_t``       Maintenance read return, zero when idle
+``ecc_evt_o``    out    ``bw_ecc_evt_t``      Corrected and uncorrectable bank reads
+``tkey_i``       in     logic [319:0]         Toeplitz key, key byte k in bits 8k+7:8k
+``epoch_i``      in     logic [15:0]          Epoch stamped at admission, with ``slot_i``
+``slot_i``       in     ``bw_slot_t``         Slot entering the unit (at ``T_KEY``)
+``parse_i``      in     ``bw_parse_t``        Parse result, with ``slot_i``
+``slot_o``       out    ``bw_slot_t``         ``slot_i`` 3 cycles later
+``keys_o``       out    ``bw_keys_t``         Keys and metadata, valid with ``slot_o.hdr``
+===============  =====  ====================  ==========================================
+
+Every valid bit of ``keys_o`` is low beside a slot that is not a header.
+
+3. Pipeline
+===========
+
+The cycles are counted from the cycle in which ``slot_i`` is valid. The work
+of each cycle is listed below.
+
+=====  =====================================================================
+Cycle  Work
+=====  =====================================================================
+0      Profile bank accessed, or its maintenance operation executes.
+       Source and destination compared for the symmetric hash, for both
+       field sets
+1      Profile corrected. Field set and applied exception selected, keys
+       formed. VRF bank accessed, or its maintenance operation executes.
+       Hash inputs formed and reduced to partial sums over 64-bit chunks
+2      VRF word corrected and the default route selected. Partial sums
+       folded into the hashes. Errors merged
+3      ``keys_o`` and ``slot_o`` valid
+=====  =====================================================================
+
+The path from the profile macro through SECDED correction to the VRF bank
+address is the longest in the unit. The 128-bit comparisons of the symmetric
+hash are done in cycle 0 for both field sets, so that only a 2:1 select
+remains after the profile arrives.
+
+4. Applied exception
+====================
+
+The outer exception code is applied whenever it is nonzero. Otherwise the
+inner code is applied when the inner fields are selected and the code is
+nonzero, and ``meta.exc_inner`` is set. A header with an applied exception
+has every key valid bit low, ``acl_valid`` low and an invalid default route,
+so it reads nothing downstream and moves no rule counter. It does not read
+the VRF word.
+
+5. Keys
+=======
+
+The route key and the host key are equal. The route, flow and ACL keys are
+formed as listed below. Every valid bit also requires a header slot and no
+applied exception.
+
+==================  =============================================================
+Output              Value
+==================  =============================================================
+route_key.valid     sel.dst_v and (sel.ipv4 or sel.ipv6)
+route_key           {profile.vrf, sel.ipv6, sel.dst}
+flow_key.valid      sel.src_v, sel.dst_v, sel.sport_v, sel.dport_v and sel.proto_v
+flow_key            {profile.vrf, sel.ipv6, sel.src, sel.dst, sel.sport,
+                    sel.dport, sel.proto}
+acl_valid           profile.acl_en
+acl_table           profile.acl_table
+==================  =============================================================
+
+The ACL key fields and their valid bits are listed below. IPv4 addresses sit
+in bits 127:96 with zeros below, as the parser delivers them.
+
+=========  ==================================  ==========================
+Field      Value                               Valid bit
+=========  ==================================  ==========================
+src        sel.src                             sel.src_v
+dst        sel.dst                             sel.dst_v
+sport      {8'h00, icmp_type} when icmp_v,     1 when icmp_v,
+           else sel.sport                      else sel.sport_v
+dport      {8'h00, icmp_code} when icmp_v,     1 when icmp_v,
+           else sel.dport                      else sel.dport_v
+proto      sel.proto                           sel.proto_v
+dscp       sel.dscp                            sel.dscp_v
+tcp_flags  sel.tcp_flags                       sel.tcp_flags_v
+inport     parse.port                          1
+flags      {sel.ipv6, sel.is_frag}             sel.ipv4 or sel.ipv6
+=========  ==================================  ==========================
+
+6. Metadata
+===========
+
+The fields of ``keys_o.meta`` are listed below.
+
+============  ================================================================
+Field         Value
+============  ================================================================
+port          parse.port
+epoch         ``epoch_i``
+exc           Applied exception code (section 4), 0 for none
+exc_inner     The inner code was applied
+kb_dbe        The profile word, or a VRF word that was read, was uncorrectable
+kb_dbe_bank   0 (PROFILE) when the profile word was uncorrectable, else 1 (VRF)
+exc_action    profile.exc_action
+def_action    profile.def_action
+def_qos       profile.def_qos
+def_nh        profile.def_nh
+vrf_default   v4_default of the VRF word for IPv4, v6_default for IPv6, zero
+              when the header has no IP layer or an applied exception
+hash          Toeplitz hash (section 7)
+============  ================================================================
+
+7. Hashes
+=========
+
+7.1 Toeplitz hash
+-----------------
+
+The hash follows the Microsoft RSS definition with the key on ``tkey_i``. The
+input bytes depend on the selected fields as listed below. Ports are included
+when sel.sport_v and sel.dport_v are both set, which the parser does only for
+TCP and UDP.
+
+=====================  ================================  ===========
+Fields                 Input bytes                       Length
+=====================  ================================  ===========
+IPv4 with ports        src, dst, sport, dport            12
+IPv4 without ports     src, dst                          8
+IPv6 with ports        src, dst, sport, dport            36
+IPv6 without ports     src, dst                          32
+No IP layer            none, hash is 0                   0
+=====================  ================================  ===========
+
+With the profile's sym_hash bit set, src is exchanged with dst and sport with
+dport before hashing when src is greater than dst as unsigned 128-bit values,
+or when they are equal and sport is greater than dport. Both directions of a
+flow then hash alike.
+
+The hash is a 288-input, 32-output AND-XOR network. Cycle 1 reduces each
+64-bit chunk of the input to a partial sum, and cycle 2 folds the five
+partial sums.
+
+7.2 EM bucket hashes
+--------------------
+
+host_h0 and host_h1 are the low 16 bits of ``crc32_bits`` of ``bw_pkg`` over
+{vrf, ipv6, dst} (137 bits), with polynomial CRC_POLY_H0 and CRC_POLY_H1 and
+preset CRC_INIT. flow_h0 and flow_h1 use n = 313 over {vrf, ipv6, src, dst,
+sport, dport, proto}. These fields are 305 bits, so the register first
+shifts in eight zero bits. The fields are the key fields, whether the key is
+valid or not. The EM unit masks the hashes to its bucket count.
+
+Each CRC output bit is a fixed XOR of input bits plus a constant from the
+preset. The unit computes the XOR masks at elaboration by running the shift
+register on bit masks, and reduces them in the same two cycles as the
+Toeplitz hash.
+
+8. Errors and maintenance
+=========================
+
+A maintenance slot with the PROFILE bit set in ``slot.mask`` executes the
+profile bank's queued operation in cycle 0. One with the VRF bit set executes
+the VRF bank's operation in cycle 1. ``done_o`` has the bank's bit set in the
+cycle of execution. A maintenance read returns on ``rd_ret_o`` two cycles
+after its access. A bank drives its return fields while its return is not
+valid, so the unit forwards only the valid return.
+
+An uncorrectable profile word sets ``meta.kb_dbe`` with bank 0, and the rest
+of the keys are then undefined. An uncorrectable VRF word sets it with bank 1
+when the header read the word. Final resolution punts both. A correctable
+error is corrected and only reported on ``ecc_evt_o``, which is valid three
+cycles after the access and names the lowest bank with an error and its row.
+
+9. Verification
+===============
+
+The unit testbench ``dv/unit/key_build/tb_key_build.sv`` writes both tables
+through ``mop_i`` and maintenance slots and compares every ``keys_o`` with a
+model that computes the Toeplitz hash byte by byte and the CRCs bit by bit.
+Its cases are listed below.
+
+==============  ==========================================================
+Case            Content
+==============  ==========================================================
+rss             The IPv4 and IPv6 vectors of the Microsoft RSS
+                verification suite, with and without ports, and the
+                symmetric option in both directions
+random          Random parse results of both versions between random
+                maintenance writes and reads of both banks, with inner and
+                outer selection, exceptions, ICMP and equal addresses
+random_key      As random, with a random Toeplitz key
+ecc             Single and double flips through the SRAM backdoor in the
+                profile and VRF words, and a header with an exception that
+                must not read the VRF word
+==============  ==========================================================
