@@ -83,8 +83,8 @@ The outer exception code is applied whenever it is nonzero. Otherwise the
 inner code is applied when the inner fields are selected and the code is
 nonzero, and ``meta.exc_inner`` is set. A header with an applied exception
 has every key valid bit low, ``acl_valid`` low and an invalid default route,
-so it reads nothing downstream and moves no rule counter. It does not read
-the VRF word.
+so it reads nothing downstream and moves no rule counter. Like every header,
+it still reads its profile and VRF words.
 
 5. Keys
 =======
@@ -136,7 +136,7 @@ port          parse.port
 epoch         ``epoch_i``
 exc           Applied exception code (section 4), 0 for none
 exc_inner     The inner code was applied
-kb_dbe        The profile word, or a VRF word that was read, was uncorrectable
+kb_dbe        The profile word or the VRF word was uncorrectable
 kb_dbe_bank   0 (PROFILE) when the profile word was uncorrectable, else 1 (VRF)
 exc_action    profile.exc_action
 def_action    profile.def_action
@@ -203,8 +203,9 @@ after its access. A bank drives its return fields while its return is not
 valid, so the unit forwards only the valid return.
 
 An uncorrectable profile word sets ``meta.kb_dbe`` with bank 0, and the rest
-of the keys are then undefined. An uncorrectable VRF word sets it with bank 1
-when the header read the word. Final resolution punts both. A correctable
+of the keys are then undefined. An uncorrectable VRF word sets it with bank 1,
+even for a header whose default route is not used. Final resolution punts
+both. A correctable
 error is corrected and only reported on ``ecc_evt_o``, which is valid three
 cycles after the access and names the lowest bank with an error and its row.
 
@@ -227,6 +228,6 @@ random          Random parse results of both versions between random
                 outer selection, exceptions, ICMP and equal addresses
 random_key      As random, with a random Toeplitz key
 ecc             Single and double flips through the SRAM backdoor in the
-                profile and VRF words, and a header with an exception that
-                must not read the VRF word
+                profile and VRF words, including headers with an
+                exception or no IP layer
 ==============  ==========================================================

@@ -279,13 +279,15 @@ module bw_key_build #(
     keys_d.acl_key.flags          = {sel.ipv6, sel.is_frag};
   end
 
-  // VRF access, only for headers that can fall back to a default route
+  // VRF access
   logic                   vrf_go;
   logic                   vrf_lk;
   logic [VRF_AW:0]        vrf_addr;
+  logic                   default_ok;
 
-  assign vrf_go   = s1_slot.maint && s1_slot.mask[BK_VRF];
-  assign vrf_lk   = key_ok && has_ip;
+  assign vrf_go     = s1_slot.maint && s1_slot.mask[BK_VRF];
+  assign vrf_lk     = s1_slot.hdr;
+  assign default_ok = key_ok && has_ip;
   assign vrf_addr = {s1_slot.version, profile.vrf[VRF_AW-1:0]};
 
   // ===========================================================================
@@ -407,6 +409,7 @@ module bw_key_build #(
   keys_t                  s2_keys;
   logic                   s2_profile_dbe;
   logic                   s2_vrf_lk;
+  logic                   s2_default_ok;
   logic                   s2_ipv6;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -414,10 +417,12 @@ module bw_key_build #(
       s2_slot        <= '0;
       s2_profile_dbe <= 1'b0;
       s2_vrf_lk      <= 1'b0;
+      s2_default_ok  <= 1'b0;
     end else begin
       s2_slot        <= s1_slot;
       s2_profile_dbe <= s1_slot.hdr && profile_dbe[0];
       s2_vrf_lk      <= vrf_lk;
+      s2_default_ok  <= default_ok;
     end
   end
 
@@ -495,7 +500,7 @@ module bw_key_build #(
 
     keys_q.meta.hash <= rss_hash;
 
-    if (!s2_vrf_lk) begin
+    if (!s2_default_ok) begin
       keys_q.meta.vrf_default <= '0;
     end else if (s2_ipv6) begin
       keys_q.meta.vrf_default <= vrf_word.v6_default;

@@ -299,7 +299,7 @@ module tb_key_build;
       if (profile_bad[profile_row(version, p.port)]) begin
         k.meta.kb_dbe      = 1'b1;
         k.meta.kb_dbe_bank = BK_PROFILE;
-      end else if (live && ip && vrf_bad[int'({version, prof.vrf[CFG.vrf_bits-1:0]})]) begin
+      end else if (vrf_bad[int'({version, prof.vrf[CFG.vrf_bits-1:0]})]) begin
         k.meta.kb_dbe      = 1'b1;
         k.meta.kb_dbe_bank = BK_VRF;
       end
@@ -846,16 +846,23 @@ module tb_key_build;
       $error("VRF dbe event count %0d addr %0h", dbe_events[BK_VRF], evt_addr);
     end
 
-    // a header with an applied exception does not read the VRF word
+    // every header reads its VRF word, with an applied exception or no IP layer
     p.outer_exc = EXC_W'(EXC_TRUNC);
-    step(header_slot(1'b1), p, 16'h1236, '0);
-    p.outer_exc = '0;
+    step(header_slot(1'b1), p, 16'h1236, '0, CHECK_NO_DEFAULT);
+    p.outer_exc  = '0;
+    p.outer.ipv4 = 1'b0;
+    step(header_slot(1'b1), p, 16'h1237, '0, CHECK_NO_DEFAULT);
+    p.outer.ipv4 = 1'b1;
     drain();
+    if (dbe_events[BK_VRF] != 3) begin
+      errors++;
+      $error("VRF dbe event count %0d", dbe_events[BK_VRF]);
+    end
 
     // profile uncorrectable as well: the lower bank is reported
     flip(BK_PROFILE, prow, 1, PROFILE_CODE - 2);
     model.profile_bad[prow] = 1'b1;
-    step(header_slot(1'b1), p, 16'h1237, '0, CHECK_DBE_ONLY);
+    step(header_slot(1'b1), p, 16'h1238, '0, CHECK_DBE_ONLY);
     drain();
     if (dbe_events[BK_PROFILE] != 1) begin
       errors++;
@@ -865,7 +872,7 @@ module tb_key_build;
     // rewriting both words clears the errors
     write_profile(prow, prof);
     write_vrf(vrow, word);
-    step(header_slot(1'b1), p, 16'h1238, '0);
+    step(header_slot(1'b1), p, 16'h1239, '0);
     drain();
   endtask
 
