@@ -1,0 +1,110 @@
+#!/usr/bin/env python3
+# =============================================================================
+# run.py : apply each mutant to a copy and run its test
+# =============================================================================
+"""Reads dv/mutants/mutants.tsv (id, file, line, kind, old text, new text, test)
+and, for each row, copies the tracked files into build/mutants/<id>/, replaces
+the line, and runs the named test there. A mutant is killed when the test
+fails, the watchdog included. A mutant whose copy does not build is reported
+as such and counts neither way. Rows waived in dv/mutants/waivers.tsv may
+survive. Exit status is non-zero when an unwaived mutant survives or a row
+cannot be applied."""
+
+import argparse
+import concurrent.futures
+import os
+import shutil
+import subprocess
+import sys
+
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+
+
+def load(path):
+    rows = []
+    with open(os.path.join(ROOT, path)) as handle:
+        for line in handle:
+            if line.startswith("#") or not line.strip():
+                continue
+            fields = line.rstrip("\n").split("\t")
+            rows.append(dict(zip(["id", "file", "line", "kind", "old", "new", "test"], fields)))
+    return rows
+
+
+def tests_line(name):
+    with open(os.path.join(ROOT, "dv", "tests.list")) as handle:
+        for line in handle:
+            words = line.split("#", 1)[0].split()
+            if words and words[0] == name:
+                return line
+    return None
+
+
+def run_one(row, timeout):
+    dest = os.path.join(ROOT, "build", "mutants", row["id"])
+    shutil.rmtree(dest, ignore_errors=True)
+    files = subprocess.run(["git", "ls-files"], cwd=ROOT, capture_output=True, text=True,
+                           check=True).stdout.split()
+    for name in files:
+        target = os.path.join(dest, name)
+        os.makedirs(os.path.dirname(target), exist_ok=True)
+        shutil.copy2(os.path.join(ROOT, name), target)
+    path = os.path.join(dest, row["file"])
+    with open(path) as handle:
+        lines = handle.read().split("\n")
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index] != row["old"]:
+        return row, "line gone", ""
+    lines[index] = row["new"]
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines))
+    entry = tests_line(row["test"])
+    if entry is None:
+        return row, "no test", ""
+    with open(os.path.join(dest, "dv", "mutant.list"), "w") as handle:
+        handle.write(entry)
+    result = subprocess.run([sys.executable, "dv/run_tests.py", "--list", "dv/mutant.list",
+                             "--jobs", "1", "--timeout", str(timeout)],
+                            cwd=dest, capture_output=True, text=True)
+    out = result.stdout
+    if "build " in out and "FAILED" in out.split("\n")[0]:
+        return row, "no build", out
+    if "0 failed" in out.strip().split("\n")[-1]:
+        return row, "survived", out
+    return row, "killed", out
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--table", default="dv/mutants/mutants.tsv")
+    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    parser.add_argument("--timeout", type=int, default=300)
+    opts = parser.parse_args()
+
+    waived = set()
+    waiver_path = os.path.join(ROOT, "dv", "mutants", "waivers.tsv")
+    if os.path.exists(waiver_path):
+        waived = {l.split("\t")[0] for l in open(waiver_path) if l.strip() and l[0] != "#"}
+
+    rows = load(opts.table)
+    outcome = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=opts.jobs) as pool:
+        for row, status, _ in pool.map(lambda r: run_one(r, opts.timeout), rows):
+            outcome[row["id"]] = status
+
+    bad = 0
+    for row in rows:
+        status = outcome[row["id"]]
+        note = ""
+        if status == "survived" and row["id"] in waived:
+            note = " (waived)"
+        elif status in ("survived", "line gone", "no test"):
+            bad += 1
+        print(f"{row['id']:>4} {status:<10} {row['test']:<28} {row['file']}:{row['line']}{note}")
+    killed = sum(1 for s in outcome.values() if s == "killed")
+    print(f"{killed} killed, {bad} unwaived survivors or unusable rows, {len(rows)} rows")
+    return 1 if bad else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
