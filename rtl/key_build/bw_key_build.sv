@@ -3,38 +3,38 @@
 // =============================================================================
 
 module bw_key_build #(
-  parameter bw_pkg::bw_cfg_t CFG = bw_pkg::BW_CFG_DEFAULT,
-  parameter type parse_t   = bw_pkg::bw_parse_t,
-  parameter type keys_t    = bw_pkg::bw_keys_t,
-  parameter type mop_t     = bw_pkg::bw_mop_t,
-  parameter type rd_ret_t  = bw_pkg::bw_rd_ret_t
+    parameter bw_pkg::bw_cfg_t CFG      = bw_pkg::BW_CFG_DEFAULT,
+    parameter type             parse_t  = bw_pkg::bw_parse_t,
+    parameter type             keys_t   = bw_pkg::bw_keys_t,
+    parameter type             mop_t    = bw_pkg::bw_mop_t,
+    parameter type             rd_ret_t = bw_pkg::bw_rd_ret_t
 ) (
-  input  logic                   clk,
-  input  logic                   rst_n,
-  input  bw_pkg::bw_init_t       init_i,
-  input  mop_t                   mop_i,
-  output logic [bw_pkg::BANKS-1:0] done_o,
-  output rd_ret_t                rd_ret_o,
-  output bw_pkg::bw_ecc_evt_t    ecc_evt_o,
-  input  logic [bw_pkg::TKEY_W-1:0] tkey_i,
-  input  logic [bw_pkg::EPOCH_W-1:0] epoch_i,
-  input  bw_pkg::bw_slot_t       slot_i,
-  input  parse_t                 parse_i,
-  output bw_pkg::bw_slot_t       slot_o,
-  output keys_t                  keys_o
+    input  logic                                      clk,
+    input  logic                                      rst_n,
+    input  bw_pkg::bw_init_t                          init_i,
+    input  mop_t                                      mop_i,
+    output logic                [  bw_pkg::BANKS-1:0] done_o,
+    output rd_ret_t                                   rd_ret_o,
+    output bw_pkg::bw_ecc_evt_t                       ecc_evt_o,
+    input  logic                [ bw_pkg::TKEY_W-1:0] tkey_i,
+    input  logic                [bw_pkg::EPOCH_W-1:0] epoch_i,
+    input  bw_pkg::bw_slot_t                          slot_i,
+    input  parse_t                                    parse_i,
+    output bw_pkg::bw_slot_t                          slot_o,
+    output keys_t                                     keys_o
 );
 
   import bw_pkg::*;
 
-  localparam int PORT_AW      = $clog2(CFG.ports);
+  localparam int PORT_AW = $clog2(CFG.ports);
   localparam int PROFILE_ROWS = 2 * CFG.ports;
-  localparam int VRF_AW       = CFG.vrf_bits;
-  localparam int VRF_ROWS     = 2 << CFG.vrf_bits;
-  localparam int CHUNK        = 64;
-  localparam int HOST_BITS    = 137;
-  localparam int FLOW_BITS    = 313;
-  localparam int RSS_BITS     = 288;
-  localparam int RSS_KEY_W    = RSS_BITS + HASH_W - 1;
+  localparam int VRF_AW = CFG.vrf_bits;
+  localparam int VRF_ROWS = 2 << CFG.vrf_bits;
+  localparam int CHUNK = 64;
+  localparam int HOST_BITS = 137;
+  localparam int FLOW_BITS = 313;
+  localparam int RSS_BITS = 288;
+  localparam int RSS_KEY_W = RSS_BITS + HASH_W - 1;
 
   // ===========================================================================
   // Layer fields used by the keys
@@ -101,10 +101,10 @@ module bw_key_build #(
   // Stage 0: profile access, direction compare
   // ===========================================================================
 
-  logic                   profile_go;
-  logic                   profile_lk;
-  logic [PORT_AW:0]       profile_addr;
-  logic                   unused_parse;
+  logic             profile_go;
+  logic             profile_lk;
+  logic [PORT_AW:0] profile_addr;
+  logic             unused_parse;
 
   // the parser's walk count, length and VXLAN VNI are not keyed on
   assign unused_parse = ^{parse_i.vni, parse_i.steps, parse_i.pkt_len};
@@ -117,10 +117,10 @@ module bw_key_build #(
   layer_t                 s1_outer;
   layer_t                 s1_inner;
   logic                   s1_vxlan;
-  logic [EXC_W-1:0]       s1_outer_exc;
-  logic [EXC_W-1:0]       s1_inner_exc;
-  logic [PORT_W-1:0]      s1_port;
-  logic [EPOCH_W-1:0]     s1_epoch;
+  logic     [  EXC_W-1:0] s1_outer_exc;
+  logic     [  EXC_W-1:0] s1_inner_exc;
+  logic     [ PORT_W-1:0] s1_port;
+  logic     [EPOCH_W-1:0] s1_epoch;
   logic                   s1_swap_outer;
   logic                   s1_swap_inner;
 
@@ -133,72 +133,74 @@ module bw_key_build #(
   end
 
   always_ff @(posedge clk) begin
-    s1_outer      <= layer_of(parse_i.outer);
-    s1_inner      <= layer_of(parse_i.inner);
-    s1_vxlan      <= parse_i.vxlan_v;
-    s1_outer_exc  <= parse_i.outer_exc;
-    s1_inner_exc  <= parse_i.inner_exc;
-    s1_port       <= parse_i.port;
-    s1_epoch      <= epoch_i;
-    s1_swap_outer <= reversed(parse_i.outer.src, parse_i.outer.dst, parse_i.outer.sport,
-                              parse_i.outer.dport);
-    s1_swap_inner <= reversed(parse_i.inner.src, parse_i.inner.dst, parse_i.inner.sport,
-                              parse_i.inner.dport);
+    s1_outer <= layer_of(parse_i.outer);
+    s1_inner <= layer_of(parse_i.inner);
+    s1_vxlan <= parse_i.vxlan_v;
+    s1_outer_exc <= parse_i.outer_exc;
+    s1_inner_exc <= parse_i.inner_exc;
+    s1_port <= parse_i.port;
+    s1_epoch <= epoch_i;
+    s1_swap_outer <= reversed(
+        parse_i.outer.src, parse_i.outer.dst, parse_i.outer.sport, parse_i.outer.dport
+    );
+    s1_swap_inner <= reversed(
+        parse_i.inner.src, parse_i.inner.dst, parse_i.inner.sport, parse_i.inner.dport
+    );
   end
 
   // ===========================================================================
   // Profile bank
   // ===========================================================================
 
-  logic [0:0][$bits(bw_profile_t)-1:0] profile_rdata;
-  logic [0:0]                          profile_sbe;
-  logic [0:0]                          profile_dbe;
-  logic                                profile_done;
-  rd_ret_t                             profile_ret;
-  logic                                profile_err_sbe;
-  logic                                profile_err_dbe;
-  logic [ADDR_W-1:0]                   profile_err_addr;
-  logic                                unused_profile_sbe;
+  logic    [       0:0][$bits(bw_profile_t)-1:0] profile_rdata;
+  logic    [       0:0]                          profile_sbe;
+  logic    [       0:0]                          profile_dbe;
+  logic                                          profile_done;
+  rd_ret_t                                       profile_ret;
+  logic                                          profile_err_sbe;
+  logic                                          profile_err_dbe;
+  logic    [ADDR_W-1:0]                          profile_err_addr;
+  logic                                          unused_profile_sbe;
 
   assign unused_profile_sbe = profile_sbe[0];
 
   bw_tbl_bank #(
-    .BANK    (BK_PROFILE),
-    .DEPTH   (PROFILE_ROWS),
-    .DATA_W  ($bits(bw_profile_t)),
-    .mop_t   (mop_t),
-    .rd_ret_t(rd_ret_t)
+      .BANK    (BK_PROFILE),
+      .DEPTH   (PROFILE_ROWS),
+      .DATA_W  ($bits(bw_profile_t)),
+      .mop_t   (mop_t),
+      .rd_ret_t(rd_ret_t)
   ) u_profile (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .init_i    (init_i),
-    .mop_i     (mop_i),
-    .mnt_go_i  (profile_go),
-    .lk_en_i   (profile_lk),
-    .lk_addr_i (profile_addr),
-    .rdata_o   (profile_rdata),
-    .sbe_o     (profile_sbe),
-    .dbe_o     (profile_dbe),
-    .done_o    (profile_done),
-    .rd_ret_o  (profile_ret),
-    .err_sbe_o (profile_err_sbe),
-    .err_dbe_o (profile_err_dbe),
-    .err_addr_o(profile_err_addr)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .init_i    (init_i),
+      .mop_i     (mop_i),
+      .mnt_go_i  (profile_go),
+      .lk_en_i   (profile_lk),
+      .lk_addr_i (profile_addr),
+      .rdata_o   (profile_rdata),
+      .sbe_o     (profile_sbe),
+      .dbe_o     (profile_dbe),
+      .done_o    (profile_done),
+      .rd_ret_o  (profile_ret),
+      .err_sbe_o (profile_err_sbe),
+      .err_dbe_o (profile_err_dbe),
+      .err_addr_o(profile_err_addr)
   );
 
   // ===========================================================================
   // Stage 1: layer select, exception, keys, VRF access
   // ===========================================================================
 
-  bw_profile_t            profile;
-  logic                   inner;
-  layer_t                 sel;
-  logic [EXC_W-1:0]       exc;
-  logic                   exc_inner;
-  logic                   has_ip;
-  logic                   key_ok;
-  logic                   swap;
-  keys_t                  keys_d;
+  bw_profile_t             profile;
+  logic                    inner;
+  layer_t                  sel;
+  logic        [EXC_W-1:0] exc;
+  logic                    exc_inner;
+  logic                    has_ip;
+  logic                    key_ok;
+  logic                    swap;
+  keys_t                   keys_d;
 
   assign profile = bw_profile_t'(profile_rdata[0]);
   assign inner   = profile.inner_key && s1_vxlan;
@@ -224,27 +226,27 @@ module bw_key_build #(
   always_comb begin
     keys_d = '0;
 
-    keys_d.meta.port       = s1_port;
-    keys_d.meta.epoch      = s1_epoch;
-    keys_d.meta.exc        = exc;
-    keys_d.meta.exc_inner  = exc_inner;
+    keys_d.meta.port = s1_port;
+    keys_d.meta.epoch = s1_epoch;
+    keys_d.meta.exc = exc;
+    keys_d.meta.exc_inner = exc_inner;
     keys_d.meta.exc_action = profile.exc_action;
     keys_d.meta.def_action = profile.def_action;
-    keys_d.meta.def_qos    = profile.def_qos;
-    keys_d.meta.def_nh     = profile.def_nh;
+    keys_d.meta.def_qos = profile.def_qos;
+    keys_d.meta.def_nh = profile.def_nh;
 
     keys_d.route_key.valid = key_ok && sel.dst_v && has_ip;
-    keys_d.route_key.ipv6  = sel.ipv6;
-    keys_d.route_key.vrf   = profile.vrf;
-    keys_d.route_key.dst   = sel.dst;
-    keys_d.host_key        = keys_d.route_key;
+    keys_d.route_key.ipv6 = sel.ipv6;
+    keys_d.route_key.vrf = profile.vrf;
+    keys_d.route_key.dst = sel.dst;
+    keys_d.host_key = keys_d.route_key;
 
     keys_d.flow_key.valid = key_ok && sel.src_v && sel.dst_v && sel.sport_v && sel.dport_v
                             && sel.proto_v;
-    keys_d.flow_key.vrf   = profile.vrf;
-    keys_d.flow_key.ipv6  = sel.ipv6;
-    keys_d.flow_key.src   = sel.src;
-    keys_d.flow_key.dst   = sel.dst;
+    keys_d.flow_key.vrf = profile.vrf;
+    keys_d.flow_key.ipv6 = sel.ipv6;
+    keys_d.flow_key.src = sel.src;
+    keys_d.flow_key.dst = sel.dst;
     keys_d.flow_key.sport = sel.sport;
     keys_d.flow_key.dport = sel.dport;
     keys_d.flow_key.proto = sel.proto;
@@ -252,20 +254,20 @@ module bw_key_build #(
     keys_d.acl_valid = key_ok && profile.acl_en;
     keys_d.acl_table = profile.acl_table;
 
-    keys_d.acl_key.v[AF_SRC]      = sel.src_v;
-    keys_d.acl_key.src            = sel.src;
-    keys_d.acl_key.v[AF_DST]      = sel.dst_v;
-    keys_d.acl_key.dst            = sel.dst;
+    keys_d.acl_key.v[AF_SRC] = sel.src_v;
+    keys_d.acl_key.src = sel.src;
+    keys_d.acl_key.v[AF_DST] = sel.dst_v;
+    keys_d.acl_key.dst = sel.dst;
     if (sel.icmp_v) begin
-      keys_d.acl_key.v[AF_SPORT]  = 1'b1;
-      keys_d.acl_key.sport        = {8'h00, sel.icmp_type};
-      keys_d.acl_key.v[AF_DPORT]  = 1'b1;
-      keys_d.acl_key.dport        = {8'h00, sel.icmp_code};
+      keys_d.acl_key.v[AF_SPORT] = 1'b1;
+      keys_d.acl_key.sport       = {8'h00, sel.icmp_type};
+      keys_d.acl_key.v[AF_DPORT] = 1'b1;
+      keys_d.acl_key.dport       = {8'h00, sel.icmp_code};
     end else begin
-      keys_d.acl_key.v[AF_SPORT]  = sel.sport_v;
-      keys_d.acl_key.sport        = sel.sport;
-      keys_d.acl_key.v[AF_DPORT]  = sel.dport_v;
-      keys_d.acl_key.dport        = sel.dport;
+      keys_d.acl_key.v[AF_SPORT] = sel.sport_v;
+      keys_d.acl_key.sport       = sel.sport;
+      keys_d.acl_key.v[AF_DPORT] = sel.dport_v;
+      keys_d.acl_key.dport       = sel.dport;
     end
     keys_d.acl_key.v[AF_PROTO]    = sel.proto_v;
     keys_d.acl_key.proto          = sel.proto;
@@ -280,30 +282,30 @@ module bw_key_build #(
   end
 
   // VRF access
-  logic                   vrf_go;
-  logic                   vrf_lk;
-  logic [VRF_AW:0]        vrf_addr;
-  logic                   default_ok;
+  logic            vrf_go;
+  logic            vrf_lk;
+  logic [VRF_AW:0] vrf_addr;
+  logic            default_ok;
 
   assign vrf_go     = s1_slot.maint && s1_slot.mask[BK_VRF];
   assign vrf_lk     = s1_slot.hdr;
   assign default_ok = key_ok && has_ip;
-  assign vrf_addr = {s1_slot.version, profile.vrf[VRF_AW-1:0]};
+  assign vrf_addr   = {s1_slot.version, profile.vrf[VRF_AW-1:0]};
 
   // ===========================================================================
   // Hash inputs
   // ===========================================================================
 
-  logic [127:0]           rss_src;
-  logic [127:0]           rss_dst;
-  logic [15:0]            rss_sport;
-  logic [15:0]            rss_dport;
-  logic [31:0]            rss_ports;
-  logic [RSS_BITS-1:0]    rss_data;
-  logic [TKEY_W-1:0]      rss_key;
-  logic                   unused_rss_key;
-  logic [HOST_BITS-1:0]   host_data;
-  logic [FLOW_BITS-1:0]   flow_data;
+  logic [        127:0] rss_src;
+  logic [        127:0] rss_dst;
+  logic [         15:0] rss_sport;
+  logic [         15:0] rss_dport;
+  logic [         31:0] rss_ports;
+  logic [ RSS_BITS-1:0] rss_data;
+  logic [   TKEY_W-1:0] rss_key;
+  logic                 unused_rss_key;
+  logic [HOST_BITS-1:0] host_data;
+  logic [FLOW_BITS-1:0] flow_data;
 
   assign rss_src   = swap ? sel.dst : sel.src;
   assign rss_dst   = swap ? sel.src : sel.dst;
@@ -329,88 +331,89 @@ module bw_key_build #(
   assign unused_rss_key = rss_key[0];
 
   assign host_data = {profile.vrf, sel.ipv6, sel.dst};
-  assign flow_data = FLOW_BITS'({profile.vrf, sel.ipv6, sel.src, sel.dst, sel.sport, sel.dport,
-                                 sel.proto});
+  assign flow_data = FLOW_BITS'({
+    profile.vrf, sel.ipv6, sel.src, sel.dst, sel.sport, sel.dport, sel.proto
+  });
 
   // ===========================================================================
   // Hash networks, stage 1 partial sums and stage 2 fold
   // ===========================================================================
 
-  logic [HASH_W-1:0]      rss_hash;
-  logic [EM_HASH_W-1:0]   host_h0;
-  logic [EM_HASH_W-1:0]   host_h1;
-  logic [EM_HASH_W-1:0]   flow_h0;
-  logic [EM_HASH_W-1:0]   flow_h1;
+  logic [   HASH_W-1:0] rss_hash;
+  logic [EM_HASH_W-1:0] host_h0;
+  logic [EM_HASH_W-1:0] host_h1;
+  logic [EM_HASH_W-1:0] flow_h0;
+  logic [EM_HASH_W-1:0] flow_h1;
 
   bw_key_toeplitz #(
-    .IN_W (RSS_BITS),
-    .OUT_W(HASH_W),
-    .CHUNK(CHUNK)
+      .IN_W (RSS_BITS),
+      .OUT_W(HASH_W),
+      .CHUNK(CHUNK)
   ) u_rss (
-    .clk   (clk),
-    .data_i(rss_data),
-    .key_i (rss_key[TKEY_W-1-:RSS_KEY_W]),
-    .hash_o(rss_hash)
+      .clk   (clk),
+      .data_i(rss_data),
+      .key_i (rss_key[TKEY_W-1-:RSS_KEY_W]),
+      .hash_o(rss_hash)
   );
 
   bw_key_crc #(
-    .POLY (CRC_POLY_H0),
-    .INIT (CRC_INIT),
-    .N    (HOST_BITS),
-    .OUT_W(EM_HASH_W),
-    .CHUNK(CHUNK)
+      .POLY (CRC_POLY_H0),
+      .INIT (CRC_INIT),
+      .N    (HOST_BITS),
+      .OUT_W(EM_HASH_W),
+      .CHUNK(CHUNK)
   ) u_host_h0 (
-    .clk   (clk),
-    .data_i(host_data),
-    .hash_o(host_h0)
+      .clk   (clk),
+      .data_i(host_data),
+      .hash_o(host_h0)
   );
 
   bw_key_crc #(
-    .POLY (CRC_POLY_H1),
-    .INIT (CRC_INIT),
-    .N    (HOST_BITS),
-    .OUT_W(EM_HASH_W),
-    .CHUNK(CHUNK)
+      .POLY (CRC_POLY_H1),
+      .INIT (CRC_INIT),
+      .N    (HOST_BITS),
+      .OUT_W(EM_HASH_W),
+      .CHUNK(CHUNK)
   ) u_host_h1 (
-    .clk   (clk),
-    .data_i(host_data),
-    .hash_o(host_h1)
+      .clk   (clk),
+      .data_i(host_data),
+      .hash_o(host_h1)
   );
 
   bw_key_crc #(
-    .POLY (CRC_POLY_H0),
-    .INIT (CRC_INIT),
-    .N    (FLOW_BITS),
-    .OUT_W(EM_HASH_W),
-    .CHUNK(CHUNK)
+      .POLY (CRC_POLY_H0),
+      .INIT (CRC_INIT),
+      .N    (FLOW_BITS),
+      .OUT_W(EM_HASH_W),
+      .CHUNK(CHUNK)
   ) u_flow_h0 (
-    .clk   (clk),
-    .data_i(flow_data),
-    .hash_o(flow_h0)
+      .clk   (clk),
+      .data_i(flow_data),
+      .hash_o(flow_h0)
   );
 
   bw_key_crc #(
-    .POLY (CRC_POLY_H1),
-    .INIT (CRC_INIT),
-    .N    (FLOW_BITS),
-    .OUT_W(EM_HASH_W),
-    .CHUNK(CHUNK)
+      .POLY (CRC_POLY_H1),
+      .INIT (CRC_INIT),
+      .N    (FLOW_BITS),
+      .OUT_W(EM_HASH_W),
+      .CHUNK(CHUNK)
   ) u_flow_h1 (
-    .clk   (clk),
-    .data_i(flow_data),
-    .hash_o(flow_h1)
+      .clk   (clk),
+      .data_i(flow_data),
+      .hash_o(flow_h1)
   );
 
   // ===========================================================================
   // Stage 1 registers
   // ===========================================================================
 
-  bw_slot_t               s2_slot;
-  keys_t                  s2_keys;
-  logic                   s2_profile_dbe;
-  logic                   s2_vrf_lk;
-  logic                   s2_default_ok;
-  logic                   s2_ipv6;
+  bw_slot_t s2_slot;
+  keys_t    s2_keys;
+  logic     s2_profile_dbe;
+  logic     s2_vrf_lk;
+  logic     s2_default_ok;
+  logic     s2_ipv6;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -435,50 +438,50 @@ module bw_key_build #(
   // VRF bank
   // ===========================================================================
 
-  logic [0:0][$bits(bw_vrf_word_t)-1:0] vrf_rdata;
-  logic [0:0]                           vrf_sbe;
-  logic [0:0]                           vrf_dbe;
-  logic                                 vrf_done;
-  rd_ret_t                              vrf_ret;
-  logic                                 vrf_err_sbe;
-  logic                                 vrf_err_dbe;
-  logic [ADDR_W-1:0]                    vrf_err_addr;
-  logic                                 unused_vrf_sbe;
+  logic    [       0:0][$bits(bw_vrf_word_t)-1:0] vrf_rdata;
+  logic    [       0:0]                           vrf_sbe;
+  logic    [       0:0]                           vrf_dbe;
+  logic                                           vrf_done;
+  rd_ret_t                                        vrf_ret;
+  logic                                           vrf_err_sbe;
+  logic                                           vrf_err_dbe;
+  logic    [ADDR_W-1:0]                           vrf_err_addr;
+  logic                                           unused_vrf_sbe;
 
   assign unused_vrf_sbe = vrf_sbe[0];
 
   bw_tbl_bank #(
-    .BANK    (BK_VRF),
-    .DEPTH   (VRF_ROWS),
-    .DATA_W  ($bits(bw_vrf_word_t)),
-    .mop_t   (mop_t),
-    .rd_ret_t(rd_ret_t)
+      .BANK    (BK_VRF),
+      .DEPTH   (VRF_ROWS),
+      .DATA_W  ($bits(bw_vrf_word_t)),
+      .mop_t   (mop_t),
+      .rd_ret_t(rd_ret_t)
   ) u_vrf (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .init_i    (init_i),
-    .mop_i     (mop_i),
-    .mnt_go_i  (vrf_go),
-    .lk_en_i   (vrf_lk),
-    .lk_addr_i (vrf_addr),
-    .rdata_o   (vrf_rdata),
-    .sbe_o     (vrf_sbe),
-    .dbe_o     (vrf_dbe),
-    .done_o    (vrf_done),
-    .rd_ret_o  (vrf_ret),
-    .err_sbe_o (vrf_err_sbe),
-    .err_dbe_o (vrf_err_dbe),
-    .err_addr_o(vrf_err_addr)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .init_i    (init_i),
+      .mop_i     (mop_i),
+      .mnt_go_i  (vrf_go),
+      .lk_en_i   (vrf_lk),
+      .lk_addr_i (vrf_addr),
+      .rdata_o   (vrf_rdata),
+      .sbe_o     (vrf_sbe),
+      .dbe_o     (vrf_dbe),
+      .done_o    (vrf_done),
+      .rd_ret_o  (vrf_ret),
+      .err_sbe_o (vrf_err_sbe),
+      .err_dbe_o (vrf_err_dbe),
+      .err_addr_o(vrf_err_addr)
   );
 
   // ===========================================================================
   // Stage 2: default route, error merge, output registers
   // ===========================================================================
 
-  bw_vrf_word_t           vrf_word;
-  logic                   vrf_word_dbe;
-  keys_t                  keys_q;
-  bw_slot_t               s3_slot;
+  bw_vrf_word_t vrf_word;
+  logic         vrf_word_dbe;
+  keys_t        keys_q;
+  bw_slot_t     s3_slot;
 
   assign vrf_word     = bw_vrf_word_t'(vrf_rdata[0]);
   assign vrf_word_dbe = s2_vrf_lk && vrf_dbe[0];
@@ -492,11 +495,11 @@ module bw_key_build #(
   end
 
   always_ff @(posedge clk) begin
-    keys_q         <= s2_keys;
-    keys_q.host_h0 <= host_h0;
-    keys_q.host_h1 <= host_h1;
-    keys_q.flow_h0 <= flow_h0;
-    keys_q.flow_h1 <= flow_h1;
+    keys_q           <= s2_keys;
+    keys_q.host_h0   <= host_h0;
+    keys_q.host_h1   <= host_h1;
+    keys_q.flow_h0   <= flow_h0;
+    keys_q.flow_h1   <= flow_h1;
 
     keys_q.meta.hash <= rss_hash;
 
@@ -535,7 +538,7 @@ module bw_key_build #(
     end
   end
 
-  bw_ecc_evt_t            ecc_evt_d;
+  bw_ecc_evt_t ecc_evt_d;
 
   always_comb begin
     ecc_evt_d                 = '0;
@@ -573,7 +576,8 @@ module bw_key_build #(
   property p_slot_kind;
     @(posedge clk) disable iff (!rst_n) !(slot_i.hdr && slot_i.maint);
   endproperty
-  a_slot_kind : assert property (p_slot_kind);
+  a_slot_kind :
+  assert property (p_slot_kind);
 
   property p_exception_kills_keys;
     @(posedge clk) disable iff (!rst_n)
@@ -581,20 +585,23 @@ module bw_key_build #(
         !keys_o.acl_valid && !keys_o.route_key.valid && !keys_o.host_key.valid
         && !keys_o.flow_key.valid && !keys_o.meta.vrf_default.valid;
   endproperty
-  a_exception_kills_keys : assert property (p_exception_kills_keys);
+  a_exception_kills_keys :
+  assert property (p_exception_kills_keys);
 
   property p_keys_need_header;
     @(posedge clk) disable iff (!rst_n)
       !slot_o.hdr |-> !keys_o.acl_valid && !keys_o.route_key.valid && !keys_o.flow_key.valid;
   endproperty
-  a_keys_need_header : assert property (p_keys_need_header);
+  a_keys_need_header :
+  assert property (p_keys_need_header);
 
   property p_dbe_bank;
     @(posedge clk) disable iff (!rst_n)
       slot_o.hdr && keys_o.meta.kb_dbe |->
         keys_o.meta.kb_dbe_bank inside {BK_PROFILE, BK_VRF};
   endproperty
-  a_dbe_bank : assert property (p_dbe_bank);
+  a_dbe_bank :
+  assert property (p_dbe_bank);
 `endif
 
 endmodule

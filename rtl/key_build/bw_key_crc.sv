@@ -3,17 +3,17 @@
 // =============================================================================
 
 module bw_key_crc #(
-  parameter logic [31:0] POLY   = bw_pkg::CRC_POLY_H0,
-  parameter logic [31:0] INIT   = bw_pkg::CRC_INIT,
-  parameter int          N      = 137,
-  parameter int          OUT_W  = bw_pkg::EM_HASH_W,
-  parameter int          CHUNK  = 64,
-  localparam int         PARTS  = (N + CHUNK - 1) / CHUNK,
-  localparam int         PAD_W  = PARTS * CHUNK
+    parameter  logic [31:0] POLY  = bw_pkg::CRC_POLY_H0,
+    parameter  logic [31:0] INIT  = bw_pkg::CRC_INIT,
+    parameter  int          N     = 137,
+    parameter  int          OUT_W = bw_pkg::EM_HASH_W,
+    parameter  int          CHUNK = 64,
+    localparam int          PARTS = (N + CHUNK - 1) / CHUNK,
+    localparam int          PAD_W = PARTS * CHUNK
 ) (
-  input  logic             clk,
-  input  logic [N-1:0]     data_i,
-  output logic [OUT_W-1:0] hash_o
+    input  logic             clk,
+    input  logic [    N-1:0] data_i,
+    output logic [OUT_W-1:0] hash_o
 );
 
   // ===========================================================================
@@ -26,9 +26,9 @@ module bw_key_crc #(
   // own contribution XOR a fixed subset of input bits. Run the shift register
   // on bit masks to find the subsets.
   function automatic matrix_t crc_matrix();
-    logic [31:0][N-1:0] state;
-    logic [N-1:0]       feedback;
-    matrix_t            matrix;
+    logic    [ 31:0][N-1:0] state;
+    logic    [N-1:0]        feedback;
+    matrix_t                matrix;
     for (int b = 0; b < 32; b++) begin
       state[b] = '0;
     end
@@ -47,7 +47,7 @@ module bw_key_crc #(
     return matrix;
   endfunction
 
-  localparam matrix_t     MATRIX = crc_matrix();
+  localparam matrix_t MATRIX = crc_matrix();
   localparam logic [31:0] OFFSET = bw_pkg::crc32_bits(POLY, INIT, '0, N);
 
   // ===========================================================================

@@ -3,21 +3,21 @@
 // =============================================================================
 
 module bw_resolve #(
-  parameter bw_pkg::bw_cfg_t CFG = bw_pkg::BW_CFG_DEFAULT,
-  parameter type ecmp_out_t = bw_pkg::bw_ecmp_out_t,
-  parameter type acl_out_t = bw_pkg::bw_acl_out_t,
-  parameter type result_t  = bw_pkg::bw_result_t
+    parameter bw_pkg::bw_cfg_t CFG = bw_pkg::BW_CFG_DEFAULT,
+    parameter type ecmp_out_t = bw_pkg::bw_ecmp_out_t,
+    parameter type acl_out_t = bw_pkg::bw_acl_out_t,
+    parameter type result_t = bw_pkg::bw_result_t
 ) (
-  input  logic                   clk,
-  input  logic                   rst_n,
-  input  bw_pkg::bw_slot_t       slot_i,
-  input  bw_pkg::bw_meta_t       meta_i,
-  input  ecmp_out_t              ecmp_i,
-  input  acl_out_t               acl_i,
-  output logic                   res_valid_o,
-  output logic                   res_version_o,
-  output result_t                res_o,
-  output bw_pkg::bw_stat_evt_t   stat_o
+    input  logic                 clk,
+    input  logic                 rst_n,
+    input  bw_pkg::bw_slot_t     slot_i,
+    input  bw_pkg::bw_meta_t     meta_i,
+    input  ecmp_out_t            ecmp_i,
+    input  acl_out_t             acl_i,
+    output logic                 res_valid_o,
+    output logic                 res_version_o,
+    output result_t              res_o,
+    output bw_pkg::bw_stat_evt_t stat_o
 );
 
   import bw_pkg::*;
@@ -52,9 +52,9 @@ module bw_resolve #(
   // Action and route
   // ===========================================================================
 
-  result_t           res_d;
-  logic              rule_hit;
-  logic [2:0]        action;
+  result_t       res_d;
+  logic          rule_hit;
+  logic    [2:0] action;
 
   always_comb begin
     res_d    = '0;
@@ -89,8 +89,8 @@ module bw_resolve #(
         res_d.rule_v = 1'b1;
         res_d.rule   = acl_i.rule;
       end else begin
-        action       = meta_i.def_action;
-        res_d.qos    = meta_i.def_qos;
+        action    = meta_i.def_action;
+        res_d.qos = meta_i.def_qos;
       end
 
       // redirect replaces the next hop
@@ -132,9 +132,9 @@ module bw_resolve #(
     rule_hit_q <= rule_hit;
   end
 
-  assign res_valid_o   = valid_q;
-  assign res_version_o = version_q;
-  assign res_o         = res_q;
+  assign res_valid_o     = valid_q;
+  assign res_version_o   = version_q;
+  assign res_o           = res_q;
 
   assign stat_o.valid    = valid_q;
   assign stat_o.exc      = res_q.exc;
@@ -152,19 +152,22 @@ module bw_resolve #(
       res_valid_o && (res_o.exc == EXC_ECC) |-> (res_o.action == ACT_PUNT) && !res_o.rule_v
         && !res_o.nh_v && (res_o.qos == '0);
   endproperty
-  a_ecc_punts : assert property (p_ecc_punts);
+  a_ecc_punts :
+  assert property (p_ecc_punts);
 
   property p_hit_needs_rule;
     @(posedge clk) disable iff (!rst_n) stat_o.valid && stat_o.rule_hit |-> res_o.rule_v;
   endproperty
-  a_hit_needs_rule : assert property (p_hit_needs_rule);
+  a_hit_needs_rule :
+  assert property (p_hit_needs_rule);
 
   property p_forward_has_next_hop;
     @(posedge clk) disable iff (!rst_n)
       res_valid_o && (res_o.exc == EXC_NONE)
         && ((res_o.action == ACT_PERMIT) || (res_o.action == ACT_MIRROR)) |-> res_o.nh_v;
   endproperty
-  a_forward_has_next_hop : assert property (p_forward_has_next_hop);
+  a_forward_has_next_hop :
+  assert property (p_forward_has_next_hop);
 `endif
 
 endmodule

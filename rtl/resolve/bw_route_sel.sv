@@ -3,19 +3,19 @@
 // =============================================================================
 
 module bw_route_sel #(
-  parameter bw_pkg::bw_cfg_t CFG = bw_pkg::BW_CFG_DEFAULT,
-  parameter type lpm_out_t = bw_pkg::bw_lpm_out_t,
-  parameter type em_out_t  = bw_pkg::bw_em_out_t,
-  parameter type route_sel_t = bw_pkg::bw_route_sel_t
+    parameter bw_pkg::bw_cfg_t CFG = bw_pkg::BW_CFG_DEFAULT,
+    parameter type lpm_out_t = bw_pkg::bw_lpm_out_t,
+    parameter type em_out_t = bw_pkg::bw_em_out_t,
+    parameter type route_sel_t = bw_pkg::bw_route_sel_t
 ) (
-  input  logic                   clk,
-  input  logic                   rst_n,
-  input  bw_pkg::bw_slot_t       slot_i,
-  input  bw_pkg::bw_meta_t       meta_i,
-  input  lpm_out_t               lpm_i,
-  input  em_out_t                em_i,
-  output bw_pkg::bw_slot_t       slot_o,
-  output route_sel_t             route_o
+    input  logic             clk,
+    input  logic             rst_n,
+    input  bw_pkg::bw_slot_t slot_i,
+    input  bw_pkg::bw_meta_t meta_i,
+    input  lpm_out_t         lpm_i,
+    input  em_out_t          em_i,
+    output bw_pkg::bw_slot_t slot_o,
+    output route_sel_t       route_o
 );
 
   import bw_pkg::*;
@@ -91,13 +91,15 @@ module bw_route_sel #(
     @(posedge clk) disable iff (!rst_n)
       slot_i.hdr && (meta_i.exc != '0) |=> !route_o.route.valid && (route_o.src == SRC_NONE);
   endproperty
-  a_exception_no_route : assert property (p_exception_no_route);
+  a_exception_no_route :
+  assert property (p_exception_no_route);
 
   property p_none_is_invalid;
     @(posedge clk) disable iff (!rst_n)
       slot_o.hdr && (route_o.src == SRC_NONE) |-> !route_o.route.valid;
   endproperty
-  a_none_is_invalid : assert property (p_none_is_invalid);
+  a_none_is_invalid :
+  assert property (p_none_is_invalid);
 `endif
 
 endmodule

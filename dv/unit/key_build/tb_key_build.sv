@@ -6,13 +6,13 @@ module tb_key_build;
 
   import bw_pkg::*;
 
-  localparam bw_cfg_t CFG          = BW_CFG_MIN;
-  localparam int      PROFILE_ROWS = 2 * CFG.ports;
-  localparam int      VRF_ROWS     = 2 << CFG.vrf_bits;
-  localparam int      PORT_AW      = $clog2(CFG.ports);
-  localparam int      WATCHDOG     = 400000;
-  localparam int      PROFILE_CODE = secded_w($bits(bw_profile_t));
-  localparam int      VRF_CODE     = secded_w($bits(bw_vrf_word_t));
+  localparam bw_cfg_t CFG = BW_CFG_MIN;
+  localparam int PROFILE_ROWS = 2 * CFG.ports;
+  localparam int VRF_ROWS = 2 << CFG.vrf_bits;
+  localparam int PORT_AW = $clog2(CFG.ports);
+  localparam int WATCHDOG = 400000;
+  localparam int PROFILE_CODE = secded_w($bits(bw_profile_t));
+  localparam int VRF_CODE = secded_w($bits(bw_vrf_word_t));
 
   localparam logic [TKEY_W-1:0] MS_KEY_BYTES =
     320'h6d5a56da255b0ec24167253d43a38fb0d0ca2bcbae7b30b477cb2da38030f20c6a42b73bbeac01fa;
@@ -21,42 +21,42 @@ module tb_key_build;
   // Device under test
   // ===========================================================================
 
-  logic               clk = 1'b0;
-  logic               rst_n = 1'b0;
-  bw_init_t           init;
-  bw_mop_t            mop;
-  logic [BANKS-1:0]   done;
-  bw_rd_ret_t         rd_ret;
-  bw_ecc_evt_t        ecc_evt;
-  logic [TKEY_W-1:0]  tkey;
-  logic [EPOCH_W-1:0] epoch;
-  bw_slot_t           slot_in;
-  bw_parse_t          parse;
-  bw_slot_t           slot_out;
-  bw_keys_t           keys;
+  logic                      clk = 1'b0;
+  logic                      rst_n = 1'b0;
+  bw_init_t                  init;
+  bw_mop_t                   mop;
+  logic        [  BANKS-1:0] done;
+  bw_rd_ret_t                rd_ret;
+  bw_ecc_evt_t               ecc_evt;
+  logic        [ TKEY_W-1:0] tkey;
+  logic        [EPOCH_W-1:0] epoch;
+  bw_slot_t                  slot_in;
+  bw_parse_t                 parse;
+  bw_slot_t                  slot_out;
+  bw_keys_t                  keys;
 
   always #5 clk = ~clk;
 
   bw_key_build #(
-    .CFG     (CFG),
-    .parse_t (bw_parse_t),
-    .keys_t  (bw_keys_t),
-    .mop_t   (bw_mop_t),
-    .rd_ret_t(bw_rd_ret_t)
+      .CFG     (CFG),
+      .parse_t (bw_parse_t),
+      .keys_t  (bw_keys_t),
+      .mop_t   (bw_mop_t),
+      .rd_ret_t(bw_rd_ret_t)
   ) dut (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .init_i   (init),
-    .mop_i    (mop),
-    .done_o   (done),
-    .rd_ret_o (rd_ret),
-    .ecc_evt_o(ecc_evt),
-    .tkey_i   (tkey),
-    .epoch_i  (epoch),
-    .slot_i   (slot_in),
-    .parse_i  (parse),
-    .slot_o   (slot_out),
-    .keys_o   (keys)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .init_i   (init),
+      .mop_i    (mop),
+      .done_o   (done),
+      .rd_ret_o (rd_ret),
+      .ecc_evt_o(ecc_evt),
+      .tkey_i   (tkey),
+      .epoch_i  (epoch),
+      .slot_i   (slot_in),
+      .parse_i  (parse),
+      .slot_o   (slot_out),
+      .keys_o   (keys)
   );
 
   // ===========================================================================
@@ -81,18 +81,18 @@ module tb_key_build;
     logic [WORD_W-1:0] data;
   } op_t;
 
-  op_t          profile_ops [$];
-  op_t          vrf_ops     [$];
-  expect_t      expect_q    [$];
-  bw_rd_ret_t   ret_q       [$];
-  int           errors;
-  int           checked;
-  int           profile_exec;
-  int           vrf_exec;
-  int           profile_done_seen;
-  int           vrf_done_seen;
-  int           tag_count;
-  bit           read_busy;
+  op_t        profile_ops       [$];
+  op_t        vrf_ops           [$];
+  expect_t    expect_q          [$];
+  bw_rd_ret_t ret_q             [$];
+  int         errors;
+  int         checked;
+  int         profile_exec;
+  int         vrf_exec;
+  int         profile_done_seen;
+  int         vrf_done_seen;
+  int         tag_count;
+  bit         read_busy;
 
   // bit-serial CRC-32, MSB first, preset and no final inversion
   function automatic logic [31:0] crc_model(input logic [31:0] poly, input bit stream[$]);
@@ -122,11 +122,11 @@ module tb_key_build;
 
   // tables as the model sees them, updated in slot order
   class key_model;
-    bw_profile_t       profile_mem [PROFILE_ROWS];
-    bw_vrf_word_t      vrf_mem     [VRF_ROWS];
-    bit                profile_bad [PROFILE_ROWS];
-    bit                vrf_bad     [VRF_ROWS];
-    logic [TKEY_W-1:0] tkey;
+    bw_profile_t               profile_mem[PROFILE_ROWS];
+    bw_vrf_word_t              vrf_mem    [    VRF_ROWS];
+    bit                        profile_bad[PROFILE_ROWS];
+    bit                        vrf_bad    [    VRF_ROWS];
+    logic         [TKEY_W-1:0] tkey;
 
     function new();
       foreach (profile_mem[i]) begin
@@ -146,13 +146,13 @@ module tb_key_build;
     endfunction
 
     function logic [31:0] rss_model(input bw_fields_t f, input bit sym);
-      logic [7:0]   bytes[$];
+      logic [  7:0] bytes  [$];
       logic [127:0] a;
       logic [127:0] b;
-      logic [15:0]  pa;
-      logic [15:0]  pb;
-      logic [31:0]  result;
-      logic [31:0]  window;
+      logic [ 15:0] pa;
+      logic [ 15:0] pb;
+      logic [ 31:0] result;
+      logic [ 31:0] window;
       int           length;
       if (!f.ipv4 && !f.ipv6) begin
         return 32'h0;
@@ -189,16 +189,16 @@ module tb_key_build;
     endfunction
 
     function bw_keys_t keys_model(input bw_parse_t p, input logic [EPOCH_W-1:0] e,
-                              input logic version);
-      bw_keys_t     k;
-      bw_profile_t  prof;
-      bw_vrf_word_t word;
-      bw_fields_t   f;
-      bit           use_inner;
-      bit           ip;
-      bit           live;
-      bit           stream[$];
-      logic [31:0]  crc;
+                                  input logic version);
+      bw_keys_t            k;
+      bw_profile_t         prof;
+      bw_vrf_word_t        word;
+      bw_fields_t          f;
+      bit                  use_inner;
+      bit                  ip;
+      bit                  live;
+      bit                  stream    [$];
+      logic         [31:0] crc;
 
       prof      = profile_mem[profile_row(version, p.port)];
       use_inner = prof.inner_key && p.vxlan_v;
@@ -212,7 +212,7 @@ module tb_key_build;
         k.meta.exc       = p.inner_exc;
         k.meta.exc_inner = 1'b1;
       end
-      live = (k.meta.exc == 0);
+      live              = (k.meta.exc == 0);
 
       k.meta.port       = p.port;
       k.meta.epoch      = e;
@@ -224,7 +224,7 @@ module tb_key_build;
         word = vrf_mem[int'({version, prof.vrf[CFG.vrf_bits-1:0]})];
         k.meta.vrf_default = f.ipv4 ? word.v4_default : word.v6_default;
       end
-      k.meta.hash = rss_model(f, prof.sym_hash);
+      k.meta.hash       = rss_model(f, prof.sym_hash);
 
       k.route_key.valid = live && f.dst_v && ip;
       k.route_key.ipv6  = f.ipv6;
@@ -232,14 +232,14 @@ module tb_key_build;
       k.route_key.dst   = f.dst;
       k.host_key        = k.route_key;
 
-      k.flow_key.valid = live && f.src_v && f.dst_v && f.sport_v && f.dport_v && f.proto_v;
-      k.flow_key.vrf   = prof.vrf;
-      k.flow_key.ipv6  = f.ipv6;
-      k.flow_key.src   = f.src;
-      k.flow_key.dst   = f.dst;
-      k.flow_key.sport = f.sport;
-      k.flow_key.dport = f.dport;
-      k.flow_key.proto = f.proto;
+      k.flow_key.valid  = live && f.src_v && f.dst_v && f.sport_v && f.dport_v && f.proto_v;
+      k.flow_key.vrf    = prof.vrf;
+      k.flow_key.ipv6   = f.ipv6;
+      k.flow_key.src    = f.src;
+      k.flow_key.dst    = f.dst;
+      k.flow_key.sport  = f.sport;
+      k.flow_key.dport  = f.dport;
+      k.flow_key.proto  = f.proto;
 
       // host key {vrf, ipv6, dst}, 137 bits
       stream.delete();
@@ -261,16 +261,16 @@ module tb_key_build;
       push_bits(stream, 128'(f.sport), 16);
       push_bits(stream, 128'(f.dport), 16);
       push_bits(stream, 128'(f.proto), 8);
-      crc       = crc_model(CRC_POLY_H0, stream);
-      k.flow_h0 = crc[EM_HASH_W-1:0];
-      crc       = crc_model(CRC_POLY_H1, stream);
-      k.flow_h1 = crc[EM_HASH_W-1:0];
+      crc                 = crc_model(CRC_POLY_H0, stream);
+      k.flow_h0           = crc[EM_HASH_W-1:0];
+      crc                 = crc_model(CRC_POLY_H1, stream);
+      k.flow_h1           = crc[EM_HASH_W-1:0];
 
-      k.acl_valid = live && prof.acl_en;
-      k.acl_table = prof.acl_table;
+      k.acl_valid         = live && prof.acl_en;
+      k.acl_table         = prof.acl_table;
 
-      k.acl_key.src = f.src;
-      k.acl_key.dst = f.dst;
+      k.acl_key.src       = f.src;
+      k.acl_key.dst       = f.dst;
       k.acl_key.v[AF_SRC] = f.src_v;
       k.acl_key.v[AF_DST] = f.dst_v;
       if (f.icmp_v) begin
@@ -325,10 +325,10 @@ module tb_key_build;
 
   function automatic bw_fields_t random_fields();
     /* verilator no_inline_task */
-    logic [$bits(bw_fields_t)-1:0] raw;
-    bw_fields_t                    f;
-    int                            family;
-    int                            choice;
+    logic       [$bits(bw_fields_t)-1:0] raw;
+    bw_fields_t                          f;
+    int                                  family;
+    int                                  choice;
     raw = '0;
     for (int i = 0; i < $bits(bw_fields_t) / 32 + 1; i++) begin
       raw = (raw << 32) | $bits(raw)'($urandom());
@@ -338,13 +338,13 @@ module tb_key_build;
     family = $urandom_range(9);
     f.ipv4 = (family < 4);
     f.ipv6 = (family >= 4) && (family < 8);
-    f.src  = random_addr(f.ipv4);
-    f.dst  = random_addr(f.ipv4);
+    f.src = random_addr(f.ipv4);
+    f.dst = random_addr(f.ipv4);
     if ($urandom_range(7) == 0) f.dst = f.src;
     f.src_v = ($urandom_range(9) != 0);
     f.dst_v = ($urandom_range(9) != 0);
 
-    choice = $urandom_range(5);
+    choice  = $urandom_range(5);
     case (choice)
       0, 1: f.proto = 8'd6;
       2: f.proto = 8'd17;
@@ -352,25 +352,27 @@ module tb_key_build;
       default: f.proto = 8'($urandom());
     endcase
     f.proto_v = ($urandom_range(9) != 0);
-    f.sport_v = (f.proto == 6 || f.proto == 17) ? ($urandom_range(7) != 0) : ($urandom_range(7) == 0);
-    f.dport_v = (f.proto == 6 || f.proto == 17) ? ($urandom_range(7) != 0) : ($urandom_range(7) == 0);
-    f.icmp_v  = (f.proto == 1 || f.proto == 58) ? ($urandom_range(7) != 0) : 1'b0;
+    f.sport_v = (f.proto == 6 || f.proto == 17) ?
+        ($urandom_range(7) != 0) : ($urandom_range(7) == 0);
+    f.dport_v = (f.proto == 6 || f.proto == 17) ?
+        ($urandom_range(7) != 0) : ($urandom_range(7) == 0);
+    f.icmp_v = (f.proto == 1 || f.proto == 58) ? ($urandom_range(7) != 0) : 1'b0;
     if ($urandom_range(5) == 0) f.dport = f.sport;
     return f;
   endfunction
 
   function automatic bw_parse_t random_parse();
     /* verilator no_inline_task */
-    logic [$bits(bw_parse_t)-1:0] raw;
-    bw_parse_t                    p;
+    logic      [$bits(bw_parse_t)-1:0] raw;
+    bw_parse_t                         p;
     raw = '0;
     for (int i = 0; i < $bits(bw_parse_t) / 32 + 1; i++) begin
       raw = (raw << 32) | $bits(raw)'($urandom());
     end
-    p         = bw_parse_t'(raw);
-    p.outer   = random_fields();
-    p.inner   = random_fields();
-    p.vxlan_v = ($urandom_range(1) == 0);
+    p           = bw_parse_t'(raw);
+    p.outer     = random_fields();
+    p.inner     = random_fields();
+    p.vxlan_v   = ($urandom_range(1) == 0);
     p.outer_exc = ($urandom_range(7) == 0) ? EXC_W'($urandom_range(1, 31)) : '0;
     p.inner_exc = ($urandom_range(5) == 0) ? EXC_W'($urandom_range(1, 31)) : '0;
     return p;
@@ -412,7 +414,7 @@ module tb_key_build;
         model.profile_bad[op.addr] = 1'b0;
       end else begin
         ret_q.push_back('{valid: 1'b1, kind: op.kind, bank: BK_PROFILE, addr: op.addr,
-                          sbe: 1'b0, dbe: 1'b0, data: WORD_W'(model.profile_mem[op.addr])});
+                        sbe: 1'b0, dbe: 1'b0, data: WORD_W'(model.profile_mem[op.addr])});
       end
     end
     if (s.maint && s.mask[BK_VRF]) begin
@@ -422,8 +424,8 @@ module tb_key_build;
         model.vrf_mem[op.addr] = bw_vrf_word_t'(op.data[$bits(bw_vrf_word_t)-1:0]);
         model.vrf_bad[op.addr] = 1'b0;
       end else begin
-        ret_q.push_back('{valid: 1'b1, kind: op.kind, bank: BK_VRF, addr: op.addr,
-                          sbe: 1'b0, dbe: 1'b0, data: WORD_W'(model.vrf_mem[op.addr])});
+        ret_q.push_back('{valid: 1'b1, kind: op.kind, bank: BK_VRF, addr: op.addr, sbe: 1'b0,
+                        dbe: 1'b0, data: WORD_W'(model.vrf_mem[op.addr])});
       end
     end
     if (s.hdr) begin
@@ -454,8 +456,8 @@ module tb_key_build;
   function automatic bw_slot_t maint_slot(input bit profile, input bit vrf);
     /* verilator no_inline_task */
     bw_slot_t s;
-    s                 = '0;
-    s.maint           = 1'b1;
+    s                  = '0;
+    s.maint            = 1'b1;
     s.mask[BK_PROFILE] = profile;
     s.mask[BK_VRF]     = vrf;
     return s;
@@ -514,10 +516,18 @@ module tb_key_build;
     bw_keys_t want;
     int       errors;
     errors = 0;
-    want = x.keys;
+    want   = x.keys;
     if (got.meta.kb_dbe != want.meta.kb_dbe || got.meta.kb_dbe_bank != want.meta.kb_dbe_bank) begin
-      errors += report("kb_dbe", x.tag, {got.meta.kb_dbe, got.meta.kb_dbe_bank},
-             {want.meta.kb_dbe, want.meta.kb_dbe_bank});
+      errors += report(
+          "kb_dbe",
+          x.tag,
+          {
+            got.meta.kb_dbe, got.meta.kb_dbe_bank
+          },
+          {
+            want.meta.kb_dbe, want.meta.kb_dbe_bank
+          }
+      );
     end
     if (x.check == CHECK_DBE_ONLY) begin
       return errors;
@@ -527,21 +537,27 @@ module tb_key_build;
       want.meta.vrf_default = '0;
     end
     if (got.meta != want.meta) begin
-      if (got.meta.hash != want.meta.hash) errors += report("hash", x.tag, got.meta.hash, want.meta.hash);
+      if (got.meta.hash != want.meta.hash)
+        errors += report("hash", x.tag, got.meta.hash, want.meta.hash);
       errors += report("meta", x.tag, got.meta, want.meta);
     end
-    if (got.route_key != want.route_key) errors += report("route_key", x.tag, got.route_key, want.route_key);
-    if (got.host_key != want.host_key) errors += report("host_key", x.tag, got.host_key, want.host_key);
-    if (got.flow_key != want.flow_key) errors += report("flow_key", x.tag, got.flow_key, want.flow_key);
+    if (got.route_key != want.route_key)
+      errors += report("route_key", x.tag, got.route_key, want.route_key);
+    if (got.host_key != want.host_key)
+      errors += report("host_key", x.tag, got.host_key, want.host_key);
+    if (got.flow_key != want.flow_key)
+      errors += report("flow_key", x.tag, got.flow_key, want.flow_key);
     if ({got.host_h0, got.host_h1} != {want.host_h0, want.host_h1}) begin
-      errors += report("host hash", x.tag, {got.host_h0, got.host_h1}, {want.host_h0, want.host_h1});
+      errors +=
+          report("host hash", x.tag, {got.host_h0, got.host_h1}, {want.host_h0, want.host_h1});
     end
     if ({got.flow_h0, got.flow_h1} != {want.flow_h0, want.flow_h1}) begin
-      errors += report("flow hash", x.tag, {got.flow_h0, got.flow_h1}, {want.flow_h0, want.flow_h1});
+      errors +=
+          report("flow hash", x.tag, {got.flow_h0, got.flow_h1}, {want.flow_h0, want.flow_h1});
     end
     if ({got.acl_valid, got.acl_table} != {want.acl_valid, want.acl_table}) begin
       errors += report("acl_valid/table", x.tag, {got.acl_valid, got.acl_table},
-             {want.acl_valid, want.acl_table});
+                       {want.acl_valid, want.acl_table});
     end
     if (got.acl_key != want.acl_key) errors += report("acl_key", x.tag, got.acl_key, want.acl_key);
     return errors;
@@ -577,7 +593,7 @@ module tb_key_build;
         read_busy = 1'b0;
       end
       profile_done_seen += int'(done[BK_PROFILE]);
-      vrf_done_seen     += int'(done[BK_VRF]);
+      vrf_done_seen += int'(done[BK_VRF]);
       if (done & ~(BANKS'(1) << BK_PROFILE | BANKS'(1) << BK_VRF)) begin
         errors++;
         $error("done on a foreign bank %0h", done);
@@ -586,8 +602,8 @@ module tb_key_build;
   end
 
   // ECC event log
-  int sbe_events [2];
-  int dbe_events [2];
+  int sbe_events[2];
+  int dbe_events[2];
   logic [ADDR_W-1:0] evt_addr;
 
   always @(posedge clk) begin
@@ -626,49 +642,102 @@ module tb_key_build;
   rss_vector_t vectors[8];
 
   initial begin
-    vectors[0] = '{0, {32'h4209_95bb, 96'h0}, 16'd2794, {32'ha18e_6450, 96'h0}, 16'd1766,
-                   32'h323e8fc2, 32'h51ccc178};
-    vectors[1] = '{0, {32'hc75c_6f02, 96'h0}, 16'd14230, {32'h4145_8c53, 96'h0}, 16'd4739,
-                   32'hd718262a, 32'hc626b0ea};
-    vectors[2] = '{0, {32'h1813_c65f, 96'h0}, 16'd12898, {32'h0c16_cfb8, 96'h0}, 16'd38024,
-                   32'hd2d0a5de, 32'h5c2b394a};
-    vectors[3] = '{0, {32'h261b_cd1e, 96'h0}, 16'd48228, {32'hd18e_a306, 96'h0}, 16'd2217,
-                   32'h82989176, 32'hafc7327f};
-    vectors[4] = '{0, {32'h9927_a3bf, 96'h0}, 16'd44251, {32'hcabc_7f02, 96'h0}, 16'd1303,
-                   32'h5d1809c5, 32'h10e828a2};
-    vectors[5] = '{1, 128'h3ffe_2501_0200_1fff_0000_0000_0000_0007, 16'd2794,
-                   128'h3ffe_2501_0200_0003_0000_0000_0000_0001, 16'd1766,
-                   32'h2cc18cd5, 32'h40207d3d};
-    vectors[6] = '{1, 128'h3ffe_0501_0008_0000_0260_97ff_fe40_efab, 16'd14230,
-                   128'hff02_0000_0000_0000_0000_0000_0000_0001, 16'd4739,
-                   32'h0f0c461c, 32'hdde51bbf};
-    vectors[7] = '{1, 128'h3ffe_1900_4545_0003_0200_f8ff_fe21_67cf, 16'd44251,
-                   128'hfe80_0000_0000_0000_0200_f8ff_fe21_67cf, 16'd38024,
-                   32'h4b61e985, 32'h02d1feef};
+    vectors[0] = '{
+        0,
+        {32'h4209_95bb, 96'h0},
+        16'd2794,
+        {32'ha18e_6450, 96'h0},
+        16'd1766,
+        32'h323e8fc2,
+        32'h51ccc178
+    };
+    vectors[1] = '{
+        0,
+        {32'hc75c_6f02, 96'h0},
+        16'd14230,
+        {32'h4145_8c53, 96'h0},
+        16'd4739,
+        32'hd718262a,
+        32'hc626b0ea
+    };
+    vectors[2] = '{
+        0,
+        {32'h1813_c65f, 96'h0},
+        16'd12898,
+        {32'h0c16_cfb8, 96'h0},
+        16'd38024,
+        32'hd2d0a5de,
+        32'h5c2b394a
+    };
+    vectors[3] = '{
+        0,
+        {32'h261b_cd1e, 96'h0},
+        16'd48228,
+        {32'hd18e_a306, 96'h0},
+        16'd2217,
+        32'h82989176,
+        32'hafc7327f
+    };
+    vectors[4] = '{
+        0,
+        {32'h9927_a3bf, 96'h0},
+        16'd44251,
+        {32'hcabc_7f02, 96'h0},
+        16'd1303,
+        32'h5d1809c5,
+        32'h10e828a2
+    };
+    vectors[5] = '{
+        1,
+        128'h3ffe_2501_0200_1fff_0000_0000_0000_0007,
+        16'd2794,
+        128'h3ffe_2501_0200_0003_0000_0000_0000_0001,
+        16'd1766,
+        32'h2cc18cd5,
+        32'h40207d3d
+    };
+    vectors[6] = '{
+        1,
+        128'h3ffe_0501_0008_0000_0260_97ff_fe40_efab,
+        16'd14230,
+        128'hff02_0000_0000_0000_0000_0000_0000_0001,
+        16'd4739,
+        32'h0f0c461c,
+        32'hdde51bbf
+    };
+    vectors[7] = '{
+        1,
+        128'h3ffe_1900_4545_0003_0200_f8ff_fe21_67cf,
+        16'd44251,
+        128'hfe80_0000_0000_0000_0200_f8ff_fe21_67cf,
+        16'd38024,
+        32'h4b61e985,
+        32'h02d1feef
+    };
   end
 
   function automatic bw_parse_t vector_parse(input rss_vector_t v, input bit ports,
                                              input bit reverse, input logic [PORT_W-1:0] port);
     /* verilator no_inline_task */
     bw_parse_t p;
-    p = random_parse();
-    p.outer_exc       = '0;
-    p.inner_exc       = '0;
-    p.vxlan_v         = 1'b0;
-    p.port            = port;
-    p.outer.ipv4      = !v.v6;
-    p.outer.ipv6      = v.v6;
-    p.outer.src_v     = 1'b1;
-    p.outer.dst_v     = 1'b1;
-    p.outer.src       = reverse ? v.dst : v.src;
-    p.outer.dst       = reverse ? v.src : v.dst;
-    p.outer.proto_v   = 1'b1;
-    p.outer.proto     = ports ? 8'd6 : 8'd47;
-    p.outer.sport_v   = ports;
-    p.outer.dport_v   = ports;
-    p.outer.sport     = reverse ? v.dport : v.sport;
-    p.outer.dport     = reverse ? v.sport : v.dport;
-    p.outer.icmp_v    = 1'b0;
+    p               = random_parse();
+    p.outer_exc     = '0;
+    p.inner_exc     = '0;
+    p.vxlan_v       = 1'b0;
+    p.port          = port;
+    p.outer.ipv4    = !v.v6;
+    p.outer.ipv6    = v.v6;
+    p.outer.src_v   = 1'b1;
+    p.outer.dst_v   = 1'b1;
+    p.outer.src     = reverse ? v.dst : v.src;
+    p.outer.dst     = reverse ? v.src : v.dst;
+    p.outer.proto_v = 1'b1;
+    p.outer.proto   = ports ? 8'd6 : 8'd47;
+    p.outer.sport_v = ports;
+    p.outer.dport_v = ports;
+    p.outer.sport   = reverse ? v.dport : v.sport;
+    p.outer.dport   = reverse ? v.sport : v.dport;
+    p.outer.icmp_v  = 1'b0;
     return p;
   endfunction
 
@@ -692,8 +761,8 @@ module tb_key_build;
         want = ports ? vectors[i].hash_tcp : vectors[i].hash_ip;
         if (last_keys.meta.hash != want) begin
           errors++;
-          $error("vector %0d ports %0d: hash %08h, published %08h", i, ports,
-                 last_keys.meta.hash, want);
+          $error("vector %0d ports %0d: hash %08h, published %08h", i, ports, last_keys.meta.hash,
+                 want);
         end
       end
     end
@@ -710,13 +779,13 @@ module tb_key_build;
         want = ports ? vectors[i].hash_tcp : vectors[i].hash_ip;
         if (hashes[0] != hashes[1]) begin
           errors++;
-          $error("vector %0d ports %0d: symmetric hashes differ %08h %08h", i, ports,
-                 hashes[0], hashes[1]);
+          $error("vector %0d ports %0d: symmetric hashes differ %08h %08h", i, ports, hashes[0],
+                 hashes[1]);
         end
         if (vectors[i].src < vectors[i].dst && hashes[0] != want) begin
           errors++;
-          $error("vector %0d ports %0d: symmetric hash %08h, published %08h", i, ports,
-                 hashes[0], want);
+          $error("vector %0d ports %0d: symmetric hash %08h, published %08h", i, ports, hashes[0],
+                 want);
         end
       end
     end
@@ -725,11 +794,11 @@ module tb_key_build;
   // Random slots: headers of both versions, bubbles, and maintenance writes and
   // reads of both banks bound to slots in any combination.
   task automatic test_random(input int slots, input int write_pct);
-    bw_slot_t  s;
-    bw_mop_t   m;
-    int        kind;
-    bit        use_profile;
-    bit        use_vrf;
+    bw_slot_t s;
+    bw_mop_t  m;
+    int       kind;
+    bit       use_profile;
+    bit       use_vrf;
 
     // start from a few programmed rows so that lookups see varied profiles
     for (int i = 0; i < 64; i++) begin
@@ -786,14 +855,14 @@ module tb_key_build;
   // make the header report the bank.
   task automatic flip(input int bank, input int row, input int bit0, input int bit1);
     @(negedge clk);
-    bw_sim_pkg::flip_id   = bank;
-    bw_sim_pkg::flip_row  = row;
+    bw_sim_pkg::flip_id = bank;
+    bw_sim_pkg::flip_row = row;
     bw_sim_pkg::flip_mask = '0;
     bw_sim_pkg::flip_mask[bit0] = 1'b1;
     if (bit1 >= 0) bw_sim_pkg::flip_mask[bit1] = 1'b1;
-    bw_sim_pkg::flip_req  = 1'b1;
+    bw_sim_pkg::flip_req = 1'b1;
     @(negedge clk);
-    bw_sim_pkg::flip_req  = 1'b0;
+    bw_sim_pkg::flip_req = 1'b0;
     @(posedge clk);
     #1;
   endtask
@@ -805,23 +874,23 @@ module tb_key_build;
     int           prow;
     int           vrow;
 
-    prof          = random_profile();
-    prof.vrf      = 8'd17;
-    prof.inner_key = 1'b0;
-    prow          = profile_row(1'b1, 6'd9);
-    vrow          = int'({1'b1, 8'd17});
-    word          = random_vrf_word();
+    prof                  = random_profile();
+    prof.vrf              = 8'd17;
+    prof.inner_key        = 1'b0;
+    prow                  = profile_row(1'b1, 6'd9);
+    vrow                  = int'({1'b1, 8'd17});
+    word                  = random_vrf_word();
     word.v4_default.valid = 1'b1;
     word.v6_default.valid = 1'b1;
     write_profile(prow, prof);
     write_vrf(vrow, word);
     idle(4);
 
-    p = random_parse();
-    p.port        = 6'd9;
-    p.outer_exc   = '0;
-    p.outer.ipv4  = 1'b1;
-    p.outer.ipv6  = 1'b0;
+    p            = random_parse();
+    p.port       = 6'd9;
+    p.outer_exc  = '0;
+    p.outer.ipv4 = 1'b1;
+    p.outer.ipv6 = 1'b0;
 
     // single-bit errors are corrected and logged
     flip(BK_PROFILE, prow, 3, -1);
@@ -888,16 +957,16 @@ module tb_key_build;
     if (!$value$plusargs("test=%s", test)) test = "random";
     void'($urandom(seed));
 
-    errors      = 0;
-    checked     = 0;
-    tag_count   = 0;
-    read_busy   = 1'b0;
-    init        = '0;
-    mop         = '0;
-    slot_in     = '0;
-    parse       = '0;
-    epoch       = '0;
-    tkey        = '0;
+    errors    = 0;
+    checked   = 0;
+    tag_count = 0;
+    read_busy = 1'b0;
+    init      = '0;
+    mop       = '0;
+    slot_in   = '0;
+    parse     = '0;
+    epoch     = '0;
+    tkey      = '0;
     for (int i = 0; i < TKEY_BYTES; i++) begin
       tkey[8*i+:8] = MS_KEY_BYTES[TKEY_W-1-8*i-:8];
     end

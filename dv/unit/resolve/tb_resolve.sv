@@ -6,8 +6,8 @@ module tb_resolve;
 
   import bw_pkg::*;
 
-  localparam bw_cfg_t CFG      = BW_CFG_DEFAULT;
-  localparam int      WATCHDOG = 400000;
+  localparam bw_cfg_t CFG = BW_CFG_DEFAULT;
+  localparam int WATCHDOG = 400000;
 
   // ===========================================================================
   // Devices under test
@@ -35,37 +35,37 @@ module tb_resolve;
   always #5 clk = ~clk;
 
   bw_route_sel #(
-    .CFG        (CFG),
-    .lpm_out_t  (bw_lpm_out_t),
-    .em_out_t   (bw_em_out_t),
-    .route_sel_t(bw_route_sel_t)
+      .CFG        (CFG),
+      .lpm_out_t  (bw_lpm_out_t),
+      .em_out_t   (bw_em_out_t),
+      .route_sel_t(bw_route_sel_t)
   ) u_route_sel (
-    .clk    (clk),
-    .rst_n  (rst_n),
-    .slot_i (rs_slot_in),
-    .meta_i (rs_meta),
-    .lpm_i  (rs_lpm),
-    .em_i   (rs_em),
-    .slot_o (rs_slot_out),
-    .route_o(rs_route)
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .slot_i (rs_slot_in),
+      .meta_i (rs_meta),
+      .lpm_i  (rs_lpm),
+      .em_i   (rs_em),
+      .slot_o (rs_slot_out),
+      .route_o(rs_route)
   );
 
   bw_resolve #(
-    .CFG       (CFG),
-    .ecmp_out_t(bw_ecmp_out_t),
-    .acl_out_t (bw_acl_out_t),
-    .result_t  (bw_result_t)
+      .CFG       (CFG),
+      .ecmp_out_t(bw_ecmp_out_t),
+      .acl_out_t (bw_acl_out_t),
+      .result_t  (bw_result_t)
   ) u_resolve (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .slot_i       (fn_slot_in),
-    .meta_i       (fn_meta),
-    .ecmp_i       (fn_ecmp),
-    .acl_i        (fn_acl),
-    .res_valid_o  (res_valid),
-    .res_version_o(res_version),
-    .res_o        (res),
-    .stat_o       (stat)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .slot_i       (fn_slot_in),
+      .meta_i       (fn_meta),
+      .ecmp_i       (fn_ecmp),
+      .acl_i        (fn_acl),
+      .res_valid_o  (res_valid),
+      .res_version_o(res_version),
+      .res_o        (res),
+      .stat_o       (stat)
   );
 
   // ===========================================================================
@@ -165,8 +165,9 @@ module tb_resolve;
 
   function automatic logic [255:0] random_bits();
     /* verilator no_inline_task */
-    return {$urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(),
-            $urandom()};
+    return {
+      $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom()
+    };
   endfunction
 
   function automatic bw_slot_t random_slot();
@@ -210,18 +211,18 @@ module tb_resolve;
   } route_exp_t;
 
   typedef struct {
-    logic          hdr;
-    logic          version;
-    bw_result_t    res;
-    bit            rule_hit;
+    logic       hdr;
+    logic       version;
+    bw_result_t res;
+    bit         rule_hit;
   } final_exp_t;
 
-  route_exp_t route_q [$];
-  final_exp_t final_q [$];
+  route_exp_t route_q       [$];
+  final_exp_t final_q       [$];
   int         errors;
   int         route_checked;
   int         final_checked;
-  int         row_hits [string];
+  int         row_hits      [string];
 
   task automatic drive_route(input bw_slot_t s, input bw_meta_t meta, input bw_lpm_out_t lpm,
                              input bw_em_out_t em);
@@ -308,18 +309,18 @@ module tb_resolve;
     for (int n = 0; n < repeats; n++) begin
       for (int row = 0; row < 32; row++) begin
         for (int err = 0; err < 4; err++) begin
-          s             = random_slot();
-          s.hdr         = 1'b1;
-          s.maint       = 1'b0;
-          meta          = random_meta(row[4]);
+          s                      = random_slot();
+          s.hdr                  = 1'b1;
+          s.maint                = 1'b0;
+          meta                   = random_meta(row[4]);
           meta.vrf_default.valid = row[0];
-          lpm           = bw_lpm_out_t'(random_bits());
-          lpm.hit       = row[1];
-          lpm.err       = random_err(err[0]);
-          em            = bw_em_out_t'(random_bits());
-          em.host_hit   = row[2];
-          em.flow_hit   = row[3];
-          em.err        = random_err(err[1]);
+          lpm                    = bw_lpm_out_t'(random_bits());
+          lpm.hit                = row[1];
+          lpm.err                = random_err(err[0]);
+          em                     = bw_em_out_t'(random_bits());
+          em.host_hit            = row[2];
+          em.flow_hit            = row[3];
+          em.err                 = random_err(err[1]);
           if (n == 0 && err == 3) em.err.bank = lpm.err.bank;
           drive_route(s, meta, lpm, em);
           drive_final('0, meta, '0, '0);
@@ -342,17 +343,17 @@ module tb_resolve;
           for (int hit = 0; hit < 2; hit++) begin
             for (int action = 0; action < 8; action++) begin
               for (int nh = 0; nh < 2; nh++) begin
-                s          = random_slot();
-                s.hdr      = 1'b1;
-                s.maint    = 1'b0;
-                meta       = random_meta(exc[0]);
+                s           = random_slot();
+                s.hdr       = 1'b1;
+                s.maint     = 1'b0;
+                meta        = random_meta(exc[0]);
                 meta.kb_dbe = errs[0];
-                ecmp       = bw_ecmp_out_t'(random_bits());
-                ecmp.nh_v  = nh[0];
-                ecmp.err   = random_err(errs[1]);
-                acl        = bw_acl_out_t'(random_bits());
-                acl.hit    = hit[0];
-                acl.err    = random_err(errs[2]);
+                ecmp        = bw_ecmp_out_t'(random_bits());
+                ecmp.nh_v   = nh[0];
+                ecmp.err    = random_err(errs[1]);
+                acl         = bw_acl_out_t'(random_bits());
+                acl.hit     = hit[0];
+                acl.err     = random_err(errs[2]);
                 if (hit[0]) begin
                   acl.action = 3'(action);
                 end else begin
@@ -428,7 +429,7 @@ module tb_resolve;
         test_final_table(4);
       end
       "random": test_random(50000);
-      default: $fatal(1, "unknown test %s", test);
+      default:  $fatal(1, "unknown test %s", test);
     endcase
 
     // flush the last inputs through
