@@ -33,6 +33,7 @@ rtl/update/bw_update_axi.sv
 rtl/update/bw_update_cmd.sv
 rtl/update/bw_update_exec.sv
 rtl/update/bw_update.sv
+rtl/csr_stats/bw_csr_rule_cnt.sv
 rtl/csr_stats/bw_csr_stats.sv
 rtl/top/bw_admit.sv
 rtl/top/bw_result_fifo.sv
