@@ -1,0 +1,191 @@
+.. ============================================================================
+.. verification.rst : top-level verification plan and results
+.. ============================================================================
+
+==========================================
+Bilgewater-ACL Top-Level Verification
+==========================================
+
+1. Environment
+==============
+
+The top-level testbench drives ``bw_top`` through its ports only. It is a
+class-based SystemVerilog environment without a methodology library, and it
+runs on Verilator with ``--timing``. ``dv/tb/tb_top.sv`` instantiates the
+block with the configuration chosen by ``+define+BW_CONFIG`` and a 360 MHz
+clock. The classes are in ``bw_tb_pkg`` (``dv/tb/``) and the tests in
+``bw_top_tests_pkg`` (``dv/tests/``).
+
+The components are listed below.
+
+=====================  ====================================================
+Class                  Function
+=====================  ====================================================
+``bw_hdr_gen``         Builds structured headers (Ethernet, one or two tags,
+                       IPv4 with options, IPv6 with extension headers, TCP,
+                       UDP, ICMP, ICMPv6, VXLAN with inner headers,
+                       fragments, padding, long packets, faults, garbage)
+``bw_ref_parser``      Applies the parser rules of the specification to the
+                       window, keep and tuser of each header
+``bw_ref_model``       Linear searches over the tables of one version and
+                       the resolution rules, Toeplitz hash and HRW score
+``bw_builder``         Turns logical tables into bank images and command
+                       words, keeps both versions and reclaims freed rows
+``bw_table_gen``       Random profiles, VRF defaults, prefixes, host and
+                       flow entries, ACL rules and ECMP groups
+``bw_traffic``         Random headers aimed at the table entries
+``bw_hdr_driver``      AXI4-Stream header driver with random gaps
+``bw_res_monitor``     Result monitor with random ``m_res_tready`` stalls
+                       and AXI4-Stream stability checks
+``bw_axi_master``      Command port master (bursts, read-back, pacing)
+``bw_axil_master``     Register port master
+``bw_scoreboard``      Admission record and in-order result check
+=====================  ====================================================
+
+The model never reads a signal inside the block. Its only inputs are the
+headers it generated, the tables it wrote and the SRAM bit flips it
+requested through ``bw_sim_pkg``.
+
+2. Reference model
+==================
+
+2.1 Versions and epochs
+-----------------------
+
+The scoreboard keeps the logical tables of every epoch that has been
+committed. For each accepted header it records an epoch interval. The upper
+bound is the number of commit words accepted on the command port before the
+handshake. The lower bound is the last epoch whose drain probe has returned
+(section 3). A result must carry an epoch inside the interval of its header,
+epochs must not decrease in result order, and the whole result is compared
+with the model evaluated on the tables of that epoch. Tests that change
+every route, QoS and ACL decision between epochs therefore detect a lookup
+that mixes versions.
+
+2.2 Result fields
+-----------------
+
+Every result field is compared, with the exceptions below. They are left
+open by the specification.
+
+==========================  =================================================
+Field                       Not compared when
+==========================  =================================================
+``hash``                    A parse exception is applied, because fields
+                            ahead of the exception are not fully defined
+``nh``                      ``nh_v`` is expected low
+``group``, ``member``       ``ecmp_v`` is expected low
+``member``                  An ECMP group has no valid member
+``rule``                    ``rule_v`` is expected low
+``epoch``                   Checked against the interval, not the model
+==========================  =================================================
+
+2.3 ECC
+-------
+
+The model keeps the rows flipped through the backdoor. A double-bit flip in
+a word on a header's path turns the expected result into a punt with
+exception 16 and the lowest such bank. The path is the profile and VRF
+words and, for a valid route key, the level-0 word, the trie nodes and the
+result word, found by walking the image that the builder wrote. ECC paths
+through the EM, ACL and ECMP banks are not modelled, so the tests flip bits
+only in trie words.
+
+3. Table builder
+================
+
+The builder compiles each VRF and family into a tree-bitmap trie with
+level-0 expansion up to /8, writes results and nodes bottom-up into free
+rows, and then writes the level-0 rows of the version that is not current.
+Each ACL table becomes a decision tree of binary and quaternary nodes over
+prefix, range and exact predicates, with rules replicated where they span
+both sides and leaves of up to eight rules. Identical leaves and nodes of
+one level are merged. Hash nodes are not generated. EM entries are placed
+in a free way of either choice bucket or in the stash and carry live bits.
+An entry used by the current version is never rewritten except for its
+other live bit. ECMP member words, VRF words, ACL roots and profiles are
+written to the rows of the version that is not current, and only when they
+differ from what the builder last wrote there.
+
+Images of an unchanged trie or ACL table are shared between versions. After
+a commit the builder sends a drain probe, which is a rewrite of one profile
+row of the old version followed by an ``OP_READ`` of it. The write waits for
+the drain, so the read-back proves that the commit was executed and the old
+version has drained. Rows used only by the old version are then reclaimed.
+
+4. Tests
+========
+
+Every test runs from ``dv/tests.list`` through ``make test`` and ends with
+``TEST PASSED`` or a ``$fatal``. A cycle watchdog in ``tb_top`` and a result
+watchdog in the environment (no result for 20,000 cycles with headers
+outstanding) stop a hung run. The seed names are the ``+seed`` values of the
+list.
+
+The tests are listed below. The last column names the design-review
+findings that each covers.
+
+=========================  =======  ===========================================  ========
+Test                       Build    Checks                                       Review
+=========================  =======  ===========================================  ========
+top_smoke                  MIN      Small tables (prefixes, host routes, a       
+                                    flow override, ECMP group, ACL rules),
+                                    200 random headers, every result
+top_random_min             MIN      Hundreds of prefixes, EM entries and         4, 11
+top_random_default         DEFAULT  rules, 3,000 random headers (2,000 at
+top_random_max             MAX      MAX) with gaps, backpressure, faults
+                                    and two commits under traffic
+top_latency                MIN      Acceptance to ``m_res_tvalid`` at most 64
+                                    cycles, isolated and back to back
+top_throughput             MIN      20,000 headers offered every cycle, one      5, 6
+                                    table write per 16 cycles, commits in the
+                                    stream, admission ratio at least 15/16
+top_commit_traffic         MIN      Four commits that change every decision,
+                                    under traffic, no mixed lookup
+top_acl_commit_stall       MIN      ACL commit with ``m_res_tready`` low and
+                                    the result FIFO full
+top_bulk_load              MIN      Bulk load with deep IPv6 paths on idle       2, 12
+                                    input and under full output backpressure,
+                                    ``OP_READ`` read-back and lookups
+top_fragment_flow          MIN      Non-first IPv4 fragments against port        4
+                                    rules and a flow override whose ports
+                                    equal the payload bytes
+top_ipv6_past_window       MIN      IPv6 chains whose upper-layer header         4
+                                    starts past byte 128 against a port rule,
+                                    a host route and a prefix
+top_vxlan_inner_exc        MIN      The same bad-inner VXLAN header on           3
+                                    outer-key and inner-key ports
+top_long_chains            MIN      QinQ, IPv6, four extension headers, TCP,     8
+                                    and QinQ, VXLAN over IPv4, inner TCP
+top_em_family              MIN      IPv6 ::a00:1 against the IPv4 host route     11
+                                    10.0.0.1 of the same VRF
+top_ecmp_remove            MIN      Removing one next hop moves only its
+                                    flows
+top_ecmp_weighted          MIN      One next hop listed with three replicas
+top_ecc_trie               MIN      Single-bit flips on a whole trie path
+                                    corrected, double-bit flip in a stage-2
+                                    node punts with code 16 and its bank
+top_cmd_errors             MIN      SLVERR for bad size, burst, window and
+                                    strobes; malformed commands dropped with
+                                    no side effect
+top_reset                  MIN      Ports quiet in reset and two cycles after,   9
+                                    cleared tables, reload
+top_reset_mid_traffic      MIN      Reset with headers, results and commands
+                                    in flight, then reload and traffic
+top_reset_first_cycle      MIN      A request on every port in the first
+                                    cycle after reset
+=========================  =======  ===========================================  ========
+
+5. Measured figures
+===================
+
+The figures below are printed by the named tests.
+
+=======================================  ==========  =====================
+Figure                                   Target      Test
+=======================================  ==========  =====================
+Latency, acceptance to m_res_tvalid      <= 64       top_latency
+Admission ratio at full offered load     >= 15/16    top_throughput
+Sustained table write rate               1/16        top_throughput
+Commit to drain-probe return             none        top_throughput
+=======================================  ==========  =====================

@@ -1,0 +1,886 @@
+// =============================================================================
+// bw_tb_build.svh : table image builder and command writer
+// =============================================================================
+
+// =============================================================================
+// Commands
+// =============================================================================
+
+class bw_cmd;
+  bit [127:0] words[$];
+  int         opcode;
+  int         bank;
+  int         addr;
+
+  static function bit [127:0] header(int opcode, int bank, int addr, int len, bit [31:0] tag);
+    bw_cmd_hdr_t h;
+    h = '0;
+    h.opcode = 8'(opcode);
+    h.bank = BANK_W'(bank);
+    h.addr = ADDR_W'(addr);
+    h.len = 4'(len);
+    h.tag = tag;
+    return h;
+  endfunction
+endclass
+
+// =============================================================================
+// Bank geometry
+// =============================================================================
+
+function automatic int bank_rows(int bank);
+  bw_cfg_t c;
+  c = BW_CFG_BUILD;
+  if (bank == BK_PROFILE) return 2 * int'(c.ports);
+  if (bank == BK_VRF) return 2 * (1 << c.vrf_bits);
+  if (bank == BK_LPM_L0) return 1 << (2 + c.vrf_bits + 8);
+  if (bank == BK_LPM_N1) return 1 << c.lpm_n1_aw;
+  if (bank == BK_LPM_N1 + 1) return 1 << c.lpm_n2_aw;
+  if (bank == BK_LPM_N1 + 2) return 1 << c.lpm_n3_aw;
+  if (bank > BK_LPM_N1 + 2 && bank < BK_LPM_RES) return 1 << c.lpm_deep_aw;
+  if (bank == BK_LPM_RES) return 1 << c.lpm_res_aw;
+  if (bank == BK_EM_H0 || bank == BK_EM_H1) return 4 << c.em_host_aw;
+  if (bank == BK_EM_F0 || bank == BK_EM_F1) return 4 << c.em_flow_aw;
+  if (bank == BK_EM_HSTASH || bank == BK_EM_FSTASH) return int'(c.em_stash);
+  if (bank == BK_ACL_ROOT) return 2 * int'(c.acl_tables);
+  if (bank >= BK_ACL_NODE0 && bank < BK_ACL_HASH0) return 1 << c.acl_node_aw;
+  if (bank >= BK_ACL_HASH0 && bank < BK_ACL_LEAF0) return 1 << c.acl_hash_aw;
+  if (bank >= BK_ACL_LEAF0 && bank < BK_ECMP0) return 1 << c.acl_leaf_aw;
+  if (bank >= BK_ECMP0 && bank < BK_ECMP0 + bw_tables::member_stages()) return 2 * int'(c.ecmp_groups);
+  return 0;
+endfunction
+
+// =============================================================================
+// Built images shared between versions
+// =============================================================================
+
+class bw_image;
+  string sig;
+  int    alloc_bank[$];
+  int    alloc_base[$];
+  int    alloc_count[$];
+  int    last_epoch;
+endclass
+
+class bw_trie_image extends bw_image;
+  bit [VRF_W-1:0] vrf;
+  bit             ipv6;
+  bw_lpm_l0_t     l0[256];
+endclass
+
+class bw_acl_image extends bw_image;
+  int          table_id;
+  bw_acl_ptr_t root;
+  int          nodes[ACL_LEVELS];
+  int          leaves;
+  int          slots;
+endclass
+
+// =============================================================================
+// Builder
+// =============================================================================
+
+class bw_builder;
+  bw_rng             rng;
+  bw_cmd             out[$];
+  bit [WORD_W-1:0]   shadow[longint];
+  bit                used[NUM_BANKS][];
+  int                cursor[NUM_BANKS];
+  int                epoch;
+  bw_trie_image      tries[string];
+  bw_acl_image       graphs[string];
+  bw_image           users[int][$];
+  bw_tables          current;
+
+  // per-build statistics
+  int                writes;
+  int                total_writes;
+  int                build_fail;
+
+  // ACL build scratch
+  bw_acl_rule_t      acl_rules[$];
+  bw_acl_image       acl_img;
+  int                leaf_memo[string];
+  int                node_memo[string];
+
+  function new(bw_rng rng);
+    this.rng = rng;
+    reset();
+  endfunction
+
+  function void reset();
+    out.delete();
+    shadow.delete();
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      used[b] = new[bank_rows(b) > 0 ? bank_rows(b) : 1];
+      cursor[b] = 0;
+    end
+    epoch = 0;
+    tries.delete();
+    graphs.delete();
+    users.delete();
+    current = new();
+    total_writes = 0;
+  endfunction
+
+  static function longint key(int bank, int addr);
+    return (longint'(bank) << 32) | longint'(addr);
+  endfunction
+
+  function bit [WORD_W-1:0] stored(int bank, int addr);
+    if (shadow.exists(key(bank, addr))) return shadow[key(bank, addr)];
+    return '0;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Commands
+  // ---------------------------------------------------------------------------
+
+  function void write(int bank, int addr, bit [WORD_W-1:0] data, bit force_write = 0);
+    bw_cmd cmd;
+    int    beats;
+    if (!force_write && stored(bank, addr) == data) return;
+    if (addr >= bank_rows(bank)) $fatal(1, "builder: bank %0d row %0d out of range", bank, addr);
+    beats = bank_beats(BANK_W'(bank));
+    cmd = new();
+    cmd.opcode = OP_WRITE;
+    cmd.bank = bank;
+    cmd.addr = addr;
+    cmd.words.push_back(bw_cmd::header(OP_WRITE, bank, addr, beats, 0));
+    for (int i = 0; i < beats; i++) cmd.words.push_back(data[128*i+:128]);
+    out.push_back(cmd);
+    shadow[key(bank, addr)] = data;
+    writes++;
+    total_writes++;
+  endfunction
+
+  function void read(int bank, int addr);
+    bw_cmd cmd;
+    cmd = new();
+    cmd.opcode = OP_READ;
+    cmd.bank = bank;
+    cmd.addr = addr;
+    cmd.words.push_back(bw_cmd::header(OP_READ, bank, addr, 0, 0));
+    out.push_back(cmd);
+  endfunction
+
+  function void simple(int opcode, bit [31:0] tag = 0);
+    bw_cmd cmd;
+    cmd = new();
+    cmd.opcode = opcode;
+    cmd.words.push_back(bw_cmd::header(opcode, 0, 0, 0, tag));
+    out.push_back(cmd);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Allocation in copy-on-write banks
+  // ---------------------------------------------------------------------------
+
+  function int alloc(bw_image img, int bank, int count);
+    int rows;
+    int start;
+    int run;
+    rows = bank_rows(bank);
+    for (int pass = 0; pass < 2; pass++) begin
+      start = pass == 0 ? cursor[bank] : 0;
+      run = 0;
+      for (int r = start; r < rows; r++) begin
+        if (used[bank][r]) begin
+          run = 0;
+          continue;
+        end
+        run++;
+        if (run == count) begin
+          for (int k = r - count + 1; k <= r; k++) used[bank][k] = 1'b1;
+          cursor[bank] = r + 1 < rows ? r + 1 : 0;
+          img.alloc_bank.push_back(bank);
+          img.alloc_base.push_back(r - count + 1);
+          img.alloc_count.push_back(count);
+          return r - count + 1;
+        end
+      end
+    end
+    $fatal(1, "builder: bank %0d has no %0d free rows", bank, count);
+    return 0;
+  endfunction
+
+  function void release_image(bw_image img);
+    foreach (img.alloc_bank[i]) begin
+      for (int r = img.alloc_base[i]; r < img.alloc_base[i] + img.alloc_count[i]; r++)
+        used[img.alloc_bank[i]][r] = 1'b0;
+    end
+  endfunction
+
+  // free what only the drained epoch used
+  function void reclaim(int drained);
+    if (!users.exists(drained)) return;
+    foreach (users[drained][i]) begin
+      if (users[drained][i].last_epoch == drained) begin
+        release_image(users[drained][i]);
+        if (tries.exists(users[drained][i].sig)) tries.delete(users[drained][i].sig);
+        if (graphs.exists(users[drained][i].sig)) graphs.delete(users[drained][i].sig);
+      end
+    end
+    users.delete(drained);
+  endfunction
+
+  // ===========================================================================
+  // LPM trie
+  // ===========================================================================
+
+  function void trie_node(bw_trie_image img, int stage, int row, bw_prefix_t list[$]);
+    bw_lpm_node_t node;
+    bw_route_t    route_at[int];
+    bw_prefix_t   child_list[256][$];
+    int           rel;
+    int           stride;
+    int           bit_index;
+    int           count;
+    int           base;
+    int           rank;
+
+    node = '0;
+    foreach (list[i]) begin
+      stride = int'(list[i].value[127-8*stage-:8]);
+      if (list[i].len < 8 * stage + 8) begin
+        rel = list[i].len - 8 * stage;
+        bit_index = (1 << rel) - 1 + (stride >> (8 - rel));
+        node.int_bmp[bit_index] = 1'b1;
+        route_at[bit_index] = list[i].route;
+      end else begin
+        child_list[stride].push_back(list[i]);
+        node.ext_bmp[stride] = 1'b1;
+      end
+    end
+    if (node.ext_bmp != 0 && (stage == LPM_STAGES || (!img.ipv6 && stage == 3)))
+      $fatal(1, "builder: prefix too long for stage %0d", stage);
+
+    // results
+    count = $countones(node.int_bmp);
+    if (count != 0) begin
+      base = alloc(img, BK_LPM_RES, count);
+      node.res_base = PTR_W'(base);
+      rank = 0;
+      for (int b = 0; b < 255; b++) begin
+        if (node.int_bmp[b]) begin
+          write(BK_LPM_RES, base + rank, WORD_W'(route_at[b]), 1);
+          rank++;
+        end
+      end
+    end
+
+    // children, deepest first
+    count = $countones(node.ext_bmp);
+    if (count != 0) begin
+      base = alloc(img, int'(bk_lpm_node(stage + 1)), count);
+      node.child_base = PTR_W'(base);
+      rank = 0;
+      for (int v = 0; v < 256; v++) begin
+        if (node.ext_bmp[v]) begin
+          trie_node(img, stage + 1, base + rank, child_list[v]);
+          rank++;
+        end
+      end
+    end
+
+    for (int c = 0; c < 8; c++) begin
+      node.int_cnt[c] = '0;
+      node.ext_cnt[c] = '0;
+      for (int b = 0; b < 32 * c; b++) begin
+        if (b < 255 && node.int_bmp[b]) node.int_cnt[c]++;
+        if (node.ext_bmp[b]) node.ext_cnt[c]++;
+      end
+    end
+    write(int'(bk_lpm_node(stage)), row, WORD_W'(node), 1);
+  endfunction
+
+  function bw_trie_image build_trie(bit [VRF_W-1:0] vrf, bit ipv6, bw_prefix_t list[$], string sig);
+    bw_trie_image img;
+    bw_prefix_t   deep[256][$];
+    int           short_idx[$];
+    int           base;
+    int           best;
+    int           row;
+    int           top;
+
+    img = new();
+    img.sig = sig;
+    img.vrf = vrf;
+    img.ipv6 = ipv6;
+    foreach (img.l0[b]) img.l0[b] = '0;
+
+    foreach (list[i]) begin
+      top = int'(list[i].value[127:120]);
+      if (list[i].len <= 8) short_idx.push_back(i);
+      else deep[top].push_back(list[i]);
+    end
+
+    // prefixes up to /8 expand over level 0
+    if (short_idx.size() != 0) begin
+      base = alloc(img, BK_LPM_RES, short_idx.size());
+      foreach (short_idx[k]) write(BK_LPM_RES, base + k, WORD_W'(list[short_idx[k]].route), 1);
+      for (int b = 0; b < 256; b++) begin
+        best = -1;
+        foreach (short_idx[k]) begin
+          if (prefix_match({b[7:0], 120'h0}, list[short_idx[k]].value, list[short_idx[k]].len) &&
+              (best < 0 || list[short_idx[k]].len > list[short_idx[best]].len)) best = k;
+        end
+        if (best >= 0) begin
+          img.l0[b].best_v = 1'b1;
+          img.l0[b].best_res = PTR_W'(base + best);
+        end
+      end
+    end
+
+    for (int b = 0; b < 256; b++) begin
+      if (deep[b].size() == 0) continue;
+      row = alloc(img, BK_LPM_N1, 1);
+      trie_node(img, 1, row, deep[b]);
+      img.l0[b].child_v = 1'b1;
+      img.l0[b].child = PTR_W'(row);
+    end
+    return img;
+  endfunction
+
+  static function int l0_addr(bit version, bit ipv6, bit [VRF_W-1:0] vrf, bit [7:0] top);
+    return int'({version, ipv6, vrf, top});
+  endfunction
+
+  // ===========================================================================
+  // ACL decision tree
+  // ===========================================================================
+
+  static function int field_width(int field);
+    case (field)
+      AF_SRC, AF_DST:     return 128;
+      AF_SPORT, AF_DPORT: return 16;
+      AF_DSCP, AF_INPORT: return 6;
+      AF_FLAGS:           return 2;
+      default:            return 8;
+    endcase
+  endfunction
+
+  static function bw_rc_mask8_t mask_field(bw_acl_rule_t r, int field);
+    case (field)
+      AF_PROTO:    return r.proto;
+      AF_DSCP:     return r.dscp;
+      AF_TCPFLAGS: return r.tcp_flags;
+      AF_INPORT:   return r.inport;
+      default:     return r.flags;
+    endcase
+  endfunction
+
+  // can a key that this rule matches give the predicate this outcome
+  static function bit may_reach(bw_acl_rule_t r, bw_pred_t p, bit outcome);
+    bw_rc_addr_t  a;
+    bw_rc_range_t g;
+    bw_rc_mask8_t m;
+    bit [7:0]     wmask;
+    int           len;
+    int           lo;
+    int           hi;
+    int           e;
+
+    case (int'(p.field))
+      AF_SRC, AF_DST: begin
+        a = p.field == AF_SRC ? r.src : r.dst;
+        if (!a.care) return 1'b1;
+        len = int'(p.arg);
+        if (outcome) return prefix_match(a.value, p.value, int'(a.len) < len ? int'(a.len) : len);
+        return !(int'(a.len) >= len && prefix_match(a.value, p.value, len));
+      end
+      AF_SPORT, AF_DPORT: begin
+        g = p.field == AF_SPORT ? r.sport : r.dport;
+        if (!g.care) return 1'b1;
+        lo = int'(p.value[15:0]);
+        hi = p.op == PRED_RANGE ? int'(p.arg) : lo;
+        if (outcome) return !(int'(g.hi) < lo || int'(g.lo) > hi);
+        return !(int'(g.lo) >= lo && int'(g.hi) <= hi);
+      end
+      default: begin
+        m = mask_field(r, int'(p.field));
+        if (!m.care) return 1'b1;
+        wmask = 8'((1 << field_width(int'(p.field))) - 1);
+        e = int'(p.value[7:0]);
+        if (outcome) return ((8'(e) ^ m.value) & m.mask & wmask) == 0;
+        return !((m.mask & wmask) == wmask && ((m.value ^ 8'(e)) & wmask) == 0);
+      end
+    endcase
+  endfunction
+
+  function bit candidate(bw_acl_rule_t r, output bw_pred_t p);
+    int fields[$];
+    int field;
+    int len;
+    bw_rc_mask8_t m;
+
+    p = '0;
+    if (r.src.care && r.src.len != 0) fields.push_back(AF_SRC);
+    if (r.dst.care && r.dst.len != 0) fields.push_back(AF_DST);
+    if (r.sport.care) fields.push_back(AF_SPORT);
+    if (r.dport.care) fields.push_back(AF_DPORT);
+    foreach (fields[i]) if (fields[i] == AF_DST) fields.push_back(AF_DST);
+    for (int f = AF_PROTO; f <= AF_FLAGS; f++) begin
+      m = mask_field(r, f);
+      if (m.care && (m.mask & 8'((1 << field_width(f)) - 1)) == 8'((1 << field_width(f)) - 1))
+        fields.push_back(f);
+    end
+    if (fields.size() == 0) return 1'b0;
+    field = fields[rng.range(0, fields.size() - 1)];
+    p.field = 4'(field);
+    case (field)
+      AF_SRC, AF_DST: begin
+        len = field == AF_SRC ? int'(r.src.len) : int'(r.dst.len);
+        len = rng.chance(40) ? len : rng.range(1, len);
+        p.op = PRED_PREFIX;
+        p.arg = 16'(len);
+        p.value = prefix_bits(field == AF_SRC ? r.src.value : r.dst.value, len);
+      end
+      AF_SPORT, AF_DPORT: begin
+        p.op = PRED_RANGE;
+        p.value = 128'(field == AF_SPORT ? r.sport.lo : r.dport.lo);
+        p.arg = field == AF_SPORT ? r.sport.hi : r.dport.hi;
+        if (p.arg == p.value[15:0]) p.op = PRED_EXACT;
+      end
+      default: begin
+        m = mask_field(r, field);
+        p.op = PRED_EXACT;
+        p.value = 128'(m.value & 8'((1 << field_width(field)) - 1));
+      end
+    endcase
+    return 1'b1;
+  endfunction
+
+  function void split(int set[$], bw_pred_t p, output int yes[$], output int no[$]);
+    yes.delete();
+    no.delete();
+    foreach (set[i]) begin
+      if (may_reach(acl_rules[set[i]], p, 1'b1)) yes.push_back(set[i]);
+      if (may_reach(acl_rules[set[i]], p, 1'b0)) no.push_back(set[i]);
+    end
+  endfunction
+
+  static function string set_sig(int set[$]);
+    string text;
+    int    sorted[$];
+    sorted = set;
+    sorted.sort();
+    text = "";
+    foreach (sorted[i]) text = {text, $sformatf("%0d,", sorted[i])};
+    return text;
+  endfunction
+
+  function bw_acl_ptr_t acl_leaf(int set[$]);
+    bw_acl_ptr_t  ptr;
+    string        sig;
+    int           row;
+    bw_acl_rule_t rule;
+
+    ptr = '0;
+    if (set.size() == 0) return ptr;
+    sig = set_sig(set);
+    if (leaf_memo.exists(sig)) begin
+      row = leaf_memo[sig];
+    end else begin
+      row = alloc(acl_img, BK_ACL_LEAF0, 1);
+      leaf_memo[sig] = row;
+      acl_img.leaves++;
+      acl_img.slots += set.size();
+      for (int s = 0; s < ACL_SLOTS; s++) begin
+        rule = s < set.size() ? acl_rules[set[s]] : bw_acl_rule_t'('0);
+        write(int'(bk_acl_leaf(s)), row, WORD_W'(rule), 1);
+      end
+    end
+    ptr.valid = 1'b1;
+    ptr.leaf = 1'b1;
+    ptr.idx = (PTR_W - 2)'(row);
+    return ptr;
+  endfunction
+
+  function int pick_pred(int sets[$][$], int limit, output bw_pred_t best);
+    bw_pred_t p;
+    int       yes[$];
+    int       no[$];
+    int       score;
+    int       best_score;
+    int       worst;
+    int       total;
+    int       all[$];
+
+    best_score = -1;
+    best = '0;
+    foreach (sets[s]) foreach (sets[s][i]) all.push_back(sets[s][i]);
+    for (int tries = 0; tries < 32; tries++) begin
+      if (!candidate(acl_rules[all[rng.range(0, all.size() - 1)]], p)) continue;
+      worst = 0;
+      total = 0;
+      foreach (sets[s]) begin
+        split(sets[s], p, yes, no);
+        if (yes.size() > worst) worst = yes.size();
+        if (no.size() > worst) worst = no.size();
+        total += yes.size() + no.size();
+      end
+      if (worst >= limit) continue;
+      score = worst * 4096 + total;
+      if (best_score < 0 || score < best_score) begin
+        best_score = score;
+        best = p;
+      end
+    end
+    return best_score < 0 ? -1 : best_score / 4096;
+  endfunction
+
+  function bw_acl_ptr_t acl_tree(int set[$], int level);
+    bw_acl_ptr_t  ptr;
+    bw_acl_node_t node;
+    bw_pred_t     p0;
+    bw_pred_t     p1;
+    int           sets[$][$];
+    int           yes[$];
+    int           no[$];
+    int           parts[4][$];
+    int           largest;
+    string        sig;
+    int           row;
+
+    if (set.size() <= ACL_SLOTS) return acl_leaf(set);
+    ptr = '0;
+    if (level >= ACL_LEVELS) begin
+      build_fail++;
+      $error("builder: ACL table %0d needs more than %0d levels (%0d rules left)",
+             acl_img.table_id, ACL_LEVELS, set.size());
+      return ptr;
+    end
+
+    sets.push_back(set);
+    if (pick_pred(sets, set.size(), p0) < 0) begin
+      build_fail++;
+      $error("builder: ACL table %0d has %0d rules that no predicate separates",
+             acl_img.table_id, set.size());
+      return ptr;
+    end
+    split(set, p0, yes, no);
+    largest = yes.size() > no.size() ? yes.size() : no.size();
+
+    node = '0;
+    sets.delete();
+    sets.push_back(no);
+    sets.push_back(yes);
+    if (largest > ACL_SLOTS && pick_pred(sets, largest, p1) >= 0) begin
+      node.kind = NODE_QUAD;
+      node.pred0 = p0;
+      node.pred1 = p1;
+      split(no, p1, parts[1], parts[0]);
+      split(yes, p1, parts[3], parts[2]);
+      for (int c = 0; c < 4; c++) node.child[c] = acl_tree(parts[c], level + 1);
+    end else begin
+      node.kind = NODE_BIN;
+      node.pred0 = p0;
+      node.child[0] = acl_tree(no, level + 1);
+      node.child[1] = acl_tree(yes, level + 1);
+    end
+
+    sig = $sformatf("%0d:%h", level, node);
+    if (node_memo.exists(sig)) begin
+      row = node_memo[sig];
+    end else begin
+      row = alloc(acl_img, int'(bk_acl_node(level)), 1);
+      node_memo[sig] = row;
+      acl_img.nodes[level]++;
+      write(int'(bk_acl_node(level)), row, WORD_W'(node), 1);
+    end
+    ptr.valid = 1'b1;
+    ptr.leaf = 1'b0;
+    ptr.idx = (PTR_W - 2)'(row);
+    return ptr;
+  endfunction
+
+  function bw_acl_image build_acl(int table_id, bw_acl_rule_t rules[$], string sig);
+    int set[$];
+    acl_img = new();
+    acl_img.sig = sig;
+    acl_img.table_id = table_id;
+    acl_rules = rules;
+    leaf_memo.delete();
+    node_memo.delete();
+    foreach (rules[i]) set.push_back(i);
+    acl_img.root = acl_tree(set, 0);
+    return acl_img;
+  endfunction
+
+  // ===========================================================================
+  // Exact match
+  // ===========================================================================
+
+  static function bit [31:0] host_crc(bit [31:0] poly, bw_em_host_t h);
+    logic [511:0] bits;
+    bits = '0;
+    bits[136:0] = {h.vrf, h.ipv6, h.dst};
+    return crc32_bits(poly, CRC_INIT, bits, 137);
+  endfunction
+
+  static function bit [31:0] flow_crc(bit [31:0] poly, bw_em_flow_t f);
+    logic [511:0] bits;
+    bits = '0;
+    bits[312:0] = {f.vrf, f.ipv6, f.src, f.dst, f.sport, f.dport, f.proto};
+    return crc32_bits(poly, CRC_INIT, bits, 313);
+  endfunction
+
+  // place every entry of the next version with its live bit set, keeping
+  // entries that the current version still uses untouched
+  function void build_em(bit is_flow, bw_tables next, bit nv);
+    int               banks[3];
+    int               buckets;
+    bit [WORD_W-1:0]  want[longint];
+    longint           slot_key;
+    bit [WORD_W-1:0]  word;
+    bw_em_host_t      h;
+    bw_em_flow_t      f;
+    bit               placed[int];
+    int               count;
+    int               b0;
+    int               b1;
+    int               cand_bank[$];
+    int               cand_addr[$];
+    bit               done;
+
+    banks[0] = is_flow ? BK_EM_F0 : BK_EM_H0;
+    banks[1] = is_flow ? BK_EM_F1 : BK_EM_H1;
+    banks[2] = is_flow ? BK_EM_FSTASH : BK_EM_HSTASH;
+    buckets = is_flow ? (1 << BW_CFG_BUILD.em_flow_aw) : (1 << BW_CFG_BUILD.em_host_aw);
+    count = is_flow ? next.flows.size() : next.hosts.size();
+
+    // existing entries keep or drop their next-version bit
+    for (int k = 0; k < 3; k++) begin
+      for (int a = 0; a < bank_rows(banks[k]); a++) begin
+        word = stored(banks[k], a);
+        slot_key = key(banks[k], a);
+        if (word == 0) continue;
+        if (is_flow) begin
+          f = bw_em_flow_t'(word[$bits(bw_em_flow_t)-1:0]);
+          f.live[nv] = 1'b0;
+          for (int i = 0; i < count; i++) begin
+            if (!placed.exists(i) && next.flows[i][$bits(bw_em_flow_t)-3:0] == f[$bits(bw_em_flow_t)-3:0]) begin
+              f.live[nv] = 1'b1;
+              placed[i] = 1'b1;
+              break;
+            end
+          end
+          want[slot_key] = f.live == 0 ? '0 : WORD_W'(f);
+        end else begin
+          h = bw_em_host_t'(word[$bits(bw_em_host_t)-1:0]);
+          h.live[nv] = 1'b0;
+          for (int i = 0; i < count; i++) begin
+            if (!placed.exists(i) && next.hosts[i][$bits(bw_em_host_t)-3:0] == h[$bits(bw_em_host_t)-3:0]) begin
+              h.live[nv] = 1'b1;
+              placed[i] = 1'b1;
+              break;
+            end
+          end
+          want[slot_key] = h.live == 0 ? '0 : WORD_W'(h);
+        end
+      end
+    end
+
+    // new entries into free ways, then the stash
+    for (int i = 0; i < count; i++) begin
+      if (placed.exists(i)) continue;
+      if (is_flow) begin
+        b0 = int'(flow_crc(CRC_POLY_H0, next.flows[i])) & (buckets - 1);
+        b1 = int'(flow_crc(CRC_POLY_H1, next.flows[i])) & (buckets - 1);
+      end else begin
+        b0 = int'(host_crc(CRC_POLY_H0, next.hosts[i])) & (buckets - 1);
+        b1 = int'(host_crc(CRC_POLY_H1, next.hosts[i])) & (buckets - 1);
+      end
+      cand_bank.delete();
+      cand_addr.delete();
+      for (int w = 0; w < EM_WAYS; w++) begin
+        cand_bank.push_back(banks[0]);
+        cand_addr.push_back(b0 * 4 + w);
+        cand_bank.push_back(banks[1]);
+        cand_addr.push_back(b1 * 4 + w);
+      end
+      for (int s = 0; s < bank_rows(banks[2]); s++) begin
+        cand_bank.push_back(banks[2]);
+        cand_addr.push_back(s);
+      end
+      done = 1'b0;
+      foreach (cand_bank[c]) begin
+        slot_key = key(cand_bank[c], cand_addr[c]);
+        word = want.exists(slot_key) ? want[slot_key] : stored(cand_bank[c], cand_addr[c]);
+        if (word != 0) continue;
+        if (is_flow) begin
+          f = next.flows[i];
+          f.live = '0;
+          f.live[nv] = 1'b1;
+          want[slot_key] = WORD_W'(f);
+        end else begin
+          h = next.hosts[i];
+          h.live = '0;
+          h.live[nv] = 1'b1;
+          want[slot_key] = WORD_W'(h);
+        end
+        done = 1'b1;
+        break;
+      end
+      if (!done) begin
+        build_fail++;
+        $error("builder: no room for %s entry %0d", is_flow ? "flow" : "host", i);
+      end
+    end
+
+    foreach (want[k]) write(int'(k >> 32), int'(k & 32'hFFFF_FFFF), want[k]);
+  endfunction
+
+  // ===========================================================================
+  // Whole version
+  // ===========================================================================
+
+  static function string prefix_sig(bw_prefix_t list[$]);
+    string text;
+    text = "";
+    foreach (list[i]) text = {text, $sformatf("%h/%0d>%h;", list[i].value, list[i].len, list[i].route)};
+    return text;
+  endfunction
+
+  // write the next version and commit it; returns the epoch it becomes
+  function int build(bw_tables next);
+    bit            nv;
+    int            next_epoch;
+    bw_prefix_t    group_list[string][$];
+    string         name;
+    string         sig;
+    bw_trie_image  trie;
+    bw_acl_image   graph;
+    bw_acl_ptr_t   roots[16];
+    bw_lpm_l0_t    l0_want[int];
+    bw_member_word_t word;
+    int            addr;
+
+    writes = 0;
+    build_fail = 0;
+    next_epoch = epoch + 1;
+    nv = next_epoch[0];
+
+    // tries, one per VRF and family
+    foreach (next.prefixes[i]) begin
+      name = $sformatf("%0d/%0d", next.prefixes[i].vrf, next.prefixes[i].ipv6);
+      group_list[name].push_back(next.prefixes[i]);
+    end
+    foreach (group_list[n]) begin
+      sig = {"lpm ", n, " ", prefix_sig(group_list[n])};
+      if (tries.exists(sig)) begin
+        trie = tries[sig];
+      end else begin
+        trie = build_trie(group_list[n][0].vrf, group_list[n][0].ipv6, group_list[n], sig);
+        tries[sig] = trie;
+      end
+      trie.last_epoch = next_epoch;
+      users[next_epoch].push_back(trie);
+      for (int b = 0; b < 256; b++) begin
+        if (trie.l0[b] != 0) l0_want[l0_addr(nv, trie.ipv6, trie.vrf, 8'(b))] = trie.l0[b];
+      end
+    end
+
+    // ACL graphs
+    for (int t = 0; t < 16; t++) begin
+      roots[t] = '0;
+      if (next.acl[t].size() == 0) continue;
+      sig = $sformatf("acl %0d %p", t, next.acl[t]);
+      if (graphs.exists(sig)) begin
+        graph = graphs[sig];
+      end else begin
+        graph = build_acl(t, next.acl[t], sig);
+        graphs[sig] = graph;
+      end
+      graph.last_epoch = next_epoch;
+      users[next_epoch].push_back(graph);
+      roots[t] = graph.root;
+    end
+
+    // version-addressed words
+    for (int g = 0; g < int'(BW_CFG_BUILD.ecmp_groups); g++) begin
+      for (int s = 0; s < bw_tables::member_stages(); s++) begin
+        for (int k = 0; k < ECMP_PER_STAGE; k++) begin
+          word[k] = bw_tables::member_present(s * ECMP_PER_STAGE + k) ?
+                    next.member(g, s * ECMP_PER_STAGE + k) : bw_member_t'('0);
+        end
+        write(int'(bk_ecmp(s)), int'({nv, 10'(g)}), WORD_W'(word));
+      end
+    end
+    for (int v = 0; v < 256; v++) write(BK_VRF, int'({nv, 8'(v)}), WORD_W'(next.vrf_word[v]));
+    foreach (shadow[k]) begin
+      if (int'(k >> 32) == BK_LPM_L0 && ((k >> 17) & 1) == longint'(nv) && !l0_want.exists(int'(k & 32'hFFFF_FFFF)))
+        l0_want[int'(k & 32'hFFFF_FFFF)] = '0;
+    end
+    foreach (l0_want[a]) write(BK_LPM_L0, a, WORD_W'(l0_want[a]));
+    for (int t = 0; t < int'(BW_CFG_BUILD.acl_tables); t++)
+      write(BK_ACL_ROOT, int'({nv, 4'(t)}), WORD_W'(roots[t]));
+    for (int p = 0; p < int'(BW_CFG_BUILD.ports); p++)
+      write(BK_PROFILE, int'({nv, 6'(p)}), WORD_W'(next.profile[p]));
+
+    build_em(1'b0, next, nv);
+    build_em(1'b1, next, nv);
+
+    simple(OP_COMMIT);
+    epoch = next_epoch;
+    current = next;
+    return next_epoch;
+  endfunction
+
+  // a version-addressed write that waits for the drain, then a read behind it
+  function void drain_probe();
+    int addr;
+    addr = int'({~epoch[0], 6'd63});
+    write(BK_PROFILE, addr, stored(BK_PROFILE, addr), 1);
+    writes--;
+    total_writes--;
+    read(BK_PROFILE, addr);
+  endfunction
+
+  // ===========================================================================
+  // Words on a route lookup, for the ECC model
+  // ===========================================================================
+
+  function void lpm_path(bit version, bw_route_key_t k, ref int banks[$], ref int rows[$]);
+    bw_lpm_l0_t   l0;
+    bw_lpm_node_t node;
+    int           addr;
+    int           best;
+    int           stride;
+    int           stages;
+    int           bit_index;
+    bit           found;
+
+    if (!k.valid) return;
+    addr = l0_addr(version, k.ipv6, k.vrf, k.dst[127:120]);
+    banks.push_back(BK_LPM_L0);
+    rows.push_back(addr);
+    l0 = bw_lpm_l0_t'(stored(BK_LPM_L0, addr));
+    best = l0.best_v ? int'(l0.best_res) : -1;
+    addr = int'(l0.child);
+    stages = k.ipv6 ? LPM_STAGES : 3;
+    for (int s = 1; s <= stages && l0.child_v; s++) begin
+      banks.push_back(int'(bk_lpm_node(s)));
+      rows.push_back(addr);
+      node = bw_lpm_node_t'(stored(int'(bk_lpm_node(s)), addr));
+      stride = int'(k.dst[127-8*s-:8]);
+      found = 1'b0;
+      for (int l = 7; l >= 0 && !found; l--) begin
+        bit_index = (1 << l) - 1 + (stride >> (8 - l));
+        if (node.int_bmp[bit_index]) begin
+          found = 1'b1;
+          best = int'(node.res_base);
+          for (int b = 0; b < bit_index; b++) if (node.int_bmp[b]) best++;
+        end
+      end
+      if (!node.ext_bmp[stride]) break;
+      addr = int'(node.child_base);
+      for (int v = 0; v < stride; v++) if (node.ext_bmp[v]) addr++;
+    end
+    if (best >= 0) begin
+      banks.push_back(BK_LPM_RES);
+      rows.push_back(best);
+    end
+  endfunction
+endclass

@@ -1,0 +1,798 @@
+// =============================================================================
+// bw_tb_env.svh : drivers, monitor, scoreboard and environment
+// =============================================================================
+
+typedef virtual bw_port_if bw_vif_t;
+
+// =============================================================================
+// Header driver
+// =============================================================================
+
+class bw_hdr_driver;
+  bw_vif_t      vif;
+  bw_rng        rng;
+  bw_hdr_item   queue[$];
+  int           gap_pct;
+  int           accepted;
+  longint       first_accept;
+  longint       last_accept;
+  bw_hdr_item   admitted[$];
+  longint       admit_cycle[$];
+
+  function new(bw_vif_t vif, bw_rng rng);
+    this.vif = vif;
+    this.rng = rng;
+    gap_pct = 0;
+    accepted = 0;
+    first_accept = -1;
+    last_accept = -1;
+  endfunction
+
+  task run();
+    bw_hdr_item current;
+    current = null;
+    forever begin
+      @(negedge vif.clk);
+      if (!vif.rst_n) begin
+        current = null;
+        vif.s_hdr_tvalid = 1'b0;
+        continue;
+      end
+      if (current == null && queue.size() != 0 && !rng.chance(gap_pct)) current = queue.pop_front();
+      vif.s_hdr_tvalid = current != null;
+      if (current != null) begin
+        vif.s_hdr_tdata = current.beat.data;
+        vif.s_hdr_tkeep = current.beat.keep;
+        vif.s_hdr_tuser = current.beat.user;
+        vif.s_hdr_tlast = 1'b1;
+      end
+      @(posedge vif.clk);
+      if (vif.rst_n && vif.s_hdr_tvalid && vif.s_hdr_tready && current != null) begin
+        admitted.push_back(current);
+        admit_cycle.push_back(vif.cycle);
+        if (first_accept < 0) first_accept = longint'(vif.cycle);
+        last_accept = longint'(vif.cycle);
+        accepted++;
+        current = null;
+      end
+    end
+  endtask
+
+  function void flush();
+    queue.delete();
+  endfunction
+endclass
+
+// =============================================================================
+// Result monitor
+// =============================================================================
+
+class bw_res_monitor;
+  bw_vif_t      vif;
+  bw_rng        rng;
+  int           stall_pct;
+  bw_result_t   results[$];
+  longint       result_cycle[$];
+  longint       valid_since;
+  bit           was_waiting;
+  bw_result_t   held;
+  int           protocol_errors;
+
+  function new(bw_vif_t vif, bw_rng rng);
+    this.vif = vif;
+    this.rng = rng;
+    stall_pct = 0;
+    valid_since = -1;
+    was_waiting = 1'b0;
+    protocol_errors = 0;
+  endfunction
+
+  task run();
+    forever begin
+      @(negedge vif.clk);
+      vif.m_res_tready = vif.rst_n && !rng.chance(stall_pct);
+      @(posedge vif.clk);
+      if (!vif.rst_n) begin
+        valid_since = -1;
+        was_waiting = 1'b0;
+        continue;
+      end
+      if (vif.m_res_tvalid) begin
+        if (valid_since < 0) valid_since = longint'(vif.cycle);
+        if (was_waiting && vif.m_res_tdata != held) begin
+          protocol_errors++;
+          $display("ERROR: m_res_tdata changed while valid and not ready at cycle %0d", vif.cycle);
+        end
+        if (vif.m_res_tlast !== 1'b1) begin
+          protocol_errors++;
+          $display("ERROR: m_res_tlast low with a result at cycle %0d", vif.cycle);
+        end
+        if (vif.m_res_tready) begin
+          results.push_back(bw_result_t'(vif.m_res_tdata));
+          result_cycle.push_back(valid_since);
+          valid_since = -1;
+          was_waiting = 1'b0;
+        end else begin
+          was_waiting = 1'b1;
+          held = bw_result_t'(vif.m_res_tdata);
+        end
+      end else if (was_waiting) begin
+        protocol_errors++;
+        was_waiting = 1'b0;
+        $display("ERROR: m_res_tvalid dropped before the handshake at cycle %0d", vif.cycle);
+      end
+    end
+  endtask
+endclass
+
+// =============================================================================
+// AXI4 command master
+// =============================================================================
+
+class bw_axi_master;
+  bw_vif_t      vif;
+  bw_rng        rng;
+  bw_cmd        cmds[$];
+  int           max_burst;
+  int           gap_pct;
+  int           pace;            // cycles between command starts, 0 for none
+  int           commits_sent;
+  int           words_sent;
+  int           writes_sent;
+  int           resp_errors;
+  bit           busy;
+  int           next_id;
+
+  function new(bw_vif_t vif, bw_rng rng);
+    this.vif = vif;
+    this.rng = rng;
+    max_burst = 16;
+    gap_pct = 0;
+    pace = 0;
+    commits_sent = 0;
+    words_sent = 0;
+    writes_sent = 0;
+    resp_errors = 0;
+    busy = 0;
+    next_id = 0;
+  endfunction
+
+  // one write burst, returns bresp
+  task write_burst(bit [15:0] addr, bit [127:0] words[$], int opcodes[$], output bit [1:0] resp,
+                   input bit [2:0] size = 3'd4, input bit [1:0] burst = 2'd1,
+                   input bit [15:0] strb = 16'hFFFF);
+    int id;
+    id = next_id;
+    next_id = (next_id + 1) % 16;
+    @(negedge vif.clk);
+    vif.s_axi_awid = 4'(id);
+    vif.s_axi_awaddr = addr;
+    vif.s_axi_awlen = 8'(words.size() - 1);
+    vif.s_axi_awsize = size;
+    vif.s_axi_awburst = burst;
+    vif.s_axi_awvalid = 1'b1;
+    do @(posedge vif.clk); while (!vif.s_axi_awready && vif.rst_n);
+    if (!vif.rst_n) return;
+    @(negedge vif.clk);
+    vif.s_axi_awvalid = 1'b0;
+    foreach (words[i]) begin
+      while (rng.chance(gap_pct)) begin
+        vif.s_axi_wvalid = 1'b0;
+        @(negedge vif.clk);
+      end
+      vif.s_axi_wvalid = 1'b1;
+      vif.s_axi_wdata = words[i];
+      vif.s_axi_wstrb = strb;
+      vif.s_axi_wlast = i == words.size() - 1;
+      do @(posedge vif.clk); while (!vif.s_axi_wready && vif.rst_n);
+      if (!vif.rst_n) return;
+      if (opcodes.size() > i && opcodes[i] == OP_COMMIT) commits_sent++;
+      if (opcodes.size() > i && opcodes[i] == OP_WRITE) writes_sent++;
+      words_sent++;
+      @(negedge vif.clk);
+    end
+    vif.s_axi_wvalid = 1'b0;
+    vif.s_axi_wlast = 1'b0;
+    vif.s_axi_bready = 1'b1;
+    do @(posedge vif.clk); while (!vif.s_axi_bvalid && vif.rst_n);
+    if (!vif.rst_n) return;
+    resp = vif.s_axi_bresp;
+    if (vif.s_axi_bid != 4'(id)) begin
+      resp_errors++;
+      $display("ERROR: write response ID %0d, expected %0d", vif.s_axi_bid, id);
+    end
+    @(negedge vif.clk);
+    vif.s_axi_bready = 1'b0;
+  endtask
+
+  task read_burst(bit [15:0] addr, int beats, output bit [127:0] words[$], output bit [1:0] resp,
+                  input bit [2:0] size = 3'd4, input bit [1:0] burst = 2'd1);
+    int id;
+    id = next_id;
+    next_id = (next_id + 1) % 16;
+    words.delete();
+    resp = 2'b00;
+    @(negedge vif.clk);
+    vif.s_axi_arid = 4'(id);
+    vif.s_axi_araddr = addr;
+    vif.s_axi_arlen = 8'(beats - 1);
+    vif.s_axi_arsize = size;
+    vif.s_axi_arburst = burst;
+    vif.s_axi_arvalid = 1'b1;
+    do @(posedge vif.clk); while (!vif.s_axi_arready && vif.rst_n);
+    if (!vif.rst_n) return;
+    @(negedge vif.clk);
+    vif.s_axi_arvalid = 1'b0;
+    vif.s_axi_rready = 1'b1;
+    for (int i = 0; i < beats; i++) begin
+      do @(posedge vif.clk); while (!vif.s_axi_rvalid && vif.rst_n);
+      if (!vif.rst_n) return;
+      words.push_back(vif.s_axi_rdata);
+      if (vif.s_axi_rresp != 2'b00) resp = vif.s_axi_rresp;
+      if (vif.s_axi_rid != 4'(id)) begin
+        resp_errors++;
+        $display("ERROR: read response ID %0d, expected %0d", vif.s_axi_rid, id);
+      end
+      if (vif.s_axi_rlast != (i == beats - 1)) begin
+        resp_errors++;
+        $display("ERROR: rlast %0d on beat %0d of %0d", vif.s_axi_rlast, i, beats);
+      end
+    end
+    @(negedge vif.clk);
+    vif.s_axi_rready = 1'b0;
+  endtask
+
+  task run();
+    bit [127:0] words[$];
+    int         opcodes[$];
+    bit [1:0]   resp;
+    longint     last_start;
+    bw_cmd      cmd;
+    int         limit;
+
+    last_start = 0;
+    forever begin
+      @(negedge vif.clk);
+      if (!vif.rst_n || cmds.size() == 0) continue;
+      busy = 1;
+      words.delete();
+      opcodes.delete();
+      limit = pace != 0 ? 1 : rng.range(1, max_burst);
+      while (cmds.size() != 0 && words.size() + cmds[0].words.size() <= limit * 8 &&
+             (words.size() == 0 || pace == 0) && words.size() < max_burst) begin
+        cmd = cmds.pop_front();
+        foreach (cmd.words[i]) begin
+          words.push_back(cmd.words[i]);
+          opcodes.push_back(i == 0 ? cmd.opcode : -1);
+        end
+      end
+      if (pace != 0) begin
+        while (longint'(vif.cycle) < last_start + pace) @(negedge vif.clk);
+        last_start = longint'(vif.cycle);
+      end
+      write_burst(16'h0000, words, opcodes, resp);
+      if (resp != 2'b00) begin
+        resp_errors++;
+        $display("ERROR: command burst answered %0d", resp);
+      end
+      busy = cmds.size() != 0;
+    end
+  endtask
+
+  task wait_idle();
+    while (cmds.size() != 0 || busy) @(posedge vif.clk);
+  endtask
+endclass
+
+// =============================================================================
+// AXI4-Lite master
+// =============================================================================
+
+class bw_axil_master;
+  bw_vif_t vif;
+
+  function new(bw_vif_t vif);
+    this.vif = vif;
+  endfunction
+
+  task write(bit [11:0] addr, bit [31:0] data, output bit [1:0] resp, input bit [3:0] strb = 4'hF);
+    bit aw_done;
+    bit w_done;
+    @(negedge vif.clk);
+    vif.s_axil_awaddr = addr;
+    vif.s_axil_awvalid = 1'b1;
+    vif.s_axil_wdata = data;
+    vif.s_axil_wstrb = strb;
+    vif.s_axil_wvalid = 1'b1;
+    aw_done = 0;
+    w_done = 0;
+    while (!(aw_done && w_done)) begin
+      @(posedge vif.clk);
+      if (vif.s_axil_awready) aw_done = 1;
+      if (vif.s_axil_wready) w_done = 1;
+      @(negedge vif.clk);
+      if (aw_done) vif.s_axil_awvalid = 1'b0;
+      if (w_done) vif.s_axil_wvalid = 1'b0;
+    end
+    vif.s_axil_bready = 1'b1;
+    do @(posedge vif.clk); while (!vif.s_axil_bvalid);
+    resp = vif.s_axil_bresp;
+    @(negedge vif.clk);
+    vif.s_axil_bready = 1'b0;
+  endtask
+
+  task read(bit [11:0] addr, output bit [31:0] data, output bit [1:0] resp);
+    @(negedge vif.clk);
+    vif.s_axil_araddr = addr;
+    vif.s_axil_arvalid = 1'b1;
+    do @(posedge vif.clk); while (!vif.s_axil_arready);
+    @(negedge vif.clk);
+    vif.s_axil_arvalid = 1'b0;
+    vif.s_axil_rready = 1'b1;
+    do @(posedge vif.clk); while (!vif.s_axil_rvalid);
+    data = vif.s_axil_rdata;
+    resp = vif.s_axil_rresp;
+    @(negedge vif.clk);
+    vif.s_axil_rready = 1'b0;
+  endtask
+endclass
+
+// =============================================================================
+// Scoreboard
+// =============================================================================
+
+class bw_admission;
+  bw_hdr_item item;
+  int         epoch_lo;
+  int         epoch_hi;
+  longint     cycle;
+endclass
+
+class bw_scoreboard;
+  bw_ref_model   model;
+  bw_builder     builder;
+  bw_tables      versions[int];
+  bw_admission   pending[$];
+  int            corrupt[longint];   // 1 single-bit, 2 double-bit
+  int            checked;
+  int            errors;
+  int            shown;
+  int            show_limit;
+  int            last_epoch;
+  int            epoch_seen[int];
+  longint        lat_min;
+  longint        lat_max;
+  longint        lat_sum;
+  int            lat_count;
+  int            exceptions[int];
+  int            actions[int];
+  int            sources[int];
+  int            rule_hits;
+  bit            verbose;
+  bit            keep_results;
+  bw_result_t    kept[int];
+
+  function new(bw_builder builder);
+    this.builder = builder;
+    model = new();
+    show_limit = 12;
+    reset();
+  endfunction
+
+  function void reset();
+    bw_tables empty;
+    empty = new();
+    versions.delete();
+    versions[0] = empty;
+    pending.delete();
+    corrupt.delete();
+    last_epoch = 0;
+  endfunction
+
+  function void admit(bw_hdr_item item, int lo, int hi, longint cycle);
+    bw_admission a;
+    a = new();
+    a.item = item;
+    a.epoch_lo = lo;
+    a.epoch_hi = hi;
+    a.cycle = cycle;
+    pending.push_back(a);
+  endfunction
+
+  function int ecc_bank(bw_expect e, bw_tables t, bit version, bw_profile_t prof);
+    int banks[$];
+    int rows[$];
+    int best;
+    if (corrupt.size() == 0) return -1;
+    banks.push_back(BK_PROFILE);
+    rows.push_back(int'({version, e.result.port}));
+    banks.push_back(BK_VRF);
+    rows.push_back(int'({version, prof.vrf}));
+    if (!e.exc_applied) builder.lpm_path(version, e.route_key, banks, rows);
+    best = -1;
+    foreach (banks[i]) begin
+      if (corrupt.exists(bw_builder::key(banks[i], rows[i])) &&
+          corrupt[bw_builder::key(banks[i], rows[i])] == 2 && (best < 0 || banks[i] < best))
+        best = banks[i];
+    end
+    return best;
+  endfunction
+
+  function void check(bw_result_t got, longint result_cycle);
+    bw_admission a;
+    bw_expect    e;
+    int          epoch;
+    int          bank;
+    bw_result_t  diff;
+    longint      latency;
+
+    if (pending.size() == 0) begin
+      errors++;
+      $display("ERROR: result with no admitted header: %h", got);
+      return;
+    end
+    a = pending.pop_front();
+    checked++;
+    epoch = int'(got.epoch);
+    latency = result_cycle - a.cycle;
+    if (lat_count == 0 || latency < lat_min) lat_min = latency;
+    if (lat_count == 0 || latency > lat_max) lat_max = latency;
+    lat_sum += latency;
+    lat_count++;
+
+    if (epoch < a.epoch_lo || epoch > a.epoch_hi || epoch < last_epoch || !versions.exists(epoch)) begin
+      errors++;
+      if (shown++ < show_limit)
+        $display("ERROR: header %0d result epoch %0d outside [%0d, %0d] (last %0d)", a.item.serial,
+                 epoch, a.epoch_lo, a.epoch_hi, last_epoch);
+      epoch = a.epoch_hi < last_epoch ? last_epoch : a.epoch_hi;
+      if (!versions.exists(epoch)) return;
+    end
+    last_epoch = epoch;
+    epoch_seen[epoch] = 1;
+
+    e = model.predict(a.item, versions[epoch]);
+    bank = ecc_bank(e, versions[epoch], epoch[0], versions[epoch].profile[a.item.parse.port]);
+    if (bank >= 0) bw_ref_model::apply_ecc(e, bank);
+
+    if (keep_results) kept[a.item.serial] = got;
+    diff = (got ^ e.result) & e.care;
+    exceptions[int'(e.result.exc)]++;
+    actions[int'(e.result.action)]++;
+    sources[int'(e.result.route_src)]++;
+    if (e.result.rule_v) rule_hits++;
+    if (diff != 0) begin
+      errors++;
+      if (shown++ < show_limit) begin
+        $display("ERROR: header %0d (admitted cycle %0d, epoch %0d) mismatch", a.item.serial,
+                 a.cycle, epoch);
+        $display("  stimulus : %s", a.item.spec.describe());
+        $display("  model    : %s", e.why);
+        show_result("  expected", e.result);
+        show_result("  observed", got);
+        $display("  differing fields: %s", field_names(diff));
+      end
+    end else if (verbose) begin
+      show_result($sformatf("ok %0d", a.item.serial), got);
+    end
+  endfunction
+
+  static function string field_names(bw_result_t d);
+    string text;
+    text = "";
+    if (d.port != 0) text = {text, "port "};
+    if (d.action != 0) text = {text, "action "};
+    if (d.qos != 0) text = {text, "qos "};
+    if (d.nh != 0) text = {text, "nh "};
+    if (d.nh_v != 0) text = {text, "nh_v "};
+    if (d.member != 0) text = {text, "member "};
+    if (d.group != 0) text = {text, "group "};
+    if (d.ecmp_v != 0) text = {text, "ecmp_v "};
+    if (d.route_src != 0) text = {text, "route_src "};
+    if (d.rule != 0) text = {text, "rule "};
+    if (d.rule_v != 0) text = {text, "rule_v "};
+    if (d.ecc_bank != 0) text = {text, "ecc_bank "};
+    if (d.exc_inner != 0) text = {text, "exc_inner "};
+    if (d.exc != 0) text = {text, "exc "};
+    if (d.hash != 0) text = {text, "hash "};
+    if (d.rsvd != 0) text = {text, "rsvd "};
+    return text;
+  endfunction
+
+  static function void show_result(string label, bw_result_t r);
+    $display("%s: port %0d action %0d qos %0d nh_v %0d nh %0d ecmp_v %0d group %0d member %0d src %0d rule_v %0d rule %0d exc %0d inner %0d ecc_bank %0d hash %h epoch %0d",
+             label, r.port, r.action, r.qos, r.nh_v, r.nh, r.ecmp_v, r.group, r.member,
+             r.route_src, r.rule_v, r.rule, r.exc, r.exc_inner, r.ecc_bank, r.hash, r.epoch);
+  endfunction
+
+  function void summary();
+    $display("scoreboard: %0d results checked, %0d errors, %0d still pending", checked, errors,
+             pending.size());
+    if (lat_count != 0)
+      $display("scoreboard: latency min %0d max %0d mean %0.1f cycles", lat_min, lat_max,
+               real'(lat_sum) / lat_count);
+    $display("scoreboard: exceptions %p", exceptions);
+    $display("scoreboard: actions %p route sources %p rule hits %0d", actions, sources, rule_hits);
+  endfunction
+endclass
+
+// =============================================================================
+// Environment
+// =============================================================================
+
+class bw_env;
+  bw_vif_t        vif;
+  bw_rng          rng;
+  bw_hdr_gen      gen;
+  bw_hdr_driver   hdr;
+  bw_res_monitor  mon;
+  bw_axi_master   axi;
+  bw_axil_master  axil;
+  bw_builder      builder;
+  bw_scoreboard   sb;
+  int             commits_known;
+  int             serial;
+  int             stall_limit;
+  longint         last_progress;
+  int             drain_waits[$];
+  int             readback_errors;
+  bit             watch_enable;
+  longint         commit_started;
+
+  function new(bw_vif_t vif, bit [63:0] seed);
+    this.vif = vif;
+    rng = new(seed);
+    gen = new(rng);
+    hdr = new(vif, rng);
+    mon = new(vif, rng);
+    axi = new(vif, rng);
+    axil = new(vif);
+    builder = new(rng);
+    sb = new(builder);
+    commits_known = 0;
+    serial = 0;
+    stall_limit = 20000;
+    readback_errors = 0;
+    watch_enable = 1;
+  endfunction
+
+  task start();
+    fork
+      hdr.run();
+      mon.run();
+      axi.run();
+      link();
+    join_none
+  endtask
+
+  // move admissions and results between the drivers and the scoreboard
+  task link();
+    forever begin
+      @(posedge vif.clk);
+      #1;
+      while (hdr.admitted.size() != 0) begin
+        sb.admit(hdr.admitted.pop_front(), commits_known, axi.commits_sent, hdr.admit_cycle.pop_front());
+      end
+      while (mon.results.size() != 0) begin
+        sb.check(mon.results.pop_front(), mon.result_cycle.pop_front());
+        last_progress = longint'(vif.cycle);
+      end
+      if (sb.pending.size() == 0) last_progress = longint'(vif.cycle);
+      if (watch_enable && longint'(vif.cycle) - last_progress > stall_limit)
+        $fatal(1, "watchdog: no result for %0d cycles with %0d headers outstanding", stall_limit,
+               sb.pending.size());
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Reset and initialization
+  // ---------------------------------------------------------------------------
+
+  task drive_idle();
+    vif.s_hdr_tvalid = 0;
+    vif.s_hdr_tdata = '0;
+    vif.s_hdr_tkeep = '0;
+    vif.s_hdr_tlast = 0;
+    vif.s_hdr_tuser = '0;
+    vif.m_res_tready = 0;
+    vif.s_axi_awid = '0;
+    vif.s_axi_awaddr = '0;
+    vif.s_axi_awlen = '0;
+    vif.s_axi_awsize = '0;
+    vif.s_axi_awburst = '0;
+    vif.s_axi_awvalid = 0;
+    vif.s_axi_wdata = '0;
+    vif.s_axi_wstrb = '0;
+    vif.s_axi_wlast = 0;
+    vif.s_axi_wvalid = 0;
+    vif.s_axi_bready = 0;
+    vif.s_axi_arid = '0;
+    vif.s_axi_araddr = '0;
+    vif.s_axi_arlen = '0;
+    vif.s_axi_arsize = '0;
+    vif.s_axi_arburst = '0;
+    vif.s_axi_arvalid = 0;
+    vif.s_axi_rready = 0;
+    vif.s_axil_awaddr = '0;
+    vif.s_axil_awvalid = 0;
+    vif.s_axil_wdata = '0;
+    vif.s_axil_wstrb = '0;
+    vif.s_axil_wvalid = 0;
+    vif.s_axil_bready = 0;
+    vif.s_axil_araddr = '0;
+    vif.s_axil_arvalid = 0;
+    vif.s_axil_rready = 0;
+  endtask
+
+  // clear the model state that a reset clears in the block
+  function void forget();
+    hdr.flush();
+    axi.cmds.delete();
+    builder.reset();
+    sb.reset();
+    commits_known = 0;
+    axi.commits_sent = 0;
+  endfunction
+
+  task wait_ready(int limit = 2000);
+    int count;
+    count = 0;
+    while (!vif.s_hdr_tready) begin
+      @(posedge vif.clk);
+      count++;
+      if (count > limit) $fatal(1, "s_hdr_tready not high %0d cycles after reset", limit);
+    end
+  endtask
+
+  task wait_cycles(int count);
+    repeat (count) @(posedge vif.clk);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Tables
+  // ---------------------------------------------------------------------------
+
+  task send_commands();
+    while (builder.out.size() != 0) axi.cmds.push_back(builder.out.pop_front());
+  endtask
+
+  // next read-back record; 0 when none arrived in time
+  task read_back(int bank, output bit [127:0] head, output bit [127:0] data[$], output bit ok);
+    bit [127:0] words[$];
+    bit [1:0]   resp;
+    int         tries;
+    ok = 0;
+    data.delete();
+    for (tries = 0; tries < 4000; tries++) begin
+      axi.read_burst(16'h1000, 1, words, resp);
+      if (resp != 2'b00) begin
+        readback_errors++;
+        $display("ERROR: read-back window answered %0d", resp);
+      end
+      if (words[0][127]) break;
+      wait_cycles(8);
+    end
+    if (tries == 4000) return;
+    head = words[0];
+    wait_cycles(16);
+    for (int i = 0; i < bank_beats(BANK_W'(bank)); i++) begin
+      axi.read_burst(16'h1000, 1, words, resp);
+      data.push_back(words[0]);
+    end
+    ok = 1;
+  endtask
+
+  // build, commit and wait for the previous version to drain
+  task load(bw_tables next, bit quiet = 0);
+    int epoch;
+    commit_start(next, epoch, quiet);
+    commit_finish(epoch);
+  endtask
+
+  task commit_start(bw_tables next, output int epoch, input bit quiet = 0);
+    epoch = builder.build(next);
+    sb.versions[epoch] = next;
+    if (!quiet)
+      $display("load: epoch %0d, %0d table writes, %0d build errors", epoch, builder.writes,
+               builder.build_fail);
+    if (builder.build_fail != 0) $fatal(1, "table builder failed on epoch %0d", epoch);
+    builder.drain_probe();
+    send_commands();
+    commit_started = longint'(vif.cycle);
+  endtask
+
+  task commit_finish(int epoch);
+    bit [127:0] head;
+    bit [127:0] data[$];
+    bit         ok;
+    axi.wait_idle();
+    read_back(BK_PROFILE, head, data, ok);
+    if (!ok) $fatal(1, "drain probe of epoch %0d never returned", epoch);
+    drain_waits.push_back(int'(longint'(vif.cycle) - commit_started));
+    commits_known = epoch;
+    builder.reclaim(epoch - 1);
+  endtask
+
+  // OP_READ of each row, compared with what the builder wrote
+  task check_rows(int banks[$], int rows[$]);
+    bit [127:0] head;
+    bit [127:0] data[$];
+    bit         ok;
+    bit [WORD_W-1:0] want;
+    bit [WORD_W-1:0] got;
+    foreach (banks[i]) begin
+      builder.read(banks[i], rows[i]);
+      send_commands();
+      read_back(banks[i], head, data, ok);
+      if (!ok) begin
+        readback_errors++;
+        $display("ERROR: no read-back for bank %0d row %0d", banks[i], rows[i]);
+        continue;
+      end
+      want = builder.stored(banks[i], rows[i]);
+      got = '0;
+      foreach (data[k]) got[128*k+:128] = data[k];
+      for (int b = bank_width(BANK_W'(banks[i])); b < WORD_W; b++) got[b] = 1'b0;
+      if (got != want) begin
+        readback_errors++;
+        $display("ERROR: read-back bank %0d row %0d\n  expected %h\n  observed %h", banks[i],
+                 rows[i], want, got);
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Traffic
+  // ---------------------------------------------------------------------------
+
+  function void offer(bw_hdr_spec spec);
+    bw_hdr_item item;
+    item = gen.make(spec);
+    item.serial = serial++;
+    hdr.queue.push_back(item);
+  endfunction
+
+  task drain_results(int limit = 200000);
+    int count;
+    count = 0;
+    while (hdr.queue.size() != 0 || sb.pending.size() != 0) begin
+      @(posedge vif.clk);
+      count++;
+      if (count > limit) $fatal(1, "results still pending after %0d cycles", limit);
+    end
+    wait_cycles(4);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // SRAM backdoor
+  // ---------------------------------------------------------------------------
+
+  task flip(int bank, int row, int bits);
+    @(negedge vif.clk);
+    bw_sim_pkg::flip_id = bank;
+    bw_sim_pkg::flip_row = row;
+    bw_sim_pkg::flip_mask = '0;
+    for (int b = 0; b < bits; b++) bw_sim_pkg::flip_mask[b] = 1'b1;
+    bw_sim_pkg::flip_req = 1'b1;
+    @(negedge vif.clk);
+    bw_sim_pkg::flip_req = 1'b0;
+    sb.corrupt[bw_builder::key(bank, row)] = bits >= 2 ? 2 : 1;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // End of test
+  // ---------------------------------------------------------------------------
+
+  function int error_count();
+    return sb.errors + mon.protocol_errors + axi.resp_errors + readback_errors;
+  endfunction
+
+  task finish(string name);
+    sb.summary();
+    $display("%s: %0d errors (scoreboard %0d, stream %0d, command port %0d, read-back %0d)",
+             name, error_count(), sb.errors, mon.protocol_errors, axi.resp_errors, readback_errors);
+    if (error_count() != 0) $fatal(1, "%s failed", name);
+    $display("TEST PASSED");
+    $finish;
+  endtask
+endclass

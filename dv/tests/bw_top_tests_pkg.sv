@@ -1,0 +1,1159 @@
+// =============================================================================
+// bw_top_tests_pkg.sv : top-level tests of bw_top
+// =============================================================================
+
+package bw_top_tests_pkg;
+
+  import bw_pkg::*;
+  import bw_tb_pkg::*;
+
+  typedef class bw_test_smoke;
+  typedef class bw_test_random;
+  typedef class bw_test_latency;
+  typedef class bw_test_throughput;
+  typedef class bw_test_commit;
+  typedef class bw_test_acl_stall;
+  typedef class bw_test_bulk;
+  typedef class bw_test_fragment;
+  typedef class bw_test_long_chain;
+  typedef class bw_test_bad_inner;
+  typedef class bw_test_stacked;
+  typedef class bw_test_v4_v6;
+  typedef class bw_test_ecmp_remove;
+  typedef class bw_test_weighted;
+  typedef class bw_test_ecc;
+  typedef class bw_test_cmd_errors;
+  typedef class bw_test_reset_alone;
+  typedef class bw_test_reset_mid;
+  typedef class bw_test_reset_first;
+
+  // ===========================================================================
+  // Base test
+  // ===========================================================================
+
+  class bw_top_test;
+    string       name;
+    bw_env       env;
+    bw_table_gen tgen;
+    bw_traffic   traffic;
+    int          reset_errors;
+
+    function new(string name, bw_env env);
+      this.name = name;
+      this.env = env;
+      tgen = new(env.rng);
+      traffic = new(env.rng, tgen);
+      reset_errors = 0;
+    endfunction
+
+    static function bw_top_test create(string name, bw_env env);
+      bw_top_test test;
+      case (name)
+        "smoke":             begin bw_test_smoke       t = new(name, env); test = t; end
+        "random":            begin bw_test_random      t = new(name, env); test = t; end
+        "latency":           begin bw_test_latency     t = new(name, env); test = t; end
+        "throughput":        begin bw_test_throughput  t = new(name, env); test = t; end
+        "commit_traffic":    begin bw_test_commit      t = new(name, env); test = t; end
+        "acl_commit_stall":  begin bw_test_acl_stall   t = new(name, env); test = t; end
+        "bulk_load":         begin bw_test_bulk        t = new(name, env); test = t; end
+        "fragment":          begin bw_test_fragment    t = new(name, env); test = t; end
+        "ipv6_long_chain":   begin bw_test_long_chain  t = new(name, env); test = t; end
+        "vxlan_bad_inner":   begin bw_test_bad_inner   t = new(name, env); test = t; end
+        "stacked":           begin bw_test_stacked     t = new(name, env); test = t; end
+        "v4_v6_host":        begin bw_test_v4_v6       t = new(name, env); test = t; end
+        "ecmp_remove":       begin bw_test_ecmp_remove t = new(name, env); test = t; end
+        "ecmp_weighted":     begin bw_test_weighted    t = new(name, env); test = t; end
+        "ecc":               begin bw_test_ecc         t = new(name, env); test = t; end
+        "cmd_errors":        begin bw_test_cmd_errors  t = new(name, env); test = t; end
+        "reset_alone":       begin bw_test_reset_alone t = new(name, env); test = t; end
+        "reset_mid_traffic": begin bw_test_reset_mid   t = new(name, env); test = t; end
+        "reset_first_cycle": begin bw_test_reset_first t = new(name, env); test = t; end
+        default:             test = null;
+      endcase
+      return test;
+    endfunction
+
+    virtual task body();
+    endtask
+
+    task run();
+      int value;
+      if ($value$plusargs("gap=%d", value)) env.hdr.gap_pct = value;
+      if ($value$plusargs("stall=%d", value)) env.mon.stall_pct = value;
+      reset(16);
+      env.start();
+      env.wait_ready();
+      body();
+      env.finish(name);
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Reset with the port rule checked
+    // -------------------------------------------------------------------------
+
+    function bit any_ready();
+      return env.vif.s_hdr_tready || env.vif.s_axi_awready || env.vif.s_axi_wready ||
+             env.vif.s_axi_arready || env.vif.s_axil_awready || env.vif.s_axil_wready ||
+             env.vif.s_axil_arready || env.vif.m_res_tvalid;
+    endfunction
+
+    task reset(int cycles);
+      @(negedge env.vif.clk);
+      env.vif.rst_n = 1'b0;
+      env.drive_idle();
+      repeat (cycles) begin
+        @(posedge env.vif.clk);
+        #1;
+        check_quiet("in reset");
+      end
+      @(negedge env.vif.clk);
+      env.vif.rst_n = 1'b1;
+      repeat (2) begin
+        @(posedge env.vif.clk);
+        #1;
+        check_quiet("after reset");
+      end
+    endtask
+
+    function void check_quiet(string when);
+      if (any_ready()) begin
+        reset_errors++;
+        env.readback_errors++;
+        $display("ERROR: a port is ready or m_res_tvalid is high %s at cycle %0d", when,
+                 env.vif.cycle);
+      end
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Helpers
+    // -------------------------------------------------------------------------
+
+    task traffic_run(int count, int port = -1);
+      for (int i = 0; i < count; i++) env.offer(traffic.next(port));
+      env.drain_results();
+    endtask
+
+    function bw_tables small_tables();
+      bw_tables t;
+      t = tgen.make(12, 6, 3, 5, 2);
+      return t;
+    endfunction
+
+    function bw_tables sized_tables();
+      bw_tables t;
+      t = tgen.make(300, 200, 120, 120, 40);
+      return t;
+    endfunction
+
+    function bw_hdr_spec plain(int port, bit ipv6, bit [127:0] src, bit [127:0] dst, int proto,
+                               int sport, int dport);
+      bw_hdr_spec s;
+      s = new();
+      s.port = port;
+      s.ipv6 = ipv6;
+      s.src = src;
+      s.dst = dst;
+      s.proto = 8'(proto);
+      s.sport = 16'(sport);
+      s.dport = 16'(dport);
+      s.payload = 16;
+      return s;
+    endfunction
+  endclass
+
+  // ===========================================================================
+  // Smoke and random
+  // ===========================================================================
+
+  class bw_test_smoke extends bw_top_test;
+    function new(string name, bw_env env);
+      super.new(name, env);
+    endfunction
+
+    virtual task body();
+      bw_tables    t;
+      bw_em_flow_t f;
+      t = small_tables();
+      // a flow override on top of a host route
+      f = tgen.random_flow();
+      if (t.hosts.size() != 0) begin
+        f.vrf = t.hosts[0].vrf;
+        f.ipv6 = t.hosts[0].ipv6;
+        f.dst = t.hosts[0].dst;
+        f.src = tgen.random_addr(f.ipv6);
+      end
+      t.flows.push_back(f);
+      env.load(t);
+      traffic.t = t;
+      env.hdr.gap_pct = 20;
+      env.mon.stall_pct = 10;
+      traffic_run(200);
+    endtask
+  endclass
+
+  class bw_test_random extends bw_top_test;
+    function new(string name, bw_env env);
+      super.new(name, env);
+    endfunction
+
+    virtual task body();
+      bw_tables t;
+      bw_tables next;
+      int       count;
+      int       epoch;
+      if (!$value$plusargs("headers=%d", count)) count = 3000;
+      t = sized_tables();
+      env.load(t);
+      traffic.t = t;
+      env.hdr.gap_pct = 30;
+      env.mon.stall_pct = 25;
+      for (int i = 0; i < count; i++) env.offer(traffic.next());
+
+      // two commits under traffic
+      env.wait_cycles(count / 3);
+      next = tgen.mutate(t, 20);
+      next.prefixes.delete(0);
+      env.load(next);
+      env.wait_cycles(count / 3);
+      traffic.t = next;
+      next = tgen.mutate(next, 20);
+      next.acl[1].delete(0);
+      env.load(next);
+      env.drain_results();
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Targets
+  // ===========================================================================
+
+  class bw_test_latency extends bw_top_test;
+    function new(string name, bw_env env);
+      super.new(name, env);
+    endfunction
+
+    virtual task body();
+      bw_tables t;
+      t = small_tables();
+      env.load(t);
+      traffic.t = t;
+      env.mon.stall_pct = 0;
+      env.hdr.gap_pct = 0;
+      // isolated headers, each into an empty result FIFO
+      for (int i = 0; i < 100; i++) begin
+        env.offer(traffic.next());
+        env.drain_results();
+      end
+      $display("latency: acceptance to m_res_tvalid %0d cycles (min %0d), target 64",
+               env.sb.lat_max, env.sb.lat_min);
+      if (env.sb.lat_max > 64 || env.sb.lat_count == 0) begin
+        env.readback_errors++;
+        $display("ERROR: latency %0d cycles exceeds 64", env.sb.lat_max);
+      end
+      // back to back
+      for (int i = 0; i < 300; i++) env.offer(traffic.next());
+      env.drain_results();
+      $display("latency: back-to-back max %0d cycles", env.sb.lat_max);
+      if (env.sb.lat_max > 64) begin
+        env.readback_errors++;
+        $display("ERROR: latency %0d cycles exceeds 64 without backpressure", env.sb.lat_max);
+      end
+    endtask
+  endclass
+
+  class bw_test_throughput extends bw_top_test;
+    function new(string name, bw_env env);
+      super.new(name, env);
+    endfunction
+
+    virtual task body();
+      bw_tables t;
+      bw_tables next;
+      int       count;
+      int       commits;
+      int       writes_before;
+      longint   span;
+      real      ratio;
+      real      write_rate;
+      int       epoch;
+      int       wait_sum;
+      int       wait_max;
+
+      if (!$value$plusargs("headers=%d", count)) count = 20000;
+      t = tgen.make(100, 60, 40, 40, 16);
+      env.load(t);
+      traffic.t = t;
+      traffic.fault_pct = 2;
+      env.hdr.gap_pct = 0;
+      env.mon.stall_pct = 0;
+      for (int i = 0; i < count; i++) env.offer(traffic.next());
+      env.axi.pace = 16;
+      writes_before = env.axi.writes_sent;
+      env.drain_waits.delete();
+      commits = 0;
+      while (env.hdr.queue.size() > count / 10) begin
+        next = tgen.mutate(t, 4);
+        env.load(next, 1'b1);
+        t = next;
+        commits++;
+      end
+      env.drain_results();
+      span = env.hdr.last_accept - env.hdr.first_accept + 1;
+      ratio = real'(env.hdr.accepted) / real'(span);
+      write_rate = real'(env.axi.writes_sent - writes_before) / real'(span);
+      wait_sum = 0;
+      wait_max = 0;
+      foreach (env.drain_waits[i]) begin
+        wait_sum += env.drain_waits[i];
+        if (env.drain_waits[i] > wait_max) wait_max = env.drain_waits[i];
+      end
+      $display("throughput: %0d headers admitted in %0d cycles, ratio %0.4f (target 0.9375)",
+               env.hdr.accepted, span, ratio);
+      $display("throughput: %0d table writes, %0.4f writes per cycle (1/%0.1f), %0d commits",
+               env.axi.writes_sent - writes_before, write_rate,
+               write_rate > 0 ? 1.0 / write_rate : 0.0, commits);
+      $display("throughput: commit to drain-probe return mean %0.1f max %0d cycles",
+               commits != 0 ? real'(wait_sum) / commits : 0.0, wait_max);
+      if (ratio < 15.0 / 16.0) begin
+        env.readback_errors++;
+        $display("ERROR: admission ratio %0.4f below 15/16", ratio);
+      end
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Commits
+  // ===========================================================================
+
+  // every lookup differs between the versions, so a mixed lookup cannot pass
+  function automatic bw_tables changed(bw_table_gen tgen, bw_tables base);
+    bw_tables t;
+    t = base.copy();
+    foreach (t.prefixes[i]) t.prefixes[i].route.id = t.prefixes[i].route.is_group ?
+        t.prefixes[i].route.id : t.prefixes[i].route.id ^ 16'h00FF;
+    foreach (t.hosts[i]) t.hosts[i].route = tgen.random_route();
+    foreach (t.flows[i]) t.flows[i].route = tgen.random_route();
+    for (int p = 0; p < 64; p++) t.profile[p].def_qos = t.profile[p].def_qos + 3'd1;
+    for (int k = 0; k < 3; k++) foreach (t.acl[k][i]) t.acl[k][i].qos = t.acl[k][i].qos + 3'd1;
+    return t;
+  endfunction
+
+  class bw_test_commit extends bw_top_test;
+    function new(string name, bw_env env);
+      super.new(name, env);
+    endfunction
+
+    virtual task body();
+      bw_tables t;
+      t = tgen.make(80, 40, 30, 30, 8);
+      env.load(t);
+      traffic.t = t;
+      env.hdr.gap_pct = 10;
+      env.mon.stall_pct = 10;
+      for (int i = 0; i < 2500; i++) env.offer(traffic.next());
+      for (int k = 0; k < 4; k++) begin
+        env.wait_cycles(150);
+        t = changed(tgen, t);
+        env.load(t);
+      end
+      env.drain_results();
+      $display("commit_traffic: epochs seen in results %p", env.sb.epoch_seen);
+      if (env.sb.epoch_seen.size() < 3) begin
+        env.readback_errors++;
+        $display("ERROR: traffic spanned only %0d epochs", env.sb.epoch_seen.size());
+      end
+    endtask
+  endclass
+
+  class bw_test_acl_stall extends bw_top_test;
+    function new(string name, bw_env env);
+      super.new(name, env);
+    endfunction
+
+    virtual task body();
+      bw_tables t;
+      int       epoch;
+      t = tgen.make(40, 20, 10, 40, 4);
+      env.load(t);
+      traffic.t = t;
+      env.mon.stall_pct = 100;
+      for (int i = 0; i < 400; i++) env.offer(traffic.next());
+      env.wait_cycles(600);
+      $display("acl_commit_stall: %0d headers admitted with m_res_tready low", env.hdr.accepted);
+      t = t.copy();
+      for (int k = 0; k < 3; k++) begin
+        t.acl[k].delete(0);
+        t.acl[k].push_back(tgen.random_rule(t, 1'b0));
+        foreach (t.acl[k][i]) if (t.acl[k][i].action == ACT_PERMIT) t.acl[k][i].action = ACT_DENY;
+      end
+      env.commit_start(t, epoch);
+      env.axi.wait_idle();
+      env.wait_cycles(300);
+      env.mon.stall_pct = 0;
+      env.commit_finish(epoch);
+      env.drain_results();
+    endtask
+  endclass
+
+  class bw_test_bulk extends bw_top_test;
+    function new(string name, bw_env env);
+      super.new(name, env);
+    endfunction
+
+    // a sample of the rows that the builder wrote
+    task check_sample(int count);
+      int     banks[$];
+      int     rows[$];
+      longint keys[$];
+      foreach (env.builder.shadow[k]) keys.push_back(k);
+      for (int i = 0; i < count && keys.size() != 0; i++) begin
+        longint k;
+        k = keys[env.rng.range(0, keys.size() - 1)];
+        banks.push_back(int'(k >> 32));
+        rows.push_back(int'(k & 32'hFFFF_FFFF));
+      end
+      env.check_rows(banks, rows);
+    endtask
+
+    virtual task body();
+      bw_tables   t;
+      bw_prefix_t p;
+      int         epoch;
+
+      // idle input
+      t = tgen.make(200, 100, 60, 60, 16);
+      for (int i = 0; i < 20; i++) begin
+        p.vrf = 0;
+        p.ipv6 = 1'b1;
+        p.len = env.rng.range(100, 127);
+        p.value = prefix_bits(tgen.random_addr(1'b1), p.len);
+        p.route = tgen.random_route();
+        t.prefixes.push_back(p);
+      end
+      env.load(t);
+      check_sample(40);
+      traffic.t = t;
+      traffic_run(500);
+
+      // full output backpressure while the next image loads
+      env.mon.stall_pct = 100;
+      for (int i = 0; i < 400; i++) env.offer(traffic.next());
+      env.wait_cycles(400);
+      t = tgen.make(200, 100, 60, 60, 16);
+      env.commit_start(t, epoch);
+      env.axi.wait_idle();
+      check_sample(10);
+      env.mon.stall_pct = 0;
+      env.commit_finish(epoch);
+      traffic.t = t;
+      env.drain_results();
+      check_sample(30);
+      traffic_run(500);
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Parse cases that change results
+  // ===========================================================================
+
+  class bw_test_fragment extends bw_top_test;
+    function new(string name, bw_env env);
+      super.new(name, env);
+    endfunction
+
+    virtual task body();
+      bw_tables     t;
+      bw_acl_rule_t r;
+      bw_em_flow_t  f;
+      bw_hdr_spec   s;
+      bit [127:0]   src;
+      bit [127:0]   dst;
+
+      t = tgen.make(10, 4, 0, 0, 1);
+      src = 128'h0A01_0203 << 96;
+      dst = 128'hC0A8_0105 << 96;
+      for (int p = 0; p < 64; p++) begin
+        t.profile[p].vrf = 0;
+        t.profile[p].acl_en = 1'b1;
+        t.profile[p].acl_table = 0;
+        t.profile[p].def_action = ACT_PERMIT;
+        t.profile[p].inner_key = 1'b0;
+      end
+      // port-range rules, then a wildcard-port rule
+      r = '0;
+      r.valid = 1'b1;
+      r.rule = 10;
+      r.action = ACT_DENY;
+      r.dport.care = 1'b1;
+      r.dport.lo = 0;
+      r.dport.hi = 16'hFFFF;
+      t.acl[0].push_back(r);
+      r.rule = 11;
+      r.dport = '0;
+      r.sport.care = 1'b1;
+      r.sport.lo = 1000;
+      r.sport.hi = 2000;
+      t.acl[0].push_back(r);
+      r = '0;
+      r.valid = 1'b1;
+      r.rule = 20;
+      r.action = ACT_MIRROR;
+      r.qos = 5;
+      r.dst.care = 1'b1;
+      r.dst.len = 16;
+      r.dst.value = dst;
+      t.acl[0].push_back(r);
+      // flow override whose ports equal the fragment payload bytes
+      f = '0;
+      f.vrf = 0;
+      f.src = src;
+      f.dst = dst;
+      f.sport = 16'd1500;
+      f.dport = 16'd80;
+      f.proto = 8'd6;
+      f.route.valid = 1'b1;
+      f.route.id = 16'd4242;
+      t.flows.push_back(f);
+      env.load(t);
+
+      for (int i = 0; i < 40; i++) begin
+        s = plain(env.rng.range(0, 63), 1'b0, src, dst, 6, 1500, 80);
+        case (i % 4)
+          0: ;                                  // whole datagram: rule 10, flow override
+          1: begin                              // first fragment
+            s.frag_mf = 1'b1;
+          end
+          default: begin                        // non-first fragment, ports in the payload
+            s.frag_off = env.rng.range(1, 500);
+            s.frag_mf = i % 4 == 2;
+            s.frag_head_v = 1'b1;
+            s.frag_head = {16'd1500, 16'd80};
+          end
+        endcase
+        env.offer(s);
+      end
+      env.drain_results();
+    endtask
+  endclass
+
+  class bw_test_long_chain extends bw_top_test;
+    function new(string name, bw_env env);
+      super.new(name, env);
+    endfunction
+
+    virtual task body();
+      bw_tables     t;
+      bw_acl_rule_t r;
+      bw_em_host_t  h;
+      bw_prefix_t   p;
+      bw_hdr_spec   s;
+      bit [127:0]   dst;
+
+      t = tgen.make(10, 4, 0, 0, 1);
+      dst = 128'h2001_0db8_0000_0001_0000_0000_0000_0042;
+      for (int port = 0; port < 64; port++) begin
+        t.profile[port].vrf = 1;
+        t.profile[port].acl_en = 1'b1;
+        t.profile[port].acl_table = 2;
+        t.profile[port].inner_key = 1'b0;
+      end
+      r = '0;
+      r.valid = 1'b1;
+      r.rule = 5;
+      r.action = ACT_DENY;
+      r.dport.care = 1'b1;
+      r.dport.lo = 443;
+      r.dport.hi = 443;
+      t.acl[2].push_back(r);
+      h = '0;
+      h.vrf = 1;
+      h.ipv6 = 1'b1;
+      h.dst = dst;
+      h.route.valid = 1'b1;
+      h.route.id = 16'd777;
+      t.hosts.push_back(h);
+      p.vrf = 1;
+      p.ipv6 = 1'b1;
+      p.len = 48;
+      p.value = prefix_bits(dst, 48);
+      p.route.valid = 1'b1;
+      p.route.is_group = 1'b0;
+      p.route.id = 16'd555;
+      t.prefixes.push_back(p);
+      env.load(t);
+
+      for (int i = 0; i < 24; i++) begin
+        s = plain(i, 1'b1, tgen.random_addr(1'b1), i % 2 ? dst : inside_prefix(dst), 6, 5000, 443);
+        s.long_len = 600;
+        s.payload = 200;
+        if (i % 3 != 0) begin
+          for (int k = 0; k < 4; k++) begin
+            s.ext.push_back(k == 0 ? 0 : 60);
+            s.ext_len.push_back(i % 3 == 1 ? 2 : 1);
+          end
+        end
+        env.offer(s);
+      end
+      env.drain_results();
+    endtask
+
+    function bit [127:0] inside_prefix(bit [127:0] dst);
+      return tgen.addr_in(dst, 48, 1'b1);
+    endfunction
+  endclass
+
+  class bw_test_bad_inner extends bw_top_test;
+    function new(string name, bw_env env);
+      super.new(name, env);
+    endfunction
+
+    virtual task body();
+      bw_tables   t;
+      bw_hdr_spec s;
+      bw_hdr_spec inner;
+      t = tgen.make(20, 10, 5, 10, 2);
+      for (int p = 0; p < 64; p++) t.profile[p].inner_key = p % 2;
+      env.load(t);
+      traffic.t = t;
+      for (int i = 0; i < 60; i++) begin
+        s = traffic.next(0);
+        inner = new();
+        traffic.fill(inner, 0);
+        inner.fault = i % 3 == 0 ? F_IHL : i % 3 == 1 ? F_ETYPE : F_TCP_DOFF;
+        inner.proto = 8'd6;
+        inner.payload = 8;
+        s = plain(0, 1'b0, tgen.random_addr(1'b0), tgen.random_addr(1'b0), 17, 3333, 4789);
+        s.vxlan = 1'b1;
+        s.vni = 24'(i);
+        s.inner = inner;
+        // the same header on an outer-key port and an inner-key port
+        s.port = 2 * env.rng.range(0, 31);
+        env.offer(s);
+        s.port = s.port + 1;
+        env.offer(s);
+      end
+      env.drain_results();
+    endtask
+  endclass
+
+  class bw_test_stacked extends bw_top_test;
+    function new(string name, bw_env env);
+      super.new(name, env);
+    endfunction
+
+    virtual task body();
+      bw_tables   t;
+      bw_hdr_spec s;
+      bw_hdr_spec inner;
+      t = tgen.make(60, 30, 20, 30, 4);
+      env.load(t);
+      traffic.t = t;
+      for (int i = 0; i < 80; i++) begin
+        if (i % 2 == 0) begin
+          // QinQ, IPv6, four extension headers, TCP
+          s = traffic.next(env.rng.range(0, 63));
+          s.vxlan = 1'b0;
+          s.inner = null;
+          s.fault = F_NONE;
+          s.tags = 2;
+          s.ipv6 = 1'b1;
+          s.src = tgen.random_addr(1'b1);
+          if (s.dst[95:0] == 0) s.dst = tgen.random_addr(1'b1);
+          s.proto = 8'd6;
+          s.frag_off = 0;
+          s.frag_mf = 0;
+          s.long_len = 0;
+          s.ext.delete();
+          s.ext_len.delete();
+          s.ext = '{0, 60, 43, 60};
+          s.ext_len = '{0, 0, 1, 0};
+        end else begin
+          // QinQ, VXLAN over IPv4, inner TCP
+          inner = new();
+          traffic.fill(inner, -1);
+          inner.proto = 8'd6;
+          inner.tags = 0;
+          s = plain(env.rng.range(0, 63), 1'b0, tgen.random_addr(1'b0), tgen.random_addr(1'b0),
+                    17, 4000, 4789);
+          s.tags = 2;
+          s.vxlan = 1'b1;
+          s.vni = 24'(i);
+          s.inner = inner;
+        end
+        env.offer(s);
+      end
+      env.drain_results();
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Lookups
+  // ===========================================================================
+
+  class bw_test_v4_v6 extends bw_top_test;
+    function new(string name, bw_env env);
+      super.new(name, env);
+    endfunction
+
+    virtual task body();
+      bw_tables    t;
+      bw_em_host_t h;
+      bw_hdr_spec  s;
+      t = new();
+      for (int p = 0; p < 64; p++) begin
+        t.profile[p].vrf = 3;
+        t.profile[p].def_action = ACT_PERMIT;
+      end
+      t.vrf_word[3].v6_default.valid = 1'b1;
+      t.vrf_word[3].v6_default.id = 16'd66;
+      t.vrf_word[3].v4_default.valid = 1'b1;
+      t.vrf_word[3].v4_default.id = 16'd44;
+      h = '0;
+      h.vrf = 3;
+      h.ipv6 = 1'b0;
+      h.dst = 128'h0A00_0001 << 96;
+      h.route.valid = 1'b1;
+      h.route.id = 16'd10;
+      t.hosts.push_back(h);
+      // the IPv4 address in the low bits, as an IPv4-compatible IPv6 address
+      h.dst = 128'h0A00_0001;
+      h.route.id = 16'd11;
+      t.hosts.push_back(h);
+      env.load(t);
+      for (int i = 0; i < 30; i++) begin
+        case (i % 3)
+          0: s = plain(i, 1'b0, 128'h0B00_0001 << 96, 128'h0A00_0001 << 96, 17, 1, 2);
+          1: s = plain(i, 1'b1, 128'h1, 128'h0A00_0001, 17, 1, 2);
+          default: s = plain(i, 1'b1, 128'h1, 128'h0A00_0001 << 96, 17, 1, 2);
+        endcase
+        env.offer(s);
+      end
+      env.drain_results();
+    endtask
+  endclass
+
+  class bw_test_ecmp_remove extends bw_top_test;
+    function new(string name, bw_env env);
+      super.new(name, env);
+    endfunction
+
+    virtual task body();
+      bw_tables   t;
+      bw_tables   next;
+      bw_prefix_t p;
+      bw_member_t entry;
+      bw_hdr_item items[$];
+      bw_result_t first_pass[int];
+      int         members;
+      int         removed;
+      int         moved;
+      int         stayed;
+      int         first;
+
+      t = new();
+      for (int port = 0; port < 64; port++) begin
+        t.profile[port].vrf = 0;
+        t.profile[port].def_action = ACT_PERMIT;
+      end
+      members = int'(BW_CFG_BUILD.ecmp_members);
+      for (int i = 0; i < MEMBERS_MAX; i++) begin
+        if (!bw_tables::member_present(i)) continue;
+        entry.valid = 1'b1;
+        entry.nh = NH_W'(100 + i);
+        entry.replica = 8'd0;
+        t.set_member(77, i, entry);
+      end
+      p.vrf = 0;
+      p.ipv6 = 1'b0;
+      p.len = 0;
+      p.value = '0;
+      p.route.valid = 1'b1;
+      p.route.is_group = 1'b1;
+      p.route.id = 16'd77;
+      t.prefixes.push_back(p);
+      env.load(t);
+      env.sb.keep_results = 1;
+
+      for (int i = 0; i < 400; i++) begin
+        bw_hdr_spec s;
+        s = plain(env.rng.range(0, 63), 1'b0, tgen.random_addr(1'b0), tgen.random_addr(1'b0), 6,
+                  env.rng.range(1024, 65535), env.rng.range(1, 1023));
+        items.push_back(env.gen.make(s));
+      end
+      first = env.sb.checked;
+      foreach (items[i]) begin
+        items[i].serial = env.serial++;
+        env.hdr.queue.push_back(items[i]);
+      end
+      env.drain_results();
+      record(items, first_pass);
+
+      // take one next hop out of the group
+      next = t.copy();
+      removed = 1;
+      entry = next.member(77, removed);
+      entry.valid = 1'b0;
+      next.set_member(77, removed, entry);
+      env.load(next);
+      foreach (items[i]) begin
+        bw_hdr_item again;
+        again = new();
+        again.spec = items[i].spec;
+        again.beat = items[i].beat;
+        again.parse = items[i].parse;
+        again.serial = env.serial++;
+        env.hdr.queue.push_back(again);
+      end
+      env.sb.keep_results = 1;
+      env.drain_results();
+      moved = 0;
+      stayed = 0;
+      foreach (items[i]) begin
+        bw_result_t now;
+        now = env.sb.kept[items[i].serial + items.size()];
+        if (first_pass[i].nh == NH_W'(100 + removed)) begin
+          moved++;
+        end else if (now.member != first_pass[i].member || now.nh != first_pass[i].nh) begin
+          env.readback_errors++;
+          $display("ERROR: header %0d moved from member %0d to %0d without its next hop leaving",
+                   i, first_pass[i].member, now.member);
+        end else begin
+          stayed++;
+        end
+      end
+      $display("ecmp_remove: %0d flows moved with the removed next hop, %0d stayed", moved, stayed);
+    endtask
+
+    task record(bw_hdr_item items[$], ref bw_result_t first_pass[int]);
+      foreach (items[i]) first_pass[i] = env.sb.kept.exists(items[i].serial) ? env.sb.kept[items[i].serial] : '0;
+    endtask
+  endclass
+
+  class bw_test_weighted extends bw_top_test;
+    function new(string name, bw_env env);
+      super.new(name, env);
+    endfunction
+
+    virtual task body();
+      bw_tables   t;
+      bw_prefix_t p;
+      bw_member_t entry;
+      int         count[int];
+      int         slots;
+      t = new();
+      for (int port = 0; port < 64; port++) t.profile[port].def_action = ACT_PERMIT;
+      slots = 0;
+      for (int i = 0; i < MEMBERS_MAX; i++) begin
+        if (!bw_tables::member_present(i)) continue;
+        // next hop 900 takes three entries, the others one each
+        entry.valid = 1'b1;
+        entry.nh = slots < 3 ? 16'd900 : NH_W'(200 + slots);
+        entry.replica = slots < 3 ? 8'(slots) : 8'd0;
+        t.set_member(5, i, entry);
+        slots++;
+      end
+      p.vrf = 0;
+      p.ipv6 = 1'b1;
+      p.len = 0;
+      p.value = '0;
+      p.route.valid = 1'b1;
+      p.route.is_group = 1'b1;
+      p.route.id = 16'd5;
+      t.prefixes.push_back(p);
+      env.load(t);
+      env.sb.keep_results = 1;
+      for (int i = 0; i < 600; i++)
+        env.offer(plain(env.rng.range(0, 63), 1'b1, tgen.random_addr(1'b1),
+                        tgen.random_addr(1'b1), 17, env.rng.range(1, 65535), 53));
+      env.drain_results();
+      foreach (env.sb.kept[i]) count[int'(env.sb.kept[i].nh)]++;
+      $display("ecmp_weighted: %0d entries, next hop 900 on three of them took %0d of 600",
+               slots, count.exists(900) ? count[900] : 0);
+    endtask
+  endclass
+
+  class bw_test_ecc extends bw_top_test;
+    function new(string name, bw_env env);
+      super.new(name, env);
+    endfunction
+
+    virtual task body();
+      bw_tables      t;
+      bw_prefix_t    p;
+      bw_route_key_t k;
+      int            banks[$];
+      int            rows[$];
+      bw_hdr_spec    s;
+      bit [127:0]    dst;
+
+      t = tgen.make(40, 10, 5, 10, 2);
+      for (int port = 0; port < 64; port++) t.profile[port].vrf = 0;
+      dst = 128'hC633_6401 << 96;
+      p.vrf = 0;
+      p.ipv6 = 1'b0;
+      p.len = 24;
+      p.value = prefix_bits(dst, 24);
+      p.route.valid = 1'b1;
+      p.route.is_group = 1'b0;
+      p.route.id = 16'd1234;
+      t.prefixes.push_back(p);
+      env.load(t);
+      traffic.t = t;
+
+      k.valid = 1'b1;
+      k.ipv6 = 1'b0;
+      k.vrf = 0;
+      k.dst = dst;
+      env.builder.lpm_path(env.builder.epoch[0], k, banks, rows);
+      $display("ecc: lookup path banks %p rows %p", banks, rows);
+
+      // single-bit error on every word of the path: corrected
+      foreach (banks[i]) env.flip(banks[i], rows[i], 1);
+      for (int i = 0; i < 20; i++) env.offer(plain(i, 1'b0, 128'h0101_0101 << 96, dst, 6, 10, 20));
+      traffic_run(100);
+
+      // double-bit error in the stage-2 node
+      foreach (banks[i]) begin
+        if (banks[i] == int'(bk_lpm_node(2))) env.flip(banks[i], rows[i], 3);
+      end
+      for (int i = 0; i < 20; i++) env.offer(plain(i, 1'b0, 128'h0101_0101 << 96, dst, 6, 10, 20));
+      traffic_run(200);
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Command port errors
+  // ===========================================================================
+
+  class bw_test_cmd_errors extends bw_top_test;
+    function new(string name, bw_env env);
+      super.new(name, env);
+    endfunction
+
+    task expect_resp(string what, bit [1:0] got, bit [1:0] want);
+      if (got != want) begin
+        env.readback_errors++;
+        $display("ERROR: %s answered %0d, expected %0d", what, got, want);
+      end else begin
+        $display("cmd_errors: %s answered %0d", what, got);
+      end
+    endtask
+
+    virtual task body();
+      bw_tables   t;
+      bit [127:0] words[$];
+      int         opcodes[$];
+      bit [1:0]   resp;
+      int         banks[$];
+      int         rows[$];
+      bw_profile_t prof;
+
+      t = small_tables();
+      env.load(t);
+      traffic.t = t;
+      env.axi.wait_idle();
+
+      // AXI errors: no side effect, SLVERR
+      words = '{bw_cmd::header(OP_NOP, 0, 0, 0, 0)};
+      env.axi.write_burst(16'h0000, words, opcodes, resp, 3'd3);
+      expect_resp("write with awsize 3", resp, 2'b10);
+      env.axi.write_burst(16'h2000, words, opcodes, resp);
+      expect_resp("write outside the command window", resp, 2'b10);
+      env.axi.write_burst(16'h0000, words, opcodes, resp, 3'd4, 2'd2);
+      expect_resp("write with a WRAP burst", resp, 2'b10);
+      env.axi.write_burst(16'h0000, words, opcodes, resp, 3'd4, 2'd1, 16'h00FF);
+      expect_resp("write with partial strobes", resp, 2'b10);
+      env.axi.read_burst(16'h1000, 1, words, resp, 3'd2);
+      expect_resp("read with arsize 2", resp, 2'b10);
+      env.axi.read_burst(16'h3000, 2, words, resp);
+      expect_resp("read outside the read-back window", resp, 2'b10);
+
+      // malformed commands, each followed by words that must not execute
+      prof = t.profile[9];
+      prof.def_qos = prof.def_qos + 3'd3;
+      words.delete();
+      words.push_back(bw_cmd::header(8'h7E, BK_PROFILE, 9, 0, 0));
+      words.push_back(bw_cmd::header(OP_WRITE, 60, 9, 1, 0));
+      words.push_back(128'(prof));
+      words.push_back(bw_cmd::header(OP_WRITE, BK_PROFILE, bank_rows(BK_PROFILE) + 3, 1, 0));
+      words.push_back(128'(prof));
+      words.push_back(bw_cmd::header(OP_WRITE, BK_PROFILE, int'({~env.builder.epoch[0], 6'd9}),
+                                     3, 0));
+      words.push_back(128'(prof));
+      words.push_back(128'(prof));
+      words.push_back(128'(prof));
+      if (bw_tables::member_stages() < ECMP_STAGES) begin
+        words.push_back(bw_cmd::header(OP_WRITE, int'(bk_ecmp(ECMP_STAGES - 1)), 0, 2, 0));
+        words.push_back('0);
+        words.push_back('0);
+      end
+      opcodes.delete();
+      env.axi.write_burst(16'h0000, words, opcodes, resp);
+      expect_resp("burst of malformed commands", resp, 2'b00);
+
+      // nothing changed: rows read back as written and lookups unchanged
+      banks = '{BK_PROFILE, BK_PROFILE, BK_PROFILE};
+      rows = '{9, int'({~env.builder.epoch[0], 6'd9}), int'({env.builder.epoch[0], 6'd9})};
+      env.check_rows(banks, rows);
+      env.load(tgen.mutate(t, 3));
+      traffic.t = env.sb.versions[env.builder.epoch];
+      traffic_run(200);
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Reset
+  // ===========================================================================
+
+  class bw_test_reset_alone extends bw_top_test;
+    function new(string name, bw_env env);
+      super.new(name, env);
+    endfunction
+
+    virtual task body();
+      bw_tables t;
+      // nothing loaded: every header sees the cleared tables
+      traffic.t = new();
+      traffic_run(50);
+      reset(5);
+      env.forget();
+      env.wait_ready();
+      t = small_tables();
+      env.load(t);
+      traffic.t = t;
+      traffic_run(100);
+    endtask
+  endclass
+
+  class bw_test_reset_mid extends bw_top_test;
+    function new(string name, bw_env env);
+      super.new(name, env);
+    endfunction
+
+    virtual task body();
+      bw_tables t;
+      t = tgen.make(60, 30, 20, 20, 4);
+      env.load(t);
+      traffic.t = t;
+      env.mon.stall_pct = 30;
+      for (int i = 0; i < 600; i++) env.offer(traffic.next());
+      // commands in flight as well
+      void'(env.builder.build(tgen.mutate(t, 10)));
+      env.send_commands();
+      env.wait_cycles(env.rng.range(100, 400));
+      env.watch_enable = 0;
+      reset(3);
+      env.forget();
+      env.drive_idle();
+      env.watch_enable = 1;
+      env.wait_ready();
+      $display("reset_mid_traffic: reset after %0d results", env.sb.checked);
+      t = tgen.make(60, 30, 20, 20, 4);
+      env.load(t);
+      traffic.t = t;
+      traffic_run(400);
+    endtask
+  endclass
+
+  class bw_test_reset_first extends bw_top_test;
+    function new(string name, bw_env env);
+      super.new(name, env);
+    endfunction
+
+    virtual task body();
+      bw_tables   t;
+      bw_hdr_item item;
+      bit [31:0]  data;
+      bit [1:0]   resp;
+      int         waited;
+
+      t = small_tables();
+      env.load(t);
+      traffic.t = t;
+
+      // every port requests in the first cycle after the reset ends
+      env.watch_enable = 0;
+      @(negedge env.vif.clk);
+      env.vif.rst_n = 1'b0;
+      env.drive_idle();
+      env.forget();
+      repeat (4) @(posedge env.vif.clk);
+      item = env.gen.make(traffic.next());
+      @(negedge env.vif.clk);
+      env.vif.rst_n = 1'b1;
+      env.vif.s_hdr_tvalid = 1'b1;
+      env.vif.s_hdr_tdata = item.beat.data;
+      env.vif.s_hdr_tkeep = item.beat.keep;
+      env.vif.s_hdr_tuser = item.beat.user;
+      env.vif.s_axi_awvalid = 1'b1;
+      env.vif.s_axi_awaddr = 16'h0000;
+      env.vif.s_axi_awlen = 8'd0;
+      env.vif.s_axi_awsize = 3'd4;
+      env.vif.s_axi_awburst = 2'd1;
+      env.vif.s_axi_wvalid = 1'b1;
+      env.vif.s_axi_wdata = bw_cmd::header(OP_NOP, 0, 0, 0, 0);
+      env.vif.s_axi_wstrb = 16'hFFFF;
+      env.vif.s_axi_wlast = 1'b1;
+      env.vif.s_axi_arvalid = 1'b1;
+      env.vif.s_axi_araddr = 16'h1000;
+      env.vif.s_axi_arlen = 8'd0;
+      env.vif.s_axi_arsize = 3'd4;
+      env.vif.s_axi_arburst = 2'd1;
+      env.vif.s_axil_awvalid = 1'b1;
+      env.vif.s_axil_awaddr = 12'h000;
+      env.vif.s_axil_wvalid = 1'b1;
+      env.vif.s_axil_wdata = '0;
+      env.vif.s_axil_wstrb = 4'h0;
+      env.vif.s_axil_arvalid = 1'b1;
+      env.vif.s_axil_araddr = 12'h000;
+      env.vif.m_res_tready = 1'b1;
+      env.vif.s_axi_bready = 1'b1;
+      env.vif.s_axi_rready = 1'b1;
+      env.vif.s_axil_bready = 1'b1;
+      env.vif.s_axil_rready = 1'b1;
+      repeat (2) begin
+        @(posedge env.vif.clk);
+        #1;
+        check_quiet("in the two cycles after reset");
+      end
+
+      // every request completes, each valid held until its handshake
+      waited = 0;
+      while (waited < 3000 && (env.vif.s_hdr_tvalid || env.vif.s_axi_awvalid ||
+                               env.vif.s_axi_wvalid || env.vif.s_axi_arvalid ||
+                               env.vif.s_axil_awvalid || env.vif.s_axil_wvalid ||
+                               env.vif.s_axil_arvalid)) begin
+        @(posedge env.vif.clk);
+        if (env.vif.s_hdr_tvalid && env.vif.s_hdr_tready) begin
+          item.serial = env.serial++;
+          env.sb.admit(item, 0, 0, longint'(env.vif.cycle));
+        end
+        @(negedge env.vif.clk);
+        waited++;
+        if (env.vif.s_hdr_tready) env.vif.s_hdr_tvalid = 1'b0;
+        if (env.vif.s_axi_awready) env.vif.s_axi_awvalid = 1'b0;
+        if (env.vif.s_axi_wready) env.vif.s_axi_wvalid = 1'b0;
+        if (env.vif.s_axi_arready) env.vif.s_axi_arvalid = 1'b0;
+        if (env.vif.s_axil_awready) env.vif.s_axil_awvalid = 1'b0;
+        if (env.vif.s_axil_wready) env.vif.s_axil_wvalid = 1'b0;
+        if (env.vif.s_axil_arready) env.vif.s_axil_arvalid = 1'b0;
+      end
+      if (waited >= 3000) begin
+        env.readback_errors++;
+        $display("ERROR: a request made in the first cycle after reset was never accepted");
+      end
+      env.watch_enable = 1;
+      env.wait_cycles(200);
+      @(negedge env.vif.clk);
+      env.drive_idle();
+      env.drain_results();
+      env.axil.read(12'h000, data, resp);
+      $display("reset_first_cycle: register 0x000 reads %h (resp %0d)", data, resp);
+      t = small_tables();
+      env.load(t);
+      traffic.t = t;
+      traffic_run(100);
+    endtask
+  endclass
+
+endpackage
