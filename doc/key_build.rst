@@ -155,8 +155,8 @@ hash          Toeplitz hash (section 7)
 
 The hash follows the Microsoft RSS definition with the key on ``tkey_i``. The
 input bytes depend on the selected fields as listed below. Ports are included
-when sel.sport_v and sel.dport_v are both set, which the parser does only for
-TCP and UDP.
+when sel.sport_v, sel.dport_v and sel.proto_v are set and the protocol is TCP
+(6) or UDP (17).
 
 =====================  ================================  ===========
 Fields                 Input bytes                       Length

@@ -38,6 +38,8 @@ module bw_key_build #(
   localparam int FLOW_BITS = 313;
   localparam int RSS_BITS = 288;
   localparam int RSS_KEY_W = RSS_BITS + HASH_W - 1;
+  localparam logic [7:0] PROTO_TCP = 8'd6;
+  localparam logic [7:0] PROTO_UDP = 8'd17;
 
   // ===========================================================================
   // Layer fields used by the keys
@@ -303,6 +305,7 @@ module bw_key_build #(
   logic [        127:0] rss_dst;
   logic [         15:0] rss_sport;
   logic [         15:0] rss_dport;
+  logic                 rss_l4;
   logic [         31:0] rss_ports;
   logic [ RSS_BITS-1:0] rss_data;
   logic [   TKEY_W-1:0] rss_key;
@@ -310,11 +313,13 @@ module bw_key_build #(
   logic [HOST_BITS-1:0] host_data;
   logic [FLOW_BITS-1:0] flow_data;
 
-  assign rss_src   = swap ? sel.dst : sel.src;
-  assign rss_dst   = swap ? sel.src : sel.dst;
+  assign rss_src = swap ? sel.dst : sel.src;
+  assign rss_dst = swap ? sel.src : sel.dst;
   assign rss_sport = swap ? sel.dport : sel.sport;
   assign rss_dport = swap ? sel.sport : sel.dport;
-  assign rss_ports = (sel.sport_v && sel.dport_v) ? {rss_sport, rss_dport} : '0;
+  assign rss_l4    = sel.sport_v && sel.dport_v && sel.proto_v
+                     && ((sel.proto == PROTO_TCP) || (sel.proto == PROTO_UDP));
+  assign rss_ports = rss_l4 ? {rss_sport, rss_dport} : '0;
 
   always_comb begin
     rss_data = '0;

@@ -170,7 +170,7 @@ module tb_key_build;
       length = f.ipv6 ? 16 : 4;
       for (int i = 0; i < length; i++) bytes.push_back(a[127-8*i-:8]);
       for (int i = 0; i < length; i++) bytes.push_back(b[127-8*i-:8]);
-      if (f.sport_v && f.dport_v) begin
+      if (f.sport_v && f.dport_v && f.proto_v && (f.proto == 8'd6 || f.proto == 8'd17)) begin
         bytes.push_back(pa[15:8]);
         bytes.push_back(pa[7:0]);
         bytes.push_back(pb[15:8]);
