@@ -57,9 +57,7 @@ module bw_acl_bucket #(
   function automatic logic addr_match(input bw_rc_addr_t rc, input logic valid,
                                       input logic [ADDR_FIELD_W-1:0] field);
     logic [ADDR_FIELD_W-1:0] prefix_mask;
-    for (int j = 0; j < ADDR_FIELD_W; j++) begin
-      prefix_mask[ADDR_FIELD_W-1-j] = (j < int'(rc.len));
-    end
+    prefix_mask = (rc.len >= 8'(ADDR_FIELD_W)) ? '1 : ~({ADDR_FIELD_W{1'b1}} >> rc.len);
     return !rc.care || (valid && (((field ^ rc.value) & prefix_mask) == '0));
   endfunction
 

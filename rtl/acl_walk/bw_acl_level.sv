@@ -171,17 +171,16 @@ module bw_acl_level #(
     logic [VALUE_W-1:0] prefix_mask;
     logic [VALUE_W-1:0] right;
     logic [       15:0] narrow;
+    logic               in_range;
     logic               result;
-    diff   = field_left(key, pred.field) ^ value_left(pred.value, pred.field);
-    right  = field_value(key, pred.field);
+    diff = field_left(key, pred.field) ^ value_left(pred.value, pred.field);
+    right = field_value(key, pred.field);
     narrow = right[15:0];
-    for (int j = 0; j < VALUE_W; j++) begin
-      prefix_mask[VALUE_W-1-j] = (j < int'(pred.arg));
-    end
+    prefix_mask = (pred.arg >= 16'(VALUE_W)) ? '1 : ~({VALUE_W{1'b1}} >> pred.arg);
+    in_range = field_narrow(pred.field) && (pred.value[15:0] <= narrow) && (narrow <= pred.arg);
     case (pred.op)
       PRED_PREFIX: result = ((diff & prefix_mask) == '0);
-      PRED_RANGE:
-      result = field_narrow(pred.field) && (pred.value[15:0] <= narrow) && (narrow <= pred.arg);
+      PRED_RANGE: result = in_range;
       PRED_EXACT: result = (diff == '0);
       default: result = 1'b0;
     endcase

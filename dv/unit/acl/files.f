@@ -1,0 +1,13 @@
++incdir+dv/tb
++incdir+dv/unit/acl
+rtl/pkg/bw_pkg.sv
+rtl/infra/bw_sim_pkg.sv
+rtl/infra/bw_sram_1rw.sv
+rtl/infra/bw_fifo.sv
+rtl/ecc/bw_secded_enc.sv
+rtl/ecc/bw_secded_dec.sv
+rtl/ecc/bw_tbl_bank.sv
+rtl/acl_walk/bw_acl_level.sv
+rtl/acl_walk/bw_acl_walk.sv
+rtl/acl_bucket/bw_acl_bucket.sv
+dv/unit/acl/tb_acl.sv

@@ -1,0 +1,725 @@
+// =============================================================================
+// tb_acl.sv : ACL walk and rule bucket unit testbench
+// =============================================================================
+
+`include "bw_tb_util.svh"
+
+module tb_acl;
+
+  import bw_pkg::*;
+
+  `include "acl_rules.svh"
+  `include "acl_graph.svh"
+
+  localparam bw_cfg_t CFG       = BW_CFG_BUILD;
+  localparam int      LATENCY   = LAT_ACL_WALK + LAT_ACL_BUCKET;
+  localparam int      TABLE_AW  = $clog2(CFG.acl_tables);
+  localparam int      WATCHDOG  = 400000;
+
+  // ===========================================================================
+  // Device under test
+  // ===========================================================================
+
+  logic             clk = 1'b0;
+  logic             rst_n = 1'b0;
+  bw_init_t         init;
+  bw_mop_t          mop;
+  logic [BANKS-1:0] walk_done;
+  logic [BANKS-1:0] bucket_done;
+  bw_rd_ret_t       walk_ret;
+  bw_rd_ret_t       bucket_ret;
+  bw_ecc_evt_t      walk_evt;
+  bw_ecc_evt_t      bucket_evt;
+  bw_slot_t         slot_in;
+  bw_keys_t         keys_in;
+  bw_slot_t         walk_slot;
+  bw_walk_out_t     walk_out;
+  bw_acl_out_t      acl_out;
+
+  always #5 clk = ~clk;
+
+  bw_acl_walk #(
+    .CFG       (CFG),
+    .keys_t    (bw_keys_t),
+    .walk_out_t(bw_walk_out_t),
+    .mop_t     (bw_mop_t),
+    .rd_ret_t  (bw_rd_ret_t)
+  ) u_walk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .init_i   (init),
+    .mop_i    (mop),
+    .done_o   (walk_done),
+    .rd_ret_o (walk_ret),
+    .ecc_evt_o(walk_evt),
+    .slot_i   (slot_in),
+    .keys_i   (keys_in),
+    .slot_o   (walk_slot),
+    .walk_o   (walk_out)
+  );
+
+  bw_acl_bucket #(
+    .CFG       (CFG),
+    .walk_out_t(bw_walk_out_t),
+    .acl_out_t (bw_acl_out_t),
+    .mop_t     (bw_mop_t),
+    .rd_ret_t  (bw_rd_ret_t)
+  ) u_bucket (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .init_i   (init),
+    .mop_i    (mop),
+    .done_o   (bucket_done),
+    .rd_ret_o (bucket_ret),
+    .ecc_evt_o(bucket_evt),
+    .slot_i   (walk_slot),
+    .walk_i   (walk_out),
+    .acl_o    (acl_out)
+  );
+
+  // ===========================================================================
+  // State
+  // ===========================================================================
+
+  bw_rng          rng;
+  acl_rule_gen    gen;
+  acl_graph       graph;
+  int             cycle;
+  int             errors;
+  int             lookups;
+  int             hits;
+  bw_acl_out_t    exp_acl[int];
+  bw_slot_t       exp_slot[int];
+  int             pending[BANKS];
+  logic [BANKS-1:0] mask_next;
+  bit [BANKS-1:0] seen_sbe;
+  bit [BANKS-1:0] seen_dbe;
+
+  // rule list of each root row, and rows whose leaves are checked slot by slot
+  bw_acl_rule_t   row_rules[int][$];
+  bit             leaf_checked[int];
+  int             corrupt[string];
+  bit [1023:0]    flip_masks[string];
+
+  function automatic int root_row(bit version, int table_id);
+    return (int'(version) << TABLE_AW) | table_id;
+  endfunction
+
+  function automatic void fail(string msg);
+    errors++;
+    $error("tb_acl cycle %0d: %s", cycle, msg);
+    if (errors > 20) $fatal(1, "too many errors");
+  endfunction
+
+  // ===========================================================================
+  // Expected result
+  // ===========================================================================
+
+  function automatic string word_name(acl_word_t w);
+    return $sformatf("%0d:%0d", w.bank, w.row);
+  endfunction
+
+  // Leaf select over the words the software walk reads, with damaged words
+  // applied: the walk stops at one, and a damaged rule takes no part.
+  function automatic bw_acl_out_t expect_from_graph(bit version, int table_id, bw_acl_key_t k,
+                                                    output bit damaged);
+    bw_acl_out_t         o;
+    acl_word_t           path[$];
+    bw_acl_ptr_t         leaf;
+    int                  best;
+    bw_acl_rule_t        best_rule;
+    o       = '0;
+    damaged = 1'b0;
+    leaf    = graph.walk(version, table_id, k, path);
+    foreach (path[i]) begin
+      if (path[i].bank < int'(BK_ACL_LEAF0) && corrupt.exists(word_name(path[i])) &&
+          corrupt[word_name(path[i])] == 2) begin
+        o.err.dbe  = 1'b1;
+        o.err.bank = BANK_W'(path[i].bank);
+        damaged    = 1'b1;
+        return o;
+      end
+    end
+    best = -1;
+    if (leaf.valid) begin
+      for (int j = 0; j < ACL_SLOTS; j++) begin
+        bw_acl_rule_t r;
+        string        name;
+        name = $sformatf("%0d:%0d", int'(bk_acl_leaf(j)), int'(leaf.idx));
+        if (corrupt.exists(name) && corrupt[name] == 2) begin
+          damaged = 1'b1;
+          if (!o.err.dbe) begin
+            o.err.dbe  = 1'b1;
+            o.err.bank = bk_acl_leaf(j);
+          end
+          continue;
+        end
+        r = graph.leaf_mem[j].exists(int'(leaf.idx)) ? graph.leaf_mem[j][int'(leaf.idx)] : '0;
+        if (acl_rule_matches(r, k) && (best < 0 || r.rule < best_rule.rule)) begin
+          best      = j;
+          best_rule = r;
+        end
+      end
+    end
+    if (best >= 0) begin
+      o.hit    = 1'b1;
+      o.rule   = best_rule.rule;
+      o.action = best_rule.action;
+      o.qos    = best_rule.qos;
+      o.nh     = best_rule.nh;
+    end
+    return o;
+  endfunction
+
+  function automatic bw_acl_out_t expect_acl(bit version, int table_id, bit acl_valid,
+                                             bw_acl_key_t k);
+    bw_acl_out_t o;
+    bw_acl_out_t g;
+    int          row;
+    int          best;
+    bit          damaged;
+    o = '0;
+    if (!acl_valid) return o;
+    row = root_row(version, table_id);
+    g   = expect_from_graph(version, table_id, k, damaged);
+    if (damaged || leaf_checked.exists(row)) return g;
+
+    // linear search of the rule list is the reference
+    if (row_rules.exists(row)) begin
+      best = -1;
+      foreach (row_rules[row][i]) begin
+        if (acl_rule_matches(row_rules[row][i], k) &&
+            (best < 0 || row_rules[row][i].rule < row_rules[row][best].rule)) begin
+          best = i;
+        end
+      end
+      if (best >= 0) begin
+        o.hit    = 1'b1;
+        o.rule   = row_rules[row][best].rule;
+        o.action = row_rules[row][best].action;
+        o.qos    = row_rules[row][best].qos;
+        o.nh     = row_rules[row][best].nh;
+      end
+    end
+    if (g != o) begin
+      $error("tb_acl: compiled graph disagrees with the rule list: graph %p, list %p", g, o);
+      $fatal(1, "graph compiler defect");
+    end
+    return o;
+  endfunction
+
+  // ===========================================================================
+  // Cycle driver
+  // ===========================================================================
+
+  typedef struct {
+    bit          version;
+    int          table_id;
+    bit          acl_valid;
+    bw_acl_key_t key;
+  } hdr_req_t;
+
+  hdr_req_t req_q[$];
+  bit       running;
+
+  function automatic void check_outputs();
+    bw_slot_t    want_slot;
+    bw_acl_out_t want_acl;
+    want_slot = exp_slot.exists(cycle) ? exp_slot[cycle] : '0;
+    want_acl  = exp_acl.exists(cycle) ? exp_acl[cycle] : '0;
+    exp_slot.delete(cycle);
+    exp_acl.delete(cycle);
+    if (walk_slot !== want_slot) fail($sformatf("walk slot %p, expected %p", walk_slot, want_slot));
+    if (acl_out !== want_acl) fail($sformatf("acl %p, expected %p", acl_out, want_acl));
+    if (walk_ret.valid || bucket_ret.valid) fail("read return without a read");
+    seen_sbe |= walk_evt.sbe | bucket_evt.sbe;
+    seen_dbe |= walk_evt.dbe | bucket_evt.dbe;
+  endfunction
+
+  // One cycle. A queued header is sent when the cycle is not taken by a
+  // maintenance slot. One operation is pushed when its bank has room, every
+  // cycle without headers waiting and every other cycle with them.
+  function automatic void drive_cycle();
+    bw_slot_t s;
+    bw_keys_t kb;
+    bw_mop_t  m;
+    cycle++;
+    check_outputs();
+
+    s  = '0;
+    kb = '0;
+    m  = '0;
+    if (mask_next != '0) begin
+      s.maint = 1'b1;
+      s.mask  = mask_next;
+    end else if (req_q.size() > 0) begin
+      hdr_req_t r;
+      r            = req_q.pop_front();
+      s.hdr        = 1'b1;
+      s.version    = r.version;
+      kb.acl_valid = r.acl_valid;
+      kb.acl_table = ACL_TBL_W'(r.table_id);
+      kb.acl_key   = r.key;
+      exp_acl[cycle+LATENCY] = expect_acl(r.version, r.table_id, r.acl_valid, r.key);
+      lookups++;
+      if (exp_acl[cycle+LATENCY].hit) hits++;
+    end
+    mask_next = '0;
+
+    // the root write waits for every earlier operation
+    if ((req_q.size() == 0 || !s.maint) && graph.ops.size() > 0) begin
+      for (int i = 0; i < graph.ops.size() && i < 16; i++) begin
+        acl_op_t op;
+        op = graph.ops[i];
+        if (op.root && i > 0) break;
+        if (pending[op.bank] < MOP_FIFO_DEPTH) begin
+          m.valid = 1'b1;
+          m.kind  = MOP_WRITE;
+          m.bank  = BANK_W'(op.bank);
+          m.addr  = ADDR_W'(op.addr);
+          m.data  = op.data;
+          pending[op.bank]++;
+          mask_next[op.bank] = 1'b1;
+          graph.ops.delete(i);
+          break;
+        end
+      end
+    end
+
+    for (int b = 0; b < BANKS; b++) begin
+      if (walk_done[b] || bucket_done[b]) pending[b]--;
+      if (pending[b] < 0) fail($sformatf("bank %0d executed an operation it was not given", b));
+    end
+
+    slot_in = s;
+    keys_in = kb;
+    mop     = m;
+    exp_slot[cycle+LAT_ACL_WALK] = s;
+  endfunction
+
+  always @(negedge clk) begin
+    if (running) drive_cycle();
+    if (running && cycle % 50000 == 0) begin
+      $display("tb_acl: cycle %0d, %0d operations and %0d headers waiting, %0d lookups", cycle,
+               graph.ops.size(), req_q.size(), lookups);
+    end
+  end
+
+  task automatic send(bit version, int table_id, bit acl_valid, bw_acl_key_t k);
+    hdr_req_t r;
+    r.version   = version;
+    r.table_id  = table_id;
+    r.acl_valid = acl_valid;
+    r.key       = k;
+    req_q.push_back(r);
+    while (req_q.size() > 4) @(negedge clk);
+  endtask
+
+  task automatic idle(int cycles);
+    while (req_q.size() > 0) @(negedge clk);
+    repeat (cycles) @(negedge clk);
+  endtask
+
+  // writes every queued operation, then lets the last slot pass every bank
+  task automatic load();
+    while (graph.ops.size() > 0 || mask_next != '0 || req_q.size() > 0) @(negedge clk);
+    repeat (LATENCY + 2) @(negedge clk);
+  endtask
+
+  // ===========================================================================
+  // Traffic
+  // ===========================================================================
+
+  function automatic bw_acl_key_t traffic_key(ref bw_acl_rule_t rules[$]);
+    bw_acl_key_t k;
+    int          pick;
+    pick = rng.range(0, 99);
+    k    = gen.key_for(rules[rng.range(0, rules.size() - 1)], pick >= 45);
+    if (pick >= 80 && pick < 88) k = gen.fragment_of(k);
+    else if (pick >= 88 && pick < 96) k = gen.drop_fields(k);
+    else if (pick >= 96) k = gen.key_for(gen.random_rule(0), 1'b0);
+    return k;
+  endfunction
+
+  task automatic traffic(int count, int table_id, bit mixed_versions, bit version);
+    bw_acl_rule_t rules[$];
+    rules = row_rules[root_row(version, table_id)];
+    for (int i = 0; i < count; i++) begin
+      bit v;
+      int t;
+      bit valid;
+      v     = mixed_versions ? bit'(rng.range(0, 1)) : version;
+      t     = rng.chance(4) ? (table_id + 1) % CFG.acl_tables : table_id;
+      valid = !rng.chance(3);
+      if (mixed_versions) rules = row_rules[root_row(v, table_id)];
+      send(v, t, valid, traffic_key(rules));
+      if (rng.chance(10)) idle(rng.range(1, 3));
+    end
+  endtask
+
+  // ===========================================================================
+  // Error injection
+  // ===========================================================================
+
+  localparam int NODE_BITS  = $bits(bw_acl_node_t);
+  localparam int ENTRY_BITS = $bits(bw_acl_hash_t);
+  localparam int RULE_BITS  = $bits(bw_acl_rule_t);
+  localparam int PTR_BITS   = $bits(bw_acl_ptr_t);
+
+  function automatic int data_bits(int bank);
+    if (bank == int'(BK_ACL_ROOT)) return PTR_BITS;
+    if (bank < int'(BK_ACL_HASH0)) return NODE_BITS;
+    if (bank < int'(BK_ACL_LEAF0)) return ENTRY_BITS;
+    return RULE_BITS;
+  endfunction
+
+  task automatic flip(acl_word_t w, int count);
+    bit [1023:0] mask;
+    int a;
+    int b;
+    mask = '0;
+    a    = rng.range(0, data_bits(w.bank) - 1);
+    mask[a] = 1'b1;
+    if (count == 2) begin
+      do b = rng.range(0, data_bits(w.bank) - 1); while (b == a);
+      mask[b] = 1'b1;
+    end
+    @(negedge clk);
+    bw_sim_pkg::flip_id   = w.bank;
+    bw_sim_pkg::flip_row  = w.row;
+    bw_sim_pkg::flip_mask = mask;
+    bw_sim_pkg::flip_req  = 1'b1;
+    // the flip lands on this edge; the next step clears the request
+    @(posedge clk);
+    #1;
+    bw_sim_pkg::flip_req = 1'b0;
+    if (corrupt.exists(word_name(w))) corrupt.delete(word_name(w));
+    else corrupt[word_name(w)] = count;
+    flip_masks[word_name(w)] = mask;
+  endtask
+
+  task automatic unflip(acl_word_t w);
+    @(negedge clk);
+    bw_sim_pkg::flip_id   = w.bank;
+    bw_sim_pkg::flip_row  = w.row;
+    bw_sim_pkg::flip_mask = flip_masks[word_name(w)];
+    bw_sim_pkg::flip_req  = 1'b1;
+    @(posedge clk);
+    #1;
+    bw_sim_pkg::flip_req = 1'b0;
+    corrupt.delete(word_name(w));
+  endtask
+
+  // Damages one word of the given kind on the path of a traffic key, sends
+  // keys through it and repairs it.
+  task automatic inject(int table_id, string kind, int count, int keys);
+    bw_acl_rule_t rules[$];
+    acl_word_t    path[$];
+    acl_word_t    target;
+    bw_acl_key_t  k;
+    bit           found;
+    bit           version;
+    version = 1'b0;
+    rules   = row_rules[root_row(version, table_id)];
+    found   = 1'b0;
+    for (int attempt = 0; attempt < 400 && !found; attempt++) begin
+      bw_acl_ptr_t leaf;
+      k    = traffic_key(rules);
+      leaf = graph.walk(version, table_id, k, path);
+      foreach (path[i]) begin
+        bit want;
+        case (kind)
+          "root": want = path[i].bank == int'(BK_ACL_ROOT);
+          "node": want = path[i].bank >= int'(BK_ACL_NODE0) && path[i].bank < int'(BK_ACL_HASH0) &&
+                         rng.chance(50);
+          "hash": want = path[i].bank >= int'(BK_ACL_HASH0) && path[i].bank < int'(BK_ACL_LEAF0);
+          default: want = path[i].bank >= int'(BK_ACL_LEAF0) && rng.chance(30);
+        endcase
+        if (want && !found) begin
+          target = path[i];
+          found  = 1'b1;
+        end
+      end
+    end
+    if (!found) begin
+      $display("tb_acl: no %s word on the sampled paths, injection skipped", kind);
+      return;
+    end
+    idle(LATENCY + 2);
+    seen_sbe = '0;
+    seen_dbe = '0;
+    flip(target, count);
+    send(version, table_id, 1'b1, k);
+    for (int i = 1; i < keys; i++) send(version, table_id, 1'b1, traffic_key(rules));
+    idle(LATENCY + 4);
+    if (count == 1 && !seen_sbe[target.bank]) fail($sformatf("no sbe event from bank %0d", target.bank));
+    if (count == 2 && !seen_dbe[target.bank]) fail($sformatf("no dbe event from bank %0d", target.bank));
+    unflip(target);
+    $display("tb_acl: %0d-bit error in %s word bank %0d row %0d checked", count, kind, target.bank,
+             target.row);
+  endtask
+
+  // ===========================================================================
+  // Scenarios
+  // ===========================================================================
+
+  task automatic compile_table(ref bw_acl_rule_t rules[$], input bit version, input int table_id,
+                               input string name);
+    if (!graph.compile(rules, version, table_id)) $fatal(1, "%s: compile failed: %s", name, graph.failure);
+    row_rules[root_row(version, table_id)] = rules;
+    graph.report(name);
+  endtask
+
+  task automatic random_rules(int count, int lookups_wanted);
+    bw_acl_rule_t rules[$];
+    bw_acl_rule_t next[$];
+    int           table_id;
+    table_id = rng.range(0, CFG.acl_tables - 2);
+    gen.make_pool(count / 128 + 4);
+    gen.make_rules(rules, count);
+    compile_table(rules, 1'b0, table_id, "version 0");
+    load();
+    traffic(lookups_wanted, table_id, 1'b0, 1'b0);
+
+    inject(table_id, "node", 2, 4);
+    inject(table_id, "root", 2, 3);
+    inject(table_id, "hash", 2, 3);
+    inject(table_id, "leaf", 2, 3);
+    inject(table_id, "node", 1, 3);
+    inject(table_id, "leaf", 1, 3);
+
+    // second version, built copy-on-write under version-0 traffic
+    next = rules;
+    foreach (next[i]) begin
+      if (rng.chance(4)) next[i] = gen.random_rule(i);
+    end
+    if (!graph.compile(next, 1'b1, table_id)) $fatal(1, "version 1: compile failed: %s", graph.failure);
+    graph.report("version 1");
+    while (graph.ops.size() > 0 || mask_next != '0) begin
+      send(1'b0, table_id, 1'b1, traffic_key(rules));
+      @(negedge clk);
+    end
+    idle(LATENCY + 2);
+    row_rules[root_row(1'b1, table_id)] = next;
+    traffic(lookups_wanted / 2, table_id, 1'b1, 1'b1);
+  endtask
+
+  // Nine disjoint destination prefixes 0, 10, 110, ... and 11111111 peeled
+  // off one per level reach a node on level 7.
+  task automatic deep_graph(int table_id);
+    bw_acl_rule_t rules[$];
+    for (int i = 0; i < 9; i++) begin
+      bw_acl_rule_t r;
+      int len;
+      r           = gen.random_rule(i);
+      len         = (i < 8) ? i + 1 : 8;
+      r.src       = '0;
+      r.dst.care  = 1'b1;
+      r.dst.len   = 8'(len);
+      r.dst.value = (i < 8) ? ~(128'h0) << (128 - i) : ~(128'h0) << 120;
+      r.dscp      = '0;
+      r.tcp_flags = '0;
+      r.inport    = '0;
+      r.flags     = '0;
+      rules.push_back(r);
+    end
+    graph.deep       = 1'b1;
+    graph.leaf_cap   = 1;
+    compile_table(rules, 1'b0, table_id, "deep graph");
+    graph.deep       = 1'b0;
+    graph.leaf_cap   = ACL_SLOTS;
+    if (graph.depth() != ACL_LEVELS) fail($sformatf("deep graph has %0d levels", graph.depth()));
+    load();
+    for (int i = 0; i < 600; i++) begin
+      bw_acl_key_t k;
+      k = gen.key_for(rules[rng.range(0, 8)], rng.chance(50));
+      if (rng.chance(10)) k = gen.drop_fields(k);
+      send(1'b0, table_id, 1'b1, k);
+    end
+  endtask
+
+  // Eight nested rules in one leaf with shuffled numbers and slots, so a key
+  // in the innermost block matches every slot.
+  task automatic full_leaf(int table_id);
+    bw_acl_rule_t rules[$];
+    int           numbers[8] = '{907, 15, 2200, 640, 16, 3001, 77, 1024};
+    bw_acl_rule_t base;
+    base = gen.random_rule(0);
+    for (int i = 0; i < 8; i++) begin
+      bw_acl_rule_t r;
+      r           = gen.random_rule(numbers[i]);
+      r.src       = base.src;
+      r.dst       = base.dst;
+      r.dst.care  = (i != 3);
+      r.dst.len   = 8'(int'(base.dst.len) > 4 * i ? int'(base.dst.len) - 4 * i : 0);
+      r.sport     = '0;
+      r.dport     = (i % 2 == 0) ? base.dport : '0;
+      r.proto     = base.proto;
+      r.dscp      = '0;
+      r.tcp_flags = '0;
+      r.inport    = '0;
+      r.flags     = '0;
+      rules.push_back(r);
+    end
+    graph.shuffle_slots = 1'b1;
+    compile_table(rules, 1'b0, table_id, "full leaf");
+    graph.shuffle_slots = 1'b0;
+    load();
+    for (int i = 0; i < 200; i++) begin
+      bw_acl_key_t k;
+      k = gen.key_for(rules[rng.chance(70) ? 0 : rng.range(0, 7)], rng.chance(30));
+      send(1'b0, table_id, 1'b1, k);
+    end
+  endtask
+
+  // Two slots with one rule number: the lower slot must win.
+  task automatic tied_leaf(int table_id);
+    bw_acl_rule_t r;
+    int           idx;
+    idx = graph.leaf_next++;
+    r   = gen.random_rule(0);
+    r.src = '0;
+    r.dst = '0;
+    r.sport = '0;
+    r.dport = '0;
+    r.proto = '0;
+    r.dscp = '0;
+    r.tcp_flags = '0;
+    r.inport = '0;
+    r.flags = '0;
+    for (int j = 0; j < ACL_SLOTS; j++) begin
+      r.rule   = RULE_W'((j == 2 || j == 5) ? 9 : 100 + j);
+      r.action = 3'(j % 5);
+      r.qos    = 3'(j);
+      r.nh     = 16'(1000 + j);
+      graph.leaf_mem[j][idx] = r;
+      graph.emit(int'(bk_acl_leaf(j)), idx, WORD_W'(r), 1'b0);
+    end
+    graph.set_root(1'b0, table_id, graph.leaf_ptr(idx));
+    leaf_checked[root_row(1'b0, table_id)] = 1'b1;
+    load();
+    for (int i = 0; i < 50; i++) begin
+      bw_acl_key_t k;
+      k = gen.key_for(r, 1'b1);
+      if (rng.chance(30)) k = gen.drop_fields(k);
+      send(1'b0, table_id, 1'b1, k);
+    end
+  endtask
+
+  // Many exact destination ports under a hash node, a few ranges and two
+  // port wildcards that non-first fragments can still match.
+  task automatic port_table(int table_id, int count);
+    bw_acl_rule_t rules[$];
+    int           used[int];
+    for (int i = 0; i < count; i++) begin
+      bw_acl_rule_t r;
+      int port;
+      r = gen.random_rule(i);
+      r.src = '0;
+      r.dst = '0;
+      r.sport = '0;
+      r.proto.care = 1'b1;
+      r.proto.value = (i % 3 == 0) ? 8'd17 : 8'd6;
+      r.proto.mask = 8'hFF;
+      r.dscp = '0;
+      r.tcp_flags = '0;
+      r.inport = '0;
+      r.flags = '0;
+      do port = rng.range(1, 65535); while (used.exists(port));
+      used[port] = 1;
+      r.dport.care = 1'b1;
+      if (i % 16 == 5) begin
+        r.dport.lo = 16'(port);
+        r.dport.hi = 16'(port + rng.range(1, 3000) > 65535 ? 65535 : port + rng.range(1, 3000));
+      end else if (i % 40 == 7) begin
+        r.dport = '0;
+      end else begin
+        r.dport.lo = 16'(port);
+        r.dport.hi = 16'(port);
+      end
+      rules.push_back(r);
+    end
+    compile_table(rules, 1'b0, table_id, "port table");
+    if (graph.st_hash.sum() == 0) fail("port table built without a hash node");
+    load();
+    for (int i = 0; i < 800; i++) begin
+      bw_acl_key_t k;
+      k = gen.key_for(rules[rng.range(0, rules.size() - 1)], rng.chance(30));
+      if (rng.chance(25)) k = gen.fragment_of(k);
+      else if (rng.chance(10)) k = gen.drop_fields(k);
+      send(1'b0, table_id, 1'b1, k);
+    end
+    inject(table_id, "hash", 2, 3);
+    inject(table_id, "hash", 1, 3);
+  endtask
+
+  // ===========================================================================
+  // Main sequence
+  // ===========================================================================
+
+  int unsigned seed;
+  int          rule_count;
+  int          lookup_count;
+  string       mode;
+
+  initial begin
+    running = 1'b0;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("rules=%d", rule_count)) rule_count = 512;
+    if (!$value$plusargs("lookups=%d", lookup_count)) lookup_count = 3000;
+    if (!$value$plusargs("mode=%s", mode)) mode = "random";
+    $display("tb_acl: mode %s, %0d rules, node rows %0d, seed %0d", mode, rule_count,
+             1 << CFG.acl_node_aw, seed);
+    rng   = new(64'(seed));
+    gen   = new(rng);
+    graph = new(CFG, rng);
+    init     = '0;
+    mop      = '0;
+    slot_in  = '0;
+    keys_in  = '0;
+    cycle    = 0;
+    errors   = 0;
+    lookups  = 0;
+    hits     = 0;
+    mask_next = '0;
+    foreach (pending[b]) pending[b] = 0;
+
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    init.active = 1'b1;
+    for (int r = 0; r < TILE_DEPTH; r++) begin
+      init.row = 8'(r);
+      @(negedge clk);
+    end
+    init = '0;
+    running = 1'b1;
+
+    if (mode == "directed") begin
+      deep_graph(1);
+      full_leaf(2);
+      tied_leaf(3);
+      port_table(4, 300);
+    end else begin
+      random_rules(rule_count, lookup_count);
+    end
+    idle(LATENCY + 4);
+
+    if (exp_acl.size() != 0) fail($sformatf("%0d results never checked", exp_acl.size()));
+    $display("tb_acl: %0d lookups, %0d hits, %0d cycles, %0d errors", lookups, hits, cycle, errors);
+    if (errors == 0) $display("TEST PASSED");
+    else $fatal(1, "TEST FAILED");
+    $finish;
+  end
+
+  initial begin
+    repeat (WATCHDOG) @(posedge clk);
+    $display("tb_acl: %0d operations and %0d headers waiting, %0d lookups done", graph.ops.size(),
+             req_q.size(), lookups);
+    if (graph.ops.size() > 0) begin
+      $display("tb_acl: next operation bank %0d with %0d pending", graph.ops[0].bank,
+               pending[graph.ops[0].bank]);
+    end
+    $fatal(1, "watchdog expired");
+  end
+
+endmodule
