@@ -1,0 +1,156 @@
+.. ============================================================================
+.. ecmp.rst : ECMP member selection section of the specification
+.. ============================================================================
+
+================================
+ECMP Member Selection (ecmp)
+================================
+
+1. Design
+=========
+
+The ECMP unit turns the route chosen by route resolution into a next hop. A
+route that names a next hop passes through. A route that names an ECMP group
+reads the group's member entries and selects one of them by highest-random-
+weight hashing of the header's Toeplitz hash. The unit is a fixed pipeline of
+``LAT_ECMP`` = 9 register stages that accepts one slot per cycle and never
+stalls. ``slot_o`` is ``slot_i`` delayed by exactly 9 cycles.
+
+A group holds up to 32 member entries (``bw_member_t``), eight to a member
+bank word (``bw_member_word_t``). Stage k of a group lives in bank ECMP0 + k
+at row {version, group}. The configuration builds S = ceil(members / 8) banks,
+so 1, 2 or 4. When the member count is below eight, only the first members
+slots of the word are used and the rest are ignored.
+
+Every member is scored independently of its position, and the valid member
+with the highest score is selected. Removing a next hop therefore moves only
+the flows that had selected it, and listing one next hop with several replica
+numbers gives it a proportionally larger share of the flows.
+
+2. Ports
+========
+
+The ports are listed below. Every input is a registered output of the
+previous unit, and every output is registered.
+
+===============  =====  ====================  ==========================================
+Port             Dir    Type                  Description
+===============  =====  ====================  ==========================================
+``clk``          in     logic                 Clock
+``rst_n``        in     logic                 Asynchronous reset, active low
+``init_i``       in     ``bw_init_t``         Bank clear after reset
+``mop_i``        in     ``bw_mop_t``          Maintenance operation broadcast
+``done_o``       out    logic [63:0]          Bank executes an operation this cycle
+``rd_ret_o``     out    ``bw_rd_ret_t``       Maintenance read return, zero when idle
+``ecc_evt_o``    out    ``bw_ecc_evt_t``      Corrected and uncorrectable bank reads
+``slot_i``       in     ``bw_slot_t``         Slot entering the unit (at ``T_ECMP``)
+``route_i``      in     ``bw_route_sel_t``    Route, route source and header error
+``hash_i``       in     logic [31:0]          Toeplitz hash of the header
+``slot_o``       out    ``bw_slot_t``         ``slot_i`` 9 cycles later
+``ecmp_o``       out    ``bw_ecmp_out_t``     Result, valid with ``slot_o.hdr``
+===============  =====  ====================  ==========================================
+
+``ecmp_o`` is zero beside any slot that is not a header.
+
+3. Member score
+===============
+
+The score of a member is computed from the hash h, the member's next hop nh
+and its replica number r in 32-bit arithmetic, where rotl is a left rotation.
+
+::
+
+    m     = {nh[15:0], r[7:0], 8'h00}
+    a     = h ^ 32'h9E3779B9
+    b     = m ^ 32'h7F4A7C15
+    a     = a + b
+    b     = rotl(b, 13) ^ a
+    a     = rotl(a, 16) + b
+    score = a ^ rotl(b, 7)
+
+A member takes part when its valid bit is set, its stage is below S, its slot
+is below min(8, members), and its word was read without an uncorrectable
+error. Among those members the highest score wins. Equal scores go to the
+smaller {nh, r}, and a member listed twice goes to the lower member index
+(stage times 8 plus slot).
+
+4. Result
+=========
+
+The fields of ``ecmp_o`` are set as listed below. A route is a group when its
+valid and is_group bits are both set.
+
+===========  =========================================  =======================
+Field        Group route                                Any other route
+===========  =========================================  =======================
+src          ``route_i.src``                            ``route_i.src``
+ecmp_v       1                                          0
+group        ``route_i.route.id[9:0]``                  0
+member       Index of the selected member, else 0       0
+nh_v         A member was selected                      ``route_i.route.valid``
+nh           nh of the selected member, else 0          ``route_i.route.id``
+err          Merged header error (section 6)            ``route_i.err``
+===========  =========================================  =======================
+
+5. Pipeline
+===========
+
+The cycles are counted from the cycle in which ``slot_i`` is valid. The work
+of each cycle is listed below.
+
+=======  =====================================================================
+Cycle    Work
+=======  =====================================================================
+0        Member banks accessed at {version, group}, or the maintenance
+         operation bound to the slot executes
+1        SECDED correction, member valid bits, h ^ 32'h9E3779B9
+2        First add and the new b
+3        Second add and the score, ranked as {score, ~{nh, r}}
+4 to 7   Four pairwise maximum levels, 32 to 2 members
+8        Last maximum level, result fields and header error
+9        ``ecmp_o`` and ``slot_o`` valid
+=======  =====================================================================
+
+The tree always has 32 leaves. Leaves of stages that the configuration does
+not build are constant and removed by synthesis, so the latency does not
+depend on the member count. At every level the left input holds the lower
+member indices and keeps a full tie, which gives the index rule of section 3
+without a separate comparison.
+
+6. Errors and maintenance
+=========================
+
+The member banks are ``bw_tbl_bank`` instances with one 200-bit word a row.
+A maintenance slot with a bank's bit set in ``slot.mask`` executes that bank's
+queued operation in cycle 0, and ``done_o`` has the bank's bit set in the
+same cycle. A maintenance read returns on ``rd_ret_o`` two cycles later.
+
+An uncorrectable error in a member word read for a group route removes the
+eight members of that word from the selection and is reported in
+``ecmp_o.err``. When ``route_i.err`` already holds an error, the lower of the
+two bank numbers is reported. A correctable error is corrected and only
+reported on ``ecc_evt_o``, which is valid three cycles after the access and
+names the lowest bank with an error and its row.
+
+7. Verification
+===============
+
+The unit testbench ``dv/unit/ecmp/tb_ecmp.sv`` is built once per
+configuration with ``+define+BW_CONFIG`` and compares every result, bank error
+event and read return against a model that computes the score of section 3
+directly. Its cases are listed below.
+
+==================  ========================================================
+Case                Content
+==================  ========================================================
+Random groups       Groups of random size, with invalid entries, weighted
+                    next hops and an empty group, in both versions
+Member limit        Every slot of every word valid, only the configured
+                    members may win
+Removal             One next hop removed in the other version; a flow may
+                    move only if it had selected that next hop
+Ties                Two entries with one score found by search, and one entry
+                    listed twice
+ECC                 Single and double flips through the SRAM backdoor, scrub
+                    reads, upstream errors with random bank numbers
+==================  ========================================================

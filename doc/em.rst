@@ -1,0 +1,167 @@
+.. ============================================================================
+.. em.rst : exact-match section of the specification
+.. ============================================================================
+
+==========================
+Exact Match (em)
+==========================
+
+1. Design
+=========
+
+The exact-match unit holds the host table and the flow table. Each is a
+two-choice cuckoo table with four-way buckets and a stash, and every header
+looks up its host key in the host table and its flow key in the flow table in
+parallel. The unit is a fixed pipeline that accepts one slot per cycle and
+never stalls. Its result ``em_o`` is valid ``LAT_LPM`` = 34 cycles after
+``keys_i``, beside the LPM result of the same header, so the unit has no
+``slot_o``.
+
+Each table (``bw_em_table``) is built from three storage blocks that are read
+in the same cycle:
+
+* choice bank 0, a ``bw_tbl_bank`` with one bucket a row,
+* choice bank 1, a ``bw_tbl_bank`` with one bucket a row,
+* the stash (``bw_em_stash``), a small array of flops searched in full.
+
+A bucket row holds four entries as four columns of the bank (``COLS`` = 4), so
+one entry is written without a read-modify-write of its neighbours. Every
+entry, the stash entries included, is stored with its own SECDED check bits.
+
+The bank and stash sizes are listed below.
+
+=============  ======  ========================  =============================
+Table          Bank    Rows                      Address of an operation
+=============  ======  ========================  =============================
+Host choice 0  19      2^em_host_aw buckets      {bucket, way[1:0]}
+Host choice 1  20      2^em_host_aw buckets      {bucket, way[1:0]}
+Flow choice 0  21      2^em_flow_aw buckets      {bucket, way[1:0]}
+Flow choice 1  22      2^em_flow_aw buckets      {bucket, way[1:0]}
+Host stash     23      em_stash entries          Entry index
+Flow stash     24      em_stash entries          Entry index
+=============  ======  ========================  =============================
+
+2. Ports
+========
+
+The ports are listed below. Every input is a registered output of key build,
+and every output is registered.
+
+===============  =====  ====================  ==========================================
+Port             Dir    Type                  Description
+===============  =====  ====================  ==========================================
+``clk``          in     logic                 Clock
+``rst_n``        in     logic                 Asynchronous reset, active low
+``init_i``       in     ``bw_init_t``         Bank and stash clear after reset
+``mop_i``        in     ``bw_mop_t``          Maintenance operation broadcast
+``done_o``       out    logic [63:0]          Bank executes an operation this cycle
+``rd_ret_o``     out    ``bw_rd_ret_t``       Maintenance read return, zero when idle
+``ecc_evt_o``    out    ``bw_ecc_evt_t``      Corrected and uncorrectable bank reads
+``slot_i``       in     ``bw_slot_t``         Slot entering the unit (at ``T_LOOKUP``)
+``keys_i``       in     ``bw_keys_t``         Host and flow keys and their bucket hashes
+``em_o``         out    ``bw_em_out_t``       Host and flow results, 34 cycles later
+===============  =====  ====================  ==========================================
+
+3. Entries and keys
+===================
+
+An entry is a ``bw_em_host_t`` or ``bw_em_flow_t`` word. It consists of two
+live bits, the key fields and a ``bw_route_t``. The entry is visible in
+version v when live[v] is set, so a table update is made hitless by writing
+the new entry with only the next version's live bit and clearing the old
+entry's bit after the commit.
+
+The key fields are compared in the order in which they are packed in the
+entry. They are listed below.
+
+======  =====================================================  ======
+Table   Key fields, most significant first                     Bits
+======  =====================================================  ======
+Host    vrf, ipv6, dst                                         137
+Flow    vrf, ipv6, src, dst, sport, dport, proto               305
+======  =====================================================  ======
+
+Because the ipv6 bit is part of the key, an IPv4 address and an IPv6 address
+with the same 128-bit value never match each other.
+
+4. Lookup
+=========
+
+A table is looked up when the slot is a header and the table's key is valid.
+An invalid key reads nothing, misses and reports no error. The bucket of
+choice 0 is ``host_h0`` (``flow_h0``) masked to the low em_host_aw
+(em_flow_aw) bits, and the bucket of choice 1 is ``host_h1`` (``flow_h1``)
+masked the same way. The hashes are computed by key build.
+
+An entry hits when it is visible in the header's version, it was read without
+an uncorrectable error, and every key field equals the key. A key found in
+several places (which happens between the two writes of a move) is reported
+as one hit. When the routes of those places differ, the first in the order
+below is returned:
+
+1. choice 0, ways 0 to 3,
+2. choice 1, ways 0 to 3,
+3. stash, entries 0 to em_stash - 1.
+
+The cycles of the pipeline are counted from the cycle in which ``keys_i`` is
+valid. The work of each cycle is listed below.
+
+=========  ================================================================
+Cycle      Work
+=========  ================================================================
+0          Both choice banks accessed, or the maintenance operations bound
+           to the slot execute
+1          SECDED correction of eight bucket entries and every stash entry
+2          Key compare, low and high halves of the key in separate flops,
+           live bit of the header's version
+3          Halves joined, priority select, per-source error flags
+4 to 33    Result delay line
+34         ``em_o`` valid
+=========  ================================================================
+
+The key compare is split in two because the flow key is over 300 bits wide.
+The stash is decoded straight from its flops in cycle 1. A header and a
+maintenance write are never in the same slot, so the stash words seen in
+cycle 1 are those of cycle 0.
+
+5. Errors and maintenance
+=========================
+
+A maintenance slot with a bank's bit set in ``slot.mask`` executes that
+bank's queued operation in cycle 0, and ``done_o`` has the bank's bit set in
+the same cycle. The stash takes operations like a bank. A write replaces one
+entry (one column of a bucket row, or one stash entry). A read, scrub read or
+move read returns the corrected entry on ``rd_ret_o`` two cycles later.
+
+An uncorrectable error in any of the four entries of a bucket that a header
+read, or in any stash entry of a table it searched, sets ``em_o.err.dbe``.
+``em_o.err.bank`` names the lowest such bank. An entry with an uncorrectable
+error never hits. A correctable error is corrected and only reported on
+``ecc_evt_o``, which is valid three cycles after the access and names the
+lowest bank with an error and the address of its first erring entry.
+
+6. Verification
+===============
+
+The unit testbench ``dv/unit/em/tb_em.sv`` contains a cuckoo placer that
+inserts random host and flow keys into the two choices and the stash by
+random-walk displacement, and writes every changed entry through ``mop_i``
+with maintenance slots. Every lookup result, bank error event and read return
+is compared with a linear search of all stored entries. Its cases are listed
+below.
+
+==================  ========================================================
+Case                Content
+==================  ========================================================
+Fill                60 percent of the choice capacity, live bits in one or
+                    both versions, then random lookups and near misses
+Stash               Thirteen keys on one bucket pair
+Family              IPv4 10.0.0.1 zero-extended and IPv6 ::a00:1 in one VRF
+                    with the same buckets
+Moves               Copy and delete, with the same or a different route,
+                    into the other choice or the stash
+Updates             Live bit changes, deletes and inserts under traffic
+Invalid keys        Known keys with the valid bit clear
+ECC                 Single and double flips through the SRAM backdoor and
+                    in the stash, check-bit double flips, maintenance reads
+==================  ========================================================
