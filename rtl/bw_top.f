@@ -19,6 +19,7 @@ rtl/hdr_parse/bw_hdr_parse.sv
 rtl/key_build/bw_key_crc.sv
 rtl/key_build/bw_key_toeplitz.sv
 rtl/key_build/bw_key_build.sv
+rtl/lpm/bw_lpm_stage.sv
 rtl/lpm/bw_lpm.sv
 rtl/em/bw_em_stash.sv
 rtl/em/bw_em_table.sv

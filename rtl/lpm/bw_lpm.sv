@@ -17,15 +17,381 @@ module bw_lpm #(
   output rd_ret_t                rd_ret_o,
   output bw_pkg::bw_ecc_evt_t    ecc_evt_o,
   input  bw_pkg::bw_slot_t       slot_i,
+  // only the route key is read
+  /* verilator lint_off UNUSEDSIGNAL */
   input  keys_t                  keys_i,
+  /* verilator lint_on UNUSEDSIGNAL */
   output bw_pkg::bw_slot_t       slot_o,
   output lpm_out_t               lpm_o
 );
 
-  assign done_o = '0;
-  assign rd_ret_o = '0;
-  assign ecc_evt_o = '0;
-  assign slot_o = '0;
-  assign lpm_o = '0;
+  import bw_pkg::*;
+
+  localparam int STRIDE    = 8;
+  localparam int L0_AW     = 2 + CFG.vrf_bits + STRIDE;
+  localparam int RES_AW    = CFG.lpm_res_aw;
+  localparam int L0_W      = $bits(bw_lpm_l0_t);
+  localparam int RESULT_W  = $bits(bw_lpm_res_word_t);
+  localparam int LPM_BANKS = LPM_STAGES + 2;
+  localparam int RES_BANK  = LPM_STAGES + 1;
+
+  function automatic int node_aw(input int stage);
+    case (stage)
+      1:       return CFG.lpm_n1_aw;
+      2:       return CFG.lpm_n2_aw;
+      3:       return CFG.lpm_n3_aw;
+      default: return CFG.lpm_deep_aw;
+    endcase
+  endfunction
+
+  // ===========================================================================
+  // Bank events, indexed from BK_LPM_L0
+  // ===========================================================================
+
+  logic [LPM_BANKS-1:0]  bank_done;
+  rd_ret_t               bank_ret  [LPM_BANKS];
+  logic [LPM_BANKS-1:0]  bank_sbe;
+  logic [LPM_BANKS-1:0]  bank_dbe;
+  logic [ADDR_W-1:0]     bank_addr [LPM_BANKS];
+
+  // ===========================================================================
+  // Walk state between stages, index 0 leaves level 0
+  // ===========================================================================
+
+  bw_slot_t              walk_slot   [LPM_STAGES+1];
+  logic                  walk        [LPM_STAGES+1];
+  logic [PTR_W-1:0]      walk_addr   [LPM_STAGES+1];
+  logic                  walk_ipv6   [LPM_STAGES+1];
+  logic [127:0]          walk_dst    [LPM_STAGES+1];
+  logic                  walk_best_v [LPM_STAGES+1];
+  logic [PTR_W-1:0]      walk_best   [LPM_STAGES+1];
+  bw_err_t               walk_err    [LPM_STAGES+1];
+
+  // ===========================================================================
+  // Level 0
+  // ===========================================================================
+
+  logic                  l0_lookup;
+  logic [L0_AW-1:0]      l0_addr;
+  logic                  l0_go;
+  logic [0:0][L0_W-1:0]  l0_rdata;
+  logic [0:0]            l0_sbe;
+  logic [0:0]            l0_dbe;
+
+  assign l0_lookup = slot_i.hdr && keys_i.route_key.valid;
+  assign l0_go     = slot_i.maint && slot_i.mask[BK_LPM_L0];
+  assign l0_addr   = {slot_i.version,
+                      keys_i.route_key.ipv6,
+                      keys_i.route_key.vrf[CFG.vrf_bits-1:0],
+                      keys_i.route_key.dst[127-:STRIDE]};
+
+  bw_tbl_bank #(
+    .BANK    (int'(BK_LPM_L0)),
+    .DEPTH   (1 << L0_AW),
+    .DATA_W  (L0_W),
+    .mop_t   (mop_t),
+    .rd_ret_t(rd_ret_t)
+  ) u_l0_bank (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .init_i    (init_i),
+    .mop_i     (mop_i),
+    .mnt_go_i  (l0_go),
+    .lk_en_i   (l0_lookup),
+    .lk_addr_i (l0_addr),
+    .rdata_o   (l0_rdata),
+    .sbe_o     (l0_sbe),
+    .dbe_o     (l0_dbe),
+    .done_o    (bank_done[0]),
+    .rd_ret_o  (bank_ret[0]),
+    .err_sbe_o (bank_sbe[0]),
+    .err_dbe_o (bank_dbe[0]),
+    .err_addr_o(bank_addr[0])
+  );
+
+  // Level 0 registers
+  bw_slot_t              l0_slot_rd;
+  logic                  l0_lookup_rd;
+  logic                  l0_ipv6_rd;
+  logic [127:0]          l0_dst_rd;
+  bw_slot_t              l0_slot_dec;
+  logic                  l0_lookup_dec;
+  logic                  l0_dbe_dec;
+  logic                  l0_ipv6_dec;
+  logic [127:0]          l0_dst_dec;
+  bw_lpm_l0_t            l0_word_dec;
+  logic                  l0_ok;
+  logic                  unused_l0_sbe;
+
+  assign unused_l0_sbe = l0_sbe[0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      l0_slot_rd    <= '0;
+      l0_lookup_rd  <= 1'b0;
+      l0_slot_dec   <= '0;
+      l0_lookup_dec <= 1'b0;
+      l0_dbe_dec    <= 1'b0;
+    end else begin
+      l0_slot_rd    <= slot_i;
+      l0_lookup_rd  <= l0_lookup;
+      l0_slot_dec   <= l0_slot_rd;
+      l0_lookup_dec <= l0_lookup_rd;
+      l0_dbe_dec    <= l0_dbe[0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    l0_ipv6_rd  <= keys_i.route_key.ipv6;
+    l0_dst_rd   <= keys_i.route_key.dst;
+    l0_ipv6_dec <= l0_ipv6_rd;
+    l0_dst_dec  <= l0_dst_rd;
+    l0_word_dec <= bw_lpm_l0_t'(l0_rdata[0]);
+  end
+
+  // Level 0 decode
+  assign l0_ok          = l0_lookup_dec && !l0_dbe_dec;
+  assign walk_slot[0]   = l0_slot_dec;
+  assign walk[0]        = l0_ok && l0_word_dec.child_v;
+  assign walk_addr[0]   = l0_word_dec.child;
+  assign walk_ipv6[0]   = l0_ipv6_dec;
+  assign walk_dst[0]    = l0_dst_dec;
+  assign walk_best_v[0] = l0_ok && l0_word_dec.best_v;
+  assign walk_best[0]   = l0_word_dec.best_res;
+
+  always_comb begin
+    walk_err[0] = '0;
+    if (l0_lookup_dec && l0_dbe_dec) begin
+      walk_err[0].dbe  = 1'b1;
+      walk_err[0].bank = BK_LPM_L0;
+    end
+  end
+
+  // ===========================================================================
+  // Node stages 1 to 15
+  // ===========================================================================
+
+  for (genvar s = 1; s <= LPM_STAGES; s++) begin : g_stage
+    localparam int AW = node_aw(s);
+
+    logic unused_addr;
+
+    assign unused_addr = ^walk_addr[s-1][PTR_W-1:AW];
+
+    bw_lpm_stage #(
+      .STAGE   (s),
+      .DEPTH   (1 << AW),
+      .mop_t   (mop_t),
+      .rd_ret_t(rd_ret_t)
+    ) u_stage (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .init_i    (init_i),
+      .mop_i     (mop_i),
+      .done_o    (bank_done[s]),
+      .rd_ret_o  (bank_ret[s]),
+      .err_sbe_o (bank_sbe[s]),
+      .err_dbe_o (bank_dbe[s]),
+      .err_addr_o(bank_addr[s]),
+      .slot_i    (walk_slot[s-1]),
+      .walk_i    (walk[s-1]),
+      .addr_i    (walk_addr[s-1][AW-1:0]),
+      .ipv6_i    (walk_ipv6[s-1]),
+      .dst_i     (walk_dst[s-1]),
+      .best_v_i  (walk_best_v[s-1]),
+      .best_i    (walk_best[s-1]),
+      .err_i     (walk_err[s-1]),
+      .slot_o    (walk_slot[s]),
+      .walk_o    (walk[s]),
+      .addr_o    (walk_addr[s]),
+      .ipv6_o    (walk_ipv6[s]),
+      .dst_o     (walk_dst[s]),
+      .best_v_o  (walk_best_v[s]),
+      .best_o    (walk_best[s]),
+      .err_o     (walk_err[s])
+    );
+  end
+
+  // The last stage never has a child, and its key is spent
+  logic unused_tail;
+
+  assign unused_tail = ^{walk[LPM_STAGES],
+                         walk_addr[LPM_STAGES],
+                         walk_ipv6[LPM_STAGES],
+                         walk_dst[LPM_STAGES],
+                         walk_best[LPM_STAGES][PTR_W-1:RES_AW]};
+
+  // ===========================================================================
+  // Result array
+  // ===========================================================================
+
+  bw_slot_t              res_slot;
+  logic                  res_lookup;
+  logic                  res_go;
+  logic [0:0][RESULT_W-1:0] res_rdata;
+  logic [0:0]            res_sbe;
+  logic [0:0]            res_dbe;
+  bw_lpm_res_word_t      res_word;
+  logic                  unused_res_sbe;
+
+  assign res_slot       = walk_slot[LPM_STAGES];
+  assign res_lookup     = walk_best_v[LPM_STAGES] && !walk_err[LPM_STAGES].dbe;
+  assign res_go         = res_slot.maint && res_slot.mask[BK_LPM_RES];
+  assign res_word       = bw_lpm_res_word_t'(res_rdata[0]);
+  assign unused_res_sbe = res_sbe[0];
+
+  bw_tbl_bank #(
+    .BANK    (int'(BK_LPM_RES)),
+    .DEPTH   (1 << RES_AW),
+    .DATA_W  (RESULT_W),
+    .mop_t   (mop_t),
+    .rd_ret_t(rd_ret_t)
+  ) u_res_bank (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .init_i    (init_i),
+    .mop_i     (mop_i),
+    .mnt_go_i  (res_go),
+    .lk_en_i   (res_lookup),
+    .lk_addr_i (walk_best[LPM_STAGES][RES_AW-1:0]),
+    .rdata_o   (res_rdata),
+    .sbe_o     (res_sbe),
+    .dbe_o     (res_dbe),
+    .done_o    (bank_done[RES_BANK]),
+    .rd_ret_o  (bank_ret[RES_BANK]),
+    .err_sbe_o (bank_sbe[RES_BANK]),
+    .err_dbe_o (bank_dbe[RES_BANK]),
+    .err_addr_o(bank_addr[RES_BANK])
+  );
+
+  // Result read cycle
+  bw_slot_t              res_slot_rd;
+  logic                  res_lookup_rd;
+  bw_err_t               res_err_rd;
+  logic                  res_hit;
+  logic                  out_hit;
+  bw_route_t             out_route;
+  bw_err_t               out_err;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      res_slot_rd   <= '0;
+      res_lookup_rd <= 1'b0;
+      res_err_rd    <= '0;
+    end else begin
+      res_slot_rd   <= res_slot;
+      res_lookup_rd <= res_lookup;
+      res_err_rd    <= walk_err[LPM_STAGES];
+    end
+  end
+
+  assign res_hit = res_lookup_rd && !res_dbe[0] && res_word.valid;
+
+  // ===========================================================================
+  // Output registers
+  // ===========================================================================
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_o  <= '0;
+      out_hit <= 1'b0;
+      out_err <= '0;
+    end else begin
+      slot_o  <= res_slot_rd;
+      out_hit <= res_hit;
+      out_err <= res_err_rd;
+      if (res_lookup_rd && res_dbe[0]) begin
+        out_err.dbe  <= 1'b1;
+        out_err.bank <= BK_LPM_RES;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    out_route <= res_hit ? res_word : '0;
+  end
+
+  always_comb begin
+    lpm_o       = '0;
+    lpm_o.hit   = out_hit;
+    lpm_o.route = out_route;
+    lpm_o.err   = out_err;
+  end
+
+  // ===========================================================================
+  // Maintenance and error events
+  // ===========================================================================
+
+  bw_ecc_evt_t           evt;
+
+  assign done_o = BANKS'(bank_done) << BK_LPM_L0;
+
+  always_comb begin
+    rd_ret_o = '0;
+    for (int k = 0; k < LPM_BANKS; k++) begin
+      if (bank_ret[k].valid) begin
+        rd_ret_o = rd_ret_o | bank_ret[k];
+      end
+    end
+  end
+
+  always_comb begin
+    evt = '0;
+    for (int k = LPM_BANKS - 1; k >= 0; k--) begin
+      evt.sbe[int'(BK_LPM_L0)+k] = bank_sbe[k];
+      evt.dbe[int'(BK_LPM_L0)+k] = bank_dbe[k];
+      if (bank_sbe[k] || bank_dbe[k]) begin
+        evt.bank = BANK_W'(int'(BK_LPM_L0) + k);
+        evt.addr = bank_addr[k];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ecc_evt_o <= '0;
+    end else begin
+      ecc_evt_o <= evt;
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  logic [LPM_BANKS-1:0] ret_valid;
+
+  always_comb begin
+    for (int k = 0; k < LPM_BANKS; k++) begin
+      ret_valid[k] = bank_ret[k].valid;
+    end
+  end
+
+  property p_one_return;
+    @(posedge clk) disable iff (!rst_n) $onehot0(ret_valid);
+  endproperty
+  a_one_return : assert property (p_one_return);
+
+  property p_hit_clean;
+    @(posedge clk) disable iff (!rst_n) lpm_o.hit |-> !lpm_o.err.dbe;
+  endproperty
+  a_hit_clean : assert property (p_hit_clean);
+
+  property p_result_on_header;
+    @(posedge clk) disable iff (!rst_n) (lpm_o.hit || lpm_o.err.dbe) |-> slot_o.hdr;
+  endproperty
+  a_result_on_header : assert property (p_result_on_header);
+
+  property p_result_read_on_header;
+    @(posedge clk) disable iff (!rst_n) res_lookup |-> res_slot.hdr;
+  endproperty
+  a_result_read_on_header : assert property (p_result_read_on_header);
+
+  initial begin
+    assert (CFG.vrf_bits <= VRF_W)
+    else $fatal(1, "bw_lpm: %0d VRF bits exceed the key", CFG.vrf_bits);
+  end
+`endif
 
 endmodule
