@@ -2,6 +2,12 @@
 // bw_port_if.sv : every port of bw_top for the testbench
 // =============================================================================
 
+`timescale 1ps / 1ps
+
+// Every signal is driven or sampled by the classes through a virtual
+// interface, which lint cannot see.
+/* verilator lint_off UNDRIVEN */
+/* verilator lint_off UNUSEDSIGNAL */
 interface bw_port_if (
   input logic clk
 );
@@ -78,3 +84,5 @@ interface bw_port_if (
   longint unsigned              cycle;
 
 endinterface
+/* verilator lint_on UNUSEDSIGNAL */
+/* verilator lint_on UNDRIVEN */

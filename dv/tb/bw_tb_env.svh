@@ -674,7 +674,14 @@ class bw_env;
     end
     if (tries == 4000) return;
     head = words[0];
-    wait_cycles(16);
+
+    // the data words may still be on their way into the queue
+    for (tries = 0; tries < 50; tries++) begin
+      bit [31:0] status;
+      bit [1:0]  status_resp;
+      axil.read(12'h024, status, status_resp);
+      if (int'(status[23:16]) >= bank_beats(BANK_W'(bank))) break;
+    end
     for (int i = 0; i < bank_beats(BANK_W'(bank)); i++) begin
       axi.read_burst(16'h1000, 1, words, resp);
       data.push_back(words[0]);

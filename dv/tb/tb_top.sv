@@ -31,8 +31,9 @@ module tb_top;
   initial begin
     port.cycle = 0;
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 3_000_000;
+    // counted at the falling edge so every class reads one value per cycle
     forever begin
-      @(posedge clk);
+      @(negedge clk);
       port.cycle = port.cycle + 1;
       if (port.cycle > max_cycles) $fatal(1, "watchdog: %0d cycles without the end of the test", max_cycles);
     end

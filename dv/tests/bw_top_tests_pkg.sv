@@ -2,6 +2,14 @@
 // bw_top_tests_pkg.sv : top-level tests of bw_top
 // =============================================================================
 
+`timescale 1ps / 1ps
+
+// Test classes mix int arithmetic with packed table fields.
+/* verilator lint_off WIDTHEXPAND */
+/* verilator lint_off WIDTHTRUNC */
+/* verilator lint_off UNUSEDSIGNAL */
+/* verilator lint_off VARHIDDEN */
+/* verilator lint_off DECLFILENAME */
 package bw_top_tests_pkg;
 
   import bw_pkg::*;
@@ -314,6 +322,14 @@ package bw_top_tests_pkg;
                write_rate > 0 ? 1.0 / write_rate : 0.0, commits);
       $display("throughput: commit to drain-probe return mean %0.1f max %0d cycles",
                commits != 0 ? real'(wait_sum) / commits : 0.0, wait_max);
+      begin
+        bit [31:0] drain_wait;
+        bit [31:0] writes;
+        bit [1:0]  resp;
+        env.axil.read(12'h038, drain_wait, resp);
+        env.axil.read(12'h03C, writes, resp);
+        $display("throughput: DRAIN_WAIT %0d cycles, WRITES %0d", drain_wait, writes);
+      end
       if (ratio < 15.0 / 16.0) begin
         env.readback_errors++;
         $display("ERROR: admission ratio %0.4f below 15/16", ratio);
@@ -968,6 +984,21 @@ package bw_top_tests_pkg;
       env.axi.read_burst(16'h3000, 2, words, resp);
       expect_resp("read outside the read-back window", resp, 2'b10);
 
+      // register port: an unmapped address answers SLVERR, ID is readable
+      begin
+        bit [31:0] data;
+        env.axil.read(12'hFF0, data, resp);
+        expect_resp("register read of an unmapped address", resp, 2'b10);
+        env.axil.write(12'hFF0, 32'h1234_5678, resp);
+        expect_resp("register write of an unmapped address", resp, 2'b10);
+        env.axil.read(12'h000, data, resp);
+        expect_resp("ID register read", resp, 2'b00);
+        if (data != 32'h4257_4143) begin
+          env.readback_errors++;
+          $display("ERROR: ID register reads %h", data);
+        end
+      end
+
       // malformed commands, each followed by words that must not execute
       prof = t.profile[9];
       prof.def_qos = prof.def_qos + 3'd3;
@@ -1148,7 +1179,11 @@ package bw_top_tests_pkg;
       env.drive_idle();
       env.drain_results();
       env.axil.read(12'h000, data, resp);
-      $display("reset_first_cycle: register 0x000 reads %h (resp %0d)", data, resp);
+      $display("reset_first_cycle: ID reads %h (resp %0d)", data, resp);
+      if (data != 32'h4257_4143 || resp != 2'b00) begin
+        env.readback_errors++;
+        $display("ERROR: ID register reads %h with response %0d", data, resp);
+      end
       t = small_tables();
       env.load(t);
       traffic.t = t;
@@ -1157,3 +1192,8 @@ package bw_top_tests_pkg;
   endclass
 
 endpackage
+/* verilator lint_on DECLFILENAME */
+/* verilator lint_on VARHIDDEN */
+/* verilator lint_on UNUSEDSIGNAL */
+/* verilator lint_on WIDTHTRUNC */
+/* verilator lint_on WIDTHEXPAND */
