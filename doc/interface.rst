@@ -229,7 +229,7 @@ key equals the lookup key, family included. An invalid key misses.
 
 Bucket choice c of a key is the low bits of a CRC-32 over the key fields
 packed MSB first, {vrf, ipv6, dst} (137 bits) for the host table and {vrf,
-ipv6, src, dst, sport, dport, proto} (313 bits) for the flow table. Choice 0
+ipv6, src, dst, sport, dport, proto} (305 bits) for the flow table. Choice 0
 uses the polynomial 0x04C11DB7 and choice 1 uses 0x1EDC6F41, both with the
 register preset to 0xFFFFFFFF, no reflection and no final inversion. The
 stash is searched with both choices. A key found twice with identical routes

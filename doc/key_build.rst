@@ -182,9 +182,8 @@ partial sums.
 
 host_h0 and host_h1 are the low 16 bits of ``crc32_bits`` of ``bw_pkg`` over
 {vrf, ipv6, dst} (137 bits), with polynomial CRC_POLY_H0 and CRC_POLY_H1 and
-preset CRC_INIT. flow_h0 and flow_h1 use n = 313 over {vrf, ipv6, src, dst,
-sport, dport, proto}. These fields are 305 bits, so the register first
-shifts in eight zero bits. The fields are the key fields, whether the key is
+preset CRC_INIT. flow_h0 and flow_h1 use n = 305 over {vrf, ipv6, src, dst,
+sport, dport, proto}. The fields are the key fields, whether the key is
 valid or not. The EM unit masks the hashes to its bucket count.
 
 Each CRC output bit is a fixed XOR of input bits plus a constant from the

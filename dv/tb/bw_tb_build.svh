@@ -622,8 +622,8 @@ class bw_builder;
   static function bit [31:0] flow_crc(bit [31:0] poly, bw_em_flow_t f);
     logic [511:0] bits;
     bits = '0;
-    bits[312:0] = {f.vrf, f.ipv6, f.src, f.dst, f.sport, f.dport, f.proto};
-    return crc32_bits(poly, CRC_INIT, bits, 313);
+    bits[304:0] = {f.vrf, f.ipv6, f.src, f.dst, f.sport, f.dport, f.proto};
+    return crc32_bits(poly, CRC_INIT, bits, 305);
   endfunction
 
   // place every entry of the next version with its live bit set, keeping

@@ -192,8 +192,9 @@ module bw_tbl_bank #(
   rd_ret_t ret_q;
   logic    ret_valid_q;
 
+  // idle returns are zero so that a unit can OR its banks together
   always_comb begin
-    rd_ret_o       = ret_q;
+    rd_ret_o       = ret_valid_q ? ret_q : '0;
     rd_ret_o.valid = ret_valid_q;
   end
 

@@ -33,9 +33,7 @@ module bw_key_build #(
   localparam int CHUNK = 64;
   localparam int HOST_BITS = 137;
 
-  // The flow fields take 305 bits but the bucket hash is defined over 313,
-  // so the CRC register shifts in eight zero bits first.
-  localparam int FLOW_BITS = 313;
+  localparam int FLOW_BITS = 305;
   localparam int RSS_BITS = 288;
   localparam int RSS_KEY_W = RSS_BITS + HASH_W - 1;
   localparam logic [7:0] PROTO_TCP = 8'd6;

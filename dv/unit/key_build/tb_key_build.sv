@@ -251,9 +251,8 @@ module tb_key_build;
       crc       = crc_model(CRC_POLY_H1, stream);
       k.host_h1 = crc[EM_HASH_W-1:0];
 
-      // flow key {vrf, ipv6, src, dst, sport, dport, proto} as 313 bits
+      // flow key {vrf, ipv6, src, dst, sport, dport, proto}
       stream.delete();
-      push_bits(stream, 128'(0), 8);
       push_bits(stream, 128'(prof.vrf), 8);
       push_bits(stream, 128'(f.ipv6), 1);
       push_bits(stream, f.src, 128);
