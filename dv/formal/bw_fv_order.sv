@@ -20,7 +20,7 @@ module bw_fv_order #(
   output logic                       s_ready,
   output logic                       m_valid,
   output logic                       res_out,
-  output logic [           OUT_W-1:0] outstanding
+  output logic [          OUT_W-1:0] outstanding
 );
 
   import bw_pkg::*;
@@ -46,17 +46,17 @@ module bw_fv_order #(
   // Admission
   // ===========================================================================
 
-  logic                 credit_ret;
-  logic                 mslot_grant;
-  logic                 hdr_admit;
-  logic                 hdr_version;
-  logic [  BANKS-1:0]   mslot_mask;
-  tag_t                 admit_tag;
-  bw_slot_t             adm_slot;
-  tag_t                 adm_tag;
-  logic [EPOCH_W-1:0]   adm_epoch;
-  logic [  SEQ_W-1:0]   admitted;
-  logic [  SEQ_W-1:0]   returned;
+  logic                   credit_ret;
+  logic                   mslot_grant;
+  logic                   hdr_admit;
+  logic                   hdr_version;
+  logic     [  BANKS-1:0] mslot_mask;
+  tag_t                   admit_tag;
+  bw_slot_t               adm_slot;
+  tag_t                   adm_tag;
+  logic     [EPOCH_W-1:0] adm_epoch;
+  logic     [  SEQ_W-1:0] admitted;
+  logic     [  SEQ_W-1:0] returned;
 
   assign mslot_mask    = {{(BANKS - 1) {1'b0}}, mslot_bank};
   assign admit_tag.seq = admitted;
@@ -182,8 +182,7 @@ module bw_fv_order #(
   assert property (@(posedge clk) !rst_n || (outstanding <= OUT_W'(DEPTH)));
 
   a_credit_balance :
-  assert property (@(posedge clk)
-      !rst_n || (32'(u_admit.credits) + 32'(outstanding) == DEPTH));
+  assert property (@(posedge clk) !rst_n || (32'(u_admit.credits) + 32'(outstanding) == DEPTH));
 
   a_stable :
   assert property (@(posedge clk) !rst_n || !held || (m_valid && (m_tag == held_tag)));
@@ -244,14 +243,17 @@ module bw_fv_order #(
   assert property (p_outstanding_bound);
 
   property p_credit_balance;
-    @(posedge clk) disable iff (!rst_n)
-      hdr_admit && !credit_ret |=> u_admit.credits == $past(u_admit.credits) - 1'b1;
+    @(posedge clk) disable iff (!rst_n) hdr_admit && !credit_ret |=> u_admit.credits == $past(
+      u_admit.credits
+    ) - 1'b1;
   endproperty
   s_credit_balance :
   assert property (p_credit_balance);
 
   property p_stable;
-    @(posedge clk) disable iff (!rst_n) m_valid && !m_ready |=> m_valid && $stable(m_tag);
+    @(posedge clk) disable iff (!rst_n) m_valid && !m_ready |=> m_valid && $stable(
+      m_tag
+    );
   endproperty
   s_stable :
   assert property (p_stable);

@@ -15,6 +15,8 @@ LIMIT=${FORMAL_TIME_LIMIT:-300}
 PROOFS=(
   "order.sby prove"
   "order.sby cover"
+  "version.sby prove"
+  "version.sby cover"
 )
 
 mkdir -p "$BUILD"

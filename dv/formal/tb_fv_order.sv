@@ -16,7 +16,7 @@ module tb_fv_order;
   // Harness
   // ===========================================================================
 
-  logic               clk = 1'b0;
+  logic               clk;
   logic               rst_n = 1'b0;
   logic               s_valid;
   logic               init_done;
@@ -30,7 +30,10 @@ module tb_fv_order;
   logic               res_out;
   logic [  OUT_W-1:0] outstanding;
 
-  always #5 clk = ~clk;
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
 
   bw_fv_order #(
     .DEPTH   (DEPTH),
@@ -145,7 +148,8 @@ module tb_fv_order;
     enable_pct = 100;
     ready_pct  = 0;
     run(PIPE_LAT + 3 * DEPTH);
-    if (admitted - returned != DEPTH) fail($sformatf("%0d in flight with the sink stalled", admitted - returned));
+    if (admitted - returned != DEPTH)
+      fail($sformatf("%0d in flight with the sink stalled", admitted - returned));
     ready_pct = 100;
     run(200);
   endtask
