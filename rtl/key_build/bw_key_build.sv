@@ -168,7 +168,7 @@ module bw_key_build #(
   assign unused_profile_sbe = profile_sbe[0];
 
   bw_tbl_bank #(
-      .BANK    (BK_PROFILE),
+      .BANK    (int'(BK_PROFILE)),
       .DEPTH   (PROFILE_ROWS),
       .DATA_W  ($bits(bw_profile_t)),
       .mop_t   (mop_t),
@@ -457,7 +457,7 @@ module bw_key_build #(
   assign unused_vrf_sbe = vrf_sbe[0];
 
   bw_tbl_bank #(
-      .BANK    (BK_VRF),
+      .BANK    (int'(BK_VRF)),
       .DEPTH   (VRF_ROWS),
       .DATA_W  ($bits(bw_vrf_word_t)),
       .mop_t   (mop_t),

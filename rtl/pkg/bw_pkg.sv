@@ -167,7 +167,6 @@ package bw_pkg;
   localparam int T_FINAL  = T_ECMP + LAT_ECMP;
   localparam int T_BUCKET = T_LOOKUP + LAT_ACL_WALK;
   localparam int T_ACL_DONE = T_BUCKET + LAT_ACL_BUCKET;
-  localparam int T_RESULT = T_FINAL + LAT_FINAL;
 
   // ===========================================================================
   // Table banks

@@ -608,7 +608,7 @@ module bw_top #(
   a_one_read_return : assert property (p_one_read_return);
 
   property p_result_needs_header;
-    @(posedge clk) disable iff (!rst_sync_n) res_valid |-> ecmp_slot.hdr;
+    @(posedge clk) disable iff (!rst_sync_n) res_valid == $past(ecmp_slot.hdr, LAT_FINAL);
   endproperty
   a_result_needs_header : assert property (p_result_needs_header);
 `endif
