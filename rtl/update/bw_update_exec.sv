@@ -429,6 +429,7 @@ module bw_update_exec #(
   logic [WORD_BEATS-1:0][CMD_W-1:0] rb_data;
   logic [RB_IDX_W-1:0]          rb_left;
   logic [RB_IDX_W-1:0]          rb_index;
+  logic [RB_NEED_W-1:0]         rd_words;
   logic                         ret_read;
   logic                         ret_other;
   logic                         read_push;
@@ -450,12 +451,19 @@ module bw_update_exec #(
       end
 
       if (ret_read) begin
-        rb_left  <= RB_IDX_W'(rb_need);
+        rb_left  <= RB_IDX_W'(rd_words);
         rb_index <= '0;
       end else if (rb_left != '0) begin
         rb_left  <= rb_left - RB_IDX_W'(1);
         rb_index <= rb_index + RB_IDX_W'(1);
       end
+    end
+  end
+
+  // The command moves on at the bind, so the word count of its read is kept
+  always_ff @(posedge clk) begin
+    if (cmd_push && cmd_kind == MOP_READ) begin
+      rd_words <= rb_need;
     end
   end
 
@@ -469,7 +477,7 @@ module bw_update_exec #(
       rb_head_word[125] <= rd_ret_i.dbe;
       rb_head_word[119:114] <= rd_ret_i.bank;
       rb_head_word[111:92]  <= rd_ret_i.addr;
-      rb_head_word[91:88]   <= 4'(rb_need - RB_NEED_W'(1));
+      rb_head_word[91:88]   <= 4'(rd_words - RB_NEED_W'(1));
       rb_data <= rd_ret_i.data;
     end
   end
