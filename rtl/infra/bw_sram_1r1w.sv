@@ -17,6 +17,7 @@ module bw_sram_1r1w #(
   input  logic [WIDTH-1:0] wdata
 );
 
+`ifndef BW_MACROS
   logic [WIDTH-1:0] mem [DEPTH];
 
   always_ff @(posedge clk) begin
@@ -36,6 +37,110 @@ module bw_sram_1r1w #(
       rdata <= mem[raddr];
     end
   end
+
+`else
+  // ===========================================================================
+  // Macro mapping
+  // ===========================================================================
+
+  // Arrays up to FLOP_BITS stay in flops. Larger ones are tiled onto register
+  // file macros, the shallowest that holds the depth or 128 deep otherwise.
+  localparam int FLOP_BITS = 4096;
+  localparam int MACRO_DEPTH = (DEPTH > 64) ? 128 : (DEPTH > 32) ? 64 : 32;
+  localparam int MACRO_W = (MACRO_DEPTH == 32) ? 46 : 64;
+  localparam int MACRO_AW = $clog2(MACRO_DEPTH);
+  localparam int ROW_TILES = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
+  localparam int COL_TILES = (WIDTH + MACRO_W - 1) / MACRO_W;
+  localparam int SEL_W = (ROW_TILES > 1) ? $clog2(ROW_TILES) : 1;
+
+  if (DEPTH * WIDTH <= FLOP_BITS) begin : g_flops
+    logic [WIDTH-1:0] mem[DEPTH];
+
+    always_ff @(posedge clk) begin
+      if (we) begin
+        mem[waddr] <= wdata;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (re) begin
+        rdata <= mem[raddr];
+      end
+    end
+  end else begin : g_macros
+    logic [            SEL_W-1:0]                        rd_sel;
+    logic [            SEL_W-1:0]                        rd_sel_q;
+    logic [            SEL_W-1:0]                        wr_sel;
+    logic [COL_TILES*MACRO_W-1:0]                        wide_wdata;
+    logic [        ROW_TILES-1:0][COL_TILES*MACRO_W-1:0] tile_rdata;
+
+    if (ROW_TILES > 1) begin : g_sel
+      assign rd_sel = raddr[AW-1:MACRO_AW];
+      assign wr_sel = waddr[AW-1:MACRO_AW];
+    end else begin : g_one
+      assign rd_sel = '0;
+      assign wr_sel = '0;
+    end
+
+    assign wide_wdata = (COL_TILES * MACRO_W)'(wdata);
+
+    always_ff @(posedge clk) begin
+      if (re) begin
+        rd_sel_q <= rd_sel;
+      end
+    end
+
+    assign rdata = tile_rdata[rd_sel_q][WIDTH-1:0];
+
+    for (genvar t = 0; t < ROW_TILES; t++) begin : g_row
+      logic ren;
+      logic wen;
+
+      assign ren = re && rd_sel == SEL_W'(t);
+      assign wen = we && wr_sel == SEL_W'(t);
+
+      for (genvar k = 0; k < COL_TILES; k++) begin : g_tile
+        if (MACRO_DEPTH == 128) begin : g_128
+          fakeregfile_128x64 u_macro (
+            .rclk     (clk),
+            .ren_in   (ren),
+            .raddr_in (MACRO_AW'(raddr)),
+            .rdata_out(tile_rdata[t][k*MACRO_W+:MACRO_W]),
+            .wclk     (clk),
+            .wen_in   (wen),
+            .waddr_in (MACRO_AW'(waddr)),
+            .wdata_in (wide_wdata[k*MACRO_W+:MACRO_W]),
+            .wmask_in ({MACRO_W{1'b1}})
+          );
+        end else if (MACRO_DEPTH == 64) begin : g_64
+          fakeregfile_64x64 u_macro (
+            .rclk     (clk),
+            .ren_in   (ren),
+            .raddr_in (MACRO_AW'(raddr)),
+            .rdata_out(tile_rdata[t][k*MACRO_W+:MACRO_W]),
+            .wclk     (clk),
+            .wen_in   (wen),
+            .waddr_in (MACRO_AW'(waddr)),
+            .wdata_in (wide_wdata[k*MACRO_W+:MACRO_W]),
+            .wmask_in ({MACRO_W{1'b1}})
+          );
+        end else begin : g_32
+          fakeregfile_32x46 u_macro (
+            .rclk     (clk),
+            .ren_in   (ren),
+            .raddr_in (MACRO_AW'(raddr)),
+            .rdata_out(tile_rdata[t][k*MACRO_W+:MACRO_W]),
+            .wclk     (clk),
+            .wen_in   (wen),
+            .waddr_in (MACRO_AW'(waddr)),
+            .wdata_in (wide_wdata[k*MACRO_W+:MACRO_W]),
+            .wmask_in ({MACRO_W{1'b1}})
+          );
+        end
+      end
+    end
+  end
+`endif
 
   // ===========================================================================
   // Assertions

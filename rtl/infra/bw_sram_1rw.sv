@@ -23,6 +23,7 @@ module bw_sram_1rw #(
   input  logic [ROW_W-1:0]      clear_row
 );
 
+`ifndef BW_MACROS
   logic [WIDTH-1:0] mem [DEPTH];
 
   // Array and read register
@@ -52,6 +53,133 @@ module bw_sram_1rw #(
       rdata <= mem[addr];
     end
   end
+
+`else
+  // ===========================================================================
+  // Macro mapping
+  // ===========================================================================
+
+  // Arrays up to FLOP_BITS stay in flops. Larger ones are tiled onto 256-deep
+  // one-port macros, and every macro lies inside one column so that a column
+  // write touches only its own macros.
+  localparam int FLOP_BITS = 4096;
+  localparam int MACRO_DEPTH = 256;
+  localparam int MACRO_AW = 8;
+  localparam int MACRO_W = (COL_W <= 32) ? 32 : (COL_W <= 64) ? 64 : (COL_W <= 128) ? 128 : 256;
+  localparam int COL_TILES = (COL_W + MACRO_W - 1) / MACRO_W;
+  localparam int SEL_W = (TILES > 1) ? $clog2(TILES) : 1;
+
+  if (DEPTH * WIDTH <= FLOP_BITS) begin : g_flops
+    logic [WIDTH-1:0] mem[DEPTH];
+
+    always_ff @(posedge clk) begin
+      if (clear) begin
+        for (int t = 0; t < TILES; t++) begin
+          if (t * TILE_DEPTH + int'(clear_row) < DEPTH) begin
+            mem[t*TILE_DEPTH+int'(clear_row)] <= '0;
+          end
+        end
+      end else if (en) begin
+        for (int c = 0; c < COLS; c++) begin
+          if (we[c]) begin
+            mem[addr][c*COL_W+:COL_W] <= wdata[c*COL_W+:COL_W];
+          end
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (en && !clear) begin
+        rdata <= mem[addr];
+      end
+    end
+  end else begin : g_macros
+    logic [   SEL_W-1:0]            tile_sel;
+    logic [   SEL_W-1:0]            tile_sel_q;
+    logic [MACRO_AW-1:0]            macro_addr;
+    logic [   TILES-1:0][WIDTH-1:0] tile_rdata;
+
+    if (TILES > 1) begin : g_sel
+      assign tile_sel = addr[AW-1:MACRO_AW];
+    end else begin : g_one
+      assign tile_sel = '0;
+    end
+
+    assign macro_addr = clear ? MACRO_AW'(clear_row) : MACRO_AW'(addr);
+
+    always_ff @(posedge clk) begin
+      if (en && !clear) begin
+        tile_sel_q <= tile_sel;
+      end
+    end
+
+    assign rdata = tile_rdata[tile_sel_q];
+
+    for (genvar t = 0; t < TILES; t++) begin : g_row
+      for (genvar c = 0; c < COLS; c++) begin : g_col
+        logic [COL_TILES*MACRO_W-1:0] col_wdata;
+        // the last macro of a column can have unused bits past the column
+        /* verilator lint_off UNUSEDSIGNAL */
+        logic [COL_TILES*MACRO_W-1:0] col_rdata;
+        /* verilator lint_on UNUSEDSIGNAL */
+        logic                         ce;
+        logic                         write;
+
+        assign ce                            = clear || (en && tile_sel == SEL_W'(t));
+        assign write                         = clear || (en && we[c] && tile_sel == SEL_W'(t));
+        assign col_wdata                     = clear ? '0 : (COL_TILES * MACRO_W)'(wdata[c*COL_W+:COL_W]);
+
+        assign tile_rdata[t][c*COL_W+:COL_W] = col_rdata[COL_W-1:0];
+
+        for (genvar k = 0; k < COL_TILES; k++) begin : g_tile
+          if (MACRO_W == 256) begin : g_256
+            fakeram7_256x256 u_macro (
+              .clk    (clk),
+              .ce_in  (ce),
+              .we_in  (write),
+              .addr_in(macro_addr),
+              .wd_in  (col_wdata[k*MACRO_W+:MACRO_W]),
+              .rd_out (col_rdata[k*MACRO_W+:MACRO_W])
+            );
+          end else if (MACRO_W == 128) begin : g_128
+            fakeram_256x128 u_macro (
+              .clk    (clk),
+              .ce_in  (ce),
+              .we_in  (write),
+              .addr_in(macro_addr),
+              .wd_in  (col_wdata[k*MACRO_W+:MACRO_W]),
+              .rd_out (col_rdata[k*MACRO_W+:MACRO_W])
+            );
+          end else if (MACRO_W == 64) begin : g_64
+            fakeram_256x64 u_macro (
+              .clk    (clk),
+              .ce_in  (ce),
+              .we_in  (write),
+              .addr_in(macro_addr),
+              .wd_in  (col_wdata[k*MACRO_W+:MACRO_W]),
+              .rd_out (col_rdata[k*MACRO_W+:MACRO_W])
+            );
+          end else begin : g_32
+            fakeram7_256x32 u_macro (
+              .clk    (clk),
+              .ce_in  (ce),
+              .we_in  (write),
+              .addr_in(macro_addr),
+              .wd_in  (col_wdata[k*MACRO_W+:MACRO_W]),
+              .rd_out (col_rdata[k*MACRO_W+:MACRO_W])
+            );
+          end
+        end
+      end
+    end
+
+    // The macros clear one row per tile, so tiles must match the macro depth
+    initial begin
+      assert (TILE_DEPTH == MACRO_DEPTH)
+      else $fatal(1, "bw_sram_1rw: tile depth %0d is not the macro depth", TILE_DEPTH);
+    end
+  end
+`endif
 
   // ===========================================================================
   // Assertions

@@ -1,0 +1,158 @@
+.. ============================================================================
+.. ecc.rst : Bilgewater-ACL ECC unit
+.. ============================================================================
+
+=========================
+Bilgewater-ACL ECC Unit
+=========================
+
+1. Design
+=========
+
+Every table word is stored with SECDED check bits (an extended Hamming code)
+and corrected on the read path of its bank. The ECC unit ``bw_ecc`` holds what
+is shared between the banks. It clears every table after reset, scrubs every
+word in the background and keeps error counts and a log of failing words. It
+contains three parts:
+
+* the initialization sweep in ``bw_ecc``,
+* the scrubber ``bw_ecc_scrub``,
+* the error counters and log ``bw_ecc_log``.
+
+2. Ports
+========
+
+The ports of ``bw_ecc`` are listed below. All are synchronous to ``clk``.
+
+===================  =====  =========================================================
+Port                 Dir    Description
+===================  =====  =========================================================
+init_o               out    Initialization active and the row being cleared
+init_done_o          out    Initialization complete, high until the next reset
+scrub_en_i           in     Scrubber enable (CTRL.scrub_en)
+scrub_rd_o           out    Scrub read request, held until acknowledged
+scrub_rd_ack_i       in     The update unit took the read
+scrub_ret_i          in     Return of the scrub read with its sbe and dbe flags
+scrub_wb_o           out    Write-back of a corrected word, held until answered
+scrub_wb_ack_i       in     The write-back was bound to a slot
+scrub_wb_cancel_i    in     The write-back was dropped because software wrote the word
+evt_i                in     Error events of the six table units
+log_pop_i            in     Remove the oldest log entry
+count_sel_i          in     Bank whose counts appear on count_o
+count_o              out    {dbe count, sbe count} of the selected bank
+status_o             out    Log head, log level, overflow flag and scrub passes
+irq_o                out    One-cycle pulses for sbe, dbe and scrub_fixed
+===================  =====  =========================================================
+
+3. Initialization
+=================
+
+After reset every bank clears all of its macros in parallel. ``init_o.active``
+is high from reset, and ``init_o.row`` counts from 0 to 255, one row per
+cycle. Each bank writes the all-zero word with valid check bits to that row of
+every macro. The all-zero data word has all-zero check bits, so the cleared
+word decodes without error.
+
+Initialization lasts 256 cycles after the release of reset at every
+configuration, because its length is set by the macro depth
+(``TILE_DEPTH``). ``init_done_o`` rises in the cycle after the last row and
+stays high until the next reset. Admission and maintenance slots wait for
+it.
+
+4. Scrubber
+===========
+
+4.1 Operation
+-------------
+
+While ``scrub_en_i`` and ``init_done_o`` are high, the scrubber walks every
+address of every bank that the configuration contains, in bank order and
+then address order. It keeps one read outstanding. A read is requested on
+``scrub_rd_o`` and held until ``scrub_rd_ack_i``, and the scrubber then waits
+for ``scrub_ret_i``. A clean word or an uncorrectable word moves the walk on.
+A correctable word is written back corrected through ``scrub_wb_o``, held
+until ``scrub_wb_ack_i`` or ``scrub_wb_cancel_i``. A cancelled write-back is
+dropped, and the word is read again on the next pass. After the last address
+of the last bank, ``status_o.scrub_passes`` increments and the walk restarts
+at the first bank.
+
+Errors found by scrub reads are counted and logged through the error events of
+the banks like any other read, so an uncorrectable word is only logged.
+Clearing ``scrub_en_i`` stops the walk after the outstanding request completes,
+and setting it again resumes at the next address.
+
+4.2 Bank depths
+---------------
+
+The depth of each bank, in operation addresses, is given below. A bank with
+depth zero is absent and is skipped. The function ``bank_depth`` in
+``bw_ecc_scrub`` holds the same table.
+
+==================  ===========  ==============================================
+Bank                Ids          Depth
+==================  ===========  ==============================================
+PROFILE             0            2 x ports
+VRF                 1            2 x 2^vrf_bits
+LPM_L0              2            2^(2 + vrf_bits + 8)
+LPM node 1 to 3     3 to 5       2^lpm_n1_aw, 2^lpm_n2_aw, 2^lpm_n3_aw
+LPM node 4 to 15    6 to 17      2^lpm_deep_aw
+LPM_RES             18           2^lpm_res_aw
+EM host choice      19, 20       4 x 2^em_host_aw (address {bucket, way})
+EM flow choice      21, 22       4 x 2^em_flow_aw (address {bucket, way})
+EM stashes          23, 24       em_stash
+ACL_ROOT            25           2 x acl_tables
+ACL node            26 to 33     2^acl_node_aw
+ACL hash            34 to 41     2^acl_hash_aw
+ACL leaf            42 to 49     2^acl_leaf_aw
+ECMP stage s        50 + s       2 x ecmp_groups for s below ceil(ecmp_members / 8), else 0
+==================  ===========  ==============================================
+
+The words in one pass are listed below for the shipped builds.
+
+==============  ================
+Build           Words per pass
+==============  ================
+BW_CFG_MIN      322,216
+BW_CFG_DEFAULT  578,216
+BW_CFG_MAX      1,024,680
+==============  ================
+
+5. Error counters and log
+=========================
+
+5.1 Counters
+------------
+
+Each of the six table units reports one event per cycle on ``evt_i``, with a
+correctable mask and an uncorrectable mask (one bit per bank) and the address
+of its lowest erring bank. Every bank has a 16-bit correctable count and a
+16-bit uncorrectable count, which saturate at 65,535 and are cleared by reset
+only. A bank reports at most one event per cycle, so errors in several
+columns of one read count once.
+
+5.2 Log
+-------
+
+The log holds up to 16 entries of {dbe, bank, address}, oldest first. One
+entry can enter per cycle. It is taken from the lowest-numbered source with
+an error in that cycle and names that source's lowest erring bank. The other
+banks of that source and every other source reporting in the same cycle are
+counted but not logged.
+
+The log remembers the last 8 {bank, address} pairs that entered it. An error
+at a remembered pair is counted and not logged again, which keeps one failing
+word from filling the log. Only the pair is compared, so a word first logged
+as correctable is not logged again when it becomes uncorrectable. Its
+uncorrectable count and interrupt still show the change.
+
+An entry that finds the log full is lost and sets ``status_o.overflow``,
+which stays set until the next pop. A lost entry is not remembered, so the
+next error at the same word is offered to the log again.
+
+5.3 Interrupt pulses
+--------------------
+
+``irq_o.sbe`` and ``irq_o.dbe`` pulse three cycles after a cycle with any
+correctable or uncorrectable event. ``irq_o.scrub_fixed`` pulses two cycles
+after an acknowledged write-back. The register block turns the pulses into
+sticky interrupt causes.

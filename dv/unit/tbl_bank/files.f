@@ -1,0 +1,8 @@
+rtl/pkg/bw_pkg.sv
+rtl/infra/bw_sim_pkg.sv
+rtl/infra/bw_sram_1rw.sv
+rtl/infra/bw_fifo.sv
+rtl/ecc/bw_secded_enc.sv
+rtl/ecc/bw_secded_dec.sv
+rtl/ecc/bw_tbl_bank.sv
+dv/unit/tbl_bank/tb_tbl_bank.sv

@@ -1,0 +1,382 @@
+// =============================================================================
+// tb_tbl_bank.sv : table bank testbench
+// =============================================================================
+
+module tb_tbl_bank;
+
+  import bw_pkg::*;
+
+`ifdef TB_COLS4
+  localparam int COLS = 4;
+  localparam int DEPTH = 64;
+  localparam int DATA_W = 30;
+`else
+  localparam int COLS = 1;
+  localparam int DEPTH = 600;
+  localparam int DATA_W = 40;
+`endif
+
+  localparam int BANK = 21;
+  localparam int AW = $clog2(DEPTH);
+  localparam int CB = (COLS > 1) ? $clog2(COLS) : 0;
+  localparam int CODE_W = secded_w(DATA_W);
+  localparam int WORDS = DEPTH * COLS;
+  localparam int WATCHDOG = 400000;
+
+  // ===========================================================================
+  // Device under test
+  // ===========================================================================
+
+  logic                                clk = 1'b0;
+  logic                                rst_n = 1'b0;
+  bw_init_t                            init;
+  bw_mop_t                             mop;
+  logic                                mnt_go;
+  logic                                lk_en;
+  logic       [    AW-1:0]             lk_addr;
+  logic       [  COLS-1:0][DATA_W-1:0] rdata;
+  logic       [  COLS-1:0]             sbe;
+  logic       [  COLS-1:0]             dbe;
+  logic                                done;
+  bw_rd_ret_t                          rd_ret;
+  logic                                err_sbe;
+  logic                                err_dbe;
+  logic       [ADDR_W-1:0]             err_addr;
+
+  always #5 clk = ~clk;
+
+  bw_tbl_bank #(
+    .BANK  (BANK),
+    .DEPTH (DEPTH),
+    .DATA_W(DATA_W),
+    .COLS  (COLS)
+  ) dut (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .init_i    (init),
+    .mop_i     (mop),
+    .mnt_go_i  (mnt_go),
+    .lk_en_i   (lk_en),
+    .lk_addr_i (lk_addr),
+    .rdata_o   (rdata),
+    .sbe_o     (sbe),
+    .dbe_o     (dbe),
+    .done_o    (done),
+    .rd_ret_o  (rd_ret),
+    .err_sbe_o (err_sbe),
+    .err_dbe_o (err_dbe),
+    .err_addr_o(err_addr)
+  );
+
+  // ===========================================================================
+  // Reference model
+  // ===========================================================================
+
+  typedef struct {
+    int                kind;
+    int                addr;
+    bit                poison;
+    logic [DATA_W-1:0] data;
+    int                seen_damage;  // word state when a read executes
+    logic [DATA_W-1:0] seen_data;
+  } op_t;
+
+  // damage per word: 0 none, 1 correctable, 2 uncorrectable
+  logic [DATA_W-1:0] model        [WORDS];
+  int                damage       [WORDS];
+  op_t               queue        [    $];
+  int                cycle;
+  int                errors;
+  int                lookups;
+  int                reads;
+  int                writes;
+  int                sbe_seen;
+  int                dbe_seen;
+
+  // expectations for the cycle after an access and the cycle after that
+  bit                look_pending;
+  int                look_row;
+  bit                read_pending;
+  op_t               read_op;
+  bit                ret_due;
+  op_t               ret_op;
+  bit                err_due;
+  bit                err_due_sbe;
+  bit                err_due_dbe;
+  int                err_due_addr;
+
+  always @(negedge clk) cycle <= cycle + 1;
+
+  task automatic fail(input string msg);
+    errors++;
+    $error("cycle %0d: %s", cycle, msg);
+  endtask
+
+  function automatic logic [DATA_W-1:0] random_word();
+    logic [DATA_W+31:0] wide;
+    for (int i = 0; i < DATA_W; i += 32) wide[i+:32] = $urandom();
+    return wide[DATA_W-1:0];
+  endfunction
+
+  function automatic int word_of(input int row, input int col);
+    return row * COLS + col;
+  endfunction
+
+  // ===========================================================================
+  // Cycle driver
+  // ===========================================================================
+
+  task automatic idle_inputs();
+    mop     = '0;
+    mnt_go  = 1'b0;
+    lk_en   = 1'b0;
+    lk_addr = '0;
+  endtask
+
+  // Checks outputs for the accesses of earlier cycles, then drives this one
+  task automatic step(input int push_pct, input int go_pct, input int look_pct, input int read_pct,
+                      input int other_pct);
+    op_t go_op;
+
+    @(negedge clk);
+    #1;
+
+    // read data of last cycle's access
+    if (look_pending) begin
+      for (int c = 0; c < COLS; c++) begin
+        int w;
+        w = word_of(look_row, c);
+        if (damage[w] == 2) begin
+          if (!dbe[c]) fail($sformatf("row %0d col %0d: uncorrectable word not flagged", look_row, c));
+        end else begin
+          if (rdata[c] !== model[w])
+            fail($sformatf("row %0d col %0d read %h, want %h", look_row, c, rdata[c], model[w]));
+          if (sbe[c] !== (damage[w] == 1)) fail($sformatf("row %0d col %0d sbe %b", look_row, c, sbe[c]));
+          if (dbe[c]) fail($sformatf("row %0d col %0d: false uncorrectable", look_row, c));
+        end
+      end
+    end
+
+    // read return and error event, two cycles after their access
+    if (rd_ret.valid !== ret_due) fail($sformatf("read return valid %b, want %b", rd_ret.valid, ret_due));
+    if (ret_due && rd_ret.valid) begin
+      int w;
+      w = ret_op.addr;
+      if (int'(rd_ret.bank) != BANK || int'(rd_ret.addr) != ret_op.addr || int'(rd_ret.kind) != ret_op.kind) begin
+        fail("read return names the wrong operation");
+      end
+      if (rd_ret.dbe !== (ret_op.seen_damage == 2) || rd_ret.sbe !== (ret_op.seen_damage == 1)) begin
+        fail("read return flags wrong");
+      end
+      if (ret_op.seen_damage != 2 && rd_ret.data[DATA_W-1:0] !== ret_op.seen_data) begin
+        fail($sformatf("read return of word %0d: %h, want %h", w, rd_ret.data[DATA_W-1:0], ret_op.seen_data));
+      end
+    end
+    if (err_sbe !== (err_due && err_due_sbe) || err_dbe !== (err_due && err_due_dbe)) begin
+      fail($sformatf("error event %b%b, want %b%b", err_sbe, err_dbe, err_due && err_due_sbe, err_due && err_due_dbe));
+    end
+    if (err_due && (err_due_sbe || err_due_dbe) && int'(err_addr) != err_due_addr) begin
+      fail($sformatf("error address %0d, want %0d", err_addr, err_due_addr));
+    end
+
+    // shift the expectations
+    ret_due     = read_pending;
+    ret_op      = read_op;
+    err_due     = look_pending || read_pending;
+    err_due_sbe = 1'b0;
+    err_due_dbe = 1'b0;
+    if (read_pending) begin
+      err_due_sbe  = (read_op.seen_damage == 1);
+      err_due_dbe  = (read_op.seen_damage == 2);
+      err_due_addr = read_op.addr;
+    end else if (look_pending) begin
+      for (int c = COLS - 1; c >= 0; c--) begin
+        int w;
+        w = word_of(look_row, c);
+        if (damage[w] == 1) err_due_sbe = 1'b1;
+        if (damage[w] == 2) err_due_dbe = 1'b1;
+      end
+      for (int c = COLS - 1; c >= 0; c--) begin
+        if (damage[word_of(look_row, c)] != 0) err_due_addr = (look_row << CB) | c;
+      end
+    end
+    look_pending = 1'b0;
+    read_pending = 1'b0;
+
+    // drive this cycle
+    idle_inputs();
+    if (queue.size() < MOP_FIFO_DEPTH && $urandom_range(99) < push_pct) begin
+      op_t op;
+      op.kind    = ($urandom_range(99) < read_pct) ? MOP_READ : MOP_WRITE;
+      op.addr    = $urandom_range(WORDS - 1);
+      op.poison  = ($urandom_range(19) == 0);
+      op.data    = random_word();
+      mop.valid  = 1'b1;
+      mop.kind   = 2'(op.kind);
+      mop.bank   = BANK_W'(BANK);
+      mop.addr   = ADDR_W'(op.addr);
+      mop.poison = op.poison;
+      mop.data   = WORD_W'(op.data);
+      queue.push_back(op);
+    end else if ($urandom_range(99) < other_pct) begin
+      mop.valid = 1'b1;
+      mop.kind  = MOP_WRITE;
+      mop.bank  = BANK_W'(BANK + 1 + $urandom_range(3));
+      mop.addr  = ADDR_W'($urandom_range(WORDS - 1));
+      mop.data  = {WORD_W / 32{$urandom()}};
+    end
+
+    if (queue.size() > (mop.valid && mop.bank == BANK_W'(BANK) ? 1 : 0) && $urandom_range(99) < go_pct) begin
+      go_op  = queue.pop_front();
+      mnt_go = 1'b1;
+      if (go_op.kind == MOP_WRITE) begin
+        model[go_op.addr]  = go_op.data;
+        damage[go_op.addr] = go_op.poison ? 2 : 0;
+        writes++;
+      end else begin
+        go_op.seen_damage = damage[go_op.addr];
+        go_op.seen_data   = model[go_op.addr];
+        read_pending      = 1'b1;
+        read_op           = go_op;
+        reads++;
+      end
+    end else if ($urandom_range(99) < look_pct) begin
+      lk_en        = 1'b1;
+      look_row     = $urandom_range(DEPTH - 1);
+      lk_addr      = AW'(look_row);
+      look_pending = 1'b1;
+      lookups++;
+    end
+  endtask
+
+  // Flip bits of one stored word through the backdoor
+  task automatic inject(input int word, input int bits);
+    int row;
+    int col;
+    int first;
+    row   = word / COLS;
+    col   = word % COLS;
+    first = $urandom_range(CODE_W - 1);
+    @(negedge clk);
+    bw_sim_pkg::flip_id                     = BANK;
+    bw_sim_pkg::flip_row                    = row;
+    bw_sim_pkg::flip_mask                   = '0;
+    bw_sim_pkg::flip_mask[col*CODE_W+first] = 1'b1;
+    if (bits == 2) bw_sim_pkg::flip_mask[col*CODE_W+(first+1+$urandom_range(CODE_W-2))%CODE_W] = 1'b1;
+    bw_sim_pkg::flip_req = 1'b1;
+    @(negedge clk);
+    bw_sim_pkg::flip_req = 1'b0;
+    if (damage[word] < 2) damage[word] = damage[word] + bits;
+    if (damage[word] > 2) damage[word] = 2;
+  endtask
+
+  // ===========================================================================
+  // Phases
+  // ===========================================================================
+
+  task automatic phase_init();
+    int row;
+    idle_inputs();
+    init.active = 1'b1;
+    init.row    = '0;
+    @(negedge clk);
+    rst_n = 1'b1;
+    for (row = 0; row < TILE_DEPTH; row++) begin
+      init.row = 8'(row);
+      @(negedge clk);
+    end
+    init = '0;
+    foreach (model[w]) begin
+      model[w]  = '0;
+      damage[w] = 0;
+    end
+    // every row reads as a clean zero word
+    for (int r = 0; r < DEPTH; r++) begin
+      @(negedge clk);
+      lk_en   = 1'b1;
+      lk_addr = AW'(r);
+      @(negedge clk);
+      lk_en = 1'b0;
+      #1;
+      for (int c = 0; c < COLS; c++) begin
+        if (rdata[c] !== '0 || sbe[c] || dbe[c]) fail($sformatf("row %0d col %0d not cleared", r, c));
+      end
+    end
+  endtask
+
+  task automatic drain();
+    while (queue.size() > 0) step(0, 100, 0, 0, 0);
+    repeat (3) step(0, 0, 0, 0, 0);
+  endtask
+
+  task automatic phase_traffic(input int length);
+    for (int i = 0; i < length; i += 500) begin
+      int push_pct;
+      int go_pct;
+      int look_pct;
+      push_pct = $urandom_range(100);
+      go_pct   = $urandom_range(100);
+      look_pct = $urandom_range(100);
+      repeat (500) step(push_pct, go_pct, look_pct, 30, 20);
+    end
+    drain();
+  endtask
+
+  function automatic int clean_word();
+    int w;
+    do w = $urandom_range(WORDS - 1); while (damage[w] != 0);
+    return w;
+  endfunction
+
+  // Errors stay until a write replaces the word
+  task automatic phase_errors();
+    for (int n = 0; n < 80; n++) begin
+      drain();
+      inject(clean_word(), 1 + $urandom_range(1));
+      repeat (40) step(30, 50, 60, 50, 0);
+    end
+    drain();
+  endtask
+
+  // ===========================================================================
+  // Main
+  // ===========================================================================
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+
+    cycle        = 0;
+    errors       = 0;
+    lookups      = 0;
+    reads        = 0;
+    writes       = 0;
+    look_pending = 1'b0;
+    read_pending = 1'b0;
+    ret_due      = 1'b0;
+    err_due      = 1'b0;
+    init         = '0;
+    idle_inputs();
+
+    repeat (3) @(negedge clk);
+    phase_init();
+    phase_traffic(20000);
+    phase_errors();
+    phase_traffic(10000);
+
+    if (errors == 0) begin
+      $display("lookups %0d, reads %0d, writes %0d", lookups, reads, writes);
+      $display("TEST PASSED");
+    end else begin
+      $fatal(1, "%0d errors", errors);
+    end
+    $finish;
+  end
+
+  initial begin
+    repeat (WATCHDOG) @(posedge clk);
+    $fatal(1, "watchdog expired");
+  end
+
+endmodule
