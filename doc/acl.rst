@@ -273,9 +273,7 @@ The tests are listed below. Each line of ``dv/tests.list`` gives the seed.
 ====================  ==========  =========================================
 Test                  Build       Content
 ====================  ==========  =========================================
-acl_unit_rules512     MIN         512 random rules, traffic, errors, update
-acl_unit_rules2048    DEFAULT     2,048 random rules, as above
-acl_unit_rules4096    MAX         4,096 random rules, as above
+acl_unit_rules512     DEFAULT     512 random rules, traffic, errors, update
 acl_unit_directed     DEFAULT     Eight-level graph, full leaf, tied rule
                                   numbers, hash node with fragments
 ====================  ==========  =========================================

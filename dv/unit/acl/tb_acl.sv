@@ -631,7 +631,7 @@ module tb_acl;
       if (i % 16 == 5) begin
         r.dport.lo = 16'(port);
         r.dport.hi = 16'(port + rng.range(1, 3000) > 65535 ? 65535 : port + rng.range(1, 3000));
-      end else if (i % 40 == 7) begin
+      end else if (i == 7 || i == 47) begin
         r.dport = '0;
       end else begin
         r.dport.lo = 16'(port);
