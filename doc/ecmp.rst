@@ -147,8 +147,8 @@ Random groups       Groups of random size, with invalid entries, weighted
                     next hops and an empty group, in both versions
 Member limit        Every slot of every word valid, only the configured
                     members may win
-Removal             One next hop removed in the other version; a flow may
-                    move only if it had selected that next hop
+Removal             One next hop removed in the other version, and only
+                    flows that had selected it may move
 Ties                Two entries with one score found by search, and one entry
                     listed twice
 ECC                 Single and double flips through the SRAM backdoor, scrub

@@ -30,8 +30,8 @@ module bw_ecmp #(
   localparam int GROUP_AW = $clog2(CFG.ecmp_groups);
   localparam int ROW_W = GROUP_AW + 1;
   localparam int WORD_BITS = $bits(bw_member_word_t);
-  localparam int CANDS = ECMP_STAGES * ECMP_PER_STAGE;
-  localparam int LEVELS = $clog2(CANDS);
+  localparam int LEAVES = ECMP_STAGES * ECMP_PER_STAGE;
+  localparam int LEVELS = $clog2(LEAVES);
   localparam int TIE_W = NH_W + 8;
   localparam int RANK_W = 32 + TIE_W;
   localparam int ROUTE_DELAY = LAT_ECMP - 1;
@@ -41,7 +41,7 @@ module bw_ecmp #(
   typedef struct packed {
     logic [RANK_W-1:0]   rank;   // {score, inverted {nh, replica}}
     logic [MEMBER_W-1:0] index;
-  } cand_t;
+  } candidate_t;
 
   function automatic logic [31:0] rotl(input logic [31:0] x, input int n);
     return (x << n) | (x >> (32 - n));
@@ -113,13 +113,13 @@ module bw_ecmp #(
   // Read stage
   // ===========================================================================
 
-  logic                   lk_read;
-  logic       [     31:0] hash_read;
-  bw_member_t [CANDS-1:0] member_mix;
-  logic       [CANDS-1:0] valid_mix;
-  logic       [     31:0] seed_mix;
-  bw_err_t                dbe_read;
-  bw_err_t                dbe_mix;
+  logic                    lk_read;
+  logic       [      31:0] hash_read;
+  bw_member_t [LEAVES-1:0] member_mix;
+  logic       [LEAVES-1:0] valid_mix;
+  logic       [      31:0] seed_mix;
+  bw_err_t                 dbe_read;
+  bw_err_t                 dbe_mix;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -132,6 +132,10 @@ module bw_ecmp #(
   always_ff @(posedge clk) begin
     hash_read <= hash_i;
   end
+
+  bw_member_word_t [STAGES-1:0] words;
+
+  assign words = bank_data;
 
   // lowest member bank with an uncorrectable word
   always_comb begin
@@ -153,8 +157,7 @@ module bw_ecmp #(
       valid_mix <= '0;
       for (int k = 0; k < STAGES; k++) begin
         for (int s = 0; s < SLOTS; s++) begin
-          valid_mix[k*ECMP_PER_STAGE+s] <= lk_read && !bank_dbe[k] &&
-            bank_data[k][s*$bits(bw_member_t)+$bits(bw_member_t)-1];
+          valid_mix[k*ECMP_PER_STAGE+s] <= lk_read && !bank_dbe[k] && words[k][s].valid;
         end
       end
       dbe_mix <= dbe_read;
@@ -166,7 +169,7 @@ module bw_ecmp #(
     member_mix <= '0;
     for (int k = 0; k < STAGES; k++) begin
       for (int s = 0; s < SLOTS; s++) begin
-        member_mix[k*ECMP_PER_STAGE+s] <= bw_member_t'(bank_data[k][s*$bits(bw_member_t)+:$bits(bw_member_t)]);
+        member_mix[k*ECMP_PER_STAGE+s] <= words[k][s];
       end
     end
   end
@@ -175,16 +178,16 @@ module bw_ecmp #(
   // Score, first add
   // ===========================================================================
 
-  logic    [CANDS-1:0][     31:0] member_key;
-  logic    [CANDS-1:0][     31:0] sum_first;
-  logic    [CANDS-1:0]            valid_add;
-  logic    [CANDS-1:0][     31:0] a_add;
-  logic    [CANDS-1:0][     31:0] b_add;
-  logic    [CANDS-1:0][TIE_W-1:0] tie_add;
-  bw_err_t                        dbe_add;
+  logic    [LEAVES-1:0][     31:0] member_key;
+  logic    [LEAVES-1:0][     31:0] sum_first;
+  logic    [LEAVES-1:0]            valid_add;
+  logic    [LEAVES-1:0][     31:0] a_add;
+  logic    [LEAVES-1:0][     31:0] b_add;
+  logic    [LEAVES-1:0][TIE_W-1:0] tie_add;
+  bw_err_t                         dbe_add;
 
   always_comb begin
-    for (int c = 0; c < CANDS; c++) begin
+    for (int c = 0; c < LEAVES; c++) begin
       member_key[c] = {member_mix[c].nh, member_mix[c].replica, 8'h00} ^ SEED_MEMBER;
       sum_first[c]  = seed_mix + member_key[c];
     end
@@ -201,7 +204,7 @@ module bw_ecmp #(
   end
 
   always_ff @(posedge clk) begin
-    for (int c = 0; c < CANDS; c++) begin
+    for (int c = 0; c < LEAVES; c++) begin
       a_add[c]   <= sum_first[c];
       b_add[c]   <= rotl(member_key[c], 13) ^ sum_first[c];
       tie_add[c] <= ~{member_mix[c].nh, member_mix[c].replica};
@@ -212,13 +215,13 @@ module bw_ecmp #(
   // Score, second add
   // ===========================================================================
 
-  logic    [CANDS-1:0][31:0] sum_second;
-  logic    [CANDS-1:0]       scored_valid;
-  cand_t   [CANDS-1:0]       scored;
-  bw_err_t                   dbe_scored;
+  logic       [LEAVES-1:0][31:0] sum_second;
+  logic       [LEAVES-1:0]       scored_valid;
+  candidate_t [LEAVES-1:0]       scored;
+  bw_err_t                       dbe_scored;
 
   always_comb begin
-    for (int c = 0; c < CANDS; c++) begin
+    for (int c = 0; c < LEAVES; c++) begin
       sum_second[c] = rotl(a_add[c], 16) + b_add[c];
     end
   end
@@ -234,7 +237,7 @@ module bw_ecmp #(
   end
 
   always_ff @(posedge clk) begin
-    for (int c = 0; c < CANDS; c++) begin
+    for (int c = 0; c < LEAVES; c++) begin
       scored[c].rank  <= {sum_second[c] ^ rotl(b_add[c], 7), tie_add[c]};
       scored[c].index <= MEMBER_W'(c);
     end
@@ -247,12 +250,12 @@ module bw_ecmp #(
   // One pairwise level a cycle, the last one in the output stage. The left
   // input always holds the lower member indices, so it keeps full ties.
   for (genvar l = 0; l < LEVELS - 1; l++) begin : g_level
-    localparam int NODES = CANDS >> (l + 1);
+    localparam int NODES = LEAVES >> (l + 1);
 
-    logic  [2*NODES-1:0] valid_in;
-    cand_t [2*NODES-1:0] level_in;
-    logic  [  NODES-1:0] valid_out;
-    cand_t [  NODES-1:0] level_out;
+    logic       [2*NODES-1:0] valid_in;
+    candidate_t [2*NODES-1:0] level_in;
+    logic       [  NODES-1:0] valid_out;
+    candidate_t [  NODES-1:0] level_out;
 
     if (l == 0) begin : g_first
       assign valid_in = scored_valid;
@@ -294,9 +297,9 @@ module bw_ecmp #(
   bw_err_t                dbe_line       [DBE_TAIL];
   bw_err_t                dbe_late;
   logic             [1:0] finalist_valid;
-  cand_t            [1:0] finalists;
+  candidate_t       [1:0] finalists;
   logic                   winner_valid;
-  cand_t                  winner;
+  candidate_t             winner;
 
   bw_delay #(
     .data_t(route_sel_t),
@@ -441,7 +444,7 @@ module bw_ecmp #(
   assert property (p_no_valid_past_slots);
 
   initial begin
-    assert (CFG.ecmp_members >= 1 && CFG.ecmp_members <= CANDS)
+    assert (CFG.ecmp_members >= 1 && CFG.ecmp_members <= LEAVES)
     else $fatal(1, "bw_ecmp: %0d members per group not supported", CFG.ecmp_members);
   end
 `endif

@@ -23,14 +23,18 @@ module bw_em #(
 
   import bw_pkg::*;
 
-  localparam int HOST_KEY_W = $bits(bw_em_host_t) - 2 - $bits(bw_route_t);
-  localparam int FLOW_KEY_W = $bits(bw_em_flow_t) - 2 - $bits(bw_route_t);
+  localparam int LIVE_W = 2;
+  localparam int HOST_KEY_W = $bits(bw_em_host_t) - LIVE_W - $bits(bw_route_t);
+  localparam int FLOW_KEY_W = $bits(bw_em_flow_t) - LIVE_W - $bits(bw_route_t);
   localparam int SOURCES = 3;
+  localparam int SRC_C0 = 0;
+  localparam int SRC_C1 = 1;
+  localparam int SRC_STASH = 2;
   localparam int EM_BANKS = 6;
   localparam int TABLE_LAT = 4;
   localparam int TAIL_CYCLES = LAT_LPM - TABLE_LAT;
 
-  // error sources in bank order, host and flow interleaved
+  // table sources, and the six banks in id order
   localparam logic [EM_BANKS-1:0][BANK_W-1:0] EM_BANK_ID = {
     BK_EM_FSTASH, BK_EM_HSTASH, BK_EM_F1, BK_EM_F0, BK_EM_H1, BK_EM_H0
   };
@@ -154,7 +158,9 @@ module bw_em #(
   logic    [EM_BANKS-1:0] lookup_dbe;
   em_out_t                result;
 
-  assign lookup_dbe = {flow_dbe[2], host_dbe[2], flow_dbe[1], flow_dbe[0], host_dbe[1], host_dbe[0]};
+  assign lookup_dbe = {
+    flow_dbe[SRC_STASH], host_dbe[SRC_STASH], flow_dbe[SRC_C1], flow_dbe[SRC_C0], host_dbe[SRC_C1], host_dbe[SRC_C0]
+  };
 
   always_comb begin
     result            = '0;
@@ -217,9 +223,15 @@ module bw_em #(
   logic        [EM_BANKS-1:0][ADDR_W-1:0] evt_addr;
   bw_ecc_evt_t                            evt;
 
-  assign evt_sbe  = {flow_err_sbe[2], host_err_sbe[2], flow_err_sbe[1:0], host_err_sbe[1:0]};
-  assign evt_dbe  = {flow_err_dbe[2], host_err_dbe[2], flow_err_dbe[1:0], host_err_dbe[1:0]};
-  assign evt_addr = {flow_err_addr[2], host_err_addr[2], flow_err_addr[1:0], host_err_addr[1:0]};
+  assign evt_sbe = {
+    flow_err_sbe[SRC_STASH], host_err_sbe[SRC_STASH], flow_err_sbe[SRC_C1:SRC_C0], host_err_sbe[SRC_C1:SRC_C0]
+  };
+  assign evt_dbe = {
+    flow_err_dbe[SRC_STASH], host_err_dbe[SRC_STASH], flow_err_dbe[SRC_C1:SRC_C0], host_err_dbe[SRC_C1:SRC_C0]
+  };
+  assign evt_addr = {
+    flow_err_addr[SRC_STASH], host_err_addr[SRC_STASH], flow_err_addr[SRC_C1:SRC_C0], host_err_addr[SRC_C1:SRC_C0]
+  };
 
   always_comb begin
     evt = '0;

@@ -41,7 +41,7 @@ module bw_em_table #(
   localparam int SRC_C0 = 0;
   localparam int SRC_C1 = 1;
   localparam int SRC_STASH = 2;
-  localparam int CANDS = 2 * EM_WAYS + STASH;
+  localparam int CANDIDATES = 2 * EM_WAYS + STASH;
   localparam int KEY_LO_W = KEY_W / 2;
   localparam int KEY_HI_W = KEY_W - KEY_LO_W;
 
@@ -167,14 +167,14 @@ module bw_em_table #(
   // Read stage
   // ===========================================================================
 
-  logic               lk_read;
-  logic               version_read;
-  logic   [KEY_W-1:0] key_read;
-  logic               lk_match;
-  logic               version_match;
-  logic   [KEY_W-1:0] key_match;
-  entry_t [CANDS-1:0] word_match;
-  logic   [CANDS-1:0] dbe_match;
+  logic                    lk_read;
+  logic                    version_read;
+  logic   [     KEY_W-1:0] key_read;
+  logic                    lk_match;
+  logic                    version_match;
+  logic   [     KEY_W-1:0] key_match;
+  entry_t [CANDIDATES-1:0] word_match;
+  logic   [CANDIDATES-1:0] dbe_match;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -207,12 +207,12 @@ module bw_em_table #(
 
   // The key compare is split in two halves here and joined in the select
   // stage to keep the flow key (over 300 bits) out of one cycle.
-  logic                  lk_select;
-  logic      [CANDS-1:0] eq_lo;
-  logic      [CANDS-1:0] eq_hi;
-  logic      [CANDS-1:0] usable;
-  bw_route_t [CANDS-1:0] route_select;
-  logic      [CANDS-1:0] dbe_select;
+  logic                       lk_select;
+  logic      [CANDIDATES-1:0] eq_lo;
+  logic      [CANDIDATES-1:0] eq_hi;
+  logic      [CANDIDATES-1:0] usable;
+  bw_route_t [CANDIDATES-1:0] route_select;
+  logic      [CANDIDATES-1:0] dbe_select;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -223,7 +223,7 @@ module bw_em_table #(
   end
 
   always_ff @(posedge clk) begin
-    for (int c = 0; c < CANDS; c++) begin
+    for (int c = 0; c < CANDIDATES; c++) begin
       eq_lo[c]        <= word_match[c][ROUTE_W+:KEY_LO_W] == key_match[KEY_LO_W-1:0];
       eq_hi[c]        <= word_match[c][ROUTE_W+KEY_LO_W+:KEY_HI_W] == key_match[KEY_W-1:KEY_LO_W];
       usable[c]       <= word_match[c].live[version_match] && !dbe_match[c];
@@ -236,9 +236,9 @@ module bw_em_table #(
   // Select stage
   // ===========================================================================
 
-  logic      [CANDS-1:0] hits;
-  logic                  any_hit;
-  bw_route_t             first_route;
+  logic      [CANDIDATES-1:0] hits;
+  logic                       any_hit;
+  bw_route_t                  first_route;
 
   assign hits = eq_lo & eq_hi & usable;
 
@@ -246,7 +246,7 @@ module bw_em_table #(
   always_comb begin
     any_hit     = 1'b0;
     first_route = '0;
-    for (int c = CANDS - 1; c >= 0; c--) begin
+    for (int c = CANDIDATES - 1; c >= 0; c--) begin
       if (hits[c]) begin
         any_hit     = 1'b1;
         first_route = route_select[c];
