@@ -3,37 +3,37 @@
 // =============================================================================
 
 module bw_lpm #(
-  parameter bw_pkg::bw_cfg_t CFG = bw_pkg::BW_CFG_DEFAULT,
-  parameter type keys_t    = bw_pkg::bw_keys_t,
-  parameter type lpm_out_t = bw_pkg::bw_lpm_out_t,
-  parameter type mop_t     = bw_pkg::bw_mop_t,
-  parameter type rd_ret_t  = bw_pkg::bw_rd_ret_t
+  parameter bw_pkg::bw_cfg_t CFG       = bw_pkg::BW_CFG_DEFAULT,
+  parameter type             keys_t    = bw_pkg::bw_keys_t,
+  parameter type             lpm_out_t = bw_pkg::bw_lpm_out_t,
+  parameter type             mop_t     = bw_pkg::bw_mop_t,
+  parameter type             rd_ret_t  = bw_pkg::bw_rd_ret_t
 ) (
-  input  logic                   clk,
-  input  logic                   rst_n,
-  input  bw_pkg::bw_init_t       init_i,
-  input  mop_t                   mop_i,
-  output logic [bw_pkg::BANKS-1:0] done_o,
-  output rd_ret_t                rd_ret_o,
-  output bw_pkg::bw_ecc_evt_t    ecc_evt_o,
-  input  bw_pkg::bw_slot_t       slot_i,
+  input  logic                                    clk,
+  input  logic                                    rst_n,
+  input  bw_pkg::bw_init_t                        init_i,
+  input  mop_t                                    mop_i,
+  output logic                [bw_pkg::BANKS-1:0] done_o,
+  output rd_ret_t                                 rd_ret_o,
+  output bw_pkg::bw_ecc_evt_t                     ecc_evt_o,
+  input  bw_pkg::bw_slot_t                        slot_i,
   // only the route key is read
   /* verilator lint_off UNUSEDSIGNAL */
-  input  keys_t                  keys_i,
+  input  keys_t                                   keys_i,
   /* verilator lint_on UNUSEDSIGNAL */
-  output bw_pkg::bw_slot_t       slot_o,
-  output lpm_out_t               lpm_o
+  output bw_pkg::bw_slot_t                        slot_o,
+  output lpm_out_t                                lpm_o
 );
 
   import bw_pkg::*;
 
-  localparam int STRIDE    = 8;
-  localparam int L0_AW     = 2 + CFG.vrf_bits + STRIDE;
-  localparam int RES_AW    = CFG.lpm_res_aw;
-  localparam int L0_W      = $bits(bw_lpm_l0_t);
-  localparam int RESULT_W  = $bits(bw_lpm_res_word_t);
+  localparam int STRIDE = 8;
+  localparam int L0_AW = 2 + CFG.vrf_bits + STRIDE;
+  localparam int RES_AW = CFG.lpm_res_aw;
+  localparam int L0_W = $bits(bw_lpm_l0_t);
+  localparam int RESULT_W = $bits(bw_lpm_res_word_t);
   localparam int LPM_BANKS = LPM_STAGES + 2;
-  localparam int RES_BANK  = LPM_STAGES + 1;
+  localparam int RES_BANK = LPM_STAGES + 1;
 
   function automatic int node_aw(input int stage);
     case (stage)
@@ -48,42 +48,44 @@ module bw_lpm #(
   // Bank events, indexed from BK_LPM_L0
   // ===========================================================================
 
-  logic [LPM_BANKS-1:0]  bank_done;
-  rd_ret_t               bank_ret  [LPM_BANKS];
-  logic [LPM_BANKS-1:0]  bank_sbe;
-  logic [LPM_BANKS-1:0]  bank_dbe;
-  logic [ADDR_W-1:0]     bank_addr [LPM_BANKS];
+  logic     [LPM_BANKS-1:0]           bank_done;
+  rd_ret_t                            bank_ret   [   LPM_BANKS];
+  logic     [LPM_BANKS-1:0]           bank_sbe;
+  logic     [LPM_BANKS-1:0]           bank_dbe;
+  logic     [   ADDR_W-1:0]           bank_addr  [   LPM_BANKS];
 
   // ===========================================================================
   // Walk state between stages, index 0 leaves level 0
   // ===========================================================================
 
-  bw_slot_t              walk_slot   [LPM_STAGES+1];
-  logic                  walk        [LPM_STAGES+1];
-  logic [PTR_W-1:0]      walk_addr   [LPM_STAGES+1];
-  logic                  walk_ipv6   [LPM_STAGES+1];
-  logic [127:0]          walk_dst    [LPM_STAGES+1];
-  logic                  walk_best_v [LPM_STAGES+1];
-  logic [PTR_W-1:0]      walk_best   [LPM_STAGES+1];
-  bw_err_t               walk_err    [LPM_STAGES+1];
+  bw_slot_t                           walk_slot  [LPM_STAGES+1];
+  logic                               walk       [LPM_STAGES+1];
+  logic     [    PTR_W-1:0]           walk_addr  [LPM_STAGES+1];
+  logic                               walk_ipv6  [LPM_STAGES+1];
+  logic     [        127:0]           walk_dst   [LPM_STAGES+1];
+  logic                               walk_best_v[LPM_STAGES+1];
+  logic     [    PTR_W-1:0]           walk_best  [LPM_STAGES+1];
+  bw_err_t                            walk_err   [LPM_STAGES+1];
 
   // ===========================================================================
   // Level 0
   // ===========================================================================
 
-  logic                  l0_lookup;
-  logic [L0_AW-1:0]      l0_addr;
-  logic                  l0_go;
-  logic [0:0][L0_W-1:0]  l0_rdata;
-  logic [0:0]            l0_sbe;
-  logic [0:0]            l0_dbe;
+  logic                               l0_lookup;
+  logic     [    L0_AW-1:0]           l0_addr;
+  logic                               l0_go;
+  logic     [          0:0][L0_W-1:0] l0_rdata;
+  logic     [          0:0]           l0_sbe;
+  logic     [          0:0]           l0_dbe;
 
   assign l0_lookup = slot_i.hdr && keys_i.route_key.valid;
-  assign l0_go     = slot_i.maint && slot_i.mask[BK_LPM_L0];
-  assign l0_addr   = {slot_i.version,
-                      keys_i.route_key.ipv6,
-                      keys_i.route_key.vrf[CFG.vrf_bits-1:0],
-                      keys_i.route_key.dst[127-:STRIDE]};
+  assign l0_go = slot_i.maint && slot_i.mask[BK_LPM_L0];
+  assign l0_addr = {
+    slot_i.version,
+    keys_i.route_key.ipv6,
+    keys_i.route_key.vrf[CFG.vrf_bits-1:0],
+    keys_i.route_key.dst[127-:STRIDE]
+  };
 
   bw_tbl_bank #(
     .BANK    (int'(BK_LPM_L0)),
@@ -110,18 +112,18 @@ module bw_lpm #(
   );
 
   // Level 0 registers
-  bw_slot_t              l0_slot_rd;
-  logic                  l0_lookup_rd;
-  logic                  l0_ipv6_rd;
-  logic [127:0]          l0_dst_rd;
-  bw_slot_t              l0_slot_dec;
-  logic                  l0_lookup_dec;
-  logic                  l0_dbe_dec;
-  logic                  l0_ipv6_dec;
-  logic [127:0]          l0_dst_dec;
-  bw_lpm_l0_t            l0_word_dec;
-  logic                  l0_ok;
-  logic                  unused_l0_sbe;
+  bw_slot_t           l0_slot_rd;
+  logic               l0_lookup_rd;
+  logic               l0_ipv6_rd;
+  logic       [127:0] l0_dst_rd;
+  bw_slot_t           l0_slot_dec;
+  logic               l0_lookup_dec;
+  logic               l0_dbe_dec;
+  logic               l0_ipv6_dec;
+  logic       [127:0] l0_dst_dec;
+  bw_lpm_l0_t         l0_word_dec;
+  logic               l0_ok;
+  logic               unused_l0_sbe;
 
   assign unused_l0_sbe = l0_sbe[0];
 
@@ -225,14 +227,14 @@ module bw_lpm #(
   // Result array
   // ===========================================================================
 
-  bw_slot_t              res_slot;
-  logic                  res_lookup;
-  logic                  res_go;
-  logic [0:0][RESULT_W-1:0] res_rdata;
-  logic [0:0]            res_sbe;
-  logic [0:0]            res_dbe;
-  bw_lpm_res_word_t      res_word;
-  logic                  unused_res_sbe;
+  bw_slot_t                             res_slot;
+  logic                                 res_lookup;
+  logic                                 res_go;
+  logic             [0:0][RESULT_W-1:0] res_rdata;
+  logic             [0:0]               res_sbe;
+  logic             [0:0]               res_dbe;
+  bw_lpm_res_word_t                     res_word;
+  logic                                 unused_res_sbe;
 
   assign res_slot       = walk_slot[LPM_STAGES];
   assign res_lookup     = walk_best_v[LPM_STAGES] && !walk_err[LPM_STAGES].dbe;
@@ -265,13 +267,13 @@ module bw_lpm #(
   );
 
   // Result read cycle
-  bw_slot_t              res_slot_rd;
-  logic                  res_lookup_rd;
-  bw_err_t               res_err_rd;
-  logic                  res_hit;
-  logic                  out_hit;
-  bw_route_t             out_route;
-  bw_err_t               out_err;
+  bw_slot_t  res_slot_rd;
+  logic      res_lookup_rd;
+  bw_err_t   res_err_rd;
+  logic      res_hit;
+  logic      out_hit;
+  bw_route_t out_route;
+  bw_err_t   out_err;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -322,7 +324,7 @@ module bw_lpm #(
   // Maintenance and error events
   // ===========================================================================
 
-  bw_ecc_evt_t           evt;
+  bw_ecc_evt_t evt;
 
   assign done_o = BANKS'(bank_done) << BK_LPM_L0;
 
@@ -369,24 +371,30 @@ module bw_lpm #(
   end
 
   property p_one_return;
-    @(posedge clk) disable iff (!rst_n) $onehot0(ret_valid);
+    @(posedge clk) disable iff (!rst_n) $onehot0(
+        ret_valid
+    );
   endproperty
-  a_one_return : assert property (p_one_return);
+  a_one_return :
+  assert property (p_one_return);
 
   property p_hit_clean;
     @(posedge clk) disable iff (!rst_n) lpm_o.hit |-> !lpm_o.err.dbe;
   endproperty
-  a_hit_clean : assert property (p_hit_clean);
+  a_hit_clean :
+  assert property (p_hit_clean);
 
   property p_result_on_header;
     @(posedge clk) disable iff (!rst_n) (lpm_o.hit || lpm_o.err.dbe) |-> slot_o.hdr;
   endproperty
-  a_result_on_header : assert property (p_result_on_header);
+  a_result_on_header :
+  assert property (p_result_on_header);
 
   property p_result_read_on_header;
     @(posedge clk) disable iff (!rst_n) res_lookup |-> res_slot.hdr;
   endproperty
-  a_result_read_on_header : assert property (p_result_read_on_header);
+  a_result_read_on_header :
+  assert property (p_result_read_on_header);
 
   initial begin
     assert (CFG.vrf_bits <= VRF_W)

@@ -3,55 +3,55 @@
 // =============================================================================
 
 module bw_lpm_stage #(
-  parameter int  STAGE    = 1,
-  parameter int  DEPTH    = 2048,
-  parameter type mop_t    = bw_pkg::bw_mop_t,
-  parameter type rd_ret_t = bw_pkg::bw_rd_ret_t,
-  localparam int AW       = $clog2(DEPTH)
+  parameter  int  STAGE    = 1,
+  parameter  int  DEPTH    = 2048,
+  parameter  type mop_t    = bw_pkg::bw_mop_t,
+  parameter  type rd_ret_t = bw_pkg::bw_rd_ret_t,
+  localparam int  AW       = $clog2(DEPTH)
 ) (
-  input  logic                      clk,
-  input  logic                      rst_n,
-  input  bw_pkg::bw_init_t          init_i,
-  input  mop_t                      mop_i,
-  output logic                      done_o,
-  output rd_ret_t                   rd_ret_o,
-  output logic                      err_sbe_o,
-  output logic                      err_dbe_o,
-  output logic [bw_pkg::ADDR_W-1:0] err_addr_o,
+  input  logic                                  clk,
+  input  logic                                  rst_n,
+  input  bw_pkg::bw_init_t                      init_i,
+  input  mop_t                                  mop_i,
+  output logic                                  done_o,
+  output rd_ret_t                               rd_ret_o,
+  output logic                                  err_sbe_o,
+  output logic                                  err_dbe_o,
+  output logic             [bw_pkg::ADDR_W-1:0] err_addr_o,
 
   // access cycle
-  input  bw_pkg::bw_slot_t          slot_i,
-  input  logic                      walk_i,
-  input  logic [AW-1:0]             addr_i,
-  input  logic                      ipv6_i,
-  input  logic [127:0]              dst_i,
-  input  logic                      best_v_i,
-  input  logic [bw_pkg::PTR_W-1:0]  best_i,
-  input  bw_pkg::bw_err_t           err_i,
+  input bw_pkg::bw_slot_t                     slot_i,
+  input logic                                 walk_i,
+  input logic             [           AW-1:0] addr_i,
+  input logic                                 ipv6_i,
+  input logic             [            127:0] dst_i,
+  input logic                                 best_v_i,
+  input logic             [bw_pkg::PTR_W-1:0] best_i,
+  input bw_pkg::bw_err_t                      err_i,
 
   // decode cycle
-  output bw_pkg::bw_slot_t          slot_o,
-  output logic                      walk_o,
-  output logic [bw_pkg::PTR_W-1:0]  addr_o,
-  output logic                      ipv6_o,
-  output logic [127:0]              dst_o,
-  output logic                      best_v_o,
-  output logic [bw_pkg::PTR_W-1:0]  best_o,
-  output bw_pkg::bw_err_t           err_o
+  output bw_pkg::bw_slot_t                     slot_o,
+  output logic                                 walk_o,
+  output logic             [bw_pkg::PTR_W-1:0] addr_o,
+  output logic                                 ipv6_o,
+  output logic             [            127:0] dst_o,
+  output logic                                 best_v_o,
+  output logic             [bw_pkg::PTR_W-1:0] best_o,
+  output bw_pkg::bw_err_t                      err_o
 );
 
   import bw_pkg::*;
 
-  localparam int              STRIDE     = 8;
-  localparam int              CHUNK      = 32;
-  localparam int              CHUNKS     = 8;
-  localparam int              CHUNK_AW   = $clog2(CHUNK);
-  localparam int              CHUNK_CW   = $clog2(CHUNKS);
-  localparam int              V4_STAGES  = 3;
-  localparam int              NODE_W     = $bits(bw_lpm_node_t);
-  localparam logic [BANK_W-1:0] BANK     = bk_lpm_node(STAGE);
-  localparam bit              LAST_V4    = (STAGE >= V4_STAGES);
-  localparam bit              LAST_V6    = (STAGE >= LPM_STAGES);
+  localparam int STRIDE = 8;
+  localparam int CHUNK = 32;
+  localparam int CHUNKS = 8;
+  localparam int CHUNK_AW = $clog2(CHUNK);
+  localparam int CHUNK_CW = $clog2(CHUNKS);
+  localparam int V4_STAGES = 3;
+  localparam int NODE_W = $bits(bw_lpm_node_t);
+  localparam logic [BANK_W-1:0] BANK = bk_lpm_node(STAGE);
+  localparam bit LAST_V4 = (STAGE >= V4_STAGES);
+  localparam bit LAST_V6 = (STAGE >= LPM_STAGES);
 
   function automatic logic [CHUNK-1:0] below_mask(input logic [CHUNK_AW-1:0] offset);
     return ~({CHUNK{1'b1}} << offset);
@@ -70,11 +70,11 @@ module bw_lpm_stage #(
   // Node bank
   // ===========================================================================
 
-  logic                         mnt_go;
-  logic [0:0][NODE_W-1:0]       rdata;
-  logic [0:0]                   rd_sbe;
-  logic [0:0]                   rd_dbe;
-  logic                         unused_sbe;
+  logic                   mnt_go;
+  logic [0:0][NODE_W-1:0] rdata;
+  logic [0:0]             rd_sbe;
+  logic [0:0]             rd_dbe;
+  logic                   unused_sbe;
 
   assign mnt_go     = slot_i.maint && slot_i.mask[BANK];
   assign unused_sbe = rd_sbe[0];
@@ -107,23 +107,23 @@ module bw_lpm_stage #(
   // Read cycle and decode cycle registers
   // ===========================================================================
 
-  bw_slot_t          slot_rd;
-  logic              walk_rd;
-  logic              best_v_rd;
-  bw_err_t           err_rd;
-  logic              ipv6_rd;
-  logic [127:0]      dst_rd;
-  logic [PTR_W-1:0]  best_rd;
+  bw_slot_t                 slot_rd;
+  logic                     walk_rd;
+  logic                     best_v_rd;
+  bw_err_t                  err_rd;
+  logic                     ipv6_rd;
+  logic         [    127:0] dst_rd;
+  logic         [PTR_W-1:0] best_rd;
 
-  bw_slot_t          slot_dec;
-  logic              walk_dec;
-  logic              dbe_dec;
-  logic              best_v_dec;
-  bw_err_t           err_dec;
-  logic              ipv6_dec;
-  logic [127:0]      dst_dec;
-  logic [PTR_W-1:0]  best_dec;
-  bw_lpm_node_t      node_dec;
+  bw_slot_t                 slot_dec;
+  logic                     walk_dec;
+  logic                     dbe_dec;
+  logic                     best_v_dec;
+  bw_err_t                  err_dec;
+  logic                     ipv6_dec;
+  logic         [    127:0] dst_dec;
+  logic         [PTR_W-1:0] best_dec;
+  bw_lpm_node_t             node_dec;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -163,17 +163,17 @@ module bw_lpm_stage #(
   // Decode
   // ===========================================================================
 
-  logic [STRIDE-1:0]        stride;
-  logic                     node_ok;
-  logic [CHUNKS*CHUNK-1:0]  int_bits;
-  logic [STRIDE-1:0]        prefix_index [STRIDE];
-  logic                     prefix_hit;
-  logic [CHUNK-1:0]         prefix_bits;
-  logic [STRIDE-1:0]        prefix_count;
-  logic [PTR_W-1:0]         prefix_res;
-  logic [CHUNK_CW-1:0]      ext_chunk;
-  logic [CHUNK-1:0]         ext_bits;
-  logic                     child;
+  logic [      STRIDE-1:0] stride;
+  logic                    node_ok;
+  logic [CHUNKS*CHUNK-1:0] int_bits;
+  logic [      STRIDE-1:0] prefix_index [STRIDE];
+  logic                    prefix_hit;
+  logic [       CHUNK-1:0] prefix_bits;
+  logic [      STRIDE-1:0] prefix_count;
+  logic [       PTR_W-1:0] prefix_res;
+  logic [    CHUNK_CW-1:0] ext_chunk;
+  logic [       CHUNK-1:0] ext_bits;
+  logic                    child;
 
   assign stride   = dst_dec[127-STRIDE*STAGE-:STRIDE];
   assign node_ok  = walk_dec && !dbe_dec;
@@ -193,9 +193,9 @@ module bw_lpm_stage #(
     prefix_count = '0;
     for (int l = 0; l < STRIDE; l++) begin
       if (int_bits[prefix_index[l]]) begin
-        prefix_hit   = 1'b1;
-        prefix_bits  = int_bits[prefix_index[l][STRIDE-1:CHUNK_AW]*CHUNK+:CHUNK]
-                     & below_mask(prefix_index[l][CHUNK_AW-1:0]);
+        prefix_hit = 1'b1;
+        prefix_bits = int_bits[prefix_index[l][STRIDE-1:CHUNK_AW]*CHUNK+:CHUNK] &
+            below_mask(prefix_index[l][CHUNK_AW-1:0]);
         prefix_count = node_dec.int_cnt[prefix_index[l][STRIDE-1:CHUNK_AW]];
       end
     end
@@ -205,20 +205,22 @@ module bw_lpm_stage #(
 
   // Child for this stride value
   assign ext_chunk = stride[STRIDE-1:CHUNK_AW];
-  assign ext_bits  = node_dec.ext_bmp[ext_chunk*CHUNK+:CHUNK] & below_mask(stride[CHUNK_AW-1:0]);
-  assign child     = node_dec.ext_bmp[stride];
+  assign ext_bits = node_dec.ext_bmp[ext_chunk*CHUNK+:CHUNK] & below_mask(stride[CHUNK_AW-1:0]);
+  assign child = node_dec.ext_bmp[stride];
 
   // ===========================================================================
   // Outputs
   // ===========================================================================
 
-  assign slot_o   = slot_dec;
-  assign ipv6_o   = ipv6_dec;
-  assign dst_o    = dst_dec;
-  assign walk_o   = node_ok && child && (ipv6_dec ? !LAST_V6 : !LAST_V4);
-  assign addr_o   = node_dec.child_base + PTR_W'(node_dec.ext_cnt[ext_chunk]) + PTR_W'(ones(ext_bits));
+  assign slot_o = slot_dec;
+  assign ipv6_o = ipv6_dec;
+  assign dst_o = dst_dec;
+  assign walk_o = node_ok && child && (ipv6_dec ? !LAST_V6 : !LAST_V4);
+  assign addr_o = node_dec.child_base + PTR_W'(node_dec.ext_cnt[ext_chunk]) + PTR_W'(ones(
+      ext_bits
+  ));
   assign best_v_o = best_v_dec || (node_ok && prefix_hit);
-  assign best_o   = (node_ok && prefix_hit) ? prefix_res : best_dec;
+  assign best_o = (node_ok && prefix_hit) ? prefix_res : best_dec;
 
   always_comb begin
     err_o = err_dec;
@@ -236,23 +238,27 @@ module bw_lpm_stage #(
   property p_walk_on_header;
     @(posedge clk) disable iff (!rst_n) walk_i |-> slot_i.hdr;
   endproperty
-  a_walk_on_header : assert property (p_walk_on_header);
+  a_walk_on_header :
+  assert property (p_walk_on_header);
 
   property p_best_on_header;
     @(posedge clk) disable iff (!rst_n) best_v_i |-> slot_i.hdr;
   endproperty
-  a_best_on_header : assert property (p_best_on_header);
+  a_best_on_header :
+  assert property (p_best_on_header);
 
   // the walk ends at the first uncorrectable word
   property p_walk_clean;
     @(posedge clk) disable iff (!rst_n) walk_dec |-> !err_dec.dbe;
   endproperty
-  a_walk_clean : assert property (p_walk_clean);
+  a_walk_clean :
+  assert property (p_walk_clean);
 
   property p_v4_depth;
     @(posedge clk) disable iff (!rst_n) (walk_o && !ipv6_dec) |-> (STAGE < V4_STAGES);
   endproperty
-  a_v4_depth : assert property (p_v4_depth);
+  a_v4_depth :
+  assert property (p_v4_depth);
 `endif
 
 endmodule

@@ -1,0 +1,290 @@
+.. ============================================================================
+.. lpm.rst : LPM unit specification
+.. ============================================================================
+
+==========================================
+Bilgewater-ACL LPM Unit
+==========================================
+
+1. Design
+=========
+
+``bw_lpm`` finds the longest prefix that covers a route key in a
+VRF-aware tree-bitmap trie. The trie has a direct level 0 indexed by
+{version, family, VRF, first address byte}, fifteen node stages of stride 8
+and a result array. Each level sits in its own ``bw_tbl_bank``, so a header
+reads at most one word from each of the 17 banks and the walk is a fixed
+chain of registers. IPv4 keys use node stages 1 to 3 (prefixes up to /31)
+and IPv6 keys use stages 1 to 15 (up to /127). Host routes (/32 and /128)
+are held in the EM tables, not in the trie.
+
+The unit accepts one slot every cycle and never stalls. Its latency is
+LAT_LPM = 34 cycles from ``slot_i`` and ``keys_i`` to ``slot_o`` and
+``lpm_o``. Nodes and results are copy-on-write and only level 0 is
+version-addressed, so a commit changes the trie a header sees by switching
+its level-0 rows.
+
+2. Ports
+========
+
+The ports are listed below. ``slot_o``, ``lpm_o`` and ``ecc_evt_o`` are
+registers, and ``done_o`` and ``rd_ret_o`` gather the bank outputs.
+
+=============  =====  ===================  ==================================================
+Port           Dir    Type                 Description
+=============  =====  ===================  ==================================================
+clk            in     logic                Clock
+rst_n          in     logic                Asynchronous reset, active low
+init_i         in     bw_init_t            Bank clear after reset, to every bank
+mop_i          in     mop_t                Maintenance operation broadcast
+done_o         out    logic [63:0]         Bit b set in the cycle bank b executes an operation
+rd_ret_o       out    rd_ret_t             Maintenance read return, zero when idle
+ecc_evt_o      out    bw_ecc_evt_t         Corrected and uncorrectable errors of the 17 banks
+slot_i         in     bw_slot_t            Slot entering the unit
+keys_i         in     keys_t               Key bundle, only ``route_key`` is used
+slot_o         out    bw_slot_t            ``slot_i`` delayed by 34 cycles
+lpm_o          out    lpm_out_t            Lookup result of the slot on ``slot_o``
+=============  =====  ===================  ==================================================
+
+The type parameters default to ``bw_keys_t``, ``bw_lpm_out_t``,
+``bw_mop_t`` and ``bw_rd_ret_t``, and ``CFG`` sets every depth.
+
+3. Banks
+========
+
+The banks of the unit are listed below. Rows are 2 to the power of the
+configuration field in the last column. A maintenance operation addresses
+the bank row directly.
+
+======  =========  ===================  =================================  ====================
+Bank    Name       Word                 Address                            Rows (log2)
+======  =========  ===================  =================================  ====================
+2       LPM_L0     bw_lpm_l0_t          {version, ipv6, vrf, dst[127:120]} 2 + vrf_bits + 8
+3       LPM_N1     bw_lpm_node_t        node row                           lpm_n1_aw
+4       LPM_N2     bw_lpm_node_t        node row                           lpm_n2_aw
+5       LPM_N3     bw_lpm_node_t        node row                           lpm_n3_aw
+6-17    LPM_N4-15  bw_lpm_node_t        node row                           lpm_deep_aw
+18      LPM_RES    bw_lpm_res_word_t    result index                       lpm_res_aw
+======  =========  ===================  =================================  ====================
+
+4. Pipeline
+===========
+
+Cycle 0 is the cycle in which a slot is on ``slot_i``. Every level takes a
+read cycle, in which the bank output is corrected and registered, and a
+decode cycle, in which the next bank address is formed and driven. The
+next bank takes that address at the end of the decode cycle, so the decode
+cycle of one level is the access cycle of the next. The schedule is given
+below.
+
+==========  ===================  ====================================================
+Cycle       Bank accessed        Work
+==========  ===================  ====================================================
+0           LPM_L0               Level-0 address from the key and the slot version
+1                                Level-0 read and correction
+2           LPM_N1               Level-0 decode, stage-1 address
+2s + 1                           Stage s read and correction (s = 1 to 15)
+2s + 2      LPM_N(s+1)           Stage s decode, stage s + 1 address
+32          LPM_RES              Stage 15 decode, result address
+33                               Result read and correction, output registers loaded
+34                               ``slot_o`` and ``lpm_o`` valid
+==========  ===================  ====================================================
+
+A maintenance slot executes its operation for bank b in the access cycle
+of b, which is 0 for LPM_L0, 2s for LPM_Ns and 32 for LPM_RES. ``done_o``
+bit b is set in that cycle, and a maintenance read returns on ``rd_ret_o``
+two cycles later. Only banks whose mask bit is set in the slot execute. A
+header never drives a bank in the cycle a maintenance slot does, because a
+slot is one or the other.
+
+5. Level 0
+==========
+
+The level-0 row of a key is {version, ipv6, vrf[vrf_bits-1:0],
+dst[127:120]}, with the slot version at the top. Its word has the fields
+below.
+
+=========  ======  ===========================================================
+Field      Bits    Meaning
+=========  ======  ===========================================================
+best_v     1       A prefix of length 0 to 8 covers this row
+best_res   20      Result index of the longest such prefix
+child_v    1       A stage-1 node exists for this first byte
+child      20      Stage-1 node row
+=========  ======  ===========================================================
+
+Prefixes of length 0 to 8 are expanded over the 256 rows of their VRF and
+family, and every row names the longest one that covers it. A prefix of
+length 8 is held only in level 0.
+
+6. Node format and walk
+=======================
+
+6.1 Node word
+-------------
+
+A node of stage s (1 to 15) belongs to one path of 8s address bits and holds
+the prefixes of lengths 8s to 8s + 7 on that path. Its word has the fields
+below.
+
+==========  ======  ===========================================================
+Field       Bits    Meaning
+==========  ======  ===========================================================
+int_bmp     255     Prefixes held in this node
+ext_bmp     256     Stride values that have a child node
+int_cnt     8 x 8   int_cnt[c] is the number of set int_bmp bits below bit 32c
+ext_cnt     8 x 8   ext_cnt[c] is the number of set ext_bmp bits below bit 32c
+child_base  20      Row of the first child in stage s + 1
+res_base    20      Result index of the first prefix of this node
+==========  ======  ===========================================================
+
+A prefix of length 8s + l (l = 0 to 7) whose bits after the path are the
+l-bit value p sets int_bmp bit 2^l - 1 + p. Bit 0 is therefore the prefix of
+length exactly 8s, bits 1 and 2 the two prefixes one bit longer, and bits 127
+to 254 the prefixes of length 8s + 7. Bit 0 of a stage-1 node would be a /8,
+which is held in level 0, so software leaves it clear.
+
+ext_bmp bit v is set when some prefix of length 8(s + 1) or more continues
+the path with the byte v. The children of a node are stored at consecutive
+rows of stage s + 1 in increasing order of v, starting at child_base. The
+results of a node are stored at consecutive result indexes in increasing
+int_bmp bit order, starting at res_base. The counts are written by software
+and are not checked. int_cnt[0] and ext_cnt[0] are zero.
+
+6.2 Walk
+--------
+
+Stage s uses the stride value v = dst[127 - 8s -: 8]. The walk through the
+node is as follows.
+
+1. For l = 7 down to 0, the candidate bit is i = 2^l - 1 + (v >> (8 - l)).
+   The first candidate whose int_bmp bit is set is the longest prefix of this
+   node. Its result index is res_base + int_cnt[i >> 5] + the number of set
+   int_bmp bits of chunk i >> 5 below i. It replaces the best index found at
+   level 0 or an earlier stage.
+2. If ext_bmp[v] is set, the walk continues at row child_base +
+   ext_cnt[v >> 5] + the number of set ext_bmp bits of chunk v >> 5 below v in
+   stage s + 1. Otherwise the walk ends and later stages pass the slot on
+   without a read.
+3. An IPv4 walk ends after stage 3 and an IPv6 walk after stage 15, whatever
+   ext_bmp holds.
+
+Sums are formed in 20 bits and the bank uses the low address bits. Software
+must keep every child and result inside the configured depth, because the
+hardware does not check it.
+
+7. Result and errors
+====================
+
+After stage 15 the result word at the best index is read. The output fields
+are given below.
+
+=========  ================================================================
+Field      Value
+=========  ================================================================
+hit        A best index was found, no word on the path was uncorrectable,
+           and the result word has its valid bit set
+route      The result word when hit is set, zero otherwise
+err.dbe    A word that the header read was uncorrectable
+err.bank   The bank of that word, zero when err.dbe is clear
+=========  ================================================================
+
+A header reads its level-0 row, the nodes on its path and, when a best
+index was found, its result word. The walk stops at the first
+uncorrectable word, so no later bank is read and err.bank names the lowest
+bank with an uncorrectable word on the path. hit is then clear. A
+single-bit error is corrected and reported only on ``ecc_evt_o``.
+
+A slot that is not a header, or a header whose route key is invalid, reads
+no bank and leaves with hit and err.dbe clear.
+
+``ecc_evt_o`` is registered one cycle after the bank error outputs, which
+follow the access cycle by two cycles. Its address is that of the
+lowest-numbered bank with an error in that cycle.
+
+8. Table building
+=================
+
+Software builds each version of a VRF's table as follows.
+
+1. Write every prefix of length 0 to 8 to its own result word and set
+   best_v and best_res in the 256 level-0 rows it covers, keeping the longest
+   prefix of each row.
+2. For every first byte with a longer prefix, allocate a stage-1 node and set
+   child_v and child in its level-0 row.
+3. For every node, allocate its children as one block in the next stage and
+   its results as one block in the result array, and fill the counts.
+4. Write nodes and results into free rows, then write the level-0 rows of the
+   version that is not current, and commit.
+
+Rows that held the previous version's nodes and results can be reused after
+the drain that follows the next commit.
+
+9. Sizing
+=========
+
+The node and result depths of BW_CFG_MAX were checked with the testbench
+builder (test ``lpm_sizing_max``) on one random table of 32,768 IPv4 and
+8,192 IPv6 prefixes with uniformly random addresses. Two length mixes were
+built. The uniform mix draws every length from /0 to /31 or /127 with equal
+weight. The mixed table has 60 percent /24, 25 percent /17 to /23, 10 percent
+/9 to /16 and 5 percent /25 to /31 for IPv4, and 50 percent /48, 25 percent
+/32 to /47, 15 percent /49 to /64 and 10 percent /65 to /127 for IPv6. The
+rows used are given below.
+
+=========  ===========  ===============  ===============
+Bank       Rows         Uniform lengths  Mixed lengths
+=========  ===========  ===============  ===============
+LPM_L0     262,144      512              512
+LPM_N1     65,536       512              512
+LPM_N2     65,536       27,300           31,892
+LPM_N3     65,536       19,196           29,641
+LPM_N4     16,384       6,477            8,192
+LPM_N5     16,384       5,930            7,220
+LPM_N6     16,384       5,396            6,229
+LPM_N7     16,384       4,856            1,553
+LPM_N8     16,384       4,321            921
+LPM_N9     16,384       3,773            756
+LPM_N10    16,384       3,198            664
+LPM_N11    16,384       2,721            557
+LPM_N12    16,384       2,160            455
+LPM_N13    16,384       1,622            344
+LPM_N14    16,384       1,075            226
+LPM_N15    16,384       541              116
+LPM_RES    131,072      40,960           40,960
+=========  ===========  ===============  ===============
+
+Both tables fit. The fullest banks for the mixed table are LPM_N2 and
+LPM_N3 at 49 and 45 percent, and LPM_N4 at 50 percent, because every IPv6
+prefix of /32 or longer has a stage-4 node of its own. Random addresses share
+few paths, so these tables are close to the worst case for node count. A
+routing table with real address clustering uses fewer nodes. Copy-on-write
+needs free rows for the nodes and results that change between commits, which
+is the margin left in each bank.
+
+10. Verification
+================
+
+The unit testbench ``dv/unit/lpm/tb_lpm.sv`` builds trie images with its
+own builder (``tb_lpm_pkg.sv``), writes them through ``mop_i`` in
+maintenance slots, and checks every output against a linear longest-prefix
+search of the prefix list. It honors MOP_FIFO_DEPTH per bank and checks
+``done_o`` and ``rd_ret_o`` against the access cycles of section 4. The
+tests are listed below.
+
+=================  ==============  ==========================================
+Test               Configuration   Content
+=================  ==============  ==========================================
+lpm_walk_min       BW_CFG_MIN      Two versions, two VRFs, both families
+lpm_walk_min_b     BW_CFG_MIN      As above with another seed
+lpm_walk_default   BW_CFG_DEFAULT  As above at the default depths
+lpm_sizing_max     (builder only)  Section 9
+=================  ==============  ==========================================
+
+Each walk test holds prefixes of every length on a shared address, random
+prefixes half of which overlap, and routes with the valid bit clear. It
+loads version 1 while version 0 is looked up, reads words back, corrects
+single-bit errors on lookup paths, and injects a double-bit error into a
+level-0 row, a node and a result word on a lookup path through the
+``bw_sim_pkg`` backdoor. Invalid keys, non-header slots and keys of other
+VRFs are mixed in throughout.

@@ -1,0 +1,15 @@
+// The SECDED decoders of the 690-bit node words expand to many megabytes of
+// C++ with Verilator's default expansion, so both passes are turned off here.
+-fno-expand
+-fno-dfg
+rtl/pkg/bw_pkg.sv
+rtl/infra/bw_sim_pkg.sv
+rtl/infra/bw_sram_1rw.sv
+rtl/infra/bw_fifo.sv
+rtl/ecc/bw_secded_enc.sv
+rtl/ecc/bw_secded_dec.sv
+rtl/ecc/bw_tbl_bank.sv
+rtl/lpm/bw_lpm_stage.sv
+rtl/lpm/bw_lpm.sv
+dv/unit/lpm/tb_lpm_pkg.sv
+dv/unit/lpm/tb_lpm.sv
