@@ -1,0 +1,247 @@
+.. ============================================================================
+.. formal.rst : formal proofs of result order and table versions
+.. ============================================================================
+
+===============================================
+Bilgewater-ACL Formal Proofs
+===============================================
+
+1. Design
+=========
+
+Two invariants of the block are proved with SymbiYosys on small
+configurations. Every accepted header must produce exactly one result, in
+acceptance order, and no lookup may mix two table versions. Each invariant
+has its own harness in ``dv/formal/``, a module that instantiates the real
+RTL units, adds a shortened slot pipeline in place of the lookup units, and
+keeps reference counters of its own.
+
+Yosys reads the RTL through ``read_slang`` with ``SYNTHESIS`` and ``FORMAL``
+defined, so the concurrent assertions inside the units are not part of the
+proofs. Every proved property is written as a clocked ``assert property`` of
+one Boolean expression, gated by ``rst_n``. The same harness is simulated in
+Verilator with random stimulus, where each property is also checked in its
+concurrent form (``|->``, ``|=>``, ``##[0:N]``, ``$past``) together with the
+units' own assertions.
+
+The harnesses and their files are listed below.
+
+=====================  ====================  =====================  ===========================
+Harness                Units under proof     Proof file             Simulation
+=====================  ====================  =====================  ===========================
+``bw_fv_order``        ``bw_admit``,         ``order.sby``          ``tb_fv_order``,
+                       ``bw_slot_delay``,                           ``order.f``
+                       ``bw_result_fifo``
+``bw_fv_version``      ``bw_admit``,         ``version.sby``        ``tb_fv_version``,
+                       ``bw_slot_delay``,                           ``version.f``
+                       ``bw_update`` (with
+                       its AXI front end)
+=====================  ====================  =====================  ===========================
+
+2. Result order
+===============
+
+2.1 Harness
+-----------
+
+The harness tags every header with a sequence number in its beat
+(``beat_t`` and ``result_t`` are both a small tag struct).
+``bw_slot_delay`` and a ``bw_delay`` of the same length carry slot and tag
+from admission to the result FIFO, whose pops return the credits. Header valid, ``m_ready``, ``init_done``, ``admit_en``,
+the maintenance-slot request and the epoch are free inputs. Header valid is
+assumed to stay high until the header is taken, and reset is asserted in
+the first cycle only.
+
+The configuration of the proof is listed below.
+
+======================  =====  ==============================================
+Parameter               Value  Note
+======================  =====  ==============================================
+``res_fifo_depth``      4      Credits and result RAM entries
+``PIPE_LAT``            3      Slot pipeline between admission and push
+``SEQ_W``               4      Tag and counter width, compared modulo 16
+Progress bound          4      ``PIPE_LAT + 1`` cycles
+======================  =====  ==============================================
+
+2.2 Properties
+--------------
+
+The proved properties are listed below. ``outstanding`` counts headers
+accepted and not yet popped, and ``returned`` counts pops.
+
+========================  ===================================================
+Property                  Statement
+========================  ===================================================
+``a_in_order``            A popped result carries the tag ``returned``
+``a_result_has_header``   No result is popped while ``outstanding`` is zero
+``a_outstanding_bound``   ``outstanding`` never exceeds the FIFO depth
+``a_credit_balance``      Admission credits plus ``outstanding`` equal the
+                          FIFO depth in every cycle
+``a_stable``              A result not taken stays valid and unchanged
+``a_progress``            While ``m_ready`` is high and a header is
+                          outstanding, a result is popped within 4 cycles
+========================  ===================================================
+
+Order and no-spurious-result together mean that no result is duplicated or
+lost ahead of a later one. A lost last result is caught by ``a_progress``.
+The progress property is a bounded-response property written as a safety
+check on a counter of cycles without a pop, so its proof is unbounded. The
+bound is tight, because cover ``c_slow_result`` reaches a pop exactly 4
+cycles after the pipeline went quiet.
+
+3. Table versions
+=================
+
+3.1 Harness
+-----------
+
+The harness connects ``bw_admit`` and the complete ``bw_update`` as in
+``bw_top``. The slot leaving the shortened pipeline stands for the result
+push (``res_push_i``, ``res_version_i``) and for the bank executions, so
+``done_i`` is its mask when it is a maintenance slot. Credits return at the
+push, which stands for a result FIFO that is never stalled.
+
+The environment of ``bw_update`` is described below.
+
+* The AXI4 command port is unconstrained except for the handshake rules.
+  AW, W and AR hold valid and payload stable until ready, and B and R ready
+  are free. Burst type, size, length, address and data are free, so illegal
+  bursts and malformed commands are included.
+* A maintenance read returns in any cycle after ``mop_o`` issued it, with
+  the kind, bank and address it was issued with. Data, ``sbe`` and ``dbe``
+  are free. This allows returns earlier than a real bank can give them.
+* Scrub read and write-back requests are free, with a bank below
+  ``NUM_BANKS``.
+* Header valid, ``admit_en`` and ``init_done`` are free. Header valid holds
+  until the header is taken, and reset is asserted in the first cycle only.
+
+The configuration of the proof is listed below.
+
+======================  =====  ==============================================
+Parameter               Value  Note
+======================  =====  ==============================================
+Base configuration      MIN    ``BW_CFG_MIN`` with the changes below
+``res_fifo_depth``      4      Admission credits
+``cmd_queue_depth``     2      Command queue words
+``rb_queue_depth``      8      Read-back words, enough for one read
+``PIPE_LAT``            3      Slot pipeline between admission and push
+``AXI_ID_W``            1      AXI ID width
+======================  =====  ==============================================
+
+3.2 Properties
+--------------
+
+A header is in flight from its admission until its result is pushed, which
+is after every table read of its lookup. The harness counts headers in
+flight per version from the admission outputs and the pipeline end, apart
+from the counters in ``bw_update``. The old version is the one that is not
+the low bit of the current epoch. A shared bank is one that is
+version-addressed or carries live bits (PROFILE, VRF, LPM_L0, ACL_ROOT, the
+EM banks and the ECMP banks).
+
+The proved properties are listed below.
+
+==========================  =================================================
+Property                    Statement
+==========================  =================================================
+``a_epoch_step``            The epoch changes only by an increment of one
+``a_epoch_clean``           In the cycle after the epoch changes, no header
+                            of the version that became current is in flight
+``a_settled_clean``         While no drain is pending, no header of the old
+                            version is in flight
+``a_shared_write_clean``    A write or move operation from a command to a
+                            shared bank appears on ``mop_o`` only while no
+                            header of the old version is in flight
+``a_version_travels``       Every slot leaves the pipeline with the header
+                            bit and version stamped at its admission
+==========================  =================================================
+
+``a_shared_write_clean`` covers software writes and both halves of an EM
+move (``MOP_WRITE``), and the move read (``MOP_MOVE``). Reads and scrub
+reads are not covered, because the specification lets them proceed during a
+drain. Scrub write-backs are told apart by the bind that produced the
+operation and are not covered either. They can reach a shared bank during a
+drain, and they rewrite the word that the scrubber read, which is cancelled
+when software wrote the word after the scrub read.
+
+The helper assertions below make the properties inductive. They are proved
+with them.
+
+==============================  =============================================
+Helper                          Statement
+==============================  =============================================
+``a_count_matches_pipeline``    The in-flight counts equal the headers held
+                                in the admission register and the pipeline
+``a_count_matches_update``      The in-flight counters of ``bw_update``
+                                equal those of the harness
+``a_stamp_matches_admit``,      Each pipeline stage holds the header bit and
+``a_stamp_matches_stage``       version recorded by the harness
+``a_delete_without_drain``      The move-delete step never runs while a
+                                drain is pending
+==============================  =============================================
+
+4. Results
+==========
+
+The results are listed below. Every proof is unbounded. The times are wall
+times of one ``run_formal.sh`` run on the 8-core development machine.
+
+===================  ==============  =========================  ==========
+Task                 Engine          Result                     Time
+===================  ==============  =========================  ==========
+``order prove``      abc pdr         Proved, unbounded          27 s
+``order cover``      smtbmc yices    3 covers reached by        1 s
+                                     step 16
+``version prove``    smtbmc yices    Proved by k-induction      3 s
+                                     at depth 4
+``version cover``    smtbmc yices    3 covers reached by        6 s
+                                     step 11
+===================  ==============  =========================  ==========
+
+The covers show that the proofs are not vacuous. The order covers reach a
+full FIFO with a pop, a pop after a stall and a pop at the progress bound.
+The version covers reach a commit with headers of the previous version in
+flight, a command waiting on a drain with old headers in flight, and a
+shared write after a commit.
+
+Three mutants of copies of the RTL were checked by hand. Removing the drain
+check of a table write, or the in-flight condition of drain completion,
+gives a bounded counterexample of ``a_shared_write_clean`` (step 12) or
+``a_settled_clean`` (step 10), and the simulations fail on the same
+mutants. Removing the drain check of the move-copy step changes nothing,
+because no commit can start while a move is executing.
+
+5. Limits
+=========
+
+The proofs hold for the sizes in sections 2.1 and 3.1 only. The pipeline
+is 3 cycles long instead of 60, and the lookup units, the table banks and
+their operation FIFOs are replaced by the shortened slot pipeline. At a
+FIFO depth of 8, abc pdr did not finish in 10 minutes and bounded model
+checking reached only step 24 in 10 minutes, so that size is not run. The
+version proof does not cover the scrubber write-back, and it does not
+check the addresses that software writes, which must name the version
+that is not current.
+
+Counterexample traces from abc pdr cannot be converted by
+``yosys-witness`` for these designs, so a failing ``order prove`` reports
+an error without a trace. Running the harness as a bounded check with
+smtbmc gives the trace.
+
+6. Running
+==========
+
+``dv/formal/run_formal.sh`` runs every task, prints one PASS or FAIL line
+each and exits non-zero when any task fails. A task passes only when
+SymbiYosys reports PASS, so a counterexample, an undecided induction or a
+time-out fails it. The work folders are placed in ``build/formal/``, and
+``FORMAL_TIME_LIMIT`` sets the time-out of one task (300 s by default).
+
+The simulations run from ``dv/tests.list`` as ``formal_order_sim_seed1``,
+``formal_order_sim_seed2``, ``formal_version_sim_seed1`` and
+``formal_version_sim_seed2``. The order testbench checks that every accepted
+header is returned once the sink drains, before and after a reset in
+mid-traffic.
+The version testbench sends 3,000 random commands, a quarter of them
+commits, and checks that the epoch and the drain count equal the commits
+sent and that at least one command waited on a drain.
