@@ -242,6 +242,6 @@ The simulations run from ``dv/tests.list`` as ``formal_order_sim_seed1``,
 ``formal_version_sim_seed2``. The order testbench checks that every accepted
 header is returned once the sink drains, before and after a reset in
 mid-traffic.
-The version testbench sends 3,000 random commands, a quarter of them
+The version testbench sends 20,000 random commands, a quarter of them
 commits, and checks that the epoch and the drain count equal the commits
 sent and that at least one command waited on a drain.

@@ -8,7 +8,7 @@ module tb_fv_order;
 
   localparam int DEPTH = 4;
   localparam int PIPE_LAT = 3;
-  localparam int WATCHDOG = 400000;
+  localparam int WATCHDOG = 1000000;
   localparam int MIN_RESULTS = 5000;
   localparam int OUT_W = 4;
 
@@ -185,14 +185,14 @@ module tb_fv_order;
     reset_block();
     phase_init();
     phase_burst();
-    phase_mixed(20000);
+    phase_mixed(200000);
     phase_drain();
 
     // mid-traffic reset discards everything in flight
     phase_mixed(2000);
     reset_block();
     phase_init();
-    phase_mixed(20000);
+    phase_mixed(200000);
     phase_drain();
 
     if (total_returned < MIN_RESULTS) fail($sformatf("only %0d results", total_returned));

@@ -10,7 +10,7 @@ module tb_fv_version;
   localparam int AXI_ID_W = 1;
   localparam int AXI_AW = 16;
   localparam int COUNT_W = 4;
-  localparam int WATCHDOG = 400000;
+  localparam int WATCHDOG = 2000000;
   localparam int INIT_CYCLES = 40;
   localparam int QUIET_CYCLES = 200;
   localparam int MIN_COMMITS = 20;
@@ -304,7 +304,7 @@ module tb_fv_version;
     int seed;
     int length;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    if (!$value$plusargs("commands=%d", length)) length = 3000;
+    if (!$value$plusargs("commands=%d", length)) length = 20000;
     void'($urandom(seed));
 
     cycle         = 0;
