@@ -41,7 +41,8 @@ module bw_ecc_log #(
   // ===========================================================================
 
   // Banks belong to exactly one source, so the masks merge by OR. Only the
-  // lowest source with an error is offered to the log; the others are counted.
+  // lowest source with an error is offered to the log, and the others are
+  // only counted.
   logic   [BANKS-1:0] sbe_any;
   logic   [BANKS-1:0] dbe_any;
   logic               pick_valid;
