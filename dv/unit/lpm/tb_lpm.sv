@@ -7,11 +7,11 @@ module tb_lpm;
   import bw_pkg::*;
   import tb_lpm_pkg::*;
 
-  localparam bw_cfg_t CFG       = BW_CFG_BUILD;
-  localparam int      LPM_BANKS = LPM_STAGES + 2;
-  localparam int      RING      = 64;
-  localparam int      OUT_LAG   = LAT_LPM - 1;
-  localparam int      WATCHDOG  = 2000000;
+  localparam bw_cfg_t CFG = BW_CFG_BUILD;
+  localparam int LPM_BANKS = LPM_STAGES + 2;
+  localparam int RING = 64;
+  localparam int OUT_LAG = LAT_LPM - 1;
+  localparam int WATCHDOG = 2000000;
 
   // Bank access cycle, counted from the cycle the slot enters
   function automatic int access_cycle(input int bank);
@@ -28,17 +28,17 @@ module tb_lpm;
   // Device under test
   // ===========================================================================
 
-  logic             clk = 1'b0;
-  logic             rst_n = 1'b0;
-  bw_init_t         init;
-  bw_mop_t          mop;
-  logic [BANKS-1:0] done;
-  bw_rd_ret_t       rd_ret;
-  bw_ecc_evt_t      ecc_evt;
-  bw_slot_t         slot_in;
-  bw_keys_t         keys;
-  bw_slot_t         slot_out;
-  bw_lpm_out_t      lpm_out;
+  logic                    clk = 1'b0;
+  logic                    rst_n = 1'b0;
+  bw_init_t                init;
+  bw_mop_t                 mop;
+  logic        [BANKS-1:0] done;
+  bw_rd_ret_t              rd_ret;
+  bw_ecc_evt_t             ecc_evt;
+  bw_slot_t                slot_in;
+  bw_keys_t                keys;
+  bw_slot_t                slot_out;
+  bw_lpm_out_t             lpm_out;
 
   always #5 clk = ~clk;
 
@@ -70,8 +70,8 @@ module tb_lpm;
     bw_slot_t      slot;
     bw_route_key_t key;
     bit            hit;
-    bw_route_t route;
-    bw_err_t   err;
+    bw_route_t     route;
+    bw_err_t       err;
   } expect_t;
 
   typedef struct {
@@ -87,46 +87,46 @@ module tb_lpm;
     bit [WORD_W-1:0] data;
   } op_t;
 
-  int               cycle;
-  int               errors;
-  int               lookups;
-  int               hits;
-  int               err_lookups;
-  int               ops_done;
+  int                         cycle;
+  int                         errors;
+  int                         lookups;
+  int                         hits;
+  int                         err_lookups;
+  int                         ops_done;
 
-  expect_t          expect_ring [RING];
-  logic [BANKS-1:0] done_ring   [RING];
-  ret_t             ret_ring    [RING];
+  expect_t                    expect_ring [     RING];
+  logic          [ BANKS-1:0] done_ring   [     RING];
+  ret_t                       ret_ring    [     RING];
 
   // maintenance operations per LPM bank, index 0 is BK_LPM_L0
-  op_t              pending     [LPM_BANKS][$];
-  op_t              pushed      [LPM_BANKS][$];
-  int               fifo_level  [LPM_BANKS];
-  int               rr_bank;
-  bit               read_busy;
-  bit [WORD_W-1:0]  shadow      [string];
+  op_t                        pending     [LPM_BANKS] [$];
+  op_t                        pushed      [LPM_BANKS] [$];
+  int                         fifo_level  [LPM_BANKS];
+  int                         rr_bank;
+  bit                         read_busy;
+  bit            [WORD_W-1:0] shadow      [string];
 
   // tables and images
-  lpm_table         tables      [2];
-  lpm_builder       builder;
-  bit               version_ok  [2];
-  bit [VRF_W-1:0]   vrf_a;
-  bit [VRF_W-1:0]   vrf_b;
+  lpm_table                   tables      [        2];
+  lpm_builder                 builder;
+  bit                         version_ok  [        2];
+  bit            [ VRF_W-1:0] vrf_a;
+  bit            [ VRF_W-1:0] vrf_b;
 
   // corrupted words and error events
-  bit               dbe_word    [string];
-  int               sbe_seen    [BANKS];
-  int               dbe_seen    [BANKS];
-  int               dbe_addr    [BANKS];
+  bit                         dbe_word    [string];
+  int                         sbe_seen    [    BANKS];
+  int                         dbe_seen    [    BANKS];
+  int                         dbe_addr    [    BANKS];
 
   // stimulus knobs
-  int               maint_pct;
-  int               hdr_pct;
-  int               invalid_pct;
-  int               target_pct;
-  bw_route_key_t    targets     [$];
-  int               target_ver  [$];
-  int               target_keep [$];
+  int                         maint_pct;
+  int                         hdr_pct;
+  int                         invalid_pct;
+  int                         target_pct;
+  bw_route_key_t              targets     [        $];
+  int                         target_ver  [        $];
+  int                         target_keep [        $];
 
   task automatic fail(input string msg);
     errors++;
@@ -147,12 +147,12 @@ module tb_lpm;
   // ===========================================================================
 
   function automatic expect_t model(input bw_slot_t slot, input bw_route_key_t key);
-    expect_t    e;
-    int         best;
-    int         last;
-    string      name;
-    bw_route_t  route;
-    lpm_table   routes;
+    expect_t   e;
+    int        best;
+    int        last;
+    string     name;
+    bw_route_t route;
+    lpm_table  routes;
 
     e.slot  = slot;
     e.key   = key;
@@ -162,11 +162,15 @@ module tb_lpm;
     if (!slot.hdr || !key.valid) return e;
 
     routes = tables[slot.version];
-    best  = routes.longest(key.vrf, key.ipv6, key.dst);
+    best   = routes.longest(key.vrf, key.ipv6, key.dst);
 
     // the walk reads level 0, then nodes while they exist, then the result
-    if (dbe_word.exists(word_name(int'(BK_LPM_L0),
-                                  l0_row(CFG.vrf_bits, slot.version, key.ipv6, key.vrf, key.dst[127-:8])))) begin
+    if (dbe_word.exists(
+            word_name(
+                int'(BK_LPM_L0),
+                l0_row(
+                    CFG.vrf_bits, slot.version, key.ipv6, key.vrf, key.dst[127-:8]))
+        )) begin
       e.err = '{dbe: 1'b1, bank: BK_LPM_L0};
       return e;
     end
@@ -201,19 +205,23 @@ module tb_lpm;
     bw_lpm_l0_t entry;
     lpm_table   routes;
     routes = tables[want.slot.version];
-    best   = routes.longest(want.key.vrf, want.key.ipv6, want.key.dst);
-    row    = l0_row(CFG.vrf_bits, want.slot.version, want.key.ipv6, want.key.vrf, want.key.dst[127-:8]);
-    name   = word_name(int'(BK_LPM_L0), row);
-    entry  = shadow.exists(name) ? bw_lpm_l0_t'(shadow[name][$bits(bw_lpm_l0_t)-1:0]) : '0;
+    best = routes.longest(want.key.vrf, want.key.ipv6, want.key.dst);
+    row =
+        l0_row(CFG.vrf_bits, want.slot.version, want.key.ipv6, want.key.vrf, want.key.dst[127-:8]);
+    name = word_name(int'(BK_LPM_L0), row);
+    entry = shadow.exists(name) ? bw_lpm_l0_t'(shadow[name][$bits(bw_lpm_l0_t)-1:0]) : '0;
     $display("  level 0 row %0d: best %b/%0d child %b/%0d", row, entry.best_v, entry.best_res,
              entry.child_v, entry.child);
     for (int s = 1; s <= LPM_STAGES; s++) begin
-      name = node_name(want.slot.version, want.key.vrf, want.key.ipv6, s, want.key.dst & top_mask(8 * s));
-      if (builder.node_row.exists(name)) $display("  stage %0d node row %0d", s, builder.node_row[name]);
+      name = node_name(want.slot.version, want.key.vrf, want.key.ipv6, s,
+                       want.key.dst & top_mask(8 * s));
+      if (builder.node_row.exists(name))
+        $display("  stage %0d node row %0d", s, builder.node_row[name]);
     end
     if (best >= 0) begin
-      $display("  longest /%0d %032h result row %0d", routes.list[best].len, routes.list[best].value,
-               builder.res_row[prefix_name(want.slot.version, routes.list[best])]);
+      $display("  longest /%0d %032h result row %0d", routes.list[best].len,
+               routes.list[best].value, builder.res_row[prefix_name(want.slot.version,
+                                                                    routes.list[best])]);
     end
   endfunction
 
@@ -229,11 +237,12 @@ module tb_lpm;
 
     roll = $urandom_range(99);
     if (targets.size() > 0 && roll < target_pct) begin
-      pick    = $urandom_range(targets.size() - 1);
-      key     = targets[pick];
-      key.dst = (key.dst & top_mask(target_keep[pick])) | (random128() & ~top_mask(target_keep[pick]));
+      pick = $urandom_range(targets.size() - 1);
+      key = targets[pick];
+      key.dst = (key.dst & top_mask(target_keep[pick])) |
+          (random128() & ~top_mask(target_keep[pick]));
     end else if (roll < 75 && tables[version].list.size() > 0) begin
-      p        = tables[version].list[$urandom_range(tables[version].list.size() - 1)];
+      p        = tables[version].list[$urandom_range(tables[version].list.size()-1)];
       key.vrf  = p.vrf;
       key.ipv6 = p.ipv6;
       key.dst  = p.value | (random128() & ~top_mask(p.len));
@@ -278,18 +287,18 @@ module tb_lpm;
   // ===========================================================================
 
   task automatic step();
-    bw_slot_t         slot;
-    expect_t          e;
-    expect_t          want;
-    bw_route_key_t    key;
-    logic [BANKS-1:0] bound;
-    int               bank;
-    int               at;
+    bw_slot_t                  slot;
+    expect_t                   e;
+    expect_t                   want;
+    bw_route_key_t             key;
+    logic          [BANKS-1:0] bound;
+    int                        bank;
+    int                        at;
 
     @(negedge clk);
 
     // Slot: bound one operation per bank that has one in its FIFO
-    slot = '0;
+    slot  = '0;
     bound = '0;
     for (int k = 0; k < LPM_BANKS; k++) begin
       if (pushed[k].size() > 0) bound[int'(BK_LPM_L0)+k] = 1'b1;
@@ -301,27 +310,27 @@ module tb_lpm;
       for (int k = 0; k < LPM_BANKS; k++) begin
         if (bound[int'(BK_LPM_L0)+k]) begin
           op_t op;
-          op   = pushed[k].pop_front();
-          bank = int'(BK_LPM_L0) + k;
-          at   = (cycle + access_cycle(bank)) % RING;
+          op                  = pushed[k].pop_front();
+          bank                = int'(BK_LPM_L0) + k;
+          at                  = (cycle + access_cycle(bank)) % RING;
           done_ring[at][bank] = 1'b1;
           if (op.kind == MOP_READ) begin
-            at = (cycle + access_cycle(bank) + 2) % RING;
+            at           = (cycle + access_cycle(bank) + 2) % RING;
             ret_ring[at] = '{valid: 1'b1, bank: bank, addr: op.addr, data: op.data};
           end
         end
       end
     end else if ($urandom_range(99) < hdr_pct) begin
-      slot.hdr     = 1'b1;
-      slot.version = 1'(pick_version());
-      key          = pick_key(int'(slot.version));
+      slot.hdr       = 1'b1;
+      slot.version   = 1'(pick_version());
+      key            = pick_key(int'(slot.version));
       keys.route_key = key;
       lookups++;
     end else begin
       slot.version = 1'($urandom());
     end
-    slot_in = slot;
-    e = model(slot, keys.route_key);
+    slot_in                 = slot;
+    e                       = model(slot, keys.route_key);
     expect_ring[cycle%RING] = e;
     if (e.hit) hits++;
     if (e.err.dbe) err_lookups++;
@@ -343,7 +352,7 @@ module tb_lpm;
         mop.data   = op.data;
         if (op.kind == MOP_READ) begin
           read_busy = 1'b1;
-          op.data   = shadow[word_name(int'(BK_LPM_L0) + k, op.addr)];
+          op.data   = shadow[word_name(int'(BK_LPM_L0)+k, op.addr)];
         end
         pushed[k].push_back(op);
         fifo_level[k]++;
@@ -395,15 +404,26 @@ module tb_lpm;
     #1;
 
     // Lookup result of the slot that entered LAT_LPM cycles ago
-    want = expect_ring[(cycle + RING - OUT_LAG) % RING];
+    want = expect_ring[(cycle+RING-OUT_LAG)%RING];
     if (rst_n && cycle >= OUT_LAG) begin
       if (slot_out !== want.slot) begin
         fail($sformatf("slot %h, expected %h", slot_out, want.slot));
       end else if (lpm_out.hit !== want.hit || lpm_out.route !== want.route || lpm_out.err !== want.err) begin
-        fail($sformatf("v%0d vrf %0d ipv6 %0d dst %032h: hit %b route %h err %b/%0d, expected %b %h %b/%0d",
-                       want.slot.version, want.key.vrf, want.key.ipv6, want.key.dst,
-                       lpm_out.hit, lpm_out.route, lpm_out.err.dbe, lpm_out.err.bank,
-                       want.hit, want.route, want.err.dbe, want.err.bank));
+        fail($sformatf(
+             "v%0d vrf %0d ipv6 %0d dst %032h: hit %b route %h err %b/%0d, expected %b %h %b/%0d",
+             want.slot.version,
+             want.key.vrf,
+             want.key.ipv6,
+             want.key.dst,
+             lpm_out.hit,
+             lpm_out.route,
+             lpm_out.err.dbe,
+             lpm_out.err.bank,
+             want.hit,
+             want.route,
+             want.err.dbe,
+             want.err.bank
+             ));
         explain(want);
       end
     end
@@ -467,10 +487,10 @@ module tb_lpm;
   // them under a few shared addresses so that they overlap
   function automatic void fill_group(input lpm_table routes, input bit [VRF_W-1:0] vrf,
                                      input bit ipv6, input int count);
-    prefix_t    p;
-    bit [127:0] chain;
-    bit [127:0] bases [4];
-    int         last;
+    prefix_t         p;
+    bit      [127:0] chain;
+    bit      [127:0] bases [4];
+    int              last;
 
     last  = ipv6 ? V6_LAST : V4_LAST;
     chain = random128();
@@ -562,14 +582,14 @@ module tb_lpm;
   endtask
 
   task automatic phase_read_back(input int count);
-    string names [$];
+    string names[$];
     foreach (shadow[n]) names.push_back(n);
     repeat (count) begin
       string name;
       int    bank;
       int    addr;
       op_t   op;
-      name = names[$urandom_range(names.size() - 1)];
+      name = names[$urandom_range(names.size()-1)];
       void'($sscanf(name, "%d/%d", bank, addr));
       op.kind = MOP_READ;
       op.addr = addr;
@@ -585,7 +605,7 @@ module tb_lpm;
   function automatic void add_target(input int version, input int min_len);
     prefix_t p;
     repeat (200) begin
-      p = tables[version].list[$urandom_range(tables[version].list.size() - 1)];
+      p = tables[version].list[$urandom_range(tables[version].list.size()-1)];
       if (p.len >= min_len) begin
         bw_route_key_t key;
         key.valid = 1'b1;
@@ -633,7 +653,7 @@ module tb_lpm;
     bw_sim_pkg::flip_mask = mask;
     bw_sim_pkg::flip_req  = 1'b1;
     @(negedge clk);
-    bw_sim_pkg::flip_req  = 1'b0;
+    bw_sim_pkg::flip_req = 1'b0;
   endtask
 
   function automatic bit [1023:0] bit_mask(input int bank, input int flips);
@@ -641,7 +661,7 @@ module tb_lpm;
     int          width;
     width = code_width(bank);
     mask  = '0;
-    while ($countones(mask) < flips) mask[$urandom_range(width - 1)] = 1'b1;
+    while ($countones(mask) < flips) mask[$urandom_range(width-1)] = 1'b1;
     return mask;
   endfunction
 
@@ -702,8 +722,8 @@ module tb_lpm;
 
   // A double-bit error on a target path is reported with its bank
   task automatic phase_dbe(input int where);
-    int          banks [$];
-    int          rows  [$];
+    int          banks[$];
+    int          rows [$];
     int          pick;
     bit [1023:0] mask;
     targets.delete();
@@ -786,11 +806,11 @@ module tb_lpm;
   task automatic phase_sizing();
     lpm_table   routes;
     lpm_builder sizer;
-    string      title [2];
+    string      title  [2];
     bit         fits;
     title[0] = "uniform lengths: 32768 IPv4 (/0 to /31) and 8192 IPv6 (/0 to /127), BW_CFG_MAX";
     title[1] = "mixed lengths: 32768 IPv4 (60% /24) and 8192 IPv6 (50% /48), BW_CFG_MAX";
-    fits = 1'b1;
+    fits     = 1'b1;
     for (int mixed = 0; mixed < 2; mixed++) begin
       routes = new();
       sizing_table(routes, 1'(mixed));
@@ -827,7 +847,8 @@ module tb_lpm;
     invalid_pct = 6;
     target_pct  = 0;
     version_ok  = '{1'b0, 1'b0};
-    foreach (expect_ring[i]) expect_ring[i] = '{slot: '0, key: '0, hit: 1'b0, route: '0, err: '0};
+    foreach (expect_ring[i])
+    expect_ring[i] = '{slot: '0, key: '0, hit: 1'b0, route: '0, err: '0};
     foreach (done_ring[i]) done_ring[i] = '0;
     foreach (ret_ring[i]) ret_ring[i] = '{valid: 1'b0, bank: 0, addr: 0, data: '0};
     foreach (fifo_level[k]) fifo_level[k] = 0;
@@ -853,8 +874,8 @@ module tb_lpm;
       hdr_pct = 90;
       run(length / 4);
       drain();
-      $display("lookups %0d hits %0d errors reported %0d operations %0d", lookups, hits, err_lookups,
-               ops_done);
+      $display("lookups %0d hits %0d errors reported %0d operations %0d", lookups, hits,
+               err_lookups, ops_done);
       if (hits < lookups / 4) fail("too few hits for a meaningful test");
     end
 

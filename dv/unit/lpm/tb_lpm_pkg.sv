@@ -6,12 +6,12 @@ package tb_lpm_pkg;
 
   import bw_pkg::*;
 
-  localparam int STRIDE    = 8;
-  localparam int V4_LAST   = 31;
-  localparam int V6_LAST   = 127;
+  localparam int STRIDE = 8;
+  localparam int V4_LAST = 31;
+  localparam int V6_LAST = 127;
   localparam int V4_STAGES = 3;
-  localparam int CHUNK     = 32;
-  localparam int CHUNKS    = 8;
+  localparam int CHUNK = 32;
+  localparam int CHUNKS = 8;
 
   typedef struct {
     bit [VRF_W-1:0] vrf;
@@ -40,8 +40,8 @@ package tb_lpm_pkg;
     return $sformatf("%0d/%0d/%0d/%0d/%032h", version, p.vrf, p.ipv6, p.len, p.value);
   endfunction
 
-  function automatic string node_name(input int version, input bit [VRF_W-1:0] vrf,
-                                      input bit ipv6, input int stage, input bit [127:0] path);
+  function automatic string node_name(input int version, input bit [VRF_W-1:0] vrf, input bit ipv6,
+                                      input int stage, input bit [127:0] path);
     return $sformatf("%0d/%0d/%0d/%0d/%032h", version, vrf, ipv6, stage, path);
   endfunction
 
@@ -60,9 +60,9 @@ package tb_lpm_pkg;
   // ===========================================================================
 
   class lpm_table;
-    prefix_t    list  [$];
-    bit [127:0] masks [$];
-    int         where [string];
+    prefix_t         list          [$];
+    bit      [127:0] masks         [$];
+    int              where[string];
 
     // A second add of the same prefix replaces its route
     function void add(prefix_t p);
@@ -99,17 +99,17 @@ package tb_lpm_pkg;
   // ===========================================================================
 
   class lpm_builder;
-    int      vrf_bits;
-    int      node_depth [LPM_STAGES+1];
-    int      node_used  [LPM_STAGES+1];
-    int      res_depth;
-    int      res_used;
-    int      l0_used;
-    bit      keep_image;
-    bit      overflow;
-    word_t   image    [$];
-    int      node_row [string];
-    int      res_row  [string];
+    int    vrf_bits;
+    int    node_depth       [LPM_STAGES+1];
+    int    node_used        [LPM_STAGES+1];
+    int    res_depth;
+    int    res_used;
+    int    l0_used;
+    bit    keep_image;
+    bit    overflow;
+    word_t image            [           $];
+    int    node_row[string];
+    int    res_row[string];
 
     function new(input bw_cfg_t cfg, input bit keep);
       vrf_bits   = int'(cfg.vrf_bits);
@@ -165,7 +165,7 @@ package tb_lpm_pkg;
     function void build(input int version, input lpm_table routes);
       int groups[int][$];
       foreach (routes.list[i]) begin
-        groups[(int'(routes.list[i].vrf) << 1) | int'(routes.list[i].ipv6)].push_back(i);
+        groups[(int'(routes.list[i].vrf)<<1)|int'(routes.list[i].ipv6)].push_back(i);
       end
       foreach (groups[g]) begin
         build_root(version, routes, VRF_W'(g >> 1), g[0], groups[g]);
@@ -174,10 +174,10 @@ package tb_lpm_pkg;
 
     function void build_root(input int version, input lpm_table routes, input bit [VRF_W-1:0] vrf,
                              input bit ipv6, input int members[$]);
-      int       short_list [$];
-      int       by_top     [int][$];
-      int       short_base;
-      prefix_t  p;
+      int         short_list [$];
+      int         by_top     [int][$];
+      int         short_base;
+      prefix_t    p;
       bw_lpm_l0_t entry;
 
       foreach (members[i]) begin
@@ -209,7 +209,7 @@ package tb_lpm_pkg;
           entry.best_res = PTR_W'(short_base + best);
         end
         if (by_top.exists(top)) begin
-          int row;
+          int         row;
           bit [127:0] path;
           row           = alloc_node(1, 1);
           path          = '0;
@@ -226,17 +226,17 @@ package tb_lpm_pkg;
     endfunction
 
     function void build_node(input int version, input lpm_table routes, input bit [VRF_W-1:0] vrf,
-                             input bit ipv6, input int stage, input int row,
-                             input bit [127:0] path, input int members[$]);
-      bw_lpm_node_t node;
-      int           owner [255];
-      int           kids  [int][$];
-      int           count;
-      int           base;
-      int           rank;
-      prefix_t      p;
-      bit [7:0]     value;
-      bit [255:0]   int_bits;
+                             input bit ipv6, input int stage, input int row, input bit [127:0] path,
+                             input int members[$]);
+      bw_lpm_node_t         node;
+      int                   owner    [255];
+      int                   kids     [int] [$];
+      int                   count;
+      int                   base;
+      int                   rank;
+      prefix_t              p;
+      bit           [  7:0] value;
+      bit           [255:0] int_bits;
 
       node = '0;
       foreach (owner[b]) owner[b] = -1;
@@ -249,7 +249,8 @@ package tb_lpm_pkg;
           int index;
           rel   = p.len - STRIDE * stage;
           index = (1 << rel) - 1 + (int'(value) >> (STRIDE - rel));
-          if (rel < 0 || owner[index] >= 0) $fatal(1, "builder: bad prefix %s", prefix_name(version, p));
+          if (rel < 0 || owner[index] >= 0)
+            $fatal(1, "builder: bad prefix %s", prefix_name(version, p));
           node.int_bmp[index] = 1'b1;
           owner[index]        = members[i];
         end else begin
@@ -272,16 +273,17 @@ package tb_lpm_pkg;
 
       // Children, contiguous in the next stage
       if (kids.num() > 0) begin
-        if (stage >= (ipv6 ? LPM_STAGES : V4_STAGES)) $fatal(1, "builder: child below the last stage");
+        if (stage >= (ipv6 ? LPM_STAGES : V4_STAGES))
+          $fatal(1, "builder: child below the last stage");
         base            = alloc_node(stage + 1, kids.num());
         node.child_base = PTR_W'(base);
         rank            = 0;
         for (int v = 0; v < (1 << STRIDE); v++) begin
           if (kids.exists(v)) begin
             bit [127:0] child_path;
-            child_path                         = path;
+            child_path                           = path;
             child_path[127-STRIDE*stage-:STRIDE] = 8'(v);
-            node.ext_bmp[v]                    = 1'b1;
+            node.ext_bmp[v]                      = 1'b1;
             build_node(version, routes, vrf, ipv6, stage + 1, base + rank, child_path, kids[v]);
             rank++;
           end
