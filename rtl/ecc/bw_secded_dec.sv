@@ -29,10 +29,15 @@ module bw_secded_dec #(
 
   assign parity_err = ^code;
 
-  // Correction
+  // Correction through a one-hot decode of the syndrome, so every data bit
+  // taps one decoded line instead of repeating the syndrome compare
+  logic [(1 << R)-1:0] position;
+
+  assign position = parity_err ? ((1 << R)'(1) << syndrome) : '0;
+
   for (genvar i = 0; i < K; i++) begin : g_flip
-    localparam logic [R-1:0] POS = R'(data_pos(i));
-    assign flip[i] = parity_err && (syndrome == POS);
+    localparam int POS = data_pos(i);
+    assign flip[i] = position[POS];
   end
 
   // Odd parity with a syndrome that is zero, a check bit, or a data bit is
