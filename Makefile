@@ -9,7 +9,7 @@ BUILD      := build
 PYTHON     ?= python3
 export TMPDIR ?= /tmp
 
-.PHONY: all setup lint lint-verilator lint-slang test elab model corpus synth pnr clean
+.PHONY: all setup lint lint-verilator lint-slang test elab formal mutants model corpus synth pnr clean
 
 all: lint test elab
 
@@ -52,6 +52,16 @@ elab:
 	@mkdir -p $(BUILD)/elab
 	yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
 	@echo "elab: no latch, loop, undriven or multiply driven net"
+
+# -----------------------------------------------------------------------------
+# formal and mutants
+# -----------------------------------------------------------------------------
+
+formal:
+	bash dv/formal/run_formal.sh
+
+mutants:
+	$(PYTHON) dv/mutants/run.py
 
 # -----------------------------------------------------------------------------
 # outside CI
