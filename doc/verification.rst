@@ -65,20 +65,9 @@ that mixes versions.
 2.2 Result fields
 -----------------
 
-Every result field is compared, with the exceptions below. They are left
-open by the specification.
-
-==========================  =================================================
-Field                       Not compared when
-==========================  =================================================
-``hash``                    A parse exception is applied, because fields
-                            ahead of the exception are not fully defined
-``nh``                      ``nh_v`` is expected low
-``group``, ``member``       ``ecmp_v`` is expected low
-``member``                  An ECMP group has no valid member
-``rule``                    ``rule_v`` is expected low
-``epoch``                   Checked against the interval, not the model
-==========================  =================================================
+Every result field is compared with the model, including the fields that
+the resolution rules set to zero. The epoch is checked against the interval
+of its header instead.
 
 2.3 ECC
 -------

@@ -416,10 +416,13 @@ class bw_builder;
 
     p = '0;
     if (r.src.care && r.src.len != 0) fields.push_back(AF_SRC);
-    if (r.dst.care && r.dst.len != 0) fields.push_back(AF_DST);
+    // the destination is weighted twice
+    if (r.dst.care && r.dst.len != 0) begin
+      fields.push_back(AF_DST);
+      fields.push_back(AF_DST);
+    end
     if (r.sport.care) fields.push_back(AF_SPORT);
     if (r.dport.care) fields.push_back(AF_DPORT);
-    foreach (fields[i]) if (fields[i] == AF_DST) fields.push_back(AF_DST);
     for (int f = AF_PROTO; f <= AF_FLAGS; f++) begin
       m = mask_field(r, f);
       if (m.care && (m.mask & 8'((1 << field_width(f)) - 1)) == 8'((1 << field_width(f)) - 1))

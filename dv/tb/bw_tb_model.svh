@@ -333,9 +333,8 @@ class bw_ref_model;
     care.epoch = '0;
     r.port = p.port;
 
+    r.hash = flow_hash(f, prof.sym_hash);
     if (exc != 0) begin
-      // fields behind an exception are not fully defined, so the hash is not compared
-      care.hash = '0;
       r.action = prof.exc_action;
       r.exc = EXC_W'(exc);
       r.exc_inner = exc_inner;
@@ -345,7 +344,6 @@ class bw_ref_model;
       e.care = care;
       return e;
     end
-    r.hash = flow_hash(f, prof.sym_hash);
 
     // route
     e.route_key_v = f.dst_v && (f.ipv4 || f.ipv6);
@@ -425,16 +423,6 @@ class bw_ref_model;
     end
     if ((r.action == ACT_PERMIT || r.action == ACT_MIRROR) && !r.nh_v) r.action = ACT_PUNT;
 
-    // fields the specification leaves open
-    if (!r.nh_v) care.nh = '0;
-    if (!r.ecmp_v) begin
-      care.group = '0;
-      care.member = '0;
-    end else if (!r.nh_v) begin
-      care.member = '0;
-    end
-    if (!r.rule_v) care.rule = '0;
-
     e.why = $sformatf("src %0d route %0d:%0d acl rule %0d", src, route.is_group, route.id, rule);
     e.result = r;
     e.care = care;
@@ -453,7 +441,6 @@ class bw_ref_model;
     e.result = r;
     e.care = '1;
     e.care.epoch = '0;
-    if (e.exc_applied) e.care.hash = '0;
     e.why = $sformatf("ecc bank %0d", bank);
   endfunction
 endclass

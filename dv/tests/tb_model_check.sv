@@ -7,6 +7,177 @@ module tb_model_check;
   import bw_pkg::*;
   import bw_tb_pkg::*;
 
+  // ===========================================================================
+  // Image walks, written from the LPM, EM and ACL sections
+  // ===========================================================================
+
+  function automatic bit [127:0] field_value(bw_acl_key_t k, int field, output bit valid);
+    valid = k.v[field];
+    case (field)
+      AF_SRC:      return k.src;
+      AF_DST:      return k.dst;
+      AF_SPORT:    return 128'(k.sport);
+      AF_DPORT:    return 128'(k.dport);
+      AF_PROTO:    return 128'(k.proto);
+      AF_DSCP:     return 128'(k.dscp);
+      AF_TCPFLAGS: return 128'(k.tcp_flags);
+      AF_INPORT:   return 128'(k.inport);
+      default:     return 128'(k.flags);
+    endcase
+  endfunction
+
+  function automatic bit pred_eval(bw_pred_t p, bw_acl_key_t k);
+    bit         valid;
+    bit [127:0] value;
+    int         width;
+    int         len;
+    value = field_value(k, int'(p.field), valid);
+    width = bw_builder::field_width(int'(p.field));
+    if (!valid) return 1'b0;
+    case (int'(p.op))
+      PRED_PREFIX: begin
+        len = int'(p.arg);
+        return prefix_match(value << (128 - width), p.value << (128 - width), len);
+      end
+      PRED_RANGE: return value[15:0] >= p.value[15:0] && value[15:0] <= p.arg;
+      default: begin
+        if (width == 128) return value == p.value;
+        return (value & ~(~128'h0 << width)) == (p.value & ~(~128'h0 << width));
+      end
+    endcase
+  endfunction
+
+  function automatic int acl_walk(bw_builder b, bit version, int table_id, bw_acl_key_t k);
+    bw_acl_ptr_t  ptr;
+    bw_acl_node_t node;
+    bw_acl_rule_t rule;
+    int           best;
+    int           index;
+    ptr = bw_acl_ptr_t'(b.stored(BK_ACL_ROOT, int'({version, 4'(table_id)})));
+    for (int level = 0; level < ACL_LEVELS && ptr.valid && !ptr.leaf; level++) begin
+      node = bw_acl_node_t'(b.stored(int'(bk_acl_node(level)), int'(ptr.idx)));
+      index = int'(node.kind) == NODE_QUAD ? 2 * int'(pred_eval(node.pred0, k)) + int'(pred_eval(node.pred1, k))
+                                           : int'(pred_eval(node.pred0, k));
+      ptr = node.child[index];
+    end
+    if (!ptr.valid || !ptr.leaf) return -1;
+    best = -1;
+    for (int s = 0; s < ACL_SLOTS; s++) begin
+      rule = bw_acl_rule_t'(b.stored(int'(bk_acl_leaf(s)), int'(ptr.idx)));
+      if (bw_ref_model::acl_rule_match(rule, k) && (best < 0 || int'(rule.rule) < best)) best = int'(rule.rule);
+    end
+    return best;
+  endfunction
+
+  function automatic int host_walk(bw_builder b, bit version, bw_em_host_t key);
+    int          buckets;
+    int          banks[3];
+    int          rows[$];
+    bw_em_host_t entry;
+    buckets = 1 << BW_CFG_BUILD.em_host_aw;
+    banks = '{BK_EM_H0, BK_EM_H1, BK_EM_HSTASH};
+    for (int c = 0; c < 2; c++) begin
+      int bucket;
+      bucket = int'(bw_builder::host_crc(c == 0 ? CRC_POLY_H0 : CRC_POLY_H1, key)) & (buckets - 1);
+      for (int w = 0; w < 4; w++) begin
+        entry = bw_em_host_t'(b.stored(banks[c], bucket * 4 + w));
+        if (entry.live[version] && entry.vrf == key.vrf && entry.ipv6 == key.ipv6 && entry.dst == key.dst)
+          return int'(entry.route.id);
+      end
+    end
+    for (int s = 0; s < int'(BW_CFG_BUILD.em_stash); s++) begin
+      entry = bw_em_host_t'(b.stored(BK_EM_HSTASH, s));
+      if (entry.live[version] && entry.vrf == key.vrf && entry.ipv6 == key.ipv6 && entry.dst == key.dst)
+        return int'(entry.route.id);
+    end
+    return -1;
+  endfunction
+
+  task automatic image_check(output int errors);
+    bw_rng         rng;
+    bw_builder     b;
+    bw_table_gen   tgen;
+    bw_traffic     traffic;
+    bw_tables      t;
+    bw_hdr_spec    s;
+    bw_route_key_t rk;
+    bw_acl_key_t   k;
+    bw_em_host_t   h;
+    bw_lpm_res_word_t word;
+    bit            v;
+    int            banks[$];
+    int            rows[$];
+    int            want;
+    int            got;
+    int            checked;
+
+    errors = 0;
+    checked = 0;
+    rng = new(64'd99);
+    b = new(rng);
+    tgen = new(rng);
+    traffic = new(rng, tgen);
+    for (int round = 0; round < 3; round++) begin
+      t = round == 0 ? tgen.make(300, 200, 100, 120, 20) : tgen.mutate(t, 30);
+      if (round == 2) t.acl[0] = t.acl[1];
+      $display("tb_model_check: round %0d tables made", round);
+      $fflush();
+      void'(b.build(t));
+      $display("tb_model_check: round %0d image built, %0d writes", round, b.writes);
+      $fflush();
+      b.reclaim(b.epoch - 1);
+      traffic.t = t;
+      v = b.epoch[0];
+      for (int i = 0; i < 3000; i++) begin
+        s = traffic.next();
+        rk.valid = 1'b1;
+        rk.ipv6 = s.ipv6;
+        rk.vrf = t.profile[s.port].vrf;
+        rk.dst = s.dst;
+        banks.delete();
+        rows.delete();
+        b.lpm_path(v, rk, banks, rows);
+        want = bw_ref_model::lpm_search(t, rk.vrf, rk.ipv6, rk.dst);
+        got = banks[banks.size() - 1] == BK_LPM_RES ? rows[rows.size() - 1] : -1;
+        word = got >= 0 ? bw_lpm_res_word_t'(b.stored(BK_LPM_RES, got)) : '0;
+        if ((want < 0) != (got < 0) || (want >= 0 && word != t.prefixes[want].route)) begin
+          errors++;
+          if (errors < 10) $display("ERROR: trie image vrf %0d %h: result row %0d, model prefix %0d", rk.vrf, rk.dst, got, want);
+        end
+        h = '0;
+        h.vrf = rk.vrf;
+        h.ipv6 = rk.ipv6;
+        h.dst = rk.dst;
+        want = bw_ref_model::host_search(t, h.vrf, h.ipv6, h.dst);
+        got = host_walk(b, v, h);
+        if ((want < 0) != (got < 0) || (want >= 0 && got != int'(t.hosts[want].route.id))) begin
+          errors++;
+          if (errors < 10) $display("ERROR: host image %h: %0d, model %0d", h.dst, got, want);
+        end
+        k = bw_ref_model::acl_key(bw_ref_parser::parse(traffic.tgen == null ? '0 : make_beat(rng, s)).outer, s.port);
+        for (int tb = 0; tb < 3; tb++) begin
+          want = bw_ref_model::acl_search(t, tb, k);
+          want = want >= 0 ? int'(t.acl[tb][want].rule) : -1;
+          got = acl_walk(b, v, tb, k);
+          if (want != got) begin
+            errors++;
+            if (errors < 10) $display("ERROR: ACL image table %0d: rule %0d, model %0d", tb, got, want);
+          end
+        end
+        checked++;
+      end
+    end
+    $display("tb_model_check: %0d lookups walked through the built images, %0d errors", checked, errors);
+  endtask
+
+  function automatic bw_beat_t make_beat(bw_rng rng, bw_hdr_spec s);
+    bw_hdr_gen  gen;
+    bw_hdr_item item;
+    gen = new(rng);
+    item = gen.make(s);
+    return item.beat;
+  endfunction
+
   initial begin
     int         fd;
     int         count;
@@ -95,6 +266,9 @@ module tb_model_check;
       end
     end
     if (errors != 0) $fatal(1, "reference model disagrees with the published hash values");
+    $fflush();
+    image_check(errors);
+    if (errors != 0) $fatal(1, "table images disagree with the linear searches");
     $display("TEST PASSED");
     $finish;
   end
