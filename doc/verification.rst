@@ -105,7 +105,9 @@ version has drained. Rows used only by the old version are then reclaimed.
 4. Tests
 ========
 
-Every test runs from ``dv/tests.list`` through ``make test`` and ends with
+The check ``model_check_corpus_rss`` tests the model and the builder
+without the block, so that a disagreement at the top level points at the
+design. Every test runs from ``dv/tests.list`` through ``make test`` and ends with
 ``TEST PASSED`` or a ``$fatal``. A cycle watchdog in ``tb_top`` and a result
 watchdog in the environment (no result for 20,000 cycles with headers
 outstanding) stop a hung run. The seed names are the ``+seed`` values of the
@@ -117,6 +119,12 @@ findings that each covers.
 =========================  =======  ===========================================  ========
 Test                       Build    Checks                                       Review
 =========================  =======  ===========================================  ========
+model_check_corpus_rss     none     The reference parser against every line
+                                    of the parser corpus, the Toeplitz hash
+                                    against the Microsoft RSS verification
+                                    suite, and 9,000 lookups walked through
+                                    the built trie, EM and ACL images against
+                                    the linear searches of three versions
 top_smoke                  MIN      Small tables (prefixes, host routes, a       
                                     flow override, ECMP group, ACL rules),
                                     200 random headers, every result
@@ -168,7 +176,9 @@ top_reset_first_cycle      MIN      A request on every port in the first
 5. Measured figures
 ===================
 
-The figures below are printed by the named tests.
+The figures below are printed by the named tests. They have not been
+measured yet, because the first top-level run stopped on a design assertion
+during the initial table load (section 6).
 
 =======================================  ==========  =====================
 Figure                                   Target      Test
@@ -178,3 +188,15 @@ Admission ratio at full offered load     >= 15/16    top_throughput
 Sustained table write rate               1/16        top_throughput
 Commit to drain-probe return             none        top_throughput
 =======================================  ==========  =====================
+
+6. Status
+=========
+
+``model_check_corpus_rss`` passes: the reference parser agrees with all 889
+corpus headers, the Toeplitz hash matches the published values, and 9,000
+lookups through the built images agree with the linear searches. The first
+run of ``top_smoke`` (seed 1) stopped at cycle 1,003 on the update unit
+assertion ``a_move_return`` while the testbench was writing 149 table words,
+a commit and a drain probe. The testbench sends no ``OP_MOVE``. The other
+top-level tests have not been run yet.
+
