@@ -3,15 +3,13 @@
 // =============================================================================
 
 // ptr_i arrives combinationally in the node access cycle and ptr_o leaves
-// combinationally PERIOD cycles later, because the child select of one level
+// combinationally four cycles later, because the child select of one level
 // is the node address of the next. Every other input and output is a register.
 module bw_acl_level #(
-    parameter  bw_pkg::bw_cfg_t CFG      = bw_pkg::BW_CFG_DEFAULT,
-    parameter  int              LEVEL    = 0,
-    parameter  bit              FOLD     = 1'b0,
-    parameter  type             mop_t    = bw_pkg::bw_mop_t,
-    parameter  type             rd_ret_t = bw_pkg::bw_rd_ret_t,
-    localparam int              PERIOD   = FOLD ? 3 : 4
+    parameter bw_pkg::bw_cfg_t CFG      = bw_pkg::BW_CFG_DEFAULT,
+    parameter int              LEVEL    = 0,
+    parameter type             mop_t    = bw_pkg::bw_mop_t,
+    parameter type             rd_ret_t = bw_pkg::bw_rd_ret_t
 ) (
     input  logic                                     clk,
     input  logic                                     rst_n,
@@ -46,6 +44,7 @@ module bw_acl_level #(
   localparam int CRC_W = 32;
   localparam logic [BANK_W-1:0] NODE_BANK = bk_acl_node(LEVEL);
   localparam logic [BANK_W-1:0] HASH_BANK = bk_acl_hash(LEVEL);
+  localparam int PERIOD = 4;
 
   typedef logic [CRC_W-1:0][VALUE_W-1:0] data_matrix_t;
   typedef logic [CRC_W-1:0][CRC_W-1:0] seed_matrix_t;
@@ -271,12 +270,13 @@ module bw_acl_level #(
   // a damaged node ends the walk, so its children are never followed
   assign node_bad = walk_n && node_dbe;
 
-  bw_slot_t     slot_p;
-  bw_acl_key_t  key_p;
-  bw_err_t      err_p;
-  bw_acl_ptr_t  ptr_p;
-  logic         walk_p;
-  bw_acl_node_t node_p;
+  bw_slot_t                                 slot_p;
+  bw_acl_key_t                              key_p;
+  logic         [ACL_FIELDS-1:0][CRC_W-1:0] field_crc_p;
+  bw_err_t                                  err_p;
+  bw_acl_ptr_t                              ptr_p;
+  logic                                     walk_p;
+  bw_acl_node_t                             node_p;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -292,9 +292,14 @@ module bw_acl_level #(
     end
   end
 
+  // The key-field CRC terms need only the key, so they are formed beside
+  // the node read to keep the hash index cycle short.
   always_ff @(posedge clk) begin
     key_p  <= key_n;
     node_p <= node_word;
+    for (int f = 0; f < ACL_FIELDS; f++) begin
+      field_crc_p[f] <= crc_data(field_value(key_n, 4'(f)));
+    end
   end
 
   // ===========================================================================
@@ -311,47 +316,19 @@ module bw_acl_level #(
   // Hash index and hash bank
   // ===========================================================================
 
-  bw_slot_t                                 hash_slot;
-  bw_acl_key_t                              hash_key;
-  bw_acl_node_t                             hash_node;
-  logic                                     hash_walk;
-  logic         [ACL_FIELDS-1:0][CRC_W-1:0] field_crc;
-  logic         [     CRC_W-1:0]            hash_crc;
-  logic         [     CRC_W-1:0]            hash_mask;
-  logic         [   HASH_AW-1:0]            hash_row;
-  logic                                     hash_rd;
-  logic         [   VALUE_W-1:0]            hash_value;
-
-  // Folded levels index the hash bank from the corrected node word in its
-  // read cycle. The field CRCs depend only on the key, so they are formed in
-  // parallel with the node read and only the seed term and the add follow it.
-  if (FOLD) begin : g_fold_source
-    assign hash_slot = slot_n;
-    assign hash_key  = key_n;
-    assign hash_node = node_word;
-    assign hash_walk = walk_n && !node_bad;
-  end else begin : g_full_source
-    assign hash_slot = slot_p;
-    assign hash_key  = key_p;
-    assign hash_node = node_p;
-    assign hash_walk = walk_p;
-  end
-
-  always_comb begin
-    for (int f = 0; f < ACL_FIELDS; f++) begin
-      field_crc[f] = crc_data(field_value(hash_key, 4'(f)));
-    end
-  end
+  logic [  CRC_W-1:0] hash_crc;
+  logic [  CRC_W-1:0] hash_mask;
+  logic [HASH_AW-1:0] hash_row;
+  logic               hash_rd;
+  logic [VALUE_W-1:0] hash_value;
 
   assign hash_crc = crc_seed(
-      hash_node.hash_seed
-  ) ^ ((int'(hash_node.pred0.field) < ACL_FIELDS) ? field_crc[hash_node.pred0.field] : '0);
-  assign hash_mask = ~({CRC_W{1'b1}} << hash_node.hash_bits);
-  assign hash_row = hash_node.hash_base[HASH_AW-1:0] + HASH_AW'(hash_crc & hash_mask);
-  assign hash_rd = hash_walk && (hash_node.kind == NODE_HASH) && field_valid(
-      hash_key, hash_node.pred0.field
-  );
-  assign hash_value = field_value(hash_key, hash_node.pred0.field);
+      node_p.hash_seed
+  ) ^ ((int'(node_p.pred0.field) < ACL_FIELDS) ? field_crc_p[node_p.pred0.field] : '0);
+  assign hash_mask = ~({CRC_W{1'b1}} << node_p.hash_bits);
+  assign hash_row = node_p.hash_base[HASH_AW-1:0] + HASH_AW'(hash_crc & hash_mask);
+  assign hash_rd = walk_p && (node_p.kind == NODE_HASH) && field_valid(key_p, node_p.pred0.field);
+  assign hash_value = field_value(key_p, node_p.pred0.field);
 
   logic         [ENTRY_BITS-1:0] entry_data;
   logic                          entry_sbe;
@@ -371,7 +348,7 @@ module bw_acl_level #(
       .rst_n     (rst_n),
       .init_i    (init_i),
       .mop_i     (mop_i),
-      .mnt_go_i  (hash_slot.maint && hash_slot.mask[HASH_BANK]),
+      .mnt_go_i  (slot_p.maint && slot_p.mask[HASH_BANK]),
       .lk_en_i   (hash_rd),
       .lk_addr_i (hash_row),
       .rdata_o   (entry_data),
@@ -403,58 +380,29 @@ module bw_acl_level #(
   logic                      hash_rd_d;
   logic        [VALUE_W-1:0] value_d;
 
-  if (FOLD) begin : g_fold_read
-    logic               hash_rd_p;
-    logic [VALUE_W-1:0] value_p;
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        hash_rd_p <= 1'b0;
-      end else begin
-        hash_rd_p <= hash_rd;
-      end
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_d    <= '0;
+      err_d     <= '0;
+      ptr_d     <= '0;
+      walk_d    <= 1'b0;
+      hash_rd_d <= 1'b0;
+    end else begin
+      slot_d    <= slot_p;
+      err_d     <= err_p;
+      ptr_d     <= ptr_p;
+      walk_d    <= walk_p;
+      hash_rd_d <= hash_rd;
     end
+  end
 
-    always_ff @(posedge clk) begin
-      value_p <= hash_value;
-    end
-
-    assign slot_d    = slot_p;
-    assign key_d     = key_p;
-    assign err_d     = err_p;
-    assign ptr_d     = ptr_p;
-    assign walk_d    = walk_p;
-    assign kind_d    = node_p.kind;
-    assign child_d   = node_p.child;
-    assign pred0_d   = pred0_true;
-    assign pred1_d   = pred1_true;
-    assign hash_rd_d = hash_rd_p;
-    assign value_d   = value_p;
-  end else begin : g_full_read
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        slot_d    <= '0;
-        err_d     <= '0;
-        ptr_d     <= '0;
-        walk_d    <= 1'b0;
-        hash_rd_d <= 1'b0;
-      end else begin
-        slot_d    <= slot_p;
-        err_d     <= err_p;
-        ptr_d     <= ptr_p;
-        walk_d    <= walk_p;
-        hash_rd_d <= hash_rd;
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      key_d   <= key_p;
-      kind_d  <= node_p.kind;
-      child_d <= node_p.child;
-      pred0_d <= pred0_true;
-      pred1_d <= pred1_true;
-      value_d <= hash_value;
-    end
+  always_ff @(posedge clk) begin
+    key_d   <= key_p;
+    kind_d  <= node_p.kind;
+    child_d <= node_p.child;
+    pred0_d <= pred0_true;
+    pred1_d <= pred1_true;
+    value_d <= hash_value;
   end
 
   logic entry_bad;
@@ -529,9 +477,8 @@ module bw_acl_level #(
   logic unused_sbe;
   assign unused_sbe = node_sbe ^ entry_sbe;
 
-  // the version and the fields of the other source stage are not needed
-  logic unused_fields;
-  assign unused_fields = ^{node_p, hash_node, hash_slot.version};
+  logic unused_version;
+  assign unused_version = slot_p.version;
 
   // ===========================================================================
   // Assertions
@@ -545,7 +492,7 @@ module bw_acl_level #(
   assert property (p_slot_kind);
 
   property p_hash_after_node;
-    @(posedge clk) disable iff (!rst_n) hash_rd |-> hash_walk && hash_slot.hdr;
+    @(posedge clk) disable iff (!rst_n) hash_rd |-> walk_p && slot_p.hdr;
   endproperty
   a_hash_after_node :
   assert property (p_hash_after_node);

@@ -28,20 +28,8 @@ module bw_acl_walk #(
   localparam int ROOT_ROWS = 2 * CFG.acl_tables;
   localparam int PTR_BITS = $bits(bw_acl_ptr_t);
 
-  // Levels 0 and 7 fold the hash index into the node read cycle. Level 0
-  // needs the cycle for the root read and level 7 for the output register.
-  function automatic bit level_fold(input int level);
-    return (level == 0) || (level == ACL_LEVELS - 1);
-  endfunction
-
-  function automatic int walk_cycles();
-    int cycles;
-    cycles = 2;
-    for (int k = 0; k < ACL_LEVELS; k++) begin
-      cycles += level_fold(k) ? 3 : 4;
-    end
-    return cycles;
-  endfunction
+  // root read and correction, then four cycles per level
+  localparam int WALK_CYCLES = 2 + 4 * ACL_LEVELS;
 
   // ===========================================================================
   // Root bank
@@ -140,7 +128,6 @@ module bw_acl_walk #(
     bw_acl_level #(
         .CFG     (CFG),
         .LEVEL   (k),
-        .FOLD    (level_fold(k)),
         .mop_t   (mop_t),
         .rd_ret_t(rd_ret_t)
     ) u_level (
@@ -276,8 +263,8 @@ module bw_acl_walk #(
 
 `ifndef SYNTHESIS
   initial begin
-    assert (walk_cycles() == LAT_ACL_WALK)
-    else $fatal(1, "bw_acl_walk: %0d cycles against LAT_ACL_WALK %0d", walk_cycles(), LAT_ACL_WALK);
+    assert (WALK_CYCLES == LAT_ACL_WALK)
+    else $fatal(1, "bw_acl_walk: %0d cycles against LAT_ACL_WALK %0d", WALK_CYCLES, LAT_ACL_WALK);
     assert (ROOT_ROWS == 2 ** (TABLE_AW + 1))
     else $fatal(1, "bw_acl_walk: acl_tables %0d is not a power of two", CFG.acl_tables);
   end
