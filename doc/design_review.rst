@@ -40,7 +40,7 @@ is a line of ``dv/tests.list``.
      - The update unit records the scrub in flight and cancels its
        write-back when a write to the same word was bound after the scrub
        read. The repair is retried on the next pass.
-     - update_scrub_cancel, Murphi pipeline model
+     - update_unit_seed1, Murphi pipeline model (``make model``)
    * - 2
      - With one in-order maintenance queue per unit, a bottom-up trie path
        write on idle input puts a word into the wrong bank or loses it, and
@@ -48,7 +48,7 @@ is a line of ``dv/tests.list``.
      - High
      - Slots carry a bank mask. Operations are bound at issue into per-bank
        FIFOs guarded by per-bank credits.
-     - top_bulk_load, update_credits
+     - top_bulk_load, update_unit_seed1
    * - 3
      - A VXLAN header with a bad inner IPv4 IHL is wrong on either an
        outer-key or an inner-key port, because the parser cannot know the
@@ -56,7 +56,7 @@ is a line of ``dv/tests.list``.
      - High
      - The parser reports outer and inner exception codes separately. Key
        build applies the inner code only for inner-key profiles.
-     - top_vxlan_inner_exc, key_build_unit
+     - top_vxlan_inner_exc, key_build_random_seed1
    * - 4
      - A non-first UDP fragment uses payload bytes as ports in the flow key,
        and a destination past byte 128 is used in the host and LPM keys.
@@ -79,14 +79,15 @@ is a line of ``dv/tests.list``.
      - High
      - During a drain only commits, version-addressed writes and EM writes
        wait. Copy-on-write writes proceed.
-     - top_throughput, update_drain
+     - top_throughput, update_unit_seed2
    * - 7
      - EM tables sized at full load cannot insert near 95 percent load, and
        hitless modify and copy-first moves need a free slot.
      - High
      - Each table holds its rated entries in at most 80 percent of its
        slots, with a stash in flops.
-     - em_unit_fill
+     - em_default_seed3 (60 percent of the choice capacity, see the
+       known issues for the rated-capacity load)
    * - 8
      - QinQ with IPv6, four extension headers and TCP, or QinQ with VXLAN
        over IPv4 and TCP, needs nine walk steps if each tag is a step.
@@ -107,21 +108,21 @@ is a line of ``dv/tests.list``.
      - Medium
      - In-flight increments are forwarded, snapshots are taken in a cycle
        with no increment, and the two halves are read from the snapshot.
-     - csr_stats_unit
+     - csr_stats_unit, csr_stats_unit_seed2
    * - 11
      - The exact-match keys lacked the address family, so the IPv6 address
        ::a00:1 hit the IPv4 host route 10.0.0.1 of the same VRF.
      - High
      - The family bit is part of the host and flow keys, the stored entries
        and the comparison.
-     - top_em_family, em_unit
+     - top_em_family, em_min_seed1
    * - 12
      - Maintenance reads in different slots could return in one cycle or in
        reverse order, because banks sit at different pipeline depths.
      - High
      - Only one maintenance read is in flight in the whole block, scrubber
        and move reads included.
-     - update_one_read, top_bulk_load
+     - update_unit_seed3, Murphi pipeline model (``make model``)
    * - 13
      - The UDP length check rejected a legal first fragment, whose UDP length
        covers the whole datagram.
@@ -152,4 +153,4 @@ is a line of ``dv/tests.list``.
      - High
      - A move whose read is uncorrectable writes the copy with check bits
        that decode as uncorrectable, and then deletes the original.
-     - update_move_poison
+     - update_unit_seed1

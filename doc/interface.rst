@@ -107,7 +107,7 @@ A maintenance slot takes any cycle in which no header is accepted. It takes a
 cycle from a waiting header only if no maintenance slot was issued in the
 previous 15 cycles, so headers lose at most one cycle in 16.
 
-The latency from the accepting handshake to ``m_res_tvalid`` is 61 cycles when
+The latency from the accepting handshake to ``m_res_tvalid`` is 60 cycles when
 the result FIFO is empty and ``m_res_tready`` is high. The requirement is at
 most 64 cycles.
 

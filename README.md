@@ -37,7 +37,7 @@ versions, epoch commit and drain. Every table word carries SECDED.
 ```
 
 Numbers are pipeline cycles. The latency from header acceptance to result is
-61 cycles without backpressure.
+60 cycles without backpressure.
 
 ## Features
 
