@@ -3,17 +3,17 @@
 // =============================================================================
 
 module bw_csr_rule_cnt #(
-  parameter  int CNT_W = 48,
-  localparam int RULES = 1 << bw_pkg::RULE_W
+    parameter  int CNT_W = 48,
+    localparam int RULES = 1 << bw_pkg::RULE_W
 ) (
-  input  logic                      clk,
-  input  logic                      rst_n,
-  input  logic                      hit_i,
-  input  logic [bw_pkg::RULE_W-1:0] rule_i,
-  input  logic                      sel_req_i,
-  input  logic [bw_pkg::RULE_W-1:0] sel_rule_i,
-  output logic [         CNT_W-1:0] snap_o,
-  output logic                      ready_o
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  logic                      hit_i,
+    input  logic [bw_pkg::RULE_W-1:0] rule_i,
+    input  logic                      sel_req_i,
+    input  logic [bw_pkg::RULE_W-1:0] sel_rule_i,
+    output logic [         CNT_W-1:0] snap_o,
+    output logic                      ready_o
 );
 
   import bw_pkg::*;
@@ -65,16 +65,16 @@ module bw_csr_rule_cnt #(
   assign raddr      = hit_i ? rule_i : sel_rule;
 
   bw_sram_1r1w #(
-    .DEPTH(RULES),
-    .WIDTH(CNT_W)
+      .DEPTH(RULES),
+      .WIDTH(CNT_W)
   ) u_ram (
-    .clk  (clk),
-    .re   (re),
-    .raddr(raddr),
-    .rdata(rdata),
-    .we   (s3_hit),
-    .waddr(s3.rule),
-    .wdata(s3.count)
+      .clk  (clk),
+      .re   (re),
+      .raddr(raddr),
+      .rdata(rdata),
+      .we   (s3_hit),
+      .waddr(s3.rule),
+      .wdata(s3.count)
   );
 
   // ===========================================================================

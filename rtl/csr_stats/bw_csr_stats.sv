@@ -3,48 +3,48 @@
 // =============================================================================
 
 module bw_csr_stats #(
-  parameter bw_pkg::bw_cfg_t CFG     = bw_pkg::BW_CFG_DEFAULT,
-  parameter int              AXIL_AW = 12
+    parameter bw_pkg::bw_cfg_t CFG     = bw_pkg::BW_CFG_DEFAULT,
+    parameter int              AXIL_AW = 12
 ) (
-  input  logic                                         clk,
-  input  logic                                         rst_n,
-  // register port
-  input  logic                   [        AXIL_AW-1:0] s_axil_awaddr,
-  input  logic                                         s_axil_awvalid,
-  output logic                                         s_axil_awready,
-  input  logic                   [               31:0] s_axil_wdata,
-  input  logic                   [                3:0] s_axil_wstrb,
-  input  logic                                         s_axil_wvalid,
-  output logic                                         s_axil_wready,
-  output logic                   [                1:0] s_axil_bresp,
-  output logic                                         s_axil_bvalid,
-  input  logic                                         s_axil_bready,
-  input  logic                   [        AXIL_AW-1:0] s_axil_araddr,
-  input  logic                                         s_axil_arvalid,
-  output logic                                         s_axil_arready,
-  output logic                   [               31:0] s_axil_rdata,
-  output logic                   [                1:0] s_axil_rresp,
-  output logic                                         s_axil_rvalid,
-  input  logic                                         s_axil_rready,
-  // control
-  output logic                                         admit_en_o,
-  output logic                                         scrub_en_o,
-  output logic                   [ bw_pkg::TKEY_W-1:0] tkey_o,
-  // status and events
-  input  logic                                         init_done_i,
-  input  logic                   [bw_pkg::EPOCH_W-1:0] epoch_i,
-  input  bw_pkg::bw_upd_status_t                       upd_status_i,
-  input  bw_pkg::bw_upd_evt_t                          upd_evt_i,
-  input  bw_pkg::bw_ecc_status_t                       ecc_status_i,
-  input  bw_pkg::bw_ecc_irq_t                          ecc_irq_i,
-  output logic                                         ecc_log_pop_o,
-  output logic                   [ bw_pkg::BANK_W-1:0] ecc_count_sel_o,
-  input  logic                   [               31:0] ecc_count_i,
-  input  logic                                         hdr_admit_i,
-  input  logic                                         mslot_i,
-  input  logic                                         res_out_i,
-  input  bw_pkg::bw_stat_evt_t                         stat_i,
-  output logic                                         irq_o
+    input  logic                                         clk,
+    input  logic                                         rst_n,
+    // register port
+    input  logic                   [        AXIL_AW-1:0] s_axil_awaddr,
+    input  logic                                         s_axil_awvalid,
+    output logic                                         s_axil_awready,
+    input  logic                   [               31:0] s_axil_wdata,
+    input  logic                   [                3:0] s_axil_wstrb,
+    input  logic                                         s_axil_wvalid,
+    output logic                                         s_axil_wready,
+    output logic                   [                1:0] s_axil_bresp,
+    output logic                                         s_axil_bvalid,
+    input  logic                                         s_axil_bready,
+    input  logic                   [        AXIL_AW-1:0] s_axil_araddr,
+    input  logic                                         s_axil_arvalid,
+    output logic                                         s_axil_arready,
+    output logic                   [               31:0] s_axil_rdata,
+    output logic                   [                1:0] s_axil_rresp,
+    output logic                                         s_axil_rvalid,
+    input  logic                                         s_axil_rready,
+    // control
+    output logic                                         admit_en_o,
+    output logic                                         scrub_en_o,
+    output logic                   [ bw_pkg::TKEY_W-1:0] tkey_o,
+    // status and events
+    input  logic                                         init_done_i,
+    input  logic                   [bw_pkg::EPOCH_W-1:0] epoch_i,
+    input  bw_pkg::bw_upd_status_t                       upd_status_i,
+    input  bw_pkg::bw_upd_evt_t                          upd_evt_i,
+    input  bw_pkg::bw_ecc_status_t                       ecc_status_i,
+    input  bw_pkg::bw_ecc_irq_t                          ecc_irq_i,
+    output logic                                         ecc_log_pop_o,
+    output logic                   [ bw_pkg::BANK_W-1:0] ecc_count_sel_o,
+    input  logic                   [               31:0] ecc_count_i,
+    input  logic                                         hdr_admit_i,
+    input  logic                                         mslot_i,
+    input  logic                                         res_out_i,
+    input  bw_pkg::bw_stat_evt_t                         stat_i,
+    output logic                                         irq_o
 );
 
   import bw_pkg::*;
@@ -114,16 +114,24 @@ module bw_csr_stats #(
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
 
-  function automatic logic [31:0] config_word(input int unsigned b3, input int unsigned b2, input int unsigned b1,
-                                              input int unsigned b0);
+  function automatic logic [31:0] config_word(input int unsigned b3, input int unsigned b2,
+                                              input int unsigned b1, input int unsigned b0);
     return (32'(b3) << 24) | (32'(b2) << 16) | (32'(b1) << 8) | 32'(b0);
   endfunction
 
   localparam logic [31:0] CONFIG0_VALUE = {16'(CFG.em_entries), 16'(CFG.acl_rules)};
-  localparam logic [31:0] CONFIG1_VALUE = config_word(CFG.acl_tables, CFG.ecmp_members, CFG.vrf_bits, CFG.ports);
-  localparam logic [31:0] CONFIG2_VALUE = {8'(CFG.cmd_queue_depth), 8'(CFG.res_fifo_depth), 16'(CFG.ecmp_groups)};
-  localparam logic [31:0] CONFIG3_VALUE = config_word(CFG.lpm_deep_aw, CFG.lpm_n3_aw, CFG.lpm_n2_aw, CFG.lpm_n1_aw);
-  localparam logic [31:0] CONFIG4_VALUE = config_word(CFG.em_stash, CFG.em_flow_aw, CFG.em_host_aw, CFG.lpm_res_aw);
+  localparam logic [31:0] CONFIG1_VALUE = config_word(
+      CFG.acl_tables, CFG.ecmp_members, CFG.vrf_bits, CFG.ports
+  );
+  localparam logic [31:0] CONFIG2_VALUE = {
+    8'(CFG.cmd_queue_depth), 8'(CFG.res_fifo_depth), 16'(CFG.ecmp_groups)
+  };
+  localparam logic [31:0] CONFIG3_VALUE = config_word(
+      CFG.lpm_deep_aw, CFG.lpm_n3_aw, CFG.lpm_n2_aw, CFG.lpm_n1_aw
+  );
+  localparam logic [31:0] CONFIG4_VALUE = config_word(
+      CFG.em_stash, CFG.em_flow_aw, CFG.em_host_aw, CFG.lpm_res_aw
+  );
   localparam logic [31:0] CONFIG5_VALUE = config_word(
       CFG.rb_queue_depth, CFG.acl_leaf_aw, CFG.acl_hash_aw, CFG.acl_node_aw
   );
@@ -425,16 +433,16 @@ module bw_csr_stats #(
   logic                  rule_ready;
 
   bw_csr_rule_cnt #(
-    .CNT_W(RULE_CNT_W)
+      .CNT_W(RULE_CNT_W)
   ) u_rule_cnt (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .hit_i     (stat_i.valid && stat_i.rule_hit),
-    .rule_i    (stat_i.rule),
-    .sel_req_i (wr_rule_sel),
-    .sel_rule_i((rule_sel & ~wr_mask[RULE_W-1:0]) | (w_data[RULE_W-1:0] & wr_mask[RULE_W-1:0])),
-    .snap_o    (rule_snap),
-    .ready_o   (rule_ready)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .hit_i     (stat_i.valid && stat_i.rule_hit),
+      .rule_i    (stat_i.rule),
+      .sel_req_i (wr_rule_sel),
+      .sel_rule_i((rule_sel & ~wr_mask[RULE_W-1:0]) | (w_data[RULE_W-1:0] & wr_mask[RULE_W-1:0])),
+      .snap_o    (rule_snap),
+      .ready_o   (rule_ready)
   );
 
   // ===========================================================================

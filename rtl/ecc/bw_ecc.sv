@@ -3,27 +3,27 @@
 // =============================================================================
 
 module bw_ecc #(
-  parameter bw_pkg::bw_cfg_t CFG      = bw_pkg::BW_CFG_DEFAULT,
-  parameter int              SOURCES  = 6,
-  parameter type             rd_ret_t = bw_pkg::bw_rd_ret_t
+    parameter bw_pkg::bw_cfg_t CFG      = bw_pkg::BW_CFG_DEFAULT,
+    parameter int              SOURCES  = 6,
+    parameter type             rd_ret_t = bw_pkg::bw_rd_ret_t
 ) (
-  input  logic                                        clk,
-  input  logic                                        rst_n,
-  output bw_pkg::bw_init_t                            init_o,
-  output logic                                        init_done_o,
-  input  logic                                        scrub_en_i,
-  output bw_pkg::bw_scrub_rd_t                        scrub_rd_o,
-  input  logic                                        scrub_rd_ack_i,
-  input  rd_ret_t                                     scrub_ret_i,
-  output bw_pkg::bw_scrub_wb_t                        scrub_wb_o,
-  input  logic                                        scrub_wb_ack_i,
-  input  logic                                        scrub_wb_cancel_i,
-  input  bw_pkg::bw_ecc_evt_t    [       SOURCES-1:0] evt_i,
-  input  logic                                        log_pop_i,
-  input  logic                   [bw_pkg::BANK_W-1:0] count_sel_i,
-  output logic                   [              31:0] count_o,
-  output bw_pkg::bw_ecc_status_t                      status_o,
-  output bw_pkg::bw_ecc_irq_t                         irq_o
+    input  logic                                        clk,
+    input  logic                                        rst_n,
+    output bw_pkg::bw_init_t                            init_o,
+    output logic                                        init_done_o,
+    input  logic                                        scrub_en_i,
+    output bw_pkg::bw_scrub_rd_t                        scrub_rd_o,
+    input  logic                                        scrub_rd_ack_i,
+    input  rd_ret_t                                     scrub_ret_i,
+    output bw_pkg::bw_scrub_wb_t                        scrub_wb_o,
+    input  logic                                        scrub_wb_ack_i,
+    input  logic                                        scrub_wb_cancel_i,
+    input  bw_pkg::bw_ecc_evt_t    [       SOURCES-1:0] evt_i,
+    input  logic                                        log_pop_i,
+    input  logic                   [bw_pkg::BANK_W-1:0] count_sel_i,
+    output logic                   [              31:0] count_o,
+    output bw_pkg::bw_ecc_status_t                      status_o,
+    output bw_pkg::bw_ecc_irq_t                         irq_o
 );
 
   import bw_pkg::*;
@@ -57,20 +57,20 @@ module bw_ecc #(
   logic scrub_fixed;
 
   bw_ecc_scrub #(
-    .CFG     (CFG),
-    .rd_ret_t(rd_ret_t)
+      .CFG     (CFG),
+      .rd_ret_t(rd_ret_t)
   ) u_scrub (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .run_i            (scrub_en_i && init_done_o),
-    .scrub_rd_o       (scrub_rd_o),
-    .scrub_rd_ack_i   (scrub_rd_ack_i),
-    .scrub_ret_i      (scrub_ret_i),
-    .scrub_wb_o       (scrub_wb_o),
-    .scrub_wb_ack_i   (scrub_wb_ack_i),
-    .scrub_wb_cancel_i(scrub_wb_cancel_i),
-    .fixed_o          (scrub_fixed),
-    .passes_o         (status_o.scrub_passes)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .run_i            (scrub_en_i && init_done_o),
+      .scrub_rd_o       (scrub_rd_o),
+      .scrub_rd_ack_i   (scrub_rd_ack_i),
+      .scrub_ret_i      (scrub_ret_i),
+      .scrub_wb_o       (scrub_wb_o),
+      .scrub_wb_ack_i   (scrub_wb_ack_i),
+      .scrub_wb_cancel_i(scrub_wb_cancel_i),
+      .fixed_o          (scrub_fixed),
+      .passes_o         (status_o.scrub_passes)
   );
 
   // ===========================================================================
@@ -81,19 +81,19 @@ module bw_ecc #(
   logic log_dbe;
 
   bw_ecc_log #(
-    .SOURCES(SOURCES)
+      .SOURCES(SOURCES)
   ) u_log (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .evt_i      (evt_i),
-    .pop_i      (log_pop_i),
-    .count_sel_i(count_sel_i),
-    .count_o    (count_o),
-    .head_o     (status_o.head),
-    .level_o    (status_o.level),
-    .overflow_o (status_o.overflow),
-    .sbe_o      (log_sbe),
-    .dbe_o      (log_dbe)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .evt_i      (evt_i),
+      .pop_i      (log_pop_i),
+      .count_sel_i(count_sel_i),
+      .count_o    (count_o),
+      .head_o     (status_o.head),
+      .level_o    (status_o.level),
+      .overflow_o (status_o.overflow),
+      .sbe_o      (log_sbe),
+      .dbe_o      (log_dbe)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin

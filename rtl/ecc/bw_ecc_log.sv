@@ -3,21 +3,21 @@
 // =============================================================================
 
 module bw_ecc_log #(
-  parameter int SOURCES   = 6,
-  parameter int LOG_DEPTH = 16,
-  parameter int RECENT    = 8
+    parameter int SOURCES   = 6,
+    parameter int LOG_DEPTH = 16,
+    parameter int RECENT    = 8
 ) (
-  input  logic                                     clk,
-  input  logic                                     rst_n,
-  input  bw_pkg::bw_ecc_evt_t [       SOURCES-1:0] evt_i,
-  input  logic                                     pop_i,
-  input  logic                [bw_pkg::BANK_W-1:0] count_sel_i,
-  output logic                [              31:0] count_o,
-  output bw_pkg::bw_err_log_t                      head_o,
-  output logic                [               7:0] level_o,
-  output logic                                     overflow_o,
-  output logic                                     sbe_o,
-  output logic                                     dbe_o
+    input  logic                                     clk,
+    input  logic                                     rst_n,
+    input  bw_pkg::bw_ecc_evt_t [       SOURCES-1:0] evt_i,
+    input  logic                                     pop_i,
+    input  logic                [bw_pkg::BANK_W-1:0] count_sel_i,
+    output logic                [              31:0] count_o,
+    output bw_pkg::bw_err_log_t                      head_o,
+    output logic                [               7:0] level_o,
+    output logic                                     overflow_o,
+    output logic                                     sbe_o,
+    output logic                                     dbe_o
 );
 
   import bw_pkg::*;
@@ -173,18 +173,18 @@ module bw_ecc_log #(
   logic   [LEVEL_W-1:0] log_level;
 
   bw_fifo #(
-    .data_t(entry_t),
-    .DEPTH (LOG_DEPTH)
+      .data_t(entry_t),
+      .DEPTH (LOG_DEPTH)
   ) u_fifo (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .push     (accept),
-    .push_data(cand),
-    .pop      (pop_i && !log_empty),
-    .head     (log_head),
-    .empty    (log_empty),
-    .full     (log_full),
-    .count    (log_level)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (accept),
+      .push_data(cand),
+      .pop      (pop_i && !log_empty),
+      .head     (log_head),
+      .empty    (log_empty),
+      .full     (log_full),
+      .count    (log_level)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin

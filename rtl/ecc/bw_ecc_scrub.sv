@@ -3,20 +3,20 @@
 // =============================================================================
 
 module bw_ecc_scrub #(
-  parameter bw_pkg::bw_cfg_t CFG      = bw_pkg::BW_CFG_DEFAULT,
-  parameter type             rd_ret_t = bw_pkg::bw_rd_ret_t
+    parameter bw_pkg::bw_cfg_t CFG      = bw_pkg::BW_CFG_DEFAULT,
+    parameter type             rd_ret_t = bw_pkg::bw_rd_ret_t
 ) (
-  input  logic                        clk,
-  input  logic                        rst_n,
-  input  logic                        run_i,
-  output bw_pkg::bw_scrub_rd_t        scrub_rd_o,
-  input  logic                        scrub_rd_ack_i,
-  input  rd_ret_t                     scrub_ret_i,
-  output bw_pkg::bw_scrub_wb_t        scrub_wb_o,
-  input  logic                        scrub_wb_ack_i,
-  input  logic                        scrub_wb_cancel_i,
-  output logic                        fixed_o,
-  output logic                 [31:0] passes_o
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  logic                        run_i,
+    output bw_pkg::bw_scrub_rd_t        scrub_rd_o,
+    input  logic                        scrub_rd_ack_i,
+    input  rd_ret_t                     scrub_ret_i,
+    output bw_pkg::bw_scrub_wb_t        scrub_wb_o,
+    input  logic                        scrub_wb_ack_i,
+    input  logic                        scrub_wb_cancel_i,
+    output logic                        fixed_o,
+    output logic                 [31:0] passes_o
 );
 
   import bw_pkg::*;
@@ -38,7 +38,8 @@ module bw_ecc_scrub #(
     if (bank == int'(bk_lpm_node(1))) return 1 << cfg.lpm_n1_aw;
     if (bank == int'(bk_lpm_node(2))) return 1 << cfg.lpm_n2_aw;
     if (bank == int'(bk_lpm_node(3))) return 1 << cfg.lpm_n3_aw;
-    if (bank >= int'(bk_lpm_node(4)) && bank <= int'(bk_lpm_node(LPM_STAGES))) return 1 << cfg.lpm_deep_aw;
+    if (bank >= int'(bk_lpm_node(4)) && bank <= int'(bk_lpm_node(LPM_STAGES)))
+      return 1 << cfg.lpm_deep_aw;
     if (bank == int'(BK_LPM_RES)) return 1 << cfg.lpm_res_aw;
     if (bank == int'(BK_EM_H0) || bank == int'(BK_EM_H1)) return EM_WAYS << cfg.em_host_aw;
     if (bank == int'(BK_EM_F0) || bank == int'(BK_EM_F1)) return EM_WAYS << cfg.em_flow_aw;
@@ -47,7 +48,8 @@ module bw_ecc_scrub #(
     if (bank >= int'(BK_ACL_NODE0) && bank < int'(BK_ACL_HASH0)) return 1 << cfg.acl_node_aw;
     if (bank >= int'(BK_ACL_HASH0) && bank < int'(BK_ACL_LEAF0)) return 1 << cfg.acl_hash_aw;
     if (bank >= int'(BK_ACL_LEAF0) && bank < int'(BK_ECMP0)) return 1 << cfg.acl_leaf_aw;
-    if (bank >= int'(BK_ECMP0) && bank < int'(BK_ECMP0) + int'(ecmp_stages)) return 2 * cfg.ecmp_groups;
+    if (bank >= int'(BK_ECMP0) && bank < int'(BK_ECMP0) + int'(ecmp_stages))
+      return 2 * cfg.ecmp_groups;
     return 0;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */

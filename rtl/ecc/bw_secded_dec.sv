@@ -3,14 +3,14 @@
 // =============================================================================
 
 module bw_secded_dec #(
-  parameter int  K = 64,
-  localparam int R = bw_pkg::secded_r(K),
-  localparam int N = K + R + 1
+    parameter  int K = 64,
+    localparam int R = bw_pkg::secded_r(K),
+    localparam int N = K + R + 1
 ) (
-  input  logic [N-1:0] code,
-  output logic [K-1:0] data,
-  output logic         sbe,
-  output logic         dbe
+    input  logic [N-1:0] code,
+    output logic [K-1:0] data,
+    output logic         sbe,
+    output logic         dbe
 );
 
   logic [K-1:0] raw;

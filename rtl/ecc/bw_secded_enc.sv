@@ -6,13 +6,13 @@
 // takes the Hamming position of the i-th integer from 3 upward that is not a
 // power of two, and check bit j covers the data bits whose position has bit j.
 module bw_secded_enc #(
-  parameter int  K = 64,
-  localparam int R = bw_pkg::secded_r(K),
-  localparam int N = K + R + 1
+    parameter  int K = 64,
+    localparam int R = bw_pkg::secded_r(K),
+    localparam int N = K + R + 1
 ) (
-  input  logic [K-1:0] data,
-  input  logic         poison,   // flip two check bits so the word decodes as uncorrectable
-  output logic [N-1:0] code
+    input  logic [K-1:0] data,
+    input  logic         poison,  // flip two check bits so the word decodes as uncorrectable
+    output logic [N-1:0] code
 );
 
   logic [R-1:0] check;

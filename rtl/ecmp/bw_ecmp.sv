@@ -3,24 +3,24 @@
 // =============================================================================
 
 module bw_ecmp #(
-  parameter bw_pkg::bw_cfg_t CFG         = bw_pkg::BW_CFG_DEFAULT,
-  parameter type             route_sel_t = bw_pkg::bw_route_sel_t,
-  parameter type             ecmp_out_t  = bw_pkg::bw_ecmp_out_t,
-  parameter type             mop_t       = bw_pkg::bw_mop_t,
-  parameter type             rd_ret_t    = bw_pkg::bw_rd_ret_t
+    parameter bw_pkg::bw_cfg_t CFG         = bw_pkg::BW_CFG_DEFAULT,
+    parameter type             route_sel_t = bw_pkg::bw_route_sel_t,
+    parameter type             ecmp_out_t  = bw_pkg::bw_ecmp_out_t,
+    parameter type             mop_t       = bw_pkg::bw_mop_t,
+    parameter type             rd_ret_t    = bw_pkg::bw_rd_ret_t
 ) (
-  input  logic                                     clk,
-  input  logic                                     rst_n,
-  input  bw_pkg::bw_init_t                         init_i,
-  input  mop_t                                     mop_i,
-  output logic                [ bw_pkg::BANKS-1:0] done_o,
-  output rd_ret_t                                  rd_ret_o,
-  output bw_pkg::bw_ecc_evt_t                      ecc_evt_o,
-  input  bw_pkg::bw_slot_t                         slot_i,
-  input  route_sel_t                               route_i,
-  input  logic                [bw_pkg::HASH_W-1:0] hash_i,
-  output bw_pkg::bw_slot_t                         slot_o,
-  output ecmp_out_t                                ecmp_o
+    input  logic                                     clk,
+    input  logic                                     rst_n,
+    input  bw_pkg::bw_init_t                         init_i,
+    input  mop_t                                     mop_i,
+    output logic                [ bw_pkg::BANKS-1:0] done_o,
+    output rd_ret_t                                  rd_ret_o,
+    output bw_pkg::bw_ecc_evt_t                      ecc_evt_o,
+    input  bw_pkg::bw_slot_t                         slot_i,
+    input  route_sel_t                               route_i,
+    input  logic                [bw_pkg::HASH_W-1:0] hash_i,
+    output bw_pkg::bw_slot_t                         slot_o,
+    output ecmp_out_t                                ecmp_o
 );
 
   import bw_pkg::*;
@@ -63,36 +63,36 @@ module bw_ecmp #(
   logic    [STAGES-1:0][   ADDR_W-1:0] bank_err_addr;
   logic                                unused_bank;
 
-  assign group_lk    = slot_i.hdr && route_i.route.valid && route_i.route.is_group && !init_i.active;
-  assign row         = {slot_i.version, route_i.route.id[GROUP_AW-1:0]};
+  assign group_lk = slot_i.hdr && route_i.route.valid && route_i.route.is_group && !init_i.active;
+  assign row = {slot_i.version, route_i.route.id[GROUP_AW-1:0]};
 
   // corrected silently, reported through the bank error events
   assign unused_bank = ^bank_sbe;
 
   for (genvar k = 0; k < STAGES; k++) begin : g_bank
     bw_tbl_bank #(
-      .BANK    (int'(bk_ecmp(k))),
-      .DEPTH   (2 * CFG.ecmp_groups),
-      .DATA_W  (WORD_BITS),
-      .COLS    (1),
-      .mop_t   (mop_t),
-      .rd_ret_t(rd_ret_t)
+        .BANK    (int'(bk_ecmp(k))),
+        .DEPTH   (2 * CFG.ecmp_groups),
+        .DATA_W  (WORD_BITS),
+        .COLS    (1),
+        .mop_t   (mop_t),
+        .rd_ret_t(rd_ret_t)
     ) u_bank (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .init_i    (init_i),
-      .mop_i     (mop_i),
-      .mnt_go_i  (slot_i.maint && slot_i.mask[bk_ecmp(k)]),
-      .lk_en_i   (group_lk),
-      .lk_addr_i (row),
-      .rdata_o   (bank_data[k]),
-      .sbe_o     (bank_sbe[k]),
-      .dbe_o     (bank_dbe[k]),
-      .done_o    (bank_done[k]),
-      .rd_ret_o  (bank_ret[k]),
-      .err_sbe_o (bank_err_sbe[k]),
-      .err_dbe_o (bank_err_dbe[k]),
-      .err_addr_o(bank_err_addr[k])
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .init_i    (init_i),
+        .mop_i     (mop_i),
+        .mnt_go_i  (slot_i.maint && slot_i.mask[bk_ecmp(k)]),
+        .lk_en_i   (group_lk),
+        .lk_addr_i (row),
+        .rdata_o   (bank_data[k]),
+        .sbe_o     (bank_sbe[k]),
+        .dbe_o     (bank_dbe[k]),
+        .done_o    (bank_done[k]),
+        .rd_ret_o  (bank_ret[k]),
+        .err_sbe_o (bank_err_sbe[k]),
+        .err_dbe_o (bank_err_dbe[k]),
+        .err_addr_o(bank_err_addr[k])
     );
   end
 
@@ -302,21 +302,21 @@ module bw_ecmp #(
   candidate_t             winner;
 
   bw_delay #(
-    .data_t(route_sel_t),
-    .CYCLES(ROUTE_DELAY)
+      .data_t(route_sel_t),
+      .CYCLES(ROUTE_DELAY)
   ) u_route_delay (
-    .clk (clk),
-    .din (route_i),
-    .dout(route_late)
+      .clk (clk),
+      .din (route_i),
+      .dout(route_late)
   );
 
   bw_slot_delay #(
-    .CYCLES(ROUTE_DELAY)
+      .CYCLES(ROUTE_DELAY)
   ) u_slot_delay (
-    .clk  (clk),
-    .rst_n(rst_n),
-    .din  (slot_i),
-    .dout (slot_late)
+      .clk  (clk),
+      .rst_n(rst_n),
+      .din  (slot_i),
+      .dout (slot_late)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -386,12 +386,12 @@ module bw_ecmp #(
   end
 
   bw_slot_delay #(
-    .CYCLES(1)
+      .CYCLES(1)
   ) u_slot_out (
-    .clk  (clk),
-    .rst_n(rst_n),
-    .din  (slot_late),
-    .dout (slot_o)
+      .clk  (clk),
+      .rst_n(rst_n),
+      .din  (slot_late),
+      .dout (slot_o)
   );
 
   // ===========================================================================

@@ -3,22 +3,22 @@
 // =============================================================================
 
 module bw_em #(
-  parameter bw_pkg::bw_cfg_t CFG      = bw_pkg::BW_CFG_DEFAULT,
-  parameter type             keys_t   = bw_pkg::bw_keys_t,
-  parameter type             em_out_t = bw_pkg::bw_em_out_t,
-  parameter type             mop_t    = bw_pkg::bw_mop_t,
-  parameter type             rd_ret_t = bw_pkg::bw_rd_ret_t
+    parameter bw_pkg::bw_cfg_t CFG      = bw_pkg::BW_CFG_DEFAULT,
+    parameter type             keys_t   = bw_pkg::bw_keys_t,
+    parameter type             em_out_t = bw_pkg::bw_em_out_t,
+    parameter type             mop_t    = bw_pkg::bw_mop_t,
+    parameter type             rd_ret_t = bw_pkg::bw_rd_ret_t
 ) (
-  input  logic                                    clk,
-  input  logic                                    rst_n,
-  input  bw_pkg::bw_init_t                        init_i,
-  input  mop_t                                    mop_i,
-  output logic                [bw_pkg::BANKS-1:0] done_o,
-  output rd_ret_t                                 rd_ret_o,
-  output bw_pkg::bw_ecc_evt_t                     ecc_evt_o,
-  input  bw_pkg::bw_slot_t                        slot_i,
-  input  keys_t                                   keys_i,
-  output em_out_t                                 em_o
+    input  logic                                    clk,
+    input  logic                                    rst_n,
+    input  bw_pkg::bw_init_t                        init_i,
+    input  mop_t                                    mop_i,
+    output logic                [bw_pkg::BANKS-1:0] done_o,
+    output rd_ret_t                                 rd_ret_o,
+    output bw_pkg::bw_ecc_evt_t                     ecc_evt_o,
+    input  bw_pkg::bw_slot_t                        slot_i,
+    input  keys_t                                   keys_i,
+    output em_out_t                                 em_o
 );
 
   import bw_pkg::*;
@@ -91,61 +91,61 @@ module bw_em #(
   logic      [SOURCES-1:0]             flow_dbe;
 
   bw_em_table #(
-    .entry_t   (bw_em_host_t),
-    .AW        (CFG.em_host_aw),
-    .STASH     (CFG.em_stash),
-    .BANK_C0   (int'(BK_EM_H0)),
-    .BANK_C1   (int'(BK_EM_H1)),
-    .BANK_STASH(int'(BK_EM_HSTASH)),
-    .mop_t     (mop_t),
-    .rd_ret_t  (rd_ret_t)
+      .entry_t   (bw_em_host_t),
+      .AW        (CFG.em_host_aw),
+      .STASH     (CFG.em_stash),
+      .BANK_C0   (int'(BK_EM_H0)),
+      .BANK_C1   (int'(BK_EM_H1)),
+      .BANK_STASH(int'(BK_EM_HSTASH)),
+      .mop_t     (mop_t),
+      .rd_ret_t  (rd_ret_t)
   ) u_host (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .init_i    (init_i),
-    .mop_i     (mop_i),
-    .slot_i    (slot_i),
-    .lk_i      (host_lk),
-    .key_i     (host_key),
-    .h0_i      (keys_i.host_h0),
-    .h1_i      (keys_i.host_h1),
-    .done_o    (host_done),
-    .rd_ret_o  (host_ret),
-    .err_sbe_o (host_err_sbe),
-    .err_dbe_o (host_err_dbe),
-    .err_addr_o(host_err_addr),
-    .hit_o     (host_hit),
-    .route_o   (host_route),
-    .dbe_o     (host_dbe)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .init_i    (init_i),
+      .mop_i     (mop_i),
+      .slot_i    (slot_i),
+      .lk_i      (host_lk),
+      .key_i     (host_key),
+      .h0_i      (keys_i.host_h0),
+      .h1_i      (keys_i.host_h1),
+      .done_o    (host_done),
+      .rd_ret_o  (host_ret),
+      .err_sbe_o (host_err_sbe),
+      .err_dbe_o (host_err_dbe),
+      .err_addr_o(host_err_addr),
+      .hit_o     (host_hit),
+      .route_o   (host_route),
+      .dbe_o     (host_dbe)
   );
 
   bw_em_table #(
-    .entry_t   (bw_em_flow_t),
-    .AW        (CFG.em_flow_aw),
-    .STASH     (CFG.em_stash),
-    .BANK_C0   (int'(BK_EM_F0)),
-    .BANK_C1   (int'(BK_EM_F1)),
-    .BANK_STASH(int'(BK_EM_FSTASH)),
-    .mop_t     (mop_t),
-    .rd_ret_t  (rd_ret_t)
+      .entry_t   (bw_em_flow_t),
+      .AW        (CFG.em_flow_aw),
+      .STASH     (CFG.em_stash),
+      .BANK_C0   (int'(BK_EM_F0)),
+      .BANK_C1   (int'(BK_EM_F1)),
+      .BANK_STASH(int'(BK_EM_FSTASH)),
+      .mop_t     (mop_t),
+      .rd_ret_t  (rd_ret_t)
   ) u_flow (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .init_i    (init_i),
-    .mop_i     (mop_i),
-    .slot_i    (slot_i),
-    .lk_i      (flow_lk),
-    .key_i     (flow_key),
-    .h0_i      (keys_i.flow_h0),
-    .h1_i      (keys_i.flow_h1),
-    .done_o    (flow_done),
-    .rd_ret_o  (flow_ret),
-    .err_sbe_o (flow_err_sbe),
-    .err_dbe_o (flow_err_dbe),
-    .err_addr_o(flow_err_addr),
-    .hit_o     (flow_hit),
-    .route_o   (flow_route),
-    .dbe_o     (flow_dbe)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .init_i    (init_i),
+      .mop_i     (mop_i),
+      .slot_i    (slot_i),
+      .lk_i      (flow_lk),
+      .key_i     (flow_key),
+      .h0_i      (keys_i.flow_h0),
+      .h1_i      (keys_i.flow_h1),
+      .done_o    (flow_done),
+      .rd_ret_o  (flow_ret),
+      .err_sbe_o (flow_err_sbe),
+      .err_dbe_o (flow_err_dbe),
+      .err_addr_o(flow_err_addr),
+      .hit_o     (flow_hit),
+      .route_o   (flow_route),
+      .dbe_o     (flow_dbe)
   );
 
   assign done_o   = host_done | flow_done;
@@ -159,7 +159,12 @@ module bw_em #(
   em_out_t                result;
 
   assign lookup_dbe = {
-    flow_dbe[SRC_STASH], host_dbe[SRC_STASH], flow_dbe[SRC_C1], flow_dbe[SRC_C0], host_dbe[SRC_C1], host_dbe[SRC_C0]
+    flow_dbe[SRC_STASH],
+    host_dbe[SRC_STASH],
+    flow_dbe[SRC_C1],
+    flow_dbe[SRC_C0],
+    host_dbe[SRC_C1],
+    host_dbe[SRC_C0]
   };
 
   always_comb begin
@@ -199,12 +204,12 @@ module bw_em #(
   end
 
   bw_delay #(
-    .data_t(em_out_t),
-    .CYCLES(TAIL_CYCLES)
+      .data_t(em_out_t),
+      .CYCLES(TAIL_CYCLES)
   ) u_result_delay (
-    .clk (clk),
-    .din (result),
-    .dout(result_late)
+      .clk (clk),
+      .din (result),
+      .dout(result_late)
   );
 
   always_comb begin
@@ -224,13 +229,22 @@ module bw_em #(
   bw_ecc_evt_t                            evt;
 
   assign evt_sbe = {
-    flow_err_sbe[SRC_STASH], host_err_sbe[SRC_STASH], flow_err_sbe[SRC_C1:SRC_C0], host_err_sbe[SRC_C1:SRC_C0]
+    flow_err_sbe[SRC_STASH],
+    host_err_sbe[SRC_STASH],
+    flow_err_sbe[SRC_C1:SRC_C0],
+    host_err_sbe[SRC_C1:SRC_C0]
   };
   assign evt_dbe = {
-    flow_err_dbe[SRC_STASH], host_err_dbe[SRC_STASH], flow_err_dbe[SRC_C1:SRC_C0], host_err_dbe[SRC_C1:SRC_C0]
+    flow_err_dbe[SRC_STASH],
+    host_err_dbe[SRC_STASH],
+    flow_err_dbe[SRC_C1:SRC_C0],
+    host_err_dbe[SRC_C1:SRC_C0]
   };
   assign evt_addr = {
-    flow_err_addr[SRC_STASH], host_err_addr[SRC_STASH], flow_err_addr[SRC_C1:SRC_C0], host_err_addr[SRC_C1:SRC_C0]
+    flow_err_addr[SRC_STASH],
+    host_err_addr[SRC_STASH],
+    flow_err_addr[SRC_C1:SRC_C0],
+    host_err_addr[SRC_C1:SRC_C0]
   };
 
   always_comb begin

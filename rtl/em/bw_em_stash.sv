@@ -3,29 +3,29 @@
 // =============================================================================
 
 module bw_em_stash #(
-  parameter  int  BANK       = 0,
-  parameter  int  ENTRIES    = 4,
-  parameter  int  DATA_W     = 32,
-  parameter  int  FIFO_DEPTH = bw_pkg::MOP_FIFO_DEPTH,
-  parameter  type mop_t      = bw_pkg::bw_mop_t,
-  parameter  type rd_ret_t   = bw_pkg::bw_rd_ret_t,
-  localparam int  IW         = (ENTRIES > 1) ? $clog2(ENTRIES) : 1,
-  localparam int  CODE_W     = bw_pkg::secded_w(DATA_W)
+    parameter  int  BANK       = 0,
+    parameter  int  ENTRIES    = 4,
+    parameter  int  DATA_W     = 32,
+    parameter  int  FIFO_DEPTH = bw_pkg::MOP_FIFO_DEPTH,
+    parameter  type mop_t      = bw_pkg::bw_mop_t,
+    parameter  type rd_ret_t   = bw_pkg::bw_rd_ret_t,
+    localparam int  IW         = (ENTRIES > 1) ? $clog2(ENTRIES) : 1,
+    localparam int  CODE_W     = bw_pkg::secded_w(DATA_W)
 ) (
-  input  logic                                              clk,
-  input  logic                                              rst_n,
-  input  bw_pkg::bw_init_t                                  init_i,
-  input  mop_t                                              mop_i,
-  input  logic                                              mnt_go_i,
-  input  logic                                              lk_en_i,
-  output logic             [       ENTRIES-1:0][DATA_W-1:0] rdata_o,
-  output logic             [       ENTRIES-1:0]             sbe_o,
-  output logic             [       ENTRIES-1:0]             dbe_o,
-  output logic                                              done_o,
-  output rd_ret_t                                           rd_ret_o,
-  output logic                                              err_sbe_o,
-  output logic                                              err_dbe_o,
-  output logic             [bw_pkg::ADDR_W-1:0]             err_addr_o
+    input  logic                                              clk,
+    input  logic                                              rst_n,
+    input  bw_pkg::bw_init_t                                  init_i,
+    input  mop_t                                              mop_i,
+    input  logic                                              mnt_go_i,
+    input  logic                                              lk_en_i,
+    output logic             [       ENTRIES-1:0][DATA_W-1:0] rdata_o,
+    output logic             [       ENTRIES-1:0]             sbe_o,
+    output logic             [       ENTRIES-1:0]             dbe_o,
+    output logic                                              done_o,
+    output rd_ret_t                                           rd_ret_o,
+    output logic                                              err_sbe_o,
+    output logic                                              err_dbe_o,
+    output logic             [bw_pkg::ADDR_W-1:0]             err_addr_o
 );
 
   import bw_pkg::*;
@@ -58,18 +58,18 @@ module bw_em_stash #(
   assign push_op.data   = mop_i.data[DATA_W-1:0];
 
   bw_fifo #(
-    .data_t(op_t),
-    .DEPTH (FIFO_DEPTH)
+      .data_t(op_t),
+      .DEPTH (FIFO_DEPTH)
   ) u_fifo (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .push     (fifo_push),
-    .push_data(push_op),
-    .pop      (mnt_go_i),
-    .head     (op),
-    .empty    (fifo_empty),
-    .full     (fifo_full),
-    .count    (fifo_count)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (fifo_push),
+      .push_data(push_op),
+      .pop      (mnt_go_i),
+      .head     (op),
+      .empty    (fifo_empty),
+      .full     (fifo_full),
+      .count    (fifo_count)
   );
 
   assign done_o = mnt_go_i;
@@ -87,11 +87,11 @@ module bw_em_stash #(
   assign mnt_write = mnt_go_i && (op.kind == MOP_WRITE);
 
   bw_secded_enc #(
-    .K(DATA_W)
+      .K(DATA_W)
   ) u_enc (
-    .data  (op.data),
-    .poison(op.poison),
-    .code  (code)
+      .data  (op.data),
+      .poison(op.poison),
+      .code  (code)
   );
 
   // Cleared by init like the SRAM banks, so no reset is needed here.
@@ -141,12 +141,12 @@ module bw_em_stash #(
 
   for (genvar e = 0; e < ENTRIES; e++) begin : g_dec
     bw_secded_dec #(
-      .K(DATA_W)
+        .K(DATA_W)
     ) u_dec (
-      .code(store[e]),
-      .data(rdata_o[e]),
-      .sbe (sbe_raw[e]),
-      .dbe (dbe_raw[e])
+        .code(store[e]),
+        .data(rdata_o[e]),
+        .sbe (sbe_raw[e]),
+        .dbe (dbe_raw[e])
     );
   end
 

@@ -3,37 +3,37 @@
 // =============================================================================
 
 module bw_em_table #(
-  parameter  type entry_t    = bw_pkg::bw_em_host_t,
-  parameter  int  AW         = 7,
-  parameter  int  STASH      = 4,
-  parameter  int  BANK_C0    = int'(bw_pkg::BK_EM_H0),
-  parameter  int  BANK_C1    = int'(bw_pkg::BK_EM_H1),
-  parameter  int  BANK_STASH = int'(bw_pkg::BK_EM_HSTASH),
-  parameter  type mop_t      = bw_pkg::bw_mop_t,
-  parameter  type rd_ret_t   = bw_pkg::bw_rd_ret_t,
-  localparam int  ENTRY_W    = $bits(entry_t),
-  localparam int  ROUTE_W    = $bits(bw_pkg::bw_route_t),
-  localparam int  LIVE_W     = 2,
-  localparam int  KEY_W      = ENTRY_W - LIVE_W - ROUTE_W,
-  localparam int  SOURCES    = 3
+    parameter  type entry_t    = bw_pkg::bw_em_host_t,
+    parameter  int  AW         = 7,
+    parameter  int  STASH      = 4,
+    parameter  int  BANK_C0    = int'(bw_pkg::BK_EM_H0),
+    parameter  int  BANK_C1    = int'(bw_pkg::BK_EM_H1),
+    parameter  int  BANK_STASH = int'(bw_pkg::BK_EM_HSTASH),
+    parameter  type mop_t      = bw_pkg::bw_mop_t,
+    parameter  type rd_ret_t   = bw_pkg::bw_rd_ret_t,
+    localparam int  ENTRY_W    = $bits(entry_t),
+    localparam int  ROUTE_W    = $bits(bw_pkg::bw_route_t),
+    localparam int  LIVE_W     = 2,
+    localparam int  KEY_W      = ENTRY_W - LIVE_W - ROUTE_W,
+    localparam int  SOURCES    = 3
 ) (
-  input  logic                                                          clk,
-  input  logic                                                          rst_n,
-  input  bw_pkg::bw_init_t                                              init_i,
-  input  mop_t                                                          mop_i,
-  input  bw_pkg::bw_slot_t                                              slot_i,
-  input  logic                                                          lk_i,
-  input  logic              [            KEY_W-1:0]                     key_i,
-  input  logic              [bw_pkg::EM_HASH_W-1:0]                     h0_i,
-  input  logic              [bw_pkg::EM_HASH_W-1:0]                     h1_i,
-  output logic              [    bw_pkg::BANKS-1:0]                     done_o,
-  output rd_ret_t                                                       rd_ret_o,
-  output logic              [          SOURCES-1:0]                     err_sbe_o,
-  output logic              [          SOURCES-1:0]                     err_dbe_o,
-  output logic              [          SOURCES-1:0][bw_pkg::ADDR_W-1:0] err_addr_o,
-  output logic                                                          hit_o,
-  output bw_pkg::bw_route_t                                             route_o,
-  output logic              [          SOURCES-1:0]                     dbe_o
+    input  logic                                                          clk,
+    input  logic                                                          rst_n,
+    input  bw_pkg::bw_init_t                                              init_i,
+    input  mop_t                                                          mop_i,
+    input  bw_pkg::bw_slot_t                                              slot_i,
+    input  logic                                                          lk_i,
+    input  logic              [            KEY_W-1:0]                     key_i,
+    input  logic              [bw_pkg::EM_HASH_W-1:0]                     h0_i,
+    input  logic              [bw_pkg::EM_HASH_W-1:0]                     h1_i,
+    output logic              [    bw_pkg::BANKS-1:0]                     done_o,
+    output rd_ret_t                                                       rd_ret_o,
+    output logic              [          SOURCES-1:0]                     err_sbe_o,
+    output logic              [          SOURCES-1:0]                     err_dbe_o,
+    output logic              [          SOURCES-1:0][bw_pkg::ADDR_W-1:0] err_addr_o,
+    output logic                                                          hit_o,
+    output bw_pkg::bw_route_t                                             route_o,
+    output logic              [          SOURCES-1:0]                     dbe_o
 );
 
   import bw_pkg::*;
@@ -65,84 +65,84 @@ module bw_em_table #(
   rd_ret_t [SOURCES-1:0]              bank_ret;
   logic                               unused_sbe;
 
-  assign lk_en      = lk_i && !init_i.active;
-  assign bucket0    = h0_i[AW-1:0];
-  assign bucket1    = h1_i[AW-1:0];
+  assign lk_en = lk_i && !init_i.active;
+  assign bucket0 = h0_i[AW-1:0];
+  assign bucket1 = h1_i[AW-1:0];
 
   // corrected silently, reported through the bank error events
   assign unused_sbe = ^{c0_sbe, c1_sbe, stash_sbe, h0_i[EM_HASH_W-1:AW], h1_i[EM_HASH_W-1:AW], slot_i.hdr};
 
   bw_tbl_bank #(
-    .BANK    (BANK_C0),
-    .DEPTH   (2 ** AW),
-    .DATA_W  (ENTRY_W),
-    .COLS    (EM_WAYS),
-    .mop_t   (mop_t),
-    .rd_ret_t(rd_ret_t)
+      .BANK    (BANK_C0),
+      .DEPTH   (2 ** AW),
+      .DATA_W  (ENTRY_W),
+      .COLS    (EM_WAYS),
+      .mop_t   (mop_t),
+      .rd_ret_t(rd_ret_t)
   ) u_choice0 (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .init_i    (init_i),
-    .mop_i     (mop_i),
-    .mnt_go_i  (slot_i.maint && slot_i.mask[BANK_C0]),
-    .lk_en_i   (lk_en),
-    .lk_addr_i (bucket0),
-    .rdata_o   (c0_data),
-    .sbe_o     (c0_sbe),
-    .dbe_o     (c0_dbe),
-    .done_o    (bank_done[SRC_C0]),
-    .rd_ret_o  (bank_ret[SRC_C0]),
-    .err_sbe_o (err_sbe_o[SRC_C0]),
-    .err_dbe_o (err_dbe_o[SRC_C0]),
-    .err_addr_o(err_addr_o[SRC_C0])
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .init_i    (init_i),
+      .mop_i     (mop_i),
+      .mnt_go_i  (slot_i.maint && slot_i.mask[BANK_C0]),
+      .lk_en_i   (lk_en),
+      .lk_addr_i (bucket0),
+      .rdata_o   (c0_data),
+      .sbe_o     (c0_sbe),
+      .dbe_o     (c0_dbe),
+      .done_o    (bank_done[SRC_C0]),
+      .rd_ret_o  (bank_ret[SRC_C0]),
+      .err_sbe_o (err_sbe_o[SRC_C0]),
+      .err_dbe_o (err_dbe_o[SRC_C0]),
+      .err_addr_o(err_addr_o[SRC_C0])
   );
 
   bw_tbl_bank #(
-    .BANK    (BANK_C1),
-    .DEPTH   (2 ** AW),
-    .DATA_W  (ENTRY_W),
-    .COLS    (EM_WAYS),
-    .mop_t   (mop_t),
-    .rd_ret_t(rd_ret_t)
+      .BANK    (BANK_C1),
+      .DEPTH   (2 ** AW),
+      .DATA_W  (ENTRY_W),
+      .COLS    (EM_WAYS),
+      .mop_t   (mop_t),
+      .rd_ret_t(rd_ret_t)
   ) u_choice1 (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .init_i    (init_i),
-    .mop_i     (mop_i),
-    .mnt_go_i  (slot_i.maint && slot_i.mask[BANK_C1]),
-    .lk_en_i   (lk_en),
-    .lk_addr_i (bucket1),
-    .rdata_o   (c1_data),
-    .sbe_o     (c1_sbe),
-    .dbe_o     (c1_dbe),
-    .done_o    (bank_done[SRC_C1]),
-    .rd_ret_o  (bank_ret[SRC_C1]),
-    .err_sbe_o (err_sbe_o[SRC_C1]),
-    .err_dbe_o (err_dbe_o[SRC_C1]),
-    .err_addr_o(err_addr_o[SRC_C1])
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .init_i    (init_i),
+      .mop_i     (mop_i),
+      .mnt_go_i  (slot_i.maint && slot_i.mask[BANK_C1]),
+      .lk_en_i   (lk_en),
+      .lk_addr_i (bucket1),
+      .rdata_o   (c1_data),
+      .sbe_o     (c1_sbe),
+      .dbe_o     (c1_dbe),
+      .done_o    (bank_done[SRC_C1]),
+      .rd_ret_o  (bank_ret[SRC_C1]),
+      .err_sbe_o (err_sbe_o[SRC_C1]),
+      .err_dbe_o (err_dbe_o[SRC_C1]),
+      .err_addr_o(err_addr_o[SRC_C1])
   );
 
   bw_em_stash #(
-    .BANK    (BANK_STASH),
-    .ENTRIES (STASH),
-    .DATA_W  (ENTRY_W),
-    .mop_t   (mop_t),
-    .rd_ret_t(rd_ret_t)
+      .BANK    (BANK_STASH),
+      .ENTRIES (STASH),
+      .DATA_W  (ENTRY_W),
+      .mop_t   (mop_t),
+      .rd_ret_t(rd_ret_t)
   ) u_stash (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .init_i    (init_i),
-    .mop_i     (mop_i),
-    .mnt_go_i  (slot_i.maint && slot_i.mask[BANK_STASH]),
-    .lk_en_i   (lk_en),
-    .rdata_o   (stash_data),
-    .sbe_o     (stash_sbe),
-    .dbe_o     (stash_dbe),
-    .done_o    (bank_done[SRC_STASH]),
-    .rd_ret_o  (bank_ret[SRC_STASH]),
-    .err_sbe_o (err_sbe_o[SRC_STASH]),
-    .err_dbe_o (err_dbe_o[SRC_STASH]),
-    .err_addr_o(err_addr_o[SRC_STASH])
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .init_i    (init_i),
+      .mop_i     (mop_i),
+      .mnt_go_i  (slot_i.maint && slot_i.mask[BANK_STASH]),
+      .lk_en_i   (lk_en),
+      .rdata_o   (stash_data),
+      .sbe_o     (stash_sbe),
+      .dbe_o     (stash_dbe),
+      .done_o    (bank_done[SRC_STASH]),
+      .rd_ret_o  (bank_ret[SRC_STASH]),
+      .err_sbe_o (err_sbe_o[SRC_STASH]),
+      .err_dbe_o (err_dbe_o[SRC_STASH]),
+      .err_addr_o(err_addr_o[SRC_STASH])
   );
 
   always_comb begin
@@ -283,7 +283,7 @@ module bw_em_table #(
 
   property p_hit_needs_lookup;
     @(posedge clk) disable iff (!rst_n) hit_o |-> $past(
-      lk_en, 4
+        lk_en, 4
     );
   endproperty
   a_hit_needs_lookup :
@@ -291,7 +291,7 @@ module bw_em_table #(
 
   property p_one_return;
     @(posedge clk) disable iff (!rst_n) $onehot0(
-      {bank_ret[SRC_C0].valid, bank_ret[SRC_C1].valid, bank_ret[SRC_STASH].valid}
+        {bank_ret[SRC_C0].valid, bank_ret[SRC_C1].valid, bank_ret[SRC_STASH].valid}
     );
   endproperty
   a_one_return :

@@ -3,9 +3,9 @@
 // =============================================================================
 
 module bw_hdr_parse #(
-    parameter bw_pkg::bw_cfg_t CFG = bw_pkg::BW_CFG_DEFAULT,
-    parameter type beat_t    = bw_pkg::bw_beat_t,
-    parameter type parse_t   = bw_pkg::bw_parse_t
+    parameter bw_pkg::bw_cfg_t CFG     = bw_pkg::BW_CFG_DEFAULT,
+    parameter type             beat_t  = bw_pkg::bw_beat_t,
+    parameter type             parse_t = bw_pkg::bw_parse_t
 ) (
     input  logic             clk,
     input  logic             rst_n,

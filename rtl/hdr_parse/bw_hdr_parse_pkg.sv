@@ -78,11 +78,11 @@ package bw_hdr_parse_pkg;
     KIND_L2    = 4'd1,
     KIND_IPV4  = 4'd2,
     KIND_IPV6  = 4'd3,
-    KIND_EXT   = 4'd4,   // hop-by-hop, routing or destination options
+    KIND_EXT   = 4'd4,  // hop-by-hop, routing or destination options
     KIND_FRAG  = 4'd5,
     KIND_TCP   = 4'd6,
     KIND_UDP   = 4'd7,
-    KIND_ICMP  = 4'd8,   // ICMP on IPv4 or ICMPv6 on IPv6
+    KIND_ICMP  = 4'd8,  // ICMP on IPv4 or ICMPv6 on IPv6
     KIND_VXLAN = 4'd9
   } kind_e;
 

@@ -3,7 +3,7 @@
 // =============================================================================
 
 module bw_hdr_step #(
-    parameter int  STEP    = 1,
+    parameter  int STEP    = 1,
     localparam int WIN_IN  = bw_hdr_parse_pkg::step_window(4'(STEP)),
     localparam int WIN_OUT = bw_hdr_parse_pkg::step_window_out(4'(STEP))
 ) (
@@ -308,10 +308,10 @@ module bw_hdr_step #(
   // Next header
   // ===========================================================================
 
-  kind_e next_kind;
-  logic proto_here;  // this header names the upper-layer protocol
-  logic proto_known;
-  logic [7:0] proto;
+  kind_e       next_kind;
+  logic        proto_here;  // this header names the upper-layer protocol
+  logic        proto_known;
+  logic  [7:0] proto;
 
   always_comb begin
     next_kind   = KIND_NONE;

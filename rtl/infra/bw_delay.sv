@@ -4,18 +4,18 @@
 
 // Data only; the valid chain beside it is reset by its owner.
 module bw_delay #(
-  parameter type data_t = logic [31:0],
-  parameter int  CYCLES = 1
+    parameter type data_t = logic [31:0],
+    parameter int  CYCLES = 1
 ) (
-  input  logic  clk,
-  input  data_t din,
-  output data_t dout
+    input  logic  clk,
+    input  data_t din,
+    output data_t dout
 );
 
   if (CYCLES == 0) begin : g_wire
     assign dout = din;
   end else begin : g_regs
-    data_t stage [CYCLES];
+    data_t stage[CYCLES];
 
     always_ff @(posedge clk) begin
       stage[0] <= din;

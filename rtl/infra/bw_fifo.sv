@@ -3,25 +3,25 @@
 // =============================================================================
 
 module bw_fifo #(
-  parameter type data_t = logic [31:0],
-  parameter int  DEPTH  = 4,
-  localparam int CW     = $clog2(DEPTH + 1),
-  localparam int PW     = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter  type data_t = logic                           [31:0],
+    parameter  int  DEPTH  = 4,
+    localparam int  CW     = $clog2(DEPTH + 1),
+    localparam int  PW     = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
-  input  logic          clk,
-  input  logic          rst_n,
-  input  logic          push,
-  input  data_t         push_data,
-  input  logic          pop,
-  output data_t         head,
-  output logic          empty,
-  output logic          full,
-  output logic [CW-1:0] count
+    input  logic           clk,
+    input  logic           rst_n,
+    input  logic           push,
+    input  data_t          push_data,
+    input  logic           pop,
+    output data_t          head,
+    output logic           empty,
+    output logic           full,
+    output logic  [CW-1:0] count
 );
 
-  data_t         store [DEPTH];
-  logic [PW-1:0] rd_ptr;
-  logic [PW-1:0] wr_ptr;
+  data_t          store  [DEPTH];
+  logic  [PW-1:0] rd_ptr;
+  logic  [PW-1:0] wr_ptr;
 
   assign empty = (count == '0);
   assign full  = (count == CW'(DEPTH));
@@ -59,12 +59,14 @@ module bw_fifo #(
   property p_no_overflow;
     @(posedge clk) disable iff (!rst_n) push |-> (!full || pop);
   endproperty
-  a_no_overflow : assert property (p_no_overflow);
+  a_no_overflow :
+  assert property (p_no_overflow);
 
   property p_no_underflow;
     @(posedge clk) disable iff (!rst_n) pop |-> !empty;
   endproperty
-  a_no_underflow : assert property (p_no_underflow);
+  a_no_underflow :
+  assert property (p_no_underflow);
 `endif
 
 endmodule

@@ -3,11 +3,11 @@
 // =============================================================================
 
 module bw_rst_sync #(
-  parameter int STAGES = 2
+    parameter int STAGES = 2
 ) (
-  input  logic clk,
-  input  logic rst_n_in,
-  output logic rst_n_out
+    input  logic clk,
+    input  logic rst_n_in,
+    output logic rst_n_out
 );
 
   logic [STAGES-1:0] sync;

@@ -3,16 +3,16 @@
 // =============================================================================
 
 module bw_skid #(
-  parameter type data_t = logic [31:0]
+    parameter type data_t = logic [31:0]
 ) (
-  input  logic  clk,
-  input  logic  rst_n,
-  input  logic  in_valid,
-  output logic  in_ready,
-  input  data_t in_data,
-  output logic  out_valid,
-  input  logic  out_ready,
-  output data_t out_data
+    input  logic  clk,
+    input  logic  rst_n,
+    input  logic  in_valid,
+    output logic  in_ready,
+    input  data_t in_data,
+    output logic  out_valid,
+    input  logic  out_ready,
+    output data_t out_data
 );
 
   logic  full;
@@ -50,9 +50,12 @@ module bw_skid #(
 
 `ifndef SYNTHESIS
   property p_hold;
-    @(posedge clk) disable iff (!rst_n) out_valid && !out_ready |=> out_valid && $stable(out_data);
+    @(posedge clk) disable iff (!rst_n) out_valid && !out_ready |=> out_valid && $stable(
+        out_data
+    );
   endproperty
-  a_hold : assert property (p_hold);
+  a_hold :
+  assert property (p_hold);
 `endif
 
 endmodule

@@ -3,18 +3,18 @@
 // =============================================================================
 
 module bw_slot_delay #(
-  parameter int CYCLES = 1
+    parameter int CYCLES = 1
 ) (
-  input  logic             clk,
-  input  logic             rst_n,
-  input  bw_pkg::bw_slot_t din,
-  output bw_pkg::bw_slot_t dout
+    input  logic             clk,
+    input  logic             rst_n,
+    input  bw_pkg::bw_slot_t din,
+    output bw_pkg::bw_slot_t dout
 );
 
   if (CYCLES == 0) begin : g_wire
     assign dout = din;
   end else begin : g_regs
-    bw_pkg::bw_slot_t stage [CYCLES];
+    bw_pkg::bw_slot_t stage[CYCLES];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin

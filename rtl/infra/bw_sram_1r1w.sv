@@ -3,22 +3,22 @@
 // =============================================================================
 
 module bw_sram_1r1w #(
-  parameter int DEPTH  = 128,
-  parameter int WIDTH  = 32,
-  parameter int BD_ID  = 0,
-  localparam int AW    = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter  int DEPTH = 128,
+    parameter  int WIDTH = 32,
+    parameter  int BD_ID = 0,
+    localparam int AW    = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
-  input  logic             clk,
-  input  logic             re,
-  input  logic [AW-1:0]    raddr,
-  output logic [WIDTH-1:0] rdata,
-  input  logic             we,
-  input  logic [AW-1:0]    waddr,
-  input  logic [WIDTH-1:0] wdata
+    input  logic             clk,
+    input  logic             re,
+    input  logic [   AW-1:0] raddr,
+    output logic [WIDTH-1:0] rdata,
+    input  logic             we,
+    input  logic [   AW-1:0] waddr,
+    input  logic [WIDTH-1:0] wdata
 );
 
 `ifndef BW_MACROS
-  logic [WIDTH-1:0] mem [DEPTH];
+  logic [WIDTH-1:0] mem[DEPTH];
 
   always_ff @(posedge clk) begin
     if (we) begin
@@ -102,39 +102,39 @@ module bw_sram_1r1w #(
       for (genvar k = 0; k < COL_TILES; k++) begin : g_tile
         if (MACRO_DEPTH == 128) begin : g_128
           fakeregfile_128x64 u_macro (
-            .rclk     (clk),
-            .ren_in   (ren),
-            .raddr_in (MACRO_AW'(raddr)),
-            .rdata_out(tile_rdata[t][k*MACRO_W+:MACRO_W]),
-            .wclk     (clk),
-            .wen_in   (wen),
-            .waddr_in (MACRO_AW'(waddr)),
-            .wdata_in (wide_wdata[k*MACRO_W+:MACRO_W]),
-            .wmask_in ({MACRO_W{1'b1}})
+              .rclk     (clk),
+              .ren_in   (ren),
+              .raddr_in (MACRO_AW'(raddr)),
+              .rdata_out(tile_rdata[t][k*MACRO_W+:MACRO_W]),
+              .wclk     (clk),
+              .wen_in   (wen),
+              .waddr_in (MACRO_AW'(waddr)),
+              .wdata_in (wide_wdata[k*MACRO_W+:MACRO_W]),
+              .wmask_in ({MACRO_W{1'b1}})
           );
         end else if (MACRO_DEPTH == 64) begin : g_64
           fakeregfile_64x64 u_macro (
-            .rclk     (clk),
-            .ren_in   (ren),
-            .raddr_in (MACRO_AW'(raddr)),
-            .rdata_out(tile_rdata[t][k*MACRO_W+:MACRO_W]),
-            .wclk     (clk),
-            .wen_in   (wen),
-            .waddr_in (MACRO_AW'(waddr)),
-            .wdata_in (wide_wdata[k*MACRO_W+:MACRO_W]),
-            .wmask_in ({MACRO_W{1'b1}})
+              .rclk     (clk),
+              .ren_in   (ren),
+              .raddr_in (MACRO_AW'(raddr)),
+              .rdata_out(tile_rdata[t][k*MACRO_W+:MACRO_W]),
+              .wclk     (clk),
+              .wen_in   (wen),
+              .waddr_in (MACRO_AW'(waddr)),
+              .wdata_in (wide_wdata[k*MACRO_W+:MACRO_W]),
+              .wmask_in ({MACRO_W{1'b1}})
           );
         end else begin : g_32
           fakeregfile_32x46 u_macro (
-            .rclk     (clk),
-            .ren_in   (ren),
-            .raddr_in (MACRO_AW'(raddr)),
-            .rdata_out(tile_rdata[t][k*MACRO_W+:MACRO_W]),
-            .wclk     (clk),
-            .wen_in   (wen),
-            .waddr_in (MACRO_AW'(waddr)),
-            .wdata_in (wide_wdata[k*MACRO_W+:MACRO_W]),
-            .wmask_in ({MACRO_W{1'b1}})
+              .rclk     (clk),
+              .ren_in   (ren),
+              .raddr_in (MACRO_AW'(raddr)),
+              .rdata_out(tile_rdata[t][k*MACRO_W+:MACRO_W]),
+              .wclk     (clk),
+              .wen_in   (wen),
+              .waddr_in (MACRO_AW'(waddr)),
+              .wdata_in (wide_wdata[k*MACRO_W+:MACRO_W]),
+              .wmask_in ({MACRO_W{1'b1}})
           );
         end
       end
@@ -150,12 +150,14 @@ module bw_sram_1r1w #(
   property p_raddr_range;
     @(posedge clk) re |-> int'(raddr) < DEPTH;
   endproperty
-  a_raddr_range : assert property (p_raddr_range);
+  a_raddr_range :
+  assert property (p_raddr_range);
 
   property p_waddr_range;
     @(posedge clk) we |-> int'(waddr) < DEPTH;
   endproperty
-  a_waddr_range : assert property (p_waddr_range);
+  a_waddr_range :
+  assert property (p_waddr_range);
 `endif
 
 endmodule

@@ -3,28 +3,28 @@
 // =============================================================================
 
 module bw_sram_1rw #(
-  parameter int DEPTH      = 256,
-  parameter int WIDTH      = 32,
-  parameter int COLS       = 1,
-  parameter int TILE_DEPTH = 256,
-  parameter int BD_ID      = 0,
-  localparam int AW        = (DEPTH > 1) ? $clog2(DEPTH) : 1,
-  localparam int COL_W     = WIDTH / COLS,
-  localparam int TILES     = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH,
-  localparam int ROW_W     = (TILE_DEPTH > 1) ? $clog2(TILE_DEPTH) : 1
+    parameter  int DEPTH      = 256,
+    parameter  int WIDTH      = 32,
+    parameter  int COLS       = 1,
+    parameter  int TILE_DEPTH = 256,
+    parameter  int BD_ID      = 0,
+    localparam int AW         = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+    localparam int COL_W      = WIDTH / COLS,
+    localparam int TILES      = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH,
+    localparam int ROW_W      = (TILE_DEPTH > 1) ? $clog2(TILE_DEPTH) : 1
 ) (
-  input  logic                  clk,
-  input  logic                  en,
-  input  logic [COLS-1:0]       we,
-  input  logic [AW-1:0]         addr,
-  input  logic [WIDTH-1:0]      wdata,
-  output logic [WIDTH-1:0]      rdata,
-  input  logic                  clear,      // write zero to row clear_row of every tile
-  input  logic [ROW_W-1:0]      clear_row
+    input  logic             clk,
+    input  logic             en,
+    input  logic [ COLS-1:0] we,
+    input  logic [   AW-1:0] addr,
+    input  logic [WIDTH-1:0] wdata,
+    output logic [WIDTH-1:0] rdata,
+    input  logic             clear,     // write zero to row clear_row of every tile
+    input  logic [ROW_W-1:0] clear_row
 );
 
 `ifndef BW_MACROS
-  logic [WIDTH-1:0] mem [DEPTH];
+  logic [WIDTH-1:0] mem[DEPTH];
 
   // Array and read register
   always_ff @(posedge clk) begin
@@ -125,48 +125,48 @@ module bw_sram_1rw #(
         logic                         ce;
         logic                         write;
 
-        assign ce                            = clear || (en && tile_sel == SEL_W'(t));
-        assign write                         = clear || (en && we[c] && tile_sel == SEL_W'(t));
-        assign col_wdata                     = clear ? '0 : (COL_TILES * MACRO_W)'(wdata[c*COL_W+:COL_W]);
+        assign ce = clear || (en && tile_sel == SEL_W'(t));
+        assign write = clear || (en && we[c] && tile_sel == SEL_W'(t));
+        assign col_wdata = clear ? '0 : (COL_TILES * MACRO_W)'(wdata[c*COL_W+:COL_W]);
 
         assign tile_rdata[t][c*COL_W+:COL_W] = col_rdata[COL_W-1:0];
 
         for (genvar k = 0; k < COL_TILES; k++) begin : g_tile
           if (MACRO_W == 256) begin : g_256
             fakeram7_256x256 u_macro (
-              .clk    (clk),
-              .ce_in  (ce),
-              .we_in  (write),
-              .addr_in(macro_addr),
-              .wd_in  (col_wdata[k*MACRO_W+:MACRO_W]),
-              .rd_out (col_rdata[k*MACRO_W+:MACRO_W])
+                .clk    (clk),
+                .ce_in  (ce),
+                .we_in  (write),
+                .addr_in(macro_addr),
+                .wd_in  (col_wdata[k*MACRO_W+:MACRO_W]),
+                .rd_out (col_rdata[k*MACRO_W+:MACRO_W])
             );
           end else if (MACRO_W == 128) begin : g_128
             fakeram_256x128 u_macro (
-              .clk    (clk),
-              .ce_in  (ce),
-              .we_in  (write),
-              .addr_in(macro_addr),
-              .wd_in  (col_wdata[k*MACRO_W+:MACRO_W]),
-              .rd_out (col_rdata[k*MACRO_W+:MACRO_W])
+                .clk    (clk),
+                .ce_in  (ce),
+                .we_in  (write),
+                .addr_in(macro_addr),
+                .wd_in  (col_wdata[k*MACRO_W+:MACRO_W]),
+                .rd_out (col_rdata[k*MACRO_W+:MACRO_W])
             );
           end else if (MACRO_W == 64) begin : g_64
             fakeram_256x64 u_macro (
-              .clk    (clk),
-              .ce_in  (ce),
-              .we_in  (write),
-              .addr_in(macro_addr),
-              .wd_in  (col_wdata[k*MACRO_W+:MACRO_W]),
-              .rd_out (col_rdata[k*MACRO_W+:MACRO_W])
+                .clk    (clk),
+                .ce_in  (ce),
+                .we_in  (write),
+                .addr_in(macro_addr),
+                .wd_in  (col_wdata[k*MACRO_W+:MACRO_W]),
+                .rd_out (col_rdata[k*MACRO_W+:MACRO_W])
             );
           end else begin : g_32
             fakeram7_256x32 u_macro (
-              .clk    (clk),
-              .ce_in  (ce),
-              .we_in  (write),
-              .addr_in(macro_addr),
-              .wd_in  (col_wdata[k*MACRO_W+:MACRO_W]),
-              .rd_out (col_rdata[k*MACRO_W+:MACRO_W])
+                .clk    (clk),
+                .ce_in  (ce),
+                .we_in  (write),
+                .addr_in(macro_addr),
+                .wd_in  (col_wdata[k*MACRO_W+:MACRO_W]),
+                .rd_out (col_rdata[k*MACRO_W+:MACRO_W])
             );
           end
         end
@@ -194,7 +194,8 @@ module bw_sram_1rw #(
   property p_addr_range;
     @(posedge clk) en |-> int'(addr) < DEPTH;
   endproperty
-  a_addr_range : assert property (p_addr_range);
+  a_addr_range :
+  assert property (p_addr_range);
 `endif
 
 endmodule

@@ -3,26 +3,26 @@
 // =============================================================================
 
 module bw_lpm #(
-  parameter bw_pkg::bw_cfg_t CFG       = bw_pkg::BW_CFG_DEFAULT,
-  parameter type             keys_t    = bw_pkg::bw_keys_t,
-  parameter type             lpm_out_t = bw_pkg::bw_lpm_out_t,
-  parameter type             mop_t     = bw_pkg::bw_mop_t,
-  parameter type             rd_ret_t  = bw_pkg::bw_rd_ret_t
+    parameter bw_pkg::bw_cfg_t CFG       = bw_pkg::BW_CFG_DEFAULT,
+    parameter type             keys_t    = bw_pkg::bw_keys_t,
+    parameter type             lpm_out_t = bw_pkg::bw_lpm_out_t,
+    parameter type             mop_t     = bw_pkg::bw_mop_t,
+    parameter type             rd_ret_t  = bw_pkg::bw_rd_ret_t
 ) (
-  input  logic                                    clk,
-  input  logic                                    rst_n,
-  input  bw_pkg::bw_init_t                        init_i,
-  input  mop_t                                    mop_i,
-  output logic                [bw_pkg::BANKS-1:0] done_o,
-  output rd_ret_t                                 rd_ret_o,
-  output bw_pkg::bw_ecc_evt_t                     ecc_evt_o,
-  input  bw_pkg::bw_slot_t                        slot_i,
-  // only the route key is read
-  /* verilator lint_off UNUSEDSIGNAL */
-  input  keys_t                                   keys_i,
-  /* verilator lint_on UNUSEDSIGNAL */
-  output bw_pkg::bw_slot_t                        slot_o,
-  output lpm_out_t                                lpm_o
+    input  logic                                    clk,
+    input  logic                                    rst_n,
+    input  bw_pkg::bw_init_t                        init_i,
+    input  mop_t                                    mop_i,
+    output logic                [bw_pkg::BANKS-1:0] done_o,
+    output rd_ret_t                                 rd_ret_o,
+    output bw_pkg::bw_ecc_evt_t                     ecc_evt_o,
+    input  bw_pkg::bw_slot_t                        slot_i,
+    // only the route key is read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  keys_t                                   keys_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output bw_pkg::bw_slot_t                        slot_o,
+    output lpm_out_t                                lpm_o
 );
 
   import bw_pkg::*;
@@ -88,27 +88,27 @@ module bw_lpm #(
   };
 
   bw_tbl_bank #(
-    .BANK    (int'(BK_LPM_L0)),
-    .DEPTH   (1 << L0_AW),
-    .DATA_W  (L0_W),
-    .mop_t   (mop_t),
-    .rd_ret_t(rd_ret_t)
+      .BANK    (int'(BK_LPM_L0)),
+      .DEPTH   (1 << L0_AW),
+      .DATA_W  (L0_W),
+      .mop_t   (mop_t),
+      .rd_ret_t(rd_ret_t)
   ) u_l0_bank (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .init_i    (init_i),
-    .mop_i     (mop_i),
-    .mnt_go_i  (l0_go),
-    .lk_en_i   (l0_lookup),
-    .lk_addr_i (l0_addr),
-    .rdata_o   (l0_rdata),
-    .sbe_o     (l0_sbe),
-    .dbe_o     (l0_dbe),
-    .done_o    (bank_done[0]),
-    .rd_ret_o  (bank_ret[0]),
-    .err_sbe_o (bank_sbe[0]),
-    .err_dbe_o (bank_dbe[0]),
-    .err_addr_o(bank_addr[0])
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .init_i    (init_i),
+      .mop_i     (mop_i),
+      .mnt_go_i  (l0_go),
+      .lk_en_i   (l0_lookup),
+      .lk_addr_i (l0_addr),
+      .rdata_o   (l0_rdata),
+      .sbe_o     (l0_sbe),
+      .dbe_o     (l0_dbe),
+      .done_o    (bank_done[0]),
+      .rd_ret_o  (bank_ret[0]),
+      .err_sbe_o (bank_sbe[0]),
+      .err_dbe_o (bank_dbe[0]),
+      .err_addr_o(bank_addr[0])
   );
 
   // Level 0 registers
@@ -181,36 +181,36 @@ module bw_lpm #(
     assign unused_addr = ^walk_addr[s-1][PTR_W-1:AW];
 
     bw_lpm_stage #(
-      .STAGE   (s),
-      .DEPTH   (1 << AW),
-      .mop_t   (mop_t),
-      .rd_ret_t(rd_ret_t)
+        .STAGE   (s),
+        .DEPTH   (1 << AW),
+        .mop_t   (mop_t),
+        .rd_ret_t(rd_ret_t)
     ) u_stage (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .init_i    (init_i),
-      .mop_i     (mop_i),
-      .done_o    (bank_done[s]),
-      .rd_ret_o  (bank_ret[s]),
-      .err_sbe_o (bank_sbe[s]),
-      .err_dbe_o (bank_dbe[s]),
-      .err_addr_o(bank_addr[s]),
-      .slot_i    (walk_slot[s-1]),
-      .walk_i    (walk[s-1]),
-      .addr_i    (walk_addr[s-1][AW-1:0]),
-      .ipv6_i    (walk_ipv6[s-1]),
-      .dst_i     (walk_dst[s-1]),
-      .best_v_i  (walk_best_v[s-1]),
-      .best_i    (walk_best[s-1]),
-      .err_i     (walk_err[s-1]),
-      .slot_o    (walk_slot[s]),
-      .walk_o    (walk[s]),
-      .addr_o    (walk_addr[s]),
-      .ipv6_o    (walk_ipv6[s]),
-      .dst_o     (walk_dst[s]),
-      .best_v_o  (walk_best_v[s]),
-      .best_o    (walk_best[s]),
-      .err_o     (walk_err[s])
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .init_i    (init_i),
+        .mop_i     (mop_i),
+        .done_o    (bank_done[s]),
+        .rd_ret_o  (bank_ret[s]),
+        .err_sbe_o (bank_sbe[s]),
+        .err_dbe_o (bank_dbe[s]),
+        .err_addr_o(bank_addr[s]),
+        .slot_i    (walk_slot[s-1]),
+        .walk_i    (walk[s-1]),
+        .addr_i    (walk_addr[s-1][AW-1:0]),
+        .ipv6_i    (walk_ipv6[s-1]),
+        .dst_i     (walk_dst[s-1]),
+        .best_v_i  (walk_best_v[s-1]),
+        .best_i    (walk_best[s-1]),
+        .err_i     (walk_err[s-1]),
+        .slot_o    (walk_slot[s]),
+        .walk_o    (walk[s]),
+        .addr_o    (walk_addr[s]),
+        .ipv6_o    (walk_ipv6[s]),
+        .dst_o     (walk_dst[s]),
+        .best_v_o  (walk_best_v[s]),
+        .best_o    (walk_best[s]),
+        .err_o     (walk_err[s])
     );
   end
 
@@ -243,27 +243,27 @@ module bw_lpm #(
   assign unused_res_sbe = res_sbe[0];
 
   bw_tbl_bank #(
-    .BANK    (int'(BK_LPM_RES)),
-    .DEPTH   (1 << RES_AW),
-    .DATA_W  (RESULT_W),
-    .mop_t   (mop_t),
-    .rd_ret_t(rd_ret_t)
+      .BANK    (int'(BK_LPM_RES)),
+      .DEPTH   (1 << RES_AW),
+      .DATA_W  (RESULT_W),
+      .mop_t   (mop_t),
+      .rd_ret_t(rd_ret_t)
   ) u_res_bank (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .init_i    (init_i),
-    .mop_i     (mop_i),
-    .mnt_go_i  (res_go),
-    .lk_en_i   (res_lookup),
-    .lk_addr_i (walk_best[LPM_STAGES][RES_AW-1:0]),
-    .rdata_o   (res_rdata),
-    .sbe_o     (res_sbe),
-    .dbe_o     (res_dbe),
-    .done_o    (bank_done[RES_BANK]),
-    .rd_ret_o  (bank_ret[RES_BANK]),
-    .err_sbe_o (bank_sbe[RES_BANK]),
-    .err_dbe_o (bank_dbe[RES_BANK]),
-    .err_addr_o(bank_addr[RES_BANK])
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .init_i    (init_i),
+      .mop_i     (mop_i),
+      .mnt_go_i  (res_go),
+      .lk_en_i   (res_lookup),
+      .lk_addr_i (walk_best[LPM_STAGES][RES_AW-1:0]),
+      .rdata_o   (res_rdata),
+      .sbe_o     (res_sbe),
+      .dbe_o     (res_dbe),
+      .done_o    (bank_done[RES_BANK]),
+      .rd_ret_o  (bank_ret[RES_BANK]),
+      .err_sbe_o (bank_sbe[RES_BANK]),
+      .err_dbe_o (bank_dbe[RES_BANK]),
+      .err_addr_o(bank_addr[RES_BANK])
   );
 
   // Result read cycle

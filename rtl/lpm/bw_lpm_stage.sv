@@ -3,41 +3,41 @@
 // =============================================================================
 
 module bw_lpm_stage #(
-  parameter  int  STAGE    = 1,
-  parameter  int  DEPTH    = 2048,
-  parameter  type mop_t    = bw_pkg::bw_mop_t,
-  parameter  type rd_ret_t = bw_pkg::bw_rd_ret_t,
-  localparam int  AW       = $clog2(DEPTH)
+    parameter  int  STAGE    = 1,
+    parameter  int  DEPTH    = 2048,
+    parameter  type mop_t    = bw_pkg::bw_mop_t,
+    parameter  type rd_ret_t = bw_pkg::bw_rd_ret_t,
+    localparam int  AW       = $clog2(DEPTH)
 ) (
-  input  logic                                  clk,
-  input  logic                                  rst_n,
-  input  bw_pkg::bw_init_t                      init_i,
-  input  mop_t                                  mop_i,
-  output logic                                  done_o,
-  output rd_ret_t                               rd_ret_o,
-  output logic                                  err_sbe_o,
-  output logic                                  err_dbe_o,
-  output logic             [bw_pkg::ADDR_W-1:0] err_addr_o,
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+    input  bw_pkg::bw_init_t                      init_i,
+    input  mop_t                                  mop_i,
+    output logic                                  done_o,
+    output rd_ret_t                               rd_ret_o,
+    output logic                                  err_sbe_o,
+    output logic                                  err_dbe_o,
+    output logic             [bw_pkg::ADDR_W-1:0] err_addr_o,
 
-  // access cycle
-  input bw_pkg::bw_slot_t                     slot_i,
-  input logic                                 walk_i,
-  input logic             [           AW-1:0] addr_i,
-  input logic                                 ipv6_i,
-  input logic             [            127:0] dst_i,
-  input logic                                 best_v_i,
-  input logic             [bw_pkg::PTR_W-1:0] best_i,
-  input bw_pkg::bw_err_t                      err_i,
+    // access cycle
+    input bw_pkg::bw_slot_t                     slot_i,
+    input logic                                 walk_i,
+    input logic             [           AW-1:0] addr_i,
+    input logic                                 ipv6_i,
+    input logic             [            127:0] dst_i,
+    input logic                                 best_v_i,
+    input logic             [bw_pkg::PTR_W-1:0] best_i,
+    input bw_pkg::bw_err_t                      err_i,
 
-  // decode cycle
-  output bw_pkg::bw_slot_t                     slot_o,
-  output logic                                 walk_o,
-  output logic             [bw_pkg::PTR_W-1:0] addr_o,
-  output logic                                 ipv6_o,
-  output logic             [            127:0] dst_o,
-  output logic                                 best_v_o,
-  output logic             [bw_pkg::PTR_W-1:0] best_o,
-  output bw_pkg::bw_err_t                      err_o
+    // decode cycle
+    output bw_pkg::bw_slot_t                     slot_o,
+    output logic                                 walk_o,
+    output logic             [bw_pkg::PTR_W-1:0] addr_o,
+    output logic                                 ipv6_o,
+    output logic             [            127:0] dst_o,
+    output logic                                 best_v_o,
+    output logic             [bw_pkg::PTR_W-1:0] best_o,
+    output bw_pkg::bw_err_t                      err_o
 );
 
   import bw_pkg::*;
@@ -80,27 +80,27 @@ module bw_lpm_stage #(
   assign unused_sbe = rd_sbe[0];
 
   bw_tbl_bank #(
-    .BANK    (int'(BANK)),
-    .DEPTH   (DEPTH),
-    .DATA_W  (NODE_W),
-    .mop_t   (mop_t),
-    .rd_ret_t(rd_ret_t)
+      .BANK    (int'(BANK)),
+      .DEPTH   (DEPTH),
+      .DATA_W  (NODE_W),
+      .mop_t   (mop_t),
+      .rd_ret_t(rd_ret_t)
   ) u_bank (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .init_i    (init_i),
-    .mop_i     (mop_i),
-    .mnt_go_i  (mnt_go),
-    .lk_en_i   (walk_i),
-    .lk_addr_i (addr_i),
-    .rdata_o   (rdata),
-    .sbe_o     (rd_sbe),
-    .dbe_o     (rd_dbe),
-    .done_o    (done_o),
-    .rd_ret_o  (rd_ret_o),
-    .err_sbe_o (err_sbe_o),
-    .err_dbe_o (err_dbe_o),
-    .err_addr_o(err_addr_o)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .init_i    (init_i),
+      .mop_i     (mop_i),
+      .mnt_go_i  (mnt_go),
+      .lk_en_i   (walk_i),
+      .lk_addr_i (addr_i),
+      .rdata_o   (rdata),
+      .sbe_o     (rd_sbe),
+      .dbe_o     (rd_dbe),
+      .done_o    (done_o),
+      .rd_ret_o  (rd_ret_o),
+      .err_sbe_o (err_sbe_o),
+      .err_dbe_o (err_dbe_o),
+      .err_addr_o(err_addr_o)
   );
 
   // ===========================================================================

@@ -32,6 +32,7 @@ package bw_pkg;
     int unsigned rb_queue_depth;   // read-back queue, 128-bit words
   } bw_cfg_t;
 
+  // verilog_format: off
   localparam bw_cfg_t BW_CFG_MIN = '{
     ports:           64,
     vrf_bits:        8,
@@ -103,10 +104,11 @@ package bw_pkg;
     cmd_queue_depth: 64,
     rb_queue_depth:  32
   };
+  // verilog_format: on
 
   // build selection, set with +define+BW_CONFIG=<name>
 `ifndef BW_CONFIG
-`define BW_CONFIG BW_CFG_DEFAULT
+  `define BW_CONFIG BW_CFG_DEFAULT
 `endif
   localparam bw_cfg_t BW_CFG_BUILD = `BW_CONFIG;
 
@@ -114,6 +116,7 @@ package bw_pkg;
   // Fixed widths
   // ===========================================================================
 
+  // verilog_format: off
   localparam int HDR_BYTES   = 128;
   localparam int HDR_W       = HDR_BYTES * 8;
   localparam int PORT_W      = 6;
@@ -145,11 +148,13 @@ package bw_pkg;
   localparam int ECMP_STAGES = 4;
   localparam int ECMP_PER_STAGE = 8;
   localparam int EXC_W       = 5;
+  // verilog_format: on
 
   // ===========================================================================
   // Pipeline latencies, in cycles from a unit's input register to its output
   // ===========================================================================
 
+  // verilog_format: off
   localparam int LAT_ADMIT     = 1;
   localparam int LAT_PARSE     = 10;
   localparam int LAT_KEY       = 3;
@@ -167,6 +172,7 @@ package bw_pkg;
   localparam int T_FINAL  = T_ECMP + LAT_ECMP;
   localparam int T_BUCKET = T_LOOKUP + LAT_ACL_WALK;
   localparam int T_ACL_DONE = T_BUCKET + LAT_ACL_BUCKET;
+  // verilog_format: on
 
   // ===========================================================================
   // Table banks
@@ -262,7 +268,7 @@ package bw_pkg;
   } bw_tuser_t;
 
   typedef struct packed {
-    logic [HDR_W-1:0]     data;   // packet byte i in data[8i+7:8i]
+    logic [HDR_W-1:0]     data;  // packet byte i in data[8i+7:8i]
     logic [HDR_BYTES-1:0] keep;
     bw_tuser_t            user;
   } bw_beat_t;
@@ -318,15 +324,15 @@ package bw_pkg;
   } bw_fields_t;
 
   typedef struct packed {
-    bw_fields_t            outer;
-    logic                  vxlan_v;
-    logic [23:0]           vni;
-    bw_fields_t            inner;
-    logic [EXC_W-1:0]      outer_exc;
-    logic [EXC_W-1:0]      inner_exc;
-    logic [3:0]            steps;      // walk steps used
-    logic [PORT_W-1:0]     port;
-    logic [PKT_LEN_W-1:0]  pkt_len;
+    bw_fields_t           outer;
+    logic                 vxlan_v;
+    logic [23:0]          vni;
+    bw_fields_t           inner;
+    logic [EXC_W-1:0]     outer_exc;
+    logic [EXC_W-1:0]     inner_exc;
+    logic [3:0]           steps;      // walk steps used
+    logic [PORT_W-1:0]    port;
+    logic [PKT_LEN_W-1:0] pkt_len;
   } bw_parse_t;
 
   // ===========================================================================
@@ -360,27 +366,27 @@ package bw_pkg;
 
   // LPM level 0, address {version, family, vrf, dst[127:120]}
   typedef struct packed {
-    logic             best_v;      // a prefix of length 0 to 8 covers this entry
-    logic [PTR_W-1:0] best_res;    // its result-array index
+    logic             best_v;    // a prefix of length 0 to 8 covers this entry
+    logic [PTR_W-1:0] best_res;  // its result-array index
     logic             child_v;
-    logic [PTR_W-1:0] child;       // stage-1 node address
+    logic [PTR_W-1:0] child;     // stage-1 node address
   } bw_lpm_l0_t;
 
   // LPM tree-bitmap node, stages 1 to 15
   typedef struct packed {
-    logic [254:0]      int_bmp;    // prefix of relative length l, value v at bit 2^l-1+v
-    logic [255:0]      ext_bmp;    // child for stride value v at bit v
-    logic [7:0][7:0]   int_cnt;    // set bits of int_bmp below chunk c (32 bits a chunk)
-    logic [7:0][7:0]   ext_cnt;    // set bits of ext_bmp below chunk c
-    logic [PTR_W-1:0]  child_base;
-    logic [PTR_W-1:0]  res_base;
+    logic [254:0]     int_bmp;     // prefix of relative length l, value v at bit 2^l-1+v
+    logic [255:0]     ext_bmp;     // child for stride value v at bit v
+    logic [7:0][7:0]  int_cnt;     // set bits of int_bmp below chunk c (32 bits a chunk)
+    logic [7:0][7:0]  ext_cnt;     // set bits of ext_bmp below chunk c
+    logic [PTR_W-1:0] child_base;
+    logic [PTR_W-1:0] res_base;
   } bw_lpm_node_t;
 
   typedef bw_route_t bw_lpm_res_word_t;
 
   // EM host entry, one way of a bucket
   typedef struct packed {
-    logic [1:0]       live;      // visible in version v when live[v]
+    logic [1:0]       live;   // visible in version v when live[v]
     logic [VRF_W-1:0] vrf;
     logic             ipv6;
     logic [127:0]     dst;
@@ -418,34 +424,34 @@ package bw_pkg;
   typedef enum logic [3:0] {
     AF_SRC      = 4'd0,
     AF_DST      = 4'd1,
-    AF_SPORT    = 4'd2,   // ICMP type for ICMP and ICMPv6
-    AF_DPORT    = 4'd3,   // ICMP code for ICMP and ICMPv6
+    AF_SPORT    = 4'd2,  // ICMP type for ICMP and ICMPv6
+    AF_DPORT    = 4'd3,  // ICMP code for ICMP and ICMPv6
     AF_PROTO    = 4'd4,
     AF_DSCP     = 4'd5,
     AF_TCPFLAGS = 4'd6,
     AF_INPORT   = 4'd7,
-    AF_FLAGS    = 4'd8    // {ipv6, is_frag}
+    AF_FLAGS    = 4'd8   // {ipv6, is_frag}
   } bw_acl_field_e;
 
   localparam int ACL_FIELDS = 9;
 
   typedef struct packed {
-    logic [ACL_FIELDS-1:0] v;     // valid bit per field, indexed by bw_acl_field_e
-    logic [127:0] src;
-    logic [127:0] dst;
-    logic [15:0]  sport;
-    logic [15:0]  dport;
-    logic [7:0]   proto;
-    logic [5:0]   dscp;
-    logic [7:0]   tcp_flags;
-    logic [5:0]   inport;
-    logic [1:0]   flags;
+    logic [ACL_FIELDS-1:0] v;          // valid bit per field, indexed by bw_acl_field_e
+    logic [127:0]          src;
+    logic [127:0]          dst;
+    logic [15:0]           sport;
+    logic [15:0]           dport;
+    logic [7:0]            proto;
+    logic [5:0]            dscp;
+    logic [7:0]            tcp_flags;
+    logic [5:0]            inport;
+    logic [1:0]            flags;
   } bw_acl_key_t;
 
   typedef enum logic [1:0] {
-    PRED_PREFIX = 2'd0,   // top arg bits of the field equal value
-    PRED_RANGE  = 2'd1,   // value <= field <= arg
-    PRED_EXACT  = 2'd2    // field equals value
+    PRED_PREFIX = 2'd0,  // top arg bits of the field equal value
+    PRED_RANGE  = 2'd1,  // value <= field <= arg
+    PRED_EXACT  = 2'd2   // field equals value
   } bw_pred_op_e;
 
   typedef struct packed {
@@ -456,9 +462,9 @@ package bw_pkg;
   } bw_pred_t;
 
   typedef struct packed {
-    logic                      valid;
-    logic                      leaf;  // idx names a leaf, else a node of the next level
-    logic [PTR_W-3:0]          idx;
+    logic             valid;
+    logic             leaf;   // idx names a leaf, else a node of the next level
+    logic [PTR_W-3:0] idx;
   } bw_acl_ptr_t;
 
   typedef enum logic [1:0] {
@@ -470,18 +476,18 @@ package bw_pkg;
   // ACL graph node, levels 0 to 7; a hash node keeps its field in pred0.field
   // and finds its entry at hash_base + (crc32(value, hash_seed) & (2^hash_bits - 1))
   typedef struct packed {
-    logic [1:0]           kind;
-    bw_pred_t             pred0;
-    bw_pred_t             pred1;
-    bw_acl_ptr_t [3:0]    child;
-    logic [PTR_W-1:0]     hash_base;
-    logic [4:0]           hash_bits;
-    logic [31:0]          hash_seed;
+    logic [1:0]        kind;
+    bw_pred_t          pred0;
+    bw_pred_t          pred1;
+    bw_acl_ptr_t [3:0] child;
+    logic [PTR_W-1:0]  hash_base;
+    logic [4:0]        hash_bits;
+    logic [31:0]       hash_seed;
   } bw_acl_node_t;
 
   typedef struct packed {
     logic             valid;
-    logic [PTR_W-1:0] owner;   // node index of the owning hash node
+    logic [PTR_W-1:0] owner;  // node index of the owning hash node
     logic [127:0]     value;
     bw_acl_ptr_t      child;
   } bw_acl_hash_t;
@@ -493,33 +499,33 @@ package bw_pkg;
   } bw_rc_addr_t;
 
   typedef struct packed {
-    logic         care;
-    logic [15:0]  lo;
-    logic [15:0]  hi;
+    logic        care;
+    logic [15:0] lo;
+    logic [15:0] hi;
   } bw_rc_range_t;
 
   typedef struct packed {
-    logic         care;
-    logic [7:0]   value;
-    logic [7:0]   mask;
+    logic       care;
+    logic [7:0] value;
+    logic [7:0] mask;
   } bw_rc_mask8_t;
 
   // one rule in a leaf slot
   typedef struct packed {
-    logic               valid;
-    logic [RULE_W-1:0]  rule;
-    logic [2:0]         action;
-    logic [QOS_W-1:0]   qos;
-    logic [NH_W-1:0]    nh;       // redirect target
-    bw_rc_addr_t        src;
-    bw_rc_addr_t        dst;
-    bw_rc_range_t       sport;
-    bw_rc_range_t       dport;
-    bw_rc_mask8_t       proto;
-    bw_rc_mask8_t       dscp;     // low six bits used
-    bw_rc_mask8_t       tcp_flags;
-    bw_rc_mask8_t       inport;   // low six bits used
-    bw_rc_mask8_t       flags;    // low two bits used
+    logic              valid;
+    logic [RULE_W-1:0] rule;
+    logic [2:0]        action;
+    logic [QOS_W-1:0]  qos;
+    logic [NH_W-1:0]   nh;         // redirect target
+    bw_rc_addr_t       src;
+    bw_rc_addr_t       dst;
+    bw_rc_range_t      sport;
+    bw_rc_range_t      dport;
+    bw_rc_mask8_t      proto;
+    bw_rc_mask8_t      dscp;       // low six bits used
+    bw_rc_mask8_t      tcp_flags;
+    bw_rc_mask8_t      inport;     // low six bits used
+    bw_rc_mask8_t      flags;      // low two bits used
   } bw_acl_rule_t;
 
   // ===========================================================================
@@ -548,37 +554,37 @@ package bw_pkg;
 
   // travels beside the lookups from key build to final resolution
   typedef struct packed {
-    logic [PORT_W-1:0]     port;
-    logic [EPOCH_W-1:0]    epoch;
-    logic [EXC_W-1:0]      exc;        // applied parse exception
-    logic                  exc_inner;
-    logic                  kb_dbe;     // uncorrectable profile or VRF word
-    logic [BANK_W-1:0]     kb_dbe_bank;
-    logic [2:0]            exc_action;
-    logic [2:0]            def_action;
-    logic [QOS_W-1:0]      def_qos;
-    logic [NH_W-1:0]       def_nh;
-    bw_route_t             vrf_default;
-    logic [HASH_W-1:0]     hash;
+    logic [PORT_W-1:0]  port;
+    logic [EPOCH_W-1:0] epoch;
+    logic [EXC_W-1:0]   exc;          // applied parse exception
+    logic               exc_inner;
+    logic               kb_dbe;       // uncorrectable profile or VRF word
+    logic [BANK_W-1:0]  kb_dbe_bank;
+    logic [2:0]         exc_action;
+    logic [2:0]         def_action;
+    logic [QOS_W-1:0]   def_qos;
+    logic [NH_W-1:0]    def_nh;
+    bw_route_t          vrf_default;
+    logic [HASH_W-1:0]  hash;
   } bw_meta_t;
 
   typedef struct packed {
-    bw_meta_t              meta;
-    bw_route_key_t         route_key;
-    bw_route_key_t         host_key;   // same layout as the route key
-    logic [EM_HASH_W-1:0]  host_h0;
-    logic [EM_HASH_W-1:0]  host_h1;
-    bw_flow_key_t          flow_key;
-    logic [EM_HASH_W-1:0]  flow_h0;
-    logic [EM_HASH_W-1:0]  flow_h1;
-    logic                  acl_valid;  // run the ACL for this header
-    logic [ACL_TBL_W-1:0]  acl_table;
-    bw_acl_key_t           acl_key;
+    bw_meta_t             meta;
+    bw_route_key_t        route_key;
+    bw_route_key_t        host_key;   // same layout as the route key
+    logic [EM_HASH_W-1:0] host_h0;
+    logic [EM_HASH_W-1:0] host_h1;
+    bw_flow_key_t         flow_key;
+    logic [EM_HASH_W-1:0] flow_h0;
+    logic [EM_HASH_W-1:0] flow_h1;
+    logic                 acl_valid;  // run the ACL for this header
+    logic [ACL_TBL_W-1:0] acl_table;
+    bw_acl_key_t          acl_key;
   } bw_keys_t;
 
   typedef struct packed {
     logic              dbe;
-    logic [BANK_W-1:0] bank;   // lowest bank with an uncorrectable word
+    logic [BANK_W-1:0] bank;  // lowest bank with an uncorrectable word
   } bw_err_t;
 
   typedef struct packed {
@@ -596,10 +602,10 @@ package bw_pkg;
   } bw_em_out_t;
 
   typedef struct packed {
-    logic              leaf_v;
-    logic [PTR_W-3:0]  leaf;
-    bw_acl_key_t       key;
-    bw_err_t           err;
+    logic             leaf_v;
+    logic [PTR_W-3:0] leaf;
+    bw_acl_key_t      key;
+    bw_err_t          err;
   } bw_walk_out_t;
 
   typedef struct packed {
@@ -612,9 +618,9 @@ package bw_pkg;
   } bw_acl_out_t;
 
   typedef struct packed {
-    bw_route_t route;
+    bw_route_t  route;
     logic [2:0] src;
-    bw_err_t   err;
+    bw_err_t    err;
   } bw_route_sel_t;
 
   typedef struct packed {
@@ -660,8 +666,8 @@ package bw_pkg;
   typedef enum logic [1:0] {
     MOP_WRITE = 2'd0,
     MOP_READ  = 2'd1,
-    MOP_SCRUB = 2'd2,   // read for the scrubber
-    MOP_MOVE  = 2'd3    // read for an EM move
+    MOP_SCRUB = 2'd2,  // read for the scrubber
+    MOP_MOVE  = 2'd3   // read for an EM move
   } bw_mop_kind_e;
 
   typedef struct packed {
@@ -680,11 +686,11 @@ package bw_pkg;
     logic [ADDR_W-1:0] addr;
     logic              sbe;
     logic              dbe;
-    logic [WORD_W-1:0] data;    // corrected word
+    logic [WORD_W-1:0] data;   // corrected word
   } bw_rd_ret_t;
 
   typedef struct packed {
-    logic              active;
+    logic                          active;
     logic [$clog2(TILE_DEPTH)-1:0] row;
   } bw_init_t;
 
@@ -692,7 +698,7 @@ package bw_pkg;
   typedef struct packed {
     logic [BANKS-1:0]  sbe;
     logic [BANKS-1:0]  dbe;
-    logic [BANK_W-1:0] bank;    // lowest bank with an error this cycle
+    logic [BANK_W-1:0] bank;  // lowest bank with an error this cycle
     logic [ADDR_W-1:0] addr;
   } bw_ecc_evt_t;
 
@@ -714,14 +720,14 @@ package bw_pkg;
   } bw_scrub_wb_t;
 
   typedef struct packed {
-    logic              drain_pending;
-    logic [7:0]        queue_level;    // command queue words in use
-    logic [7:0]        rb_level;       // read-back words waiting
-    logic [31:0]       seq_done;       // tag of the last completed marker
-    logic [7:0]        cmd_err_code;   // reason of the last dropped command
-    logic [31:0]       drain_count;    // completed drains
-    logic [31:0]       drain_wait;     // cycles a command waited on a drain
-    logic [31:0]       writes;         // table writes executed
+    logic        drain_pending;
+    logic [7:0]  queue_level;    // command queue words in use
+    logic [7:0]  rb_level;       // read-back words waiting
+    logic [31:0] seq_done;       // tag of the last completed marker
+    logic [7:0]  cmd_err_code;   // reason of the last dropped command
+    logic [31:0] drain_count;    // completed drains
+    logic [31:0] drain_wait;     // cycles a command waited on a drain
+    logic [31:0] writes;         // table writes executed
   } bw_upd_status_t;
 
   typedef struct packed {
@@ -738,10 +744,10 @@ package bw_pkg;
   } bw_err_log_t;
 
   typedef struct packed {
-    bw_err_log_t       head;           // oldest log entry
-    logic [7:0]        level;          // entries waiting
-    logic              overflow;       // an entry was lost since the last read
-    logic [31:0]       scrub_passes;   // completed scrub passes
+    bw_err_log_t head;          // oldest log entry
+    logic [7:0]  level;         // entries waiting
+    logic        overflow;      // an entry was lost since the last read
+    logic [31:0] scrub_passes;  // completed scrub passes
   } bw_ecc_status_t;
 
   typedef struct packed {
@@ -754,7 +760,7 @@ package bw_pkg;
   typedef struct packed {
     logic              valid;
     logic [EXC_W-1:0]  exc;
-    logic              rule_hit;       // counts toward the rule's hit counter
+    logic              rule_hit;  // counts toward the rule's hit counter
     logic [RULE_W-1:0] rule;
     logic [2:0]        action;
   } bw_stat_evt_t;
@@ -777,12 +783,12 @@ package bw_pkg;
     logic [BANK_W-1:0] bank;
     logic [1:0]        rsvd0;
     logic [ADDR_W-1:0] addr;
-    logic [3:0]        len;       // data words that follow
-    logic [BANK_W-1:0] bank2;     // move destination bank
+    logic [3:0]        len;     // data words that follow
+    logic [BANK_W-1:0] bank2;   // move destination bank
     logic [1:0]        rsvd1;
-    logic [ADDR_W-1:0] addr2;     // move destination address
+    logic [ADDR_W-1:0] addr2;   // move destination address
     logic [27:0]       rsvd2;
-    logic [31:0]       tag;       // sequence marker value
+    logic [31:0]       tag;     // sequence marker value
   } bw_cmd_hdr_t;
 
   // ===========================================================================
@@ -801,7 +807,8 @@ package bw_pkg;
     if (bank >= BK_ACL_NODE0 && bank < BK_ACL_HASH0) return $bits(bw_acl_node_t);
     if (bank >= BK_ACL_HASH0 && bank < BK_ACL_LEAF0) return $bits(bw_acl_hash_t);
     if (bank >= BK_ACL_LEAF0 && bank < BK_ECMP0) return $bits(bw_acl_rule_t);
-    if (int'(bank) >= int'(BK_ECMP0) && int'(bank) < int'(BK_ECMP0) + ECMP_STAGES) return $bits(bw_member_word_t);
+    if (int'(bank) >= int'(BK_ECMP0) && int'(bank) < int'(BK_ECMP0) + ECMP_STAGES)
+      return $bits(bw_member_word_t);
     return 0;
   endfunction
 
@@ -830,8 +837,8 @@ package bw_pkg;
 
   localparam logic [31:0] CRC_POLY_H0 = 32'h04C1_1DB7;
   localparam logic [31:0] CRC_POLY_H1 = 32'h1EDC_6F41;
-  localparam logic [31:0] CRC_INIT    = 32'hFFFF_FFFF;
-  localparam int          MOP_FIFO_DEPTH = 4;
+  localparam logic [31:0] CRC_INIT = 32'hFFFF_FFFF;
+  localparam int MOP_FIFO_DEPTH = 4;
 
   // MSB-first shift register, no reflection, no final inversion
   function automatic logic [31:0] crc32_bits(input logic [31:0] poly, input logic [31:0] init,

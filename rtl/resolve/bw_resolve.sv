@@ -3,10 +3,10 @@
 // =============================================================================
 
 module bw_resolve #(
-    parameter bw_pkg::bw_cfg_t CFG = bw_pkg::BW_CFG_DEFAULT,
-    parameter type ecmp_out_t = bw_pkg::bw_ecmp_out_t,
-    parameter type acl_out_t = bw_pkg::bw_acl_out_t,
-    parameter type result_t = bw_pkg::bw_result_t
+    parameter bw_pkg::bw_cfg_t CFG        = bw_pkg::BW_CFG_DEFAULT,
+    parameter type             ecmp_out_t = bw_pkg::bw_ecmp_out_t,
+    parameter type             acl_out_t  = bw_pkg::bw_acl_out_t,
+    parameter type             result_t   = bw_pkg::bw_result_t
 ) (
     input  logic                 clk,
     input  logic                 rst_n,
@@ -57,9 +57,9 @@ module bw_resolve #(
   logic    [2:0] action;
 
   always_comb begin
-    res_d    = '0;
-    rule_hit = 1'b0;
-    action   = ACT_PUNT;
+    res_d       = '0;
+    rule_hit    = 1'b0;
+    action      = ACT_PUNT;
 
     res_d.port  = meta_i.port;
     res_d.epoch = meta_i.epoch;

@@ -3,10 +3,10 @@
 // =============================================================================
 
 module bw_route_sel #(
-    parameter bw_pkg::bw_cfg_t CFG = bw_pkg::BW_CFG_DEFAULT,
-    parameter type lpm_out_t = bw_pkg::bw_lpm_out_t,
-    parameter type em_out_t = bw_pkg::bw_em_out_t,
-    parameter type route_sel_t = bw_pkg::bw_route_sel_t
+    parameter bw_pkg::bw_cfg_t CFG         = bw_pkg::BW_CFG_DEFAULT,
+    parameter type             lpm_out_t   = bw_pkg::bw_lpm_out_t,
+    parameter type             em_out_t    = bw_pkg::bw_em_out_t,
+    parameter type             route_sel_t = bw_pkg::bw_route_sel_t
 ) (
     input  logic             clk,
     input  logic             rst_n,

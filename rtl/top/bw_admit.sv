@@ -3,26 +3,26 @@
 // =============================================================================
 
 module bw_admit #(
-  parameter bw_pkg::bw_cfg_t CFG    = bw_pkg::BW_CFG_DEFAULT,
-  parameter type             beat_t = bw_pkg::bw_beat_t
+    parameter bw_pkg::bw_cfg_t CFG    = bw_pkg::BW_CFG_DEFAULT,
+    parameter type             beat_t = bw_pkg::bw_beat_t
 ) (
-  input  logic                                   clk,
-  input  logic                                   rst_n,
-  input  logic                                   s_valid,
-  output logic                                   s_ready,
-  input  beat_t                                  s_beat,
-  input  logic                                   init_done_i,
-  input  logic                                   admit_en_i,
-  input  logic                                   credit_ret_i,
-  input  logic                                   mslot_req_i,
-  input  logic             [  bw_pkg::BANKS-1:0] mslot_mask_i,
-  output logic                                   mslot_grant_o,
-  input  logic             [bw_pkg::EPOCH_W-1:0] epoch_i,
-  output logic                                   hdr_admit_o,
-  output logic                                   hdr_version_o,
-  output bw_pkg::bw_slot_t                       slot_o,
-  output beat_t                                  beat_o,
-  output logic             [bw_pkg::EPOCH_W-1:0] epoch_o
+    input  logic                                   clk,
+    input  logic                                   rst_n,
+    input  logic                                   s_valid,
+    output logic                                   s_ready,
+    input  beat_t                                  s_beat,
+    input  logic                                   init_done_i,
+    input  logic                                   admit_en_i,
+    input  logic                                   credit_ret_i,
+    input  logic                                   mslot_req_i,
+    input  logic             [  bw_pkg::BANKS-1:0] mslot_mask_i,
+    output logic                                   mslot_grant_o,
+    input  logic             [bw_pkg::EPOCH_W-1:0] epoch_i,
+    output logic                                   hdr_admit_o,
+    output logic                                   hdr_version_o,
+    output bw_pkg::bw_slot_t                       slot_o,
+    output beat_t                                  beat_o,
+    output logic             [bw_pkg::EPOCH_W-1:0] epoch_o
 );
 
   import bw_pkg::*;

@@ -3,17 +3,17 @@
 // =============================================================================
 
 module bw_result_fifo #(
-  parameter bw_pkg::bw_cfg_t CFG      = bw_pkg::BW_CFG_DEFAULT,
-  parameter type             result_t = bw_pkg::bw_result_t
+    parameter bw_pkg::bw_cfg_t CFG      = bw_pkg::BW_CFG_DEFAULT,
+    parameter type             result_t = bw_pkg::bw_result_t
 ) (
-  input  logic    clk,
-  input  logic    rst_n,
-  input  logic    push_i,
-  input  result_t push_data_i,
-  output logic    m_valid,
-  input  logic    m_ready,
-  output result_t m_data,
-  output logic    pop_o
+    input  logic    clk,
+    input  logic    rst_n,
+    input  logic    push_i,
+    input  result_t push_data_i,
+    output logic    m_valid,
+    input  logic    m_ready,
+    output result_t m_data,
+    output logic    pop_o
 );
 
   localparam int DEPTH = CFG.res_fifo_depth;
@@ -64,16 +64,16 @@ module bw_result_fifo #(
   end
 
   bw_sram_1r1w #(
-    .DEPTH(DEPTH),
-    .WIDTH(DATA_W)
+      .DEPTH(DEPTH),
+      .WIDTH(DATA_W)
   ) u_ram (
-    .clk  (clk),
-    .re   (ram_read),
-    .raddr(rd_ptr),
-    .rdata(ram_rdata),
-    .we   (ram_push),
-    .waddr(wr_ptr),
-    .wdata(push_data_i)
+      .clk  (clk),
+      .re   (ram_read),
+      .raddr(rd_ptr),
+      .rdata(ram_rdata),
+      .we   (ram_push),
+      .waddr(wr_ptr),
+      .wdata(push_data_i)
   );
 
   // ===========================================================================
@@ -89,18 +89,18 @@ module bw_result_fifo #(
   assign head_data = read_busy ? result_t'(ram_rdata) : push_data_i;
 
   bw_fifo #(
-    .data_t(result_t),
-    .DEPTH (HEAD_DEPTH)
+      .data_t(result_t),
+      .DEPTH (HEAD_DEPTH)
   ) u_head (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .push     (head_push),
-    .push_data(head_data),
-    .pop      (pop_o),
-    .head     (m_data),
-    .empty    (head_empty),
-    .full     (head_full),
-    .count    (head_level)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (head_push),
+      .push_data(head_data),
+      .pop      (pop_o),
+      .head     (m_data),
+      .empty    (head_empty),
+      .full     (head_full),
+      .count    (head_level)
   );
 
   assign m_valid = !head_empty;

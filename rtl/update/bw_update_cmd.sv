@@ -3,25 +3,25 @@
 // =============================================================================
 
 module bw_update_cmd #(
-  parameter bw_pkg::bw_cfg_t CFG = bw_pkg::BW_CFG_DEFAULT,
-  localparam int BEATS_W = 3
+    parameter  bw_pkg::bw_cfg_t CFG     = bw_pkg::BW_CFG_DEFAULT,
+    localparam int              BEATS_W = 3
 ) (
-  input  logic                       clk,
-  input  logic                       rst_n,
-  input  logic                       init_done_i,
-  // command queue head
-  input  logic [bw_pkg::CMD_W-1:0]   cmd_word_i,
-  input  logic                       cmd_valid_i,
-  output logic                       cmd_pop_o,
-  // checked command
-  output logic                       dec_valid_o,
-  output bw_pkg::bw_cmd_hdr_t        dec_hdr_o,
-  output logic [bw_pkg::WORD_W-1:0]  dec_data_o,
-  output logic [BEATS_W-1:0]         dec_beats_o,
-  input  logic                       dec_take_i,
-  // dropped command
-  output logic                       err_o,
-  output logic [7:0]                 err_code_o
+    input  logic                                     clk,
+    input  logic                                     rst_n,
+    input  logic                                     init_done_i,
+    // command queue head
+    input  logic                [ bw_pkg::CMD_W-1:0] cmd_word_i,
+    input  logic                                     cmd_valid_i,
+    output logic                                     cmd_pop_o,
+    // checked command
+    output logic                                     dec_valid_o,
+    output bw_pkg::bw_cmd_hdr_t                      dec_hdr_o,
+    output logic                [bw_pkg::WORD_W-1:0] dec_data_o,
+    output logic                [       BEATS_W-1:0] dec_beats_o,
+    input  logic                                     dec_take_i,
+    // dropped command
+    output logic                                     err_o,
+    output logic                [               7:0] err_code_o
 );
 
   import bw_pkg::*;
@@ -43,8 +43,8 @@ module bw_update_cmd #(
   // Bank tables
   // ===========================================================================
 
-  localparam int DEPTH_W     = ADDR_W + 1;
-  localparam int ECMP_BANKS  = (CFG.ecmp_members + ECMP_PER_STAGE - 1) / ECMP_PER_STAGE;
+  localparam int DEPTH_W = ADDR_W + 1;
+  localparam int ECMP_BANKS = (CFG.ecmp_members + ECMP_PER_STAGE - 1) / ECMP_PER_STAGE;
 
   function automatic int unsigned bank_depth(input int b);
     if (b == int'(BK_PROFILE)) return 2 * CFG.ports;
@@ -75,8 +75,8 @@ module bw_update_cmd #(
     endcase
   endfunction
 
-  logic [DEPTH_W-1:0] depth_table [BANKS];
-  logic [BEATS_W-1:0] beats_table [BANKS];
+  logic [DEPTH_W-1:0] depth_table[BANKS];
+  logic [BEATS_W-1:0] beats_table[BANKS];
 
   for (genvar b = 0; b < BANKS; b++) begin : g_table
     if (b < NUM_BANKS) begin : g_bank
@@ -92,12 +92,12 @@ module bw_update_cmd #(
   // Header checks
   // ===========================================================================
 
-  bw_cmd_hdr_t        hdr;
-  cmd_err_e           check;
-  logic [BEATS_W-1:0] beats;
-  logic               known_op;
-  logic               uses_bank;
-  logic [3:0]         want_len;
+  bw_cmd_hdr_t               hdr;
+  cmd_err_e                  check;
+  logic        [BEATS_W-1:0] beats;
+  logic                      known_op;
+  logic                      uses_bank;
+  logic        [        3:0] want_len;
 
   assign beats = beats_table[hdr.bank];
 
@@ -131,9 +131,13 @@ module bw_update_cmd #(
       check = CMD_ERR_ADDR;
     end else if (hdr.len != want_len) begin
       check = CMD_ERR_LEN;
-    end else if (hdr.opcode == OP_MOVE &&
-                 (em_class(hdr.bank) == 2'd2 || em_class(hdr.bank2) != em_class(hdr.bank) ||
-                  hdr.bank2 == hdr.bank || {1'b0, hdr.addr2} >= depth_table[hdr.bank2])) begin
+    end else if (hdr.opcode == OP_MOVE && (em_class(
+            hdr.bank
+        ) == 2'd2 || em_class(
+            hdr.bank2
+        ) != em_class(
+            hdr.bank
+        ) || hdr.bank2 == hdr.bank || {1'b0, hdr.addr2} >= depth_table[hdr.bank2])) begin
       check = CMD_ERR_MOVE;
     end
   end
@@ -149,13 +153,13 @@ module bw_update_cmd #(
     CS_DROP  = 2'd3
   } col_state_e;
 
-  col_state_e                     state;
-  logic [3:0]                     count;
-  logic                           full;
-  logic [WORD_BEATS-1:0][CMD_W-1:0] data;
-  logic                           pop_head;
-  logic                           pop_data;
-  logic                           pop_drop;
+  col_state_e                             state;
+  logic       [           3:0]            count;
+  logic                                   full;
+  logic       [WORD_BEATS-1:0][CMD_W-1:0] data;
+  logic                                   pop_head;
+  logic                                   pop_data;
+  logic                                   pop_drop;
 
   assign pop_head  = (state == CS_HEAD) && cmd_valid_i && init_done_i && (!full || dec_take_i);
   assign pop_data  = (state == CS_DATA) && cmd_valid_i;
@@ -242,17 +246,22 @@ module bw_update_cmd #(
   property p_take_needs_valid;
     @(posedge clk) disable iff (!rst_n) dec_take_i |-> full;
   endproperty
-  a_take_needs_valid : assert property (p_take_needs_valid);
+  a_take_needs_valid :
+  assert property (p_take_needs_valid);
 
   property p_data_fits;
     @(posedge clk) disable iff (!rst_n) pop_data |-> count < 4'(WORD_BEATS);
   endproperty
-  a_data_fits : assert property (p_data_fits);
+  a_data_fits :
+  assert property (p_data_fits);
 
   property p_full_stable;
-    @(posedge clk) disable iff (!rst_n) full && !dec_take_i |=> full && $stable(hdr);
+    @(posedge clk) disable iff (!rst_n) full && !dec_take_i |=> full && $stable(
+        hdr
+    );
   endproperty
-  a_full_stable : assert property (p_full_stable);
+  a_full_stable :
+  assert property (p_full_stable);
 `endif
 
 endmodule

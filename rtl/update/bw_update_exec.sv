@@ -3,47 +3,47 @@
 // =============================================================================
 
 module bw_update_exec #(
-  parameter bw_pkg::bw_cfg_t CFG = bw_pkg::BW_CFG_DEFAULT,
-  parameter type mop_t    = bw_pkg::bw_mop_t,
-  parameter type rd_ret_t = bw_pkg::bw_rd_ret_t,
-  localparam int RB_CW    = $clog2(CFG.rb_queue_depth + 1),
-  localparam int BEATS_W  = 3
+    parameter  bw_pkg::bw_cfg_t CFG      = bw_pkg::BW_CFG_DEFAULT,
+    parameter  type             mop_t    = bw_pkg::bw_mop_t,
+    parameter  type             rd_ret_t = bw_pkg::bw_rd_ret_t,
+    localparam int              RB_CW    = $clog2(CFG.rb_queue_depth + 1),
+    localparam int              BEATS_W  = 3
 ) (
-  input  logic                        clk,
-  input  logic                        rst_n,
-  // checked command
-  input  logic                        dec_valid_i,
-  input  bw_pkg::bw_cmd_hdr_t         dec_hdr_i,
-  input  logic [bw_pkg::WORD_W-1:0]   dec_data_i,
-  input  logic [BEATS_W-1:0]          dec_beats_i,
-  output logic                        dec_take_o,
-  // epoch
-  input  logic                        drain_pending_i,
-  output logic                        commit_o,
-  // admission
-  output logic                        mslot_req_o,
-  output logic [bw_pkg::BANKS-1:0]    mslot_mask_o,
-  input  logic                        mslot_grant_i,
-  // table operations
-  output mop_t                        mop_o,
-  input  logic [bw_pkg::BANKS-1:0]    done_i,
-  input  rd_ret_t                     rd_ret_i,
-  // scrubber
-  input  bw_pkg::bw_scrub_rd_t        scrub_rd_i,
-  output logic                        scrub_rd_ack_o,
-  input  bw_pkg::bw_scrub_wb_t        scrub_wb_i,
-  output logic                        scrub_wb_ack_o,
-  output logic                        scrub_wb_cancel_o,
-  output rd_ret_t                     scrub_ret_o,
-  // read-back queue
-  output logic                        rb_push_o,
-  output logic [bw_pkg::CMD_W-1:0]    rb_word_o,
-  input  logic [RB_CW-1:0]            rb_level_i,
-  // events
-  output logic                        write_o,
-  output logic                        drain_wait_o,
-  output logic                        mark_done_o,
-  output logic [31:0]                 mark_tag_o
+    input  logic                                      clk,
+    input  logic                                      rst_n,
+    // checked command
+    input  logic                                      dec_valid_i,
+    input  bw_pkg::bw_cmd_hdr_t                       dec_hdr_i,
+    input  logic                 [bw_pkg::WORD_W-1:0] dec_data_i,
+    input  logic                 [       BEATS_W-1:0] dec_beats_i,
+    output logic                                      dec_take_o,
+    // epoch
+    input  logic                                      drain_pending_i,
+    output logic                                      commit_o,
+    // admission
+    output logic                                      mslot_req_o,
+    output logic                 [ bw_pkg::BANKS-1:0] mslot_mask_o,
+    input  logic                                      mslot_grant_i,
+    // table operations
+    output mop_t                                      mop_o,
+    input  logic                 [ bw_pkg::BANKS-1:0] done_i,
+    input  rd_ret_t                                   rd_ret_i,
+    // scrubber
+    input  bw_pkg::bw_scrub_rd_t                      scrub_rd_i,
+    output logic                                      scrub_rd_ack_o,
+    input  bw_pkg::bw_scrub_wb_t                      scrub_wb_i,
+    output logic                                      scrub_wb_ack_o,
+    output logic                                      scrub_wb_cancel_o,
+    output rd_ret_t                                   scrub_ret_o,
+    // read-back queue
+    output logic                                      rb_push_o,
+    output logic                 [ bw_pkg::CMD_W-1:0] rb_word_o,
+    input  logic                 [         RB_CW-1:0] rb_level_i,
+    // events
+    output logic                                      write_o,
+    output logic                                      drain_wait_o,
+    output logic                                      mark_done_o,
+    output logic                 [              31:0] mark_tag_o
 );
 
   import bw_pkg::*;
@@ -66,9 +66,9 @@ module bw_update_exec #(
   // Credits and pending slot mask
   // ===========================================================================
 
-  logic [CREDIT_W-1:0] credit [NUM_BANKS];
-  logic [BANKS-1:0]    pend;
-  logic [BANKS-1:0]    bank_free;
+  logic [CREDIT_W-1:0] credit    [NUM_BANKS];
+  logic [   BANKS-1:0] pend;
+  logic [   BANKS-1:0] bank_free;
   logic                hold;
   logic                grant;
 
@@ -96,32 +96,32 @@ module bw_update_exec #(
     EX_MARK_WAIT   = 3'd5
   } ex_step_e;
 
-  ex_step_e            step;
-  ex_step_e            step_next;
-  bw_cmd_hdr_t         cmd;
-  logic [WORD_W-1:0]   word;
-  logic                move_dbe;
-  logic [RB_NEED_W-1:0] rb_need;
-  logic                rd_busy;
-  logic                mark_busy;
-  logic                rb_room;
+  ex_step_e                    step;
+  ex_step_e                    step_next;
+  bw_cmd_hdr_t                 cmd;
+  logic        [   WORD_W-1:0] word;
+  logic                        move_dbe;
+  logic        [RB_NEED_W-1:0] rb_need;
+  logic                        rd_busy;
+  logic                        mark_busy;
+  logic                        rb_room;
 
   assign rb_room = ({1'b0, rb_level_i} + (RB_CW + 1)'(rb_need)) <= (RB_CW + 1)'(CFG.rb_queue_depth);
 
   // Command side of the bind
-  logic                cmd_push;
-  logic [1:0]          cmd_kind;
-  logic [BANK_W-1:0]   cmd_bank;
-  logic [ADDR_W-1:0]   cmd_addr;
-  logic                cmd_poison;
-  logic                cmd_zero;
-  logic                finish;
-  logic                wait_drain;
-  logic                commit;
-  logic                mark_start;
-  logic                mark_done;
-  logic                hold_set;
-  logic                hold_clear;
+  logic              cmd_push;
+  logic [       1:0] cmd_kind;
+  logic [BANK_W-1:0] cmd_bank;
+  logic [ADDR_W-1:0] cmd_addr;
+  logic              cmd_poison;
+  logic              cmd_zero;
+  logic              finish;
+  logic              wait_drain;
+  logic              commit;
+  logic              mark_start;
+  logic              mark_done;
+  logic              hold_set;
+  logic              hold_clear;
 
   always_comb begin
     cmd_push   = 1'b0;
@@ -273,13 +273,12 @@ module bw_update_exec #(
   assign wb_cancel = scrub_wb_i.valid &&
                      (!track || dirty || scrub_wb_i.bank != track_bank ||
                       scrub_wb_i.addr != track_addr);
-  assign wb_go     = scrub_wb_i.valid && !wb_cancel && !cmd_push && !hold &&
-                     bank_free[scrub_wb_i.bank];
+  assign wb_go = scrub_wb_i.valid && !wb_cancel && !cmd_push && !hold && bank_free[scrub_wb_i.bank];
   assign rd_go     = scrub_rd_i.valid && !scrub_wb_i.valid && !cmd_push && !hold && !rd_busy &&
                      bank_free[scrub_rd_i.bank];
 
-  assign scrub_rd_ack_o    = rd_go;
-  assign scrub_wb_ack_o    = wb_go;
+  assign scrub_rd_ack_o = rd_go;
+  assign scrub_wb_ack_o = wb_go;
   assign scrub_wb_cancel_o = wb_cancel;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -310,8 +309,8 @@ module bw_update_exec #(
 
   logic              push;
   logic [BANK_W-1:0] push_bank;
-  logic [1:0]        push_kind;
-  logic [BANKS-1:0]  push_mask;
+  logic [       1:0] push_kind;
+  logic [ BANKS-1:0] push_mask;
 
   assign push = cmd_push || wb_go || rd_go;
 
@@ -401,7 +400,7 @@ module bw_update_exec #(
   // ===========================================================================
 
   // Each bank counts down the operations that were ahead of the marker
-  logic [CREDIT_W-1:0] mark_left [NUM_BANKS];
+  logic [ CREDIT_W-1:0] mark_left    [NUM_BANKS];
   logic [NUM_BANKS-1:0] mark_nonzero;
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_mark
@@ -425,14 +424,14 @@ module bw_update_exec #(
 
   localparam int RB_IDX_W = $clog2(WORD_BEATS + 2);
 
-  logic [CMD_W-1:0]             rb_head_word;
+  logic [     CMD_W-1:0]            rb_head_word;
   logic [WORD_BEATS-1:0][CMD_W-1:0] rb_data;
-  logic [RB_IDX_W-1:0]          rb_left;
-  logic [RB_IDX_W-1:0]          rb_index;
-  logic [RB_NEED_W-1:0]         rd_words;
-  logic                         ret_read;
-  logic                         ret_other;
-  logic                         read_push;
+  logic [  RB_IDX_W-1:0]            rb_left;
+  logic [  RB_IDX_W-1:0]            rb_index;
+  logic [ RB_NEED_W-1:0]            rd_words;
+  logic                             ret_read;
+  logic                             ret_other;
+  logic                             read_push;
 
   assign ret_read  = rd_ret_i.valid && rd_ret_i.kind == MOP_READ;
   assign ret_other = rd_ret_i.valid && rd_ret_i.kind != MOP_READ;
@@ -471,19 +470,19 @@ module bw_update_exec #(
   // command header positions
   always_ff @(posedge clk) begin
     if (ret_read) begin
-      rb_head_word      <= '0;
-      rb_head_word[127] <= 1'b1;
-      rb_head_word[126] <= rd_ret_i.sbe;
-      rb_head_word[125] <= rd_ret_i.dbe;
+      rb_head_word          <= '0;
+      rb_head_word[127]     <= 1'b1;
+      rb_head_word[126]     <= rd_ret_i.sbe;
+      rb_head_word[125]     <= rd_ret_i.dbe;
       rb_head_word[119:114] <= rd_ret_i.bank;
       rb_head_word[111:92]  <= rd_ret_i.addr;
       rb_head_word[91:88]   <= 4'(rd_words - RB_NEED_W'(1));
-      rb_data <= rd_ret_i.data;
+      rb_data               <= rd_ret_i.data;
     end
   end
 
   assign rb_push_o = (rb_left != '0);
-  assign rb_word_o = (rb_index == '0) ? rb_head_word : rb_data[rb_index - RB_IDX_W'(1)];
+  assign rb_word_o = (rb_index == '0) ? rb_head_word : rb_data[rb_index-RB_IDX_W'(1)];
 
   // Scrub returns go straight to the scrubber
   rd_ret_t scrub_ret_q;
@@ -514,11 +513,11 @@ module bw_update_exec #(
   logic unused_fields;
   assign unused_fields = ^{cmd.rsvd0, cmd.len, cmd.rsvd1, cmd.rsvd2, done_i[BANKS-1:NUM_BANKS]};
 
-  assign commit_o     = commit;
-  assign write_o      = push && (push_kind == MOP_WRITE);
-  assign drain_wait_o = wait_drain;
-  assign mark_done_o  = mark_done;
-  assign mark_tag_o   = cmd.tag;
+  assign commit_o      = commit;
+  assign write_o       = push && (push_kind == MOP_WRITE);
+  assign drain_wait_o  = wait_drain;
+  assign mark_done_o   = mark_done;
+  assign mark_tag_o    = cmd.tag;
 
   // ===========================================================================
   // Assertions
@@ -529,56 +528,65 @@ module bw_update_exec #(
     property p_credit_range;
       @(posedge clk) disable iff (!rst_n) credit[b] <= CREDIT_W'(MOP_FIFO_DEPTH);
     endproperty
-    a_credit_range : assert property (p_credit_range);
+    a_credit_range :
+    assert property (p_credit_range);
 
     property p_done_has_op;
       @(posedge clk) disable iff (!rst_n) done_i[b] |-> credit[b] != CREDIT_W'(MOP_FIFO_DEPTH);
     endproperty
-    a_done_has_op : assert property (p_done_has_op);
+    a_done_has_op :
+    assert property (p_done_has_op);
   end
 
   property p_push_has_credit;
     @(posedge clk) disable iff (!rst_n)
       push |-> int'(push_bank) < NUM_BANKS && bank_free[push_bank];
   endproperty
-  a_push_has_credit : assert property (p_push_has_credit);
+  a_push_has_credit :
+  assert property (p_push_has_credit);
 
   property p_one_read;
     @(posedge clk) disable iff (!rst_n) read_push |-> !rd_busy;
   endproperty
-  a_one_read : assert property (p_one_read);
+  a_one_read :
+  assert property (p_one_read);
 
   property p_return_expected;
     @(posedge clk) disable iff (!rst_n) rd_ret_i.valid |-> rd_busy && rb_left == '0;
   endproperty
-  a_return_expected : assert property (p_return_expected);
+  a_return_expected :
+  assert property (p_return_expected);
 
   property p_move_return;
     @(posedge clk) disable iff (!rst_n)
       rd_ret_i.valid && rd_ret_i.kind == MOP_MOVE |-> step == EX_MOVE_WAIT;
   endproperty
-  a_move_return : assert property (p_move_return);
+  a_move_return :
+  assert property (p_move_return);
 
   property p_grant_needs_request;
     @(posedge clk) disable iff (!rst_n) mslot_grant_i |-> mslot_req_o && pend != '0;
   endproperty
-  a_grant_needs_request : assert property (p_grant_needs_request);
+  a_grant_needs_request :
+  assert property (p_grant_needs_request);
 
   property p_delete_follows_copy;
     @(posedge clk) disable iff (!rst_n) hold |-> cmd_push && cmd_zero;
   endproperty
-  a_delete_follows_copy : assert property (p_delete_follows_copy);
+  a_delete_follows_copy :
+  assert property (p_delete_follows_copy);
 
   property p_rb_no_overflow;
-    @(posedge clk) disable iff (!rst_n)
-      rb_push_o |-> int'(rb_level_i) < CFG.rb_queue_depth;
+    @(posedge clk) disable iff (!rst_n) rb_push_o |-> int'(rb_level_i) < CFG.rb_queue_depth;
   endproperty
-  a_rb_no_overflow : assert property (p_rb_no_overflow);
+  a_rb_no_overflow :
+  assert property (p_rb_no_overflow);
 
   property p_scrub_bank;
     @(posedge clk) disable iff (!rst_n) scrub_rd_i.valid |-> int'(scrub_rd_i.bank) < NUM_BANKS;
   endproperty
-  a_scrub_bank : assert property (p_scrub_bank);
+  a_scrub_bank :
+  assert property (p_scrub_bank);
 `endif
 
 endmodule
