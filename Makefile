@@ -9,7 +9,7 @@ BUILD      := build
 PYTHON     ?= python3
 export TMPDIR ?= /tmp
 
-.PHONY: all setup lint lint-verilator lint-slang test elab formal mutants model corpus synth pnr clean
+.PHONY: all setup lint lint-verilator lint-slang lint-format test elab formal mutants model corpus synth pnr clean
 
 all: lint test elab
 
@@ -20,7 +20,7 @@ setup:
 # lint
 # -----------------------------------------------------------------------------
 
-lint: lint-verilator lint-slang
+lint: lint-verilator lint-slang lint-format
 
 lint-verilator:
 	@set -e; for cfg in $(CONFIGS); do \
@@ -33,6 +33,12 @@ lint-slang:
 	  echo "slang $$cfg"; \
 	  slang -DBW_CONFIG=$$cfg -DSYNTHESIS -f $(FLIST) --top $(TOP) -q; \
 	done
+
+lint-format:
+	@set -e; for file in $$(grep '^rtl/' $(FLIST)); do \
+	  verible-verilog-format --flagfile=rtl/verible.flags --verify $$file >/dev/null \
+	    || { echo "not formatted: $$file"; exit 1; }; \
+	done; echo "verible format: clean"
 
 # -----------------------------------------------------------------------------
 # test
