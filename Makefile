@@ -9,7 +9,7 @@ BUILD      := build
 PYTHON     ?= python3
 export TMPDIR ?= /tmp
 
-.PHONY: all setup lint lint-verilator lint-slang lint-format test elab formal mutants model corpus synth pnr clean
+.PHONY: all setup lint lint-verilator lint-slang lint-format test elab formal mutants model corpus clean
 
 all: lint test elab
 
@@ -75,12 +75,6 @@ mutants:
 
 model:
 	bash dv/model/run_models.sh
-
-synth:
-	bash syn/run_synth.sh
-
-pnr:
-	bash syn/run_pnr.sh
 
 clean:
 	rm -rf $(BUILD)
