@@ -18,10 +18,12 @@ class bw_hdr_driver;
   longint       last_accept;
   bw_hdr_item   admitted[$];
   longint       admit_cycle[$];
+  bit           paused;
 
   function new(bw_vif_t vif, bw_rng rng);
     this.vif = vif;
     this.rng = rng;
+    paused = 0;
     gap_pct = 0;
     accepted = 0;
     first_accept = -1;
@@ -33,6 +35,12 @@ class bw_hdr_driver;
     current = null;
     forever begin
       @(negedge vif.clk);
+
+      // a test driving the stream itself owns it while paused
+      if (paused) begin
+        current = null;
+        continue;
+      end
       if (!vif.rst_n) begin
         current = null;
         vif.s_hdr_tvalid = 1'b0;

@@ -105,10 +105,11 @@ package bw_top_tests_pkg;
              env.vif.s_axil_arready || env.vif.m_res_tvalid;
     endfunction
 
-    task reset(int cycles);
+    task reset(int cycles, bit clear = 0);
       @(negedge env.vif.clk);
       env.vif.rst_n = 1'b0;
       env.drive_idle();
+      if (clear) env.forget();
       repeat (cycles) begin
         @(posedge env.vif.clk);
         #1;
@@ -1073,9 +1074,7 @@ package bw_top_tests_pkg;
       env.send_commands();
       env.wait_cycles(env.rng.range(100, 400));
       env.watch_enable = 0;
-      reset(3);
-      env.forget();
-      env.drive_idle();
+      reset(3, 1'b1);
       env.watch_enable = 1;
       env.wait_ready();
       $display("reset_mid_traffic: reset after %0d results", env.sb.checked);
@@ -1097,6 +1096,13 @@ package bw_top_tests_pkg;
       bit [31:0]  data;
       bit [1:0]   resp;
       int         waited;
+      bit         hdr_done;
+      bit         aw_done;
+      bit         w_done;
+      bit         ar_done;
+      bit         lite_aw_done;
+      bit         lite_w_done;
+      bit         lite_ar_done;
 
       t = small_tables();
       env.load(t);
@@ -1104,6 +1110,7 @@ package bw_top_tests_pkg;
 
       // every port requests in the first cycle after the reset ends
       env.watch_enable = 0;
+      env.hdr.paused = 1;
       @(negedge env.vif.clk);
       env.vif.rst_n = 1'b0;
       env.drive_idle();
@@ -1155,19 +1162,29 @@ package bw_top_tests_pkg;
                                env.vif.s_axil_awvalid || env.vif.s_axil_wvalid ||
                                env.vif.s_axil_arvalid)) begin
         @(posedge env.vif.clk);
-        if (env.vif.s_hdr_tvalid && env.vif.s_hdr_tready) begin
+        hdr_done = env.vif.s_hdr_tvalid && env.vif.s_hdr_tready;
+        aw_done = env.vif.s_axi_awvalid && env.vif.s_axi_awready;
+        w_done = env.vif.s_axi_wvalid && env.vif.s_axi_wready;
+        ar_done = env.vif.s_axi_arvalid && env.vif.s_axi_arready;
+        lite_aw_done = env.vif.s_axil_awvalid && env.vif.s_axil_awready;
+        lite_w_done = env.vif.s_axil_wvalid && env.vif.s_axil_wready;
+        lite_ar_done = env.vif.s_axil_arvalid && env.vif.s_axil_arready;
+        if (hdr_done) begin
           item.serial = env.serial++;
           env.sb.admit(item, 0, 0, longint'(env.vif.cycle));
         end
+
+        // Ready is sampled at the rising edge only. A ready seen at the
+        // falling edge may be new in this cycle, before any handshake.
         @(negedge env.vif.clk);
         waited++;
-        if (env.vif.s_hdr_tready) env.vif.s_hdr_tvalid = 1'b0;
-        if (env.vif.s_axi_awready) env.vif.s_axi_awvalid = 1'b0;
-        if (env.vif.s_axi_wready) env.vif.s_axi_wvalid = 1'b0;
-        if (env.vif.s_axi_arready) env.vif.s_axi_arvalid = 1'b0;
-        if (env.vif.s_axil_awready) env.vif.s_axil_awvalid = 1'b0;
-        if (env.vif.s_axil_wready) env.vif.s_axil_wvalid = 1'b0;
-        if (env.vif.s_axil_arready) env.vif.s_axil_arvalid = 1'b0;
+        if (hdr_done) env.vif.s_hdr_tvalid = 1'b0;
+        if (aw_done) env.vif.s_axi_awvalid = 1'b0;
+        if (w_done) env.vif.s_axi_wvalid = 1'b0;
+        if (ar_done) env.vif.s_axi_arvalid = 1'b0;
+        if (lite_aw_done) env.vif.s_axil_awvalid = 1'b0;
+        if (lite_w_done) env.vif.s_axil_wvalid = 1'b0;
+        if (lite_ar_done) env.vif.s_axil_arvalid = 1'b0;
       end
       if (waited >= 3000) begin
         env.readback_errors++;
@@ -1177,6 +1194,7 @@ package bw_top_tests_pkg;
       env.wait_cycles(200);
       @(negedge env.vif.clk);
       env.drive_idle();
+      env.hdr.paused = 0;
       env.drain_results();
       env.axil.read(12'h000, data, resp);
       $display("reset_first_cycle: ID reads %h (resp %0d)", data, resp);
