@@ -14,6 +14,13 @@ typedef struct {
   int row;
 } acl_word_t;
 
+// split taken at one position of a table's graph, kept for its next build
+typedef struct {
+  int               kind;
+  bw_pkg::bw_pred_t p0;
+  bw_pkg::bw_pred_t p1;
+} acl_choice_t;
+
 // =============================================================================
 // Predicate model
 // =============================================================================
@@ -102,6 +109,14 @@ class acl_graph;
   bit  allow_hash    = 1'b1;
   bit  deep          = 1'b0;
   bit  shuffle_slots = 1'b0;
+  real growth        = 0.25;
+  int  quad_tries    = 3;
+  real depth_margin  = 1.5;
+  real crowding      = 3.0;
+  int  rule_cands    = 64;
+  real reach_factor  = 2.0;
+  real stickiness    = 0.15;
+  real hash_bias     = 1.0;
   bw_rng rng;
 
   bw_pkg::bw_acl_rule_t rules[$];
@@ -117,6 +132,7 @@ class acl_graph;
   int                   node_sig[LEVELS][string];
   int                   leaf_sig[string];
   bw_pkg::bw_acl_ptr_t  memo[string];
+  acl_choice_t          choice_at[string];
   acl_op_t              ops[$];
   string                failure;
 
@@ -250,7 +266,9 @@ class acl_graph;
         int         count[bit [127:0]];
         bit [127:0] block;
         bit [127:0] best_block;
+        bit [127:0] big_block;
         int         best_gap;
+        int         best_size;
         int         l;
         l = lens[li];
         foreach (ids[i]) begin
@@ -262,7 +280,8 @@ class acl_graph;
             else count[block] = 1;
           end
         end
-        best_gap = -1;
+        best_gap  = -1;
+        best_size = 0;
         foreach (count[b]) begin
           int gap;
           gap = (2 * count[b] > n) ? 2 * count[b] - n : n - 2 * count[b];
@@ -271,8 +290,15 @@ class acl_graph;
             best_gap   = gap;
             best_block = b;
           end
+          if (count[b] > best_size) begin
+            best_size  = count[b];
+            big_block  = b;
+          end
         end
         if (best_gap >= 0) cands.push_back(make_pred(field, bw_pkg::PRED_PREFIX, best_block, l));
+        if (best_gap >= 0 && !deep && big_block != best_block) begin
+          cands.push_back(make_pred(field, bw_pkg::PRED_PREFIX, big_block, l));
+        end
       end
     end
 
@@ -304,6 +330,28 @@ class acl_graph;
             cands.push_back(make_pred(field, bw_pkg::PRED_RANGE, 128'(v), v));
             taken++;
           end
+        end
+      end
+    end
+
+    // the own blocks and port ranges of the rules of a small set
+    if (n <= rule_cands && !deep) begin
+      foreach (ids[i]) begin
+        bw_pkg::bw_acl_rule_t r;
+        r = rules[ids[i]];
+        if (r.src.care && r.src.len > 0) begin
+          cands.push_back(make_pred(bw_pkg::AF_SRC, bw_pkg::PRED_PREFIX, r.src.value, int'(r.src.len)));
+        end
+        if (r.dst.care && r.dst.len > 0) begin
+          cands.push_back(make_pred(bw_pkg::AF_DST, bw_pkg::PRED_PREFIX, r.dst.value, int'(r.dst.len)));
+        end
+        if (r.sport.care) begin
+          cands.push_back(make_pred(bw_pkg::AF_SPORT, bw_pkg::PRED_RANGE, 128'(r.sport.lo),
+                                    int'(r.sport.hi)));
+        end
+        if (r.dport.care) begin
+          cands.push_back(make_pred(bw_pkg::AF_DPORT, bw_pkg::PRED_RANGE, 128'(r.dport.lo),
+                                    int'(r.dport.hi)));
         end
       end
     end
@@ -444,26 +492,135 @@ class acl_graph;
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Split cost
+  // ---------------------------------------------------------------------------
+
+  // Estimated slots that a set of m rules ends up in on a node of the given
+  // level. A small set costs one leaf. A large one grows by replication on
+  // every further split, and faster once it needs more splits than there are
+  // levels left, because the extra ones must share quaternary predicates.
+  function real child_cost(int m, int level);
+    real splits;
+    real excess;
+    if (m == 0) return 0.0;
+    if (m <= leaf_cap) return real'(SLOTS);
+    if (level >= LEVELS) return 1.0e6 * real'(m);
+    splits = $ln(real'(m) / real'(SLOTS)) / $ln(2.0);
+    excess = splits * depth_margin - real'(LEVELS - level);
+    if (excess < 0.0) excess = 0.0;
+    return real'(m) * (1.0 + growth * splits + crowding * excess) + 1.0e3 * over_reach(m, level);
+  endfunction
+
+  // rules beyond what the levels left can resolve with a safe margin
+  function real over_reach(int m, int level);
+    real limit;
+    limit = real'(leaf_cap);
+    for (int k = level; k < LEVELS; k++) limit = limit * reach_factor;
+    return (real'(m) > limit) ? real'(m) - limit : 0.0;
+  endfunction
+
+  // Cost of the children of one node. Children that fit in a leaf are
+  // packed together, so they are counted by their rules.
+  function real set_cost(int sizes[$], int level);
+    real cost;
+    int  fill;
+    cost   = 0.0;
+    fill   = 0;
+    foreach (sizes[i]) begin
+      if (sizes[i] <= leaf_cap) fill += sizes[i];
+      else cost += child_cost(sizes[i], level);
+    end
+    return cost + real'(SLOTS * ((fill + leaf_cap - 1) / leaf_cap));
+  endfunction
+
+  function void merge_ids(input int a[$], input int b[$], ref int u[$]);
+    int i;
+    int j;
+    u.delete();
+    i = 0;
+    j = 0;
+    while (i < a.size() || j < b.size()) begin
+      if (j >= b.size() || (i < a.size() && a[i] < b[j])) u.push_back(a[i++]);
+      else if (i >= a.size() || b[j] < a[i]) u.push_back(b[j++]);
+      else begin
+        u.push_back(a[i++]);
+        j++;
+      end
+    end
+  endfunction
+
+  // Builds the children of one node. Small sets whose union fits in a leaf
+  // share that leaf, because a rule that cannot match in a branch never wins
+  // there.
+  function void build_children(ref int sets[int][$], input int level, input string path,
+                               ref bw_pkg::bw_acl_ptr_t ptrs[int]);
+    int short_sets[$];
+    int packs[int][$];
+    int pack_of[int];
+    int npacks;
+    ptrs.delete();
+    foreach (sets[i]) begin
+      if (sets[i].size() == 0) ptrs[i] = '0;
+      else if (sets[i].size() <= leaf_cap) short_sets.push_back(i);
+    end
+    short_sets.sort() with (-sets[item].size());
+    npacks = 0;
+    foreach (short_sets[i]) begin
+      int  u[$];
+      bit  placed;
+      placed = 1'b0;
+      for (int b = 0; b < npacks && !placed; b++) begin
+        merge_ids(packs[b], sets[short_sets[i]], u);
+        if (u.size() <= leaf_cap) begin
+          packs[b]          = u;
+          pack_of[short_sets[i]] = b;
+          placed           = 1'b1;
+        end
+      end
+      if (!placed) begin
+        packs[npacks]      = sets[short_sets[i]];
+        pack_of[short_sets[i]] = npacks;
+        npacks++;
+      end
+    end
+    for (int b = 0; b < npacks; b++) begin
+      bw_pkg::bw_acl_ptr_t leaf;
+      int                  members[$];
+      members = packs[b];
+      leaf    = make_leaf(members);
+      foreach (pack_of[i]) if (pack_of[i] == b) ptrs[i] = leaf;
+    end
+    foreach (sets[i]) begin
+      if (sets[i].size() > leaf_cap) begin
+        int subset[$];
+        subset  = sets[i];
+        ptrs[i] = build(subset, level, $sformatf("%s.%0d", path, i));
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Hash nodes
   // ---------------------------------------------------------------------------
 
-  // Exact values that collide stay out of the table; their rules join the
-  // miss child, which every key without a table hit reaches.
-  function bit try_hash(ref int ids[$], input int level, input int field, input int bar,
-                        output bw_pkg::bw_acl_ptr_t result);
-    int         exact[bit [127:0]][$];
-    int         loose[$];
-    bit [127:0] values[$];
-    int         m;
-    int         bits;
-    int         size;
+  // Exact values that collide stay out of the table, and their rules join
+  // the miss child, which every key without a table hit reaches. Seeds are
+  // fixed so that a rebuild of an unchanged rule set shares its nodes.
+  function bit try_hash(ref int ids[$], input int level, input int field, input real bar,
+                        input string path, output bw_pkg::bw_acl_ptr_t result);
+    int                   exact[bit [127:0]][$];
+    int                   loose[$];
+    bit [127:0]           values[$];
+    int                   m;
+    int                   bits;
+    int                   size;
     bw_pkg::bw_acl_node_t n;
-    bit [31:0]  best_seed;
-    int         best_placed;
-    bit [127:0] placed[$];
-    int         miss[$];
-    int         worst;
-    int         children[bit [127:0]][$];
+    bit [31:0]            best_seed;
+    int                   best_placed;
+    bit [127:0]           placed[$];
+    int                   miss[$];
+    int                   sizes[$];
+    int                   children[bit [127:0]][$];
 
     result = '0;
     foreach (ids[i]) begin
@@ -485,10 +642,11 @@ class acl_graph;
     n.hash_base = bw_pkg::PTR_W'(hash_next[level]);
     n.hash_bits = 5'(bits);
     best_placed = -1;
+    best_seed   = '0;
     for (int attempt = 0; attempt < 8; attempt++) begin
-      bit        used[int];
-      int        rules_placed;
-      n.hash_seed  = rng.next32();
+      bit used[int];
+      int rules_placed;
+      n.hash_seed  = (32'(attempt + 1) * 32'h9E37_79B9) ^ 32'(level << 8) ^ 32'(field);
       rules_placed = 0;
       foreach (values[i]) begin
         int row;
@@ -521,7 +679,7 @@ class acl_graph;
       end
     end
     miss.sort();
-    worst = miss.size();
+    sizes.push_back(miss.size());
     foreach (placed[i]) begin
       bw_pkg::bw_pred_t p;
       p = make_pred(field, bw_pkg::PRED_EXACT, placed[i], 0);
@@ -532,34 +690,34 @@ class acl_graph;
         if (s[1]) children[placed[i]].push_back(loose[j]);
       end
       children[placed[i]].sort();
-      if (children[placed[i]].size() > worst) worst = children[placed[i]].size();
+      sizes.push_back(children[placed[i]].size());
     end
-    if (worst >= bar) return 1'b0;
+    if (set_cost(sizes, level + 1) >= bar) return 1'b0;
 
     begin
-      bw_pkg::bw_acl_ptr_t child_ptr[bit [127:0]];
+      int                  sets[int][$];
+      bw_pkg::bw_acl_ptr_t ptrs[int];
       bw_pkg::bw_acl_ptr_t ptr;
       string               sig;
       bit                  fresh;
-      n.child[0] = build(miss, level + 1);
+      sets[0] = miss;
+      foreach (placed[i]) sets[i+1] = children[placed[i]];
+      choice_at[path] = '{bw_pkg::NODE_HASH, n.pred0, n.pred0};
+      build_children(sets, level + 1, path, ptrs);
+      n.child[0] = ptrs[0];
       sig = $sformatf("H%0d:%h:%0d:%h", field, n.hash_seed, bits, n.child[0]);
-      foreach (placed[i]) begin
-        int subset[$];
-        subset = children[placed[i]];
-        child_ptr[placed[i]] = build(subset, level + 1);
-        sig = {sig, $sformatf(",%h>%h", placed[i], child_ptr[placed[i]])};
-      end
+      foreach (placed[i]) sig = {sig, $sformatf(",%h>%h", placed[i], ptrs[i+1])};
       ptr = place_node(level, n, sig, fresh);
       if (fresh) begin
         hash_next[level] += size;
         foreach (placed[i]) begin
           bw_pkg::bw_acl_hash_t e;
-          int row;
+          int                   row;
           row     = acl_hash_row(n, placed[i], hash_rows);
           e.valid = 1'b1;
           e.owner = bw_pkg::PTR_W'(ptr.idx);
           e.value = placed[i];
-          e.child = child_ptr[placed[i]];
+          e.child = ptrs[i+1];
           hash_mem[level][row] = e;
           emit(int'(bw_pkg::bk_acl_hash(level)), row, bw_pkg::WORD_W'(e), 1'b0);
           st_entries[level]++;
@@ -576,16 +734,20 @@ class acl_graph;
   // Tree build
   // ---------------------------------------------------------------------------
 
-  function bw_pkg::bw_acl_ptr_t build(ref int ids[$], input int level);
+  function bw_pkg::bw_acl_ptr_t build(ref int ids[$], input int level, input string path);
     string               key;
     bw_pkg::bw_pred_t    cands[$];
-    bw_pkg::bw_pred_t    p0;
-    bw_pkg::bw_pred_t    p1;
+    int                  n;
+    int                  order[$];
+    real                 cost[int];
     int                  best;
-    int                  best_cost;
-    int                  best_sum;
-    int                  t[$];
-    int                  f[$];
+    int                  best1;
+    real                 best_cost;
+    int                  deep_cost;
+    bit                  sticky;
+    acl_choice_t         earlier;
+    int                  earlier0;
+    int                  earlier1;
     bw_pkg::bw_acl_ptr_t ptr;
 
     if (ids.size() == 0) return '0;
@@ -600,104 +762,179 @@ class acl_graph;
       if (ptr.valid && !ptr.leaf) st_reach_node[level][int'(ptr.idx)] = 1'b1;
       return ptr;
     end
+    n = ids.size();
 
-    // best single predicate
+    // single predicates that leave every branch smaller, with the split of
+    // the previous build at this position
     candidates(ids, cands);
+    sticky = choice_at.exists(path) && !deep;
+    if (sticky) begin
+      earlier = choice_at[path];
+      cands.push_back(earlier.p0);
+      earlier0 = cands.size() - 1;
+      cands.push_back(earlier.p1);
+      earlier1 = cands.size() - 1;
+    end
     best      = -1;
-    best_cost = 0;
-    best_sum  = 0;
+    deep_cost = 0;
     foreach (cands[c]) begin
       int tc;
       int fc;
-      int cost;
       count_sides(ids, cands[c], tc, fc);
-      cost = tc > fc ? tc : fc;
-      if (cost < ids.size()) begin
-        if (best < 0 || (deep ? (cost > best_cost) : (cost < best_cost ||
-            (cost == best_cost && tc + fc < best_sum)))) begin
+      if (tc < n && fc < n) begin
+        cost[c] = set_cost('{tc, fc}, level + 1);
+        order.push_back(c);
+        if (deep && (tc > deep_cost || fc > deep_cost)) begin
           best      = c;
-          best_cost = cost;
-          best_sum  = tc + fc;
+          deep_cost = tc > fc ? tc : fc;
+        end
+      end
+    end
+    if (order.size() == 0) begin
+      if (failure == "") failure = $sformatf("%0d rules cannot be split at level %0d", n, level);
+      return '0;
+    end
+    order.sort() with (cost[item]);
+    if (!deep) best = order[0];
+    best_cost = cost[best];
+
+    // second predicate of a quaternary node, tried under the best few first ones
+    best1 = -1;
+    if (allow_quad && !deep) begin
+      for (int q = 0; q < order.size() && q < quad_tries; q++) begin
+        int t[$];
+        int f[$];
+        split(ids, cands[order[q]], t, f);
+        foreach (cands[c]) begin
+          int  a;
+          int  b;
+          int  d;
+          int  e;
+          real c4;
+          count_sides(t, cands[c], a, b);
+          count_sides(f, cands[c], d, e);
+          c4 = set_cost('{a, b, d, e}, level + 1);
+          if (a < n && b < n && d < n && e < n && c4 < best_cost) begin
+            best      = order[q];
+            best1     = c;
+            best_cost = c4;
+          end
         end
       end
     end
 
-    // a hash node when it beats the binary split
+    // On the last level every child must fit in a leaf, so the search goes
+    // on through all first predicates until a quaternary node does.
+    if (allow_quad && !deep && level == LEVELS - 1 && best_cost >= 1.0e6) begin
+      for (int q = quad_tries; q < order.size() && best_cost >= 1.0e6; q++) begin
+        int t[$];
+        int f[$];
+        split(ids, cands[order[q]], t, f);
+        foreach (cands[c]) begin
+          int a;
+          int b;
+          int d;
+          int e;
+          count_sides(t, cands[c], a, b);
+          count_sides(f, cands[c], d, e);
+          if (a <= leaf_cap && b <= leaf_cap && d <= leaf_cap && e <= leaf_cap) begin
+            best      = order[q];
+            best1     = c;
+            best_cost = real'(4 * SLOTS);
+            break;
+          end
+        end
+      end
+    end
+
+    // The previous split is kept when it costs little more, so that a
+    // rebuild after a few rule changes shares the unchanged subtrees.
+    if (sticky) begin
+      real limit;
+      limit = best_cost * (1.0 + stickiness);
+      case (earlier.kind)
+        bw_pkg::NODE_BIN: begin
+          if (cost.exists(earlier0) && cost[earlier0] <= limit) begin
+            best      = earlier0;
+            best1     = -1;
+            best_cost = -1.0;
+          end
+        end
+        bw_pkg::NODE_QUAD: begin
+          int t[$];
+          int f[$];
+          int a;
+          int b;
+          int d;
+          int e;
+          split(ids, cands[earlier0], t, f);
+          count_sides(t, cands[earlier1], a, b);
+          count_sides(f, cands[earlier1], d, e);
+          if (a < n && b < n && d < n && e < n &&
+              set_cost('{a, b, d, e}, level + 1) <= limit) begin
+            best      = earlier0;
+            best1     = earlier1;
+            best_cost = -1.0;
+          end
+        end
+        default: begin
+          if (allow_hash && try_hash(ids, level, int'(earlier.p0.field), limit, path, ptr)) begin
+            memo[key] = ptr;
+            return ptr;
+          end
+        end
+      endcase
+    end
+
+    // a hash node when it beats both
     if (allow_hash && !deep) begin
       int fields[5] = '{bw_pkg::AF_DPORT, bw_pkg::AF_PROTO, bw_pkg::AF_SPORT, bw_pkg::AF_DST,
                         bw_pkg::AF_SRC};
       foreach (fields[i]) begin
-        if (try_hash(ids, level, fields[i], (best < 0) ? ids.size() : best_cost, ptr)) begin
+        if (try_hash(ids, level, fields[i], best_cost * hash_bias, path, ptr)) begin
           memo[key] = ptr;
           return ptr;
         end
       end
     end
 
-    if (best < 0) begin
-      if (failure == "") failure = $sformatf("%0d rules cannot be split at level %0d",
-                                             ids.size(), level);
-      return '0;
-    end
-    p0 = cands[best];
-    split(ids, p0, t, f);
-
     begin
-      bw_pkg::bw_acl_node_t n;
-      bit                   quad;
-      int                   best1;
-      int                   cost1;
+      bw_pkg::bw_acl_node_t n_word;
+      int                   sets[int][$];
+      bw_pkg::bw_acl_ptr_t  ptrs[int];
+      int                   t[$];
+      int                   f[$];
       string                sig;
       bit                   fresh;
-      n     = '0;
-      quad  = 1'b0;
-      best1 = -1;
-      cost1 = best_cost;
-      if (allow_quad && !deep) begin
-        foreach (cands[c]) begin
-          int a;
-          int b;
-          int d;
-          int e;
-          int cost;
-          count_sides(t, cands[c], a, b);
-          count_sides(f, cands[c], d, e);
-          cost = a;
-          if (b > cost) cost = b;
-          if (d > cost) cost = d;
-          if (e > cost) cost = e;
-          if (cost < cost1) begin
-            best1 = c;
-            cost1 = cost;
-          end
-        end
-      end
-      n.pred0 = p0;
+      n_word       = '0;
+      n_word.pred0 = cands[best];
+      split(ids, cands[best], t, f);
       if (best1 >= 0) begin
         int tt[$];
         int tf[$];
         int ft[$];
         int ff[$];
-        p1 = cands[best1];
-        split(t, p1, tt, tf);
-        split(f, p1, ft, ff);
-        n.kind     = bw_pkg::NODE_QUAD;
-        n.pred1    = p1;
-        n.child[0] = build(ff, level + 1);
-        n.child[1] = build(ft, level + 1);
-        n.child[2] = build(tf, level + 1);
-        n.child[3] = build(tt, level + 1);
-        quad       = 1'b1;
+        split(t, cands[best1], tt, tf);
+        split(f, cands[best1], ft, ff);
+        n_word.kind  = bw_pkg::NODE_QUAD;
+        n_word.pred1 = cands[best1];
+        sets[0]      = ff;
+        sets[1]      = ft;
+        sets[2]      = tf;
+        sets[3]      = tt;
       end else begin
-        n.kind     = bw_pkg::NODE_BIN;
-        n.child[0] = build(f, level + 1);
-        n.child[1] = build(t, level + 1);
+        n_word.kind = bw_pkg::NODE_BIN;
+        sets[0]     = f;
+        sets[1]     = t;
       end
-      sig = $sformatf("%h", n);
-      ptr = place_node(level, n, sig, fresh);
+      choice_at[path] = '{int'(n_word.kind), n_word.pred0, n_word.pred1};
+      build_children(sets, level + 1, path, ptrs);
+      foreach (ptrs[i]) n_word.child[i] = ptrs[i];
+      sig = $sformatf("%h", n_word);
+      ptr = place_node(level, n_word, sig, fresh);
       if (fresh) begin
-        write_node(level, int'(ptr.idx), n);
-        if (quad) st_quad[level]++;
+        write_node(level, int'(ptr.idx), n_word);
+        if (best1 >= 0) st_quad[level]++;
         else st_bin[level]++;
       end
     end
@@ -724,7 +961,7 @@ class acl_graph;
       st_reach_node[k].delete();
     end
     foreach (rules[i]) ids.push_back(i);
-    root = build(ids, 0);
+    root = build(ids, 0, $sformatf("%0d", table_id));
     if (failure != "") return 1'b0;
     set_root(version, table_id, root);
     return 1'b1;

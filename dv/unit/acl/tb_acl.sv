@@ -488,6 +488,8 @@ module tb_acl;
     inject(table_id, "node", 1, 3);
     inject(table_id, "leaf", 1, 3);
 
+    if (versions < 2) return;
+
     // second version, built copy-on-write under version-0 traffic
     next = rules;
     foreach (next[i]) begin
@@ -536,6 +538,54 @@ module tb_acl;
       if (rng.chance(10)) k = gen.drop_fields(k);
       send(1'b0, table_id, 1'b1, k);
     end
+  endtask
+
+  // Damages each rule word of one leaf in turn, empty slots included, and
+  // then two at once. The header must carry the lowest damaged leaf bank.
+  task automatic leaf_errors(int table_id);
+    bw_acl_rule_t rules[$];
+    acl_word_t    path[$];
+    acl_word_t    word;
+    acl_word_t    other;
+    bw_acl_key_t  k;
+    bw_acl_ptr_t  leaf;
+    bw_acl_out_t  want;
+    bit           damaged;
+    rules = row_rules[root_row(1'b0, table_id)];
+    k     = gen.key_for(rules[0], 1'b0);
+    leaf  = graph.walk(1'b0, table_id, k, path);
+    if (!leaf.valid) begin
+      fail("leaf error key reaches no leaf");
+      return;
+    end
+    for (int j = 0; j < ACL_SLOTS; j++) begin
+      word.bank = int'(bk_acl_leaf(j));
+      word.row  = int'(leaf.idx);
+      idle(LATENCY + 2);
+      seen_dbe = '0;
+      flip(word, 2);
+      want = expect_from_graph(1'b0, table_id, k, damaged);
+      if (!want.err.dbe || want.err.bank != bk_acl_leaf(j)) fail("model misses a damaged rule word");
+      send(1'b0, table_id, 1'b1, k);
+      idle(LATENCY + 4);
+      if (!seen_dbe[word.bank]) fail($sformatf("no dbe event from bank %0d", word.bank));
+      unflip(word);
+    end
+
+    word.bank  = int'(bk_acl_leaf(5));
+    word.row   = int'(leaf.idx);
+    other.bank = int'(bk_acl_leaf(2));
+    other.row  = int'(leaf.idx);
+    idle(LATENCY + 2);
+    flip(word, 2);
+    flip(other, 2);
+    want = expect_from_graph(1'b0, table_id, k, damaged);
+    if (want.err.bank != bk_acl_leaf(2)) fail("model does not name the lowest leaf bank");
+    send(1'b0, table_id, 1'b1, k);
+    idle(LATENCY + 4);
+    unflip(word);
+    unflip(other);
+    $display("tb_acl: double-bit errors in every slot of leaf %0d checked", int'(leaf.idx));
   endtask
 
   // Eight nested rules in one leaf with shuffled numbers and slots, so a key
@@ -639,7 +689,9 @@ module tb_acl;
       end
       rules.push_back(r);
     end
+    graph.hash_bias = 8.0;
     compile_table(rules, 1'b0, table_id, "port table");
+    graph.hash_bias = 1.0;
     if (graph.st_hash.sum() == 0) fail("port table built without a hash node");
     load();
     for (int i = 0; i < 800; i++) begin
@@ -660,6 +712,7 @@ module tb_acl;
   int unsigned seed;
   int          rule_count;
   int          lookup_count;
+  int          versions;
   string       mode;
 
   initial begin
@@ -668,6 +721,7 @@ module tb_acl;
     if (!$value$plusargs("rules=%d", rule_count)) rule_count = 512;
     if (!$value$plusargs("lookups=%d", lookup_count)) lookup_count = 3000;
     if (!$value$plusargs("mode=%s", mode)) mode = "random";
+    if (!$value$plusargs("versions=%d", versions)) versions = 2;
     $display("tb_acl: mode %s, %0d rules, node rows %0d, seed %0d", mode, rule_count,
              1 << CFG.acl_node_aw, seed);
     rng   = new(64'(seed));
@@ -696,6 +750,7 @@ module tb_acl;
 
     if (mode == "directed") begin
       deep_graph(1);
+      leaf_errors(1);
       full_leaf(2);
       tied_leaf(3);
       port_table(4, 300);
