@@ -154,27 +154,22 @@ other fields are zero, and final resolution applies the profile default.
 3.1 Walk
 --------
 
-``bw_acl_walk`` has a latency of 32 cycles (LAT_ACL_WALK). Its cycles are
-given below relative to the cycle t in which slot_i and keys_i are valid.
-Levels 1 to 6 each take four cycles. Levels 0 and 7 index the hash bank in
-the node read cycle and take three, so that the root read and the output
-register fit.
+``bw_acl_walk`` has a latency of 34 cycles (LAT_ACL_WALK). The root takes
+two cycles and every level takes four. The cycles are given below relative
+to the cycle t in which slot_i and keys_i are valid, with a = t + 1 + 4k for
+level k (k = 0 to 7).
 
 =============  ===============================================================
 Cycle          Work
 =============  ===============================================================
 t              Root read at {version, acl_table} when acl_valid
 t+1            Root word corrected. Level 0 node read at its idx
-t+2            Level 0 node corrected, hash row computed, hash bank read
-t+3            Level 0 hash entry corrected, predicates evaluated
-t+4            Level 0 entry compare and child select. Level 1 node read
-t+5 to t+7     Level 1 node corrected, predicates and hash read, entry
-               corrected
-t+4k           Level k-1 child select and level k node read (k = 1 to 7)
-t+29           Level 7 node corrected, hash row computed, hash bank read
-t+30           Level 7 entry corrected, predicates evaluated
-t+31           Level 7 child select into the output register
-t+32           walk_o and slot_o valid
+a+1            Node word corrected and registered. Key-field CRC terms formed
+a+2            Predicates evaluated, hash row computed, hash bank read
+a+3            Hash entry corrected and registered
+a+4            Entry compare and child select. Level k+1 node read
+t+33           Level 7 child select into the output register
+t+34           walk_o and slot_o valid
 =============  ===============================================================
 
 A level reads its node bank only for a header whose pointer is valid and not
@@ -188,13 +183,13 @@ maintenance slot executes its operation in bank b in the cycle listed below.
 Bank               Access cycle
 =================  ============================================================
 ACL_ROOT           t
-ACL_NODE0          t+1
-ACL_HASH0          t+2
-ACL_NODEk          t+4k for k = 1 to 7
-ACL_HASHk          t+4k+2 for k = 1 to 6
-ACL_HASH7          t+29
-ACL_LEAFj          t+32 (cycle 0 of the bucket)
+ACL_NODEk          t+1+4k
+ACL_HASHk          t+3+4k
+ACL_LEAFj          t+34 (cycle 0 of the bucket)
 =================  ============================================================
+
+The ACL result is needed only at final resolution, so the top delays
+``acl_o`` by T_FINAL - T_ACL_DONE = 4 cycles.
 
 3.2 Bucket
 ----------
@@ -219,12 +214,17 @@ u+6      acl_o valid
 
 An uncorrectable word ends the lookup there. A damaged root, node or hash
 entry makes the pointer invalid, so the header reads no further word of the
-walk and has no leaf. err carries dbe and the bank of that word. A damaged
-rule word takes no part in the select, and err names the lowest leaf bank
-with a damaged word unless the walk already reported one. A single-bit error
-is corrected and reported only through ecc_evt_o. Every bank event is
-reported on ecc_evt_o two cycles after the access, with the address of the
-lowest erring bank of the cycle.
+walk and has no leaf. err carries dbe and the bank of that word.
+
+All eight rule words of a leaf are read and checked, empty slots included.
+A damaged rule word takes no part in the select, and err is set with the
+lowest leaf bank that returned a damaged word. Because the walk banks are
+numbered below the leaf banks, a walk error is never replaced. The header is
+punted whatever the select found.
+
+A single-bit error is corrected and reported only through ecc_evt_o. Every
+bank event is reported on ecc_evt_o two cycles after the access, with the
+address of the lowest erring bank of the cycle.
 
 5. Updates
 ==========
@@ -241,32 +241,50 @@ MOP_FIFO_DEPTH operations may wait in the FIFO of one bank.
 6. Timing exceptions
 ====================
 
-Levels 0 and 7 compute the hash row from the node word in its read cycle.
-The path is the node bank output, SECDED correction, the seed term of the
-CRC (a 32-input parity per bit), a 9-way select of the key-field CRC terms,
-the mask and a 13-bit add into the hash bank address. The key-field CRC
-terms depend on the key alone and are formed in parallel with the read. No
-level compares 128 bits in a cycle with an SRAM read.
+The root word is the only bank output that drives another bank address in
+the same cycle. Its corrected idx is the level-0 node row with no arithmetic,
+and the root bank holds 32 rows of a 20-bit word.
+
+In the hash index cycle the key-field CRC terms come from registers, so the
+path is the 32-input parity of the seed term, a 9-way select, the mask and a
+13-bit add into the hash bank address. The 128-bit entry compare is made
+from registers in the child-select cycle, ahead of the next node address.
 
 7. Verification
 ===============
+
+7.1 Testbench
+-------------
 
 The unit testbench (``dv/unit/acl/tb_acl.sv``) drives both modules and
 checks every lookup against a linear first-priority search of the rule list.
 The graph compiler of the testbench (``acl_graph.svh``) follows the rules
 below.
 
-* A node splits its rule set on the predicate that minimizes the larger
-  child. Candidates are address blocks at lengths 1 to 32 and 40 to 128,
-  port-range boundaries, common exact ports and exact values of the masked
-  fields. A rule goes to every branch on which it can match.
-* Two binary levels merge into a quaternary node when a second predicate
-  makes every child smaller.
+* A set of at most eight rules becomes a leaf. A larger set takes the
+  binary, quaternary or hash node of lowest estimated cost. A rule goes to
+  every branch on which it can match.
+* The cost of a child of m rules is one leaf when m is at most 8. Otherwise
+  it is m (1 + 0.25 s + 3 e) slots, where s = log2(m / 8) and e is the
+  amount by which 1.5 s exceeds the number of levels left. A steep term is
+  added for sets larger than 8 x 2^(levels left).
+* Candidate predicates are, per address field and length (1 to 32 and 40 to
+  128), the block nearest to half the set and the most common block. Port
+  range boundaries, common exact ports and the exact values of the masked
+  fields are added, and for sets of at most 64 rules the address blocks and
+  port ranges of every rule.
+* The second predicate of a quaternary node is searched under the three
+  cheapest first predicates. On level 7 the search goes on until all four
+  children fit in a leaf.
 * A field with at least four exact values and fewer loose rules than exact
-  ones becomes a hash node when that lowers the larger child. Colliding
-  values stay out of the table and their rules join child[0].
-* A set of at most eight rules becomes a leaf. Identical leaves and nodes of
-  one level are stored once, also across versions.
+  ones becomes a hash node when that is cheaper. Colliding values stay out
+  of the table and their rules join child[0].
+* Children that fit in a leaf share one leaf while the union of their rules
+  has at most eight. Identical leaves and nodes of one level are stored
+  once, also across versions.
+* A rebuild keeps the split of the previous build at the same position of
+  the graph when it costs at most 15 % more, so that the subtrees of
+  unchanged rules are shared with the previous version.
 
 The tests are listed below. Each line of ``dv/tests.list`` gives the seed.
 
@@ -274,8 +292,12 @@ The tests are listed below. Each line of ``dv/tests.list`` gives the seed.
 Test                  Build       Content
 ====================  ==========  =========================================
 acl_unit_rules512     DEFAULT     512 random rules, traffic, errors, update
-acl_unit_directed     DEFAULT     Eight-level graph, full leaf, tied rule
-                                  numbers, hash node with fragments
+acl_unit_rules2048    DEFAULT     2,048 random rules, as rules512
+acl_unit_rules4096    MAX         4,096 random rules, one version only
+acl_unit_directed     DEFAULT     Eight-level graph, double-bit error in
+                                  each rule slot of a leaf and in two at
+                                  once, full leaf, tied rule numbers, hash
+                                  node with fragments
 ====================  ==========  =========================================
 
 Random traffic aims at rule boundaries (block edges, range ends and the
@@ -284,4 +306,34 @@ headers without an ACL lookup and headers on an empty table. Double-bit
 errors are injected through the ``bw_sim_pkg`` backdoor into a root, node,
 hash and leaf word on a lookup path, and single-bit errors into a node and a
 leaf word. The second version replaces about 4 % of the rules and is loaded
-while version-0 traffic runs.
+while version-0 traffic runs. Random graphs rarely contain hash nodes, so
+hash entries are checked by the port table of the directed test.
+
+7.2 Build statistics
+--------------------
+
+The graphs built by the tests (seed 1) are summarized below. Replication is
+the number of rule slots divided by the number of rules.
+
+=======  =======  ===================================  ======  ======  ===========
+Rules    Build    Nodes per level 0 to 7               Leaves  Slots   Replication
+=======  =======  ===================================  ======  ======  ===========
+512      DEFAULT  1, 4, 9, 18, 38, 65, 46, 2           190     1,332   2.60
+2,048    DEFAULT  1, 4, 16, 58, 135, 274, 523, 597     1,824   13,039  6.37
+4,096    MAX      1, 4, 16, 64, 232, 627, 1424, 2263   5,845   42,106  10.28
+=======  =======  ===================================  ======  ======  ===========
+
+The second version of the 512-rule set adds 109 leaves and that of the
+2,048-rule set adds 774, so two versions of 2,048 rules take 2,598 of the
+4,096 leaf rows. Over six seeds the two versions take 2,290 to 3,847 rows.
+
+Replication grows with the rule count. A rule with a wildcard destination
+(3 % of the random rules) is copied into every destination region, and a
+rule with a wildcard source into every source split below its destination.
+At BW_CFG_MAX one version of 4,096 random rules takes 5,187 to 5,845 leaf
+rows over four seeds, and two versions take 8,391 to 10,133, which is more
+than the 8,192 rows of the leaf banks. In two of the four seeds one of the
+builds also leaves more than eight rules at level 7. The 4,096-rule test
+therefore loads one version. The configuration is unchanged. Holding two
+such versions needs acl_leaf_aw = 14 at MAX and a compiler that stays within
+eight levels.
