@@ -56,8 +56,8 @@ module bw_acl_level #(
   // The CRC is linear in the seed and the data, so each output bit is the
   // parity of a constant selection of seed bits and of data bits.
   function automatic data_matrix_t crc_data_matrix();
-    data_matrix_t matrix;
-    logic [CRC_W-1:0] column;
+    data_matrix_t             matrix;
+    logic         [CRC_W-1:0] column;
     for (int i = 0; i < VALUE_W; i++) begin
       column = crc32_bits(CRC_POLY_H0, '0, 512'(1) << i, VALUE_W);
       for (int j = 0; j < CRC_W; j++) begin
@@ -68,8 +68,8 @@ module bw_acl_level #(
   endfunction
 
   function automatic seed_matrix_t crc_seed_matrix();
-    seed_matrix_t matrix;
-    logic [CRC_W-1:0] column;
+    seed_matrix_t             matrix;
+    logic         [CRC_W-1:0] column;
     for (int i = 0; i < CRC_W; i++) begin
       column = crc32_bits(CRC_POLY_H0, CRC_W'(1) << i, '0, VALUE_W);
       for (int j = 0; j < CRC_W; j++) begin
@@ -172,16 +172,16 @@ module bw_acl_level #(
     logic [       15:0] narrow;
     logic               in_range;
     logic               result;
-    diff = field_left(key, pred.field) ^ value_left(pred.value, pred.field);
-    right = field_value(key, pred.field);
-    narrow = right[15:0];
+    diff        = field_left(key, pred.field) ^ value_left(pred.value, pred.field);
+    right       = field_value(key, pred.field);
+    narrow      = right[15:0];
     prefix_mask = (pred.arg >= 16'(VALUE_W)) ? '1 : ~({VALUE_W{1'b1}} >> pred.arg);
-    in_range = field_narrow(pred.field) && (pred.value[15:0] <= narrow) && (narrow <= pred.arg);
+    in_range    = field_narrow(pred.field) && (pred.value[15:0] <= narrow) && (narrow <= pred.arg);
     case (pred.op)
       PRED_PREFIX: result = ((diff & prefix_mask) == '0);
-      PRED_RANGE: result = in_range;
-      PRED_EXACT: result = (diff == '0);
-      default: result = 1'b0;
+      PRED_RANGE:  result = in_range;
+      PRED_EXACT:  result = (diff == '0);
+      default:     result = 1'b0;
     endcase
     return result && field_valid(key, pred.field);
   endfunction

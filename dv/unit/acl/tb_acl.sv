@@ -689,6 +689,8 @@ module tb_acl;
       end
       rules.push_back(r);
     end
+    // A hash node here costs more leaves than a tree, but the case exists
+    // to check hash entries, so the compiler is pushed toward one.
     graph.hash_bias = 8.0;
     compile_table(rules, 1'b0, table_id, "port table");
     graph.hash_bias = 1.0;
