@@ -87,6 +87,7 @@ class bw_builder;
   bit                used[NUM_BANKS][];
   int                cursor[NUM_BANKS];
   int                epoch;
+  int                probe_addr;
   bw_trie_image      tries[string];
   bw_acl_image       graphs[string];
   bw_image           users[int][$];
@@ -833,12 +834,11 @@ class bw_builder;
 
   // a version-addressed write that waits for the drain, then a read behind it
   function void drain_probe();
-    int addr;
-    addr = int'({~epoch[0], 6'd63});
-    write(BK_PROFILE, addr, stored(BK_PROFILE, addr), 1);
+    probe_addr = int'({~epoch[0], 6'd63});
+    write(BK_PROFILE, probe_addr, stored(BK_PROFILE, probe_addr), 1);
     writes--;
     total_writes--;
-    read(BK_PROFILE, addr);
+    read(BK_PROFILE, probe_addr);
   endfunction
 
   // ===========================================================================

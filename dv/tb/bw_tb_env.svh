@@ -3,6 +3,7 @@
 // =============================================================================
 
 typedef virtual bw_port_if bw_vif_t;
+typedef bit [127:0] bw_words_t[$];
 
 // =============================================================================
 // Header driver
@@ -544,6 +545,8 @@ class bw_env;
   longint         last_progress;
   int             drain_waits[$];
   int             readback_errors;
+  bit [127:0]     rb_heads[longint];
+  bw_words_t      rb_data[longint];
   bit             watch_enable;
   longint         commit_started;
 
@@ -638,6 +641,8 @@ class bw_env;
     axi.cmds.delete();
     builder.reset();
     sb.reset();
+    rb_heads.delete();
+    rb_data.delete();
     commits_known = 0;
     axi.commits_sent = 0;
   endfunction
@@ -664,11 +669,12 @@ class bw_env;
     while (builder.out.size() != 0) axi.cmds.push_back(builder.out.pop_front());
   endtask
 
-  // next read-back record; 0 when none arrived in time
-  task read_back(int bank, output bit [127:0] head, output bit [127:0] data[$], output bit ok);
+  // one whole record from the read-back window
+  task read_record(output bit [127:0] head, output bit [127:0] data[$], output bit ok);
     bit [127:0] words[$];
     bit [1:0]   resp;
     int         tries;
+    int         length;
     ok = 0;
     data.delete();
     for (tries = 0; tries < 4000; tries++) begin
@@ -682,17 +688,52 @@ class bw_env;
     end
     if (tries == 4000) return;
     head = words[0];
+    length = int'(head[91:88]);
 
     // the data words may still be on their way into the queue
     for (tries = 0; tries < 50; tries++) begin
       bit [31:0] status;
       bit [1:0]  status_resp;
       axil.read(12'h024, status, status_resp);
-      if (int'(status[23:16]) >= bank_beats(BANK_W'(bank))) break;
+      if (int'(status[23:16]) >= length) break;
     end
-    for (int i = 0; i < bank_beats(BANK_W'(bank)); i++) begin
+    for (int i = 0; i < length; i++) begin
       axi.read_burst(16'h1000, 1, words, resp);
       data.push_back(words[0]);
+    end
+    ok = 1;
+  endtask
+
+  // Records come back in command order, so a record that another caller is
+  // waiting for (the drain probe, for example) is kept until it is asked for.
+  task read_back(int bank, int addr, output bit [127:0] head, output bit [127:0] data[$],
+                 output bit ok);
+    longint     wanted;
+    longint     found;
+    bit [127:0] words[$];
+    wanted = bw_builder::key(bank, addr);
+    ok = 0;
+    data.delete();
+    while (!rb_heads.exists(wanted)) begin
+      read_record(head, words, ok);
+      if (!ok) return;
+      found = bw_builder::key(int'(head[119:114]), int'(head[111:92]));
+      if (rb_heads.exists(found)) begin
+        readback_errors++;
+        $display("ERROR: second read-back record for bank %0d row %0d before the first was used",
+                 int'(head[119:114]), int'(head[111:92]));
+      end
+      rb_heads[found] = head;
+      rb_data[found] = words;
+    end
+    head = rb_heads[wanted];
+    data = rb_data[wanted];
+    rb_heads.delete(wanted);
+    rb_data.delete(wanted);
+    if (data.size() != bank_beats(BANK_W'(bank))) begin
+      readback_errors++;
+      $display("ERROR: read-back of bank %0d row %0d has %0d data words, expected %0d", bank,
+               addr, data.size(), bank_beats(BANK_W'(bank)));
     end
     ok = 1;
   endtask
@@ -721,7 +762,7 @@ class bw_env;
     bit [127:0] data[$];
     bit         ok;
     axi.wait_idle();
-    read_back(BK_PROFILE, head, data, ok);
+    read_back(BK_PROFILE, builder.probe_addr, head, data, ok);
     if (!ok) $fatal(1, "drain probe of epoch %0d never returned", epoch);
     drain_waits.push_back(int'(longint'(vif.cycle) - commit_started));
     commits_known = epoch;
@@ -738,7 +779,7 @@ class bw_env;
     foreach (banks[i]) begin
       builder.read(banks[i], rows[i]);
       send_commands();
-      read_back(banks[i], head, data, ok);
+      read_back(banks[i], rows[i], head, data, ok);
       if (!ok) begin
         readback_errors++;
         $display("ERROR: no read-back for bank %0d row %0d", banks[i], rows[i]);

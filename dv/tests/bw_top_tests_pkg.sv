@@ -362,17 +362,32 @@ package bw_top_tests_pkg;
 
     virtual task body();
       bw_tables t;
+      bit       loading;
       t = tgen.make(80, 40, 30, 30, 8);
       env.load(t);
       traffic.t = t;
       env.hdr.gap_pct = 10;
       env.mon.stall_pct = 10;
-      for (int i = 0; i < 2500; i++) env.offer(traffic.next());
-      for (int k = 0; k < 4; k++) begin
-        env.wait_cycles(150);
-        t = changed(tgen, t);
-        env.load(t);
-      end
+
+      // A load writes over a thousand words, so headers are offered for as
+      // long as the loads run instead of all at once.
+      loading = 1;
+      fork
+        begin
+          for (int k = 0; k < 4; k++) begin
+            env.wait_cycles(150);
+            t = changed(tgen, t);
+            env.load(t);
+          end
+          loading = 0;
+        end
+        begin
+          while (loading) begin
+            if (env.hdr.queue.size() < 32) env.offer(traffic.next());
+            @(posedge env.vif.clk);
+          end
+        end
+      join
       env.drain_results();
       $display("commit_traffic: epochs seen in results %p", env.sb.epoch_seen);
       if (env.sb.epoch_seen.size() < 3) begin
