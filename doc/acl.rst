@@ -330,10 +330,11 @@ The second version of the 512-rule set adds 109 leaves and that of the
 Replication grows with the rule count. A rule with a wildcard destination
 (3 % of the random rules) is copied into every destination region, and a
 rule with a wildcard source into every source split below its destination.
-At BW_CFG_MAX one version of 4,096 random rules takes 5,187 to 5,845 leaf
-rows over four seeds, and two versions take 8,391 to 10,133, which is more
-than the 8,192 rows of the leaf banks. In two of the four seeds one of the
-builds also leaves more than eight rules at level 7. The 4,096-rule test
+At BW_CFG_MAX one version of 4,096 random rules takes about 5,200 to 5,850
+leaf rows. In the two of four seeds where both builds complete, two versions
+take 8,466 and 10,133 rows, which is more than the 8,192 rows of the leaf
+banks. In the other two seeds one of the builds leaves more than eight rules
+at level 7. The 4,096-rule test
 therefore loads one version. The configuration is unchanged. Holding two
 such versions needs acl_leaf_aw = 14 at MAX and a compiler that stays within
 eight levels.
