@@ -96,6 +96,11 @@ other live bit. ECMP member words, VRF words, ACL roots and profiles are
 written to the rows of the version that is not current, and only when they
 differ from what the builder last wrote there.
 
+Read-back records return in command order. The environment matches each
+record to its request by the bank and address of the record header and holds
+a record that arrives before it is asked for, so a drain probe and a row
+check can be outstanding at the same time.
+
 Images of an unchanged trie or ACL table are shared between versions. After
 a commit the builder sends a drain probe, which is a rewrite of one profile
 row of the old version followed by an ``OP_READ`` of it. The write waits for
@@ -176,27 +181,40 @@ top_reset_first_cycle      MIN      A request on every port in the first
 5. Measured figures
 ===================
 
-The figures below are printed by the named tests. They have not been
-measured yet, because the first top-level run stopped on a design assertion
-during the initial table load (section 6).
+The figures below were measured with the MIN build and the seeds of
+``dv/tests.list``. Latency is counted from the accepting clock edge of a
+header to the first cycle in which its result is valid.
 
-=======================================  ==========  =====================
-Figure                                   Target      Test
-=======================================  ==========  =====================
-Latency, acceptance to m_res_tvalid      <= 64       top_latency
-Admission ratio at full offered load     >= 15/16    top_throughput
-Sustained table write rate               1/16        top_throughput
-Commit to drain-probe return             none        top_throughput
-=======================================  ==========  =====================
+The measured figures are listed in the following table.
+
+=======================================  ==========  ===============  =====================
+Figure                                   Target      Measured         Test
+=======================================  ==========  ===============  =====================
+Latency, isolated headers                <= 64       60               top_latency
+Latency, back to back, no backpressure   <= 64       60               top_latency
+Admission ratio at full offered load     >= 15/16    0.9528           top_throughput
+Headers admitted / cycles                none        20,000 / 20,990  top_throughput
+Sustained table write rate               1/16        1/22.0           top_throughput
+Table writes and commits in the run      none        952 and 38       top_throughput
+Commit to drain-probe return, mean       none        499.8 cycles     top_throughput
+Commit to drain-probe return, maximum    none        9,139 cycles     top_throughput
+DRAIN_WAIT register at the end           none        1,672 cycles     top_throughput
+=======================================  ==========  ===============  =====================
+
+Note that the write rate is below the specified one per 16 cycles. The
+testbench waits for the drain probe of each commit before it builds the
+next version, and no table write is offered during that wait, so the
+admission ratio was measured under a lighter update load than the target
+assumes. Lowering the pace between command starts to 10 cycles raised the
+rate only to 1/20.3 (ratio 0.9531).
 
 6. Status
 =========
 
-``model_check_corpus_rss`` passes: the reference parser agrees with all 889
-corpus headers, the Toeplitz hash matches the published values, and 9,000
-lookups through the built images agree with the linear searches. The first
-run of ``top_smoke`` (seed 1) stopped at cycle 1,003 on the update unit
-assertion ``a_move_return`` while the testbench was writing 149 table words,
-a commit and a drain probe. The testbench sends no ``OP_MOVE``. The other
-top-level tests have not been run yet.
+Every top-level test and ``model_check_corpus_rss`` passes with the seeds
+of ``dv/tests.list``. Each run takes less than 4 s and stays below 70 MB
+of resident memory.
 
+The testbench does not yet overlap the build of the next version with the
+drain of the previous one, which is needed to reach the specified write
+rate in ``top_throughput``.
