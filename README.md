@@ -90,14 +90,50 @@ The builds are selected with `+define+BW_CONFIG=BW_CFG_MIN`,
 
 ## Measured results
 
-Figures are filled in from the make target that measured them.
+Each figure names the make target and the test that measured it. The
+figures come from the BW_CFG_MIN build unless the test says otherwise.
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
-| Latency, acceptance to result | at most 64 cycles | not yet measured | `make test` (top_latency) |
-| Admission ratio with writes at one per 16 cycles | at least 15/16 | not yet measured | `make test` (top_throughput) |
-| Initialization after reset | | 256 cycles by design | |
+| Latency, acceptance to result, no backpressure | at most 64 cycles | 60 cycles | `make test` (top_latency) |
+| Admission ratio, 20,000 headers offered every cycle with table writes and commits | at least 15/16 (0.9375) | 0.9528 (20,000 headers in 20,990 cycles), with writes at 1/22 cycles (see known issues) | `make test` (top_throughput) |
+| Initialization after reset | | 256 cycles at every build | `make test` (ecc_unit_init) |
+| LPM capacity at BW_CFG_MAX, 32,768 IPv4 and 8,192 IPv6 prefixes | fits | fits, fullest node bank 50 percent | `make test` (lpm_sizing_max) |
+| Result order and version isolation | proved | proved at small sizes, unbounded | `make formal` |
+| Update protocol models | no error | no error, each hazard found with its fix removed | `make model` |
 
 ## Known issues
 
-None listed yet.
+- The throughput run offers table writes at one per 22 cycles, not one per
+  16, because the testbench table builder waits for the drain of each commit
+  before it builds the next version. The admission ratio above was therefore
+  measured under a lighter update load than the requirement states.
+- No synthesis, timing or layout run exists yet, so 360 MHz on ASAP7 is not
+  shown. The paths judged longest are the LPM stage decode (bitmap select,
+  popcount and three-input add), the first key-build cycle (profile read,
+  correction and the VRF address) and the ECMP score adds.
+- The ASAP7 macro mapping of the RAM wrappers (`BW_MACROS`) has only been read
+  by Yosys with blackbox macros, never simulated.
+- EM moves (OP_MOVE) and the scrubber are tested in the update and ECC unit
+  testbenches only. No top-level test relocates a cuckoo entry while it is
+  looked up, or races a scrub write-back against a software write.
+- The EM unit tests fill the tables to 60 percent of their slots. A load to
+  the rated capacity at the full and minimum builds is not yet run.
+- The top-level ECC model covers profile, VRF and trie words. Flips in other
+  banks are checked by the unit testbenches.
+- Most top-level directed tests run at BW_CFG_MIN. BW_CFG_DEFAULT and
+  BW_CFG_MAX run the random top-level tests.
+- The version-isolation proof leaves out scrub write-backs, which rewrite the
+  word they read and are cancelled by a later software write.
+- `make test` takes longer than ten minutes, mostly to build the top-level
+  testbench in three builds.
+- Coverage collection is not set up.
+- At BW_CFG_MAX two versions of a random 4,096-rule ACL do not fit: the
+  testbench compiler needed 8,466 and 10,133 leaf rows against 8,192, and on
+  some rule sets it runs out of the eight levels. The test
+  acl_unit_rules4096 therefore loads one version. Rules with a wildcard
+  destination are replicated into every destination region, which drives
+  the replication factor to about 10 at 4,096 rules.
+- The ACL root pointer is corrected and drives the level-0 node address in
+  the same cycle. This is the one place in the walk where a corrected word
+  feeds an address without a register between them.
