@@ -608,6 +608,7 @@ module tb_em;
   localparam int MAX_KICKS = 32;
 
   int kicked_to_stash[2];
+  int stash_reads[2];
 
   typedef struct {
     int src;
@@ -877,6 +878,20 @@ module tb_em;
         lookup_key(t, known[t][known[t].size()-1]);
       end
     end
+
+    // stash read-back and errors
+    for (int t = 0; t < 2; t++) begin
+      for (int s = 0; s < STASH; s++) begin
+        if (plan_stash[t][s].e.live == 2'b00) continue;
+        stash_reads[t]++;
+        table_op(MOP_READ, t, STASH_SRC, s, 0, '0);
+        inject(t, STASH_SRC, s, 0, 1'b0);
+        repeat (2) lookup_key(t, plan_stash[t][s]);
+        table_op(MOP_READ, t, STASH_SRC, s, 0, '0);
+        table_op(MOP_WRITE, t, STASH_SRC, s, 0, plan_stash[t][s].e);
+        lookup_key(t, plan_stash[t][s]);
+      end
+    end
   endfunction
 
   // ===========================================================================
@@ -903,6 +918,7 @@ module tb_em;
     hits            = '{0, 0};
     dbe_seen        = 0;
     kicked_to_stash = '{0, 0};
+    stash_reads     = '{0, 0};
     traffic         = 1'b0;
     foreach (dev_tab[t, c, b, w]) begin
       dev_tab[t][c][b][w]  = '0;
@@ -971,7 +987,8 @@ module tb_em;
     $display("tb_em: %0d lookups, %0d host hits, %0d flow hits, %0d with dbe, %0d errors", lookups, hits[HOST],
              hits[FLOW], dbe_seen, errors);
     $display("tb_em: stash placements tried, host %0d, flow %0d", kicked_to_stash[HOST], kicked_to_stash[FLOW]);
-    if (hits[HOST] == 0 || hits[FLOW] == 0 || dbe_seen == 0 || kicked_to_stash[HOST] == 0 || kicked_to_stash[FLOW] == 0) begin
+    if (hits[HOST] == 0 || hits[FLOW] == 0 || dbe_seen == 0 || kicked_to_stash[HOST] == 0 || kicked_to_stash[FLOW] == 0 ||
+        stash_reads[HOST] == 0 || stash_reads[FLOW] == 0) begin
       fail("stimulus too weak");
     end
     if (errors == 0) $display("TEST PASSED");

@@ -280,7 +280,12 @@ module tb_tbl_bank;
     init.active = 1'b1;
     init.row    = '0;
     @(negedge clk);
+
+    // quiet return around release
+    if (rd_ret.valid !== 1'b0) fail("read return while reset is asserted");
     rst_n = 1'b1;
+    #1;
+    if (rd_ret.valid !== 1'b0) fail("read return in the cycle of the reset release");
     for (row = 0; row < TILE_DEPTH; row++) begin
       init.row = 8'(row);
       @(negedge clk);

@@ -157,6 +157,20 @@ module tb_update;
     $error("cycle %0d: %s", cycle, text);
   endtask
 
+  // Quiet outputs in reset
+  // No slot request, operation or scrub return while reset is asserted, nor
+  // in the cycle of its release
+  logic last_rst_n = 1'b0;
+
+  always @(negedge clk) begin
+    if (!rst_n || !last_rst_n) begin
+      if (mslot_req !== 1'b0) fail("slot request in reset or in the cycle of its release");
+      if (scrub_ret.valid !== 1'b0) fail("scrub return in reset or in the cycle of its release");
+      if (mop.valid !== 1'b0) fail("operation in reset or in the cycle of its release");
+    end
+    last_rst_n = rst_n;
+  end
+
   // ===========================================================================
   // Reference tables
   // ===========================================================================
