@@ -94,6 +94,11 @@ module tb_acl;
   logic [BANKS-1:0] mask_next;
   bit [BANKS-1:0] seen_sbe;
   bit [BANKS-1:0] seen_dbe;
+  int             event_addr[int];
+
+  // operations and slots for the banks of other units
+  bw_mop_t          foreign_ops[$];
+  logic [BANKS-1:0] foreign_mask;
 
   // rule list of each root row, and rows whose leaves are checked slot by slot
   bw_acl_rule_t   row_rules[int][$];
@@ -222,6 +227,20 @@ module tb_acl;
   hdr_req_t req_q[$];
   bit       running;
 
+  // an event names the lowest erring bank of its cycle and that bank's address
+  function automatic void note_event(bw_ecc_evt_t e, string unit);
+    logic [BANKS-1:0] erring;
+    int               lowest;
+    erring = e.sbe | e.dbe;
+    if (erring == '0) return;
+    lowest = -1;
+    for (int b = BANKS - 1; b >= 0; b--) if (erring[b]) lowest = b;
+    if (int'(e.bank) != lowest) begin
+      fail($sformatf("%s event names bank %0d, lowest erring bank %0d", unit, e.bank, lowest));
+    end
+    event_addr[lowest] = int'(e.addr);
+  endfunction
+
   function automatic void check_outputs();
     bw_slot_t    want_slot;
     bw_acl_out_t want_acl;
@@ -234,6 +253,8 @@ module tb_acl;
     if (walk_ret.valid || bucket_ret.valid) fail("read return without a read");
     seen_sbe |= walk_evt.sbe | bucket_evt.sbe;
     seen_dbe |= walk_evt.dbe | bucket_evt.dbe;
+    note_event(walk_evt, "walk");
+    note_event(bucket_evt, "bucket");
   endfunction
 
   // One cycle. A queued header is sent when the cycle is not taken by a
@@ -264,7 +285,8 @@ module tb_acl;
       lookups++;
       if (exp_acl[cycle+LATENCY].hit) hits++;
     end
-    mask_next = '0;
+    mask_next    = foreign_mask;
+    foreign_mask = '0;
 
     // the root write waits for every earlier operation
     if ((req_q.size() == 0 || !s.maint) && graph.ops.size() > 0) begin
@@ -285,6 +307,8 @@ module tb_acl;
         end
       end
     end
+
+    if (!m.valid && foreign_ops.size() > 0) m = foreign_ops.pop_front();
 
     for (int b = 0; b < BANKS; b++) begin
       if (walk_done[b] || bucket_done[b]) pending[b]--;
@@ -448,12 +472,18 @@ module tb_acl;
     idle(LATENCY + 2);
     seen_sbe = '0;
     seen_dbe = '0;
+    event_addr.delete();
     flip(target, count);
     send(version, table_id, 1'b1, k);
     for (int i = 1; i < keys; i++) send(version, table_id, 1'b1, traffic_key(rules));
     idle(LATENCY + 4);
     if (count == 1 && !seen_sbe[target.bank]) fail($sformatf("no sbe event from bank %0d", target.bank));
     if (count == 2 && !seen_dbe[target.bank]) fail($sformatf("no dbe event from bank %0d", target.bank));
+    if (!event_addr.exists(target.bank)) fail($sformatf("no event names bank %0d", target.bank));
+    else if (event_addr[target.bank] != target.row) begin
+      fail($sformatf("event of bank %0d names row %0d, expected %0d", target.bank,
+                     event_addr[target.bank], target.row));
+    end
     unflip(target);
     $display("tb_acl: %0d-bit error in %s word bank %0d row %0d checked", count, kind, target.bank,
              target.row);
@@ -707,6 +737,43 @@ module tb_acl;
     inject(table_id, "hash", 1, 3);
   endtask
 
+  // Writes and reads for the ECMP banks, past the FIFO depth, and slots
+  // naming those banks. The ACL units own none of them, so they must stay
+  // quiet: no done, no read return.
+  task automatic foreign_banks();
+    logic [BANKS-1:0] banks;
+    load();
+
+    // slots without operations
+    banks = '0;
+    for (int stage = 0; stage < ECMP_STAGES; stage++) banks[bk_ecmp(stage)] = 1'b1;
+    foreign_mask = banks;
+    repeat (2) @(negedge clk);
+
+    // operations past the fifo depth
+    for (int stage = 0; stage < ECMP_STAGES; stage++) begin
+      for (int i = 0; i < MOP_FIFO_DEPTH + 2; i++) begin
+        bw_mop_t m;
+        m       = '0;
+        m.valid = 1'b1;
+        m.kind  = (i == 1) ? MOP_READ : MOP_WRITE;
+        m.bank  = bk_ecmp(stage);
+        m.addr  = ADDR_W'(i);
+        m.data  = WORD_W'({4{rng.next64()}});
+        foreign_ops.push_back(m);
+      end
+    end
+    while (foreign_ops.size() > 0) @(negedge clk);
+
+    // their slots
+    for (int i = 0; i < MOP_FIFO_DEPTH + 2; i++) begin
+      foreign_mask = banks;
+      repeat (2) @(negedge clk);
+    end
+    idle(LATENCY + 4);
+    $display("tb_acl: operations for banks of other units ignored");
+  endtask
+
   // ===========================================================================
   // Main sequence
   // ===========================================================================
@@ -738,6 +805,7 @@ module tb_acl;
     lookups  = 0;
     hits     = 0;
     mask_next = '0;
+    foreign_mask = '0;
     foreach (pending[b]) pending[b] = 0;
 
     repeat (4) @(negedge clk);
@@ -749,6 +817,7 @@ module tb_acl;
     end
     init = '0;
     running = 1'b1;
+    foreign_banks();
 
     if (mode == "directed") begin
       deep_graph(1);
