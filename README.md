@@ -80,6 +80,8 @@ runs, in this order:
 make lint    # Verilator -Wall and slang on the three shipped builds
 make elab    # Yosys structural checks on the whole design
 make test    # unit and top-level tests, closing with "N passed, N failed"
+make formal  # SymbiYosys proofs of result order and version isolation
+make mutants # the deliberate test bugs of dv/mutants/mutants.tsv, each on a copy
 ```
 
 `make model` runs the Murphi models of the update protocol (outside CI).
@@ -101,6 +103,7 @@ figures come from the BW_CFG_MIN build unless the test says otherwise.
 | LPM capacity at BW_CFG_MAX, 32,768 IPv4 and 8,192 IPv6 prefixes | fits | fits, fullest node bank 50 percent | `make test` (lpm_sizing_max) |
 | Result order and version isolation | proved | proved at small sizes, unbounded | `make formal` |
 | Update protocol models | no error | no error, each hazard found with its fix removed | `make model` |
+| Mutants, 30 one-line faults across the units | every one killed, at most two waived | 28 killed, 2 waived as equivalent | `make mutants` |
 
 ## Known issues
 
