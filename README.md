@@ -74,18 +74,18 @@ Numbers are pipeline cycles. The latency from header acceptance to result is
 ## Building and testing
 
 The test command used by CI is `bash .ci/run`. It installs its packages and
-runs, in this order:
+runs, in this order, and closes with one "N passed, N failed" line in which
+each of lint, elab, formal and mutants counts as one check:
 
 ```
-make lint    # Verilator -Wall and slang on the three shipped builds
+make lint    # Verilator -Wall, slang and the Verible format on the three builds
 make elab    # Yosys structural checks on the whole design
-make test    # unit and top-level tests, closing with "N passed, N failed"
 make formal  # SymbiYosys proofs of result order and version isolation
+make test    # unit and top-level tests, closing with "N passed, N failed"
 make mutants # the deliberate test bugs of dv/mutants/mutants.tsv, each on a copy
 ```
 
 `make model` runs the Murphi models of the update protocol (outside CI).
-`make synth` and `make pnr` run the implementation flow (outside CI).
 
 The builds are selected with `+define+BW_CONFIG=BW_CFG_MIN`,
 `BW_CFG_DEFAULT` (the default) or `BW_CFG_MAX`.
