@@ -21,7 +21,7 @@ versions, epoch commit and drain. Every table word carries SECDED.
     |              |          |  epoch, slots                 |
     +------------+-+----------+                               |
     |            |            |                               |
-  [lpm] 34     [em]       [acl_walk] 32                       |
+  [lpm] 34     [em]       [acl_walk] 34                       |
     |            |            |                               |
  [route_sel] 1 --+        [acl_bucket] 6                      |
     |                         |                               |
