@@ -128,8 +128,9 @@ figures come from the BW_CFG_MIN build unless the test says otherwise.
   BW_CFG_MAX run the random top-level tests.
 - The version-isolation proof leaves out scrub write-backs, which rewrite the
   word they read and are cancelled by a later software write.
-- `make test` takes longer than ten minutes, mostly to build the top-level
-  testbench in three builds.
+- A full `.ci/run` took about 13 minutes on an idle 8-core machine, beyond
+  the ten-minute aim. Most of it is spent building the top-level testbench
+  in three builds and the mutant copies.
 - Coverage collection is not set up.
 - At BW_CFG_MAX two versions of a random 4,096-rule ACL do not fit: the
   testbench compiler needed 8,466 and 10,133 leaf rows against 8,192, and on
