@@ -34,6 +34,8 @@ package bw_top_tests_pkg;
   typedef class bw_test_reset_alone;
   typedef class bw_test_reset_mid;
   typedef class bw_test_reset_first;
+  typedef class bw_test_em_move;
+  typedef class bw_test_scrub_race;
 
   // ===========================================================================
   // Base test
@@ -76,6 +78,8 @@ package bw_top_tests_pkg;
         "reset_alone":       begin bw_test_reset_alone t = new(name, env); test = t; end
         "reset_mid_traffic": begin bw_test_reset_mid   t = new(name, env); test = t; end
         "reset_first_cycle": begin bw_test_reset_first t = new(name, env); test = t; end
+        "em_move":           begin bw_test_em_move     t = new(name, env); test = t; end
+        "scrub_race":        begin bw_test_scrub_race  t = new(name, env); test = t; end
         default:             test = null;
       endcase
       return test;
@@ -1221,6 +1225,370 @@ package bw_top_tests_pkg;
       env.load(t);
       traffic.t = t;
       traffic_run(100);
+    endtask
+  endclass
+
+  // ===========================================================================
+  // EM relocation and scrub races
+  // ===========================================================================
+
+  // EM slot helpers
+  function automatic bit [WORD_W-1:0] em_key_bits(bit is_flow, bit [WORD_W-1:0] word);
+    bw_em_host_t h;
+    bw_em_flow_t f;
+    if (is_flow) begin
+      f = bw_em_flow_t'(word[$bits(bw_em_flow_t)-1:0]);
+      f.live = '0;
+      f.route = '0;
+      return WORD_W'(f);
+    end
+    h = bw_em_host_t'(word[$bits(bw_em_host_t)-1:0]);
+    h.live = '0;
+    h.route = '0;
+    return WORD_W'(h);
+  endfunction
+
+  // slot holding an entry
+  function automatic void em_find(bw_builder builder, bit is_flow, bit [WORD_W-1:0] entry,
+                                  output int bank, output int row);
+    int banks[3];
+    banks[0] = is_flow ? BK_EM_F0 : BK_EM_H0;
+    banks[1] = is_flow ? BK_EM_F1 : BK_EM_H1;
+    banks[2] = is_flow ? BK_EM_FSTASH : BK_EM_HSTASH;
+    bank = -1;
+    row = -1;
+    foreach (banks[k]) begin
+      for (int a = 0; a < bank_rows(banks[k]); a++) begin
+        if (builder.stored(banks[k], a) == 0) continue;
+        if (em_key_bits(is_flow, builder.stored(banks[k], a)) == em_key_bits(is_flow, entry)) begin
+          bank = banks[k];
+          row = a;
+          return;
+        end
+      end
+    end
+  endfunction
+
+  class bw_test_em_move extends bw_top_test;
+    bw_tables t;
+    int       touched_banks[$];
+    int       touched_rows[$];
+
+    function new(string name, bw_env env);
+      super.new(name, env);
+    endfunction
+
+    // bucket of one choice
+    function int bucket(bit is_flow, int choice, bit [WORD_W-1:0] word);
+      bit [31:0] poly;
+      int        buckets;
+      poly = choice == 0 ? CRC_POLY_H0 : CRC_POLY_H1;
+      buckets = is_flow ? (1 << BW_CFG_BUILD.em_flow_aw) : (1 << BW_CFG_BUILD.em_host_aw);
+      if (is_flow)
+        return int'(bw_builder::flow_crc(poly, bw_em_flow_t'(word[$bits(bw_em_flow_t)-1:0]))) &
+               (buckets - 1);
+      return int'(bw_builder::host_crc(poly, bw_em_host_t'(word[$bits(bw_em_host_t)-1:0]))) &
+             (buckets - 1);
+    endfunction
+
+    // free slot in the other choice or the stash
+    function void destination(bit is_flow, int bank, int row, bit to_stash, output int dst_bank,
+                              output int dst_row);
+      bit [WORD_W-1:0] word;
+      int              choice;
+      int              other;
+      int              first;
+      word = env.builder.stored(bank, row);
+      choice = (bank == BK_EM_H0 || bank == BK_EM_F0) ? 0 : 1;
+      other = choice == 0 ? (is_flow ? BK_EM_F1 : BK_EM_H1) : (is_flow ? BK_EM_F0 : BK_EM_H0);
+      dst_bank = -1;
+      dst_row = -1;
+      if (!to_stash) begin
+        first = bucket(is_flow, 1 - choice, word) * EM_WAYS;
+        for (int w = 0; w < EM_WAYS; w++) begin
+          if (env.builder.stored(other, first + w) == 0) begin
+            dst_bank = other;
+            dst_row = first + w;
+            return;
+          end
+        end
+      end
+      other = is_flow ? BK_EM_FSTASH : BK_EM_HSTASH;
+      for (int s = 0; s < bank_rows(other); s++) begin
+        if (other == bank && s == row) continue;
+        if (env.builder.stored(other, s) == 0) begin
+          dst_bank = other;
+          dst_row = s;
+          return;
+        end
+      end
+    endfunction
+
+    // The builder image follows each move, because check_rows and the free-slot search
+    // read it.
+    function void move(int bank, int row, int dst_bank, int dst_row);
+      bw_cmd       cmd;
+      bw_cmd_hdr_t head;
+      head = '0;
+      head.opcode = OP_MOVE;
+      head.bank = BANK_W'(bank);
+      head.addr = ADDR_W'(row);
+      head.bank2 = BANK_W'(dst_bank);
+      head.addr2 = ADDR_W'(dst_row);
+      cmd = new();
+      cmd.opcode = OP_MOVE;
+      cmd.bank = bank;
+      cmd.addr = row;
+      cmd.words.push_back(128'(head));
+      env.axi.cmds.push_back(cmd);
+      env.builder.shadow[bw_builder::key(dst_bank, dst_row)] = env.builder.stored(bank, row);
+      env.builder.shadow[bw_builder::key(bank, row)] = '0;
+      touched_banks.push_back(bank);
+      touched_rows.push_back(row);
+      touched_banks.push_back(dst_bank);
+      touched_rows.push_back(dst_row);
+      $display("em_move: bank %0d row %0d to bank %0d row %0d at cycle %0d", bank, row, dst_bank,
+               dst_row, env.vif.cycle);
+    endfunction
+
+    task relocate(bit is_flow, bit [WORD_W-1:0] entry, bit to_stash);
+      int bank;
+      int row;
+      int dst_bank;
+      int dst_row;
+      int banks[$];
+      int rows[$];
+      em_find(env.builder, is_flow, entry, bank, row);
+      if (bank < 0) begin
+        env.readback_errors++;
+        $display("ERROR: em_move: entry %h not found in the builder image", entry);
+        return;
+      end
+      destination(is_flow, bank, row, to_stash, dst_bank, dst_row);
+      if (dst_bank < 0) begin
+        env.readback_errors++;
+        $display("ERROR: em_move: no free slot for bank %0d row %0d", bank, row);
+        return;
+      end
+
+      // out, read back, and back again
+      move(bank, row, dst_bank, dst_row);
+      env.wait_cycles(env.rng.range(20, 120));
+      banks = '{bank, dst_bank};
+      rows = '{row, dst_row};
+      env.check_rows(banks, rows);
+      move(dst_bank, dst_row, bank, row);
+      env.wait_cycles(env.rng.range(20, 120));
+    endtask
+
+    virtual task body();
+      bw_em_host_t h;
+      bw_em_flow_t f;
+      bw_hdr_spec  specs[$];
+      bit [31:0]   data;
+      bit [1:0]    resp;
+
+      // tables
+      t = new();
+      for (int p = 0; p < 64; p++) begin
+        t.profile[p].vrf = 3;
+        t.profile[p].def_action = ACT_PERMIT;
+      end
+      t.vrf_word[3].v4_default.valid = 1'b1;
+      t.vrf_word[3].v4_default.id = 16'd44;
+      t.vrf_word[3].v6_default.valid = 1'b1;
+      t.vrf_word[3].v6_default.id = 16'd66;
+      for (int i = 0; i < 8; i++) begin
+        h = '0;
+        h.vrf = 3;
+        h.ipv6 = i % 3 == 2;
+        h.dst = tgen.random_addr(h.ipv6);
+        h.route.valid = 1'b1;
+        h.route.id = NH_W'(100 + i);
+        t.hosts.push_back(h);
+      end
+
+      // flow override on host 0
+      f = tgen.random_flow();
+      f.vrf = 3;
+      f.ipv6 = t.hosts[0].ipv6;
+      f.dst = t.hosts[0].dst;
+      f.src = tgen.random_addr(f.ipv6);
+      f.route.valid = 1'b1;
+      f.route.is_group = 1'b0;
+      f.route.id = 16'd500;
+      t.flows.push_back(f);
+      env.load(t);
+
+      // headers for every key
+      foreach (t.hosts[i])
+        specs.push_back(plain(i, t.hosts[i].ipv6, tgen.random_addr(t.hosts[i].ipv6),
+                              t.hosts[i].dst, 17, 1000 + i, 2000 + i));
+      specs.push_back(plain(9, f.ipv6, f.src, f.dst, f.proto, f.sport, f.dport));
+      env.hdr.gap_pct = 0;
+      env.mon.stall_pct = 0;
+      for (int i = 0; i < 12000; i++) env.offer(specs[i % specs.size()]);
+
+      // moves under traffic
+      env.wait_cycles(100);
+      foreach (t.hosts[i]) relocate(1'b0, WORD_W'(t.hosts[i]), i % 2 == 1);
+      relocate(1'b1, WORD_W'(f), 1'b0);
+      relocate(1'b1, WORD_W'(f), 1'b1);
+      env.axi.wait_idle();
+      if (env.hdr.queue.size() == 0) begin
+        env.readback_errors++;
+        $display("ERROR: em_move: the header stream ended before the last move");
+      end
+      env.drain_results();
+
+      // slot read-back
+      env.check_rows(touched_banks, touched_rows);
+      for (int i = 0; i < 200; i++) env.offer(specs[i % specs.size()]);
+      env.drain_results();
+
+      // no move dropped
+      env.axil.read(12'h030, data, resp);
+      if (resp != 2'b00 || data[31:8] != 0) begin
+        env.readback_errors++;
+        $display("ERROR: CMD_ERR reads %h (response %0d) after the moves", data, resp);
+      end
+    endtask
+  endclass
+
+  class bw_test_scrub_race extends bw_top_test;
+    function new(string name, bw_env env);
+      super.new(name, env);
+    endfunction
+
+    task reg_write(bit [11:0] addr, bit [31:0] data);
+      bit [1:0] resp;
+      env.axil.write(addr, data, resp);
+      if (resp != 2'b00) begin
+        env.readback_errors++;
+        $display("ERROR: register write %h answered %0d", addr, resp);
+      end
+    endtask
+
+    task reg_read(bit [11:0] addr, output bit [31:0] data);
+      bit [1:0] resp;
+      env.axil.read(addr, data, resp);
+      if (resp != 2'b00) begin
+        env.readback_errors++;
+        $display("ERROR: register read %h answered %0d", addr, resp);
+      end
+    endtask
+
+    task lookups(bw_em_host_t h, int count);
+      for (int i = 0; i < count; i++)
+        env.offer(plain(i, h.ipv6, tgen.random_addr(h.ipv6), h.dst, 17, 1000 + i, 53));
+      env.drain_results();
+    endtask
+
+    virtual task body();
+      bw_tables    t;
+      bw_em_host_t h;
+      int          bank;
+      int          row;
+      int          marker_bank;
+      int          marker_row;
+      bit [31:0]   data;
+      bit          logged;
+      int          polls;
+      int          banks[$];
+      int          rows[$];
+      bit [WORD_W-1:0] word;
+
+      // tables
+      t = new();
+      for (int p = 0; p < 64; p++) begin
+        t.profile[p].vrf = 3;
+        t.profile[p].def_action = ACT_PERMIT;
+      end
+      t.vrf_word[3].v4_default.valid = 1'b1;
+      t.vrf_word[3].v4_default.id = 16'd44;
+      t.vrf_word[3].v6_default.valid = 1'b1;
+      t.vrf_word[3].v6_default.id = 16'd66;
+      for (int i = 0; i < 4; i++) begin
+        h = '0;
+        h.vrf = 3;
+        h.ipv6 = i % 2;
+        h.dst = tgen.random_addr(h.ipv6);
+        h.route.valid = 1'b1;
+        h.route.id = NH_W'(300 + i);
+        t.hosts.push_back(h);
+      end
+      env.load(t);
+      em_find(env.builder, 1'b0, WORD_W'(t.hosts[0]), bank, row);
+      if (bank < 0) $fatal(1, "scrub_race: host 0 not found in the builder image");
+
+      // The scrubber walks in bank order, so a corrected write-back of an empty word in
+      // the next bank marks the moment it has passed the target word.
+      marker_bank = BK_EM_H1;
+      marker_row = bank_rows(marker_bank) - 1;
+      while (env.builder.stored(marker_bank, marker_row) != 0) marker_row--;
+      $display("scrub_race: target bank %0d row %0d, marker bank %0d row %0d", bank, row,
+               marker_bank, marker_row);
+
+      // scrubber on, single-bit flip
+      reg_write(12'h020, 32'h3);
+      env.flip(bank, row, 1);
+      lookups(t.hosts[0], 20);
+
+      // rewrite before the write-back
+      word = env.builder.stored(bank, row);
+      h = bw_em_host_t'(word[$bits(bw_em_host_t)-1:0]);
+      h.route.id = 16'd777;
+      env.builder.write(bank, row, WORD_W'(h));
+      env.send_commands();
+      banks = '{bank};
+      rows = '{row};
+      env.check_rows(banks, rows);
+      env.sb.corrupt.delete(bw_builder::key(bank, row));
+      t.hosts[0].route.id = 16'd777;
+      lookups(t.hosts[0], 20);
+
+      // wait for the marker
+      env.flip(marker_bank, marker_row, 1);
+      data = '0;
+      polls = 0;
+      while (!data[5]) begin
+        env.wait_cycles(2000);
+        reg_read(12'h040, data);
+        polls++;
+        if (polls > 1400) $fatal(1, "scrub_race: the scrubber never reached the marker word");
+      end
+      reg_read(12'h214, data);
+      $display("scrub_race: marker fixed at cycle %0d, %0d scrub passes", env.vif.cycle, data);
+
+      // new content survives
+      banks = '{bank, marker_bank};
+      rows = '{row, marker_row};
+      env.check_rows(banks, rows);
+      lookups(t.hosts[0], 20);
+
+      // error counts and log
+      reg_write(12'h20C, 32'(bank));
+      env.wait_cycles(4);
+      reg_read(12'h210, data);
+      $display("scrub_race: bank %0d counts sbe %0d dbe %0d", bank, data[15:0], data[31:16]);
+      if (data[15:0] == 0 || data[31:16] != 0) begin
+        env.readback_errors++;
+        $display("ERROR: bank %0d counts sbe %0d dbe %0d, expected sbe above 0 and no dbe", bank,
+                 data[15:0], data[31:16]);
+      end
+      logged = 0;
+      for (int i = 0; i < 16; i++) begin
+        reg_read(12'h200, data);
+        if (!data[0]) break;
+        $display("scrub_race: log entry dbe %0d bank %0d addr %0d", data[1], data[7:2],
+                 data[27:8]);
+        if (!data[1] && int'(data[7:2]) == bank && int'(data[27:8]) == row) logged = 1;
+        reg_write(12'h208, 32'h1);
+      end
+      if (!logged) begin
+        env.readback_errors++;
+        $display("ERROR: no correctable log entry for bank %0d row %0d", bank, row);
+      end
     endtask
   endclass
 

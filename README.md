@@ -117,9 +117,15 @@ figures come from the BW_CFG_MIN build unless the test says otherwise.
   correction and the VRF address) and the ECMP score adds.
 - The ASAP7 macro mapping of the RAM wrappers (`BW_MACROS`) has only been read
   by Yosys with blackbox macros, never simulated.
-- EM moves (OP_MOVE) and the scrubber are tested in the update and ECC unit
-  testbenches only. No top-level test relocates a cuckoo entry while it is
-  looked up, or races a scrub write-back against a software write.
+- top_em_move relocates host and flow entries to the other choice and the
+  stash and back while they are looked up every cycle. top_scrub_race
+  (software rewrite of a flipped EM entry with the scrubber on) fails and is
+  listed in dv/known_failures.list, not yet triaged: 20 lookups of an EM H0
+  entry flipped through the backdoor at row {bucket, way} left the bank's
+  correctable count at 0 with no log entry, and the scrubber did not reach
+  the marker word in EM H1 within 2.8 million cycles (a marker in the VRF
+  bank is fixed within 10,000 cycles). It does not yet race the write-back
+  cycle by cycle: the rewrite lands before the scrubber reaches the word.
 - The EM unit tests fill the tables to 60 percent of their slots. A load to
   the rated capacity at the full and minimum builds is not yet run.
 - The top-level ECC model covers profile, VRF and trie words. Flips in other
