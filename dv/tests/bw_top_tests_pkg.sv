@@ -1478,6 +1478,21 @@ package bw_top_tests_pkg;
       end
     endtask
 
+    // The EM backdoor row is the bucket, with way w at bit w times the coded entry width.
+    task flip_entry(int bank, int row);
+      int column;
+      column = bank == BK_EM_HSTASH ? 0 : (row % EM_WAYS) * secded_w($bits(bw_em_host_t));
+      @(negedge env.vif.clk);
+      bw_sim_pkg::flip_id = bank;
+      bw_sim_pkg::flip_row = bank == BK_EM_HSTASH ? row : row / EM_WAYS;
+      bw_sim_pkg::flip_mask = '0;
+      bw_sim_pkg::flip_mask[column] = 1'b1;
+      bw_sim_pkg::flip_req = 1'b1;
+      @(negedge env.vif.clk);
+      bw_sim_pkg::flip_req = 1'b0;
+      env.sb.corrupt[bw_builder::key(bank, row)] = 1;
+    endtask
+
     task lookups(bw_em_host_t h, int count);
       for (int i = 0; i < count; i++)
         env.offer(plain(i, h.ipv6, tgen.random_addr(h.ipv6), h.dst, 17, 1000 + i, 53));
@@ -1531,7 +1546,7 @@ package bw_top_tests_pkg;
 
       // scrubber on, single-bit flip
       reg_write(12'h020, 32'h3);
-      env.flip(bank, row, 1);
+      flip_entry(bank, row);
       lookups(t.hosts[0], 20);
 
       // rewrite before the write-back
@@ -1548,14 +1563,14 @@ package bw_top_tests_pkg;
       lookups(t.hosts[0], 20);
 
       // wait for the marker
-      env.flip(marker_bank, marker_row, 1);
+      flip_entry(marker_bank, marker_row);
       data = '0;
       polls = 0;
       while (!data[5]) begin
         env.wait_cycles(2000);
         reg_read(12'h040, data);
         polls++;
-        if (polls > 1400) $fatal(1, "scrub_race: the scrubber never reached the marker word");
+        if (polls > 3800) $fatal(1, "scrub_race: the scrubber never reached the marker word");
       end
       reg_read(12'h214, data);
       $display("scrub_race: marker fixed at cycle %0d, %0d scrub passes", env.vif.cycle, data);

@@ -118,14 +118,12 @@ figures come from the BW_CFG_MIN build unless the test says otherwise.
 - The ASAP7 macro mapping of the RAM wrappers (`BW_MACROS`) has only been read
   by Yosys with blackbox macros, never simulated.
 - top_em_move relocates host and flow entries to the other choice and the
-  stash and back while they are looked up every cycle. top_scrub_race
-  (software rewrite of a flipped EM entry with the scrubber on) fails and is
-  listed in dv/known_failures.list, not yet triaged: 20 lookups of an EM H0
-  entry flipped through the backdoor at row {bucket, way} left the bank's
-  correctable count at 0 with no log entry, and the scrubber did not reach
-  the marker word in EM H1 within 2.8 million cycles (a marker in the VRF
-  bank is fixed within 10,000 cycles). It does not yet race the write-back
-  cycle by cycle: the rewrite lands before the scrubber reaches the word.
+  stash and back while they are looked up every cycle. top_scrub_race passes
+  when run alone (275 s, seed 82) but stays in dv/known_failures.list
+  because it is close to the runner's 300 s limit: the scrubber reaches the
+  marker word in EM H1 only after 6.4 million cycles. It does not race the
+  write-back cycle by cycle, because the software rewrite lands before the
+  scrubber reaches the word.
 - The EM unit tests fill the tables to 60 percent of their slots. A load to
   the rated capacity at the full and minimum builds is not yet run.
 - The top-level ECC model covers profile, VRF and trie words. Flips in other
