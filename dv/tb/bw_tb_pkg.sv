@@ -21,6 +21,7 @@ package bw_tb_pkg;
   `include "bw_tb_hdr.svh"
   `include "bw_tb_model.svh"
   `include "bw_tb_build.svh"
+  `include "bw_tb_place.svh"
   `include "bw_tb_stim.svh"
   `include "bw_tb_env.svh"
 
