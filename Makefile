@@ -9,7 +9,7 @@ BUILD      := build
 PYTHON     ?= python3
 export TMPDIR ?= /tmp
 
-.PHONY: all setup lint lint-verilator lint-slang lint-format test elab formal mutants model corpus clean
+.PHONY: all setup lint lint-verilator lint-slang lint-format test elab formal mutants model corpus capacity clean
 
 all: lint test elab
 
@@ -75,6 +75,9 @@ mutants:
 
 model:
 	bash dv/model/run_models.sh
+
+capacity:
+	$(PYTHON) dv/run_tests.py --list dv/capacity.list --jobs 2 --timeout 3600
 
 clean:
 	rm -rf $(BUILD)

@@ -36,6 +36,8 @@ package bw_top_tests_pkg;
   typedef class bw_test_reset_first;
   typedef class bw_test_em_move;
   typedef class bw_test_scrub_race;
+  typedef class bw_test_em_capacity;
+  typedef class bw_test_lpm_full;
 
   // ===========================================================================
   // Base test
@@ -80,6 +82,8 @@ package bw_top_tests_pkg;
         "reset_first_cycle": begin bw_test_reset_first t = new(name, env); test = t; end
         "em_move":           begin bw_test_em_move     t = new(name, env); test = t; end
         "scrub_race":        begin bw_test_scrub_race  t = new(name, env); test = t; end
+        "em_capacity":       begin bw_test_em_capacity t = new(name, env); test = t; end
+        "lpm_full":          begin bw_test_lpm_full    t = new(name, env); test = t; end
         default:             test = null;
       endcase
       return test;
@@ -1603,6 +1607,512 @@ package bw_top_tests_pkg;
       if (!logged) begin
         env.readback_errors++;
         $display("ERROR: no correctable log entry for bank %0d row %0d", bank, row);
+      end
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Capacity
+  // ===========================================================================
+
+  // next version of the tables, built by the builder without its EM part
+  task automatic commit_placed(bw_env env, bw_tables full, output int epoch);
+    bw_tables bare;
+    bare = full.copy();
+    bare.hosts.delete();
+    bare.flows.delete();
+    epoch = env.builder.build(bare);
+    env.sb.versions[epoch] = full;
+    if (env.builder.build_fail != 0) $fatal(1, "table builder failed on epoch %0d", epoch);
+    env.builder.drain_probe();
+    env.send_commands();
+    env.commit_started = longint'(env.vif.cycle);
+  endtask
+
+  class bw_test_em_capacity extends bw_top_test;
+    bw_tables    t;
+    bw_em_placer placer[2];
+    int          vrf_list[4];
+    bit          loading;
+    int          lookup_pct;
+
+    function new(string name, bw_env env);
+      super.new(name, env);
+      vrf_list = '{3, 17, 100, 250};
+    endfunction
+
+    function int port_of(int vrf);
+      foreach (vrf_list[i]) if (vrf_list[i] == vrf) return i + 4 * env.rng.range(0, 15);
+      return 0;
+    endfunction
+
+    function bw_route_t next_hop();
+      bw_route_t route;
+      route = '0;
+      route.valid = 1'b1;
+      route.id = NH_W'(env.rng.range(1, 65535));
+      return route;
+    endfunction
+
+    function bit [15:0] any_port();
+      bit [15:0] value;
+      value = 16'(env.rng.range(1, 65535));
+      if (value == 16'd4789) value = 16'd4790;
+      return value;
+    endfunction
+
+    // a key that neither table holds yet, visible only in the next version
+    function bit [WORD_W-1:0] new_key(bit is_flow, bit nv);
+      bw_em_host_t h;
+      bw_em_flow_t f;
+      int          id;
+      do begin
+        if (is_flow) begin
+          f = '0;
+          f.vrf = VRF_W'(vrf_list[env.rng.range(0, 3)]);
+          f.ipv6 = env.rng.chance(40);
+          f.src = tgen.random_addr(f.ipv6);
+          f.dst = tgen.random_addr(f.ipv6);
+          // some flows override a host route
+          if (placer[0].entry_count() != 0 && env.rng.chance(20)) begin
+            id = env.rng.range(0, placer[0].entry_count() - 1);
+            h = bw_em_host_t'(placer[0].words[id][$bits(bw_em_host_t)-1:0]);
+            f.vrf = h.vrf;
+            f.ipv6 = h.ipv6;
+            f.dst = h.dst;
+          end
+          f.sport = any_port();
+          f.dport = any_port();
+          f.proto = env.rng.chance(50) ? 8'd6 : 8'd17;
+          f.route = next_hop();
+          f.live = '0;
+          f.live[nv] = 1'b1;
+        end else begin
+          h = '0;
+          h.vrf = VRF_W'(vrf_list[env.rng.range(0, 3)]);
+          h.ipv6 = env.rng.chance(40);
+          h.dst = tgen.random_addr(h.ipv6);
+          h.route = next_hop();
+          h.live = '0;
+          h.live[nv] = 1'b1;
+        end
+      end while (placer[is_flow].known(is_flow ? WORD_W'(f) : WORD_W'(h)));
+      return is_flow ? WORD_W'(f) : WORD_W'(h);
+    endfunction
+
+    // header for a stored key, a near miss or an absent key
+    function bw_hdr_spec lookup(int id, bit is_flow, int kind);
+      bw_em_host_t h;
+      bw_em_flow_t f;
+      bw_hdr_spec  s;
+      if (is_flow) begin
+        f = bw_em_flow_t'(placer[1].words[id][$bits(bw_em_flow_t)-1:0]);
+        s = plain(port_of(int'(f.vrf)), f.ipv6, f.src, f.dst, int'(f.proto), int'(f.sport),
+                  int'(f.dport));
+        if (kind == 1) s.sport = f.sport == 16'hFFFF ? 16'd1 : f.sport + 16'd1;
+        if (kind == 2) s.proto = f.proto == 8'd6 ? 8'd17 : 8'd6;
+        return s;
+      end
+      h = bw_em_host_t'(placer[0].words[id][$bits(bw_em_host_t)-1:0]);
+      s = plain(port_of(int'(h.vrf)), h.ipv6, tgen.random_addr(h.ipv6), h.dst,
+                env.rng.chance(50) ? 6 : 17, int'(any_port()), int'(any_port()));
+      if (kind == 1) s.dst[h.ipv6 ? 0 : 96] = ~h.dst[h.ipv6 ? 0 : 96];
+      if (kind == 2) s.port = port_of(vrf_list[(int'(h.vrf) == vrf_list[0]) ? 1 : 0]);
+      return s;
+    endfunction
+
+    function bw_hdr_spec random_lookup();
+      int pick;
+      int kind;
+      bit is_flow;
+      pick = env.rng.range(0, 99);
+      is_flow = pick >= 45;
+      kind = pick % 45 < 36 ? 0 : (pick % 2 == 0 ? 1 : 2);
+      if (placer[is_flow].entry_count() == 0) is_flow = !is_flow;
+      return lookup(env.rng.range(0, placer[is_flow].entry_count() - 1), is_flow, kind);
+    endfunction
+
+    task run_traffic();
+      while (loading) begin
+        if (env.hdr.queue.size() < 4 && env.rng.chance(lookup_pct) &&
+            placer[0].entry_count() + placer[1].entry_count() != 0)
+          env.offer(random_lookup());
+        @(posedge env.vif.clk);
+      end
+    endtask
+
+    function void sweep();
+      for (int k = 0; k < 2; k++)
+        for (int id = 0; id < placer[k].entry_count(); id++) env.offer(lookup(id, k, 0));
+    endfunction
+
+    function string load_text(int entries, int slots);
+      return $sformatf("%0d entries, %0.1f percent of %0d slots", entries,
+                       100.0 * entries / slots, slots);
+    endfunction
+
+    // maintenance reads of stored entries and empty slots, against the placer image
+    task check_image(int count);
+      bit [127:0]      head;
+      bit [127:0]      data[$];
+      bit              ok;
+      bit [WORD_W-1:0] want;
+      bit [WORD_W-1:0] got;
+      int              place;
+      int              row;
+      int              k;
+      for (int i = 0; i < count; i++) begin
+        k = i % 2;
+        place = env.rng.range(0, 2);
+        row = env.rng.range(0, placer[k].rows[place] - 1);
+        if (i % 4 < 2 && placer[k].entry_count() != 0) begin
+          int id;
+          id = env.rng.range(0, placer[k].entry_count() - 1);
+          place = placer[k].at_place[id];
+          row = placer[k].at_row[id];
+        end
+        env.builder.read(placer[k].banks[place], row);
+        env.send_commands();
+        env.read_back(placer[k].banks[place], row, head, data, ok);
+        want = placer[k].slot_word(place, row);
+        got = '0;
+        foreach (data[w]) got[128*w+:128] = data[w];
+        for (int b = bank_width(BANK_W'(placer[k].banks[place])); b < WORD_W; b++) got[b] = 1'b0;
+        if (!ok || got != want || head[126:125] != 0) begin
+          env.readback_errors++;
+          $display("ERROR: em_capacity: read-back bank %0d row %0d (flags %b)\n  expected %h\n  observed %h",
+                   placer[k].banks[place], row, head[126:125], want, got);
+        end
+      end
+    endtask
+
+    virtual task body();
+      int          rated;
+      int          batch;
+      int          epoch;
+      bit          nv;
+      int          last[2][$];
+      int          id;
+      bit          failed;
+      bit          rated_done;
+      bit          stop_at_rated;
+      int          entries;
+      int          slots;
+      int          round;
+      int          fail_table;
+      bit [WORD_W-1:0] word;
+      bw_em_host_t h;
+      bw_em_flow_t f;
+      bit [31:0]   data;
+      bit [1:0]    resp;
+      longint      start_cycle;
+
+      rated = int'(BW_CFG_BUILD.em_entries);
+      if (!$value$plusargs("batch=%d", batch)) batch = rated / 16;
+      if (!$value$plusargs("lookup_pct=%d", lookup_pct)) lookup_pct = 20;
+      stop_at_rated = $test$plusargs("stop_at_rated");
+
+      // profiles and VRF defaults, no ACL
+      t = new();
+      for (int p = 0; p < 64; p++) begin
+        t.profile[p].vrf = VRF_W'(vrf_list[p % 4]);
+        t.profile[p].def_action = ACT_PERMIT;
+      end
+      foreach (vrf_list[i]) begin
+        t.vrf_word[vrf_list[i]].v4_default.valid = 1'b1;
+        t.vrf_word[vrf_list[i]].v4_default.id = NH_W'(40 + i);
+        t.vrf_word[vrf_list[i]].v6_default.valid = 1'b1;
+        t.vrf_word[vrf_list[i]].v6_default.id = NH_W'(60 + i);
+      end
+      env.load(t.copy());
+      placer[0] = new(env.builder, env.rng, 1'b0);
+      placer[1] = new(env.builder, env.rng, 1'b1);
+      slots = placer[0].slots() + placer[1].slots();
+      $display("em_capacity: rated %0d entries, host table %0d slots, flow table %0d slots, batch %0d",
+               rated, placer[0].slots(), placer[1].slots(), batch);
+
+      env.hdr.gap_pct = 0;
+      env.mon.stall_pct = 5;
+      loading = 1;
+      start_cycle = longint'(env.vif.cycle);
+      fork
+        run_traffic();
+      join_none
+
+      // rounds: promote the last batch to both versions, place a new batch
+      // in the next version only, then commit and wait for the drain
+      failed = 0;
+      rated_done = 0;
+      round = 0;
+      fail_table = -1;
+      while (!failed && !(stop_at_rated && rated_done)) begin
+        nv = ~env.builder.epoch[0];
+        for (int k = 0; k < 2; k++) begin
+          foreach (last[k][i]) placer[k].set_live(last[k][i], 2'b11);
+          last[k].delete();
+        end
+        for (int n = 0; n < batch; n++) begin
+          int k;
+          k = n % 2;
+          word = new_key(k, nv);
+          id = placer[k].insert(word);
+          if (id < 0) begin
+            failed = 1;
+            fail_table = k;
+            break;
+          end
+          last[k].push_back(id);
+          if (k == 1) t.flows.push_back(bw_em_flow_t'(word[$bits(bw_em_flow_t)-1:0]));
+          else t.hosts.push_back(bw_em_host_t'(word[$bits(bw_em_host_t)-1:0]));
+        end
+        commit_placed(env, t.copy(), epoch);
+        env.commit_finish(epoch);
+        round++;
+        entries = placer[0].entry_count() + placer[1].entry_count();
+        $display("em_capacity: round %0d epoch %0d cycle %0d: %s, moves %0d, stash %0d+%0d",
+                 round, epoch, env.vif.cycle, load_text(entries, slots),
+                 placer[0].moves + placer[1].moves, placer[0].in_stash, placer[1].in_stash);
+        if (!rated_done && entries >= rated) begin
+          rated_done = 1;
+          $display("em_capacity: rated load reached at cycle %0d: %s; every key looked up",
+                   env.vif.cycle, load_text(entries, slots));
+          sweep();
+        end
+      end
+
+      entries = placer[0].entry_count() + placer[1].entry_count();
+      if (failed) begin
+        $display("em_capacity: first failed insertion (%s table) at %s",
+                 fail_table == 1 ? "flow" : "host", load_text(entries, slots));
+        for (int k = 0; k < 2; k++)
+          $display("em_capacity: %s table %s, %0d in the stash, %0d moves (%0d MOVE commands, %0d write pairs), longest path %0d",
+                   k == 1 ? "flow" : "host",
+                   load_text(placer[k].entry_count(), placer[k].slots()), placer[k].in_stash,
+                   placer[k].moves, placer[k].move_cmds, placer[k].move_pairs,
+                   placer[k].longest_path);
+        if (entries < rated) begin
+          env.readback_errors++;
+          $display("ERROR: em_capacity: placement failed below the rated %0d entries", rated);
+        end
+      end
+      $display("em_capacity: %0d writes, %0d lookups checked so far, %0d cycles",
+               placer[0].writes + placer[1].writes, env.sb.checked,
+               longint'(env.vif.cycle) - start_cycle);
+
+      // last lookups at the final load, then the image
+      env.wait_cycles(2000);
+      loading = 0;
+      for (int i = 0; i < 2000; i++) env.offer(random_lookup());
+      env.drain_results(400000);
+      check_image(64);
+      env.axil.read(12'h030, data, resp);
+      if (resp != 2'b00 || data[31:8] != 0) begin
+        env.readback_errors++;
+        $display("ERROR: em_capacity: CMD_ERR reads %h (response %0d)", data, resp);
+      end
+      $display("em_capacity: %0d cycles in all", longint'(env.vif.cycle) - start_cycle);
+    endtask
+  endclass
+
+  class bw_test_lpm_full extends bw_top_test;
+    bw_tables t;
+    bw_tables pool;
+    int       vrf_list[16];
+    bit       running;
+    int       lookup_pct;
+
+    function new(string name, bw_env env);
+      super.new(name, env);
+      foreach (vrf_list[i]) vrf_list[i] = 16 * i + 5;
+    endfunction
+
+    function int port_of(int vrf);
+      foreach (vrf_list[i]) if (vrf_list[i] == vrf) return i + 16 * env.rng.range(0, 3);
+      return 0;
+    endfunction
+
+    // length mix of the sizing table in the LPM section
+    function int mixed_len(bit ipv6);
+      int pick;
+      pick = env.rng.range(0, 99);
+      if (!ipv6) begin
+        if (pick < 60) return 24;
+        if (pick < 85) return env.rng.range(17, 23);
+        if (pick < 95) return env.rng.range(9, 16);
+        return env.rng.range(25, 31);
+      end
+      if (pick < 50) return 48;
+      if (pick < 75) return env.rng.range(32, 47);
+      if (pick < 90) return env.rng.range(49, 64);
+      return env.rng.range(65, 127);
+    endfunction
+
+    function bw_prefix_t random_prefix(bit ipv6, int vrf);
+      bw_prefix_t p;
+      p.vrf = VRF_W'(vrf);
+      p.ipv6 = ipv6;
+      p.len = mixed_len(ipv6);
+      p.value = prefix_bits(tgen.random_addr(ipv6), p.len);
+      p.route = '0;
+      p.route.valid = !env.rng.chance(2);
+      p.route.id = NH_W'(env.rng.range(1, 65535));
+      return p;
+    endfunction
+
+    static function string name_of(bw_prefix_t p);
+      return $sformatf("%0d %0d %0d %h", p.vrf, p.ipv6, p.len, p.value);
+    endfunction
+
+    function bw_hdr_spec lookup();
+      bw_prefix_t p;
+      bw_hdr_spec s;
+      bit         ipv6;
+      int         vrf;
+      if (env.rng.chance(80)) begin
+        p = pool.prefixes[env.rng.range(0, pool.prefixes.size() - 1)];
+        s = plain(port_of(int'(p.vrf)), p.ipv6, tgen.random_addr(p.ipv6),
+                  tgen.addr_in(p.value, p.len, p.ipv6), 17, env.rng.range(1024, 65535), 53);
+        return s;
+      end
+      ipv6 = env.rng.chance(20);
+      vrf = vrf_list[env.rng.range(0, 15)];
+      return plain(port_of(vrf), ipv6, tgen.random_addr(ipv6), tgen.random_addr(ipv6), 6,
+                   env.rng.range(1024, 65535), 80);
+    endfunction
+
+    task run_traffic();
+      while (running) begin
+        if (env.hdr.queue.size() < 4 && env.rng.chance(lookup_pct)) env.offer(lookup());
+        @(posedge env.vif.clk);
+      end
+    endtask
+
+    function void report_rows(string when);
+      string text;
+      int    count;
+      text = "";
+      for (int b = BK_LPM_L0; b <= BK_LPM_RES; b++) begin
+        count = 0;
+        if (b == BK_LPM_L0) begin
+          foreach (env.builder.shadow[k])
+            if (int'(k >> 32) == BK_LPM_L0 && env.builder.shadow[k] != 0) count++;
+        end else begin
+          foreach (env.builder.used[b][r]) if (env.builder.used[b][r]) count++;
+        end
+        text = {text, $sformatf(" %0d:%0d/%0d", b, count, bank_rows(b))};
+      end
+      $display("lpm_full: rows in use %s (bank:used/rows)%s", when, text);
+    endfunction
+
+    virtual task body();
+      bit         seen[string];
+      bw_prefix_t p;
+      bw_tables   next;
+      int         epoch;
+      int         target[2];
+      int         changes;
+      int         changed;
+      int         index;
+      int         count;
+      int         kinds[3];
+      longint     start_cycle;
+      longint     load_cycles;
+
+      if (!$value$plusargs("lookups=%d", count)) count = 2000;
+      if (!$value$plusargs("lookup_pct=%d", lookup_pct)) lookup_pct = 1;
+      target[0] = 32768;
+      target[1] = 8192;
+
+      // version one: every VRF carries its share of both families
+      t = new();
+      for (int port = 0; port < 64; port++) begin
+        t.profile[port].vrf = VRF_W'(vrf_list[port % 16]);
+        t.profile[port].def_action = ACT_PERMIT;
+      end
+      for (int i = 0; i < 16; i += 2) begin
+        t.vrf_word[vrf_list[i]].v4_default.valid = 1'b1;
+        t.vrf_word[vrf_list[i]].v4_default.id = NH_W'(900 + i);
+      end
+      for (int f = 0; f < 2; f++) begin
+        for (int n = 0; n < target[f]; n++) begin
+          do p = random_prefix(f, vrf_list[env.rng.range(0, 15)]);
+          while (seen.exists(name_of(p)));
+          seen[name_of(p)] = 1;
+          t.prefixes.push_back(p);
+        end
+      end
+      start_cycle = longint'(env.vif.cycle);
+      env.load(t);
+      load_cycles = longint'(env.vif.cycle) - start_cycle;
+      $display("lpm_full: %0d IPv4 and %0d IPv6 prefixes loaded in %0d cycles, %0d table writes",
+               target[0], target[1], load_cycles, env.builder.total_writes);
+      report_rows("after version one");
+      pool = t;
+      traffic.t = t;
+      env.hdr.gap_pct = 10;
+      env.mon.stall_pct = 10;
+      for (int i = 0; i < count; i++) env.offer(lookup());
+      env.drain_results(400000);
+      $display("lpm_full: %0d lookups checked on version one", env.sb.checked);
+
+      // version two: about 4 percent of the prefixes change, in two VRFs so that
+      // the copy-on-write tries of the others are kept
+      next = t.copy();
+      changes = (target[0] + target[1]) * 4 / 100;
+      changed = 0;
+      kinds = '{0, 0, 0};
+      while (changed < changes) begin
+        int vrf;
+        vrf = vrf_list[env.rng.range(0, 1)];
+        case (env.rng.range(0, 3))
+          0, 1: begin
+            index = env.rng.range(0, next.prefixes.size() - 1);
+            if (int'(next.prefixes[index].vrf) != vrf) continue;
+            next.prefixes[index].route.id = next.prefixes[index].route.id ^ 16'h5A5A;
+            next.prefixes[index].route.valid = 1'b1;
+            kinds[0]++;
+          end
+          2: begin
+            index = env.rng.range(0, next.prefixes.size() - 1);
+            if (int'(next.prefixes[index].vrf) != vrf) continue;
+            next.prefixes.delete(index);
+            kinds[1]++;
+          end
+          default: begin
+            do p = random_prefix(env.rng.chance(20), vrf);
+            while (seen.exists(name_of(p)));
+            seen[name_of(p)] = 1;
+            next.prefixes.push_back(p);
+            kinds[2]++;
+          end
+        endcase
+        changed++;
+      end
+      $display("lpm_full: version two changes %0d prefixes (%0d routes, %0d deleted, %0d added)",
+               changed, kinds[0], kinds[1], kinds[2]);
+
+      // pool of lookups over both versions, under traffic during the load
+      pool = next.copy();
+      foreach (t.prefixes[i]) if (env.rng.chance(10)) pool.prefixes.push_back(t.prefixes[i]);
+      running = 1;
+      fork
+        run_traffic();
+      join_none
+      start_cycle = longint'(env.vif.cycle);
+      env.commit_start(next, epoch);
+      env.commit_finish(epoch);
+      $display("lpm_full: version two committed and drained in %0d cycles, %0d table writes",
+               longint'(env.vif.cycle) - start_cycle, env.builder.writes);
+      report_rows("with both versions");
+      running = 0;
+      traffic.t = next;
+      for (int i = 0; i < count; i++) env.offer(lookup());
+      env.drain_results(400000);
+      $display("lpm_full: %0d lookups checked in all, epochs seen %p", env.sb.checked,
+               env.sb.epoch_seen);
+      if (env.sb.epoch_seen.size() < 2) begin
+        env.readback_errors++;
+        $display("ERROR: lpm_full: results spanned only %0d epochs", env.sb.epoch_seen.size());
       end
     endtask
   endclass
