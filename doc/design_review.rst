@@ -86,8 +86,9 @@ is a line of ``dv/tests.list``.
      - High
      - Each table holds its rated entries in at most 80 percent of its
        slots, with a stash in flops.
-     - em_default_seed3 (60 percent of the choice capacity, see the
-       known issues for the rated-capacity load)
+     - em_default_seed3 (60 percent of the choice capacity),
+       top_em_capacity_min, top_em_capacity_default and
+       top_em_capacity_max_rated (rated load with moves under lookups)
    * - 8
      - QinQ with IPv6, four extension headers and TCP, or QinQ with VXLAN
        over IPv4 and TCP, needs nine walk steps if each tag is a step.

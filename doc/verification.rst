@@ -107,6 +107,18 @@ row of the old version followed by an ``OP_READ`` of it. The write waits for
 the drain, so the read-back proves that the commit was executed and the old
 version has drained. Rows used only by the old version are then reclaimed.
 
+The EM capacity tests place their entries with the cuckoo placer
+(``bw_em_placer``) instead of the builder, and the builder then leaves the EM
+banks alone. A key is written to a free way of the emptier of its two
+buckets. When both buckets are full, a breadth-first search over
+displacements (at most 2,048 slots visited) finds the shortest chain of
+entries that ends at a free way, and the chain is moved from its far end, so
+every key is stored in at least one place at all times. Each move is either
+a MOVE command or a write of the copy followed by a write of zero to the
+source, chosen at random. The stash takes a key only when no chain exists. A
+new key is written with the live bit of the next version only, and its other
+live bit is set once the commit that published it has drained.
+
 4. Tests
 ========
 
@@ -176,6 +188,22 @@ top_reset_mid_traffic      MIN      Reset with headers, results and commands
                                     in flight, then reload and traffic
 top_reset_first_cycle      MIN      A request on every port in the first
                                     cycle after reset
+top_em_capacity_min        MIN      Host and flow keys in equal numbers,         7
+                                    placed in batches of one sixteenth of the
+                                    rated count and committed under lookups,
+                                    every key looked up at the rated load,
+                                    then filled to the first failed
+                                    insertion, with near misses, keys of
+                                    other VRFs and an EM read-back sample
+top_em_capacity_default    DEFAULT  As top_em_capacity_min                       7
+top_em_capacity_max_rated  MAX      As top_em_capacity_min, stopped at the       7
+                                    rated 16,384 entries
+top_fragment_flow_max      MAX      As the MIN tests of the same names
+top_ipv6_past_window_max
+top_acl_commit_stall_max
+top_em_move_max
+top_ecc_trie_max
+top_ecmp_remove_max
 =========================  =======  ===========================================  ========
 
 5. Measured figures
@@ -207,6 +235,31 @@ next version, and no table write is offered during that wait, so the
 admission ratio was measured under a lighter update load than the target
 assumes. Lowering the pace between command starts to 10 cycles raised the
 rate only to 1/20.3 (ratio 0.9531).
+
+The capacity runs of ``dv/capacity.list`` take too long for ``make test``
+and are started with ``make capacity``. ``top_em_capacity_max`` is
+``top_em_capacity_max_rated`` continued to the first failed insertion.
+``top_lpm_full_max`` loads 32,768 IPv4 and 8,192 IPv6 prefixes with the
+mixed length mix of the LPM sizing table, spread over 16 VRFs, checks 2,000
+random lookups against the linear longest-prefix search, and then loads and
+commits a second version under traffic in which about 4 percent of the
+prefixes change. The changes are kept to two VRFs, because the builder
+rebuilds the whole trie of a changed VRF and family, and two full copies of
+the table would not fit the node banks.
+
+The EM loads at the first failed insertion are listed below. Host and flow
+keys are inserted alternately, and the slots include both stashes.
+
+==============  =============  ======================  =====================
+Build           Rated entries  First failure at        Test
+==============  =============  ======================  =====================
+BW_CFG_MIN      1,024          1,982 of 2,056 slots    top_em_capacity_min
+                               (96.4 percent)
+BW_CFG_DEFAULT  8,192          15,970 of 16,392 slots  top_em_capacity_default
+                               (97.4 percent)
+BW_CFG_MAX      16,384         32,024 of 32,776 slots  top_em_capacity_max
+                               (97.7 percent)
+==============  =============  ======================  =====================
 
 6. Status
 =========
