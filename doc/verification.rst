@@ -240,12 +240,13 @@ The capacity runs of ``dv/capacity.list`` take too long for ``make test``
 and are started with ``make capacity``. ``top_em_capacity_max`` is
 ``top_em_capacity_max_rated`` continued to the first failed insertion.
 ``top_lpm_full_max`` loads 32,768 IPv4 and 8,192 IPv6 prefixes with the
-mixed length mix of the LPM sizing table, spread over 16 VRFs, checks 2,000
+mixed lengths of the LPM sizing table, spread over 16 VRFs, checks 2,000
 random lookups against the linear longest-prefix search, and then loads and
 commits a second version under traffic in which about 4 percent of the
 prefixes change. The changes are kept to two VRFs, because the builder
 rebuilds the whole trie of a changed VRF and family, and two full copies of
-the table would not fit the node banks.
+the table would not fit LPM_N2. With both versions stored, the fullest node
+bank is LPM_N2 at 38,778 of 65,536 rows.
 
 The EM loads at the first failed insertion are listed below. Host and flow
 keys are inserted alternately, and the slots include both stashes.
@@ -266,7 +267,10 @@ BW_CFG_MAX      16,384         32,024 of 32,776 slots  top_em_capacity_max
 
 Every top-level test and ``model_check_corpus_rss`` passes with the seeds
 of ``dv/tests.list``. Each run takes less than 4 s and stays below 70 MB
-of resident memory.
+of resident memory, except the EM capacity tests. top_em_capacity_min,
+top_em_capacity_default and top_em_capacity_max_rated took 6, 84 and 98 s of
+CPU time and at most 100 MB. In ``make capacity``, top_em_capacity_max and
+top_lpm_full_max take about 5 and 3 minutes of CPU time.
 
 The testbench does not yet overlap the build of the next version with the
 drain of the previous one, which is needed to reach the specified write
