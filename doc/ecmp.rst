@@ -55,18 +55,46 @@ Port             Dir    Type                  Description
 3. Member score
 ===============
 
-The score of a member is computed from the hash h, the member's next hop nh
-and its replica number r in 32-bit arithmetic, where rotl is a left rotation.
+The score of a member is a 32-bit value computed from the hash h, the
+member's next hop nh and its replica number r by eight rounds of a
+substitution and bit-permutation network. The member key and the rounds are
+given below, where rotl is a left rotation of a 32-bit value and i is the
+round number from 0 to 7.
 
 ::
 
-    m     = {nh[15:0], r[7:0], 8'h00}
-    a     = h ^ 32'h9E3779B9
-    b     = m ^ 32'h7F4A7C15
-    a     = a + b
-    b     = rotl(b, 13) ^ a
-    a     = rotl(a, 16) + b
-    score = a ^ rotl(b, 7)
+    k     = {nh[15:0], r[7:0], 8'h00}
+    x     = h
+    x     = P(S(x ^ rotl(k, 8 * (i % 4)) ^ C[i]))     for i = 0 to 7
+    score = x
+
+S replaces each of the eight nibbles x[4n+3:4n] by its entry in the 4-bit
+S-box of the PRESENT block cipher (Bogdanov et al., CHES 2007), which is
+listed below.
+
+=======  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===
+Input    0    1    2    3    4    5    6    7    8    9    A    B    C    D    E    F
+Output   C    5    6    B    9    0    A    D    3    E    F    8    4    7    1    2
+=======  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===  ===
+
+P moves bit b of nibble n (bit 4n + b) to bit 8b + n, so the four outputs of
+every S-box feed four different S-boxes of the next round. The round
+constants C[0] to C[7] are the first eight round constants of SHA-256
+(FIPS 180-4, section 4.2.2) and are listed below.
+
+=====  ================  =====  ================
+i      C[i]              i      C[i]
+=====  ================  =====  ================
+0      ``32'h428A2F98``  4      ``32'h3956C25B``
+1      ``32'h71374491``  5      ``32'h59F111F1``
+2      ``32'hB5C0FBCF``  6      ``32'h923F82A4``
+3      ``32'hE9B5DBA5``  7      ``32'hAB1C5ED5``
+=====  ================  =====  ================
+
+The network is chosen so that every bit of h, nh and r changes every score
+bit with a probability close to one half, and the scores of different members
+of one hash behave as independent uniform values. This holds for replicas of one next hop as well,
+so a next hop listed on k of n valid entries takes k/n of the flows.
 
 A member takes part when its valid bit is set, its stage is below S, its slot
 is below min(8, members), and its word was read without an uncorrectable
@@ -103,13 +131,17 @@ Cycle    Work
 =======  =====================================================================
 0        Member banks accessed at {version, group}, or the maintenance
          operation bound to the slot executes
-1        SECDED correction, member valid bits, h ^ 32'h9E3779B9
-2        First add and the new b
-3        Second add and the score, ranked as {score, ~{nh, r}}
+1        SECDED correction and member valid bits
+2        Score rounds 0 to 3
+3        Score rounds 4 to 7, ranked as {score, ~{nh, r}}
 4 to 7   Four pairwise maximum levels, 32 to 2 members
 8        Last maximum level, result fields and header error
 9        ``ecmp_o`` and ``slot_o`` valid
 =======  =====================================================================
+
+A round is one XOR and one S-box, because its key rotation, constant and
+bit permutation are wiring. Four rounds therefore take far less than one
+cycle, and the maximum tree compares one pair of ranks a cycle.
 
 The tree always has 32 leaves. Leaves of stages that the configuration does
 not build are constant and removed by synthesis, so the latency does not
@@ -151,6 +183,18 @@ Removal             One next hop removed in the other version, and only
                     flows that had selected it may move
 Ties                Two entries with one score found by search, and one entry
                     listed twice
+Shares              20,000 random hashes against each of three full groups:
+                    distinct next hops, one next hop on the first three
+                    entries and distinct ones on the rest, and replicas of
+                    one next hop
 ECC                 Single and double flips through the SRAM backdoor, scrub
                     reads, upstream errors with random bank numbers
 ==================  ========================================================
+
+In the share cases every entry must take 1/n of the hashes, where n is the
+configured member count. The counts of the n entries must pass a chi-square
+test against the uniform distribution at 1 percent significance with n - 1
+degrees of freedom. The critical value is computed with the Wilson-Hilferty
+approximation, which lies at most 0.03 above the exact value at 3 to 31
+degrees of freedom. Every single count must also lie within 4 standard
+deviations of its binomial mean.

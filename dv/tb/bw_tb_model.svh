@@ -156,20 +156,37 @@ class bw_ref_model;
   // ---------------------------------------------------------------------------
 
   static function bit [31:0] rotl(bit [31:0] value, int amount);
-    return (value << amount) | (value >> (32 - amount));
+    if (amount % 32 == 0) return value;
+    return (value << (amount % 32)) | (value >> (32 - amount % 32));
+  endfunction
+
+  // PRESENT S-box on each nibble
+  static function bit [31:0] substitute(bit [31:0] value);
+    bit [63:0] table_row;
+    bit [31:0] result;
+    table_row = 64'hC56B_90AD_3EF8_4712;
+    for (int n = 0; n < 8; n++) result[4*n+:4] = table_row[60-4*value[4*n+:4]+:4];
+    return result;
+  endfunction
+
+  // bit b of nibble n goes to bit 8b + n
+  static function bit [31:0] permute(bit [31:0] value);
+    bit [31:0] result;
+    for (int n = 0; n < 8; n++)
+      for (int b = 0; b < 4; b++) result[8*b+n] = value[4*n+b];
+    return result;
   endfunction
 
   static function bit [31:0] score(bit [31:0] hash, bit [15:0] nh, bit [7:0] replica);
-    bit [31:0] m;
-    bit [31:0] a;
-    bit [31:0] b;
-    m = {nh, replica, 8'h00};
-    a = hash ^ 32'h9E37_79B9;
-    b = m ^ 32'h7F4A_7C15;
-    a = a + b;
-    b = rotl(b, 13) ^ a;
-    a = rotl(a, 16) + b;
-    return a ^ rotl(b, 7);
+    bit [31:0] constants[8];
+    bit [31:0] key;
+    bit [31:0] x;
+    constants = '{32'h428A_2F98, 32'h7137_4491, 32'hB5C0_FBCF, 32'hE9B5_DBA5,
+                  32'h3956_C25B, 32'h59F1_11F1, 32'h923F_82A4, 32'hAB1C_5ED5};
+    key = {nh, replica, 8'h00};
+    x = hash;
+    for (int i = 0; i < 8; i++) x = permute(substitute(x ^ rotl(key, 8 * (i % 4)) ^ constants[i]));
+    return x;
   endfunction
 
   // index of the selected member, -1 when none is valid

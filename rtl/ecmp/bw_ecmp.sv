@@ -33,18 +33,76 @@ module bw_ecmp #(
   localparam int LEAVES = ECMP_STAGES * ECMP_PER_STAGE;
   localparam int LEVELS = $clog2(LEAVES);
   localparam int TIE_W = NH_W + 8;
-  localparam int RANK_W = 32 + TIE_W;
+  localparam int SCORE_W = 32;
+  localparam int RANK_W = SCORE_W + TIE_W;
   localparam int ROUTE_DELAY = LAT_ECMP - 1;
-  localparam logic [31:0] SEED_HASH = 32'h9E37_79B9;
-  localparam logic [31:0] SEED_MEMBER = 32'h7F4A_7C15;
+  localparam int NIBBLES = SCORE_W / 4;
+  localparam int ROUNDS = 8;
+  localparam int ROUNDS_PER_CYCLE = ROUNDS / 2;
 
   typedef struct packed {
     logic [RANK_W-1:0]   rank;   // {score, inverted {nh, replica}}
     logic [MEMBER_W-1:0] index;
   } candidate_t;
 
-  function automatic logic [31:0] rotl(input logic [31:0] x, input int n);
-    return (x << n) | (x >> (32 - n));
+  // ===========================================================================
+  // Score network
+  // ===========================================================================
+
+  function automatic logic [3:0] sbox(input logic [3:0] x);
+    case (x)
+      4'h0:    return 4'hC;
+      4'h1:    return 4'h5;
+      4'h2:    return 4'h6;
+      4'h3:    return 4'hB;
+      4'h4:    return 4'h9;
+      4'h5:    return 4'h0;
+      4'h6:    return 4'hA;
+      4'h7:    return 4'hD;
+      4'h8:    return 4'h3;
+      4'h9:    return 4'hE;
+      4'hA:    return 4'hF;
+      4'hB:    return 4'h8;
+      4'hC:    return 4'h4;
+      4'hD:    return 4'h7;
+      4'hE:    return 4'h1;
+      default: return 4'h2;
+    endcase
+  endfunction
+
+  function automatic logic [SCORE_W-1:0] round_constant(input int round);
+    case (round)
+      0:       return 32'h428A_2F98;
+      1:       return 32'h7137_4491;
+      2:       return 32'hB5C0_FBCF;
+      3:       return 32'hE9B5_DBA5;
+      4:       return 32'h3956_C25B;
+      5:       return 32'h59F1_11F1;
+      6:       return 32'h923F_82A4;
+      default: return 32'hAB1C_5ED5;
+    endcase
+  endfunction
+
+  // The round key is the member key rotated left by one byte per round, which
+  // is wiring because the round number is a constant.
+  function automatic logic [SCORE_W-1:0] score_round(
+      input logic [SCORE_W-1:0] state, input logic [TIE_W-1:0] member, input int round);
+    logic [SCORE_W-1:0] key;
+    logic [SCORE_W-1:0] keyed;
+    logic [SCORE_W-1:0] substituted;
+    logic [SCORE_W-1:0] permuted;
+    key = {member, 8'h00};
+    if (round % 4 != 0) begin
+      key = (key << (8 * (round % 4))) | (key >> (SCORE_W - 8 * (round % 4)));
+    end
+    keyed = state ^ key ^ round_constant(round);
+    for (int n = 0; n < NIBBLES; n++) begin
+      substituted[4*n+:4] = sbox(keyed[4*n+:4]);
+    end
+    for (int i = 0; i < SCORE_W; i++) begin
+      permuted[NIBBLES*(i%4)+i/4] = substituted[i];
+    end
+    return permuted;
   endfunction
 
   // ===========================================================================
@@ -117,7 +175,7 @@ module bw_ecmp #(
   logic       [      31:0] hash_read;
   bw_member_t [LEAVES-1:0] member_mix;
   logic       [LEAVES-1:0] valid_mix;
-  logic       [      31:0] seed_mix;
+  logic       [      31:0] hash_mix;
   bw_err_t                 dbe_read;
   bw_err_t                 dbe_mix;
 
@@ -165,7 +223,7 @@ module bw_ecmp #(
   end
 
   always_ff @(posedge clk) begin
-    seed_mix   <= hash_read ^ SEED_HASH;
+    hash_mix   <= hash_read;
     member_mix <= '0;
     for (int k = 0; k < STAGES; k++) begin
       for (int s = 0; s < SLOTS; s++) begin
@@ -175,55 +233,59 @@ module bw_ecmp #(
   end
 
   // ===========================================================================
-  // Score, first add
+  // Score, first half of the rounds
   // ===========================================================================
 
-  logic    [LEAVES-1:0][     31:0] member_key;
-  logic    [LEAVES-1:0][     31:0] sum_first;
-  logic    [LEAVES-1:0]            valid_add;
-  logic    [LEAVES-1:0][     31:0] a_add;
-  logic    [LEAVES-1:0][     31:0] b_add;
-  logic    [LEAVES-1:0][TIE_W-1:0] tie_add;
-  bw_err_t                         dbe_add;
+  logic    [LEAVES-1:0][  TIE_W-1:0] member_key;
+  logic    [LEAVES-1:0][SCORE_W-1:0] state_first;
+  logic    [LEAVES-1:0]              valid_half;
+  logic    [LEAVES-1:0][SCORE_W-1:0] state_half;
+  logic    [LEAVES-1:0][  TIE_W-1:0] key_half;
+  bw_err_t                           dbe_half;
 
-  always_comb begin
-    for (int c = 0; c < LEAVES; c++) begin
-      member_key[c] = {member_mix[c].nh, member_mix[c].replica, 8'h00} ^ SEED_MEMBER;
-      sum_first[c]  = seed_mix + member_key[c];
+  for (genvar c = 0; c < LEAVES; c++) begin : g_first_half
+    logic [ROUNDS_PER_CYCLE:0][SCORE_W-1:0] state;
+
+    assign member_key[c] = {member_mix[c].nh, member_mix[c].replica};
+    assign state[0]      = hash_mix;
+    for (genvar r = 0; r < ROUNDS_PER_CYCLE; r++) begin : g_round
+      assign state[r+1] = score_round(state[r], member_key[c], r);
     end
+    assign state_first[c] = state[ROUNDS_PER_CYCLE];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_add <= '0;
-      dbe_add   <= '0;
+      valid_half <= '0;
+      dbe_half   <= '0;
     end else begin
-      valid_add <= valid_mix;
-      dbe_add   <= dbe_mix;
+      valid_half <= valid_mix;
+      dbe_half   <= dbe_mix;
     end
   end
 
   always_ff @(posedge clk) begin
-    for (int c = 0; c < LEAVES; c++) begin
-      a_add[c]   <= sum_first[c];
-      b_add[c]   <= rotl(member_key[c], 13) ^ sum_first[c];
-      tie_add[c] <= ~{member_mix[c].nh, member_mix[c].replica};
-    end
+    state_half <= state_first;
+    key_half   <= member_key;
   end
 
   // ===========================================================================
-  // Score, second add
+  // Score, second half of the rounds
   // ===========================================================================
 
-  logic       [LEAVES-1:0][31:0] sum_second;
-  logic       [LEAVES-1:0]       scored_valid;
-  candidate_t [LEAVES-1:0]       scored;
-  bw_err_t                       dbe_scored;
+  logic       [LEAVES-1:0][SCORE_W-1:0] state_second;
+  logic       [LEAVES-1:0]              scored_valid;
+  candidate_t [LEAVES-1:0]              scored;
+  bw_err_t                              dbe_scored;
 
-  always_comb begin
-    for (int c = 0; c < LEAVES; c++) begin
-      sum_second[c] = rotl(a_add[c], 16) + b_add[c];
+  for (genvar c = 0; c < LEAVES; c++) begin : g_second_half
+    logic [ROUNDS_PER_CYCLE:0][SCORE_W-1:0] state;
+
+    assign state[0] = state_half[c];
+    for (genvar r = 0; r < ROUNDS_PER_CYCLE; r++) begin : g_round
+      assign state[r+1] = score_round(state[r], key_half[c], ROUNDS_PER_CYCLE + r);
     end
+    assign state_second[c] = state[ROUNDS_PER_CYCLE];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -231,14 +293,14 @@ module bw_ecmp #(
       scored_valid <= '0;
       dbe_scored   <= '0;
     end else begin
-      scored_valid <= valid_add;
-      dbe_scored   <= dbe_add;
+      scored_valid <= valid_half;
+      dbe_scored   <= dbe_half;
     end
   end
 
   always_ff @(posedge clk) begin
     for (int c = 0; c < LEAVES; c++) begin
-      scored[c].rank  <= {sum_second[c] ^ rotl(b_add[c], 7), tie_add[c]};
+      scored[c].rank  <= {state_second[c], ~key_half[c]};
       scored[c].index <= MEMBER_W'(c);
     end
   end

@@ -64,17 +64,31 @@ module tb_ecmp;
   int                           corrupt[STAGES][2][GROUPS];  // 0 clean, 1 single, 2 double
   bit              [CODE_W-1:0] flipped[STAGES][2][GROUPS];
 
+  // member score, eight substitution-permutation rounds
+  localparam bit [3:0] SBOX[16] = '{
+      4'hC, 4'h5, 4'h6, 4'hB, 4'h9, 4'h0, 4'hA, 4'hD, 4'h3, 4'hE, 4'hF, 4'h8, 4'h4, 4'h7, 4'h1, 4'h2
+  };
+  localparam bit [31:0] ROUND_C[8] = '{
+      32'h428A2F98, 32'h71374491, 32'hB5C0FBCF, 32'hE9B5DBA5,
+      32'h3956C25B, 32'h59F111F1, 32'h923F82A4, 32'hAB1C5ED5
+  };
+
   function automatic bit [31:0] score(bit [31:0] h, bit [15:0] nh, bit [7:0] r);
-    bit [31:0] m;
-    bit [31:0] a;
-    bit [31:0] b;
-    m = {nh, r, 8'h00};
-    a = h ^ 32'h9E3779B9;
-    b = m ^ 32'h7F4A7C15;
-    a = a + b;
-    b = {b[18:0], b[31:19]} ^ a;
-    a = {a[15:0], a[31:16]} + b;
-    return a ^ {b[24:0], b[31:25]};
+    bit [31:0] k;
+    bit [31:0] x;
+    bit [31:0] y;
+    bit [31:0] rot;
+    k = {nh, r, 8'h00};
+    x = h;
+    for (int i = 0; i < 8; i++) begin
+      rot = 32'({k, k} >> (32 - 8 * (i % 4)));
+      x   = x ^ rot ^ ROUND_C[i];
+      for (int n = 0; n < 8; n++) x[4*n+:4] = SBOX[x[4*n+:4]];
+      y = '0;
+      for (int p = 0; p < 32; p++) y[8*(p%4)+p/4] = x[p];
+      x = y;
+    end
+    return x;
   endfunction
 
   function automatic bw_ecmp_out_t expect_out(bw_route_sel_t r, bit [31:0] h, bit version);
@@ -532,6 +546,94 @@ module tb_ecmp;
     if (expect_out(group_route(g), h, 1'b0).member != 0) fail("duplicate model does not prefer index 0");
   endtask
 
+  // Every entry scores independently, so each of n valid entries must take
+  // 1/n of uniform random hashes, whether or not they share a next hop.
+  localparam int SHARE_FLOWS = 20000;
+  localparam real Z_99 = 2.326348;  // upper 1 percent point of the normal
+  localparam real ENTRY_SIGMAS = 4.0;
+
+  // 1 percent critical value of chi-square (Wilson-Hilferty)
+  function automatic real chi_square_limit(int df);
+    real t;
+    t = 2.0 / (9.0 * real'(df));
+    return real'(df) * (1.0 - t + Z_99 * $sqrt(t)) ** 3;
+  endfunction
+
+  task automatic share_case(string name, int g, bw_member_t list[]);
+    int  counts [];
+    int  cycles [$];
+    int  n;
+    int  least;
+    int  most;
+    real expected;
+    real chi;
+    real limit;
+    real spread;
+    n      = CFG.ecmp_members;
+    counts = new[n];
+    foreach (counts[i]) counts[i] = 0;
+    write_group(1'b0, g, list);
+    for (int i = 0; i < SHARE_FLOWS; i++) begin
+      lookup(g, 1'b0, $urandom);
+      cycles.push_back(cycle + LAT_ECMP);
+    end
+    repeat (LAT_ECMP + 1) step(bubble(), random_route(), 0, '0);
+    foreach (cycles[i]) begin
+      bw_ecmp_out_t o;
+      o = seen_out[cycles[i]];
+      if (!o.nh_v || int'(o.member) >= n) begin
+        fail($sformatf("shares %s: no valid member selected", name));
+        continue;
+      end
+      counts[o.member]++;
+      seen_out.delete(cycles[i]);
+    end
+
+    expected = real'(SHARE_FLOWS) / real'(n);
+    spread   = ENTRY_SIGMAS * $sqrt(expected * (1.0 - 1.0 / real'(n)));
+    chi      = 0.0;
+    least    = SHARE_FLOWS;
+    most     = 0;
+    foreach (counts[i]) begin
+      least = (counts[i] < least) ? counts[i] : least;
+      most  = (counts[i] > most) ? counts[i] : most;
+      chi += (real'(counts[i]) - expected) ** 2 / expected;
+      if (real'(counts[i]) > expected + spread || real'(counts[i]) < expected - spread) begin
+        fail($sformatf("shares %s: entry %0d took %0d of %0d, expected %.0f +- %.0f", name, i,
+                       counts[i], SHARE_FLOWS, expected, spread));
+      end
+    end
+    limit = chi_square_limit(n - 1);
+    $display("shares %s: %0d entries, %0d flows, min %0d max %0d, chi-square %.1f (limit %.2f)",
+             name, n, SHARE_FLOWS, least, most, chi, limit);
+    if (chi > limit) fail($sformatf("shares %s: chi-square %.1f above %.2f", name, chi, limit));
+  endtask
+
+  task automatic test_shares();
+    bw_member_t list[];
+    int         used[int];
+    int         g;
+    g    = active_groups[1];
+    list = new[CFG.ecmp_members];
+
+    // distinct next hops
+    foreach (list[i]) begin
+      bit [15:0] nh;
+      do nh = 16'($urandom); while (used.exists(int'(nh)));
+      used[int'(nh)] = 1;
+      list[i]        = '{valid: 1'b1, nh: nh, replica: 8'h00};
+    end
+    share_case("distinct", g, list);
+
+    // one next hop on three entries, the rest distinct
+    for (int i = 1; i < 3; i++) list[i] = '{valid: 1'b1, nh: list[0].nh, replica: 8'(i)};
+    share_case("weighted", g, list);
+
+    // replicas of one next hop
+    foreach (list[i]) list[i] = '{valid: 1'b1, nh: list[0].nh, replica: 8'(i)};
+    share_case("replicas", g, list);
+  endtask
+
   task automatic test_ecc();
     for (int i = 0; i < 40; i++) begin
       int g;
@@ -587,6 +689,7 @@ module tb_ecmp;
     test_member_limit();
     test_removal();
     test_ties();
+    test_shares();
     test_ecc();
     random_traffic(2000);
     repeat (LAT_ECMP + 4) step(bubble(), random_route(), 0, '0);
