@@ -176,6 +176,8 @@ top_em_family              MIN      IPv6 ::a00:1 against the IPv4 host route    
 top_ecmp_remove            MIN      Removing one next hop moves only its
                                     flows
 top_ecmp_weighted          MIN      One next hop listed with three replicas
+                                    of four entries takes 75 percent of
+                                    4,000 flows within 4 standard deviations
 top_ecc_trie               MIN      Single-bit flips on a whole trie path
                                     corrected, double-bit flip in a stage-2
                                     node punts with code 16 and its bank

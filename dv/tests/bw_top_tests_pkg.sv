@@ -870,6 +870,8 @@ package bw_top_tests_pkg;
   endclass
 
   class bw_test_weighted extends bw_top_test;
+    localparam int FLOWS = 4000;
+
     function new(string name, bw_env env);
       super.new(name, env);
     endfunction
@@ -880,6 +882,10 @@ package bw_top_tests_pkg;
       bw_member_t entry;
       int         count[int];
       int         slots;
+      int         taken;
+      real        share;
+      real        expected;
+      real        spread;
       t = new();
       for (int port = 0; port < 64; port++) t.profile[port].def_action = ACT_PERMIT;
       slots = 0;
@@ -902,13 +908,27 @@ package bw_top_tests_pkg;
       t.prefixes.push_back(p);
       env.load(t);
       env.sb.keep_results = 1;
-      for (int i = 0; i < 600; i++)
+      for (int i = 0; i < FLOWS; i++)
         env.offer(plain(env.rng.range(0, 63), 1'b1, tgen.random_addr(1'b1),
                         tgen.random_addr(1'b1), 17, env.rng.range(1, 65535), 53));
       env.drain_results();
       foreach (env.sb.kept[i]) count[int'(env.sb.kept[i].nh)]++;
-      $display("ecmp_weighted: %0d entries, next hop 900 on three of them took %0d of 600",
-               slots, count.exists(900) ? count[900] : 0);
+      taken = count.exists(900) ? count[900] : 0;
+
+      // three of the entries must take 3/slots of the flows, binomial within 4 sigma
+      share = 3.0 / real'(slots);
+      expected = share * real'(FLOWS);
+      spread = 4.0 * $sqrt(real'(FLOWS) * share * (1.0 - share));
+      $display("ecmp_weighted: %0d entries, next hop 900 on three of them took %0d of %0d (%.1f %%), expected %.0f +- %.0f",
+               slots, taken, env.sb.kept.size(), 100.0 * real'(taken) / real'(FLOWS), expected, spread);
+      if (env.sb.kept.size() != FLOWS) begin
+        env.readback_errors++;
+        $display("ERROR: %0d results kept for %0d flows", env.sb.kept.size(), FLOWS);
+      end
+      if (real'(taken) < expected - spread || real'(taken) > expected + spread) begin
+        env.readback_errors++;
+        $display("ERROR: next hop 900 took %0d flows, outside %.0f +- %.0f", taken, expected, spread);
+      end
     endtask
   endclass
 
