@@ -155,3 +155,17 @@ is a line of ``dv/tests.list``.
      - A move whose read is uncorrectable writes the copy with check bits
        that decode as uncorrectable, and then deletes the original.
      - update_unit_seed1
+   * - 17
+     - The member score mixed the hash with {next hop, replica} through two
+       adds, rotations and XORs, so the scores of replicas of one next hop
+       rose and fell together. A next hop on three of four entries took
+       57.5 percent of the flows instead of 75 percent, and the model used
+       the same score, so no test noticed.
+     - High
+     - The score is an eight-round substitution and bit-permutation network
+       keyed by the member (ECMP Member Selection, section 3), four rounds a
+       cycle in the same 9 cycles. The unit test checks every entry's share
+       with a chi-square test, and top_ecmp_weighted checks the weighted
+       share.
+     - ecmp_members4_seed1, ecmp_members16_seed2, ecmp_members32_seed3,
+       top_ecmp_weighted
