@@ -85,7 +85,8 @@ make test    # unit and top-level tests, closing with "N passed, N failed"
 make mutants # the deliberate test bugs of dv/mutants/mutants.tsv, each on a copy
 ```
 
-`make model` runs the Murphi models of the update protocol (outside CI).
+`make model` runs the Murphi models of the update protocol and `make capacity`
+the full-capacity table loads of `dv/capacity.list` (both outside CI).
 
 The builds are selected with `+define+BW_CONFIG=BW_CFG_MIN`,
 `BW_CFG_DEFAULT` (the default) or `BW_CFG_MAX`.
@@ -101,6 +102,11 @@ figures come from the BW_CFG_MIN build unless the test says otherwise.
 | Admission ratio, 20,000 headers offered every cycle with table writes and commits | at least 15/16 (0.9375) | 0.9528 (20,000 headers in 20,990 cycles), with writes at 1/22 cycles (see known issues) | `make test` (top_throughput) |
 | Initialization after reset | | 256 cycles at every build | `make test` (ecc_unit_init) |
 | LPM capacity at BW_CFG_MAX, 32,768 IPv4 and 8,192 IPv6 prefixes | fits | fits, fullest node bank 50 percent | `make test` (lpm_sizing_max) |
+| LPM through the command port at BW_CFG_MAX, 32,768 IPv4 and 8,192 IPv6 prefixes, then about 4 percent changed and committed under traffic | fits, lookups correct | 150,597 writes in 1,018,743 cycles, second version 29,814 writes, 5,736 lookups without error, LPM_N2 at 59 percent with both versions | `make capacity` (top_lpm_full_max) |
+| EM rated entries (host and flow together) placed by the cuckoo placer with moves while lookups run | 1,024 / 8,192 / 16,384 at MIN / DEFAULT / MAX | every rated load placed and every lookup correct, at 50 percent of the slots | `make test` (top_em_capacity_min, top_em_capacity_default, top_em_capacity_max_rated) |
+| EM load at the first failed insertion | | 1,982 of 2,056 slots (96.4 percent) at MIN, 15,970 of 16,392 (97.4 percent) at DEFAULT, 32,024 of 32,776 (97.7 percent) at MAX | `make test` (top_em_capacity_min, top_em_capacity_default), `make capacity` (top_em_capacity_max) |
+| ECMP shares over 20,000 flow hashes at 4, 16 and 32 members | chi-square at 1 percent significance | distinct next hops 2.4, 10.7 and 31.0 against limits 11.37, 30.61 and 52.21 | `make test` (ecmp_members4_seed1, ecmp_members16_seed2, ecmp_members32_seed3) |
+| ECMP weighting, one next hop on three of four entries | 75 percent of flows, within four standard deviations | 3,051 of 4,000 flows (76.3 percent), before the score change 345 of 600 (57.5 percent) | `make test` (top_ecmp_weighted) |
 | Result order and version isolation | proved | proved at small sizes, unbounded | `make formal` |
 | Update protocol models | no error | no error, each hazard found with its fix removed | `make model` |
 | Mutants, 30 one-line faults across the units | every one killed, at most two waived | 28 killed, 2 waived as equivalent | `make mutants` |
@@ -124,12 +130,16 @@ figures come from the BW_CFG_MIN build unless the test says otherwise.
   marker word in EM H1 only after 6.4 million cycles. It does not race the
   write-back cycle by cycle, because the software rewrite lands before the
   scrubber reaches the word.
-- The EM unit tests fill the tables to 60 percent of their slots. A load to
-  the rated capacity at the full and minimum builds is not yet run.
+- The EM capacity figures hold for random keys and the testbench placer
+  (breadth-first displacement over at most 2,048 slots, stash last). Clustered
+  keys and uneven host and flow splits were not tried.
+- In top_lpm_full_max the second version changes prefixes of only two VRFs,
+  because the testbench builder rebuilds the whole trie of a changed VRF and
+  family, and two full copies of every trie do not fit LPM_N2.
 - The top-level ECC model covers profile, VRF and trie words. Flips in other
   banks are checked by the unit testbenches.
-- Most top-level directed tests run at BW_CFG_MIN. BW_CFG_DEFAULT and
-  BW_CFG_MAX run the random top-level tests.
+- The six corner-case tests of the requirements also run at BW_CFG_MAX (the
+  `_max` tests). The other directed top-level tests run at BW_CFG_MIN.
 - The version-isolation proof leaves out scrub write-backs, which rewrite the
   word they read and are cancelled by a later software write.
 - A full `.ci/run` took about 13 minutes on an idle 8-core machine, beyond
