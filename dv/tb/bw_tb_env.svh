@@ -196,6 +196,8 @@ class bw_axi_master;
       do @(posedge vif.clk); while (!vif.s_axi_wready && vif.rst_n);
       if (!vif.rst_n) return;
       if (opcodes.size() > i && opcodes[i] == OP_COMMIT) commits_sent++;
+      if (opcodes.size() > i && opcodes[i] == OP_COMMIT)
+        bw_coverage::get().cg_commit.sample(vif.m_res_tvalid, vif.m_res_tready);
       if (opcodes.size() > i && opcodes[i] == OP_WRITE) writes_sent++;
       words_sent++;
       @(negedge vif.clk);
@@ -206,6 +208,7 @@ class bw_axi_master;
     do @(posedge vif.clk); while (!vif.s_axi_bvalid && vif.rst_n);
     if (!vif.rst_n) return;
     resp = vif.s_axi_bresp;
+    bw_coverage::get().cg_response.sample(1'b0, resp);
     if (vif.s_axi_bid != 4'(id)) begin
       resp_errors++;
       $display("ERROR: write response ID %0d, expected %0d", vif.s_axi_bid, id);
@@ -247,6 +250,7 @@ class bw_axi_master;
         $display("ERROR: rlast %0d on beat %0d of %0d", vif.s_axi_rlast, i, beats);
       end
     end
+    bw_coverage::get().cg_response.sample(1'b1, resp);
     @(negedge vif.clk);
     vif.s_axi_rready = 1'b0;
   endtask
@@ -470,6 +474,7 @@ class bw_scoreboard;
     actions[int'(e.result.action)]++;
     sources[int'(e.result.route_src)]++;
     if (e.result.rule_v) rule_hits++;
+    if (diff == 0) bw_coverage::get().result(e, versions[epoch].profile[a.item.parse.port]);
     if (diff != 0) begin
       errors++;
       if (shown++ < show_limit) begin

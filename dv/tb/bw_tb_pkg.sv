@@ -23,6 +23,7 @@ package bw_tb_pkg;
   `include "bw_tb_build.svh"
   `include "bw_tb_place.svh"
   `include "bw_tb_stim.svh"
+  `include "bw_tb_cover.svh"
   `include "bw_tb_env.svh"
 
 endpackage

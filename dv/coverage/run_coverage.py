@@ -1,0 +1,414 @@
+#!/usr/bin/env python3
+# =============================================================================
+# run_coverage.py : coverage build, runs, merge and figures
+# =============================================================================
+"""Build the tests named in dv/coverage/tests.list with Verilator line and
+user coverage, run them, merge the data files and check the line, branch and
+covergroup figures against dv/coverage/exclusions.list. Exits non-zero on a
+failed or missing run, a missing data file, an unparsed line, a stale
+exclusion, a figure below the target or a covergroup bin never hit."""
+
+import argparse
+import collections
+import concurrent.futures
+import os
+import re
+import shlex
+import subprocess
+import sys
+import time
+
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+sys.path.insert(0, os.path.join(ROOT, "dv"))
+import run_tests  # noqa: E402
+
+HERE = os.path.join(ROOT, "dv", "coverage")
+OUT = os.path.join(ROOT, "build", "coverage")
+TARGET = 90.0
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
+BIND_FILE = os.path.join("dv", "coverage", "bw_cov_bind.sv")
+WORST = 10
+
+
+class CoverageError(Exception):
+    pass
+
+
+# -----------------------------------------------------------------------------
+# Lists
+# -----------------------------------------------------------------------------
+
+def read_selection(path, entries):
+    by_name = {e["name"]: e for e in entries}
+    chosen = []
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            name = line.split("#", 1)[0].strip()
+            if not name:
+                continue
+            if name not in by_name:
+                raise CoverageError(f"{path}:{number}: {name} is not in dv/tests.list")
+            if any(e["name"] == name for e in chosen):
+                raise CoverageError(f"{path}:{number}: {name} listed twice")
+            chosen.append(by_name[name])
+    if not chosen:
+        raise CoverageError(f"{path}: no tests selected")
+    return chosen
+
+
+def read_exclusions(path):
+    """Each line is 'line|branch <file> <text>' or 'bin <covergroup.point.bin>',
+    then ' -- ' and the reason. The text must equal exactly one stripped
+    source line of the file, so an exclusion follows its line when the file
+    is edited and fails when the line is gone."""
+    exclusions = []
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            text = line.rstrip("\n")
+            if not text.strip() or text.lstrip().startswith("#"):
+                continue
+            if " -- " not in text:
+                raise CoverageError(f"{path}:{number}: no ' -- reason'")
+            what, reason = text.split(" -- ", 1)
+            if not reason.strip():
+                raise CoverageError(f"{path}:{number}: empty reason")
+            words = what.split(None, 2)
+            if words[0] in ("line", "branch") and len(words) == 3:
+                exclusions.append({"kind": words[0], "file": words[1], "text": words[2].strip(),
+                                   "reason": reason.strip(), "where": f"{path}:{number}",
+                                   "used": 0})
+            elif words[0] == "bin" and len(words) == 2:
+                exclusions.append({"kind": "bin", "bin": words[1], "reason": reason.strip(),
+                                   "where": f"{path}:{number}", "used": 0})
+            else:
+                raise CoverageError(f"{path}:{number}: cannot parse '{what}'")
+    return exclusions
+
+
+# -----------------------------------------------------------------------------
+# Build and run
+# -----------------------------------------------------------------------------
+
+def build(key, entry, defines, log_dir):
+    out_dir = os.path.join(OUT, "obj", key)
+    os.makedirs(out_dir, exist_ok=True)
+    cmd = ["verilator"] + run_tests.VERILATOR_FLAGS + COVERAGE_FLAGS + defines + [
+        "-f", os.path.join(ROOT, entry["flist"]), os.path.join(ROOT, BIND_FILE),
+        "--top-module", entry["top"], "--Mdir", out_dir, "-o", "sim"]
+    log = os.path.join(log_dir, key + ".build.log")
+    start = time.time()
+    with open(log, "w") as handle:
+        result = subprocess.run(cmd, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
+    return result.returncode == 0, os.path.join(out_dir, "sim"), log, time.time() - start
+
+
+def run(entry, binary, log_dir, dat_dir, timeout):
+    dat = os.path.join(dat_dir, entry["name"] + ".dat")
+    if os.path.exists(dat):
+        os.remove(dat)
+    plus = [a for a in entry["args"] if not (a.startswith("+define+") or a.startswith("-D"))]
+    cmd = [binary, "+verilator+rand+reset+2", "+verilator+coverage+file+" + dat] + plus
+    log = os.path.join(log_dir, entry["name"] + ".log")
+    start = time.time()
+    try:
+        with open(log, "w") as handle:
+            result = subprocess.run(cmd, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT,
+                                    timeout=timeout)
+        code = result.returncode
+    except subprocess.TimeoutExpired:
+        code = "timeout"
+    elapsed = time.time() - start
+    with open(log, errors="replace") as handle:
+        text = handle.read()
+    passed = code == 0 and "TEST PASSED" in text and "%Error" not in text \
+        and "%Fatal" not in text
+    return passed, code, elapsed, log, dat
+
+
+# -----------------------------------------------------------------------------
+# Data files
+# -----------------------------------------------------------------------------
+
+POINT = re.compile(r"^C '(.*)' (\d+)$")
+
+
+def parse_dat(path, points):
+    with open(path, errors="replace") as handle:
+        lines = handle.read().splitlines()
+    if not lines or not lines[0].startswith("# SystemC::Coverage"):
+        raise CoverageError(f"{path}: not a coverage data file")
+    for number, line in enumerate(lines[1:], 2):
+        match = POINT.match(line)
+        if not match:
+            raise CoverageError(f"{path}:{number}: unparsed line: {line[:120]!r}")
+        fields = {}
+        for item in match.group(1).split("\x01"):
+            if not item:
+                continue
+            if "\x02" not in item:
+                raise CoverageError(f"{path}:{number}: unparsed key item {item!r}")
+            name, value = item.split("\x02", 1)
+            fields[name] = value
+        for name in ("t", "f", "l"):
+            if name not in fields:
+                raise CoverageError(f"{path}:{number}: point without '{name}'")
+        key = match.group(1)
+        if key in points:
+            points[key][1] += int(match.group(2))
+        else:
+            points[key] = [fields, int(match.group(2))]
+
+
+def line_set(fields):
+    """Source lines of one line point, from its S list (for example 12-14,17)."""
+    lines = set()
+    spec = fields.get("S", fields["l"])
+    for part in spec.split(","):
+        if "-" in part:
+            low, high = part.split("-", 1)
+            lines.update(range(int(low), int(high) + 1))
+        elif part:
+            lines.add(int(part))
+    return lines
+
+
+def rel(path):
+    if os.path.isabs(path):
+        path = os.path.relpath(path, ROOT)
+    return os.path.normpath(path)
+
+
+# -----------------------------------------------------------------------------
+# Figures
+# -----------------------------------------------------------------------------
+
+def source_lines(path, cache):
+    if path not in cache:
+        full = os.path.join(ROOT, path)
+        if not os.path.exists(full):
+            raise CoverageError(f"coverage names {path}, which does not exist")
+        with open(full, errors="replace") as handle:
+            cache[path] = [l.strip() for l in handle.read().splitlines()]
+    return cache[path]
+
+
+def excluded_lines(exclusions, kind, cache):
+    """Map (file, line number) to the exclusion that removes it."""
+    result = {}
+    for ex in exclusions:
+        if ex["kind"] != kind:
+            continue
+        lines = source_lines(ex["file"], cache)
+        found = [i + 1 for i, text in enumerate(lines) if text == ex["text"]]
+        if len(found) != 1:
+            raise CoverageError(f"{ex['where']}: '{ex['text']}' matches {len(found)} lines of "
+                                f"{ex['file']}, expected exactly one")
+        result[(ex["file"], found[0])] = ex
+    return result
+
+
+def figures(points, exclusions):
+    cache = {}
+    skip_line = excluded_lines(exclusions, "line", cache)
+    skip_branch = excluded_lines(exclusions, "branch", cache)
+
+    # every source line named by a line point, hit when any point names it
+    line_hit = collections.defaultdict(dict)
+    branch_hit = collections.defaultdict(dict)
+    bins = {}
+    for fields, count in points.values():
+        kind = fields["t"]
+        if kind == "covergroup":
+            name = fields.get("page", "").replace("v_covergroup/", "") + ":" + fields["h"]
+            bins[name] = bins.get(name, 0) + count
+            continue
+        path = rel(fields["f"])
+        if not path.startswith("rtl" + os.sep):
+            continue
+        if kind == "line":
+            for number in line_set(fields):
+                if (path, number) in skip_line:
+                    skip_line[(path, number)]["used"] += 1
+                    continue
+                line_hit[path][number] = line_hit[path].get(number, False) or count > 0
+        elif kind == "branch":
+            number = int(fields["l"])
+            if (path, number) in skip_branch:
+                skip_branch[(path, number)]["used"] += 1
+                continue
+            arm = (number, fields.get("n", ""), fields.get("o", ""))
+            branch_hit[path][arm] = branch_hit[path].get(arm, False) or count > 0
+        else:
+            raise CoverageError(f"point of unknown type {kind!r} in {path}")
+    return line_hit, branch_hit, bins
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 0.0
+
+
+def report(line_hit, branch_hit, bins, exclusions, expected_files):
+    failures = []
+    lines_total = sum(len(v) for v in line_hit.values())
+    lines_hit = sum(sum(v.values()) for v in line_hit.values())
+    arms_total = sum(len(v) for v in branch_hit.values())
+    arms_hit = sum(sum(v.values()) for v in branch_hit.values())
+    line_pct = percent(lines_hit, lines_total)
+    branch_pct = percent(arms_hit, arms_total)
+
+    missing = sorted(set(expected_files) - set(line_hit))
+    for path in missing:
+        failures.append(f"no line coverage for {path}")
+
+    print(f"line coverage   {line_pct:6.2f} % ({lines_hit} of {lines_total} lines, rtl/)")
+    print(f"branch coverage {branch_pct:6.2f} % ({arms_hit} of {arms_total} branch arms, rtl/)")
+    if lines_total == 0 or line_pct < TARGET:
+        failures.append(f"line coverage {line_pct:.2f} % below {TARGET:.0f} %")
+    if arms_total == 0 or branch_pct < TARGET:
+        failures.append(f"branch coverage {branch_pct:.2f} % below {TARGET:.0f} %")
+
+    rows = []
+    for path in sorted(set(line_hit) | set(branch_hit)):
+        lt = len(line_hit.get(path, {}))
+        lh = sum(line_hit.get(path, {}).values())
+        bt = len(branch_hit.get(path, {}))
+        bh = sum(branch_hit.get(path, {}).values())
+        rows.append((lh - lt + bh - bt, path, lh, lt, bh, bt))
+    rows.sort()
+    print(f"worst files (missed lines plus missed branch arms):")
+    print(f"  {'file':44s} {'line':>16s} {'branch':>16s}")
+    for _, path, lh, lt, bh, bt in rows[:WORST]:
+        print(f"  {path:44s} {lh:5d}/{lt:<5d}{percent(lh, lt):5.1f}% "
+              f"{bh:5d}/{bt:<5d}{percent(bh, bt):5.1f}%")
+
+    skip_bin = {ex["bin"]: ex for ex in exclusions if ex["kind"] == "bin"}
+    hit_bins = [b for b, c in bins.items() if c > 0]
+    missed = sorted(b for b, c in bins.items() if c == 0)
+    print(f"covergroup bins {len(hit_bins)} of {len(bins)} hit")
+    for name in missed:
+        short = name.split(":", 1)[1]
+        if short in skip_bin:
+            skip_bin[short]["used"] += 1
+            print(f"  excluded: {short} ({skip_bin[short]['reason']})")
+        else:
+            print(f"  missed:   {short}")
+            failures.append(f"covergroup bin {short} never hit")
+    if not bins:
+        failures.append("no covergroup bins in the data")
+
+    for ex in exclusions:
+        if ex["used"] == 0:
+            what = ex.get("bin") or f"{ex['file']} '{ex['text']}'"
+            failures.append(f"{ex['where']}: exclusion {what} matched no uncovered point")
+    return failures, line_pct, branch_pct
+
+
+# -----------------------------------------------------------------------------
+# Main
+# -----------------------------------------------------------------------------
+
+def rtl_files():
+    files = []
+    with open(os.path.join(ROOT, "rtl", "bw_top.f")) as handle:
+        for line in handle:
+            path = os.path.normpath(line.strip())
+            if not line.strip().startswith("rtl/"):
+                continue
+            with open(os.path.join(ROOT, path)) as source:
+                if re.search(r"^module\s", source.read(), re.M):
+                    files.append(path)
+    return files
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    parser.add_argument("--timeout", type=int, default=300)
+    parser.add_argument("--filter", default="",
+                        help="build and run only these tests, then merge every data file")
+    parser.add_argument("--merge-only", action="store_true",
+                        help="merge the data files of the last run without building")
+    opts = parser.parse_args()
+
+    start = time.time()
+    failures = []
+    entries = run_tests.read_list(os.path.join(ROOT, "dv", "tests.list"))
+    chosen = read_selection(os.path.join(HERE, "tests.list"), entries)
+    exclusions = read_exclusions(os.path.join(HERE, "exclusions.list"))
+    log_dir = os.path.join(OUT, "logs")
+    dat_dir = os.path.join(OUT, "dat")
+    os.makedirs(log_dir, exist_ok=True)
+    os.makedirs(dat_dir, exist_ok=True)
+
+    to_run = [e for e in chosen if opts.filter in e["name"]] if not opts.merge_only else []
+    builds = {}
+    for entry in to_run:
+        key, defines = run_tests.build_key(entry)
+        builds.setdefault(key, (entry, defines))
+
+    # the whole-block testbench takes longest to compile, so it starts first
+    order = sorted(builds, key=lambda k: (builds[k][0]["top"] != "tb_top", k))
+    binaries = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=opts.jobs) as pool:
+        futures = {pool.submit(build, k, *builds[k], log_dir): k for k in order}
+        for future in concurrent.futures.as_completed(futures):
+            key = futures[future]
+            ok, binary, log, elapsed = future.result()
+            binaries[key] = binary if ok else None
+            print(f"build {key}: {'ok' if ok else 'FAILED (' + log + ')'} ({elapsed:.0f} s)",
+                  flush=True)
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=opts.jobs) as pool:
+        futures = {}
+        for entry in to_run:
+            key, _ = run_tests.build_key(entry)
+            if binaries[key] is None:
+                failures.append(f"{entry['name']}: build failed")
+                continue
+            futures[pool.submit(run, entry, binaries[key], log_dir, dat_dir, opts.timeout)] = entry
+        for future in concurrent.futures.as_completed(futures):
+            entry = futures[future]
+            ok, code, elapsed, log, dat = future.result()
+            print(f"{'PASS' if ok else 'FAIL'}  {entry['name']} ({elapsed:.1f} s)", flush=True)
+            if not ok:
+                failures.append(f"{entry['name']}: did not pass (exit {code}, {log})")
+
+    # every selected test must have left its data file
+    points = {}
+    for entry in chosen:
+        dat = os.path.join(dat_dir, entry["name"] + ".dat")
+        if not os.path.exists(dat):
+            failures.append(f"{entry['name']}: no coverage data file")
+            continue
+        parse_dat(dat, points)
+
+    merged = os.path.join(OUT, "merged.dat")
+    dats = [os.path.join(dat_dir, e["name"] + ".dat") for e in chosen
+            if os.path.exists(os.path.join(dat_dir, e["name"] + ".dat"))]
+    if dats:
+        result = subprocess.run(["verilator_coverage", "--write", merged,
+                                 "--write-info", os.path.join(OUT, "merged.info"),
+                                 "--annotate", os.path.join(OUT, "annotated")] + dats,
+                                cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                                text=True)
+        if result.returncode != 0:
+            failures.append("verilator_coverage failed: " + result.stdout.strip()[-400:])
+
+    line_hit, branch_hit, bins = figures(points, exclusions)
+    more, line_pct, branch_pct = report(line_hit, branch_hit, bins, exclusions, rtl_files())
+    failures += more
+
+    print(f"coverage: {len(chosen)} tests, {time.time() - start:.0f} s")
+    for failure in failures:
+        print(f"FAIL  {failure}")
+    print("coverage: " + ("passed" if not failures else f"{len(failures)} failures"))
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    try:
+        sys.exit(main())
+    except CoverageError as error:
+        print(f"FAIL  {error}")
+        print("coverage: 1 failures")
+        sys.exit(1)
