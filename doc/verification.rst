@@ -277,3 +277,100 @@ top_lpm_full_max take about 5 and 3 minutes of CPU time.
 The testbench does not yet overlap the build of the next version with the
 drain of the previous one, which is needed to reach the specified write
 rate in ``top_throughput``.
+
+7. Coverage
+===========
+
+7.1 Build and runs
+------------------
+
+``make coverage`` compiles the tests of ``dv/tests.list`` a second time with
+Verilator ``--coverage-line`` and ``--coverage-user`` and runs them with the
+same plusargs and seeds. The tests named in ``dv/coverage/left_out.list``,
+each with its reason, and the tests of ``dv/known_failures.list`` are not
+run. A test that is added to ``dv/tests.list`` is therefore run in the
+coverage build unless it is left out by name. Each run must pass with the
+checks of ``make test`` and must write its data file
+(``build/coverage/dat/<test>.dat``). The data files are merged by
+``dv/coverage/run_coverage.py``, which also writes annotated sources
+(``build/coverage/annotated``) and an lcov file for browsing.
+
+``make test`` is not shortened by the coverage build. The instrumented
+models are slower and are built from different C++, so the uninstrumented
+runs of ``make test`` stay the check of record and the coverage runs are an
+addition. The BW_CFG_MAX and BW_CFG_DEFAULT builds of the whole testbench
+are left out, because the RTL lines they reach are reached at BW_CFG_MIN.
+
+7.2 Figures
+-----------
+
+The figures cover the files under ``rtl/`` only. Testbench, models and the
+bound covergroups are not counted. Verilator places two kinds of point in
+the RTL, and every point carries the source lines it stands for.
+
+=========  =================================================================
+Point      Placed on
+=========  =================================================================
+line       Each straight-line block of statements, one counter per block
+branch     Each arm of an ``if`` (``if`` and ``else``, including an ``else``
+           that is not written) and each arm of a ``?:`` operator
+=========  =================================================================
+
+The line figure is the number of source lines named by a line or branch
+point whose counter is nonzero in at least one instance, build and test,
+divided by the number of source lines named by any point. The branch
+figure is the number of branch arms, identified by file, line, column and
+arm, whose counter is nonzero in at least one instance, build and test,
+divided by the number of arms. Instances of one module with different
+parameters are merged by source line. Note that the ``BRDA`` records of
+``verilator_coverage --write-info`` are not a branch figure. They list every
+point that shares a source line with another, including the instances of
+one line and covergroup bins, so the script does not use them.
+
+The target for both figures is 90 percent. ``make coverage`` fails on a
+figure below the target, a test that fails or does not run, a missing data
+file, a line of a data file that it cannot parse, an exclusion that names
+no point, and a covergroup bin that is never hit and not excluded. It
+prints both figures, the ten files with the most missed lines and arms,
+and every missed bin.
+
+7.3 Exclusions
+--------------
+
+``dv/coverage/exclusions.list`` names each point left out of the figures
+and gives its reason. A line or branch exclusion names a file and the text
+of one source line, so it follows the line when the file is edited and
+fails when the line is gone. A bin exclusion names the covergroup, the
+coverpoint or cross, and the bin. Holes are closed with tests, and an
+exclusion is kept only for a point that no legal stimulus reaches.
+
+7.4 Covergroups
+---------------
+
+Two sets of covergroups are sampled. The top-level set
+(``dv/tb/bw_tb_cover.svh``) is sampled by the scoreboard after a result has
+matched the model and by the command master. The unit set
+(``dv/coverage/bw_cov_bind.sv``) is bound into the units in the coverage
+build only, so unit and top-level tests both count, and it reads unit
+signals that the top-level testbench does not see.
+
+The covergroups are listed below.
+
+====================  ==============================  ============================================
+Covergroup            Sampled in                      Bins
+====================  ==============================  ============================================
+``cg_exception``      Scoreboard, checked result      Every exception code on outer-key and
+                                                      inner-key profiles, and every code that the
+                                                      inner walk can raise
+``cg_decision``       Scoreboard, checked result      Route source on IPv4 and IPv6, action with
+                                                      and without an ACL rule
+``cg_commit``         Command master, commit word     Result port idle, flowing and backpressured
+``cg_response``       Command master                  OKAY and SLVERR on writes and reads
+``cg_acl_node``       ``bw_acl_level``                Binary, quaternary and hash node on each of
+                                                      the eight levels
+``cg_em_hit``         ``bw_em_table``                 Hit from choice 0, choice 1 and the stash,
+                                                      host and flow table
+``cg_ecmp_members``   ``bw_ecmp``                     Valid member count of a lookup, 0 to 32
+``cg_cmd_opcode``     ``bw_update_cmd``               Every opcode taken for execution
+``cg_cmd_error``      ``bw_update_cmd``               Every error code of a dropped command
+====================  ==============================  ============================================

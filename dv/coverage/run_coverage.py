@@ -2,9 +2,10 @@
 # =============================================================================
 # run_coverage.py : coverage build, runs, merge and figures
 # =============================================================================
-"""Build the tests named in dv/coverage/tests.list with Verilator line and
-user coverage, run them, merge the data files and check the line, branch and
-covergroup figures against dv/coverage/exclusions.list. Exits non-zero on a
+"""Build the tests of dv/tests.list, less those of dv/coverage/left_out.list
+and the known failures, with Verilator line and user coverage, run them,
+merge the data files and check the line, branch and covergroup figures
+against dv/coverage/exclusions.list. Exits non-zero on a
 failed or missing run, a missing data file, an unparsed line, a stale
 exclusion, a figure below the target or a covergroup bin never hit."""
 
@@ -30,6 +31,10 @@ BIND_FILE = os.path.join("dv", "coverage", "bw_cov_bind.sv")
 WORST = 10
 
 
+# constructs whose lines carry points that never count, first and last keyword
+CONSTRUCTS = {"property": ("property", "endproperty"), "sequence": ("sequence", "endsequence")}
+
+
 class CoverageError(Exception):
     pass
 
@@ -38,19 +43,30 @@ class CoverageError(Exception):
 # Lists
 # -----------------------------------------------------------------------------
 
-def read_selection(path, entries):
-    by_name = {e["name"]: e for e in entries}
-    chosen = []
+def read_selection(path, entries, known):
+    """Every test of dv/tests.list runs unless it is left out in the list
+    (a name and its reason on each line) or is a known failure."""
+    names = {e["name"] for e in entries}
+    left_out = {}
     with open(path) as handle:
         for number, line in enumerate(handle, 1):
-            name = line.split("#", 1)[0].strip()
-            if not name:
+            text = line.split("#", 1)[0].strip()
+            if not text:
                 continue
-            if name not in by_name:
-                raise CoverageError(f"{path}:{number}: {name} is not in dv/tests.list")
-            if any(e["name"] == name for e in chosen):
-                raise CoverageError(f"{path}:{number}: {name} listed twice")
-            chosen.append(by_name[name])
+            words = text.split(None, 1)
+            if len(words) < 2:
+                raise CoverageError(f"{path}:{number}: {words[0]} has no reason")
+            if words[0] not in names:
+                raise CoverageError(f"{path}:{number}: {words[0]} is not in dv/tests.list")
+            left_out[words[0]] = words[1]
+    chosen = []
+    for entry in entries:
+        if entry["name"] in left_out:
+            print(f"left out {entry['name']}: {left_out[entry['name']]}")
+        elif entry["name"] in known:
+            print(f"left out {entry['name']}: listed in dv/known_failures.list")
+        else:
+            chosen.append(entry)
     if not chosen:
         raise CoverageError(f"{path}: no tests selected")
     return chosen
@@ -77,6 +93,9 @@ def read_exclusions(path):
                 exclusions.append({"kind": words[0], "file": words[1], "text": words[2].strip(),
                                    "reason": reason.strip(), "where": f"{path}:{number}",
                                    "used": 0})
+            elif words[0] == "construct" and len(words) == 2 and words[1] in CONSTRUCTS:
+                exclusions.append({"kind": "construct", "name": words[1], "reason": reason.strip(),
+                                   "where": f"{path}:{number}", "used": 0})
             elif words[0] == "bin" and len(words) == 2:
                 exclusions.append({"kind": "bin", "bin": words[1], "reason": reason.strip(),
                                    "where": f"{path}:{number}", "used": 0})
@@ -162,7 +181,7 @@ def parse_dat(path, points):
 def line_set(fields):
     """Source lines of one line point, from its S list (for example 12-14,17)."""
     lines = set()
-    spec = fields.get("S", fields["l"])
+    spec = fields["S"]
     for part in spec.split(","):
         if "-" in part:
             low, high = part.split("-", 1)
@@ -207,9 +226,31 @@ def excluded_lines(exclusions, kind, cache):
     return result
 
 
+def construct_lines(exclusions, paths, cache):
+    """Map (file, line number) to the construct exclusion that removes it."""
+    result = {}
+    for ex in exclusions:
+        if ex["kind"] != "construct":
+            continue
+        first, last = CONSTRUCTS[ex["name"]]
+        for path in paths:
+            inside = False
+            for number, text in enumerate(source_lines(path, cache), 1):
+                if not inside and re.match(first + r"\s+\w+", text):
+                    inside = True
+                if inside:
+                    result[(path, number)] = ex
+                if inside and text.startswith(last):
+                    inside = False
+    return result
+
+
 def figures(points, exclusions):
     cache = {}
-    skip_line = excluded_lines(exclusions, "line", cache)
+    paths = {rel(f["f"]) for f, _ in points.values() if f["t"] != "covergroup"}
+    paths = sorted(p for p in paths if p.startswith("rtl" + os.sep))
+    skip_line = construct_lines(exclusions, paths, cache)
+    skip_line.update(excluded_lines(exclusions, "line", cache))
     skip_branch = excluded_lines(exclusions, "branch", cache)
 
     # every source line named by a line point, hit when any point names it
@@ -225,21 +266,23 @@ def figures(points, exclusions):
         path = rel(fields["f"])
         if not path.startswith("rtl" + os.sep):
             continue
-        if kind == "line":
+        if kind not in ("line", "branch"):
+            raise CoverageError(f"point of unknown type {kind!r} in {path}")
+
+        # an if arm lists its body lines, so both kinds name source lines
+        if "S" in fields:
             for number in line_set(fields):
                 if (path, number) in skip_line:
                     skip_line[(path, number)]["used"] += 1
                     continue
                 line_hit[path][number] = line_hit[path].get(number, False) or count > 0
-        elif kind == "branch":
+        if kind == "branch":
             number = int(fields["l"])
             if (path, number) in skip_branch:
                 skip_branch[(path, number)]["used"] += 1
                 continue
             arm = (number, fields.get("n", ""), fields.get("o", ""))
             branch_hit[path][arm] = branch_hit[path].get(arm, False) or count > 0
-        else:
-            raise CoverageError(f"point of unknown type {kind!r} in {path}")
     return line_hit, branch_hit, bins
 
 
@@ -333,7 +376,11 @@ def main():
     start = time.time()
     failures = []
     entries = run_tests.read_list(os.path.join(ROOT, "dv", "tests.list"))
-    chosen = read_selection(os.path.join(HERE, "tests.list"), entries)
+    known_path = os.path.join(ROOT, "dv", "known_failures.list")
+    known = set()
+    if os.path.exists(known_path):
+        known = {l.split("#", 1)[0].strip() for l in open(known_path)} - {""}
+    chosen = read_selection(os.path.join(HERE, "left_out.list"), entries, known)
     exclusions = read_exclusions(os.path.join(HERE, "exclusions.list"))
     log_dir = os.path.join(OUT, "logs")
     dat_dir = os.path.join(OUT, "dat")
@@ -346,28 +393,27 @@ def main():
         key, defines = run_tests.build_key(entry)
         builds.setdefault(key, (entry, defines))
 
-    # the whole-block testbench takes longest to compile, so it starts first
+    # the whole-block testbench takes longest to compile, so it starts first,
+    # and each test runs as soon as its build is done
     order = sorted(builds, key=lambda k: (builds[k][0]["top"] != "tb_top", k))
-    binaries = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=opts.jobs) as pool:
-        futures = {pool.submit(build, k, *builds[k], log_dir): k for k in order}
-        for future in concurrent.futures.as_completed(futures):
-            key = futures[future]
+    with concurrent.futures.ThreadPoolExecutor(max_workers=opts.jobs) as build_pool, \
+            concurrent.futures.ThreadPoolExecutor(max_workers=opts.jobs) as run_pool:
+        built = {build_pool.submit(build, k, *builds[k], log_dir): k for k in order}
+        runs = {}
+        for future in concurrent.futures.as_completed(built):
+            key = built[future]
             ok, binary, log, elapsed = future.result()
-            binaries[key] = binary if ok else None
             print(f"build {key}: {'ok' if ok else 'FAILED (' + log + ')'} ({elapsed:.0f} s)",
                   flush=True)
-
-    with concurrent.futures.ThreadPoolExecutor(max_workers=opts.jobs) as pool:
-        futures = {}
-        for entry in to_run:
-            key, _ = run_tests.build_key(entry)
-            if binaries[key] is None:
-                failures.append(f"{entry['name']}: build failed")
-                continue
-            futures[pool.submit(run, entry, binaries[key], log_dir, dat_dir, opts.timeout)] = entry
-        for future in concurrent.futures.as_completed(futures):
-            entry = futures[future]
+            for entry in to_run:
+                if run_tests.build_key(entry)[0] != key:
+                    continue
+                if not ok:
+                    failures.append(f"{entry['name']}: build failed")
+                    continue
+                runs[run_pool.submit(run, entry, binary, log_dir, dat_dir, opts.timeout)] = entry
+        for future in concurrent.futures.as_completed(runs):
+            entry = runs[future]
             ok, code, elapsed, log, dat = future.result()
             print(f"{'PASS' if ok else 'FAIL'}  {entry['name']} ({elapsed:.1f} s)", flush=True)
             if not ok:

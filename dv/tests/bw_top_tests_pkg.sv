@@ -38,6 +38,7 @@ package bw_top_tests_pkg;
   typedef class bw_test_scrub_race;
   typedef class bw_test_em_capacity;
   typedef class bw_test_lpm_full;
+  typedef class bw_test_exc_profiles;
 
   // ===========================================================================
   // Base test
@@ -84,6 +85,7 @@ package bw_top_tests_pkg;
         "scrub_race":        begin bw_test_scrub_race  t = new(name, env); test = t; end
         "em_capacity":       begin bw_test_em_capacity t = new(name, env); test = t; end
         "lpm_full":          begin bw_test_lpm_full    t = new(name, env); test = t; end
+        "exc_profiles":      begin bw_test_exc_profiles t = new(name, env); test = t; end
         default:             test = null;
       endcase
       return test;
@@ -2135,6 +2137,129 @@ package bw_top_tests_pkg;
         $display("ERROR: lpm_full: results spanned only %0d epochs", env.sb.epoch_seen.size());
       end
     endtask
+  endclass
+
+  // ===========================================================================
+  // Exception codes on outer-key and inner-key profiles
+  // ===========================================================================
+
+  class bw_test_exc_profiles extends bw_top_test;
+    bw_tables t;
+
+    function new(string name, bw_env env);
+      super.new(name, env);
+    endfunction
+
+    // header whose shape lets the fault apply
+    function bw_hdr_spec shaped(int port, bw_fault_e fault);
+      bw_hdr_spec s;
+      bit         ipv6;
+      ipv6 = fault == F_IPV6_LEN || fault == F_EXT_LEN || fault == F_EXT_CHAIN;
+      s = plain(port, ipv6, tgen.random_addr(ipv6), tgen.random_addr(ipv6),
+                fault == F_UDP_LEN ? 17 : 6, env.rng.range(1024, 65535), 80);
+      if (fault == F_EXT_CHAIN) begin
+        repeat (5) begin
+          s.ext.push_back(60);
+          s.ext_len.push_back(0);
+        end
+      end
+      if (fault == F_EXT_LEN) begin
+        s.ext.push_back(60);
+        s.ext_len.push_back(0);
+      end
+      if (fault != F_EXT_LEN && fault != F_EXT_CHAIN) s.fault = fault;
+      return s;
+    endfunction
+
+    // VXLAN over IPv4 carrying the inner header
+    function bw_hdr_spec tunnel(int port, bw_hdr_spec inner);
+      bw_hdr_spec s;
+      s = plain(port, 1'b0, tgen.random_addr(1'b0), tgen.random_addr(1'b0), 17,
+                env.rng.range(1024, 65535), 4789);
+      s.payload = 0;
+      s.vxlan = 1'b1;
+      s.vni = 24'(env.rng.range(1, 4000));
+      inner.port = port;
+      s.inner = inner;
+      return s;
+    endfunction
+
+    // The generator keeps extension lengths consistent, so the length byte
+    // of the first extension header is raised here and the header re-parsed.
+    function void send(bw_hdr_spec s, int ext_length_byte);
+      bw_hdr_item item;
+      item = env.gen.make(s);
+      if (ext_length_byte >= 0) begin
+        item.beat.data[8*ext_length_byte+:8] = 8'd200;
+        item.parse = bw_ref_parser::parse(item.beat);
+      end
+      item.serial = env.serial++;
+      env.hdr.queue.push_back(item);
+    endfunction
+
+    virtual task body();
+      bw_fault_e  outer_faults[$];
+      bw_fault_e  inner_faults[$];
+      bw_hdr_spec s;
+      int         port;
+      int         row;
+
+      t = small_tables();
+      for (int p = 0; p < 64; p++) t.profile[p].inner_key = p % 2;
+      env.load(t);
+      traffic.t = t;
+      env.mon.stall_pct = 10;
+
+      // outer header faults, on even (outer-key) and odd (inner-key) ports
+      outer_faults = '{F_MAC, F_KEEP, F_IHL, F_IPV4_LEN, F_IPV6_LEN, F_UDP_LEN, F_TCP_DOFF,
+                       F_EXT_LEN, F_EXT_CHAIN, F_ETYPE, F_IP_VER, F_TRUNC};
+      foreach (outer_faults[f]) begin
+        for (int i = 0; i < 12; i++) begin
+          port = 2 * env.rng.range(0, 31) + i % 2;
+          send(shaped(port, outer_faults[f]), outer_faults[f] == F_EXT_LEN ? 14 + 40 + 1 : -1);
+        end
+      end
+      env.drain_results();
+
+      // inner header faults, behind VXLAN on inner-key ports
+      inner_faults = '{F_IHL, F_IPV4_LEN, F_IPV6_LEN, F_UDP_LEN, F_TCP_DOFF, F_EXT_LEN,
+                       F_EXT_CHAIN, F_ETYPE, F_IP_VER, F_TRUNC};
+      foreach (inner_faults[f]) begin
+        for (int i = 0; i < 8; i++) begin
+          port = 2 * env.rng.range(0, 31) + 1;
+          s = tunnel(port, shaped(port, inner_faults[f]));
+          if (inner_faults[f] == F_TRUNC) begin
+            // the frame ends inside the inner TCP header
+            s.inner.fault = F_NONE;
+            send_cut(s, 14 + 20 + 8 + 8 + 14 + 20 + env.rng.range(1, 12));
+          end else begin
+            send(s, inner_faults[f] == F_EXT_LEN ? 14 + 20 + 8 + 8 + 14 + 40 + 1 : -1);
+          end
+        end
+      end
+      env.drain_results();
+
+      // uncorrectable profile word of one port of each kind
+      for (int kind = 0; kind < 2; kind++) begin
+        port = 40 + kind;
+        row = int'({env.builder.epoch[0], 6'(port)});
+        env.flip(BK_PROFILE, row, 2);
+        for (int i = 0; i < 10; i++) env.offer(traffic.next(port));
+        env.drain_results();
+      end
+    endtask
+
+    // header cut to the given length, with tkeep and pkt_len agreeing
+    function void send_cut(bw_hdr_spec s, int length);
+      bw_hdr_item item;
+      item = env.gen.make(s);
+      item.beat.user.pkt_len = PKT_LEN_W'(length);
+      for (int i = 0; i < 128; i++) item.beat.keep[i] = i < length;
+      item.present = length;
+      item.parse = bw_ref_parser::parse(item.beat);
+      item.serial = env.serial++;
+      env.hdr.queue.push_back(item);
+    endfunction
   endclass
 
 endpackage
