@@ -93,6 +93,10 @@ def read_exclusions(path):
                 exclusions.append({"kind": words[0], "file": words[1], "text": words[2].strip(),
                                    "reason": reason.strip(), "where": f"{path}:{number}",
                                    "used": 0})
+            elif words[0] == "function" and len(words) == 3:
+                exclusions.append({"kind": "function", "file": words[1], "name": words[2].strip(),
+                                   "reason": reason.strip(), "where": f"{path}:{number}",
+                                   "used": 0, "hit": 0})
             elif words[0] == "construct" and len(words) == 2 and words[1] in CONSTRUCTS:
                 exclusions.append({"kind": "construct", "name": words[1], "reason": reason.strip(),
                                    "where": f"{path}:{number}", "used": 0})
@@ -108,10 +112,23 @@ def read_exclusions(path):
 # Build and run
 # -----------------------------------------------------------------------------
 
+def verilator_flags():
+    """The flags of make test, less its -CFLAGS -O1. Verilator then compiles
+    the model with -Os and the constructors, which register every coverage
+    point and are megabytes long in the whole-block testbench, without
+    optimization."""
+    flags = list(run_tests.VERILATOR_FLAGS)
+    for index in range(len(flags) - 1):
+        if flags[index] == "-CFLAGS" and flags[index + 1] == "-O1":
+            del flags[index:index + 2]
+            break
+    return flags
+
+
 def build(key, entry, defines, log_dir):
     out_dir = os.path.join(OUT, "obj", key)
     os.makedirs(out_dir, exist_ok=True)
-    cmd = ["verilator"] + run_tests.VERILATOR_FLAGS + COVERAGE_FLAGS + defines + [
+    cmd = ["verilator"] + verilator_flags() + COVERAGE_FLAGS + defines + [
         "-f", os.path.join(ROOT, entry["flist"]), os.path.join(ROOT, BIND_FILE),
         "--top-module", entry["top"], "--Mdir", out_dir, "-o", "sim"]
     log = os.path.join(log_dir, key + ".build.log")
@@ -245,12 +262,32 @@ def construct_lines(exclusions, paths, cache):
     return result
 
 
+def function_lines(exclusions, cache):
+    """Map (file, line number) to the function exclusion whose body holds it."""
+    result = {}
+    for ex in exclusions:
+        if ex["kind"] != "function":
+            continue
+        lines = source_lines(ex["file"], cache)
+        starts = [i for i, text in enumerate(lines)
+                  if re.match(r"function\b.*\b" + re.escape(ex["name"]) + r"\s*\(", text)]
+        if len(starts) != 1:
+            raise CoverageError(f"{ex['where']}: function {ex['name']} found {len(starts)} times "
+                                f"in {ex['file']}, expected once")
+        for index in range(starts[0], len(lines)):
+            result[(ex["file"], index + 1)] = ex
+            if lines[index].startswith("endfunction"):
+                break
+    return result
+
+
 def figures(points, exclusions):
     cache = {}
     paths = {rel(f["f"]) for f, _ in points.values() if f["t"] != "covergroup"}
     paths = sorted(p for p in paths if p.startswith("rtl" + os.sep))
     skip_line = construct_lines(exclusions, paths, cache)
     skip_line.update(excluded_lines(exclusions, "line", cache))
+    skip_function = function_lines(exclusions, cache)
     skip_branch = excluded_lines(exclusions, "branch", cache)
 
     # every source line named by a line point, hit when any point names it
@@ -268,6 +305,11 @@ def figures(points, exclusions):
             continue
         if kind not in ("line", "branch"):
             raise CoverageError(f"point of unknown type {kind!r} in {path}")
+        if (path, int(fields["l"])) in skip_function:
+            ex = skip_function[(path, int(fields["l"]))]
+            ex["used"] += 1
+            ex["hit"] += count
+            continue
 
         # an if arm lists its body lines, so both kinds name source lines
         if "S" in fields:
@@ -340,8 +382,10 @@ def report(line_hit, branch_hit, bins, exclusions, expected_files):
         failures.append("no covergroup bins in the data")
 
     for ex in exclusions:
+        if ex["kind"] == "function" and ex["hit"]:
+            failures.append(f"{ex['where']}: excluded function {ex['name']} ran in simulation")
         if ex["used"] == 0:
-            what = ex.get("bin") or f"{ex['file']} '{ex['text']}'"
+            what = ex.get("bin") or ex.get("name") or f"{ex['file']} '{ex['text']}'"
             failures.append(f"{ex['where']}: exclusion {what} matched no uncovered point")
     return failures, line_pct, branch_pct
 
