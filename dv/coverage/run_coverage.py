@@ -31,8 +31,10 @@ BIND_FILE = os.path.join("dv", "coverage", "bw_cov_bind.sv")
 WORST = 10
 
 
-# constructs whose lines carry points that never count, first and last keyword
-CONSTRUCTS = {"property": ("property", "endproperty"), "sequence": ("sequence", "endsequence")}
+# constructs whose lines carry points that never count: a span from its first
+# to its last keyword, or one line of a pattern
+CONSTRUCTS = {"property": ("property", "endproperty"), "sequence": ("sequence", "endsequence"),
+              "case-return": (r"[\w', ]+:\s+return\b", None)}
 
 
 class CoverageError(Exception):
@@ -253,6 +255,10 @@ def construct_lines(exclusions, paths, cache):
         for path in paths:
             inside = False
             for number, text in enumerate(source_lines(path, cache), 1):
+                if last is None:
+                    if re.match(first, text):
+                        result[(path, number)] = ex
+                    continue
                 if not inside and re.match(first + r"\s+\w+", text):
                     inside = True
                 if inside:
@@ -316,6 +322,7 @@ def figures(points, exclusions):
             for number in line_set(fields):
                 if (path, number) in skip_line:
                     skip_line[(path, number)]["used"] += 1
+                    skip_line[(path, number)]["hit"] = skip_line[(path, number)].get("hit", 0) + count
                     continue
                 line_hit[path][number] = line_hit[path].get(number, False) or count > 0
         if kind == "branch":
@@ -382,8 +389,9 @@ def report(line_hit, branch_hit, bins, exclusions, expected_files):
         failures.append("no covergroup bins in the data")
 
     for ex in exclusions:
-        if ex["kind"] == "function" and ex["hit"]:
-            failures.append(f"{ex['where']}: excluded function {ex['name']} ran in simulation")
+        if ex["kind"] in ("function", "construct") and ex.get("hit"):
+            failures.append(f"{ex['where']}: excluded {ex['kind']} {ex['name']} counted "
+                            f"{ex['hit']} times, so its points do count in simulation")
         if ex["used"] == 0:
             what = ex.get("bin") or ex.get("name") or f"{ex['file']} '{ex['text']}'"
             failures.append(f"{ex['where']}: exclusion {what} matched no uncovered point")
