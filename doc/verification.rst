@@ -206,6 +206,10 @@ top_acl_commit_stall_max
 top_em_move_max
 top_ecc_trie_max
 top_ecmp_remove_max
+top_exc_profiles           MIN      Every outer-header fault on outer-key and
+                                    inner-key ports, every inner-walk fault
+                                    behind VXLAN, and an uncorrectable
+                                    profile word on a port of each kind
 =========================  =======  ===========================================  ========
 
 5. Measured figures

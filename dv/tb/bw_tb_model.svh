@@ -458,6 +458,8 @@ class bw_ref_model;
     e.result = r;
     e.care = '1;
     e.care.epoch = '0;
+    // the keys, and with them the hash, are undefined after an uncorrectable profile word
+    if (bank == BK_PROFILE) e.care.hash = '0;
     e.why = $sformatf("ecc bank %0d", bank);
   endfunction
 endclass
