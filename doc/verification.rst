@@ -303,7 +303,9 @@ checks of ``make test`` and must write its data file
 models are slower and are built from different C++, so the uninstrumented
 runs of ``make test`` stay the check of record and the coverage runs are an
 addition. The BW_CFG_MAX and BW_CFG_DEFAULT builds of the whole testbench
-are left out, because the RTL lines they reach are reached at BW_CFG_MIN.
+are left out for their build time. The unit tests at those builds that stay
+in (the ECMP tests) add no build of the whole testbench. Points that only
+the larger builds of the whole testbench reach have not been measured.
 
 7.2 Figures
 -----------
@@ -342,7 +344,26 @@ and every missed bin.
 --------------
 
 ``dv/coverage/exclusions.list`` names each point left out of the figures
-and gives its reason. A line or branch exclusion names a file and the text
+and gives its reason. The kinds of entry are listed below.
+
+=====================  ======================================================
+Entry                  Removes
+=====================  ======================================================
+``line``, ``branch``   The points of one source line, named by its text
+``function``           Every point in the body of one named function
+``construct``          Every ``property`` declaration, or every case item
+                       that is a bare ``return``
+``bin``                One covergroup bin
+=====================  ======================================================
+
+The current list removes three groups of points, none of them logic that
+runs in simulation. Property declarations carry line points that
+Verilator 5.052 never increments. Functions called only in ``localparam``
+initializers or with a genvar are evaluated at elaboration, so their points
+never count. Case items that are a bare ``return`` are never counted by
+Verilator 5.052, although the function that holds them counts every call.
+A ``function`` or ``construct`` entry whose points count in any run fails
+``make coverage``, because the reason would then be wrong. A line or branch exclusion names a file and the text
 of one source line, so it follows the line when the file is edited and
 fails when the line is gone. A bin exclusion names the covergroup, the
 coverpoint or cross, and the bin. Holes are closed with tests, and an
