@@ -303,9 +303,8 @@ checks of ``make test`` and must write its data file
 models are slower and are built from different C++, so the uninstrumented
 runs of ``make test`` stay the check of record and the coverage runs are an
 addition. The BW_CFG_MAX and BW_CFG_DEFAULT builds of the whole testbench
-are left out for their build time. The unit tests at those builds that stay
-in (the ECMP tests) add no build of the whole testbench. Points that only
-the larger builds of the whole testbench reach have not been measured.
+are left out for their build time, and points that only they reach have
+not been measured. The ECMP unit tests still run at all three builds.
 
 7.2 Figures
 -----------
@@ -351,17 +350,20 @@ Entry                  Removes
 =====================  ======================================================
 ``line``, ``branch``   The points of one source line, named by its text
 ``function``           Every point in the body of one named function
-``construct``          Every ``property`` declaration, or every case item
-                       that is a bare ``return``
+``construct``          Every ``property`` declaration, every case item
+                       that is a bare ``return``, or the if arm of every
+                       one-line ``if`` whose arm is a ``return``
 ``bin``                One covergroup bin
 =====================  ======================================================
 
-The current list removes three groups of points, none of them logic that
+The current list removes four groups of points, none of them logic that
 runs in simulation. Property declarations carry line points that
 Verilator 5.052 never increments. Functions called only in ``localparam``
 initializers or with a genvar are evaluated at elaboration, so their points
-never count. Case items that are a bare ``return`` are never counted by
-Verilator 5.052, although the function that holds them counts every call.
+never count. Case items and one-line if arms that are a bare ``return`` are never
+counted by Verilator 5.052, although the function that holds them counts
+every call. Two generate loops that hold only assertions carry a point
+that is never counted, like the properties inside them.
 A ``function`` or ``construct`` entry whose points count in any run fails
 ``make coverage``, because the reason would then be wrong. A line or branch exclusion names a file and the text
 of one source line, so it follows the line when the file is edited and
@@ -399,3 +401,44 @@ Covergroup            Sampled in                      Bins
 ``cg_cmd_opcode``     ``bw_update_cmd``               Every opcode taken for execution
 ``cg_cmd_error``      ``bw_update_cmd``               Every error code of a dropped command
 ====================  ==============================  ============================================
+
+7.5 Results
+-----------
+
+The figures below were measured on the RTL of this branch before its last
+rebase onto the main line, by ``run_coverage.py --merge-only`` over the data
+files of several invocations of the script on the same RTL and
+instrumentation. The whole-block testbench and the ACL, CSR and ECC units
+ran in one, the update unit in a second and the other units in an earlier
+one, and ``ecmp_members32_seed14`` was run by hand with the coverage binary
+and its plusargs. ``secded_unit`` and ``top_em_capacity_min``, which
+arrived with the rebase, were not run with coverage, so the merge reports
+their data files as missing.
+
+The coverage figures are listed in the following table.
+
+======================================  ========  =====================  ==============
+Figure                                  Target    Measured               Test
+======================================  ========  =====================  ==============
+Line coverage, ``rtl/``                 >= 90 %   99.59 % (2207/2216)    make coverage
+Branch coverage, ``rtl/``               >= 90 %   99.36 % (624/628)      make coverage
+Covergroup bins hit                     all       180 of 186, 1 excl.    make coverage
+======================================  ========  =====================  ==============
+
+The bins that are still missed are listed below, with the stimulus that
+would close each.
+
+============================================  ==========================================
+Bin                                           Missing stimulus
+============================================  ==========================================
+``cg_acl_node`` hash node on levels 4 to 7    The ACL unit testbench places hash nodes
+                                              on levels 0 to 3 only, and the top-level
+                                              builder places none
+``cg_exception.cp_inner_walk.trunc``          An inner IPv4 total length that ends the
+                                              inner datagram inside the TCP header
+============================================  ==========================================
+
+``rtl/infra/bw_skid.sv`` is listed in ``rtl/bw_top.f`` but is not
+instantiated by any module, so it has no point in any build.
+``rtl/top/bw_top.sv`` holds only instances and assignments and has no
+point either.

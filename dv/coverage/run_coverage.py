@@ -34,7 +34,8 @@ WORST = 10
 # constructs whose lines carry points that never count: a span from its first
 # to its last keyword, or one line of a pattern
 CONSTRUCTS = {"property": ("property", "endproperty"), "sequence": ("sequence", "endsequence"),
-              "case-return": (r"[\w', ]+:\s+return\b", None)}
+              "case-return": (r"[\w', ]+:\s+return\b", None),
+              "if-return": (r"if\s*\(.*\)\s*return\b", None)}
 
 
 class CoverageError(Exception):
@@ -291,7 +292,11 @@ def figures(points, exclusions):
     cache = {}
     paths = {rel(f["f"]) for f, _ in points.values() if f["t"] != "covergroup"}
     paths = sorted(p for p in paths if p.startswith("rtl" + os.sep))
-    skip_line = construct_lines(exclusions, paths, cache)
+    # the if arm of a one-line if-return is a point of its own, and only it
+    # is removed, so the line and the else arm still count
+    constructs = construct_lines(exclusions, paths, cache)
+    skip_if_arm = {k: v for k, v in constructs.items() if v["name"] == "if-return"}
+    skip_line = {k: v for k, v in constructs.items() if v["name"] != "if-return"}
     skip_line.update(excluded_lines(exclusions, "line", cache))
     skip_function = function_lines(exclusions, cache)
     skip_branch = excluded_lines(exclusions, "branch", cache)
@@ -311,6 +316,11 @@ def figures(points, exclusions):
             continue
         if kind not in ("line", "branch"):
             raise CoverageError(f"point of unknown type {kind!r} in {path}")
+        if kind == "branch" and fields.get("o") == "if" and (path, int(fields["l"])) in skip_if_arm:
+            ex = skip_if_arm[(path, int(fields["l"]))]
+            ex["used"] += 1
+            ex["hit"] = ex.get("hit", 0) + count
+            continue
         if (path, int(fields["l"])) in skip_function:
             ex = skip_function[(path, int(fields["l"]))]
             ex["used"] += 1
