@@ -359,13 +359,17 @@ Entry                  Removes
 The current list removes four groups of points, none of them logic that
 runs in simulation. Property declarations carry line points that
 Verilator 5.052 never increments. Functions called only in ``localparam``
-initializers or with a genvar are evaluated at elaboration, so their points
+initializers are evaluated at elaboration, so their points
 never count. Case items and one-line if arms that are a bare ``return`` are never
 counted by Verilator 5.052, although the function that holds them counts
 every call. Two generate loops that hold only assertions carry a point
 that is never counted, like the properties inside them.
 A ``function`` or ``construct`` entry whose points count in any run fails
-``make coverage``, because the reason would then be wrong. A line or branch exclusion names a file and the text
+``make coverage``, because the reason would then be wrong. One bin is
+excluded, a fifth inner IPv6 extension header, which the 128-byte window
+cannot hold.
+
+A line or branch exclusion names a file and the text
 of one source line, so it follows the line when the file is edited and
 fails when the line is gone. A bin exclusion names the covergroup, the
 coverpoint or cross, and the bin. Holes are closed with tests, and an
