@@ -2,7 +2,8 @@
 // bw_delay.sv : fixed-length data delay line
 // =============================================================================
 
-// Data only; the valid chain beside it is reset by its owner.
+// Data only; the valid chain beside it is reset by its owner. The stages are a
+// packed array so that synthesis keeps them as a shift register, not a memory.
 module bw_delay #(
     parameter type data_t = logic [31:0],
     parameter int  CYCLES = 1
@@ -15,7 +16,7 @@ module bw_delay #(
   if (CYCLES == 0) begin : g_wire
     assign dout = din;
   end else begin : g_regs
-    data_t stage[CYCLES];
+    data_t [CYCLES-1:0] stage;
 
     always_ff @(posedge clk) begin
       stage[0] <= din;
