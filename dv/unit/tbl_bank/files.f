@@ -1,6 +1,7 @@
 rtl/pkg/bw_pkg.sv
 rtl/infra/bw_sim_pkg.sv
 rtl/infra/bw_sram_1rw.sv
+rtl/infra/bw_sram_1r1w.sv
 rtl/infra/bw_fifo.sv
 rtl/ecc/bw_secded_enc.sv
 rtl/ecc/bw_secded_dec.sv
