@@ -719,6 +719,12 @@ package bw_pkg;
     logic [WORD_W-1:0] data;
   } bw_scrub_wb_t;
 
+  // scrub walk position, read and set through the registers
+  typedef struct packed {
+    logic [BANK_W-1:0] bank;
+    logic [ADDR_W-1:0] addr;
+  } bw_scrub_pos_t;
+
   typedef struct packed {
     logic        drain_pending;
     logic [7:0]  queue_level;    // command queue words in use
@@ -744,10 +750,11 @@ package bw_pkg;
   } bw_err_log_t;
 
   typedef struct packed {
-    bw_err_log_t head;          // oldest log entry
-    logic [7:0]  level;         // entries waiting
-    logic        overflow;      // an entry was lost since the last read
-    logic [31:0] scrub_passes;  // completed scrub passes
+    bw_err_log_t   head;          // oldest log entry
+    logic [7:0]    level;         // entries waiting
+    logic          overflow;      // an entry was lost since the last read
+    logic [31:0]   scrub_passes;  // completed scrub passes
+    bw_scrub_pos_t scrub_pos;     // word the scrubber reads next
   } bw_ecc_status_t;
 
   typedef struct packed {
