@@ -9,6 +9,7 @@ rtl/infra/bw_rst_sync.sv
 rtl/infra/bw_skid.sv
 rtl/ecc/bw_secded_enc.sv
 rtl/ecc/bw_secded_dec.sv
+rtl/infra/bw_bank_ret.sv
 rtl/ecc/bw_tbl_bank.sv
 rtl/ecc/bw_ecc_scrub.sv
 rtl/ecc/bw_ecc_log.sv

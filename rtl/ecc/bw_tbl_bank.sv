@@ -135,29 +135,21 @@ module bw_tbl_bank #(
   // ===========================================================================
 
   logic              rd_q;
-  logic              mnt_rd_q;
-  logic [       1:0] mnt_kind_q;
-  logic [ADDR_W-1:0] mnt_addr_q;
-  logic [    CW-1:0] mnt_col_q;
   logic [    AW-1:0] row_q;
   logic [  COLS-1:0] sbe_raw;
   logic [  COLS-1:0] dbe_raw;
+  logic [ADDR_W-1:0] err_base;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rd_q     <= 1'b0;
-      mnt_rd_q <= 1'b0;
+      rd_q <= 1'b0;
     end else begin
-      rd_q     <= en && !mnt_write && !init_i.active;
-      mnt_rd_q <= mnt_go_i && (op.kind != MOP_WRITE);
+      rd_q <= en && !mnt_write && !init_i.active;
     end
   end
 
   always_ff @(posedge clk) begin
-    mnt_kind_q <= op.kind;
-    mnt_addr_q <= op.addr;
-    mnt_col_q  <= col;
-    row_q      <= row;
+    row_q <= row;
   end
 
   for (genvar c = 0; c < COLS; c++) begin : g_dec
@@ -171,64 +163,35 @@ module bw_tbl_bank #(
     );
   end
 
-  assign sbe_o = rd_q ? sbe_raw : '0;
-  assign dbe_o = rd_q ? dbe_raw : '0;
+  assign sbe_o    = rd_q ? sbe_raw : '0;
+  assign dbe_o    = rd_q ? dbe_raw : '0;
+  assign err_base = ADDR_W'(row_q) << CB;
 
   // ===========================================================================
   // Read return and error events
   // ===========================================================================
 
-  logic [CW-1:0] err_col;
-
-  always_comb begin
-    err_col = '0;
-    for (int c = COLS - 1; c >= 0; c--) begin
-      if (sbe_o[c] || dbe_o[c]) begin
-        err_col = CW'(c);
-      end
-    end
-  end
-
-  rd_ret_t ret_q;
-  logic    ret_valid_q;
-
-  // idle returns are zero so that a unit can OR its banks together
-  always_comb begin
-    rd_ret_o       = ret_valid_q ? ret_q : '0;
-    rd_ret_o.valid = ret_valid_q;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ret_valid_q <= 1'b0;
-      err_sbe_o   <= 1'b0;
-      err_dbe_o   <= 1'b0;
-    end else begin
-      ret_valid_q <= mnt_rd_q;
-      if (mnt_rd_q) begin
-        err_sbe_o <= sbe_o[mnt_col_q];
-        err_dbe_o <= dbe_o[mnt_col_q];
-      end else begin
-        err_sbe_o <= |sbe_o;
-        err_dbe_o <= |dbe_o;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    ret_q.valid <= 1'b0;
-    ret_q.kind  <= mnt_kind_q;
-    ret_q.bank  <= BANK_W'(BANK);
-    ret_q.addr  <= mnt_addr_q;
-    ret_q.sbe   <= sbe_o[mnt_col_q];
-    ret_q.dbe   <= dbe_o[mnt_col_q];
-    ret_q.data  <= WORD_W'(rdata_o[mnt_col_q]);
-    if (mnt_rd_q) begin
-      err_addr_o <= mnt_addr_q;
-    end else begin
-      err_addr_o <= (COLS > 1) ? ADDR_W'({row_q, err_col}) : ADDR_W'(row_q);
-    end
-  end
+  bw_bank_ret #(
+      .BANK    (BANK),
+      .ENTRIES (COLS),
+      .DATA_W  (DATA_W),
+      .rd_ret_t(rd_ret_t)
+  ) u_ret (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .mnt_go_i  (mnt_go_i),
+      .kind_i    (op.kind),
+      .addr_i    (op.addr),
+      .sel_i     (col),
+      .rdata_i   (rdata_o),
+      .sbe_i     (sbe_o),
+      .dbe_i     (dbe_o),
+      .base_i    (err_base),
+      .rd_ret_o  (rd_ret_o),
+      .err_sbe_o (err_sbe_o),
+      .err_dbe_o (err_dbe_o),
+      .err_addr_o(err_addr_o)
+  );
 
   // ===========================================================================
   // Assertions

@@ -116,27 +116,15 @@ module bw_em_stash #(
   // header is never in the same cycle as a write, so the words seen then are
   // the words of the access cycle.
   logic               rd_q;
-  logic               mnt_rd_q;
-  logic [        1:0] mnt_kind_q;
-  logic [ ADDR_W-1:0] mnt_addr_q;
-  logic [     IW-1:0] mnt_index_q;
   logic [ENTRIES-1:0] sbe_raw;
   logic [ENTRIES-1:0] dbe_raw;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rd_q     <= 1'b0;
-      mnt_rd_q <= 1'b0;
+      rd_q <= 1'b0;
     end else begin
-      rd_q     <= (lk_en_i || (mnt_go_i && !mnt_write)) && !init_i.active;
-      mnt_rd_q <= mnt_go_i && (op.kind != MOP_WRITE);
+      rd_q <= (lk_en_i || (mnt_go_i && !mnt_write)) && !init_i.active;
     end
-  end
-
-  always_ff @(posedge clk) begin
-    mnt_kind_q  <= op.kind;
-    mnt_addr_q  <= op.addr;
-    mnt_index_q <= index;
   end
 
   for (genvar e = 0; e < ENTRIES; e++) begin : g_dec
@@ -157,56 +145,27 @@ module bw_em_stash #(
   // Read return and error events
   // ===========================================================================
 
-  logic [IW-1:0] err_index;
-
-  always_comb begin
-    err_index = '0;
-    for (int e = ENTRIES - 1; e >= 0; e--) begin
-      if (sbe_o[e] || dbe_o[e]) begin
-        err_index = IW'(e);
-      end
-    end
-  end
-
-  rd_ret_t ret_q;
-  logic    ret_valid_q;
-
-  always_comb begin
-    rd_ret_o       = ret_q;
-    rd_ret_o.valid = ret_valid_q;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ret_valid_q <= 1'b0;
-      err_sbe_o   <= 1'b0;
-      err_dbe_o   <= 1'b0;
-    end else begin
-      ret_valid_q <= mnt_rd_q;
-      if (mnt_rd_q) begin
-        err_sbe_o <= sbe_o[mnt_index_q];
-        err_dbe_o <= dbe_o[mnt_index_q];
-      end else begin
-        err_sbe_o <= |sbe_o;
-        err_dbe_o <= |dbe_o;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    ret_q.valid <= 1'b0;
-    ret_q.kind  <= mnt_kind_q;
-    ret_q.bank  <= BANK_W'(BANK);
-    ret_q.addr  <= mnt_addr_q;
-    ret_q.sbe   <= sbe_o[mnt_index_q];
-    ret_q.dbe   <= dbe_o[mnt_index_q];
-    ret_q.data  <= WORD_W'(rdata_o[mnt_index_q]);
-    if (mnt_rd_q) begin
-      err_addr_o <= mnt_addr_q;
-    end else begin
-      err_addr_o <= ADDR_W'(err_index);
-    end
-  end
+  bw_bank_ret #(
+      .BANK    (BANK),
+      .ENTRIES (ENTRIES),
+      .DATA_W  (DATA_W),
+      .rd_ret_t(rd_ret_t)
+  ) u_ret (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .mnt_go_i  (mnt_go_i),
+      .kind_i    (op.kind),
+      .addr_i    (op.addr),
+      .sel_i     (index),
+      .rdata_i   (rdata_o),
+      .sbe_i     (sbe_o),
+      .dbe_i     (dbe_o),
+      .base_i    ('0),
+      .rd_ret_o  (rd_ret_o),
+      .err_sbe_o (err_sbe_o),
+      .err_dbe_o (err_dbe_o),
+      .err_addr_o(err_addr_o)
+  );
 
   // ===========================================================================
   // Assertions

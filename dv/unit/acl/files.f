@@ -6,6 +6,7 @@ rtl/infra/bw_sram_1rw.sv
 rtl/infra/bw_fifo.sv
 rtl/ecc/bw_secded_enc.sv
 rtl/ecc/bw_secded_dec.sv
+rtl/infra/bw_bank_ret.sv
 rtl/ecc/bw_tbl_bank.sv
 rtl/acl_walk/bw_acl_level.sv
 rtl/acl_walk/bw_acl_walk.sv

@@ -6,6 +6,7 @@ rtl/infra/bw_delay.sv
 rtl/infra/bw_slot_delay.sv
 rtl/ecc/bw_secded_enc.sv
 rtl/ecc/bw_secded_dec.sv
+rtl/infra/bw_bank_ret.sv
 rtl/ecc/bw_tbl_bank.sv
 rtl/ecmp/bw_ecmp.sv
 dv/unit/ecmp/tb_ecmp.sv

@@ -5,6 +5,7 @@ rtl/infra/bw_fifo.sv
 rtl/infra/bw_delay.sv
 rtl/ecc/bw_secded_enc.sv
 rtl/ecc/bw_secded_dec.sv
+rtl/infra/bw_bank_ret.sv
 rtl/ecc/bw_tbl_bank.sv
 rtl/em/bw_em_stash.sv
 rtl/em/bw_em_table.sv

@@ -4,5 +4,6 @@ rtl/infra/bw_sram_1rw.sv
 rtl/infra/bw_fifo.sv
 rtl/ecc/bw_secded_enc.sv
 rtl/ecc/bw_secded_dec.sv
+rtl/infra/bw_bank_ret.sv
 rtl/ecc/bw_tbl_bank.sv
 dv/unit/tbl_bank/tb_tbl_bank.sv

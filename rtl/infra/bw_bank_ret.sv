@@ -1,0 +1,128 @@
+// =============================================================================
+// bw_bank_ret.sv : bank read return and error event registers
+// =============================================================================
+
+module bw_bank_ret #(
+    parameter  int  BANK     = 0,
+    parameter  int  ENTRIES  = 1,
+    parameter  int  DATA_W   = 32,
+    parameter  type rd_ret_t = bw_pkg::bw_rd_ret_t,
+    localparam int  SEL_W    = (ENTRIES > 1) ? $clog2(ENTRIES) : 1
+) (
+    input  logic                                     clk,
+    input  logic                                     rst_n,
+    // access cycle
+    input  logic                                     mnt_go_i,
+    input  logic    [               1:0]             kind_i,
+    input  logic    [bw_pkg::ADDR_W-1:0]             addr_i,
+    input  logic    [         SEL_W-1:0]             sel_i,
+    // read cycle
+    input  logic    [       ENTRIES-1:0][DATA_W-1:0] rdata_i,
+    input  logic    [       ENTRIES-1:0]             sbe_i,
+    input  logic    [       ENTRIES-1:0]             dbe_i,
+    input  logic    [bw_pkg::ADDR_W-1:0]             base_i,
+    // two cycles after the access
+    output rd_ret_t                                  rd_ret_o,
+    output logic                                     err_sbe_o,
+    output logic                                     err_dbe_o,
+    output logic    [bw_pkg::ADDR_W-1:0]             err_addr_o
+);
+
+  import bw_pkg::*;
+
+  // ===========================================================================
+  // Access cycle registers
+  // ===========================================================================
+
+  logic              mnt_rd_q;
+  logic [       1:0] mnt_kind_q;
+  logic [ADDR_W-1:0] mnt_addr_q;
+  logic [ SEL_W-1:0] mnt_sel_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mnt_rd_q <= 1'b0;
+    end else begin
+      mnt_rd_q <= mnt_go_i && (kind_i != MOP_WRITE);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    mnt_kind_q <= kind_i;
+    mnt_addr_q <= addr_i;
+    mnt_sel_q  <= sel_i;
+  end
+
+  // ===========================================================================
+  // Lowest erring entry
+  // ===========================================================================
+
+  logic [SEL_W-1:0] err_sel;
+
+  always_comb begin
+    err_sel = '0;
+    for (int e = ENTRIES - 1; e >= 0; e--) begin
+      if (sbe_i[e] || dbe_i[e]) begin
+        err_sel = SEL_W'(e);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Read return and error events
+  // ===========================================================================
+
+  rd_ret_t ret_q;
+  logic    ret_valid_q;
+
+  // idle returns are zero so that a unit can OR its banks together
+  always_comb begin
+    rd_ret_o       = ret_valid_q ? ret_q : '0;
+    rd_ret_o.valid = ret_valid_q;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ret_valid_q <= 1'b0;
+      err_sbe_o   <= 1'b0;
+      err_dbe_o   <= 1'b0;
+    end else begin
+      ret_valid_q <= mnt_rd_q;
+      if (mnt_rd_q) begin
+        err_sbe_o <= sbe_i[mnt_sel_q];
+        err_dbe_o <= dbe_i[mnt_sel_q];
+      end else begin
+        err_sbe_o <= |sbe_i;
+        err_dbe_o <= |dbe_i;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    ret_q.valid <= 1'b0;
+    ret_q.kind  <= mnt_kind_q;
+    ret_q.bank  <= BANK_W'(BANK);
+    ret_q.addr  <= mnt_addr_q;
+    ret_q.sbe   <= sbe_i[mnt_sel_q];
+    ret_q.dbe   <= dbe_i[mnt_sel_q];
+    ret_q.data  <= WORD_W'(rdata_i[mnt_sel_q]);
+    if (mnt_rd_q) begin
+      err_addr_o <= mnt_addr_q;
+    end else begin
+      err_addr_o <= base_i | ADDR_W'(err_sel);
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  property p_select_range;
+    @(posedge clk) disable iff (!rst_n) mnt_rd_q |-> int'(mnt_sel_q) < ENTRIES;
+  endproperty
+  a_select_range :
+  assert property (p_select_range);
+`endif
+
+endmodule
