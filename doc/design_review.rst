@@ -39,8 +39,9 @@ is a line of ``dv/tests.list``.
      - High
      - The update unit records the scrub in flight and cancels its
        write-back when a write to the same word was bound after the scrub
-       read. The repair is retried on the next pass.
-     - update_unit_seed1, Murphi pipeline model (``make model``)
+       read. The repair is retried at once on the new content.
+     - update_unit_seed1, top_scrub_race, Murphi pipeline model
+       (``make model``)
    * - 2
      - With one in-order maintenance queue per unit, a bottom-up trie path
        write on idle input puts a word into the wrong bank or loses it, and

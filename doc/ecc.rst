@@ -36,11 +36,13 @@ scrub_ret_i          in     Return of the scrub read with its sbe and dbe flags
 scrub_wb_o           out    Write-back of a corrected word, held until answered
 scrub_wb_ack_i       in     The write-back was bound to a slot
 scrub_wb_cancel_i    in     The write-back was dropped because software wrote the word
+scrub_pos_set_i      in     Set the walk position (a write to SCRUB_POS)
+scrub_pos_i          in     New walk position {bank, address}
 evt_i                in     Error events of the six table units
 log_pop_i            in     Remove the oldest log entry
 count_sel_i          in     Bank whose counts appear on count_o
 count_o              out    {dbe count, sbe count} of the selected bank
-status_o             out    Log head, log level, overflow flag and scrub passes
+status_o             out    Log head, log level, overflow flag, scrub passes and position
 irq_o                out    One-cycle pulses for sbe, dbe and scrub_fixed
 ===================  =====  =========================================================
 
@@ -72,14 +74,22 @@ then address order. It keeps one read outstanding. A read is requested on
 for ``scrub_ret_i``. A clean word or an uncorrectable word moves the walk on.
 A correctable word is written back corrected through ``scrub_wb_o``, held
 until ``scrub_wb_ack_i`` or ``scrub_wb_cancel_i``. A cancelled write-back is
-dropped, and the word is read again on the next pass. After the last address
-of the last bank, ``status_o.scrub_passes`` increments and the walk restarts
-at the first bank.
+dropped and the walk stays on the word, so the word is read again at once and
+the repair is retried on its new content. After the last address of the last
+bank, ``status_o.scrub_passes`` increments and the walk restarts at the first
+bank.
 
 Errors found by scrub reads are counted and logged through the error events of
 the banks like any other read, so an uncorrectable word is only logged.
 Clearing ``scrub_en_i`` stops the walk after the outstanding request completes,
-and setting it again resumes at the next address.
+and setting it again resumes where the walk stopped.
+
+``status_o.scrub_pos`` holds the bank and address of the word being scrubbed,
+or of the next word while the scrubber is idle. A pulse on
+``scrub_pos_set_i`` loads ``scrub_pos_i`` when the current word is finished,
+and a position outside the banks of the configuration loads address 0 of the
+first bank. The SCRUB_POS register drives both, so software can place the
+scrubber on a word (see the register map, section 3.6).
 
 4.2 Bank depths
 ---------------

@@ -374,7 +374,7 @@ Commands are accepted during initialization and executed afterwards.
 A background scrubber, enabled by CTRL.scrub_en, reads every word of every
 bank in maintenance slots and writes back the corrected word of a correctable
 error. A write-back is cancelled when software wrote the same word after the
-scrub read, and the repair is retried on the next pass.
+scrub read, and the repair is retried at once on the new content.
 
 11. Reset
 =========

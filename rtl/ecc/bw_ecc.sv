@@ -18,6 +18,8 @@ module bw_ecc #(
     output bw_pkg::bw_scrub_wb_t                        scrub_wb_o,
     input  logic                                        scrub_wb_ack_i,
     input  logic                                        scrub_wb_cancel_i,
+    input  logic                                        scrub_pos_set_i,
+    input  bw_pkg::bw_scrub_pos_t                       scrub_pos_i,
     input  bw_pkg::bw_ecc_evt_t    [       SOURCES-1:0] evt_i,
     input  logic                                        log_pop_i,
     input  logic                   [bw_pkg::BANK_W-1:0] count_sel_i,
@@ -69,6 +71,9 @@ module bw_ecc #(
       .scrub_wb_o       (scrub_wb_o),
       .scrub_wb_ack_i   (scrub_wb_ack_i),
       .scrub_wb_cancel_i(scrub_wb_cancel_i),
+      .pos_set_i        (scrub_pos_set_i),
+      .pos_i            (scrub_pos_i),
+      .pos_o            (status_o.scrub_pos),
       .fixed_o          (scrub_fixed),
       .passes_o         (status_o.scrub_passes)
   );

@@ -6,17 +6,20 @@ module bw_ecc_scrub #(
     parameter bw_pkg::bw_cfg_t CFG      = bw_pkg::BW_CFG_DEFAULT,
     parameter type             rd_ret_t = bw_pkg::bw_rd_ret_t
 ) (
-    input  logic                        clk,
-    input  logic                        rst_n,
-    input  logic                        run_i,
-    output bw_pkg::bw_scrub_rd_t        scrub_rd_o,
-    input  logic                        scrub_rd_ack_i,
-    input  rd_ret_t                     scrub_ret_i,
-    output bw_pkg::bw_scrub_wb_t        scrub_wb_o,
-    input  logic                        scrub_wb_ack_i,
-    input  logic                        scrub_wb_cancel_i,
-    output logic                        fixed_o,
-    output logic                 [31:0] passes_o
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  logic                         run_i,
+    output bw_pkg::bw_scrub_rd_t         scrub_rd_o,
+    input  logic                         scrub_rd_ack_i,
+    input  rd_ret_t                      scrub_ret_i,
+    output bw_pkg::bw_scrub_wb_t         scrub_wb_o,
+    input  logic                         scrub_wb_ack_i,
+    input  logic                         scrub_wb_cancel_i,
+    input  logic                         pos_set_i,
+    input  bw_pkg::bw_scrub_pos_t        pos_i,
+    output bw_pkg::bw_scrub_pos_t        pos_o,
+    output logic                         fixed_o,
+    output logic                  [31:0] passes_o
 );
 
   import bw_pkg::*;
@@ -91,6 +94,31 @@ module bw_ecc_scrub #(
   localparam next_table_t NEXT = next_table(CFG);
   localparam int FIRST = first_bank(CFG);
 
+  // Position check over every bank number, absent banks included
+  localparam int BANK_CODES = 1 << BANK_W;
+
+  typedef logic [BANK_CODES-1:0] present_table_t;
+  typedef logic [BANK_CODES-1:0][ADDR_W-1:0] limit_table_t;
+
+  function automatic present_table_t present_table(input bw_cfg_t cfg);
+    present_table_t t;
+    for (int b = 0; b < BANK_CODES; b++) begin
+      t[b] = (b < NUM_BANKS) && (bank_depth(cfg, b) > 0);
+    end
+    return t;
+  endfunction
+
+  function automatic limit_table_t limit_table(input bw_cfg_t cfg);
+    limit_table_t t;
+    for (int b = 0; b < BANK_CODES; b++) begin
+      t[b] = (b < NUM_BANKS && bank_depth(cfg, b) > 0) ? ADDR_W'(bank_depth(cfg, b) - 1) : '0;
+    end
+    return t;
+  endfunction
+
+  localparam present_table_t PRESENT = present_table(CFG);
+  localparam limit_table_t LIMIT = limit_table(CFG);
+
   // ===========================================================================
   // Walk position
   // ===========================================================================
@@ -102,13 +130,18 @@ module bw_ecc_scrub #(
     S_FIX  = 2'd3
   } state_e;
 
-  state_e              state;
-  logic   [BANK_W-1:0] bank;
-  logic   [ADDR_W-1:0] addr;
-  logic   [WORD_W-1:0] fix_data;
-  logic                advance;
-  logic                bank_end;
-  logic   [  BANK_W:0] next_bank;
+  state_e                     state;
+  logic          [BANK_W-1:0] bank;
+  logic          [ADDR_W-1:0] addr;
+  logic          [WORD_W-1:0] fix_data;
+  logic                       advance;
+  logic                       bank_end;
+  logic          [  BANK_W:0] next_bank;
+  logic                       load;
+  bw_scrub_pos_t              load_pos;
+  logic                       load_ok;
+
+  assign load_ok   = PRESENT[load_pos.bank] && (load_pos.addr <= LIMIT[load_pos.bank]);
 
   assign bank_end  = (addr == LAST[bank]);
   assign next_bank = NEXT[bank];
@@ -117,7 +150,7 @@ module bw_ecc_scrub #(
     advance = 1'b0;
     case (state)
       S_WAIT:  advance = scrub_ret_i.valid && !(scrub_ret_i.sbe && !scrub_ret_i.dbe);
-      S_FIX:   advance = scrub_wb_ack_i || scrub_wb_cancel_i;
+      S_FIX:   advance = scrub_wb_ack_i;
       default: advance = 1'b0;
     endcase
   end
@@ -126,8 +159,10 @@ module bw_ecc_scrub #(
   // Sequencer
   // ===========================================================================
 
-  // One read is outstanding at a time. A cancelled repair is dropped and the
-  // word is read again on the next pass.
+  // One read is outstanding at a time. A cancelled repair leaves the walk on
+  // its word, so the word is read again at once with its new content. A new
+  // position is taken only between words, and one outside the build restarts
+  // the walk at the first bank.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state    <= S_IDLE;
@@ -135,12 +170,24 @@ module bw_ecc_scrub #(
       addr     <= '0;
       passes_o <= '0;
       fixed_o  <= 1'b0;
+      load     <= 1'b0;
+      load_pos <= '0;
     end else begin
       fixed_o <= (state == S_FIX) && scrub_wb_ack_i;
 
+      if (pos_set_i) begin
+        load     <= 1'b1;
+        load_pos <= pos_i;
+      end else if (state == S_IDLE) begin
+        load <= 1'b0;
+      end
+
       case (state)
         S_IDLE: begin
-          if (run_i) begin
+          if (load && !pos_set_i) begin
+            bank <= load_ok ? load_pos.bank : BANK_W'(FIRST);
+            addr <= load_ok ? load_pos.addr : '0;
+          end else if (run_i && !pos_set_i) begin
             state <= S_READ;
           end
         end
@@ -155,7 +202,7 @@ module bw_ecc_scrub #(
           end
         end
         S_FIX: begin
-          if (advance) begin
+          if (scrub_wb_ack_i || scrub_wb_cancel_i) begin
             state <= S_IDLE;
           end
         end
@@ -196,6 +243,9 @@ module bw_ecc_scrub #(
   assign scrub_wb_o.bank  = bank;
   assign scrub_wb_o.addr  = addr;
   assign scrub_wb_o.data  = fix_data;
+
+  assign pos_o.bank       = bank;
+  assign pos_o.addr       = addr;
 
   // ===========================================================================
   // Assertions
@@ -244,6 +294,14 @@ module bw_ecc_scrub #(
   endproperty
   a_fix_ack_needs_request :
   assert property (p_fix_ack_needs_request);
+
+  property p_load_between_words;
+    @(posedge clk) disable iff (!rst_n) state != S_IDLE && !advance |=> pos_o == $past(
+        pos_o
+    );
+  endproperty
+  a_load_between_words :
+  assert property (p_load_between_words);
 
   property p_addr_range;
     @(posedge clk) disable iff (!rst_n) addr <= LAST[bank];

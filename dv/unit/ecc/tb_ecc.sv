@@ -49,6 +49,8 @@ module tb_ecc;
   bw_scrub_wb_t                 scrub_wb;
   logic                         scrub_wb_ack;
   logic                         scrub_wb_cancel;
+  logic                         pos_set;
+  bw_scrub_pos_t                pos;
   bw_ecc_evt_t    [SOURCES-1:0] evt;
   logic                         log_pop;
   logic           [ BANK_W-1:0] count_sel;
@@ -74,6 +76,8 @@ module tb_ecc;
     .scrub_wb_o       (scrub_wb),
     .scrub_wb_ack_i   (scrub_wb_ack),
     .scrub_wb_cancel_i(scrub_wb_cancel),
+    .scrub_pos_set_i  (pos_set),
+    .scrub_pos_i      (pos),
     .evt_i            (evt),
     .log_pop_i        (log_pop),
     .count_sel_i      (count_sel),
@@ -159,6 +163,7 @@ module tb_ecc;
   int                injected        [int];
   int                order_bank      [$];
   int                order_addr      [$];
+  int                order_index     [int];
   int                words_per_pass;
   int                next_index;
   int                reads;
@@ -189,6 +194,7 @@ module tb_ecc;
     order_addr.delete();
     for (int b = 0; b < NUM_BANKS; b++) begin
       for (int a = 0; a < depth_of(b); a++) begin
+        order_index[word_key(b, a)] = order_bank.size();
         order_bank.push_back(b);
         order_addr.push_back(a);
       end
@@ -257,16 +263,18 @@ module tb_ecc;
         if (int'(scrub_wb.bank) != fix_bank || int'(scrub_wb.addr) != fix_addr || scrub_wb.data !== fix_data) begin
           fail("write-back names the wrong word or data");
         end
+        // a cancelled repair is read again at once
         if ($urandom_range(2) == 0) begin
           scrub_wb_cancel = 1'b1;
           cancels++;
+          next_index      = (next_index + words_per_pass - 1) % words_per_pass;
         end else begin
           scrub_wb_ack = 1'b1;
           fixes++;
           injected.delete(word_key(fix_bank, fix_addr));
+          completed_words++;
         end
         expect_fix = 1'b0;
-        completed_words++;
       end
     end
   end
@@ -317,6 +325,103 @@ module tb_ecc;
     $display("scrub reads %0d repairs %0d cancels %0d, %0d correctable words left", reads, fixes, cancels, sbe_words);
     if (int'(status.scrub_passes) != 8) fail($sformatf("passes %0d, want 8", status.scrub_passes));
     responder_on = 1'b0;
+  endtask
+
+  // ===========================================================================
+  // Walk position
+  // ===========================================================================
+
+  task automatic set_position(input int bank, input int addr);
+    @(negedge clk);
+    pos_set   = 1'b1;
+    pos.bank  = BANK_W'(bank);
+    pos.addr  = ADDR_W'(addr);
+    @(negedge clk);
+    pos_set = 1'b0;
+  endtask
+
+  // The next read must name want_index, and the position must show it.
+  task automatic expect_next(input string what, input int want_index);
+    int waited;
+    waited = 0;
+    while (scrub_rd.valid !== 1'b1 && waited < 200) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!scrub_rd.valid) begin
+      fail($sformatf("%s: no read after the position write", what));
+    end else if (int'(scrub_rd.bank) != order_bank[want_index] ||
+                 int'(scrub_rd.addr) != order_addr[want_index]) begin
+      fail($sformatf("%s: read bank %0d addr %0d, want bank %0d addr %0d", what, scrub_rd.bank,
+                     scrub_rd.addr, order_bank[want_index], order_addr[want_index]));
+    end else if (int'(status.scrub_pos.bank) != order_bank[want_index] ||
+                 int'(status.scrub_pos.addr) != order_addr[want_index]) begin
+      fail($sformatf("%s: position bank %0d addr %0d during the read", what, status.scrub_pos.bank,
+                     status.scrub_pos.addr));
+    end
+  endtask
+
+  task automatic check_position();
+    int n;
+    int last_bank;
+    int absent;
+    build_order();
+    injected.delete();
+    expect_fix = 1'b0;
+    scrub_en   = 1'b0;
+    repeat (40) @(posedge clk);
+
+    // random words, set while stopped
+    for (int i = 0; i < 40; i++) begin
+      n = (i == 0) ? words_per_pass - 1 : $urandom_range(words_per_pass - 1);
+      set_position(order_bank[n], order_addr[n]);
+      repeat (2) @(posedge clk);
+      if (int'(status.scrub_pos.bank) != order_bank[n] || int'(status.scrub_pos.addr) != order_addr[n])
+        fail($sformatf("position bank %0d addr %0d after setting bank %0d addr %0d",
+                       status.scrub_pos.bank, status.scrub_pos.addr, order_bank[n], order_addr[n]));
+      next_index   = n;
+      responder_on = 1'b1;
+      scrub_en     = 1'b1;
+      expect_next("stopped", n);
+      repeat ($urandom_range(30)) @(posedge clk);
+      scrub_en = 1'b0;
+      repeat (40) @(posedge clk);
+      responder_on = 1'b0;
+    end
+
+    // set while a read is outstanding, taken after that word
+    n = $urandom_range(words_per_pass - 1);
+    next_index   = 0;
+    set_position(order_bank[0], order_addr[0]);
+    responder_on = 1'b1;
+    scrub_en     = 1'b1;
+    while (!scrub_rd.valid) @(posedge clk);
+    set_position(order_bank[n], order_addr[n]);
+    while (next_index == 0) @(posedge clk);
+    next_index = n;
+    @(posedge clk);
+    expect_next("running", n);
+    repeat (40) @(posedge clk);
+    scrub_en = 1'b0;
+    repeat (40) @(posedge clk);
+    responder_on = 1'b0;
+
+    // outside the build: an address past the end, then an absent bank
+    last_bank = order_bank[words_per_pass-1];
+    absent    = -1;
+    for (int b = 0; b < (1 << BANK_W); b++) if (b >= NUM_BANKS || depth_of(b) == 0) absent = b;
+    for (int k = 0; k < 2; k++) begin
+      if (k == 0) set_position(last_bank, depth_of(last_bank));
+      else set_position(absent, 0);
+      next_index   = 0;
+      responder_on = 1'b1;
+      scrub_en     = 1'b1;
+      expect_next(k == 0 ? "past the end" : "absent bank", 0);
+      scrub_en = 1'b0;
+      repeat (40) @(posedge clk);
+      responder_on = 1'b0;
+    end
+    $display("scrub position checked at 41 words and 2 invalid positions");
   endtask
 
   // ===========================================================================
@@ -525,6 +630,8 @@ module tb_ecc;
     cycle           = 0;
     errors          = 0;
     scrub_en        = 1'b0;
+    pos_set         = 1'b0;
+    pos             = '0;
     evt             = '0;
     log_pop         = 1'b0;
     count_sel       = '0;
@@ -552,6 +659,7 @@ module tb_ecc;
     check_init();
     if (phase == "all" || phase == "scrub") check_scrub();
     if (phase == "all" || phase == "log") check_log();
+    if (phase == "all" || phase == "position") check_position();
 
     if (errors == 0) begin
       $display("TEST PASSED");
