@@ -72,6 +72,7 @@ Offset     Name             Access  Reset         Content
 0x20C      ECC_COUNT_SEL    RW      0x00000000    Bank shown in ECC_COUNT
 0x210      ECC_COUNT        RO      0x00000000    Error counts of the selected bank
 0x214      SCRUB_PASSES     RO      0x00000000    Completed scrub passes
+0x218      SCRUB_POS        RW      0x00000000    Word the scrubber reads next
 0x300      RULE_SEL         RW      0x00000000    Rule to snapshot, snapshot ready
 0x304      RULE_CNT_LO      RO      0x00000000    Snapshot hit count, bits 31:0
 0x308      RULE_CNT_HI      RO      0x00000000    Snapshot hit count, bits 47:32, ready
@@ -195,12 +196,23 @@ ECC_LOG_STATUS   8       overflow   An entry was lost since the last pop
 ECC_COUNT_SEL    5:0     bank       Bank whose counts ECC_COUNT shows
 ECC_COUNT        15:0    sbe        Correctable errors of the bank, saturating
 ECC_COUNT        31:16   dbe        Uncorrectable errors of the bank, saturating
+SCRUB_POS        19:0    addr       Operation address of the word
+SCRUB_POS        29:24   bank       Bank of the word
 ===============  ======  =========  ===========================================
 
 A write of any value with a nonzero strobe to ECC_LOG_POP removes the head
 entry and clears the overflow flag. ECC_COUNT follows a change of
 ECC_COUNT_SEL within two cycles, so it is valid for any read issued after the
 write response.
+
+SCRUB_POS reads the word that the scrubber reads next, or the word it is
+working on. A write sets the position, and bytes without a strobe keep the
+position that the scrubber holds at the write. The scrubber takes the new
+position when it has finished its current word. A position outside the banks of
+the build (an absent bank or an address past the end of its bank) restarts
+the walk at address 0 of the first bank. With CTRL.scrub_en clear the
+scrubber stays on the position, so software can set it and then enable the
+scrubber to check one word first. A write does not change SCRUB_PASSES.
 
 3.7 Rule hit counters
 ---------------------
@@ -214,6 +226,13 @@ counter, which clears the ready bit. The snapshot is taken in a cycle without
 a rule hit, or from a hit on the selected rule, and includes every earlier
 hit. Ready (bit 31 of RULE_SEL and of RULE_CNT_HI) then rises, and
 RULE_CNT_LO and RULE_CNT_HI (bits 15:0) return the snapshot until the next
-write to RULE_SEL. The snapshot usually completes within four cycles. Under
-an unbroken run of hits on other rules it waits for the first cycle without a
-hit.
+write to RULE_SEL.
+
+The snapshot usually completes within four cycles. So that it also completes
+under an unbroken run of hits, each write to RULE_SEL requests one
+maintenance slot from admission, which grants it within 16 cycles whatever
+the traffic. The slot carries no header and executes no table operation, and
+it reaches the counters as a cycle without a hit. A read of RULE_SEL or
+RULE_CNT_HI whose address is accepted 80 cycles or more after the write
+response of RULE_SEL therefore returns ready, whatever the traffic, the
+scrubber and the update state. The slot is counted in MSLOT_LO and MSLOT_HI.

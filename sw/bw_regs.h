@@ -41,6 +41,7 @@
 #define BW_REG_ECC_COUNT_SEL    0x20Cu
 #define BW_REG_ECC_COUNT        0x210u
 #define BW_REG_SCRUB_PASSES     0x214u
+#define BW_REG_SCRUB_POS        0x218u
 #define BW_REG_RULE_SEL         0x300u
 #define BW_REG_RULE_CNT_LO      0x304u
 #define BW_REG_RULE_CNT_HI      0x308u
@@ -178,10 +179,17 @@
 #define BW_ECC_COUNT_DBE_SHIFT          16u
 #define BW_ECC_COUNT_DBE_MASK           0xFFFF0000u
 
+/* SCRUB_POS */
+#define BW_SCRUB_POS_ADDR_SHIFT         0u
+#define BW_SCRUB_POS_ADDR_MASK          0x000FFFFFu
+#define BW_SCRUB_POS_BANK_SHIFT         24u
+#define BW_SCRUB_POS_BANK_MASK          0x3F000000u
+
 /* RULE_SEL and RULE_CNT_HI */
 #define BW_RULE_SEL_RULE_MASK           0x00000FFFu
 #define BW_RULE_SEL_READY               0x80000000u
 #define BW_RULE_CNT_HI_COUNT_MASK       0x0000FFFFu
 #define BW_RULE_CNT_HI_READY            0x80000000u
+#define BW_RULE_SNAP_CYCLES             80u
 
 #endif /* BW_REGS_H */

@@ -40,6 +40,9 @@ module bw_csr_stats #(
     output logic                                         ecc_log_pop_o,
     output logic                   [ bw_pkg::BANK_W-1:0] ecc_count_sel_o,
     input  logic                   [               31:0] ecc_count_i,
+    output logic                                         scrub_pos_set_o,
+    output bw_pkg::bw_scrub_pos_t                        scrub_pos_o,
+    output logic                                         snap_slot_req_o,
     input  logic                                         hdr_admit_i,
     input  logic                                         mslot_i,
     input  logic                                         res_out_i,
@@ -85,6 +88,7 @@ module bw_csr_stats #(
   localparam logic [11:0] A_ECC_COUNT_SEL = 12'h20C;
   localparam logic [11:0] A_ECC_COUNT = 12'h210;
   localparam logic [11:0] A_SCRUB_PASSES = 12'h214;
+  localparam logic [11:0] A_SCRUB_POS = 12'h218;
   localparam logic [11:0] A_RULE_SEL = 12'h300;
   localparam logic [11:0] A_RULE_CNT_LO = 12'h304;
   localparam logic [11:0] A_RULE_CNT_HI = 12'h308;
@@ -239,6 +243,7 @@ module bw_csr_stats #(
   logic                 sel_log_pop;
   logic                 sel_count_sel;
   logic                 sel_rule_sel;
+  logic                 sel_scrub_pos;
   logic                 sel_read_only;
   logic                 wr_rule_sel;
 
@@ -250,6 +255,7 @@ module bw_csr_stats #(
     sel_log_pop    = 1'b0;
     sel_count_sel  = 1'b0;
     sel_rule_sel   = 1'b0;
+    sel_scrub_pos  = 1'b0;
     sel_read_only  = 1'b0;
     case (aw_addr)
       A_CTRL:          sel_ctrl = 1'b1;
@@ -258,6 +264,7 @@ module bw_csr_stats #(
       A_ECC_LOG_POP:   sel_log_pop = 1'b1;
       A_ECC_COUNT_SEL: sel_count_sel = 1'b1;
       A_RULE_SEL:      sel_rule_sel = 1'b1;
+      A_SCRUB_POS:     sel_scrub_pos = 1'b1;
 
       // Writes to read-only registers are ignored and answered OKAY
       A_ID, A_VERSION, A_CONFIG0, A_CONFIG1, A_CONFIG2, A_CONFIG3, A_CONFIG4, A_CONFIG5, A_STATUS, A_EPOCH,
@@ -276,7 +283,7 @@ module bw_csr_stats #(
   end
 
   assign wr_hit = |{sel_ctrl, sel_irq_status, sel_irq_enable, sel_tkey, sel_log_pop, sel_count_sel, sel_rule_sel,
-                    sel_read_only};
+                    sel_scrub_pos, sel_read_only};
   assign wr_rule_sel = wr_go && sel_rule_sel;
 
   // ===========================================================================
@@ -317,6 +324,33 @@ module bw_csr_stats #(
         if (wr_go && sel_tkey[n]) begin
           tkey_reg[n] <= (tkey_reg[n] & ~wr_mask) | (w_data & wr_mask);
         end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Scrub position
+  // ===========================================================================
+
+  // Bytes not written keep the position the scrubber holds at the write
+  logic [31:0] scrub_pos_now;
+  logic [31:0] scrub_pos_new;
+
+  assign scrub_pos_now = {2'd0, ecc_status_i.scrub_pos.bank, 4'd0, ecc_status_i.scrub_pos.addr};
+  logic unused_pos_bits;
+
+  assign scrub_pos_new   = (scrub_pos_now & ~wr_mask) | (w_data & wr_mask);
+  assign unused_pos_bits = ^{scrub_pos_new[31:24+BANK_W], scrub_pos_new[23:ADDR_W]};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_pos_set_o <= 1'b0;
+      scrub_pos_o     <= '0;
+    end else begin
+      scrub_pos_set_o <= wr_go && sel_scrub_pos && (w_strb != '0);
+      if (wr_go && sel_scrub_pos) begin
+        scrub_pos_o.bank <= scrub_pos_new[24+:BANK_W];
+        scrub_pos_o.addr <= scrub_pos_new[ADDR_W-1:0];
       end
     end
   end
@@ -432,6 +466,19 @@ module bw_csr_stats #(
   logic [RULE_CNT_W-1:0] rule_snap;
   logic                  rule_ready;
 
+  // A snapshot asks admission for one maintenance slot. The slot carries no
+  // header, so the counter stage sees a cycle without a hit at most one
+  // pipeline latency after the grant, whatever the traffic.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snap_slot_req_o <= 1'b0;
+    end else if (wr_rule_sel) begin
+      snap_slot_req_o <= 1'b1;
+    end else if (mslot_i) begin
+      snap_slot_req_o <= 1'b0;
+    end
+  end
+
   bw_csr_rule_cnt #(
       .CNT_W(RULE_CNT_W)
   ) u_rule_cnt (
@@ -493,6 +540,7 @@ module bw_csr_stats #(
       A_ECC_COUNT_SEL:  rd_value = 32'(ecc_count_sel_o);
       A_ECC_COUNT:      rd_value = ecc_count_i;
       A_SCRUB_PASSES:   rd_value = ecc_status_i.scrub_passes;
+      A_SCRUB_POS:      rd_value = scrub_pos_now;
       A_RULE_SEL:       rd_value = {rule_ready, 19'd0, rule_sel};
       A_RULE_CNT_LO:    rd_value = rule_snap[31:0];
       A_RULE_CNT_HI:    rd_value = {rule_ready, 15'd0, rule_snap[RULE_CNT_W-1:32]};

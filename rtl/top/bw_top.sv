@@ -137,6 +137,16 @@ module bw_top #(
   logic                          mslot_grant;
   logic                          hdr_admit;
   logic                          hdr_version;
+  logic                          snap_slot_req;
+  logic                          slot_req;
+  logic        [      BANKS-1:0] slot_mask;
+  logic                          upd_grant;
+
+  // A rule snapshot may take a slot of its own. Such a slot executes no
+  // operation, and the update unit sees only the grants of its requests.
+  assign slot_req    = mslot_req || snap_slot_req;
+  assign slot_mask   = mslot_req ? mslot_mask : '0;
+  assign upd_grant   = mslot_grant && mslot_req;
 
   assign s_beat.data = s_hdr_tdata;
   assign s_beat.keep = s_hdr_tkeep;
@@ -158,8 +168,8 @@ module bw_top #(
       .init_done_i  (init_done),
       .admit_en_i   (admit_en),
       .credit_ret_i (credit_ret),
-      .mslot_req_i  (mslot_req),
-      .mslot_mask_i (mslot_mask),
+      .mslot_req_i  (slot_req),
+      .mslot_mask_i (slot_mask),
       .mslot_grant_o(mslot_grant),
       .epoch_i      (epoch),
       .hdr_admit_o  (hdr_admit),
@@ -460,6 +470,8 @@ module bw_top #(
   logic                        ecc_log_pop;
   logic           [BANK_W-1:0] ecc_count_sel;
   logic           [      31:0] ecc_count;
+  logic                        scrub_pos_set;
+  bw_scrub_pos_t               scrub_pos;
 
   // at most one maintenance read is in flight, so the returns never collide
   assign rd_ret = ret_kb | ret_lpm | ret_em | ret_walk | ret_bucket | ret_ecmp;
@@ -505,7 +517,7 @@ module bw_top #(
       .init_done_i      (init_done),
       .mslot_req_o      (mslot_req),
       .mslot_mask_o     (mslot_mask),
-      .mslot_grant_i    (mslot_grant),
+      .mslot_grant_i    (upd_grant),
       .epoch_o          (epoch),
       .hdr_admit_i      (hdr_admit),
       .hdr_version_i    (hdr_version),
@@ -540,6 +552,8 @@ module bw_top #(
       .scrub_wb_o       (scrub_wb),
       .scrub_wb_ack_i   (scrub_wb_ack),
       .scrub_wb_cancel_i(scrub_wb_cancel),
+      .scrub_pos_set_i  (scrub_pos_set),
+      .scrub_pos_i      (scrub_pos),
       .evt_i            (ecc_evt),
       .log_pop_i        (ecc_log_pop),
       .count_sel_i      (ecc_count_sel),
@@ -583,6 +597,9 @@ module bw_top #(
       .ecc_log_pop_o  (ecc_log_pop),
       .ecc_count_sel_o(ecc_count_sel),
       .ecc_count_i    (ecc_count),
+      .scrub_pos_set_o(scrub_pos_set),
+      .scrub_pos_o    (scrub_pos),
+      .snap_slot_req_o(snap_slot_req),
       .hdr_admit_i    (hdr_admit),
       .mslot_i        (mslot_grant),
       .res_out_i      (credit_ret),

@@ -43,11 +43,12 @@ module tb_csr_stats;
   localparam int R_ECC_COUNT_SEL = 'h20C;
   localparam int R_ECC_COUNT = 'h210;
   localparam int R_SCRUB_PASSES = 'h214;
+  localparam int R_SCRUB_POS = 'h218;
   localparam int R_RULE_SEL = 'h300;
   localparam int R_RULE_CNT_LO = 'h304;
   localparam int R_RULE_CNT_HI = 'h308;
 
-  localparam int HOLES[9] = '{'h048, 'h07C, 'h0A8, 'h118, 'h1C8, 'h218, 'h30C, 'h400, 'hFFC};
+  localparam int HOLES[9] = '{'h048, 'h07C, 'h0A8, 'h118, 'h1C8, 'h21C, 'h30C, 'h400, 'hFFC};
   localparam int PAIRS[5] = '{200, 201, 300, 301, 302};
   localparam int POOL[5] = '{600, 601, 602, 603, 604};
 
@@ -137,6 +138,9 @@ module tb_csr_stats;
   logic                         res_out;
   bw_stat_evt_t                 stat;
   logic                         irq;
+  logic                         scrub_pos_set;
+  bw_scrub_pos_t                scrub_pos;
+  logic                         snap_slot_req;
 
   always #5 clk = ~clk;
 
@@ -175,6 +179,9 @@ module tb_csr_stats;
     .ecc_log_pop_o  (ecc_log_pop),
     .ecc_count_sel_o(ecc_count_sel),
     .ecc_count_i    (ecc_count),
+    .scrub_pos_set_o(scrub_pos_set),
+    .scrub_pos_o    (scrub_pos),
+    .snap_slot_req_o(snap_slot_req),
     .hdr_admit_i    (hdr_admit),
     .mslot_i        (mslot),
     .res_out_i      (res_out),
@@ -186,9 +193,11 @@ module tb_csr_stats;
   int errors;
 
   int pop_count = 0;
+  int pos_sets = 0;
 
   always @(negedge clk) cycle <= cycle + 1;
   always @(negedge clk) if (ecc_log_pop) pop_count <= pop_count + 1;
+  always @(negedge clk) if (scrub_pos_set) pos_sets <= pos_sets + 1;
 
   task automatic fail(input string msg);
     errors++;
@@ -468,6 +477,7 @@ module tb_csr_stats;
 
   task automatic check_ecc();
     int pops;
+    int resp;
     ecc_status.head.valid   = 1'b1;
     ecc_status.head.dbe     = 1'b1;
     ecc_status.head.bank    = 6'd42;
@@ -489,6 +499,43 @@ module tb_csr_stats;
     rd_check(R_ECC_COUNT, 32'h0003_0011);
     ecc_status.overflow = 1'b0;
     wr(R_IRQ_STATUS, 32'h7f);
+
+    // scrub position: read from the scrubber, written bytes merged with it
+    ecc_status.scrub_pos.bank = 6'd19;
+    ecc_status.scrub_pos.addr = 20'h1_2345;
+    rd_check(R_SCRUB_POS, 32'h1301_2345);
+    pos_sets = 0;
+    wr(R_SCRUB_POS, 32'h2A0F_FFFF);
+    repeat (2) @(negedge clk);
+    expect_eq("position set pulses", pos_sets, 1);
+    expect_eq("position bank", scrub_pos.bank, 42);
+    expect_eq("position addr", scrub_pos.addr, 20'hF_FFFF);
+    axil_write(R_SCRUB_POS, 32'h0000_0007, 4'b0001, resp);
+    expect_eq("position write response", resp, 0);
+    repeat (2) @(negedge clk);
+    expect_eq("position set pulses", pos_sets, 2);
+    expect_eq("position bank after byte write", scrub_pos.bank, 19);
+    expect_eq("position addr after byte write", scrub_pos.addr, 20'h1_2307);
+    axil_write(R_SCRUB_POS, 32'hFFFF_FFFF, 4'b0000, resp);
+    repeat (2) @(negedge clk);
+    expect_eq("position set pulses without strobes", pos_sets, 2);
+    ecc_status.scrub_pos = '0;
+  endtask
+
+  // A snapshot request holds a slot request until a slot is granted
+  task automatic check_snapshot_slot();
+    quiet();
+    if (snap_slot_req) fail("slot request before any snapshot");
+    wr(R_RULE_SEL, 32'd7);
+    repeat (2) @(negedge clk);
+    if (!snap_slot_req) fail("no slot request after the RULE_SEL write");
+    repeat (30) @(negedge clk);
+    if (!snap_slot_req) fail("slot request dropped before a grant");
+    traffic_pct = 100;
+    @(negedge clk);
+    traffic_pct = 0;
+    repeat (2) @(negedge clk);
+    if (snap_slot_req) fail("slot request held after a grant");
   endtask
 
   // Preload a counter just below a carry into its high half
@@ -709,6 +756,8 @@ module tb_csr_stats;
     check_interrupts();
     $display("phase ecc at %0d", cycle);
     check_ecc();
+    $display("phase snapshot_slot at %0d", cycle);
+    check_snapshot_slot();
     $display("phase wide_counters at %0d", cycle);
     check_wide_counters();
     $display("phase rules at %0d", cycle);
