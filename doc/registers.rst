@@ -208,11 +208,12 @@ write response.
 SCRUB_POS reads the word that the scrubber reads next, or the word it is
 working on. A write sets the position, and bytes without a strobe keep the
 position that the scrubber holds at the write. The scrubber takes the new
-position when it has finished its current word. A position outside the banks of
-the build (an absent bank or an address past the end of its bank) restarts
-the walk at address 0 of the first bank. With CTRL.scrub_en clear the
-scrubber stays on the position, so software can set it and then enable the
-scrubber to check one word first. A write does not change SCRUB_PASSES.
+position when it has finished its current word. A position outside the
+banks of the build (an absent bank or an address past the end of its bank)
+restarts the walk at address 0 of the first bank. While CTRL.scrub_en is
+clear the scrubber stays on its position, so software can set the position
+and then enable the scrubber, which starts at that word. A write does not
+change SCRUB_PASSES.
 
 3.7 Rule hit counters
 ---------------------
