@@ -204,6 +204,20 @@ top_acl_commit_stall_max
 top_em_move_max
 top_ecc_trie_max
 top_ecmp_remove_max
+top_scrub_race             MIN      The scrubber is placed on a word with a      1
+                                    single-bit error through SCRUB_POS, and a
+                                    move of an EM entry, a rewrite of it and a
+                                    rewrite of a free trie node start at each
+                                    cycle offset from 12 before to 24 after
+                                    the scrub enable. The word read back, the
+                                    lookups, the error counts and log,
+                                    SCRUB_FIXED and the position show the new
+                                    content kept and a cancelled repair
+                                    retried
+top_rule_snap              MIN      Rule counter snapshots under headers
+                                    admitted every cycle, each hitting an ACL
+                                    rule, against the reference counts and
+                                    the 80-cycle bound of the register map
 =========================  =======  ===========================================  ========
 
 5. Measured figures

@@ -38,6 +38,7 @@ package bw_top_tests_pkg;
   typedef class bw_test_scrub_race;
   typedef class bw_test_em_capacity;
   typedef class bw_test_lpm_full;
+  typedef class bw_test_rule_snap;
 
   // ===========================================================================
   // Base test
@@ -84,6 +85,7 @@ package bw_top_tests_pkg;
         "scrub_race":        begin bw_test_scrub_race  t = new(name, env); test = t; end
         "em_capacity":       begin bw_test_em_capacity t = new(name, env); test = t; end
         "lpm_full":          begin bw_test_lpm_full    t = new(name, env); test = t; end
+        "rule_snap":         begin bw_test_rule_snap   t = new(name, env); test = t; end
         default:             test = null;
       endcase
       return test;
@@ -176,6 +178,39 @@ package bw_top_tests_pkg;
       s.payload = 16;
       return s;
     endfunction
+
+    // every port on VRF 3 with permit, VRF 3 default routes 44 and 66
+    function bw_tables vrf3_tables();
+      bw_tables t;
+      t = new();
+      for (int p = 0; p < 64; p++) begin
+        t.profile[p].vrf = 3;
+        t.profile[p].def_action = ACT_PERMIT;
+      end
+      t.vrf_word[3].v4_default.valid = 1'b1;
+      t.vrf_word[3].v4_default.id = 16'd44;
+      t.vrf_word[3].v6_default.valid = 1'b1;
+      t.vrf_word[3].v6_default.id = 16'd66;
+      return t;
+    endfunction
+
+    task reg_write(bit [11:0] addr, bit [31:0] data);
+      bit [1:0] resp;
+      env.axil.write(addr, data, resp);
+      if (resp != 2'b00) begin
+        env.readback_errors++;
+        $display("ERROR: register write %h answered %0d", addr, resp);
+      end
+    endtask
+
+    task reg_read(bit [11:0] addr, output bit [31:0] data);
+      bit [1:0] resp;
+      env.axil.read(addr, data, resp);
+      if (resp != 2'b00) begin
+        env.readback_errors++;
+        $display("ERROR: register read %h answered %0d", addr, resp);
+      end
+    endtask
   endclass
 
   // ===========================================================================
@@ -1393,15 +1428,7 @@ package bw_top_tests_pkg;
       bit [1:0]    resp;
 
       // tables
-      t = new();
-      for (int p = 0; p < 64; p++) begin
-        t.profile[p].vrf = 3;
-        t.profile[p].def_action = ACT_PERMIT;
-      end
-      t.vrf_word[3].v4_default.valid = 1'b1;
-      t.vrf_word[3].v4_default.id = 16'd44;
-      t.vrf_word[3].v6_default.valid = 1'b1;
-      t.vrf_word[3].v6_default.id = 16'd66;
+      t = vrf3_tables();
       for (int i = 0; i < 8; i++) begin
         h = '0;
         h.vrf = 3;
@@ -1459,43 +1486,94 @@ package bw_top_tests_pkg;
     endtask
   endclass
 
-  class bw_test_scrub_race extends bw_top_test;
+  // Register offsets of the registers section
+  localparam bit [11:0] R_CTRL = 12'h020;
+  localparam bit [11:0] R_SEQ_DONE = 12'h02C;
+  localparam bit [11:0] R_CMD_ERR = 12'h030;
+  localparam bit [11:0] R_IRQ_STATUS = 12'h040;
+  localparam bit [11:0] R_ECC_LOG_HEAD = 12'h200;
+  localparam bit [11:0] R_ECC_LOG_POP = 12'h208;
+  localparam bit [11:0] R_ECC_COUNT_SEL = 12'h20C;
+  localparam bit [11:0] R_ECC_COUNT = 12'h210;
+  localparam bit [11:0] R_SCRUB_POS = 12'h218;
+  localparam bit [11:0] R_RULE_SEL = 12'h300;
+  localparam bit [11:0] R_RULE_CNT_LO = 12'h304;
+  localparam bit [11:0] R_RULE_CNT_HI = 12'h308;
+
+  function automatic bit [31:0] scrub_position(int bank, int addr);
+    return {2'd0, 6'(bank), 4'd0, 20'(addr)};
+  endfunction
+
+  // Outcomes of one race, in the order a growing offset must produce them
+  typedef enum int {
+    RACE_WRITE_FIRST  = 0,  // the software write precedes the scrub read
+    RACE_CANCELLED    = 1,  // the write lands between the scrub read and its write-back
+    RACE_WRITEBACK_FIRST = 2
+  } race_e;
+
+  // Software writes raced against the scrubber
+  typedef enum int {
+    RACE_MOVE       = 0,  // move of an EM entry out of the word
+    RACE_EM_WRITE   = 1,  // rewrite of an EM entry with a new route
+    RACE_NODE_WRITE = 2   // rewrite of a free trie node word
+  } race_kind_e;
+
+  class bw_test_scrub_race extends bw_test_em_move;
+    // Offsets of the software write from the start of the scrub enable write
+    localparam int FIRST_OFFSET = -12;
+    localparam int LAST_OFFSET = 24;
+
+    int marker_tag;
+    int host;
+
     function new(string name, bw_env env);
       super.new(name, env);
+      marker_tag = 100;
     endfunction
 
-    task reg_write(bit [11:0] addr, bit [31:0] data);
-      bit [1:0] resp;
-      env.axil.write(addr, data, resp);
-      if (resp != 2'b00) begin
-        env.readback_errors++;
-        $display("ERROR: register write %h answered %0d", addr, resp);
-      end
-    endtask
-
-    task reg_read(bit [11:0] addr, output bit [31:0] data);
-      bit [1:0] resp;
-      env.axil.read(addr, data, resp);
-      if (resp != 2'b00) begin
-        env.readback_errors++;
-        $display("ERROR: register read %h answered %0d", addr, resp);
-      end
-    endtask
-
     // The EM backdoor row is the bucket, with way w at bit w times the coded entry width.
-    task flip_entry(int bank, int row);
+    task flip_word(int bank, int row);
       int column;
-      column = bank == BK_EM_HSTASH ? 0 : (row % EM_WAYS) * secded_w($bits(bw_em_host_t));
+      bit em_choice;
+      em_choice = bank == BK_EM_H0 || bank == BK_EM_H1;
+      column = em_choice ? (row % EM_WAYS) * secded_w($bits(bw_em_host_t)) : 0;
       @(negedge env.vif.clk);
       bw_sim_pkg::flip_id = bank;
-      bw_sim_pkg::flip_row = bank == BK_EM_HSTASH ? row : row / EM_WAYS;
+      bw_sim_pkg::flip_row = em_choice ? row / EM_WAYS : row;
       bw_sim_pkg::flip_mask = '0;
-      bw_sim_pkg::flip_mask[column] = 1'b1;
+      bw_sim_pkg::flip_mask[column+3] = 1'b1;
       bw_sim_pkg::flip_req = 1'b1;
       @(negedge env.vif.clk);
       bw_sim_pkg::flip_req = 1'b0;
-      env.sb.corrupt[bw_builder::key(bank, row)] = 1;
     endtask
+
+    // every command before the marker has executed in its bank
+    task settle();
+      bit [31:0] data;
+      int        polls;
+      marker_tag++;
+      env.builder.simple(OP_MARK, 32'(marker_tag));
+      env.send_commands();
+      env.axi.wait_idle();
+      data = '0;
+      for (polls = 0; polls < 200 && data != 32'(marker_tag); polls++) reg_read(R_SEQ_DONE, data);
+      if (data != 32'(marker_tag)) $fatal(1, "scrub_race: marker %0d never completed", marker_tag);
+    endtask
+
+    task ecc_sbe_count(int bank, output int count);
+      bit [31:0] data;
+      reg_write(R_ECC_COUNT_SEL, 32'(bank));
+      env.wait_cycles(2);
+      reg_read(R_ECC_COUNT, data);
+      count = int'(data[15:0]);
+    endtask
+
+    function bit [WORD_W-1:0] fresh_word(int bank);
+      bit [WORD_W-1:0] word;
+      for (int i = 0; i < WORD_W; i += 128) word[i+:128] = env.rng.bits128();
+      for (int b = bank_width(BANK_W'(bank)); b < WORD_W; b++) word[b] = 1'b0;
+      return word;
+    endfunction
 
     task lookups(bw_em_host_t h, int count);
       for (int i = 0; i < count; i++)
@@ -1503,30 +1581,178 @@ package bw_top_tests_pkg;
       env.drain_results();
     endtask
 
+    // One race. The scrubber is placed on the word with a single-bit error and
+    // enabled for exactly one word, and the software write (a move of the
+    // entry or a rewrite of the word) starts offset cycles after the enable
+    // write starts. The outcome is read from the position, the SCRUB_FIXED
+    // cause and the correctable count of the bank.
+    task trial(race_kind_e kind, int bank, int row, int dst_bank, int dst_row, int offset,
+               output race_e outcome);
+      bit [31:0]       data;
+      bit [31:0]       here;
+      bit [31:0]       next;
+      bit              fixed;
+      int              sbe_before;
+      int              sbe_after;
+      int              sbe_retry;
+      int              want_low;
+      int              want_high;
+      int              banks[$];
+      int              rows[$];
+      bit [WORD_W-1:0] word;
+      bw_em_host_t     h;
+      bit              is_move;
+
+      is_move = kind == RACE_MOVE;
+      here = scrub_position(bank, row);
+      next = scrub_position(bank, row + 1);
+      reg_write(R_CTRL, 32'h1);
+      reg_write(R_IRQ_STATUS, 32'h20);
+      ecc_sbe_count(bank, sbe_before);
+      reg_write(R_SCRUB_POS, here);
+      flip_word(bank, row);
+      if (kind == RACE_EM_WRITE) begin
+        word = env.builder.stored(bank, row);
+        h = bw_em_host_t'(word[$bits(bw_em_host_t)-1:0]);
+        h.route.id = NH_W'(1000 + offset - FIRST_OFFSET);
+        word = WORD_W'(h);
+      end else begin
+        word = fresh_word(bank);
+      end
+
+      fork
+        begin
+          repeat (offset - FIRST_OFFSET) @(negedge env.vif.clk);
+          if (is_move) begin
+            move(bank, row, dst_bank, dst_row);
+          end else begin
+            env.builder.write(bank, row, word);
+            env.send_commands();
+          end
+        end
+        begin
+          repeat (-FIRST_OFFSET) @(negedge env.vif.clk);
+          reg_write(R_CTRL, 32'h3);
+          reg_write(R_CTRL, 32'h1);
+        end
+      join
+      settle();
+      env.wait_cycles(100);
+      if (kind == RACE_EM_WRITE) t.hosts[host].route.id = h.route.id;
+
+      reg_read(R_IRQ_STATUS, data);
+      fixed = data[5];
+      reg_read(R_SCRUB_POS, data);
+      ecc_sbe_count(bank, sbe_after);
+      if (data == here && !fixed) begin
+        outcome = RACE_CANCELLED;
+      end else if (data == next && fixed) begin
+        outcome = RACE_WRITEBACK_FIRST;
+      end else if (data == next && !fixed) begin
+        outcome = RACE_WRITE_FIRST;
+      end else begin
+        outcome = RACE_WRITE_FIRST;
+        env.readback_errors++;
+        $display("ERROR: scrub_race: position %h with SCRUB_FIXED %0d after one word at %h", data,
+                 fixed, here);
+      end
+
+      // Correctable reads: the scrub read unless the write came first, and
+      // the move read of the flipped word unless the write-back came first.
+      want_low = outcome == RACE_WRITE_FIRST ? 0 : 1;
+      want_high = want_low;
+      if (is_move) begin
+        if (outcome == RACE_WRITE_FIRST || outcome == RACE_CANCELLED) want_low++;
+        want_high = want_low + (outcome == RACE_WRITEBACK_FIRST);
+      end
+      if (sbe_after - sbe_before < want_low || sbe_after - sbe_before > want_high) begin
+        env.readback_errors++;
+        $display("ERROR: scrub_race: offset %0d, %0d correctable reads of bank %0d, expected %0d to %0d",
+                 offset, sbe_after - sbe_before, bank, want_low, want_high);
+      end
+
+      // the cancelled repair is retried on the new word
+      if (outcome == RACE_CANCELLED) begin
+        reg_write(R_CTRL, 32'h3);
+        reg_write(R_CTRL, 32'h1);
+        env.wait_cycles(100);
+        reg_read(R_SCRUB_POS, data);
+        if (data != next) begin
+          env.readback_errors++;
+          $display("ERROR: scrub_race: position %h after the retry, expected %h", data, next);
+        end
+        reg_read(R_IRQ_STATUS, data);
+        ecc_sbe_count(bank, sbe_retry);
+        if (data[5] || sbe_retry != sbe_after) begin
+          env.readback_errors++;
+          $display("ERROR: scrub_race: the retry found an error (SCRUB_FIXED %0d, count %0d to %0d)",
+                   data[5], sbe_after, sbe_retry);
+        end
+      end
+
+      // the new content survives
+      banks = '{bank};
+      rows = '{row};
+      if (is_move) begin
+        banks.push_back(dst_bank);
+        rows.push_back(dst_row);
+      end
+      env.check_rows(banks, rows);
+      if (kind != RACE_NODE_WRITE) lookups(t.hosts[host], 4);
+      if (is_move) begin
+        move(dst_bank, dst_row, bank, row);
+        settle();
+      end
+      $display("scrub_race: %s offset %0d outcome %0d", kind.name(), offset, int'(outcome));
+    endtask
+
+    // A move never lands between the scrub read and its write-back, because
+    // its own read waits for the scrub read to return and its copy and delete
+    // hold off scrub reads, so only the rewrites must produce every outcome.
+    task sweep(race_kind_e kind, int bank, int row, int dst_bank, int dst_row);
+      race_e outcome;
+      race_e previous;
+      int    seen[3];
+      int    first_cancel;
+      int    last_cancel;
+      previous = RACE_WRITE_FIRST;
+      seen = '{0, 0, 0};
+      first_cancel = 0;
+      last_cancel = 0;
+      for (int offset = FIRST_OFFSET; offset <= LAST_OFFSET; offset++) begin
+        trial(kind, bank, row, dst_bank, dst_row, offset, outcome);
+        if (outcome < previous) begin
+          env.readback_errors++;
+          $display("ERROR: scrub_race: outcome %0d at offset %0d follows outcome %0d", outcome,
+                   offset, previous);
+        end
+        if (outcome == RACE_CANCELLED && seen[RACE_CANCELLED] == 0) first_cancel = offset;
+        if (outcome == RACE_CANCELLED) last_cancel = offset;
+        seen[outcome]++;
+        previous = outcome;
+      end
+      $display("scrub_race: %s of bank %0d row %0d: %0d offsets write first, %0d cancelled (%0d to %0d), %0d write-back first",
+               kind.name(), bank, row, seen[0], seen[1], first_cancel, last_cancel, seen[2]);
+      foreach (seen[k]) begin
+        if (seen[k] == 0 && (kind != RACE_MOVE || k != RACE_CANCELLED)) begin
+          env.readback_errors++;
+          $display("ERROR: scrub_race: the %s sweep never produced outcome %0d", kind.name(), k);
+        end
+      end
+    endtask
+
     virtual task body();
-      bw_tables    t;
       bw_em_host_t h;
       int          bank;
       int          row;
-      int          marker_bank;
-      int          marker_row;
+      int          dst_bank;
+      int          dst_row;
+      int          lpm_bank;
+      int          lpm_row;
       bit [31:0]   data;
-      bit          logged;
-      int          polls;
-      int          banks[$];
-      int          rows[$];
-      bit [WORD_W-1:0] word;
+      bit          logged[2];
 
-      // tables
-      t = new();
-      for (int p = 0; p < 64; p++) begin
-        t.profile[p].vrf = 3;
-        t.profile[p].def_action = ACT_PERMIT;
-      end
-      t.vrf_word[3].v4_default.valid = 1'b1;
-      t.vrf_word[3].v4_default.id = 16'd44;
-      t.vrf_word[3].v6_default.valid = 1'b1;
-      t.vrf_word[3].v6_default.id = 16'd66;
+      t = vrf3_tables();
       for (int i = 0; i < 4; i++) begin
         h = '0;
         h.vrf = 3;
@@ -1537,76 +1763,195 @@ package bw_top_tests_pkg;
         t.hosts.push_back(h);
       end
       env.load(t);
-      em_find(env.builder, 1'b0, WORD_W'(t.hosts[0]), bank, row);
-      if (bank < 0) $fatal(1, "scrub_race: host 0 not found in the builder image");
+      env.hdr.gap_pct = 0;
+      env.mon.stall_pct = 0;
 
-      // The scrubber walks in bank order, so a corrected write-back of an empty word in
-      // the next bank marks the moment it has passed the target word.
-      marker_bank = BK_EM_H1;
-      marker_row = bank_rows(marker_bank) - 1;
-      while (env.builder.stored(marker_bank, marker_row) != 0) marker_row--;
-      $display("scrub_race: target bank %0d row %0d, marker bank %0d row %0d", bank, row,
-               marker_bank, marker_row);
-
-      // scrubber on, single-bit flip
-      reg_write(12'h020, 32'h3);
-      flip_entry(bank, row);
-      lookups(t.hosts[0], 20);
-
-      // rewrite before the write-back
-      word = env.builder.stored(bank, row);
-      h = bw_em_host_t'(word[$bits(bw_em_host_t)-1:0]);
-      h.route.id = 16'd777;
-      env.builder.write(bank, row, WORD_W'(h));
-      env.send_commands();
-      banks = '{bank};
-      rows = '{row};
-      env.check_rows(banks, rows);
-      env.sb.corrupt.delete(bw_builder::key(bank, row));
-      t.hosts[0].route.id = 16'd777;
-      lookups(t.hosts[0], 20);
-
-      // wait for the marker
-      flip_entry(marker_bank, marker_row);
-      data = '0;
-      polls = 0;
-      while (!data[5]) begin
-        env.wait_cycles(2000);
-        reg_read(12'h040, data);
-        polls++;
-        if (polls > 3800) $fatal(1, "scrub_race: the scrubber never reached the marker word");
+      // an entry in a choice bank that is not the last word of its bank
+      bank = -1;
+      for (host = 0; host < t.hosts.size(); host++) begin
+        em_find(env.builder, 1'b0, WORD_W'(t.hosts[host]), bank, row);
+        if ((bank == BK_EM_H0 || bank == BK_EM_H1) && row + 1 < bank_rows(bank)) break;
       end
-      reg_read(12'h214, data);
-      $display("scrub_race: marker fixed at cycle %0d, %0d scrub passes", env.vif.cycle, data);
+      if (host == t.hosts.size()) $fatal(1, "scrub_race: no host entry in a choice bank");
+      destination(1'b0, bank, row, 1'b0, dst_bank, dst_row);
+      if (dst_bank < 0) $fatal(1, "scrub_race: no free slot for the move");
 
-      // new content survives
-      banks = '{bank, marker_bank};
-      rows = '{row, marker_row};
-      env.check_rows(banks, rows);
-      lookups(t.hosts[0], 20);
+      // a free trie node word
+      lpm_bank = int'(BK_LPM_N1);
+      lpm_row = bank_rows(lpm_bank) - 2;
+      while (lpm_row > 0 && env.builder.stored(lpm_bank, lpm_row) != 0) lpm_row--;
+      $display("scrub_race: entry bank %0d row %0d moves to bank %0d row %0d, free node bank %0d row %0d",
+               bank, row, dst_bank, dst_row, lpm_bank, lpm_row);
+      lookups(t.hosts[host], 8);
 
-      // error counts and log
-      reg_write(12'h20C, 32'(bank));
-      env.wait_cycles(4);
-      reg_read(12'h210, data);
-      $display("scrub_race: bank %0d counts sbe %0d dbe %0d", bank, data[15:0], data[31:16]);
-      if (data[15:0] == 0 || data[31:16] != 0) begin
-        env.readback_errors++;
-        $display("ERROR: bank %0d counts sbe %0d dbe %0d, expected sbe above 0 and no dbe", bank,
-                 data[15:0], data[31:16]);
-      end
-      logged = 0;
+      sweep(RACE_MOVE, bank, row, dst_bank, dst_row);
+      sweep(RACE_EM_WRITE, bank, row, -1, -1);
+      sweep(RACE_NODE_WRITE, lpm_bank, lpm_row, -1, -1);
+      lookups(t.hosts[host], 8);
+
+      // both words in the error log as correctable
+      logged = '{0, 0};
       for (int i = 0; i < 16; i++) begin
-        reg_read(12'h200, data);
+        reg_read(R_ECC_LOG_HEAD, data);
         if (!data[0]) break;
-        $display("scrub_race: log entry dbe %0d bank %0d addr %0d", data[1], data[7:2],
-                 data[27:8]);
-        if (!data[1] && int'(data[7:2]) == bank && int'(data[27:8]) == row) logged = 1;
-        reg_write(12'h208, 32'h1);
+        if (!data[1] && int'(data[7:2]) == bank && int'(data[27:8]) == row) logged[0] = 1;
+        if (!data[1] && int'(data[7:2]) == lpm_bank && int'(data[27:8]) == lpm_row) logged[1] = 1;
+        reg_write(R_ECC_LOG_POP, 32'h1);
       end
-      if (!logged) begin
+      if (!logged[0] || !logged[1]) begin
         env.readback_errors++;
-        $display("ERROR: no correctable log entry for bank %0d row %0d", bank, row);
+        $display("ERROR: scrub_race: log entries found for the entry %0d and the node %0d",
+                 logged[0], logged[1]);
+      end
+      reg_read(R_CMD_ERR, data);
+      if (data[31:8] != 0) begin
+        env.readback_errors++;
+        $display("ERROR: scrub_race: CMD_ERR reads %h", data);
+      end
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Rule counter snapshot under an unbroken run of hits
+  // ===========================================================================
+
+  class bw_test_rule_snap extends bw_top_test;
+    // Cycles from the RULE_SEL write response to ready, registers section 3.7
+    localparam int SNAP_BOUND = 80;
+    localparam int RULE_EARLY = 1001;
+    localparam int RULE_EVERY = 2002;
+    localparam int RULE_NEVER = 3003;
+
+    bw_tables t;
+    int       want[int];
+
+    function new(string name, bw_env env);
+      super.new(name, env);
+    endfunction
+
+    // one header, with its rule counted by the reference model
+    function void send(int port, int dport);
+      bw_hdr_item item;
+      bw_expect   e;
+      item = env.gen.make(plain(port, 1'b0, tgen.random_addr(1'b0), tgen.random_addr(1'b0), 17,
+                                4000 + port, dport));
+      item.serial = env.serial++;
+      env.hdr.queue.push_back(item);
+      e = env.sb.model.predict(item, t);
+      if (!e.result.rule_v) $fatal(1, "rule_snap: a header misses every rule");
+      if (want.exists(int'(e.result.rule))) want[int'(e.result.rule)]++;
+      else want[int'(e.result.rule)] = 1;
+    endfunction
+
+    // Snapshot of one rule. With wait_bound set, a single read is issued
+    // SNAP_BOUND cycles after the write response, otherwise RULE_SEL is polled.
+    task snapshot(int rule, bit wait_bound, output longint value, output int cycles);
+      bit [31:0] data;
+      bit [31:0] high;
+      longint    start;
+      reg_write(R_RULE_SEL, 32'(rule));
+      start = longint'(env.vif.cycle);
+      if (wait_bound) env.wait_cycles(SNAP_BOUND);
+      reg_read(R_RULE_SEL, data);
+      while (!wait_bound && !data[31] && longint'(env.vif.cycle) - start < 4 * SNAP_BOUND)
+        reg_read(R_RULE_SEL, data);
+      cycles = int'(longint'(env.vif.cycle) - start);
+      if (!data[31]) begin
+        env.readback_errors++;
+        $display("ERROR: rule_snap: snapshot of rule %0d not ready after %0d cycles", rule, cycles);
+      end
+      reg_read(R_RULE_CNT_LO, data);
+      reg_read(R_RULE_CNT_HI, high);
+      value = {high[15:0], data};
+    endtask
+
+    virtual task body();
+      longint value;
+      int     cycles;
+      int     worst;
+      int     rule;
+      int     stalls;
+      int     polled;
+      bw_acl_rule_t r;
+
+      // every port on ACL table 0: dport 53, anything, and a rule never hit
+      t = vrf3_tables();
+      for (int p = 0; p < 64; p++) begin
+        t.profile[p].acl_en = 1'b1;
+        t.profile[p].acl_table = '0;
+      end
+      r = '0;
+      r.valid = 1'b1;
+      r.action = 3'(ACT_PERMIT);
+      r.rule = RULE_W'(RULE_EARLY);
+      r.dport.care = 1'b1;
+      r.dport.lo = 16'd53;
+      r.dport.hi = 16'd53;
+      t.acl[0].push_back(r);
+      r.rule = RULE_W'(RULE_EVERY);
+      r.dport = '0;
+      t.acl[0].push_back(r);
+      r.rule = RULE_W'(RULE_NEVER);
+      r.dport.care = 1'b1;
+      r.dport.lo = 16'd9;
+      r.dport.hi = 16'd9;
+      t.acl[0].push_back(r);
+      env.load(t);
+      env.hdr.gap_pct = 0;
+      env.mon.stall_pct = 0;
+
+      // early hits, counted and drained
+      for (int i = 0; i < 37; i++) send(i % 64, 53);
+      env.drain_results();
+      if (want[RULE_EARLY] != 37) $fatal(1, "rule_snap: the model counts %0d early hits", want[RULE_EARLY]);
+
+      // Headers every cycle, each one hitting RULE_EVERY. Admission refusals
+      // are counted to show that only maintenance slots interrupt the run.
+      for (int i = 0; i < 9000; i++) send(i % 64, 80);
+      env.wait_cycles(200);
+      worst = 0;
+      polled = 0;
+      stalls = 0;
+      fork
+        begin
+          while (env.hdr.queue.size() > 0) begin
+            @(posedge env.vif.clk);
+            if (env.vif.s_hdr_tvalid && !env.vif.s_hdr_tready) stalls++;
+          end
+        end
+        begin
+          for (int n = 0; n < 40; n++) begin
+            rule = n % 4 == 3 ? RULE_NEVER : RULE_EARLY;
+            // back to back requests: the second waits for the slot spacing
+            if (n % 5 == 1) reg_write(R_RULE_SEL, 32'(RULE_NEVER));
+            snapshot(rule, n % 2 == 1, value, cycles);
+            if (env.hdr.queue.size() == 0) begin
+              env.readback_errors++;
+              $display("ERROR: rule_snap: the header run ended before snapshot %0d", n);
+            end
+            if (value != longint'(rule == RULE_EARLY ? want[RULE_EARLY] : 0)) begin
+              env.readback_errors++;
+              $display("ERROR: rule_snap: rule %0d snapshot %0d, reference %0d", rule, value,
+                       rule == RULE_EARLY ? want[RULE_EARLY] : 0);
+            end
+            if (n % 2 == 0) begin
+              polled++;
+              if (cycles > worst) worst = cycles;
+            end
+          end
+        end
+      join
+      env.drain_results();
+      $display("rule_snap: %0d polled snapshots, longest %0d cycles from the write response to a ready read (bound %0d plus the read)",
+               polled, worst, SNAP_BOUND);
+      $display("rule_snap: %0d cycles with a header refused during the run", stalls);
+
+      // the counter of the rule hit every cycle, exact once traffic stops
+      snapshot(RULE_EVERY, 1'b0, value, cycles);
+      if (value != longint'(want[RULE_EVERY])) begin
+        env.readback_errors++;
+        $display("ERROR: rule_snap: rule %0d snapshot %0d, reference %0d", RULE_EVERY, value,
+                 want[RULE_EVERY]);
       end
     endtask
   endclass
