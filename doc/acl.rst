@@ -17,8 +17,9 @@ the Heterogeneous Decision Graph Algorithm, with its survey of multi-field
 classification in section 2.3). The hardware walks one graph level per four
 cycles (``bw_acl_walk``) and then compares the eight rules of the leaf in
 parallel (``bw_acl_bucket``). Software is free to build any graph. The
-hardware result is correct whenever every rule that can match a key reaching
-a leaf is stored in that leaf.
+hardware result is correct whenever every rule stored in a leaf belongs to
+the table and, for every key that reaches the leaf, the lowest-numbered rule
+of the table that matches the key is stored there.
 
 A header takes exactly one path. It reads the root word of its version and
 table, one node per level until the pointer becomes a leaf or invalid, at
@@ -147,6 +148,37 @@ Among the matching slots the lowest rule number wins. Two slots with one
 rule number resolve to the lower slot. The output then carries the winner's
 rule, action, qos and nh with hit set. With no match, hit is clear and the
 other fields are zero, and final resolution applies the profile default.
+
+2.6 Banks
+---------
+
+Every bank stores its word with a SECDED code of secded_w(k) bits for k
+data bits. The word widths are given below.
+
+=========  ==========  ==========
+Word       Data bits   Code bits
+=========  ==========  ==========
+Root       20          26
+Node       439         449
+Hash       169         178
+Rule       460         470
+=========  ==========  ==========
+
+The bank depths and the total storage of each build are given below. There
+are eight node, eight hash and eight leaf banks.
+
+=======  ============  ============  ============  =========  =========  =========
+Build    Node rows     Hash rows     Leaf rows     Node       Hash       Leaf
+=======  ============  ============  ============  =========  =========  =========
+MIN      1,024         1,024         1,024         3.68 Mb    1.46 Mb    3.85 Mb
+DEFAULT  4,096         4,096         4,096         14.71 Mb   5.83 Mb    15.40 Mb
+MAX      8,192         8,192         16,384        29.43 Mb   11.67 Mb   61.60 Mb
+=======  ============  ============  ============  =========  =========  =========
+
+The leaf banks of BW_CFG_MAX hold 16,384 rows (acl_leaf_aw = 14), twice the
+node rows, so that two versions of 4,096 rules fit while an update is
+loaded. The growth from 8,192 rows costs 30.80 Mb of leaf storage
+(8 x 8,192 x 470 bits). The root bank holds 32 rows in every build.
 
 3. Pipeline
 ===========
@@ -279,26 +311,43 @@ below.
 * A field with at least four exact values and fewer loose rules than exact
   ones becomes a hash node when that is cheaper. Colliding values stay out
   of the table and their rules join child[0].
-* Children that fit in a leaf share one leaf while the union of their rules
-  has at most eight. Identical leaves and nodes of one level are stored
-  once, also across versions.
-* A rebuild keeps the split of the previous build at the same position of
-  the graph when it costs at most 15 % more, so that the subtrees of
-  unchanged rules are shared with the previous version.
+* Every position of the graph has a region, the box of key values that the
+  predicates on its path allow. A rule that matches no key of the region is
+  dropped there, and so is a rule whose keys in the region all match a rule
+  of a lower number (sets above 256 rules are checked only against the
+  first rule that covers the whole region).
+* Any two rule sets of one build may share a leaf while the union of their
+  rules has at most eight, because a rule left out of a set cannot win on a
+  key that reaches it. A new set goes to the leaf of this build that it
+  overlaps most. Identical leaves and nodes of one level are stored once,
+  also across versions.
+* A subtree that leaves more than eight rules after level 7 is built again
+  with the reach limit lowered by 20 % and then by 40 %. The rows of the
+  failed attempt stay unused.
+* An update of a table follows the splits of its previous build. A set
+  with no changed rule in an unchanged region keeps its subtree, and a set
+  that an older leaf still holds with unchanged rules keeps that leaf. Only
+  the leaves and paths that the changed rules touch are written. A split
+  that no longer divides its set, or that leaves a level-7 child above
+  eight rules, is searched again.
 
 The tests are listed below. Each line of ``dv/tests.list`` gives the seed.
 
-====================  ==========  =========================================
-Test                  Build       Content
-====================  ==========  =========================================
-acl_unit_rules512     DEFAULT     512 random rules, traffic, errors, update
-acl_unit_rules2048    DEFAULT     2,048 random rules, as rules512
-acl_unit_rules4096    MAX         4,096 random rules, one version only
-acl_unit_directed     DEFAULT     Eight-level graph, double-bit error in
-                                  each rule slot of a leaf and in two at
-                                  once, full leaf, tied rule numbers, hash
-                                  node with fragments
-====================  ==========  =========================================
+=========================  ==========  =========================================
+Test                       Build       Content
+=========================  ==========  =========================================
+acl_unit_rules512          DEFAULT     512 random rules, traffic, errors, update
+acl_unit_rules2048         DEFAULT     2,048 random rules, as rules512
+acl_unit_rules4096         MAX         4,096 random rules, as rules512
+acl_unit_rules4096_seed2   MAX         As rules4096 on seed 2
+acl_unit_rules4096_seed3   MAX         As rules4096 on seed 3
+acl_unit_rules4096_seed4   MAX         As rules4096 on seed 4
+acl_unit_rules512_min      MIN         512 random rules, as rules512
+acl_unit_directed          DEFAULT     Eight-level graph, double-bit error in
+                                       each rule slot of a leaf and in two at
+                                       once, full leaf, tied rule numbers, hash
+                                       node with fragments
+=========================  ==========  =========================================
 
 Random traffic aims at rule boundaries (block edges, range ends and the
 values just outside) and includes non-first fragments, invalid fields,
@@ -312,29 +361,40 @@ hash entries are checked by the port table of the directed test.
 7.2 Build statistics
 --------------------
 
-The graphs built by the tests (seed 1) are summarized below. Replication is
-the number of rule slots divided by the number of rules.
+The first versions built by the tests on seed 1 are summarized below.
+Replication is the number of rule slots divided by the number of rules.
 
 =======  =======  ===================================  ======  ======  ===========
 Rules    Build    Nodes per level 0 to 7               Leaves  Slots   Replication
 =======  =======  ===================================  ======  ======  ===========
-512      DEFAULT  1, 4, 9, 18, 38, 65, 46, 2           190     1,332   2.60
-2,048    DEFAULT  1, 4, 16, 58, 135, 274, 523, 597     1,824   13,039  6.37
-4,096    MAX      1, 4, 16, 64, 232, 627, 1424, 2263   5,845   42,106  10.28
+512      DEFAULT  1, 4, 9, 18, 40, 63, 39, 5           177     1,327   2.59
+2,048    DEFAULT  1, 4, 16, 56, 124, 254, 499, 591     1,601   12,105  5.91
+4,096    MAX      1, 4, 16, 63, 226, 612, 1398, 2311   5,268   40,096  9.79
 =======  =======  ===================================  ======  ======  ===========
 
-The second version of the 512-rule set adds 109 leaves and that of the
-2,048-rule set adds 774, so two versions of 2,048 rules take 2,598 of the
-4,096 leaf rows. Over six seeds the two versions take 2,290 to 3,847 rows.
+The second version of the 512-rule set writes 77 new leaves and that of the
+2,048-rule set 812, so two versions of 2,048 rules take 2,413 of the 4,096
+leaf rows. The 512-rule test at BW_CFG_MIN builds the same graphs and takes
+254 of 1,024 rows.
+
+The leaf rows taken by the four 4,096-rule tests are given below. Both
+versions of every seed use all eight levels. Rebuilt subtrees are those of
+the retry rule in section 7.1, and the rows of their failed attempts are
+counted.
+
+=====  ==============  ==============  ===========  =================
+Seed   Version 0 rows  Version 1 rows  Both         Subtrees rebuilt
+=====  ==============  ==============  ===========  =================
+1      5,268           2,334           7,602        0 and 3
+2      4,701           2,326           7,027        0 and 6
+3      4,714           2,413           7,127        3 and 6
+4      4,849           3,020           7,869        0 and 24
+=====  ==============  ==============  ===========  =================
 
 Replication grows with the rule count. A rule with a wildcard destination
 (3 % of the random rules) is copied into every destination region, and a
 rule with a wildcard source into every source split below its destination.
-At BW_CFG_MAX one version of 4,096 random rules takes about 5,200 to 5,850
-leaf rows. In the two of four seeds where both builds complete, two versions
-take 8,466 and 10,133 rows, which is more than the 8,192 rows of the leaf
-banks. In the other two seeds one of the builds leaves more than eight rules
-at level 7. The 4,096-rule test
-therefore loads one version. The configuration is unchanged. Holding two
-such versions needs acl_leaf_aw = 14 at MAX and a compiler that stays within
-eight levels.
+An update of 4 % of the rules writes 2,300 to 3,000 leaves, because each
+changed rule leaves or enters every leaf that holds it. The largest pair of
+versions takes 7,869 rows, 96 % of 8,192, which leaves no margin for other
+rule sets, so the leaf banks of BW_CFG_MAX hold 16,384 rows (section 2.6).

@@ -88,7 +88,7 @@ package bw_pkg;
     acl_rules:       4096,
     acl_node_aw:     13,
     acl_hash_aw:     13,
-    acl_leaf_aw:     13,
+    acl_leaf_aw:     14,
     em_entries:      16384,
     em_host_aw:      11,
     em_flow_aw:      11,

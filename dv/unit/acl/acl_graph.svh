@@ -94,6 +94,196 @@ function automatic int acl_hash_row(bw_pkg::bw_acl_node_t n, bit [127:0] value, 
 endfunction
 
 // =============================================================================
+// Key regions
+// =============================================================================
+
+// Keys that can reach one position of the graph, as a box per field. A field
+// with its valid bit set is known valid. The prefix, range and known bits
+// hold for every key of the region on which the field is valid, and a field
+// with its none bit set is valid on no key of the region.
+typedef struct {
+  bit [bw_pkg::ACL_FIELDS-1:0] valid;
+  bit [127:0]                  addr_value[2];
+  int                          addr_len[2];
+  int                          port_lo[2];
+  int                          port_hi[2];
+  bit [7:0]                    known[5];
+  bit [7:0]                    bits[5];
+  bit [bw_pkg::ACL_FIELDS-1:0] none;
+} acl_region_t;
+
+function automatic acl_region_t acl_region_all();
+  acl_region_t r;
+  r.valid = '0;
+  r.none  = '0;
+  for (int i = 0; i < 2; i++) begin
+    r.addr_value[i] = '0;
+    r.addr_len[i]   = 0;
+    r.port_lo[i]    = 0;
+    r.port_hi[i]    = 65535;
+  end
+  for (int i = 0; i < 5; i++) begin
+    r.known[i] = '0;
+    r.bits[i]  = '0;
+  end
+  return r;
+endfunction
+
+function automatic string acl_region_text(acl_region_t r);
+  string s;
+  s = $sformatf("%h:%h", r.valid, r.none);
+  for (int i = 0; i < 2; i++) begin
+    s = {s, $sformatf("|%h/%0d|%0d-%0d", r.addr_value[i], r.addr_len[i], r.port_lo[i],
+                      r.port_hi[i])};
+  end
+  for (int i = 0; i < 5; i++) s = {s, $sformatf("|%h:%h", r.known[i], r.bits[i])};
+  return s;
+endfunction
+
+function automatic bit [7:0] acl_keep(int field);
+  return 8'((1 << acl_field_width(field)) - 1);
+endfunction
+
+// narrows an address block, or leaves no valid value when they are disjoint
+function automatic void acl_region_addr(ref acl_region_t r, input int side, input bit [127:0] value,
+                                        input int len);
+  int common;
+  if (len > 128) len = 128;
+  common = len < r.addr_len[side] ? len : r.addr_len[side];
+  if (!acl_prefix_equal(value, r.addr_value[side], common)) r.none[bw_pkg::AF_SRC+side] = 1'b1;
+  else if (len > r.addr_len[side]) begin
+    r.addr_value[side] = value;
+    r.addr_len[side]   = len;
+  end
+endfunction
+
+function automatic void acl_region_port(ref acl_region_t r, input int side, input int lo,
+                                        input int hi);
+  if (lo > r.port_lo[side]) r.port_lo[side] = lo;
+  if (hi < r.port_hi[side]) r.port_hi[side] = hi;
+  if (r.port_lo[side] > r.port_hi[side]) r.none[bw_pkg::AF_SPORT+side] = 1'b1;
+endfunction
+
+function automatic void acl_region_bits(ref acl_region_t r, input int field, input bit [7:0] value,
+                                        input bit [7:0] mask);
+  int       i;
+  bit [7:0] both;
+  i    = field - bw_pkg::AF_PROTO;
+  mask = mask & acl_keep(field);
+  both = mask & r.known[i];
+  if (((value ^ r.bits[i]) & both) != 8'h0) r.none[field] = 1'b1;
+  r.bits[i]  = (r.bits[i] & ~mask) | (value & mask);
+  r.known[i] = r.known[i] | mask;
+endfunction
+
+// The region below one outcome of a predicate. A false outcome also admits
+// keys with the field invalid, so it narrows only the values of valid ones.
+function automatic acl_region_t acl_region_pred(acl_region_t r, bw_pkg::bw_pred_t p, bit truth);
+  int field;
+  int side;
+  int len;
+  int lo;
+  int hi;
+  field = int'(p.field);
+  if (field >= bw_pkg::ACL_FIELDS || p.op == 2'd3) return r;
+  if (truth) r.valid[field] = 1'b1;
+  case (field)
+    bw_pkg::AF_SRC, bw_pkg::AF_DST: begin
+      side = field - bw_pkg::AF_SRC;
+      len  = (p.op == bw_pkg::PRED_EXACT) ? 128 : (int'(p.arg) > 128 ? 128 : int'(p.arg));
+      if (p.op == bw_pkg::PRED_RANGE) begin
+        if (truth) r.none[field] = 1'b1;
+      end else if (truth) begin
+        acl_region_addr(r, side, p.value, len);
+      end else if (len == r.addr_len[side] + 1 &&
+                   acl_prefix_equal(p.value, r.addr_value[side], r.addr_len[side])) begin
+        // the other half of the block
+        acl_region_addr(r, side, p.value ^ (128'(1) << (128 - len)), len);
+      end
+    end
+    bw_pkg::AF_SPORT, bw_pkg::AF_DPORT: begin
+      side = field - bw_pkg::AF_SPORT;
+      lo   = int'(p.value[15:0]);
+      hi   = (p.op == bw_pkg::PRED_EXACT) ? lo : int'(p.arg);
+      if (p.op == bw_pkg::PRED_PREFIX) return r;
+      if (truth) acl_region_port(r, side, lo, hi);
+      else if (lo <= r.port_lo[side] && hi >= r.port_lo[side]) begin
+        acl_region_port(r, side, hi + 1, 65535);
+      end else if (hi >= r.port_hi[side] && lo <= r.port_hi[side]) begin
+        acl_region_port(r, side, 0, lo - 1);
+      end
+    end
+    default: begin
+      if (truth && p.op == bw_pkg::PRED_EXACT) acl_region_bits(r, field, p.value[7:0], 8'hFF);
+    end
+  endcase
+  return r;
+endfunction
+
+// the keys of a region that a rule matches, empty when valid and none meet
+function automatic acl_region_t acl_region_rule(acl_region_t r, bw_pkg::bw_acl_rule_t rule);
+  bw_pkg::bw_rc_mask8_t masks[5];
+  if (rule.src.care) begin
+    r.valid[bw_pkg::AF_SRC] = 1'b1;
+    acl_region_addr(r, 0, rule.src.value, int'(rule.src.len));
+  end
+  if (rule.dst.care) begin
+    r.valid[bw_pkg::AF_DST] = 1'b1;
+    acl_region_addr(r, 1, rule.dst.value, int'(rule.dst.len));
+  end
+  if (rule.sport.care) begin
+    r.valid[bw_pkg::AF_SPORT] = 1'b1;
+    acl_region_port(r, 0, int'(rule.sport.lo), int'(rule.sport.hi));
+  end
+  if (rule.dport.care) begin
+    r.valid[bw_pkg::AF_DPORT] = 1'b1;
+    acl_region_port(r, 1, int'(rule.dport.lo), int'(rule.dport.hi));
+  end
+  masks = '{rule.proto, rule.dscp, rule.tcp_flags, rule.inport, rule.flags};
+  foreach (masks[i]) begin
+    if (masks[i].care) begin
+      r.valid[bw_pkg::AF_PROTO+i] = 1'b1;
+      acl_region_bits(r, bw_pkg::AF_PROTO + i, masks[i].value, masks[i].mask);
+    end
+  end
+  return r;
+endfunction
+
+// whether a rule matches every key of a region
+function automatic bit acl_rule_covers(bw_pkg::bw_acl_rule_t rule, acl_region_t r);
+  bw_pkg::bw_rc_addr_t  addrs[2];
+  bw_pkg::bw_rc_range_t ports[2];
+  bw_pkg::bw_rc_mask8_t masks[5];
+  int                   len;
+  bit [7:0]             need;
+  if (!rule.valid) return 1'b0;
+  addrs = '{rule.src, rule.dst};
+  ports = '{rule.sport, rule.dport};
+  masks = '{rule.proto, rule.dscp, rule.tcp_flags, rule.inport, rule.flags};
+  foreach (addrs[i]) begin
+    if (addrs[i].care) begin
+      len = int'(addrs[i].len) > 128 ? 128 : int'(addrs[i].len);
+      if (!r.valid[bw_pkg::AF_SRC+i] || r.addr_len[i] < len ||
+          !acl_prefix_equal(r.addr_value[i], addrs[i].value, len)) return 1'b0;
+    end
+  end
+  foreach (ports[i]) begin
+    if (ports[i].care) begin
+      if (!r.valid[bw_pkg::AF_SPORT+i] || r.port_lo[i] < int'(ports[i].lo) ||
+          r.port_hi[i] > int'(ports[i].hi)) return 1'b0;
+    end
+  end
+  foreach (masks[i]) begin
+    if (masks[i].care) begin
+      need = masks[i].mask & acl_keep(bw_pkg::AF_PROTO + i);
+      if (!r.valid[bw_pkg::AF_PROTO+i] || (need & ~r.known[i]) != 8'h0 ||
+          ((r.bits[i] ^ masks[i].value) & need) != 8'h0) return 1'b0;
+    end
+  end
+  return 1'b1;
+endfunction
+
+// =============================================================================
 // Compiler
 // =============================================================================
 
@@ -117,6 +307,11 @@ class acl_graph;
   real reach_factor  = 2.0;
   real stickiness    = 0.15;
   real hash_bias     = 1.0;
+  bit  prune         = 1'b1;
+  bit  share_leaves  = 1'b1;
+  int  prune_pairs   = 256;
+  int  retry_level   = 4;
+  bit  retrying      = 1'b0;
   bw_rng rng;
 
   bw_pkg::bw_acl_rule_t rules[$];
@@ -136,12 +331,35 @@ class acl_graph;
   acl_op_t              ops[$];
   string                failure;
 
+  // previous build of each table, for updates
+  bw_pkg::bw_acl_rule_t last_rules[int][$];
+  string                last_key[string];
+  bw_pkg::bw_acl_ptr_t  last_ptr[string];
+  bit                   updating;
+  bit                   changed[int];
+
+  // rule sets of every leaf, and the build in which each rule last changed
+  int                   table_now;
+  int                   generation[int];
+  int                   changed_at[int][int];
+  int                   leaf_ids[int][$];
+  int                   leaf_table[int];
+  int                   leaf_generation[int];
+  int                   set_leaf[string];
+
+  // leaves written by the current build, which may still take rules
+  int                   open_ids[int][$];
+  int                   open_of[int][$];
+  int                   recent[$];
+
   // statistics of the last build
   int st_bin[LEVELS];
   int st_quad[LEVELS];
   int st_hash[LEVELS];
   int st_entries[LEVELS];
   int st_new_leaves;
+  int st_packed;
+  int st_retries;
   int st_shared;
   bit st_reach_node[LEVELS][int];
   bit st_reach_leaf[int];
@@ -391,6 +609,52 @@ class acl_graph;
     end
   endfunction
 
+  // Drops the rules that match no key of the region, and those that match
+  // only keys on which a rule of a lower number matches as well. Large sets
+  // are checked against the first rule that covers the whole region only.
+  function void prune_set(ref int ids[$], input acl_region_t region);
+    int          order[$];
+    int          kept[$];
+    bit          keep[int];
+    acl_region_t box[int];
+    int          top;
+    int          out[$];
+    if (!prune) return;
+    foreach (ids[i]) begin
+      acl_region_t b;
+      b = acl_region_rule(region, rules[ids[i]]);
+      if ((b.valid & b.none) == '0) begin
+        box[ids[i]] = b;
+        order.push_back(ids[i]);
+      end
+    end
+    order.sort() with (int'(rules[item].rule));
+    top = -1;
+    if (order.size() > prune_pairs) begin
+      foreach (order[i]) begin
+        if (top < 0 && acl_rule_covers(rules[order[i]], region)) top = order[i];
+      end
+    end
+    foreach (order[i]) begin
+      bit shadowed;
+      shadowed = 1'b0;
+      if (order.size() > prune_pairs) begin
+        shadowed = top >= 0 && rules[order[i]].rule > rules[top].rule;
+      end else begin
+        foreach (kept[j]) begin
+          if (!shadowed && rules[kept[j]].rule < rules[order[i]].rule &&
+              acl_rule_covers(rules[kept[j]], box[order[i]])) shadowed = 1'b1;
+        end
+      end
+      if (!shadowed) begin
+        kept.push_back(order[i]);
+        keep[order[i]] = 1'b1;
+      end
+    end
+    foreach (ids[i]) if (keep.exists(ids[i])) out.push_back(ids[i]);
+    ids = out;
+  endfunction
+
   function void count_sides(ref int ids[$], input bw_pkg::bw_pred_t p, output int t, output int f);
     t = 0;
     f = 0;
@@ -438,16 +702,119 @@ class acl_graph;
     return p;
   endfunction
 
-  function bw_pkg::bw_acl_ptr_t make_leaf(ref int ids[$]);
+  function string leaf_text(ref int ids[$]);
     string sig;
-    int    order[SLOTS];
-    int    idx;
     sig = "";
     foreach (ids[i]) sig = {sig, $sformatf("%h,", rules[ids[i]])};
+    return sig;
+  endfunction
+
+  // Any two rule sets of one build may share a leaf whose union holds them,
+  // because a rule left out of a set matches no key that reaches it or only
+  // keys on which a kept rule of a lower number matches. Leaves of earlier
+  // builds are never extended, since their rules may have changed since.
+  function int packed_leaf(ref int ids[$]);
+    bit  seen[int];
+    int  cands[$];
+    int  best;
+    int  best_added;
+    int  best_size;
+    foreach (ids[i]) begin
+      if (open_of.exists(ids[i])) begin
+        foreach (open_of[ids[i]][j]) begin
+          if (!seen.exists(open_of[ids[i]][j])) begin
+            seen[open_of[ids[i]][j]] = 1'b1;
+            cands.push_back(open_of[ids[i]][j]);
+          end
+        end
+      end
+    end
+    foreach (recent[i]) begin
+      if (!seen.exists(recent[i])) begin
+        seen[recent[i]] = 1'b1;
+        cands.push_back(recent[i]);
+      end
+    end
+    best       = -1;
+    best_added = SLOTS + 1;
+    best_size  = 0;
+    foreach (cands[c]) begin
+      int u[$];
+      int added;
+      merge_ids(open_ids[cands[c]], ids, u);
+      added = u.size() - open_ids[cands[c]].size();
+      if (u.size() <= leaf_cap && (added < best_added || (added == best_added && u.size() > best_size))) begin
+        best       = cands[c];
+        best_added = added;
+        best_size  = u.size();
+      end
+    end
+    return best;
+  endfunction
+
+  function void fill_leaf(int idx, ref int ids[$]);
+    int u[$];
+    int slot;
+    merge_ids(open_ids[idx], ids, u);
+    foreach (u[i]) begin
+      bit present;
+      present = 1'b0;
+      foreach (open_ids[idx][j]) if (open_ids[idx][j] == u[i]) present = 1'b1;
+      if (!present) begin
+        slot = 0;
+        while (leaf_mem[slot].exists(idx) && leaf_mem[slot][idx].valid) slot++;
+        leaf_mem[slot][idx] = rules[u[i]];
+        emit(int'(bw_pkg::bk_acl_leaf(slot)), idx, bw_pkg::WORD_W'(rules[u[i]]), 1'b0);
+        open_of[u[i]].push_back(idx);
+      end
+    end
+    begin
+      int    was[$];
+      string old_sig;
+      was     = open_ids[idx];
+      old_sig = leaf_text(was);
+      if (leaf_sig.exists(old_sig) && leaf_sig[old_sig] == idx) leaf_sig.delete(old_sig);
+    end
+    open_ids[idx] = u;
+    leaf_ids[idx] = u;
+    leaf_sig[leaf_text(u)] = idx;
+  endfunction
+
+  // whether every rule of a leaf is unchanged since the leaf was written
+  function bit leaf_current(int idx);
+    foreach (leaf_ids[idx][i]) begin
+      if (changed_at[table_now].exists(leaf_ids[idx][i]) &&
+          changed_at[table_now][leaf_ids[idx][i]] > leaf_generation[idx]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function bw_pkg::bw_acl_ptr_t make_leaf(ref int ids[$]);
+    string sig;
+    string set_key;
+    int    order[SLOTS];
+    int    idx;
+    sig     = leaf_text(ids);
+    set_key = $sformatf("%0d/%s", table_now, ids_text(0, ids));
     if (leaf_sig.exists(sig)) begin
-      st_reach_leaf[leaf_sig[sig]] = 1'b1;
       st_shared++;
       return leaf_ptr(leaf_sig[sig]);
+    end
+
+    // a set served before by a leaf that holds it with other rules
+    if (set_leaf.exists(set_key) && leaf_table[set_leaf[set_key]] == table_now &&
+        leaf_current(set_leaf[set_key])) begin
+      st_shared++;
+      return leaf_ptr(set_leaf[set_key]);
+    end
+    if (share_leaves && !shuffle_slots) begin
+      idx = packed_leaf(ids);
+      if (idx >= 0) begin
+        fill_leaf(idx, ids);
+        set_leaf[set_key] = idx;
+        st_packed++;
+        return leaf_ptr(idx);
+      end
     end
     if (leaf_next >= leaf_rows) begin
       if (failure == "") failure = "leaf banks full";
@@ -455,13 +822,22 @@ class acl_graph;
     end
     idx = leaf_next++;
     leaf_sig[sig] = idx;
-    st_reach_leaf[idx] = 1'b1;
     st_new_leaves++;
     foreach (order[j]) order[j] = j;
     if (shuffle_slots) order.shuffle();
     foreach (ids[i]) begin
       leaf_mem[order[i]][idx] = rules[ids[i]];
       emit(int'(bw_pkg::bk_acl_leaf(order[i])), idx, bw_pkg::WORD_W'(rules[ids[i]]), 1'b0);
+      open_of[ids[i]].push_back(idx);
+    end
+    open_ids[idx]        = ids;
+    leaf_ids[idx]        = ids;
+    leaf_table[idx]      = table_now;
+    leaf_generation[idx] = generation[table_now];
+    set_leaf[set_key]    = idx;
+    if (ids.size() < leaf_cap) begin
+      recent.push_back(idx);
+      if (recent.size() > 16) void'(recent.pop_front());
     end
     return leaf_ptr(idx);
   endfunction
@@ -471,7 +847,6 @@ class acl_graph;
     int idx;
     fresh = 1'b0;
     if (node_sig[level].exists(sig)) begin
-      st_reach_node[level][node_sig[level][sig]] = 1'b1;
       st_shared++;
       return node_ptr(node_sig[level][sig]);
     end
@@ -481,7 +856,6 @@ class acl_graph;
     end
     idx = node_next[level]++;
     node_sig[level][sig] = idx;
-    st_reach_node[level][idx] = 1'b1;
     fresh = 1'b1;
     return node_ptr(idx);
   endfunction
@@ -553,12 +927,18 @@ class acl_graph;
   // share that leaf, because a rule that cannot match in a branch never wins
   // there.
   function void build_children(ref int sets[int][$], input int level, input string path,
-                               ref bw_pkg::bw_acl_ptr_t ptrs[int]);
+                               ref acl_region_t regions[int], ref bw_pkg::bw_acl_ptr_t ptrs[int]);
     int short_sets[$];
     int packs[int][$];
     int pack_of[int];
     int npacks;
     ptrs.delete();
+    foreach (sets[i]) begin
+      int members[$];
+      members = sets[i];
+      prune_set(members, regions[i]);
+      sets[i] = members;
+    end
     foreach (sets[i]) begin
       if (sets[i].size() == 0) ptrs[i] = '0;
       else if (sets[i].size() <= leaf_cap) short_sets.push_back(i);
@@ -594,7 +974,7 @@ class acl_graph;
       if (sets[i].size() > leaf_cap) begin
         int subset[$];
         subset  = sets[i];
-        ptrs[i] = build(subset, level, $sformatf("%s.%0d", path, i));
+        ptrs[i] = build(subset, level, $sformatf("%s.%0d", path, i), regions[i]);
       end
     end
   endfunction
@@ -607,7 +987,8 @@ class acl_graph;
   // the miss child, which every key without a table hit reaches. Seeds are
   // fixed so that a rebuild of an unchanged rule set shares its nodes.
   function bit try_hash(ref int ids[$], input int level, input int field, input real bar,
-                        input string path, output bw_pkg::bw_acl_ptr_t result);
+                        input string path, input acl_region_t region,
+                        output bw_pkg::bw_acl_ptr_t result);
     int                   exact[bit [127:0]][$];
     int                   loose[$];
     bit [127:0]           values[$];
@@ -696,14 +1077,20 @@ class acl_graph;
 
     begin
       int                  sets[int][$];
+      acl_region_t         regions[int];
       bw_pkg::bw_acl_ptr_t ptrs[int];
       bw_pkg::bw_acl_ptr_t ptr;
       string               sig;
       bit                  fresh;
-      sets[0] = miss;
-      foreach (placed[i]) sets[i+1] = children[placed[i]];
+      sets[0]    = miss;
+      regions[0] = region;
+      foreach (placed[i]) begin
+        sets[i+1]    = children[placed[i]];
+        regions[i+1] = acl_region_pred(region, make_pred(field, bw_pkg::PRED_EXACT, placed[i], 0),
+                                       1'b1);
+      end
       choice_at[path] = '{bw_pkg::NODE_HASH, n.pred0, n.pred0};
-      build_children(sets, level + 1, path, ptrs);
+      build_children(sets, level + 1, path, regions, ptrs);
       n.child[0] = ptrs[0];
       sig = $sformatf("H%0d:%h:%0d:%h", field, n.hash_seed, bits, n.child[0]);
       foreach (placed[i]) sig = {sig, $sformatf(",%h>%h", placed[i], ptrs[i+1])};
@@ -734,8 +1121,182 @@ class acl_graph;
   // Tree build
   // ---------------------------------------------------------------------------
 
-  function bw_pkg::bw_acl_ptr_t build(ref int ids[$], input int level, input string path);
+  // Writes a binary or quaternary node over its children.
+  function bw_pkg::bw_acl_ptr_t make_node(ref int ids[$], input int level, input string path,
+                                          input acl_region_t region, input bw_pkg::bw_pred_t p0,
+                                          input bw_pkg::bw_pred_t p1, input bit quad);
+    bw_pkg::bw_acl_node_t n_word;
+    int                   sets[int][$];
+    acl_region_t          regions[int];
+    bw_pkg::bw_acl_ptr_t  ptrs[int];
+    int                   t[$];
+    int                   f[$];
+    string                sig;
+    bit                   fresh;
+    bw_pkg::bw_acl_ptr_t  ptr;
+    n_word       = '0;
+    n_word.pred0 = p0;
+    split(ids, p0, t, f);
+    if (quad) begin
+      n_word.kind  = bw_pkg::NODE_QUAD;
+      n_word.pred1 = p1;
+      begin
+        int tt[$];
+        int tf[$];
+        int ft[$];
+        int ff[$];
+        split(t, p1, tt, tf);
+        split(f, p1, ft, ff);
+        sets[0] = ff;
+        sets[1] = ft;
+        sets[2] = tf;
+        sets[3] = tt;
+      end
+      for (int i = 0; i < 4; i++) begin
+        regions[i] = acl_region_pred(acl_region_pred(region, p0, i[1]), p1, i[0]);
+      end
+    end else begin
+      n_word.kind = bw_pkg::NODE_BIN;
+      sets[0]     = f;
+      sets[1]     = t;
+      regions[0]  = acl_region_pred(region, p0, 1'b0);
+      regions[1]  = acl_region_pred(region, p0, 1'b1);
+    end
+    choice_at[path] = '{int'(n_word.kind), n_word.pred0, n_word.pred1};
+    build_children(sets, level + 1, path, regions, ptrs);
+    foreach (ptrs[i]) n_word.child[i] = ptrs[i];
+    sig = $sformatf("%h", n_word);
+    ptr = place_node(level, n_word, sig, fresh);
+    if (fresh) begin
+      write_node(level, int'(ptr.idx), n_word);
+      if (quad) st_quad[level]++;
+      else st_bin[level]++;
+    end
+    return ptr;
+  endfunction
+
+  // largest child of a split, with every child pruned in its region
+  function int pruned_max(ref int ids[$], input acl_region_t region, input bw_pkg::bw_pred_t p0,
+                          input bw_pkg::bw_pred_t p1, input bit quad);
+    int t[$];
+    int f[$];
+    int part[$];
+    int largest;
+    largest = 0;
+    split(ids, p0, t, f);
+    for (int i = 0; i < (quad ? 4 : 2); i++) begin
+      acl_region_t r;
+      r    = acl_region_pred(region, p0, quad ? i[1] : i[0]);
+      part = (quad ? i[1] : i[0]) ? t : f;
+      if (quad) begin
+        int pt[$];
+        int pf[$];
+        split(part, p1, pt, pf);
+        part = i[0] ? pt : pf;
+        r    = acl_region_pred(r, p1, i[0]);
+      end
+      prune_set(part, r);
+      if (part.size() > largest) largest = part.size();
+    end
+    return largest;
+  endfunction
+
+  // An update follows the split of the previous build at the same position
+  // while it still divides the set, so that only the paths to the changed
+  // rules are copied.
+  function bit follow(ref int ids[$], input int level, input string path, input acl_region_t region,
+                      output bw_pkg::bw_acl_ptr_t ptr);
+    acl_choice_t earlier;
+    int          a;
+    int          b;
+    int          c;
+    int          d;
+    int          n;
+    bit          quad;
+    earlier = choice_at[path];
+    n       = ids.size();
+    if (earlier.kind == bw_pkg::NODE_HASH) begin
+      return allow_hash && try_hash(ids, level, int'(earlier.p0.field), 1.0e30, path, region, ptr);
+    end
+    quad = earlier.kind == bw_pkg::NODE_QUAD;
+    begin
+      int t[$];
+      int f[$];
+      split(ids, earlier.p0, t, f);
+      if (quad) begin
+        count_sides(t, earlier.p1, a, b);
+        count_sides(f, earlier.p1, c, d);
+      end else begin
+        a = t.size();
+        b = f.size();
+        c = 0;
+        d = 0;
+      end
+    end
+    if (a >= n || b >= n || c >= n || d >= n) return 1'b0;
+    if (level == LEVELS - 1 && pruned_max(ids, region, earlier.p0, earlier.p1, quad) > leaf_cap) begin
+      return 1'b0;
+    end
+    ptr = make_node(ids, level, path, region, earlier.p0, earlier.p1, quad);
+    return 1'b1;
+  endfunction
+
+  function bit touches_change(ref int ids[$]);
+    foreach (ids[i]) if (changed.exists(ids[i])) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function bw_pkg::bw_acl_ptr_t build(ref int ids[$], input int level, input string path,
+                                      input acl_region_t region);
     string               key;
+    string               here;
+    string               prior;
+    bw_pkg::bw_acl_ptr_t ptr;
+
+    if (ids.size() == 0) return '0;
+    if (ids.size() <= leaf_cap) return make_leaf(ids);
+    if (level >= LEVELS) begin
+      if (failure == "") failure = $sformatf("%0d rules left after the last level", ids.size());
+      return '0;
+    end
+    key  = ids_text(level, ids);
+    here = {key, "/", acl_region_text(region)};
+    if (memo.exists(here)) return memo[here];
+
+    // an unchanged set in an unchanged region keeps its subtree
+    if (updating && last_key.exists(path) && last_key[path] == here && !touches_change(ids)) begin
+      return last_ptr[path];
+    end
+    prior = failure;
+    if (!(updating && choice_at.exists(path) && !deep && follow(ids, level, path, region, ptr))) begin
+      ptr = search(ids, level, path, region);
+    end
+
+    // A subtree that runs out of levels is built again once or twice with
+    // a tighter reach limit. The rows of the failed attempt stay unused.
+    for (int attempt = 1; attempt <= 2 && prior == "" && failure != "" && !retrying &&
+                          level >= retry_level; attempt++) begin
+      real saved;
+      saved        = reach_factor;
+      reach_factor = reach_factor * (1.0 - 0.2 * real'(attempt));
+      retrying     = 1'b1;
+      failure      = "";
+      memo.delete();
+      ptr          = search(ids, level, path, region);
+      retrying     = 1'b0;
+      reach_factor = saved;
+      st_retries++;
+    end
+    if (failure != "") return ptr;
+    memo[here]     = ptr;
+    last_key[path] = here;
+    last_ptr[path] = ptr;
+    return ptr;
+  endfunction
+
+  // Chooses and writes the split of lowest estimated cost.
+  function bw_pkg::bw_acl_ptr_t search(ref int ids[$], input int level, input string path,
+                                       input acl_region_t region);
     bw_pkg::bw_pred_t    cands[$];
     int                  n;
     int                  order[$];
@@ -750,18 +1311,6 @@ class acl_graph;
     int                  earlier1;
     bw_pkg::bw_acl_ptr_t ptr;
 
-    if (ids.size() == 0) return '0;
-    if (ids.size() <= leaf_cap) return make_leaf(ids);
-    if (level >= LEVELS) begin
-      if (failure == "") failure = $sformatf("%0d rules left after the last level", ids.size());
-      return '0;
-    end
-    key = ids_text(level, ids);
-    if (memo.exists(key)) begin
-      ptr = memo[key];
-      if (ptr.valid && !ptr.leaf) st_reach_node[level][int'(ptr.idx)] = 1'b1;
-      return ptr;
-    end
     n = ids.size();
 
     // single predicates that leave every branch smaller, with the split of
@@ -824,9 +1373,10 @@ class acl_graph;
     end
 
     // On the last level every child must fit in a leaf, so the search goes
-    // on through all first predicates until a quaternary node does.
+    // on through all first predicates until a quaternary node does. The
+    // children are pruned in their regions when the raw counts come close.
     if (allow_quad && !deep && level == LEVELS - 1 && best_cost >= 1.0e6) begin
-      for (int q = quad_tries; q < order.size() && best_cost >= 1.0e6; q++) begin
+      for (int q = 0; q < order.size() && best_cost >= 1.0e6; q++) begin
         int t[$];
         int f[$];
         split(ids, cands[order[q]], t, f);
@@ -835,9 +1385,15 @@ class acl_graph;
           int b;
           int d;
           int e;
+          int most;
           count_sides(t, cands[c], a, b);
           count_sides(f, cands[c], d, e);
-          if (a <= leaf_cap && b <= leaf_cap && d <= leaf_cap && e <= leaf_cap) begin
+          most = a > b ? a : b;
+          most = most > d ? most : d;
+          most = most > e ? most : e;
+          if (most <= leaf_cap ||
+              (prune && most <= 3 * leaf_cap &&
+               pruned_max(ids, region, cands[order[q]], cands[c], 1'b1) <= leaf_cap)) begin
             best      = order[q];
             best1     = c;
             best_cost = real'(4 * SLOTS);
@@ -878,8 +1434,7 @@ class acl_graph;
           end
         end
         default: begin
-          if (allow_hash && try_hash(ids, level, int'(earlier.p0.field), limit, path, ptr)) begin
-            memo[key] = ptr;
+          if (allow_hash && try_hash(ids, level, int'(earlier.p0.field), limit, path, region, ptr)) begin
             return ptr;
           end
         end
@@ -891,59 +1446,19 @@ class acl_graph;
       int fields[5] = '{bw_pkg::AF_DPORT, bw_pkg::AF_PROTO, bw_pkg::AF_SPORT, bw_pkg::AF_DST,
                         bw_pkg::AF_SRC};
       foreach (fields[i]) begin
-        if (try_hash(ids, level, fields[i], best_cost * hash_bias, path, ptr)) begin
-          memo[key] = ptr;
+        if (try_hash(ids, level, fields[i], best_cost * hash_bias, path, region, ptr)) begin
           return ptr;
         end
       end
     end
 
-    begin
-      bw_pkg::bw_acl_node_t n_word;
-      int                   sets[int][$];
-      bw_pkg::bw_acl_ptr_t  ptrs[int];
-      int                   t[$];
-      int                   f[$];
-      string                sig;
-      bit                   fresh;
-      n_word       = '0;
-      n_word.pred0 = cands[best];
-      split(ids, cands[best], t, f);
-      if (best1 >= 0) begin
-        int tt[$];
-        int tf[$];
-        int ft[$];
-        int ff[$];
-        split(t, cands[best1], tt, tf);
-        split(f, cands[best1], ft, ff);
-        n_word.kind  = bw_pkg::NODE_QUAD;
-        n_word.pred1 = cands[best1];
-        sets[0]      = ff;
-        sets[1]      = ft;
-        sets[2]      = tf;
-        sets[3]      = tt;
-      end else begin
-        n_word.kind = bw_pkg::NODE_BIN;
-        sets[0]     = f;
-        sets[1]     = t;
-      end
-      choice_at[path] = '{int'(n_word.kind), n_word.pred0, n_word.pred1};
-      build_children(sets, level + 1, path, ptrs);
-      foreach (ptrs[i]) n_word.child[i] = ptrs[i];
-      sig = $sformatf("%h", n_word);
-      ptr = place_node(level, n_word, sig, fresh);
-      if (fresh) begin
-        write_node(level, int'(ptr.idx), n_word);
-        if (best1 >= 0) st_quad[level]++;
-        else st_bin[level]++;
-      end
-    end
-    memo[key] = ptr;
-    return ptr;
+    return make_node(ids, level, path, region, cands[best], best1 >= 0 ? cands[best1] : cands[best],
+                     best1 >= 0);
   endfunction
 
   // Builds the rule list into free space and writes the root of one version
-  // and table last, so the new graph becomes visible in one word.
+  // and table last, so the new graph becomes visible in one word. A table
+  // built before is updated along its previous splits.
   function bit compile(ref bw_pkg::bw_acl_rule_t rule_list[$], input bit version, input int table_id);
     int                  ids[$];
     bw_pkg::bw_acl_ptr_t root;
@@ -952,18 +1467,40 @@ class acl_graph;
     failure = "";
     st_new_leaves = 0;
     st_shared = 0;
-    st_reach_leaf.delete();
+    st_packed = 0;
+    st_retries = 0;
+    open_ids.delete();
+    open_of.delete();
+    recent.delete();
     foreach (st_bin[k]) begin
       st_bin[k] = 0;
       st_quad[k] = 0;
       st_hash[k] = 0;
       st_entries[k] = 0;
-      st_reach_node[k].delete();
     end
+    table_now = table_id;
+    updating = last_rules.exists(table_id) && !deep;
+    changed.delete();
+    generation[table_id] = generation.exists(table_id) ? generation[table_id] + 1 : 0;
+    if (updating) begin
+      foreach (rules[i]) begin
+        if (i >= last_rules[table_id].size() || rules[i] != last_rules[table_id][i]) begin
+          changed[i] = 1'b1;
+          changed_at[table_id][i] = generation[table_id];
+        end
+      end
+    end else begin
+      changed_at[table_id].delete();
+      foreach (set_leaf[k]) if (leaf_table[set_leaf[k]] == table_id) set_leaf.delete(k);
+    end
+    last_rules[table_id] = rule_list;
     foreach (rules[i]) ids.push_back(i);
-    root = build(ids, 0, $sformatf("%0d", table_id));
+    prune_set(ids, acl_region_all());
+    if (ids.size() <= leaf_cap) root = make_leaf(ids);
+    else root = build(ids, 0, $sformatf("%0d", table_id), acl_region_all());
     if (failure != "") return 1'b0;
     set_root(version, table_id, root);
+    survey(root);
     return 1'b1;
   endfunction
 
@@ -972,6 +1509,38 @@ class acl_graph;
     row = (int'(version) << $clog2(bw_pkg::BW_CFG_BUILD.acl_tables)) | table_id;
     root_mem[row] = root;
     emit(int'(bw_pkg::BK_ACL_ROOT), row, bw_pkg::WORD_W'(root), 1'b1);
+  endfunction
+
+  // nodes and leaves that one root reaches, for the statistics
+  function void survey(bw_pkg::bw_acl_ptr_t root);
+    st_reach_leaf.delete();
+    foreach (st_reach_node[k]) st_reach_node[k].delete();
+    visit(root, 0);
+  endfunction
+
+  function void visit(bw_pkg::bw_acl_ptr_t ptr, int level);
+    bw_pkg::bw_acl_node_t n;
+    int                   idx;
+    if (!ptr.valid) return;
+    idx = int'(ptr.idx);
+    if (ptr.leaf) begin
+      st_reach_leaf[idx] = 1'b1;
+      return;
+    end
+    if (level >= LEVELS || st_reach_node[level].exists(idx)) return;
+    st_reach_node[level][idx] = 1'b1;
+    n = node_mem[level][idx];
+    foreach (n.child[i]) visit(n.child[i], level + 1);
+    if (n.kind == bw_pkg::NODE_HASH) begin
+      for (int r = 0; r < (1 << int'(n.hash_bits)); r++) begin
+        int row;
+        row = (int'(n.hash_base) + r) % hash_rows;
+        if (hash_mem[level].exists(row) && hash_mem[level][row].valid &&
+            int'(hash_mem[level][row].owner) == idx) begin
+          visit(hash_mem[level][row].child, level + 1);
+        end
+      end
+    end
   endfunction
 
   function void report(string name);
@@ -1002,6 +1571,8 @@ class acl_graph;
     $display("%s: %0d leaves (%0d new), %0d rule slots, replication %0.2f, %0d shared words",
              name, st_reach_leaf.num(), st_new_leaves, slots,
              real'(slots) / real'(rules.size() > 0 ? rules.size() : 1), st_shared);
+    $display("%s: %0d sets packed into leaves of other sets, %0d subtrees rebuilt, %0d of %0d leaf rows in use",
+             name, st_packed, st_retries, leaf_next, leaf_rows);
   endfunction
 
   function int depth();

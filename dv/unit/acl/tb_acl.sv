@@ -642,8 +642,10 @@ module tb_acl;
       rules.push_back(r);
     end
     graph.shuffle_slots = 1'b1;
+    graph.prune         = 1'b0;
     compile_table(rules, 1'b0, table_id, "full leaf");
     graph.shuffle_slots = 1'b0;
+    graph.prune         = 1'b1;
     load();
     for (int i = 0; i < 200; i++) begin
       bw_acl_key_t k;
