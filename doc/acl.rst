@@ -186,22 +186,23 @@ loaded. The growth from 8,192 rows costs 30.80 Mb of leaf storage
 3.1 Walk
 --------
 
-``bw_acl_walk`` has a latency of 34 cycles (LAT_ACL_WALK). The root takes
-two cycles and every level takes four. The cycles are given below relative
-to the cycle t in which slot_i and keys_i are valid, with a = t + 1 + 4k for
+``bw_acl_walk`` has a latency of 35 cycles (LAT_ACL_WALK). The root takes
+three cycles and every level takes four. The cycles are given below relative
+to the cycle t in which slot_i and keys_i are valid, with a = t + 2 + 4k for
 level k (k = 0 to 7).
 
 =============  ===============================================================
 Cycle          Work
 =============  ===============================================================
 t              Root read at {version, acl_table} when acl_valid
-t+1            Root word corrected. Level 0 node read at its idx
+t+1            Root word corrected and registered
+a              Level k node read at its idx
 a+1            Node word corrected and registered. Key-field CRC terms formed
 a+2            Predicates evaluated, hash row computed, hash bank read
 a+3            Hash entry corrected and registered
 a+4            Entry compare and child select. Level k+1 node read
-t+33           Level 7 child select into the output register
-t+34           walk_o and slot_o valid
+t+34           Level 7 child select into the output register
+t+35           walk_o and slot_o valid
 =============  ===============================================================
 
 A level reads its node bank only for a header whose pointer is valid and not
@@ -215,13 +216,13 @@ maintenance slot executes its operation in bank b in the cycle listed below.
 Bank               Access cycle
 =================  ============================================================
 ACL_ROOT           t
-ACL_NODEk          t+1+4k
-ACL_HASHk          t+3+4k
-ACL_LEAFj          t+34 (cycle 0 of the bucket)
+ACL_NODEk          t+2+4k
+ACL_HASHk          t+4+4k
+ACL_LEAFj          t+35 (cycle 0 of the bucket)
 =================  ============================================================
 
 The ACL result is needed only at final resolution, so the top delays
-``acl_o`` by T_FINAL - T_ACL_DONE = 4 cycles.
+``acl_o`` by T_FINAL - T_ACL_DONE = 3 cycles.
 
 3.2 Bucket
 ----------
@@ -273,9 +274,10 @@ MOP_FIFO_DEPTH operations may wait in the FIFO of one bank.
 6. Timing exceptions
 ====================
 
-The root word is the only bank output that drives another bank address in
-the same cycle. Its corrected idx is the level-0 node row with no arithmetic,
-and the root bank holds 32 rows of a 20-bit word.
+No corrected bank word drives a bank address in the same cycle. The root
+word is corrected and registered before its idx addresses the level-0 node
+bank, and every later node address comes from the child select of the level
+above, whose inputs are registers.
 
 In the hash index cycle the key-field CRC terms come from registers, so the
 path is the 32-input parity of the seed term, a 9-way select, the mask and a

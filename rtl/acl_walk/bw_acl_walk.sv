@@ -28,8 +28,8 @@ module bw_acl_walk #(
   localparam int ROOT_ROWS = 2 * CFG.acl_tables;
   localparam int PTR_BITS = $bits(bw_acl_ptr_t);
 
-  // root read and correction, then four cycles per level
-  localparam int WALK_CYCLES = 2 + 4 * ACL_LEVELS;
+  // root read, correction and pointer register, then four cycles per level
+  localparam int WALK_CYCLES = 3 + 4 * ACL_LEVELS;
 
   // ===========================================================================
   // Root bank
@@ -100,6 +100,34 @@ module bw_acl_walk #(
   assign root_bad = root_rd_r && root_dbe;
 
   // ===========================================================================
+  // Root pointer register
+  // ===========================================================================
+
+  // The corrected root word is registered before it addresses the level-0
+  // node bank, so the root decoder and the node address are timed apart.
+  bw_slot_t    root_slot_q;
+  bw_acl_key_t root_key_q;
+  bw_err_t     root_err_q;
+  bw_acl_ptr_t root_ptr_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      root_slot_q <= '0;
+      root_err_q  <= '0;
+      root_ptr_q  <= '0;
+    end else begin
+      root_slot_q     <= slot_r;
+      root_err_q.dbe  <= root_bad;
+      root_err_q.bank <= root_bad ? BK_ACL_ROOT : '0;
+      root_ptr_q      <= (root_rd_r && !root_bad) ? bw_acl_ptr_t'(root_data) : '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    root_key_q <= key_r;
+  end
+
+  // ===========================================================================
   // Levels
   // ===========================================================================
 
@@ -118,11 +146,10 @@ module bw_acl_walk #(
   logic        [ACL_LEVELS-1:0]             hash_err_dbe;
   logic        [ACL_LEVELS-1:0][ADDR_W-1:0] hash_err_addr;
 
-  assign level_slot[0]     = slot_r;
-  assign level_key[0]      = key_r;
-  assign level_err[0].dbe  = root_bad;
-  assign level_err[0].bank = root_bad ? BK_ACL_ROOT : '0;
-  assign level_ptr[0]      = (root_rd_r && !root_bad) ? bw_acl_ptr_t'(root_data) : '0;
+  assign level_slot[0] = root_slot_q;
+  assign level_key[0]  = root_key_q;
+  assign level_err[0]  = root_err_q;
+  assign level_ptr[0]  = root_ptr_q;
 
   for (genvar k = 0; k < ACL_LEVELS; k++) begin : g_level
     bw_acl_level #(

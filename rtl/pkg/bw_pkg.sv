@@ -161,7 +161,7 @@ package bw_pkg;
   localparam int LAT_LPM       = 34;
   localparam int LAT_ROUTE     = 1;
   localparam int LAT_ECMP      = 9;
-  localparam int LAT_ACL_WALK  = 34;
+  localparam int LAT_ACL_WALK  = 35;
   localparam int LAT_ACL_BUCKET = 6;
   localparam int LAT_FINAL     = 1;
 
