@@ -88,7 +88,7 @@ package bw_pkg;
     acl_rules:       4096,
     acl_node_aw:     13,
     acl_hash_aw:     13,
-    acl_leaf_aw:     13,
+    acl_leaf_aw:     14,
     em_entries:      16384,
     em_host_aw:      11,
     em_flow_aw:      11,
@@ -161,7 +161,7 @@ package bw_pkg;
   localparam int LAT_LPM       = 34;
   localparam int LAT_ROUTE     = 1;
   localparam int LAT_ECMP      = 9;
-  localparam int LAT_ACL_WALK  = 34;
+  localparam int LAT_ACL_WALK  = 35;
   localparam int LAT_ACL_BUCKET = 6;
   localparam int LAT_FINAL     = 1;
 
