@@ -21,7 +21,7 @@ versions, epoch commit and drain. Every table word carries SECDED.
     |              |          |  epoch, slots                 |
     +------------+-+----------+                               |
     |            |            |                               |
-  [lpm] 34     [em]       [acl_walk] 34                       |
+  [lpm] 34     [em]       [acl_walk] 35                       |
     |            |            |                               |
  [route_sel] 1 --+        [acl_bucket] 6                      |
     |                         |                               |
@@ -107,6 +107,9 @@ figures come from the BW_CFG_MIN build unless the test says otherwise.
 | EM load at the first failed insertion | | 1,982 of 2,056 slots (96.4 percent) at MIN, 15,970 of 16,392 (97.4 percent) at DEFAULT, 32,024 of 32,776 (97.7 percent) at MAX | `make test` (top_em_capacity_min, top_em_capacity_default), `make capacity` (top_em_capacity_max) |
 | ECMP shares over 20,000 flow hashes at 4, 16 and 32 members | chi-square at 1 percent significance | distinct next hops 2.4, 10.7 and 31.0 against limits 11.37, 30.61 and 52.21 | `make test` (ecmp_members4_seed1, ecmp_members16_seed2, ecmp_members32_seed3) |
 | ECMP weighting, one next hop on three of four entries | 75 percent of flows, within four standard deviations | 3,051 of 4,000 flows (76.3 percent), before the score change 345 of 600 (57.5 percent) | `make test` (top_ecmp_weighted) |
+| Two versions of 4,096 ACL rules at BW_CFG_MAX, second version with about 4 percent changed, loaded under version-0 lookups and committed | fits in eight levels, lookups correct | 7,027 to 7,869 of 16,384 leaf rows on four seeds, eight levels, every lookup equal to the linear first-priority search | `make test` (acl_unit_rules4096, acl_unit_rules4096_seed2 to _seed4) |
+| Rule counter snapshot with an ACL rule hit every cycle | ready within 80 cycles of the RULE_SEL write | at most 64 cycles over 20 snapshots, values equal to the reference counts | `make test` (top_rule_snap) |
+| Scrub write-back against a software write at each cycle offset from 12 before to 24 after the scrub | new word kept, repair retried | cancelled at 19 offsets (EM rewrite) and 21 (trie node rewrite), entry kept at all 37 move offsets | `make test` (top_scrub_race, 16 s) |
 | Result order and version isolation | proved | proved at small sizes, unbounded | `make formal` |
 | Update protocol models | no error | no error, each hazard found with its fix removed | `make model` |
 | Mutants, 30 one-line faults across the units | every one killed, at most two waived | 28 killed, 2 waived as equivalent | `make mutants` |
@@ -123,13 +126,10 @@ figures come from the BW_CFG_MIN build unless the test says otherwise.
   correction and the VRF address) and the ECMP score adds.
 - The ASAP7 macro mapping of the RAM wrappers (`BW_MACROS`) has only been read
   by Yosys with blackbox macros, never simulated.
-- top_em_move relocates host and flow entries to the other choice and the
-  stash and back while they are looked up every cycle. top_scrub_race passes
-  when run alone (275 s, seed 82) but stays in dv/known_failures.list
-  because it is close to the runner's 300 s limit: the scrubber reaches the
-  marker word in EM H1 only after 6.4 million cycles. It does not race the
-  write-back cycle by cycle, because the software rewrite lands before the
-  scrubber reaches the word.
+- An EM move never lands between a scrub read and its write-back (the move's
+  own read waits for the scrub read to return), so top_scrub_race meets the
+  race with rewrites of an EM entry and a free trie node, and its move sweep
+  checks only that the moved entry survives at every offset.
 - The EM capacity figures hold for random keys and the testbench placer
   (breadth-first displacement over at most 2,048 slots, stash last). Clustered
   keys and uneven host and flow splits were not tried.
@@ -146,12 +146,9 @@ figures come from the BW_CFG_MIN build unless the test says otherwise.
   the ten-minute aim. Most of it is spent building the top-level testbench
   in three builds and the mutant copies.
 - Coverage collection is not set up.
-- At BW_CFG_MAX two versions of a random 4,096-rule ACL do not fit: the
-  testbench compiler needed 8,466 and 10,133 leaf rows against 8,192, and on
-  some rule sets it runs out of the eight levels. The test
-  acl_unit_rules4096 therefore loads one version. Rules with a wildcard
-  destination are replicated into every destination region, which drives
-  the replication factor to about 10 at 4,096 rules.
-- The ACL root pointer is corrected and drives the level-0 node address in
-  the same cycle. This is the one place in the walk where a corrected word
-  feeds an address without a register between them.
+- The ACL leaf banks at BW_CFG_MAX hold 16,384 rows (61.6 Mb with SECDED,
+  30.8 Mb more than 8,192 rows), because two versions of a random 4,096-rule
+  set take 7,027 to 7,869 rows and one compiler run exceeded 8,192. Rules
+  with a wildcard destination are still replicated into every destination
+  region (a factor of about 9 to 10 at 4,096 rules), and a 4 percent update
+  writes 2,300 to 3,000 leaves.
