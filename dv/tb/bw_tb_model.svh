@@ -463,3 +463,280 @@ class bw_ref_model;
     e.why = $sformatf("ecc bank %0d", bank);
   endfunction
 endclass
+
+// =============================================================================
+// ECC view of the table words
+// =============================================================================
+
+typedef class bw_builder;
+
+localparam int ECC_CLEAN = 0;
+localparam int ECC_SBE = 1;
+localparam int ECC_DBE = 2;
+localparam int ECC_SBE_OR_CLEAN = 3;   // single-bit error that the scrubber may have repaired
+
+// bank kinds for the statistics of the ECC tests
+localparam int ECC_KIND_PROFILE  = 0;
+localparam int ECC_KIND_VRF      = 1;
+localparam int ECC_KIND_LPM_L0   = 2;
+localparam int ECC_KIND_LPM_NODE = 3;
+localparam int ECC_KIND_LPM_RES  = 4;
+localparam int ECC_KIND_EM_HOST  = 5;
+localparam int ECC_KIND_EM_FLOW  = 6;
+localparam int ECC_KIND_HSTASH   = 7;
+localparam int ECC_KIND_FSTASH   = 8;
+localparam int ECC_KIND_ACL_ROOT = 9;
+localparam int ECC_KIND_ACL_NODE = 10;
+localparam int ECC_KIND_ACL_HASH = 11;
+localparam int ECC_KIND_ACL_LEAF = 12;
+localparam int ECC_KIND_ECMP     = 13;
+localparam int ECC_KINDS         = 14;
+
+function automatic string ecc_kind_name(int kind);
+  case (kind)
+    ECC_KIND_PROFILE:  return "PROFILE";
+    ECC_KIND_VRF:      return "VRF";
+    ECC_KIND_LPM_L0:   return "LPM_L0";
+    ECC_KIND_LPM_NODE: return "LPM_NODE";
+    ECC_KIND_LPM_RES:  return "LPM_RES";
+    ECC_KIND_EM_HOST:  return "EM_HOST";
+    ECC_KIND_EM_FLOW:  return "EM_FLOW";
+    ECC_KIND_HSTASH:   return "EM_HSTASH";
+    ECC_KIND_FSTASH:   return "EM_FSTASH";
+    ECC_KIND_ACL_ROOT: return "ACL_ROOT";
+    ECC_KIND_ACL_NODE: return "ACL_NODE";
+    ECC_KIND_ACL_HASH: return "ACL_HASH";
+    ECC_KIND_ACL_LEAF: return "ACL_LEAF";
+    default:           return "ECMP";
+  endcase
+endfunction
+
+// state of every damaged word at one moment
+class bw_ecc_view;
+  int state[longint];
+
+  function int at(int bank, int addr);
+    longint k;
+    k = (longint'(bank) << 32) | longint'(addr);
+    return state.exists(k) ? state[k] : ECC_CLEAN;
+  endfunction
+endclass
+
+// one bank access of a header, with the words it returns
+class bw_ecc_read;
+  int bank;
+  int addrs[$];
+endclass
+
+// =============================================================================
+// Words read by one header
+// =============================================================================
+
+class bw_ecc_paths;
+
+  static function bw_ecc_read add(ref bw_ecc_read list[$], input int bank, input int addr);
+    bw_ecc_read r;
+    r = new();
+    r.bank = bank;
+    r.addrs.push_back(addr);
+    list.push_back(r);
+    return r;
+  endfunction
+
+  static function bit acl_field(bw_acl_key_t k, int field, output bit [127:0] value);
+    value = '0;
+    if (field > AF_FLAGS) return 1'b0;
+    case (field)
+      AF_SRC:      value = k.src;
+      AF_DST:      value = k.dst;
+      AF_SPORT:    value = 128'(k.sport);
+      AF_DPORT:    value = 128'(k.dport);
+      AF_PROTO:    value = 128'(k.proto);
+      AF_DSCP:     value = 128'(k.dscp);
+      AF_TCPFLAGS: value = 128'(k.tcp_flags);
+      AF_INPORT:   value = 128'(k.inport);
+      default:     value = 128'(k.flags);
+    endcase
+    return k.v[field];
+  endfunction
+
+  static function bit pred(bw_pred_t p, bw_acl_key_t k);
+    bit [127:0] value;
+    bit [127:0] mask;
+    int         width;
+    int         len;
+    if (!acl_field(k, int'(p.field), value)) return 1'b0;
+    width = bw_builder::field_width(int'(p.field));
+    mask = width == 128 ? ~128'h0 : ~(~128'h0 << width);
+    case (int'(p.op))
+      PRED_PREFIX: begin
+        len = int'(p.arg) < width ? int'(p.arg) : width;
+        return prefix_match(value << (128 - width), (p.value & mask) << (128 - width), len);
+      end
+      PRED_RANGE: return width <= 16 && value[15:0] >= p.value[15:0] && value[15:0] <= p.arg;
+      PRED_EXACT: return value == (p.value & mask);
+      default:    return 1'b0;
+    endcase
+  endfunction
+
+  static function int acl_hash_row(bw_acl_node_t node, bit [127:0] value);
+    logic [511:0] bits;
+    bit [31:0]    crc;
+    bits = '0;
+    bits[127:0] = value;
+    crc = crc32_bits(CRC_POLY_H0, node.hash_seed, bits, 128);
+    return (int'(node.hash_base) + int'(crc & ((32'd1 << node.hash_bits) - 1))) &
+           ((1 << BW_CFG_BUILD.acl_hash_aw) - 1);
+  endfunction
+
+  // The walk ends at an uncorrectable root, node or hash entry.
+  static function void acl(bw_builder b, bit version, int table_id, bw_acl_key_t k,
+                           bw_ecc_view view, ref bw_ecc_read list[$]);
+    bw_ecc_read   r;
+    bw_acl_ptr_t  ptr;
+    bw_acl_node_t node;
+    bw_acl_hash_t entry;
+    bit [127:0]   value;
+    int           addr;
+    int           row;
+
+    addr = int'({version, 4'(table_id)});
+    r = add(list, BK_ACL_ROOT, addr);
+    if (view.at(BK_ACL_ROOT, addr) == ECC_DBE) return;
+    ptr = bw_acl_ptr_t'(b.stored(BK_ACL_ROOT, addr));
+    for (int level = 0; level < ACL_LEVELS && ptr.valid && !ptr.leaf; level++) begin
+      r = add(list, int'(bk_acl_node(level)), int'(ptr.idx));
+      if (view.at(int'(bk_acl_node(level)), int'(ptr.idx)) == ECC_DBE) return;
+      node = bw_acl_node_t'(b.stored(int'(bk_acl_node(level)), int'(ptr.idx)));
+      case (int'(node.kind))
+        NODE_BIN:  ptr = node.child[int'(pred(node.pred0, k))];
+        NODE_QUAD: ptr = node.child[2 * int'(pred(node.pred0, k)) + int'(pred(node.pred1, k))];
+        NODE_HASH: begin
+          if (acl_field(k, int'(node.pred0.field), value)) begin
+            row = acl_hash_row(node, value);
+            r = add(list, int'(bk_acl_hash(level)), row);
+            if (view.at(int'(bk_acl_hash(level)), row) == ECC_DBE) return;
+            entry = bw_acl_hash_t'(b.stored(int'(bk_acl_hash(level)), row));
+            if (entry.valid && entry.owner == PTR_W'(ptr.idx) && entry.value == value)
+              ptr = entry.child;
+            else ptr = node.child[0];
+          end else begin
+            ptr = node.child[0];
+          end
+        end
+        default:   ptr = '0;
+      endcase
+    end
+    if (!ptr.valid || !ptr.leaf) return;
+    for (int s = 0; s < ACL_SLOTS; s++) r = add(list, int'(bk_acl_leaf(s)), int'(ptr.idx));
+  endfunction
+
+  // both bucket rows and the whole stash of one table
+  static function void em(bit is_flow, int bucket0, int bucket1, ref bw_ecc_read list[$]);
+    bw_ecc_read r;
+    r = add(list, is_flow ? BK_EM_F0 : BK_EM_H0, bucket0 * EM_WAYS);
+    for (int w = 1; w < EM_WAYS; w++) r.addrs.push_back(bucket0 * EM_WAYS + w);
+    r = add(list, is_flow ? BK_EM_F1 : BK_EM_H1, bucket1 * EM_WAYS);
+    for (int w = 1; w < EM_WAYS; w++) r.addrs.push_back(bucket1 * EM_WAYS + w);
+    r = add(list, is_flow ? BK_EM_FSTASH : BK_EM_HSTASH, 0);
+    for (int s = 1; s < int'(BW_CFG_BUILD.em_stash); s++) r.addrs.push_back(s);
+  endfunction
+
+  // Every bank access of a header, from the expectation that predict() made on
+  // clean tables. upstream_dbe is set when a profile, VRF, LPM or EM word was
+  // uncorrectable, because the route and so the ECMP read are then unknown.
+  static function void reads(bw_builder b, bit version, bw_tables t, bw_expect e,
+                             bw_ecc_view view, ref bw_ecc_read list[$], output bit keys_unknown,
+                             output bit upstream_dbe);
+    bw_ecc_read   r;
+    bw_profile_t  prof;
+    bw_em_host_t  host;
+    bw_em_flow_t  flow;
+    bw_fields_t   f;
+    int           banks[$];
+    int           rows[$];
+    int           buckets;
+    int           addr;
+
+    list.delete();
+    keys_unknown = 1'b0;
+    upstream_dbe = 1'b0;
+    prof = t.profile[e.result.port];
+    addr = int'({version, e.result.port});
+    r = add(list, BK_PROFILE, addr);
+    if (view.at(BK_PROFILE, addr) == ECC_DBE) begin
+      keys_unknown = 1'b1;
+      upstream_dbe = 1'b1;
+      return;
+    end
+    addr = int'({version, prof.vrf});
+    r = add(list, BK_VRF, addr);
+    if (view.at(BK_VRF, addr) == ECC_DBE) upstream_dbe = 1'b1;
+    if (e.exc_applied) return;
+    f = e.sel;
+
+    // trie, up to the first uncorrectable word
+    if (e.route_key_v) begin
+      b.lpm_path(version, e.route_key, banks, rows);
+      foreach (banks[i]) begin
+        r = add(list, banks[i], rows[i]);
+        if (view.at(banks[i], rows[i]) == ECC_DBE) begin
+          upstream_dbe = 1'b1;
+          break;
+        end
+      end
+
+      // host table
+      host = '0;
+      host.vrf = prof.vrf;
+      host.ipv6 = f.ipv6;
+      host.dst = f.dst;
+      buckets = 1 << BW_CFG_BUILD.em_host_aw;
+      em(1'b0, int'(bw_builder::host_crc(CRC_POLY_H0, host)) & (buckets - 1),
+         int'(bw_builder::host_crc(CRC_POLY_H1, host)) & (buckets - 1), list);
+    end
+
+    // flow table
+    if (f.src_v && f.dst_v && f.sport_v && f.dport_v && f.proto_v) begin
+      flow = '0;
+      flow.vrf = prof.vrf;
+      flow.ipv6 = f.ipv6;
+      flow.src = f.src;
+      flow.dst = f.dst;
+      flow.sport = f.sport;
+      flow.dport = f.dport;
+      flow.proto = f.proto;
+      buckets = 1 << BW_CFG_BUILD.em_flow_aw;
+      em(1'b1, int'(bw_builder::flow_crc(CRC_POLY_H0, flow)) & (buckets - 1),
+         int'(bw_builder::flow_crc(CRC_POLY_H1, flow)) & (buckets - 1), list);
+    end
+    foreach (list[i]) begin
+      if (list[i].bank < BK_EM_H0 || list[i].bank > BK_EM_FSTASH) continue;
+      foreach (list[i].addrs[j])
+        if (view.at(list[i].bank, list[i].addrs[j]) == ECC_DBE) upstream_dbe = 1'b1;
+    end
+
+    if (prof.acl_en)
+      acl(b, version, int'(prof.acl_table), bw_ref_model::acl_key(f, int'(e.result.port)), view,
+          list);
+
+    // member words of a group route
+    if (e.result.ecmp_v) begin
+      for (int s = 0; s < bw_tables::member_stages(); s++)
+        r = add(list, int'(bk_ecmp(s)), int'({version, 10'(e.result.group)}));
+    end
+  endfunction
+
+  // lowest bank with an uncorrectable word among the reads, -1 for none
+  static function int dbe_bank(bw_ecc_read list[$], bw_ecc_view view);
+    int best;
+    best = -1;
+    foreach (list[i]) begin
+      foreach (list[i].addrs[j]) begin
+        if (view.at(list[i].bank, list[i].addrs[j]) == ECC_DBE &&
+            (best < 0 || list[i].bank < best)) best = list[i].bank;
+      end
+    end
+    return best;
+  endfunction
+endclass
