@@ -385,6 +385,19 @@ class bw_scoreboard;
   bit            keep_results;
   bw_result_t    kept[int];
 
+  // backdoor flips: bits flipped now, and the state of the word from each cycle on
+  int            flip_bits[longint][$];
+  longint        flip_at[longint][$];
+  int            flip_state[longint][$];
+  bit [2:0]      flip_ever[longint];    // states a word has had, bit s for state s
+  longint        ecc_sbe_min[64];
+  longint        ecc_sbe_max[64];
+  longint        ecc_dbe_min[64];
+  longint        ecc_dbe_max[64];
+  bit            ecc_open[64];          // no upper bound, keys or route unknown
+  int            ecc_hits[64];          // headers that read a damaged word, by bank
+  int            ecc_either;            // headers in flight while a word on their path changed
+
   function new(bw_builder builder);
     this.builder = builder;
     model = new();
@@ -400,6 +413,21 @@ class bw_scoreboard;
     pending.delete();
     corrupt.delete();
     last_epoch = 0;
+    flip_bits.delete();
+    flip_at.delete();
+    flip_state.delete();
+    flip_ever.delete();
+    ecc_clear();
+  endfunction
+
+  function void ecc_clear();
+    for (int b = 0; b < 64; b++) begin
+      ecc_sbe_min[b] = 0;
+      ecc_sbe_max[b] = 0;
+      ecc_dbe_min[b] = 0;
+      ecc_dbe_max[b] = 0;
+      ecc_open[b] = 1'b0;
+    end
   endfunction
 
   function void admit(bw_hdr_item item, int lo, int hi, longint cycle);
@@ -431,6 +459,132 @@ class bw_scoreboard;
     return best;
   endfunction
 
+  // ---------------------------------------------------------------------------
+  // ECC model over the flip history
+  // ---------------------------------------------------------------------------
+
+  // state of every damaged word at a cycle; words set in corrupt hold their state
+  function bw_ecc_view ecc_view(longint cycle);
+    bw_ecc_view view;
+    int         state;
+    view = new();
+    foreach (corrupt[k]) view.state[k] = corrupt[k];
+    foreach (flip_at[k]) begin
+      state = ECC_CLEAN;
+      foreach (flip_at[k][i]) if (flip_at[k][i] <= cycle) state = flip_state[k][i];
+      if (state != ECC_CLEAN) view.state[k] = state;
+      else if (view.state.exists(k)) view.state.delete(k);
+    end
+    return view;
+  endfunction
+
+  function void ecc_record(longint key, int state, longint cycle);
+    longint at[$];
+    int     states[$];
+    if (flip_at.exists(key)) begin
+      at = flip_at[key];
+      states = flip_state[key];
+    end
+    at.push_back(cycle);
+    states.push_back(state);
+    flip_at[key] = at;
+    flip_state[key] = states;
+    if (!flip_ever.exists(key)) flip_ever[key] = '0;
+    flip_ever[key][state] = 1'b1;
+  endfunction
+
+  // events of one bank access: {sbe at least, sbe at most, dbe}
+  static function bit [2:0] ecc_events(bw_ecc_read r, bw_ecc_view view);
+    bit has_sbe;
+    bit has_dbe;
+    bit fuzzy;
+    has_sbe = 0;
+    has_dbe = 0;
+    fuzzy = 0;
+    foreach (r.addrs[j]) begin
+      case (view.at(r.bank, r.addrs[j]))
+        ECC_SBE:          has_sbe = 1;
+        ECC_DBE:          has_dbe = 1;
+        ECC_SBE_OR_CLEAN: fuzzy = 1;
+        default:          ;
+      endcase
+    end
+    // a read with both kinds may count its correctable column or not
+    return {has_sbe && !has_dbe, has_sbe || fuzzy, has_dbe};
+  endfunction
+
+  function void ecc_tally(bw_ecc_read list[$], bw_ecc_view view, ref bit [2:0] events[64]);
+    bit [2:0] one;
+    foreach (events[b]) events[b] = '0;
+    foreach (list[i]) begin
+      one = ecc_events(list[i], view);
+      events[list[i].bank] |= one;
+    end
+  endfunction
+
+  // Expected result with the words damaged at the header's admission. When a
+  // flip landed while the header was in the pipeline, the result of the view
+  // before it is returned as the alternative.
+  function bw_expect ecc_expect(bw_admission a, int epoch, bw_expect e);
+    bw_ecc_view early;
+    bw_ecc_view late;
+    bw_ecc_read list_late[$];
+    bw_ecc_read list_early[$];
+    bit         unknown_late;
+    bit         unknown_early;
+    bit         upstream_late;
+    bit         upstream_early;
+    bit [2:0]   ev_late[64];
+    bit [2:0]   ev_early[64];
+    bit         differ;
+    bit         damaged[64];
+    bw_expect   alt;
+    int         bank;
+
+    early = ecc_view(a.cycle - 3);
+    late = ecc_view(a.cycle + 70);
+    differ = early.state.size() != late.state.size();
+    foreach (late.state[k]) if (!early.state.exists(k) || early.state[k] != late.state[k]) differ = 1;
+
+    bw_ecc_paths::reads(builder, epoch[0], versions[epoch], e, late, list_late, unknown_late,
+                        upstream_late);
+    ecc_tally(list_late, late, ev_late);
+    if (differ) begin
+      bw_ecc_paths::reads(builder, epoch[0], versions[epoch], e, early, list_early, unknown_early,
+                          upstream_early);
+      ecc_tally(list_early, early, ev_early);
+      if (ev_early != ev_late) ecc_either++;
+    end else begin
+      unknown_early = unknown_late;
+      upstream_early = upstream_late;
+      ev_early = ev_late;
+    end
+
+    // counts, bounded when the two views differ
+    foreach (damaged[b]) damaged[b] = 0;
+    foreach (late.state[k]) damaged[int'(k >> 32)] = 1;
+    foreach (early.state[k]) damaged[int'(k >> 32)] = 1;
+    for (int b = 0; b < 64; b++) begin
+      ecc_sbe_min[b] += (ev_late[b][2] && ev_early[b][2]) ? 1 : 0;
+      ecc_sbe_max[b] += (ev_late[b][1] || ev_early[b][1]) ? 1 : 0;
+      ecc_dbe_min[b] += (ev_late[b][0] && ev_early[b][0]) ? 1 : 0;
+      ecc_dbe_max[b] += (ev_late[b][0] || ev_early[b][0]) ? 1 : 0;
+      if (ev_late[b] != 0) ecc_hits[b]++;
+      if (damaged[b] && b != BK_PROFILE && (unknown_late || unknown_early)) ecc_open[b] = 1;
+      if (damaged[b] && b >= BK_ECMP0 && (upstream_late || upstream_early)) ecc_open[b] = 1;
+    end
+
+    alt = null;
+    if (differ) begin
+      alt = model.predict(a.item, versions[epoch]);
+      bank = bw_ecc_paths::dbe_bank(list_early, early);
+      if (bank >= 0) bw_ref_model::apply_ecc(alt, bank);
+    end
+    bank = bw_ecc_paths::dbe_bank(list_late, late);
+    if (bank >= 0) bw_ref_model::apply_ecc(e, bank);
+    return alt;
+  endfunction
+
   function void check(bw_result_t got, longint result_cycle);
     bw_admission a;
     bw_expect    e;
@@ -438,6 +592,7 @@ class bw_scoreboard;
     int          bank;
     bw_result_t  diff;
     longint      latency;
+    bw_expect    alt;
 
     if (pending.size() == 0) begin
       errors++;
@@ -465,11 +620,20 @@ class bw_scoreboard;
     epoch_seen[epoch] = 1;
 
     e = model.predict(a.item, versions[epoch]);
-    bank = ecc_bank(e, versions[epoch], epoch[0], versions[epoch].profile[a.item.parse.port]);
-    if (bank >= 0) bw_ref_model::apply_ecc(e, bank);
+    alt = null;
+    if (flip_at.size() != 0) begin
+      alt = ecc_expect(a, epoch, e);
+    end else begin
+      bank = ecc_bank(e, versions[epoch], epoch[0], versions[epoch].profile[a.item.parse.port]);
+      if (bank >= 0) bw_ref_model::apply_ecc(e, bank);
+    end
 
     if (keep_results) kept[a.item.serial] = got;
     diff = (got ^ e.result) & e.care;
+    if (diff != 0 && alt != null && ((got ^ alt.result) & alt.care) == 0) begin
+      e = alt;
+      diff = '0;
+    end
     exceptions[int'(e.result.exc)]++;
     actions[int'(e.result.action)]++;
     sources[int'(e.result.route_src)]++;
@@ -554,6 +718,16 @@ class bw_env;
   bw_words_t      rb_data[longint];
   bit             watch_enable;
   longint         commit_started;
+
+  // ECC error registers as last read, and per kind statistics
+  int             count_sbe[64];
+  int             count_dbe[64];
+  longint         log_seen[$];
+  longint         log_recent[$];
+  int             flips_single[ECC_KINDS];
+  int             flips_double[ECC_KINDS];
+  int             log_checked[ECC_KINDS];
+  int             counts_checked[ECC_KINDS];
 
   function new(bw_vif_t vif, bit [63:0] seed);
     this.vif = vif;
@@ -829,15 +1003,232 @@ class bw_env;
   // ---------------------------------------------------------------------------
 
   task flip(int bank, int row, int bits);
+    int positions[$];
+    for (int b = 0; b < bits; b++) positions.push_back(b);
+    flip_word(bank, row, positions);
+  endtask
+
+  // An EM choice row is a bucket, with way w at w times the coded entry width.
+  static function void backdoor_place(int bank, int addr, output int row, output int base);
+    row = addr;
+    base = 0;
+    if (bank >= BK_EM_H0 && bank <= BK_EM_F1) begin
+      row = addr / EM_WAYS;
+      base = (addr % EM_WAYS) * code_width(bank);
+    end
+  endfunction
+
+  static function int code_width(int bank);
+    return secded_w(bank_width(BANK_W'(bank)));
+  endfunction
+
+  static function int bank_kind(int bank);
+    if (bank <= BK_LPM_L0) return bank;
+    if (bank < BK_LPM_RES) return ECC_KIND_LPM_NODE;
+    if (bank == BK_LPM_RES) return ECC_KIND_LPM_RES;
+    if (bank == BK_EM_H0 || bank == BK_EM_H1) return ECC_KIND_EM_HOST;
+    if (bank == BK_EM_F0 || bank == BK_EM_F1) return ECC_KIND_EM_FLOW;
+    if (bank == BK_EM_HSTASH) return ECC_KIND_HSTASH;
+    if (bank == BK_EM_FSTASH) return ECC_KIND_FSTASH;
+    if (bank == BK_ACL_ROOT) return ECC_KIND_ACL_ROOT;
+    if (bank < BK_ACL_HASH0) return ECC_KIND_ACL_NODE;
+    if (bank < BK_ACL_LEAF0) return ECC_KIND_ACL_HASH;
+    if (bank < BK_ECMP0) return ECC_KIND_ACL_LEAF;
+    return ECC_KIND_ECMP;
+  endfunction
+
+  // Toggle codeword bits of the word at a bank address. The flip lands on the
+  // next rising edge, and the scoreboard takes the word as changed from the
+  // admission cycle of that edge on.
+  task flip_word(int bank, int addr, int positions[$]);
+    longint key;
+    int     row;
+    int     base;
+    int     found[$];
+    int     count;
+    int     prior;
+    int     bits[$];
+    longint cycle;
+
+    backdoor_place(bank, addr, row, base);
     @(negedge vif.clk);
     bw_sim_pkg::flip_id = bank;
     bw_sim_pkg::flip_row = row;
     bw_sim_pkg::flip_mask = '0;
-    for (int b = 0; b < bits; b++) bw_sim_pkg::flip_mask[b] = 1'b1;
+    foreach (positions[i]) bw_sim_pkg::flip_mask[base+positions[i]] = 1'b1;
     bw_sim_pkg::flip_req = 1'b1;
+    @(posedge vif.clk);
+    cycle = longint'(vif.cycle);
     @(negedge vif.clk);
     bw_sim_pkg::flip_req = 1'b0;
-    sb.corrupt[bw_builder::key(bank, row)] = bits >= 2 ? 2 : 1;
+
+    key = bw_builder::key(bank, addr);
+    bits.delete();
+    if (sb.flip_bits.exists(key)) bits = sb.flip_bits[key];
+    prior = bits.size();
+    foreach (positions[i]) begin
+      found = bits.find_first_index(x) with (x == positions[i]);
+      if (found.size() != 0) bits.delete(found[0]);
+      else bits.push_back(positions[i]);
+    end
+    sb.flip_bits[key] = bits;
+    count = bits.size();
+    if (count > 2) $fatal(1, "flip: %0d bits of bank %0d address %0d flipped", count, bank, addr);
+    sb.ecc_record(key, count, cycle);
+    if (count == 1 && prior == 0) flips_single[bank_kind(bank)]++;
+    if (count == 2) flips_double[bank_kind(bank)]++;
+  endtask
+
+  // restore every flipped word
+  task unflip_all();
+    int     positions[$];
+    longint keys[$];
+    foreach (sb.flip_bits[k]) if (sb.flip_bits[k].size() != 0) keys.push_back(k);
+    foreach (keys[i]) begin
+      positions = sb.flip_bits[keys[i]];
+      flip_word(int'(keys[i] >> 32), int'(keys[i] & 32'hFFFF_FFFF), positions);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Error registers
+  // ---------------------------------------------------------------------------
+
+  task reg_write(bit [11:0] addr, bit [31:0] data);
+    bit [1:0] resp;
+    axil.write(addr, data, resp);
+    if (resp != 2'b00) begin
+      readback_errors++;
+      $display("ERROR: register write %h answered %0d", addr, resp);
+    end
+  endtask
+
+  task reg_read(bit [11:0] addr, output bit [31:0] data);
+    bit [1:0] resp;
+    axil.read(addr, data, resp);
+    if (resp != 2'b00) begin
+      readback_errors++;
+      $display("ERROR: register read %h answered %0d", addr, resp);
+    end
+  endtask
+
+  task ecc_read_counts(output int sbe[64], output int dbe[64]);
+    bit [31:0] data;
+    foreach (sbe[b]) begin
+      sbe[b] = 0;
+      dbe[b] = 0;
+    end
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      reg_write(12'h20C, 32'(b));
+      reg_read(12'h210, data);
+      sbe[b] = int'(data[15:0]);
+      dbe[b] = int'(data[31:16]);
+    end
+  endtask
+
+  // Counts of every bank since the last call against the scoreboard bounds
+  task ecc_check_counts(string label);
+    int sbe[64];
+    int dbe[64];
+    int delta_sbe;
+    int delta_dbe;
+    int bad;
+    ecc_read_counts(sbe, dbe);
+    bad = 0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      delta_sbe = sbe[b] - count_sbe[b];
+      delta_dbe = dbe[b] - count_dbe[b];
+      if (delta_sbe < sb.ecc_sbe_min[b] || delta_dbe < sb.ecc_dbe_min[b] ||
+          (!sb.ecc_open[b] && (delta_sbe > sb.ecc_sbe_max[b] || delta_dbe > sb.ecc_dbe_max[b])) ||
+          (bank_rows(b) == 0 && (sbe[b] != 0 || dbe[b] != 0))) begin
+        bad++;
+        readback_errors++;
+        if (bad <= 8)
+          $display("ERROR: %s: bank %0d counted sbe %0d dbe %0d, expected sbe %0d to %0d dbe %0d to %0d%s",
+                   label, b, delta_sbe, delta_dbe, sb.ecc_sbe_min[b], sb.ecc_sbe_max[b],
+                   sb.ecc_dbe_min[b], sb.ecc_dbe_max[b], sb.ecc_open[b] ? " or more" : "");
+      end
+      if (sb.ecc_sbe_max[b] != 0 || sb.ecc_dbe_max[b] != 0) counts_checked[bank_kind(b)]++;
+      count_sbe[b] = sbe[b];
+      count_dbe[b] = dbe[b];
+    end
+    sb.ecc_clear();
+  endtask
+
+  // Pop the whole log. Every entry must name a word that had the entry's kind
+  // of error, and no entry may repeat one of the eight pairs logged before it.
+  task ecc_drain_log(string label, output int entries, output bit overflow);
+    bit [31:0] head;
+    bit [31:0] status;
+    entries = 0;
+    reg_read(12'h204, status);
+    overflow = status[8];
+    for (int i = 0; i < 40; i++) begin
+      ecc_pop_log(label, head);
+      if (!head[0]) break;
+      entries++;
+    end
+    reg_read(12'h204, status);
+    if (status[7:0] != 0 || status[8]) begin
+      readback_errors++;
+      $display("ERROR: %s: log status %h after draining the log", label, status);
+    end
+  endtask
+
+  // read, check and pop the oldest log entry
+  task ecc_pop_log(string label, output bit [31:0] head);
+    longint    key;
+    int        found[$];
+    reg_read(12'h200, head);
+    if (head[0]) begin
+      key = bw_builder::key(int'(head[7:2]), int'(head[27:8]));
+      log_seen.push_back(key);
+      if (!(sb.flip_ever.exists(key) &&
+            (head[1] ? sb.flip_ever[key][ECC_DBE]
+                     : (sb.flip_ever[key][ECC_SBE] || sb.flip_ever[key][ECC_SBE_OR_CLEAN]))) &&
+          !(sb.corrupt.exists(key) && sb.corrupt[key] == (head[1] ? 2 : 1))) begin
+        readback_errors++;
+        $display("ERROR: %s: log entry dbe %0d bank %0d address %0d names no word with that error",
+                 label, head[1], head[7:2], head[27:8]);
+      end
+      found = log_recent.find_first_index(x) with (x == key);
+      if (found.size() != 0) begin
+        readback_errors++;
+        $display("ERROR: %s: log entry bank %0d address %0d repeats a pair among the last eight",
+                 label, head[7:2], head[27:8]);
+      end
+      log_recent.push_back(key);
+      if (log_recent.size() > 8) void'(log_recent.pop_front());
+      log_checked[bank_kind(int'(head[7:2]))]++;
+      reg_write(12'h208, 32'h1);
+    end
+  endtask
+
+  // IRQ_STATUS causes 3 and 4 against what the scoreboard expected, then clear
+  task ecc_check_irq(string label, bit sbe_min, bit sbe_max, bit dbe_min, bit dbe_max);
+    bit [31:0] status;
+    bit [31:0] enable;
+    reg_read(12'h040, status);
+    reg_read(12'h044, enable);
+    if ((sbe_min && !status[3]) || (!sbe_max && status[3]) || (dbe_min && !status[4]) ||
+        (!dbe_max && status[4])) begin
+      readback_errors++;
+      $display("ERROR: %s: IRQ_STATUS %h, expected ECC_SBE %0d to %0d and ECC_DBE %0d to %0d",
+               label, status, sbe_min, sbe_max, dbe_min, dbe_max);
+    end
+    wait_cycles(2);
+    if (vif.irq !== ((status & enable & 32'h7F) != 0)) begin
+      readback_errors++;
+      $display("ERROR: %s: irq %b with IRQ_STATUS %h and IRQ_ENABLE %h", label, vif.irq, status,
+               enable);
+    end
+    reg_write(12'h040, status & 32'h78);
+    wait_cycles(2);
+    reg_read(12'h040, status);
+    if ((status & 32'h18) != 0) begin
+      readback_errors++;
+      $display("ERROR: %s: IRQ_STATUS %h after the ECC causes were cleared", label, status);
+    end
   endtask
 
   // ---------------------------------------------------------------------------
