@@ -72,13 +72,54 @@ of its header instead.
 2.3 ECC
 -------
 
-The model keeps the rows flipped through the backdoor. A double-bit flip in
-a word on a header's path turns the expected result into a punt with
-exception 16 and the lowest such bank. The path is the profile and VRF
-words and, for a valid route key, the level-0 word, the trie nodes and the
-result word, found by walking the image that the builder wrote. ECC paths
-through the EM, ACL and ECMP banks are not modelled, so the tests flip bits
-only in trie words.
+The model keeps every word flipped through the backdoor, with the cycle of
+each change, and evaluates a header on the words that were damaged at its
+admission. The words that a header reads follow section 10 of the interface
+specification and the unit sections, found by walking the images that the
+builder wrote. They are listed below.
+
+================  ===========================================================
+Lookup            Words read
+================  ===========================================================
+Key build         The profile word and the VRF word of the header's version.
+                  Nothing further when the profile word is uncorrectable or
+                  an exception is applied
+LPM               For a valid route key, the level-0 word, the nodes on the
+                  path and the result word, up to the first uncorrectable
+                  word
+EM                For a valid host (flow) key, the four ways of both choice
+                  buckets and every stash entry of the host (flow) table
+ACL               With the profile's ACL enabled, the root, the nodes and
+                  hash entries on the path up to the first uncorrectable
+                  word, and the eight rule words of the leaf
+ECMP              For a group route, the member word of every stage
+================  ===========================================================
+
+A double-bit flip in any of these words turns the expected result into a
+punt with exception 16 and the lowest such bank, also when the lookup does
+not use the word (a way without the key, a stash entry, an empty rule slot,
+a member word without the selected member). A header admitted less than 70
+cycles before a flip may read the word in either state, so its result is
+accepted against both.
+
+Each header adds at most one event per bank to the expected error counts,
+correctable when an access returned a single-bit word and uncorrectable when
+it returned a double-bit word. The counts are compared as a range whose
+bounds differ only for headers that were in flight during a flip. The
+ranges are left open above in three cases that the specification does not
+decide. An access that returns a single-bit and a double-bit word may or may
+not count the correctable error. The keys after an uncorrectable profile
+word are undefined, so the reads of every other bank are unknown. The route
+after an uncorrectable profile, VRF, LPM or EM word is unknown, so the
+reads of the ECMP banks are unknown. The root is taken as not read for a
+profile with the ACL disabled.
+
+The error log is checked by rule. Every entry must name a word that had the
+entry's kind of error, and no entry may repeat one of the eight pairs
+logged before it. An uncorrectable entry that names a correctable word of a
+bank that also held an uncorrectable word is accepted and printed, because
+an EM access can return both and the event names its first erring entry. Exact counts, log entries and interrupt causes are checked
+where a single header reads a single damaged word.
 
 3. Table builder
 ================
@@ -181,6 +222,12 @@ top_ecmp_weighted          MIN      One next hop listed with three replicas
 top_ecc_trie               MIN      Single-bit flips on a whole trie path
                                     corrected, double-bit flip in a stage-2
                                     node punts with code 16 and its bank
+top_ecc_all_banks          MIN      Single and double flips in every bank
+top_ecc_all_banks_max      MAX      kind, one header at a time and under
+                                    traffic, results, per-bank counts, log
+                                    rules and ECC interrupt causes against
+                                    the model, and scrubber repair of
+                                    profile and VRF words
 top_cmd_errors             MIN      SLVERR for bad size, burst, window and
                                     strobes; malformed commands dropped with
                                     no side effect

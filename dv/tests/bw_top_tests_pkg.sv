@@ -40,6 +40,7 @@ package bw_top_tests_pkg;
   typedef class bw_test_lpm_full;
   typedef class bw_test_exc_profiles;
   typedef class bw_test_rule_snap;
+  typedef class bw_test_ecc_all;
 
   // ===========================================================================
   // Base test
@@ -88,6 +89,7 @@ package bw_top_tests_pkg;
         "lpm_full":          begin bw_test_lpm_full    t = new(name, env); test = t; end
         "exc_profiles":      begin bw_test_exc_profiles t = new(name, env); test = t; end
         "rule_snap":         begin bw_test_rule_snap   t = new(name, env); test = t; end
+        "ecc_all_banks":     begin bw_test_ecc_all     t = new(name, env); test = t; end
         default:             test = null;
       endcase
       return test;
@@ -2605,6 +2607,712 @@ package bw_top_tests_pkg;
       item.serial = env.serial++;
       env.hdr.queue.push_back(item);
     endfunction
+  endclass
+
+  // ===========================================================================
+  // Bit flips in every bank kind
+  // ===========================================================================
+
+  class bw_test_ecc_all extends bw_top_test;
+    localparam int HASH_TABLE = 15;
+    localparam int HASH_RULES = 6;
+
+    bw_tables   t;
+    bw_hdr_item pool[$];
+    longint     pool_words[int][$];
+    int         hash_ports[$];
+    bit [15:0]  hash_values[$];
+    bit         version;
+
+    function new(string name, bw_env env);
+      super.new(name, env);
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Tables with a hash node
+    // -------------------------------------------------------------------------
+
+    function void make_tables();
+      bw_acl_rule_t r;
+      t = tgen.make(150, 100, 60, 40, 24);
+      for (int i = 0; i < HASH_RULES; i++) begin
+        r = '0;
+        r.valid = 1'b1;
+        r.rule = RULE_W'(300 + i);
+        r.action = 3'(tgen.random_action());
+        r.qos = 3'(env.rng.range(0, 7));
+        r.nh = NH_W'(env.rng.range(1, 65535));
+        r.dport.care = 1'b1;
+        r.dport.lo = 16'(env.rng.range(1, 65535));
+        r.dport.hi = r.dport.lo;
+        hash_values.push_back(r.dport.lo);
+        t.acl[HASH_TABLE].push_back(r);
+      end
+      for (int p = 40; p < 46; p++) begin
+        t.profile[p].acl_en = 1'b1;
+        t.profile[p].acl_table = ACL_TBL_W'(HASH_TABLE);
+        t.profile[p].inner_key = 1'b0;
+        hash_ports.push_back(p);
+      end
+    endfunction
+
+    // The table builder makes no hash nodes, so the graph of HASH_TABLE is
+    // written here: one level-0 hash node on the destination port, one leaf
+    // per placed value, and the values that collide in a leaf on child 0.
+    task load_tables();
+      bw_image      img;
+      bw_cmd        commit;
+      bw_acl_node_t node;
+      bw_acl_hash_t entry;
+      bw_acl_ptr_t  ptr;
+      bw_acl_rule_t rule;
+      bw_acl_rule_t missed[$];
+      int           taken[int];
+      int           epoch;
+      int           node_row;
+      int           leaf;
+      int           row;
+      bit           nv;
+
+      epoch = env.builder.build(t);
+      if (env.builder.build_fail != 0) $fatal(1, "table builder failed");
+      commit = env.builder.out.pop_back();
+      nv = epoch[0];
+      img = new();
+      node = '0;
+      node.kind = NODE_HASH;
+      node.pred0.field = 4'(AF_DPORT);
+      node.hash_bits = 5'd3;
+      node.hash_seed = env.rng.next32();
+      node.hash_base = PTR_W'(env.builder.alloc(img, BK_ACL_HASH0, 8));
+      node_row = env.builder.alloc(img, BK_ACL_NODE0, 1);
+      for (int r = 0; r < 8; r++)
+        env.builder.write(int'(bk_acl_hash(0)), int'(node.hash_base) + r, '0, 1);
+      foreach (t.acl[HASH_TABLE][i]) begin
+        rule = t.acl[HASH_TABLE][i];
+        row = bw_ecc_paths::acl_hash_row(node, 128'(rule.dport.lo));
+        if (taken.exists(row)) begin
+          missed.push_back(rule);
+          continue;
+        end
+        taken[row] = 1;
+        leaf = env.builder.alloc(img, BK_ACL_LEAF0, 1);
+        for (int s = 0; s < ACL_SLOTS; s++)
+          env.builder.write(int'(bk_acl_leaf(s)), leaf, s == 0 ? WORD_W'(rule) : '0, 1);
+        entry = '0;
+        entry.valid = 1'b1;
+        entry.owner = PTR_W'(node_row);
+        entry.value = 128'(rule.dport.lo);
+        entry.child.valid = 1'b1;
+        entry.child.leaf = 1'b1;
+        entry.child.idx = (PTR_W - 2)'(leaf);
+        env.builder.write(int'(bk_acl_hash(0)), row, WORD_W'(entry), 1);
+      end
+      if (missed.size() != 0) begin
+        leaf = env.builder.alloc(img, BK_ACL_LEAF0, 1);
+        for (int s = 0; s < ACL_SLOTS; s++)
+          env.builder.write(int'(bk_acl_leaf(s)), leaf,
+                            s < missed.size() ? WORD_W'(missed[s]) : '0, 1);
+        node.child[0].valid = 1'b1;
+        node.child[0].leaf = 1'b1;
+        node.child[0].idx = (PTR_W - 2)'(leaf);
+      end
+      env.builder.write(int'(bk_acl_node(0)), node_row, WORD_W'(node), 1);
+      ptr = '0;
+      ptr.valid = 1'b1;
+      ptr.idx = (PTR_W - 2)'(node_row);
+      env.builder.write(BK_ACL_ROOT, int'({nv, 4'(HASH_TABLE)}), WORD_W'(ptr));
+      env.builder.out.push_back(commit);
+      $display("ecc_all: epoch %0d, %0d table writes, hash node row %0d base %0d, %0d values collide",
+               epoch, env.builder.writes, node_row, node.hash_base, missed.size());
+
+      env.sb.versions[epoch] = t;
+      env.builder.drain_probe();
+      env.send_commands();
+      env.commit_started = longint'(env.vif.cycle);
+      env.commit_finish(epoch);
+      version = nv;
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Header pool with the words each header reads
+    // -------------------------------------------------------------------------
+
+    function void add_pool(bw_hdr_spec spec);
+      bw_hdr_item  item;
+      bw_expect    e;
+      bw_ecc_read  list[$];
+      bw_ecc_view  clean;
+      bit          unknown;
+      bit          upstream;
+      int          index;
+      longint      words[$];
+      item = env.gen.make(spec);
+      clean = new();
+      e = env.sb.model.predict(item, t);
+      bw_ecc_paths::reads(env.builder, version, t, e, clean, list, unknown, upstream);
+      index = pool.size();
+      pool.push_back(item);
+      foreach (list[i])
+        foreach (list[i].addrs[j]) words.push_back(bw_builder::key(list[i].bank, list[i].addrs[j]));
+      pool_words[index] = words;
+    endfunction
+
+    function void make_pool(int count);
+      bw_hdr_spec s;
+      for (int i = 0; i < count; i++) add_pool(traffic.next());
+      for (int i = 0; i < count / 8; i++) begin
+        s = plain(hash_ports[env.rng.range(0, hash_ports.size() - 1)], env.rng.chance(30),
+                  '0, '0, env.rng.chance(50) ? 6 : 17, env.rng.range(1, 65535),
+                  env.rng.chance(80) ? int'(hash_values[env.rng.range(0, HASH_RULES - 1)])
+                                     : env.rng.range(1, 65535));
+        s.src = tgen.random_addr(s.ipv6);
+        s.dst = tgen.random_addr(s.ipv6);
+        add_pool(s);
+      end
+    endfunction
+
+    function void offer_item(int index);
+      bw_hdr_item item;
+      item = new();
+      item.spec = pool[index].spec;
+      item.beat = pool[index].beat;
+      item.parse = pool[index].parse;
+      item.present = pool[index].present;
+      item.serial = env.serial++;
+      env.hdr.queue.push_back(item);
+    endfunction
+
+    // Every offered header has its result checked, and its error events have
+    // reached the counters.
+    task quiesce();
+      int waited;
+      waited = 0;
+      while (env.sb.checked < env.serial || env.hdr.queue.size() != 0) begin
+        @(posedge env.vif.clk);
+        waited++;
+        if (waited > 400000) $fatal(1, "%0d results still missing", env.serial - env.sb.checked);
+      end
+      env.wait_cycles(20);
+    endtask
+
+    // pool headers that read a word of one of the kinds
+    function void readers(int kinds[$], output int found[$]);
+      int match[$];
+      found.delete();
+      foreach (pool[i]) begin
+        foreach (pool_words[i][j]) begin
+          match = kinds.find_first_index(x) with (x == bw_env::bank_kind(int'(pool_words[i][j] >> 32)));
+          if (match.size() != 0) begin
+            found.push_back(i);
+            break;
+          end
+        end
+      end
+    endfunction
+
+    function longint word_of(int index, int kinds[$]);
+      longint words[$];
+      int     match[$];
+      foreach (pool_words[index][j]) begin
+        match = kinds.find_first_index(x) with (x == bw_env::bank_kind(int'(pool_words[index][j] >> 32)));
+        if (match.size() != 0) words.push_back(pool_words[index][j]);
+      end
+      return words[env.rng.range(0, words.size() - 1)];
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Checks after a step
+    // -------------------------------------------------------------------------
+
+    task settle(string label, output int entries);
+      bit sbe_min;
+      bit sbe_max;
+      bit dbe_min;
+      bit dbe_max;
+      bit overflow;
+      sbe_min = 0;
+      sbe_max = 0;
+      dbe_min = 0;
+      dbe_max = 0;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (env.sb.ecc_sbe_min[b] != 0) sbe_min = 1;
+        if (env.sb.ecc_sbe_max[b] != 0 || env.sb.ecc_open[b]) sbe_max = 1;
+        if (env.sb.ecc_dbe_min[b] != 0) dbe_min = 1;
+        if (env.sb.ecc_dbe_max[b] != 0 || env.sb.ecc_open[b]) dbe_max = 1;
+      end
+      env.ecc_check_counts(label);
+      env.ecc_drain_log(label, entries, overflow);
+      env.ecc_check_irq(label, sbe_min, sbe_max, dbe_min, dbe_max);
+    endtask
+
+    function void expect_seen(string label, int bank, bit dbe);
+      if ((dbe ? env.sb.ecc_dbe_min[bank] : env.sb.ecc_sbe_min[bank]) == 0) begin
+        env.readback_errors++;
+        $display("ERROR: %s: the model has no %s read of bank %0d", label, dbe ? "dbe" : "sbe",
+                 bank);
+      end
+    endfunction
+
+    task expect_log(string label, int entries, int want, longint key);
+      if (entries != want || (want != 0 && env.log_seen[$] != key)) begin
+        env.readback_errors++;
+        $display("ERROR: %s: %0d log entries, expected %0d naming bank %0d address %0d", label,
+                 entries, want, int'(key >> 32), int'(key & 32'hFFFF_FFFF));
+      end
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Directed: one header on one damaged word of each kind
+    // -------------------------------------------------------------------------
+
+    task directed(int kind);
+      int     kinds[$];
+      int     found[$];
+      int     index;
+      longint key;
+      int     bank;
+      int     addr;
+      int     first;
+      int     second;
+      int     entries;
+      string  label;
+
+      kinds = '{kind};
+      readers(kinds, found);
+      label = {"directed ", ecc_kind_name(kind)};
+      if (found.size() == 0) begin
+        env.readback_errors++;
+        $display("ERROR: %s: no header of the pool reads such a word", label);
+        return;
+      end
+      index = found[env.rng.range(0, found.size() - 1)];
+      key = word_of(index, kinds);
+      bank = int'(key >> 32);
+      addr = int'(key & 32'hFFFF_FFFF);
+      first = env.rng.range(0, bw_env::code_width(bank) - 1);
+      second = (first + env.rng.range(1, bw_env::code_width(bank) - 1)) % bw_env::code_width(bank);
+      $display("ecc_all: %s: bank %0d address %0d bits %0d and %0d, header %0d", label, bank,
+               addr, first, second, index);
+
+      // corrected, logged once
+      env.flip_word(bank, addr, '{first});
+      env.wait_cycles(10);
+      offer_item(index);
+      quiesce();
+      expect_seen({label, " single"}, bank, 0);
+      settle({label, " single"}, entries);
+      expect_log({label, " single"}, entries, 1, key);
+
+      // counted, not logged again
+      offer_item(index);
+      quiesce();
+      expect_seen({label, " single again"}, bank, 0);
+      settle({label, " single again"}, entries);
+      expect_log({label, " single again"}, entries, 0, key);
+
+      // uncorrectable at the same pair, punted and not logged again
+      env.flip_word(bank, addr, '{second});
+      env.wait_cycles(10);
+      offer_item(index);
+      quiesce();
+      expect_seen({label, " double"}, bank, 1);
+      settle({label, " double"}, entries);
+      expect_log({label, " double"}, entries, 0, key);
+      env.unflip_all();
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Two damaged words in one access
+    // -------------------------------------------------------------------------
+
+    // An uncorrectable word after the first word of a bucket row or stash, then
+    // a correctable first word beside it. The log entry of the second step is
+    // printed, because the specification does not say which word it names.
+    task two_words(int kind);
+      int        kinds[$];
+      int        found[$];
+      int        index;
+      int        bank;
+      int        first_addr;
+      int        later_addr;
+      int        entries;
+      longint    key;
+      int        remembered[$];
+      string     label;
+
+      kinds = '{kind};
+      readers(kinds, found);
+      label = {"two words ", ecc_kind_name(kind)};
+      if (found.size() == 0) begin
+        env.readback_errors++;
+        $display("ERROR: %s: no header of the pool reads such a word", label);
+        return;
+      end
+      index = found[env.rng.range(0, found.size() - 1)];
+      key = word_of(index, kinds);
+      bank = int'(key >> 32);
+      first_addr = (kind == ECC_KIND_HSTASH || kind == ECC_KIND_FSTASH) ? 0 :
+                   int'(key & 32'hFFFF_FFFF) / EM_WAYS * EM_WAYS;
+      later_addr = first_addr + env.rng.range(1, (kind == ECC_KIND_HSTASH || kind == ECC_KIND_FSTASH) ?
+                                                 int'(BW_CFG_BUILD.em_stash) - 1 : EM_WAYS - 1);
+
+      remembered = env.log_recent.find_first_index(x) with (x == bw_builder::key(bank, later_addr));
+      env.flip_word(bank, later_addr, '{3, 9});
+      env.wait_cycles(10);
+      offer_item(index);
+      quiesce();
+      expect_seen({label, " later double"}, bank, 1);
+      settle({label, " later double"}, entries);
+      expect_log({label, " later double"}, entries, remembered.size() == 0 ? 1 : 0,
+                 bw_builder::key(bank, later_addr));
+
+      env.flip_word(bank, first_addr, '{5});
+      env.wait_cycles(10);
+      offer_item(index);
+      quiesce();
+      expect_seen({label, " first single"}, bank, 1);
+      settle({label, " first single"}, entries);
+      $display("ecc_all: %s: bank %0d double at %0d and single at %0d, %0d new log entries%s",
+               label, bank, later_addr, first_addr, entries,
+               entries != 0 && env.log_seen[$] == bw_builder::key(bank, first_addr) ?
+               " naming the single" : "");
+      env.unflip_all();
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Log overflow
+    // -------------------------------------------------------------------------
+
+    task expect_status(string label, int level, bit overflow);
+      bit [31:0] status;
+      env.reg_read(12'h204, status);
+      if (int'(status[7:0]) != level || status[8] != overflow) begin
+        env.readback_errors++;
+        $display("ERROR: %s: ECC_LOG_STATUS level %0d overflow %0d, expected %0d and %0d", label,
+                 status[7:0], status[8], level, overflow);
+      end
+    endtask
+
+    // Eighteen profile words, each read by one header, fill the log. The two
+    // lost pairs are not remembered, so the first of them is logged after a pop.
+    task overflow_phase();
+      int        ports[$];
+      int        index[$];
+      int        match[$];
+      longint    keys[$];
+      bit [31:0] head;
+      bit [31:0] status;
+      int        entries;
+      int        port;
+      bit        lost;
+
+      for (int i = 0; i < pool.size() && ports.size() < 18; i++) begin
+        port = int'(pool[i].parse.port);
+        match = ports.find_first_index(x) with (x == port);
+        if (match.size() != 0 || port == 63) continue;
+        ports.push_back(port);
+        index.push_back(i);
+        keys.push_back(bw_builder::key(BK_PROFILE, int'({version, 6'(port)})));
+        env.flip_word(BK_PROFILE, int'({version, 6'(port)}),
+                      '{env.rng.range(0, bw_env::code_width(BK_PROFILE) - 1)});
+      end
+      env.wait_cycles(10);
+      foreach (index[i]) begin
+        offer_item(index[i]);
+        quiesce();
+      end
+      expect_status("overflow full", 16, 1);
+      env.reg_read(12'h040, status);
+      if (!status[6]) begin
+        env.readback_errors++;
+        $display("ERROR: overflow: IRQ_STATUS %h without LOG_OVERFLOW", status);
+      end
+
+      // one pop, then the first lost pair is offered again
+      env.ecc_pop_log("overflow", head);
+      if (env.log_seen[$] != keys[0]) begin
+        env.readback_errors++;
+        $display("ERROR: overflow: oldest entry %h, expected bank 0 address %0d", head,
+                 int'(keys[0] & 32'hFFFF_FFFF));
+      end
+      expect_status("overflow popped", 15, 0);
+      offer_item(index[16]);
+      quiesce();
+      expect_status("overflow refilled", 16, 0);
+      offer_item(index[17]);
+      quiesce();
+      expect_status("overflow again", 16, 1);
+      env.ecc_drain_log("overflow drain", entries, lost);
+      if (entries != 16 || env.log_seen[$] != keys[16] ||
+          env.log_seen[env.log_seen.size() - 16] != keys[1]) begin
+        env.readback_errors++;
+        $display("ERROR: overflow: %0d entries after the pop, expected pairs 1 to 16", entries);
+      end
+      env.unflip_all();
+      settle("overflow", entries);
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Scrubber
+    // -------------------------------------------------------------------------
+
+    // Words of the version not in use are read by the scrubber alone, so each
+    // is counted exactly once. The word on the lookup path may be read before
+    // or after its repair, so its reads are bounded, not counted.
+    task scrub_phase();
+      longint    singles[$];
+      longint    scrubbed[$];
+      longint    key;
+      longint    path_key;
+      int        kinds[$];
+      int        found[$];
+      int        index;
+      int        polls;
+      int        bank;
+      int        addr;
+      int        entries;
+      int        row;
+      bit [31:0] data;
+      int        banks[$];
+      int        rows[$];
+
+      // words
+      singles.push_back(bw_builder::key(BK_PROFILE, int'({~version, 6'(env.rng.range(0, 62))})));
+      singles.push_back(bw_builder::key(BK_VRF, int'({~version, 8'(env.rng.range(0, 127))})));
+      singles.push_back(bw_builder::key(BK_VRF, int'({~version, 8'(env.rng.range(128, 255))})));
+      foreach (singles[i])
+        env.flip_word(int'(singles[i] >> 32), int'(singles[i] & 32'hFFFF_FFFF),
+                      '{env.rng.range(0, bw_env::code_width(int'(singles[i] >> 32)) - 1)});
+      row = int'({~version, 8'(env.rng.range(0, 255))});
+      while (bw_builder::key(BK_VRF, row) == singles[1] || bw_builder::key(BK_VRF, row) == singles[2])
+        row = int'({~version, 8'(env.rng.range(0, 255))});
+      env.flip_word(BK_VRF, row, '{0, bw_env::code_width(BK_VRF) - 1});
+      kinds = '{ECC_KIND_PROFILE};
+      readers(kinds, found);
+      index = found[0];
+      path_key = bw_builder::key(BK_PROFILE, int'({version, pool[index].parse.port}));
+      env.flip_word(BK_PROFILE, int'(path_key & 32'hFFFF_FFFF), '{env.rng.range(0, bw_env::code_width(BK_PROFILE) - 1)});
+      env.sb.ecc_record(path_key, ECC_SBE_OR_CLEAN, longint'(env.vif.cycle));
+
+      // scrub reads of the words, one each
+      foreach (singles[i]) begin
+        env.sb.ecc_sbe_min[int'(singles[i] >> 32)]++;
+        env.sb.ecc_sbe_max[int'(singles[i] >> 32)]++;
+      end
+      env.sb.ecc_dbe_min[BK_VRF]++;
+      env.sb.ecc_dbe_max[BK_VRF]++;
+      env.sb.ecc_sbe_min[BK_PROFILE]++;
+      env.sb.ecc_sbe_max[BK_PROFILE]++;
+
+      // scrubber on under traffic on the damaged profile
+      env.reg_write(12'h020, 32'h3);
+      for (int i = 0; i < 400; i++) offer_item(i % 2 == 0 ? index : env.rng.range(0, pool.size() - 1));
+      polls = 0;
+      do begin
+        env.wait_cycles(500);
+        env.reg_write(12'h20C, 32'(BK_VRF));
+        env.reg_read(12'h210, data);
+        polls++;
+      end while ((int'(data[15:0]) - env.count_sbe[BK_VRF] < 2 ||
+                  int'(data[31:16]) - env.count_dbe[BK_VRF] < 1) && polls < 2000);
+      env.reg_write(12'h020, 32'h1);
+      env.reg_read(12'h214, data);
+      $display("ecc_all: scrubber past the VRF bank after %0d polls, %0d passes, cycle %0d", polls,
+               data, env.vif.cycle);
+      if (polls >= 2000) begin
+        env.readback_errors++;
+        $display("ERROR: scrub: the scrubber did not reach the damaged VRF words");
+      end
+      quiesce();
+      env.reg_read(12'h040, data);
+      if (!data[5]) begin
+        env.readback_errors++;
+        $display("ERROR: scrub: IRQ_STATUS %h without SCRUB_FIXED", data);
+      end
+
+      // repaired words are clean from here on
+      env.wait_cycles(50);
+      singles.push_back(path_key);
+      foreach (singles[i]) begin
+        env.sb.flip_bits.delete(singles[i]);
+        env.sb.ecc_record(singles[i], ECC_CLEAN, longint'(env.vif.cycle));
+      end
+      settle("scrub", entries);
+      scrubbed = singles;
+      scrubbed[singles.size() - 1] = bw_builder::key(BK_VRF, row);
+      foreach (scrubbed[i]) begin
+        found.delete();
+        for (int e = env.log_seen.size() - entries; e < env.log_seen.size(); e++)
+          if (env.log_seen[e] == scrubbed[i]) found.push_back(e);
+        if (found.size() != 1) begin
+          env.readback_errors++;
+          $display("ERROR: scrub: bank %0d address %0d logged %0d times by the scrubber",
+                   int'(scrubbed[i] >> 32), int'(scrubbed[i] & 32'hFFFF_FFFF), found.size());
+        end
+      end
+
+      // a later read and the lookups see clean words
+      foreach (singles[i]) begin
+        banks.push_back(int'(singles[i] >> 32));
+        rows.push_back(int'(singles[i] & 32'hFFFF_FFFF));
+      end
+      env.check_rows(banks, rows);
+      for (int i = 0; i < 100; i++) offer_item(index);
+      quiesce();
+      settle("after scrub", entries);
+      if (entries != 0) begin
+        env.readback_errors++;
+        $display("ERROR: after scrub: %0d log entries for repaired words", entries);
+      end
+      env.unflip_all();
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Random flips under traffic
+    // -------------------------------------------------------------------------
+
+    task segment(string label, int kinds[$], int headers, int flips);
+      int     found[$];
+      int     banks[$];
+      longint key;
+      int     bank;
+      int     addr;
+      int     count;
+      int     positions[$];
+      int     first;
+      int     entries;
+      bit     overflow;
+      int     total_entries;
+      int     index;
+      int     kind[$];
+      int     found_kind[$];
+
+      env.sb.ecc_either = 0;
+      readers(kinds, found);
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        int match[$];
+        match = kinds.find_first_index(x) with (x == bw_env::bank_kind(b));
+        if (match.size() != 0 && bank_rows(b) > 0) banks.push_back(b);
+      end
+      for (int i = 0; i < headers; i++) begin
+        if (found.size() != 0 && env.rng.chance(60)) offer_item(found[env.rng.range(0, found.size() - 1)]);
+        else offer_item(env.rng.range(0, pool.size() - 1));
+      end
+
+      total_entries = 0;
+      for (int f = 0; f < flips && env.hdr.queue.size() > 50; f++) begin
+        env.wait_cycles(env.rng.range(80, 300));
+
+        // on a lookup path of one kind, or anywhere in the banks
+        kind = '{kinds[env.rng.range(0, kinds.size() - 1)]};
+        readers(kind, found_kind);
+        if (found_kind.size() != 0 && env.rng.chance(70)) begin
+          index = found_kind[env.rng.range(0, found_kind.size() - 1)];
+          key = word_of(index, kind);
+          for (int k = 0; k < 4; k++) offer_item(index);
+        end else begin
+          bank = banks[env.rng.range(0, banks.size() - 1)];
+          addr = env.rng.range(0, bank_rows(bank) - 1);
+          if (bank == BK_PROFILE && addr % 64 == 63) addr--;
+          key = bw_builder::key(bank, addr);
+        end
+        bank = int'(key >> 32);
+        addr = int'(key & 32'hFFFF_FFFF);
+        count = env.sb.flip_bits.exists(key) ? env.sb.flip_bits[key].size() : 0;
+        positions.delete();
+        if (count == 0 || (count == 1 && env.rng.chance(50))) begin
+          do first = env.rng.range(0, bw_env::code_width(bank) - 1);
+          while (count == 1 && env.sb.flip_bits[key][0] == first);
+          positions.push_back(first);
+          if (count == 0 && env.rng.chance(50))
+            positions.push_back((first + env.rng.range(1, bw_env::code_width(bank) - 1)) %
+                                bw_env::code_width(bank));
+        end else begin
+          positions.push_back(env.sb.flip_bits[key][0]);
+        end
+        env.flip_word(bank, addr, positions);
+        if (f % 6 == 5) begin
+          env.ecc_drain_log(label, entries, overflow, 0);
+          total_entries += entries;
+        end
+      end
+      quiesce();
+      env.unflip_all();
+      settle(label, entries);
+      total_entries += entries;
+      $display("ecc_all: %s: %0d headers, %0d log entries, %0d headers in flight while a word on their path changed",
+               label, headers, total_entries, env.sb.ecc_either);
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Body
+    // -------------------------------------------------------------------------
+
+    virtual task body();
+      int        headers;
+      int        flips;
+      int        entries;
+      int        kinds[$];
+      int        hits[ECC_KINDS];
+      bit        overflow;
+
+      if (!$value$plusargs("headers=%d", headers)) headers = 1500;
+      if (!$value$plusargs("flips=%d", flips)) flips = 24;
+      make_tables();
+      load_tables();
+      traffic.t = t;
+      make_pool(600);
+      env.hdr.gap_pct = 20;
+      env.mon.stall_pct = 15;
+
+      // clean start
+      env.reg_write(12'h044, 32'h78);
+      env.reg_write(12'h040, 32'h7F);
+      env.ecc_read_counts(env.count_sbe, env.count_dbe);
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (env.count_sbe[b] != 0 || env.count_dbe[b] != 0) begin
+          env.readback_errors++;
+          $display("ERROR: bank %0d counts sbe %0d dbe %0d before any flip", b, env.count_sbe[b],
+                   env.count_dbe[b]);
+        end
+      end
+      env.ecc_drain_log("start", entries, overflow);
+      if (entries != 0) begin
+        env.readback_errors++;
+        $display("ERROR: %0d log entries before any flip", entries);
+      end
+
+      for (int k = 0; k < ECC_KINDS; k++) directed(k);
+      two_words(ECC_KIND_EM_HOST);
+      two_words(ECC_KIND_HSTASH);
+      two_words(ECC_KIND_FSTASH);
+      overflow_phase();
+      scrub_phase();
+
+      kinds = '{ECC_KIND_PROFILE};
+      segment("random PROFILE", kinds, headers, flips);
+      kinds = '{ECC_KIND_VRF};
+      segment("random VRF", kinds, headers, flips);
+      kinds = '{ECC_KIND_LPM_L0, ECC_KIND_LPM_NODE, ECC_KIND_LPM_RES};
+      segment("random LPM", kinds, headers, flips);
+      kinds = '{ECC_KIND_EM_HOST, ECC_KIND_HSTASH};
+      segment("random EM host", kinds, headers, flips);
+      kinds = '{ECC_KIND_EM_FLOW, ECC_KIND_FSTASH};
+      segment("random EM flow", kinds, headers, flips);
+      kinds = '{ECC_KIND_ACL_ROOT, ECC_KIND_ACL_NODE, ECC_KIND_ACL_HASH, ECC_KIND_ACL_LEAF};
+      segment("random ACL", kinds, headers, flips);
+      kinds = '{ECC_KIND_ECMP};
+      segment("random ECMP", kinds, headers, flips);
+
+      // per kind figures
+      foreach (hits[k]) hits[k] = 0;
+      for (int b = 0; b < NUM_BANKS; b++) hits[bw_env::bank_kind(b)] += env.sb.ecc_hits[b];
+      $display("ecc_all: kind       flips 1-bit 2-bit  damaged reads  log entries  counter checks");
+      for (int k = 0; k < ECC_KINDS; k++)
+        $display("ecc_all: %-10s %11d %5d %14d %12d %15d", ecc_kind_name(k), env.flips_single[k],
+                 env.flips_double[k], hits[k], env.log_checked[k], env.counts_checked[k]);
+    endtask
   endclass
 
 endpackage
