@@ -118,8 +118,10 @@ The error log is checked by rule. Every entry must name a word that had the
 entry's kind of error, and no entry may repeat one of the eight pairs
 logged before it. An uncorrectable entry that names a correctable word of a
 bank that also held an uncorrectable word is accepted and printed, because
-an EM access can return both and the event names its first erring entry. Exact counts, log entries and interrupt causes are checked
-where a single header reads a single damaged word.
+an EM access can return both and the event names its first erring entry.
+Exact counts, log entries and interrupt causes are checked where a single
+header reads a single damaged word, and the log is filled to overflow with
+eighteen profile words.
 
 3. Table builder
 ================
