@@ -729,6 +729,7 @@ class bw_env;
   int             log_checked[ECC_KINDS];
   int             counts_checked[ECC_KINDS];
   int             log_mixed;
+  bit             flip_trace;
 
   function new(bw_vif_t vif, bit [63:0] seed);
     this.vif = vif;
@@ -1076,6 +1077,9 @@ class bw_env;
     count = bits.size();
     if (count > 2) $fatal(1, "flip: %0d bits of bank %0d address %0d flipped", count, bank, addr);
     sb.ecc_record(key, count, cycle);
+    if (flip_trace)
+      $display("flip: cycle %0d bank %0d address %0d bits %p, now %0d bits flipped", cycle, bank,
+               addr, positions, count);
     if (count == 1 && prior == 0) flips_single[bank_kind(bank)]++;
     if (count == 2) flips_double[bank_kind(bank)]++;
   endtask

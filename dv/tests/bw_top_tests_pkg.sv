@@ -3259,6 +3259,7 @@ package bw_top_tests_pkg;
 
       if (!$value$plusargs("headers=%d", headers)) headers = 1500;
       if (!$value$plusargs("flips=%d", flips)) flips = 24;
+      env.flip_trace = $test$plusargs("flip_trace");
       make_tables();
       load_tables();
       traffic.t = t;
