@@ -3,10 +3,10 @@
 // =============================================================================
 
 module bw_sram_1r1w #(
-    parameter  int DEPTH = 128,
-    parameter  int WIDTH = 32,
-    parameter  int BD_ID = 0,
-    localparam int AW    = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter int DEPTH = 128,
+    parameter int WIDTH = 32,
+    parameter int BD_ID = -1,  // -1 keeps the array out of the backdoor flips
+    localparam int AW = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic             clk,
     input  logic             re,
