@@ -91,6 +91,7 @@ class bw_builder;
   bw_trie_image      tries[string];
   bw_acl_image       graphs[string];
   bw_image           users[int][$];
+  bw_image           holding[int][$];
   bw_tables          current;
 
   // per-build statistics
@@ -120,6 +121,7 @@ class bw_builder;
     tries.delete();
     graphs.delete();
     users.delete();
+    holding.delete();
     current = new();
     total_writes = 0;
   endfunction
@@ -212,17 +214,38 @@ class bw_builder;
     end
   endfunction
 
-  // free what only the drained epoch used
-  function void reclaim(int drained);
-    if (!users.exists(drained)) return;
-    foreach (users[drained][i]) begin
-      if (users[drained][i].last_epoch == drained) begin
-        release_image(users[drained][i]);
-        if (tries.exists(users[drained][i].sig)) tries.delete(users[drained][i].sig);
-        if (graphs.exists(users[drained][i].sig)) graphs.delete(users[drained][i].sig);
+  // Images that the next version no longer uses keep their rows until the
+  // drain of the retiring version is reported, because its headers may still
+  // be walking them. They leave the caches now so that no later version takes
+  // them up again.
+  function void retire(int retiring, int next_epoch);
+    if (!users.exists(retiring)) return;
+    foreach (users[retiring][i]) begin
+      if (users[retiring][i].last_epoch != next_epoch) begin
+        holding[retiring].push_back(users[retiring][i]);
+        if (tries.exists(users[retiring][i].sig)) tries.delete(users[retiring][i].sig);
+        if (graphs.exists(users[retiring][i].sig)) graphs.delete(users[retiring][i].sig);
       end
     end
-    users.delete(drained);
+    users.delete(retiring);
+  endfunction
+
+  // the drain of every epoch up to this one is reported
+  function void reclaim(int drained);
+    int epochs[$];
+    foreach (holding[e]) if (e <= drained) epochs.push_back(e);
+    foreach (epochs[i]) begin
+      foreach (holding[epochs[i]][k]) release_image(holding[epochs[i]][k]);
+      holding.delete(epochs[i]);
+    end
+  endfunction
+
+  function int held_rows();
+    int count;
+    count = 0;
+    foreach (holding[e]) foreach (holding[e][k]) foreach (holding[e][k].alloc_count[i])
+      count += holding[e][k].alloc_count[i];
+    return count;
   endfunction
 
   // ===========================================================================
@@ -801,6 +824,7 @@ class bw_builder;
       users[next_epoch].push_back(graph);
       roots[t] = graph.root;
     end
+    retire(epoch, next_epoch);
 
     // version-addressed words
     for (int g = 0; g < int'(BW_CFG_BUILD.ecmp_groups); g++) begin
