@@ -119,6 +119,14 @@ source, chosen at random. The stash takes a key only when no chain exists. A
 new key is written with the live bit of the next version only, and its other
 live bit is set once the commit that published it has drained.
 
+A test can also build versions back to back without waiting for drains
+(``top_throughput``). The images that a new version no longer uses then go
+into a holding list of the retiring version, and new rows come from the free
+rows only. A poll of DRAIN_COUNT releases the holding list of every drained
+version. The copy-on-write words of a version are written ahead of its
+version-addressed and EM words, so they can proceed during the drain of the
+previous commit.
+
 4. Tests
 ========
 
@@ -152,8 +160,12 @@ top_random_max             MAX      MAX) with gaps, backpressure, faults
 top_latency                MIN      Acceptance to ``m_res_tvalid`` at most 64
                                     cycles, isolated and back to back
 top_throughput             MIN      20,000 headers offered every cycle, one      5, 6
-                                    table write per 16 cycles, commits in the
-                                    stream, admission ratio at least 15/16
+top_throughput_max         MAX      table write offered per 16 cycles with
+top_throughput_commits     MIN      commits in between and the scrubber on,
+                                    admission ratio at least 15/16 and
+                                    executed writes at least one per 16
+                                    cycles less one (``_commits``: no trie
+                                    change, a commit every 15 writes)
 top_commit_traffic         MIN      Four commits that change every decision,
                                     under traffic, no mixed lookup
 top_acl_commit_stall       MIN      ACL commit with ``m_res_tready`` low and

@@ -144,7 +144,7 @@ class bw_axi_master;
   bw_cmd        cmds[$];
   int           max_burst;
   int           gap_pct;
-  int           pace;            // cycles between command starts, 0 for none
+  int           pace;            // cycles between write starts, 0 for none
   int           commits_sent;
   int           words_sent;
   int           writes_sent;
@@ -262,27 +262,41 @@ class bw_axi_master;
     longint     last_start;
     bw_cmd      cmd;
     int         limit;
+    bit         has_write;
+    bit         idle;
 
     last_start = 0;
+    idle = 1;
     forever begin
       @(negedge vif.clk);
-      if (!vif.rst_n || cmds.size() == 0) continue;
+      if (!vif.rst_n || cmds.size() == 0) begin
+        idle = 1;
+        continue;
+      end
       busy = 1;
       words.delete();
       opcodes.delete();
+      has_write = 0;
       limit = pace != 0 ? 1 : rng.range(1, max_burst);
       while (cmds.size() != 0 && words.size() + cmds[0].words.size() <= limit * 8 &&
-             (words.size() == 0 || pace == 0) && words.size() < max_burst) begin
+             (words.size() == 0 || pace == 0 || !(has_write && cmds[0].opcode == OP_WRITE)) &&
+             words.size() < max_burst) begin
         cmd = cmds.pop_front();
+        if (cmd.opcode == OP_WRITE) has_write = 1;
         foreach (cmd.words[i]) begin
           words.push_back(cmd.words[i]);
           opcodes.push_back(i == 0 ? cmd.opcode : -1);
         end
       end
-      if (pace != 0) begin
-        while (longint'(vif.cycle) < last_start + pace) @(negedge vif.clk);
-        last_start = longint'(vif.cycle);
+
+      // Paced bursts carry one write each, with the commands around it, and
+      // start on a fixed grid so that a late burst does not move later ones.
+      if (pace != 0 && has_write) begin
+        if (idle) last_start = longint'(vif.cycle);
+        while (longint'(vif.cycle) < last_start) @(negedge vif.clk);
+        last_start += pace;
       end
+      idle = 0;
       write_burst(16'h0000, words, opcodes, resp);
       if (resp != 2'b00) begin
         resp_errors++;

@@ -316,69 +316,272 @@ package bw_top_tests_pkg;
   endclass
 
   class bw_test_throughput extends bw_top_test;
+    bit     reg_busy;
+    bit     running;
+    int     drains_seen;
+    int     route_every;
+    int     marker_bank[$];
+    int     marker_row[$];
+
     function new(string name, bw_env env);
       super.new(name, env);
+      reg_busy = 0;
+      running = 0;
+      drains_seen = 0;
     endfunction
 
-    virtual task body();
-      bw_tables t;
+    // -------------------------------------------------------------------------
+    // Register port, shared by the drain poller and the span samples
+    // -------------------------------------------------------------------------
+
+    task reg_read(bit [11:0] addr, output bit [31:0] data, output longint issued,
+                  output longint answered);
+      bit [1:0] resp;
+      while (reg_busy) @(posedge env.vif.clk);
+      reg_busy = 1;
+      issued = longint'(env.vif.cycle);
+      env.axil.read(addr, data, resp);
+      answered = longint'(env.vif.cycle);
+      reg_busy = 0;
+      if (resp != 2'b00) begin
+        env.readback_errors++;
+        $display("ERROR: register 0x%03h read answered %0d", addr, resp);
+      end
+    endtask
+
+    task reg_write(bit [11:0] addr, bit [31:0] data);
+      bit [1:0] resp;
+      while (reg_busy) @(posedge env.vif.clk);
+      reg_busy = 1;
+      env.axil.write(addr, data, resp);
+      reg_busy = 0;
+      if (resp != 2'b00) begin
+        env.readback_errors++;
+        $display("ERROR: register 0x%03h write answered %0d", addr, resp);
+      end
+    endtask
+
+    // Rows of a retired version go back to the free list once DRAIN_COUNT
+    // shows its drain, and the epoch of later admissions is at least that count.
+    task poll_drains();
+      bit [31:0] count;
+      longint    issued;
+      longint    answered;
+      while (running) begin
+        reg_read(12'h034, count, issued, answered);
+        if (int'(count) > drains_seen) begin
+          drains_seen = int'(count);
+          env.builder.reclaim(drains_seen - 1);
+          if (env.commits_known < drains_seen) env.commits_known = drains_seen;
+        end
+        env.wait_cycles(16);
+      end
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Versions and scrub markers
+    // -------------------------------------------------------------------------
+
+    // Every route_every-th version also changes the route of one prefix and
+    // so rebuilds a trie in copy-on-write rows. The others change only EM
+    // entries, group members and profiles, which all wait for a drain.
+    function bw_tables next_version(bw_tables base, int serial);
       bw_tables next;
-      int       count;
-      int       commits;
-      int       writes_before;
-      longint   span;
-      real      ratio;
-      real      write_rate;
-      int       epoch;
-      int       wait_sum;
-      int       wait_max;
+      int       index;
+      next = tgen.mutate(base, 4);
+      if (route_every != 0 && serial % route_every == route_every - 1 &&
+          next.prefixes.size() != 0) begin
+        index = env.rng.range(0, next.prefixes.size() - 1);
+        next.prefixes[index].route = tgen.random_route();
+      end
+      return next;
+    endfunction
+
+    // Single-bit errors in VRF and level-0 words of VRFs that no profile
+    // selects. Only the scrubber reads them, so their count in ECC_COUNT shows
+    // how far its walk got, and each one costs one scrub write-back.
+    task plant_markers();
+      bit used[int];
+      marker_bank.delete();
+      marker_row.delete();
+      for (int p = 0; p < int'(BW_CFG_BUILD.ports); p++) used[int'(env.sb.versions[1].profile[p].vrf)] = 1;
+      for (int row = 0; row < bank_rows(BK_VRF); row++) begin
+        if (used.exists(row % 256)) continue;
+        marker_bank.push_back(BK_VRF);
+        marker_row.push_back(row);
+      end
+      for (int row = 0; row < 65536; row += 64) begin
+        if (used.exists(row / 256)) continue;
+        marker_bank.push_back(BK_LPM_L0);
+        marker_row.push_back(row);
+      end
+      foreach (marker_row[i]) env.flip(marker_bank[i], marker_row[i], 1);
+    endtask
+
+    // correctable errors counted in the two marker banks
+    task read_markers(output int found);
+      bit [31:0] data;
+      longint    stamp;
+      found = 0;
+      foreach (marker_bank[i]) begin
+        if (i != 0 && marker_bank[i] == marker_bank[i - 1]) continue;
+        reg_write(12'h20C, marker_bank[i]);
+        reg_read(12'h210, data, stamp, stamp);
+        found += int'(data[15:0]);
+      end
+    endtask
+
+    function int pass_words();
+      int words;
+      words = 0;
+      for (int b = 0; b < NUM_BANKS; b++) words += bank_rows(b);
+      return words;
+    endfunction
+
+    // words of the pass behind the walk once this many markers were found
+    function int walk_words(int found);
+      int words;
+      if (found == 0) return 0;
+      if (found > marker_row.size()) found = marker_row.size();
+      words = marker_row[found - 1] + 1;
+      for (int b = 0; b < marker_bank[found - 1]; b++) words += bank_rows(b);
+      return words;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Measurement
+    // -------------------------------------------------------------------------
+
+    virtual task body();
+      bw_tables  t;
+      bw_tables  next;
+      int        count;
+      int        epoch;
+      int        built;
+      bit [31:0] writes[2];
+      bit [31:0] epochs[2];
+      int        found[2];
+      bit [31:0] passes[2];
+      bit [31:0] drain_wait[2];
+      bit [31:0] status[2];
+      int        sent[2];
+      int        starved;
+      bit [31:0] drains;
+      longint    issued[2];
+      longint    answered[2];
+      longint    stamp;
+      longint    span;
+      longint    window;
+      int        executed;
+      int        scrub_writes;
+      int        writes_before;
+      int        needed;
+      real       ratio;
 
       if (!$value$plusargs("headers=%d", count)) count = 20000;
+      if (!$value$plusargs("route_every=%d", route_every)) route_every = 2;
       t = tgen.make(100, 60, 40, 40, 16);
       env.load(t);
       traffic.t = t;
       traffic.fault_pct = 2;
       env.hdr.gap_pct = 0;
       env.mon.stall_pct = 0;
-      for (int i = 0; i < count; i++) env.offer(traffic.next());
+
+      // scrubber on, with its markers ahead of it
+      plant_markers();
+      reg_write(12'h020, 32'h3);
+      reg_read(12'h034, drains, stamp, stamp);
+      drains_seen = int'(drains);
+
+      // commands flow before the first header and until the last one
       env.axi.pace = 16;
-      writes_before = env.axi.writes_sent;
-      env.drain_waits.delete();
-      commits = 0;
-      while (env.hdr.queue.size() > count / 10) begin
-        next = tgen.mutate(t, 4);
-        env.load(next, 1'b1);
-        t = next;
-        commits++;
+      running = 1;
+      built = 0;
+      writes_before = env.builder.total_writes;
+      starved = 0;
+      fork
+        poll_drains();
+        while (running) begin
+          @(posedge env.vif.clk);
+          if (env.hdr.accepted != 0 && env.hdr.accepted < count && env.axi.cmds.size() == 0)
+            starved++;
+        end
+      join_none
+      fork
+        begin
+          while (env.hdr.accepted == 0) @(posedge env.vif.clk);
+          reg_read(12'h03C, writes[0], issued[0], answered[0]);
+          sent[0] = env.axi.writes_sent;
+          reg_read(12'h024, status[0], stamp, stamp);
+          reg_read(12'h028, epochs[0], stamp, stamp);
+          read_markers(found[0]);
+          reg_read(12'h214, passes[0], stamp, stamp);
+          reg_read(12'h038, drain_wait[0], stamp, stamp);
+        end
+      join_none
+      while (env.hdr.accepted < count) begin
+        if (env.axi.cmds.size() < 48 && env.builder.epoch - drains_seen < 4) begin
+          next = next_version(t, built);
+          epoch = env.builder.build(next);
+          if (env.builder.build_fail != 0) $fatal(1, "table builder failed on epoch %0d", epoch);
+          env.sb.versions[epoch] = next;
+          env.send_commands();
+          t = next;
+          built++;
+          if (built == 2) for (int i = 0; i < count; i++) env.offer(traffic.next());
+        end else begin
+          @(posedge env.vif.clk);
+        end
       end
+      reg_read(12'h03C, writes[1], issued[1], answered[1]);
+      sent[1] = env.axi.writes_sent;
+      reg_read(12'h024, status[1], stamp, stamp);
+      reg_read(12'h028, epochs[1], stamp, stamp);
+      read_markers(found[1]);
+      reg_read(12'h214, passes[1], stamp, stamp);
+      reg_read(12'h038, drain_wait[1], stamp, stamp);
+
+      // finish the commands and the results
       env.drain_results();
+      env.axi.wait_idle();
+      running = 0;
+
+      // The register samples bracket the admission span. The write window is
+      // taken from the first issue to the last answer, the longest it can be.
       span = env.hdr.last_accept - env.hdr.first_accept + 1;
+      window = answered[1] - issued[0];
+      if (window < span) window = span;
       ratio = real'(env.hdr.accepted) / real'(span);
-      write_rate = real'(env.axi.writes_sent - writes_before) / real'(span);
-      wait_sum = 0;
-      wait_max = 0;
-      foreach (env.drain_waits[i]) begin
-        wait_sum += env.drain_waits[i];
-        if (env.drain_waits[i] > wait_max) wait_max = env.drain_waits[i];
-      end
+      scrub_writes = found[1] - found[0];
+      executed = int'(writes[1] - writes[0]) - scrub_writes;
+      needed = int'(window / 16) - 1;
+      $display("throughput: cycles counted from the first to the last admission, both included");
       $display("throughput: %0d headers admitted in %0d cycles, ratio %0.4f (target 0.9375)",
                env.hdr.accepted, span, ratio);
-      $display("throughput: %0d table writes, %0.4f writes per cycle (1/%0.1f), %0d commits",
-               env.axi.writes_sent - writes_before, write_rate,
-               write_rate > 0 ? 1.0 / write_rate : 0.0, commits);
-      $display("throughput: commit to drain-probe return mean %0.1f max %0d cycles",
-               commits != 0 ? real'(wait_sum) / commits : 0.0, wait_max);
-      begin
-        bit [31:0] drain_wait;
-        bit [31:0] writes;
-        bit [1:0]  resp;
-        env.axil.read(12'h038, drain_wait, resp);
-        env.axil.read(12'h03C, writes, resp);
-        $display("throughput: DRAIN_WAIT %0d cycles, WRITES %0d", drain_wait, writes);
-      end
+      $display("throughput: %0d table writes executed in a %0d-cycle window, 1/%0.2f (target %0d, 1/16)",
+               executed, window, executed > 0 ? real'(window) / executed : 0.0, needed);
+      $display("throughput: %0d commits executed, %0d versions built, %0d rows held at the end",
+               int'(epochs[1] - epochs[0]), built, env.builder.held_rows());
+      $display("throughput: scrub %0d write-backs, walk past word %0d to %0d of %0d (first marker %0d), %0d passes",
+               scrub_writes, walk_words(found[0]), walk_words(found[1]), pass_words(),
+               walk_words(1), int'(passes[1] - passes[0]));
+      $display("throughput: %0d table writes offered in %0d versions, head waited %0d cycles on drains",
+               env.builder.total_writes - writes_before, built, drain_wait[1] - drain_wait[0]);
+      $display("throughput: command port took %0d writes in the window, queue at %0d then %0d words, %0d cycles with no command waiting",
+               sent[1] - sent[0], int'(status[0][15:8]), int'(status[1][15:8]), starved);
+      if (found[1] >= marker_row.size())
+        $display("throughput: the walk passed every marker, progress is a lower bound");
       if (ratio < 15.0 / 16.0) begin
         env.readback_errors++;
         $display("ERROR: admission ratio %0.4f below 15/16", ratio);
+      end
+      if (executed < needed) begin
+        env.readback_errors++;
+        $display("ERROR: %0d table writes executed, at least %0d needed", executed, needed);
+      end
+      if (int'(epochs[1] - epochs[0]) == 0) begin
+        env.readback_errors++;
+        $display("ERROR: no commit executed in the span");
       end
     endtask
   endclass
