@@ -52,17 +52,6 @@ module bw_update_exec #(
   localparam int RB_NEED_W = BEATS_W + 1;
 
   // ===========================================================================
-  // Bank classes
-  // ===========================================================================
-
-  // Banks whose writes wait while the previous version drains
-  function automatic logic drain_guarded(input logic [BANK_W-1:0] b);
-    return (b == BK_PROFILE) || (b == BK_VRF) || (b == BK_LPM_L0) || (b == BK_ACL_ROOT) ||
-           (b >= BK_EM_H0 && b <= BK_EM_FSTASH) ||
-           (b >= BK_ECMP0 && int'(b) < int'(BK_ECMP0) + ECMP_STAGES);
-  endfunction
-
-  // ===========================================================================
   // Credits and pending slot mask
   // ===========================================================================
 
@@ -143,9 +132,7 @@ module bw_update_exec #(
       EX_START: begin
         case (cmd.opcode)
           OP_WRITE: begin
-            if (drain_pending_i && drain_guarded(cmd.bank)) begin
-              wait_drain = 1'b1;
-            end else if (bank_free[cmd.bank]) begin
+            if (bank_free[cmd.bank]) begin
               cmd_push = 1'b1;
               finish   = 1'b1;
             end
@@ -170,9 +157,7 @@ module bw_update_exec #(
             step_next  = EX_MARK_WAIT;
           end
           OP_MOVE: begin
-            if (drain_pending_i) begin
-              wait_drain = 1'b1;
-            end else if (bank_free[cmd.bank] && !rd_busy) begin
+            if (bank_free[cmd.bank] && !rd_busy) begin
               cmd_push  = 1'b1;
               cmd_kind  = MOP_MOVE;
               step_next = EX_MOVE_WAIT;
@@ -194,9 +179,7 @@ module bw_update_exec #(
       // the copy until the delete is bound in the next cycle. A lookup between
       // two slots would otherwise find the entry twice.
       EX_MOVE_COPY: begin
-        if (drain_pending_i) begin
-          wait_drain = 1'b1;
-        end else if (bank_free[cmd.bank2] && bank_free[cmd.bank]) begin
+        if (bank_free[cmd.bank2] && bank_free[cmd.bank]) begin
           cmd_push   = 1'b1;
           cmd_bank   = cmd.bank2;
           cmd_addr   = cmd.addr2;
