@@ -185,11 +185,6 @@ module tb_update;
     return (WORD_W'(1) << bank_width(bank)) - WORD_W'(1);
   endfunction
 
-  function automatic logic drain_guarded(input logic [BANK_W-1:0] b);
-    return b == BK_PROFILE || b == BK_VRF || b == BK_LPM_L0 || b == BK_ACL_ROOT ||
-           (b >= BK_EM_H0 && b <= BK_EM_FSTASH) || (b >= BK_ECMP0 && b <= BK_ECMP0 + 3);
-  endfunction
-
   // Stage at which each bank sits, in cycles after the slot is granted
   function automatic int bank_delay(input int b);
     if (b <= 2) return 12 + b;
@@ -336,16 +331,12 @@ module tb_update;
       if (evt.drain_done) drain_events++;
       if (evt.cmd_err) err_events++;
       if (evt.seq_done) mark_events++;
-      if (mop.valid && mop.kind == MOP_WRITE && drain_guarded(mop.bank) && !drained &&
-          !(scrub_wb_ack_seen && mop.bank == scrub_wb_bank)) begin
-        fail($sformatf("write to bank %0d while the previous version drains", mop.bank));
-      end
+      if (mop.valid && mop.kind == MOP_WRITE && !drained) drain_writes++;
       if (rd_ret.valid) reads_out--;
     end
   end
 
-  logic              scrub_wb_ack_seen = 1'b0;
-  logic [BANK_W-1:0] scrub_wb_bank;
+  int                drain_writes = 0;
 
   // Drive the next cycle: bank executions, read returns and admission
   always @(posedge clk) begin
@@ -806,19 +797,22 @@ module tb_update;
 
   task automatic test_commit_drain();
     int wait_before;
+    int writes_before;
     int drains;
     int t;
     logic [EPOCH_W-1:0] e;
     e = epoch;
     drains = drain_events;
     wait_before = int'(status.drain_wait);
+    writes_before = drain_writes;
     headers_on = 1'b1;
     hold_results = 1'b1;
     repeat (100) @(posedge clk);
-    // the copy-on-write write goes first, because commands never pass each other
+    // writes of both bank classes proceed during the drain, the second commit waits
     batch.push_back(header(OP_COMMIT, '0, '0, 0));
     add_write(bk_lpm_node(2), 20'd5, random_word(bk_lpm_node(2)));
     add_write(BK_PROFILE, 20'd5, random_word(BK_PROFILE));
+    batch.push_back(header(OP_COMMIT, '0, '0, 0));
     send_batch();
     t = 0;
     while (epoch == e && t < 2000) begin
@@ -830,21 +824,25 @@ module tb_update;
     if (!status.drain_pending) fail("drain not pending with old headers in flight");
     if (bank_word(key_of(bk_lpm_node(2), 20'd5)) !== expect_word(key_of(bk_lpm_node(2), 20'd5)))
       fail("copy-on-write write held by the drain");
-    if (bank_word(key_of(BK_PROFILE, 20'd5)) === expect_word(key_of(BK_PROFILE, 20'd5)))
-      fail("version-addressed write executed during the drain");
+    if (bank_word(key_of(BK_PROFILE, 20'd5)) !== expect_word(key_of(BK_PROFILE, 20'd5)))
+      fail("version-addressed write held by the drain");
+    if (drain_writes < writes_before + 2) fail("writes during the drain not seen");
+    if (epoch != e + 1) fail("second commit taken during the drain");
     if (int'(status.drain_wait) <= wait_before) fail("drain_wait did not count");
     hold_results = 1'b0;
-    sync();
-    if (drain_events != drains + 1) fail("drain_done did not pulse once");
-    if (status.drain_pending) fail("drain still pending");
     headers_on = 1'b0;
-    // a second commit while nothing is in flight drains at once
+    sync();
+    repeat (HDR_LAT + 20) @(posedge clk);
+    if (epoch != e + 2) fail("second commit not taken after the drain");
+    if (drain_events != drains + 2) fail("drain_done did not pulse once per commit");
+    if (status.drain_pending) fail("drain still pending");
+    // a third commit while nothing is in flight drains at once
     batch.push_back(header(OP_COMMIT, '0, '0, 0));
     send_batch();
     sync();
     repeat (HDR_LAT + 20) @(posedge clk);
-    if (epoch != e + 2) fail("second commit not taken");
-    if (status.drain_count != 32'(drains + 2)) fail("drain_count wrong");
+    if (epoch != e + 3) fail("third commit not taken");
+    if (status.drain_count != 32'(drains + 3)) fail("drain_count wrong");
   endtask
 
   task automatic test_scrub();
@@ -900,16 +898,11 @@ module tb_update;
     scrub_wb.data = data;
     do @(negedge clk); while (!scrub_wb_ack && !scrub_wb_cancel);
     if (scrub_wb_cancel != expect_cancel) fail($sformatf("scrub write-back of bank %0d: cancel %0b, expected %0b", bank, scrub_wb_cancel, expect_cancel));
-    if (scrub_wb_ack) begin
-      expect_writes++;
-      scrub_wb_ack_seen = 1'b1;
-      scrub_wb_bank = bank;
-    end
+    if (scrub_wb_ack) expect_writes++;
     @(posedge clk);
     #1;
     scrub_wb = '0;
     repeat (3) @(posedge clk);
-    scrub_wb_ack_seen = 1'b0;
   endtask
 
   task automatic test_move();
