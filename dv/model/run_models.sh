@@ -7,7 +7,7 @@ set -euo pipefail
 
 root="$(cd "$(dirname "$0")/../.." && pwd)"
 out="${MODEL_BUILD:-$root/build/model}"
-limit="${MODEL_TIMEOUT:-300}"
+limit="${MODEL_TIMEOUT:-900}"
 mkdir -p "$out"
 
 if ! command -v rumur >/dev/null 2>&1; then

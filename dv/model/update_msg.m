@@ -396,8 +396,7 @@ end;
 -- =============================================================================
 
 rule "bind write"
-  script[pc].op = C_WR & bank_free(script[pc].bank) &
-  !(drain & script[pc].bank != B_COW)
+  script[pc].op = C_WR & bank_free(script[pc].bank)
 ==>
 begin
   push_op(script[pc].bank, K_WR, script[pc].addr, script[pc].data);
@@ -424,7 +423,7 @@ end;
 
 rule "bind move read"
   script[pc].op = C_MOVE & step = 0 & bank_free(script[pc].bank) &
-  (!rd_out | !ONE_READ) & !drain
+  (!rd_out | !ONE_READ)
 ==>
 begin
   push_op(script[pc].bank, K_MOVE, script[pc].addr, script[pc].data);
@@ -433,7 +432,7 @@ begin
 end;
 
 rule "bind move copy"
-  script[pc].op = C_MOVE & step = 2 & bank_free(script[pc].bank2) & !drain &
+  script[pc].op = C_MOVE & step = 2 & bank_free(script[pc].bank2) &
   (!MOVE_ONE_SLOT | bank_free(script[pc].bank))
 ==>
 begin

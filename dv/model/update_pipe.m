@@ -125,12 +125,6 @@ begin
   endswitch;
 end;
 
--- EM writes and version-addressed writes wait on a drain
-function waits_on_drain(b : bank_t) : boolean;
-begin
-  return DRAIN_GUARD & b != B_COW;
-end;
-
 function cow_word(gen : small_t) : addr_t;
 begin
   if REUSE_AFTER_NEXT_COMMIT then
@@ -398,7 +392,7 @@ begin
   switch head.op
     case C_WR:
       b := head.bank;
-      if credit[b] > 0 & !pend_old[b] & !(drain & waits_on_drain(b)) then
+      if credit[b] > 0 & !pend_old[b] then
         bind := true;
         bind_bank := b;
         bind_op.kind := K_WR;
@@ -428,7 +422,7 @@ begin
       b := head.bank;
       switch step
         case 0:
-          if credit[b] > 0 & !pend_old[b] & (!busy_old | !ONE_READ) & !(drain & DRAIN_GUARD) then
+          if credit[b] > 0 & !pend_old[b] & (!busy_old | !ONE_READ) then
             bind := true;
             bind_bank := b;
             bind_op.kind := K_MOVE;
@@ -439,7 +433,7 @@ begin
           endif;
         case 1:
         case 2:
-          if credit[head.bank2] > 0 & !pend_old[head.bank2] & !(drain & DRAIN_GUARD) &
+          if credit[head.bank2] > 0 & !pend_old[head.bank2] &
              (!MOVE_ONE_SLOT | (credit[b] > 0 & !pend_old[b])) then
             bind := true;
             bind_bank := head.bank2;
