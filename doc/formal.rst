@@ -149,20 +149,14 @@ Property                    Statement
                             of the version that became current is in flight
 ``a_settled_clean``         While no drain is pending, no header of the old
                             version is in flight
-``a_shared_write_clean``    A write or move operation from a command to a
-                            shared bank appears on ``mop_o`` only while no
-                            header of the old version is in flight
 ``a_version_travels``       Every slot leaves the pipeline with the header
                             bit and version stamped at its admission
 ==========================  =================================================
 
-``a_shared_write_clean`` covers software writes and both halves of an EM
-move (``MOP_WRITE``), and the move read (``MOP_MOVE``). Reads and scrub
-reads are not covered, because the specification lets them proceed during a
-drain. Scrub write-backs are told apart by the bind that produced the
-operation and are not covered either. They can reach a shared bank during a
-drain, and they rewrite the word that the scrubber read, which is cancelled
-when software wrote the word after the scrub read.
+The harness has no property that keeps writes and moves to shared banks out
+of a drain, because they proceed during a drain (update section, 5.3). That a
+write bound after a commit changes no word read by a header of the old
+version is checked by the Murphi models of the update section.
 
 The helper assertions below make the properties inductive. They are proved
 with them.
@@ -176,8 +170,6 @@ Helper                          Statement
                                 equal those of the harness
 ``a_stamp_matches_admit``,      Each pipeline stage holds the header bit and
 ``a_stamp_matches_stage``       version recorded by the harness
-``a_delete_without_drain``      The move-delete step never runs while a
-                                drain is pending
 ==============================  =============================================
 
 4. Results
@@ -204,12 +196,9 @@ The version covers reach a commit with headers of the previous version in
 flight, a command waiting on a drain with old headers in flight, and a
 shared write after a commit.
 
-Three mutants of copies of the RTL were checked by hand. Removing the drain
-check of a table write, or the in-flight condition of drain completion,
-gives a bounded counterexample of ``a_shared_write_clean`` (step 12) or
-``a_settled_clean`` (step 10), and the simulations fail on the same
-mutants. Removing the drain check of the move-copy step changes nothing,
-because no commit can start while a move is executing.
+A mutant of a copy of the RTL without the in-flight condition of drain
+completion gave a bounded counterexample of ``a_settled_clean`` (step 10),
+and the simulations failed on the same mutant.
 
 5. Limits
 =========

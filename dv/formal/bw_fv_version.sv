@@ -318,13 +318,7 @@ module bw_fv_version #(
   a_settled_clean :
   assert property (@(posedge clk) !rst_n || u_update.drain_pending || (inflight_old == '0));
 
-  a_shared_write_clean :
-  assert property (@(posedge clk) !rst_n || !shared_write || (inflight_old == '0));
-
-  // Helper invariants that make the properties above inductive. The step
-  // code repeats the execution unit's encoding of its move-delete step.
-  localparam logic [2:0] STEP_MOVE_DELETE = 3'd4;
-
+  // Helper invariants that make the properties above inductive
   logic [COUNT_W-1:0] staged[2];
 
   always_comb begin
@@ -354,10 +348,6 @@ module bw_fv_version #(
         !rst_n || ((u_slot_delay.g_regs.stage[i-1].hdr == stamp_valid[i]) &&
                    (u_slot_delay.g_regs.stage[i-1].version == stamp_version[i])));
   end
-
-  a_delete_without_drain :
-  assert property (@(posedge clk)
-      !rst_n || (u_update.u_exec.step != STEP_MOVE_DELETE) || !u_update.drain_pending);
 
   a_version_travels :
   assert property (@(posedge clk)
@@ -461,12 +451,6 @@ module bw_fv_version #(
   endproperty
   s_settled_clean :
   assert property (p_settled_clean);
-
-  property p_shared_write_clean;
-    @(posedge clk) disable iff (!rst_n) shared_write |-> inflight_old == '0;
-  endproperty
-  s_shared_write_clean :
-  assert property (p_shared_write_clean);
 
   property p_version_travels;
     @(posedge clk) disable iff (!rst_n)
