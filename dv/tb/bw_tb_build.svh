@@ -856,7 +856,8 @@ class bw_builder;
     return next_epoch;
   endfunction
 
-  // a version-addressed write that waits for the drain, then a read behind it
+  // a rewrite of an old-version row and a read behind it, which returns once
+  // the commit ahead of them has executed
   function void drain_probe();
     probe_addr = int'({~epoch[0], 6'd63});
     write(BK_PROFILE, probe_addr, stored(BK_PROFILE, probe_addr), 1);

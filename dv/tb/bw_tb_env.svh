@@ -783,9 +783,22 @@ class bw_env;
     axi.wait_idle();
     read_back(BK_PROFILE, builder.probe_addr, head, data, ok);
     if (!ok) $fatal(1, "drain probe of epoch %0d never returned", epoch);
+    wait_drained(epoch);
     drain_waits.push_back(int'(longint'(vif.cycle) - commit_started));
     commits_known = epoch;
     builder.reclaim(epoch - 1);
+  endtask
+
+  // DRAIN_COUNT counts one drain per commit since reset
+  task wait_drained(int epoch);
+    bit [31:0] count;
+    bit [1:0]  resp;
+    for (int polls = 0; polls < 20000; polls++) begin
+      axil.read(12'h034, count, resp);
+      if (int'(count) >= epoch) return;
+      wait_cycles(8);
+    end
+    $fatal(1, "drain of the version before epoch %0d never reported", epoch);
   endtask
 
   // OP_READ of each row, compared with what the builder wrote
