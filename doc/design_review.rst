@@ -78,9 +78,8 @@ is a line of ``dv/tests.list``.
        with a commit every eight writes the write rate fell to 68 percent of
        one per 16 cycles.
      - High
-     - During a drain only commits, version-addressed writes and EM writes
-       wait. Copy-on-write writes proceed.
-     - top_throughput, update_unit_seed2
+     - During a drain only a commit waits. Writes to every bank proceed.
+     - top_throughput, top_throughput_commits, update_unit_seed2
    * - 7
      - EM tables sized at full load cannot insert near 95 percent load, and
        hitless modify and copy-first moves need a free slot.

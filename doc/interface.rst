@@ -343,12 +343,14 @@ in every bank, and a header admitted after the slot sees the new word.
 A commit increments the epoch in one cycle. Headers admitted after it carry
 the new epoch, and operations queued before it are in slots ahead of those
 headers. The previous version then drains until no admitted header carries it.
-While a drain is pending, a further commit, a write to a version-addressed
-bank (PROFILE, VRF, LPM_L0, ACL_ROOT, ECMP) and any EM write or move wait at
-the head of the queue, because the next version shares that storage with the
-draining one. Writes to copy-on-write banks and reads proceed. Drain
-completion sets STATUS.drain_pending low, increments DRAIN_COUNT and raises
-the drain interrupt cause.
+While a drain is pending, a further commit waits at the head of the queue,
+because headers in flight still carry the version bit of the next epoch.
+Writes, moves and reads proceed. An operation queued after a commit is placed
+behind every header admitted before it, so software can write the version
+that is not current as soon as the commit is queued. Drain completion sets
+STATUS.drain_pending low, increments DRAIN_COUNT and raises the drain
+interrupt cause. Copy-on-write rows that only the old version used can be
+reused from then on.
 
 An EM move copies an entry to its new place and then deletes the original, as
 two writes in order. A lookup between the two finds the key in both places

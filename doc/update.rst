@@ -252,16 +252,12 @@ and then ``drain_count`` increments and ``evt_o.drain_done`` pulses. An
 old-version admit in the cycle after the commit is counted before the drain
 can end.
 
-While a drain is pending, the commands below wait at the head and every cycle
-of waiting adds one to ``status_o.drain_wait``.
-
-* COMMIT.
-* WRITE to a version-addressed bank (PROFILE, VRF, LPM_L0, ACL_ROOT, ECMP0-3).
-* WRITE to an EM bank (H0, H1, F0, F1, HSTASH, FSTASH).
-* MOVE.
-
-Writes to copy-on-write banks (LPM nodes and results, ACL nodes, hash and leaf
-banks), reads, markers and scrub write-backs do not wait.
+While a drain is pending, a COMMIT waits at the head and every cycle of
+waiting adds one to ``status_o.drain_wait``. Writes to every bank, moves,
+reads, markers and scrub write-backs do not wait. A write bound after a commit
+is placed in a slot behind every header of the previous version, so it cannot
+change a word that such a header reads, even in a version-addressed or EM
+bank.
 
 5.4 Sequence marker
 -------------------
@@ -309,7 +305,7 @@ rb_level           Read-back queue words
 seq_done           Tag of the last completed marker
 cmd_err_code       Code of the last dropped command
 drain_count        Completed drains
-drain_wait         Cycles a head command waited on a drain
+drain_wait         Cycles a COMMIT waited at the head on a drain
 writes             Table writes pushed, including move and scrub writes
 =================  ===================================================
 
@@ -336,8 +332,9 @@ their order, and a message that a state does not expect is an error. It admits
 two headers and scrubs once. ``update_pipe.m`` is cycle accurate, with four
 stages, two-entry bank FIFOs with credits, and the stalls and bypasses of
 section 5. Each switch of the pipeline model turned off must bring its hazard
-back, and the script checks that it does. Both models finish in about two
-minutes on eight threads.
+back, and the script checks that it does. On eight threads the pipeline
+model finishes in seconds and the message model, with 6.4 million states, in
+about six minutes, so the script allows 900 s per model.
 
 7.2 Results and decisions
 -------------------------
@@ -363,18 +360,24 @@ request is held low, deadlock
 Operation bound in the grant    It stays in the new pending mask, checked by the
 cycle dropped from the mask:    testbench at every grant
 commit overtakes the write
+Version-addressed and EM        Only a COMMIT waits on a drain (5.3),
+writes held at the head during  ``top_throughput_commits``
+every drain: with a commit
+every 15 writes fewer than one
+write per 16 cycles executed
 Scrub acknowledge as a message  The acknowledge is an answer in the request cycle
 is overtaken by the return
 ==============================  ==========================================================
 
-Two results are worth stating because they narrow what the drain protects.
-With the drain rules of 5.3 removed, no lookup in the models mixes versions,
-because the writes bound after a commit travel behind every header of the old
-version. The same holds when software reuses a copy-on-write word as soon as a
-commit has retired its last user. The drain rules are kept as specified. They
-limit the block to two versions in flight, keep the in-flight counts of one
-version bit separate, and give software a point (``drain_done``) after which
-no header of the old version remains.
+Two results narrow what the drain protects. With the commit's drain wait
+also removed (``pipe_no_drain_guard``), no lookup in the models mixes
+versions, because the writes bound after a commit travel behind every header
+of the old version. The same holds when software reuses a copy-on-write word
+as soon as a commit has retired its last user. Writes therefore do not wait
+for a drain, and the wait is kept for the commit. It limits the block to two
+versions in flight, keeps the in-flight counts of one version bit separate,
+and gives software a point (``drain_done``) after which no header of the old
+version remains.
 
 7.3 Limits
 ----------
@@ -405,8 +408,9 @@ Scenario                Checks
                         shallow and deep banks back to back
 ``test_malformed``      Each error code, dropped data words, recovery
 ``test_slverr``         WRAP, size, window, partial strobes, empty read-back
-``test_commit_drain``   Drain with held headers, copy-on-write write proceeds,
-                        version-addressed write waits, counters
+``test_commit_drain``   Drain with held headers, copy-on-write and
+                        version-addressed writes proceed, a second commit
+                        waits, counters
 ``test_scrub``          Write-back bound, write-back cancelled by a later write
 ``test_move``           Move under traffic, poisoned copy of a bad source
 ``test_random``         Random writes, reads, commits and moves under traffic

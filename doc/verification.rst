@@ -103,9 +103,10 @@ check can be outstanding at the same time.
 
 Images of an unchanged trie or ACL table are shared between versions. After
 a commit the builder sends a drain probe, which is a rewrite of one profile
-row of the old version followed by an ``OP_READ`` of it. The write waits for
-the drain, so the read-back proves that the commit was executed and the old
-version has drained. Rows used only by the old version are then reclaimed.
+row of the old version followed by an ``OP_READ`` of it. The read-back proves
+that the commit was executed, and a poll of DRAIN_COUNT then shows that the
+old version has drained. Rows used only by the old version are then
+reclaimed.
 
 The EM capacity tests place their entries with the cuckoo placer
 (``bw_em_placer``) instead of the builder, and the builder then leaves the EM
