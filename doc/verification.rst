@@ -253,21 +253,26 @@ Figure                                   Target      Measured         Test
 =======================================  ==========  ===============  =====================
 Latency, isolated headers                <= 64       60               top_latency
 Latency, back to back, no backpressure   <= 64       60               top_latency
-Admission ratio at full offered load     >= 15/16    0.9528           top_throughput
-Headers admitted / cycles                none        20,000 / 20,990  top_throughput
-Sustained table write rate               1/16        1/22.0           top_throughput
-Table writes and commits in the run      none        952 and 38       top_throughput
-Commit to drain-probe return, mean       none        499.8 cycles     top_throughput
-Commit to drain-probe return, maximum    none        9,139 cycles     top_throughput
-DRAIN_WAIT register at the end           none        1,672 cycles     top_throughput
+Admission ratio at full offered load     >= 15/16    0.9375           top_throughput
+Headers admitted / cycles                none        20,000 / 21,333  top_throughput
+Table writes executed in the window      >= 1,332    1,334 / 21,336   top_throughput
+Commits executed in the window           none        18               top_throughput
+Scrub words walked in the window         none        >= 192           top_throughput
+Admission ratio, commit every 15 writes  >= 15/16    0.9375           top_throughput_commits
+Table writes executed, same run          >= 1,332    1,334 / 21,336   top_throughput_commits
+Commits executed, same run               none        143              top_throughput_commits
 =======================================  ==========  ===============  =====================
 
-Note that the write rate is below the specified one per 16 cycles. The
-testbench waits for the drain probe of each commit before it builds the
-next version, and no table write is offered during that wait, so the
-admission ratio was measured under a lighter update load than the target
-assumes. Lowering the pace between command starts to 10 cycles raised the
-rate only to 1/20.3 (ratio 0.9531).
+In ``top_throughput`` the cycles are counted from the first admission to the
+last, both included. A table write is offered on the command port every 16
+cycles for the whole span, and a commit follows the last write of each
+version in the same burst. The executed writes are the difference of the
+WRITES register read at the first and at the last admission, less the scrub
+write-backs, and the window is taken from the issue of the first read to the
+answer of the last. Single-bit errors in VRF and level-0 words that no
+lookup reads mark the progress of the scrubber, whose full pass at MIN is
+322,216 words. Every other version changes one route and rebuilds a trie in
+``top_throughput``, and no version does in ``top_throughput_commits``.
 
 The capacity runs of ``dv/capacity.list`` take too long for ``make test``
 and are started with ``make capacity``. ``top_em_capacity_max`` is
@@ -304,10 +309,6 @@ of resident memory, except the EM capacity tests. top_em_capacity_min,
 top_em_capacity_default and top_em_capacity_max_rated took 6, 84 and 98 s of
 CPU time and at most 100 MB. In ``make capacity``, top_em_capacity_max and
 top_lpm_full_max take about 5 and 3 minutes of CPU time.
-
-The testbench does not yet overlap the build of the next version with the
-drain of the previous one, which is needed to reach the specified write
-rate in ``top_throughput``.
 
 7. Coverage
 ===========
