@@ -99,7 +99,8 @@ figures come from the BW_CFG_MIN build unless the test says otherwise.
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
 | Latency, acceptance to result, no backpressure | at most 64 cycles | 60 cycles | `make test` (top_latency) |
-| Admission ratio, 20,000 headers offered every cycle with table writes and commits | at least 15/16 (0.9375) | 0.9528 (20,000 headers in 20,990 cycles), with writes at 1/22 cycles (see known issues) | `make test` (top_throughput) |
+| Admission ratio, 20,000 headers offered every cycle, writes offered at one per 16 cycles with commits, scrubber on (cycles counted from the first to the last admission) | at least 15/16 (0.9375) | 0.9375 (20,000 headers in 21,333 cycles), 18 commits, at BW_CFG_MAX 0.9375 with 12 commits | `make test` (top_throughput, top_throughput_max) |
+| Table writes executed during that run | at least one per 16 cycles of the window, less one | 1,334 in 21,336 cycles (1,332 needed), at BW_CFG_MAX 1,333, with a commit every 15 writes 1,334 and 143 commits | `make test` (top_throughput, top_throughput_max, top_throughput_commits) |
 | Initialization after reset | | 256 cycles at every build | `make test` (ecc_unit_init) |
 | LPM capacity at BW_CFG_MAX, 32,768 IPv4 and 8,192 IPv6 prefixes | fits | fits, fullest node bank 50 percent | `make test` (lpm_sizing_max) |
 | LPM through the command port at BW_CFG_MAX, 32,768 IPv4 and 8,192 IPv6 prefixes, then about 4 percent changed and committed under traffic | fits, lookups correct | 150,597 writes in 1,018,743 cycles, second version 29,814 writes, 5,736 lookups without error, LPM_N2 at 59 percent with both versions | `make capacity` (top_lpm_full_max) |
@@ -116,10 +117,12 @@ figures come from the BW_CFG_MIN build unless the test says otherwise.
 
 ## Known issues
 
-- The throughput run offers table writes at one per 22 cycles, not one per
-  16, because the testbench table builder waits for the drain of each commit
-  before it builds the next version. The admission ratio above was therefore
-  measured under a lighter update load than the requirement states.
+- The throughput figures sit at their limits by construction: with headers
+  always waiting a maintenance slot takes one cycle in 16, and writes are
+  offered at exactly one per 16 cycles, so the write count passes by two.
+- At full header load the scrubber reads only the slots that commands leave
+  free, about 200 words in 21,000 cycles, so one pass at BW_CFG_MIN (322,216
+  words) takes millions of cycles.
 - No synthesis, timing or layout run exists yet, so 360 MHz on ASAP7 is not
   shown. The paths judged longest are the LPM stage decode (bitmap select,
   popcount and three-input add), the first key-build cycle (profile read,
@@ -136,12 +139,15 @@ figures come from the BW_CFG_MIN build unless the test says otherwise.
 - In top_lpm_full_max the second version changes prefixes of only two VRFs,
   because the testbench builder rebuilds the whole trie of a changed VRF and
   family, and two full copies of every trie do not fit LPM_N2.
-- The top-level ECC model covers profile, VRF and trie words. Flips in other
-  banks are checked by the unit testbenches.
+- When one EM access returns a correctable entry and an uncorrectable later
+  one, the log entry is marked uncorrectable at the address of the
+  correctable entry. The EM section names only the first erring entry.
 - The six corner-case tests of the requirements also run at BW_CFG_MAX (the
   `_max` tests). The other directed top-level tests run at BW_CFG_MIN.
 - The version-isolation proof leaves out scrub write-backs, which rewrite the
-  word they read and are cancelled by a later software write.
+  word they read and are cancelled by a later software write. Since only a
+  commit waits for a drain, the proof harness holds no property about writes
+  to version-addressed storage. The Murphi models check that ordering.
 - A full `.ci/run` took about 13 minutes on an idle 8-core machine, beyond
   the ten-minute aim. Most of it is spent building the top-level testbench
   in three builds and the mutant copies.
