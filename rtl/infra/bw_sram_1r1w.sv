@@ -60,6 +60,11 @@ module bw_sram_1r1w #(
       if (we) begin
         mem[waddr] <= wdata;
       end
+`ifndef SYNTHESIS
+      if (bw_sim_pkg::flip_req && bw_sim_pkg::flip_id == BD_ID && bw_sim_pkg::flip_row < DEPTH) begin
+        mem[bw_sim_pkg::flip_row] <= mem[bw_sim_pkg::flip_row] ^ bw_sim_pkg::flip_mask[WIDTH-1:0];
+      end
+`endif
     end
 
     always_ff @(posedge clk) begin
@@ -100,6 +105,18 @@ module bw_sram_1r1w #(
       assign wen = we && wr_sel == SEL_W'(t);
 
       for (genvar k = 0; k < COL_TILES; k++) begin : g_tile
+`ifndef SYNTHESIS
+        // Backdoor flip of the slice held by this macro
+        logic [ MACRO_W-1:0] flip_bits;
+        logic                flip_hit;
+        logic [MACRO_AW-1:0] flip_macro_row;
+
+        assign flip_bits = MACRO_W'(bw_sim_pkg::flip_mask[WIDTH-1:0] >> (k * MACRO_W));
+        assign flip_hit = bw_sim_pkg::flip_req && bw_sim_pkg::flip_id == BD_ID &&
+            bw_sim_pkg::flip_row < DEPTH && bw_sim_pkg::flip_row / MACRO_DEPTH == t;
+        assign flip_macro_row = MACRO_AW'(bw_sim_pkg::flip_row % MACRO_DEPTH);
+`endif
+
         if (MACRO_DEPTH == 128) begin : g_128
           fakeregfile_128x64 u_macro (
               .rclk     (clk),
@@ -112,6 +129,13 @@ module bw_sram_1r1w #(
               .wdata_in (wide_wdata[k*MACRO_W+:MACRO_W]),
               .wmask_in ({MACRO_W{1'b1}})
           );
+`ifndef SYNTHESIS
+          always @(posedge clk) begin
+            if (flip_hit) begin
+              u_macro.backdoor_flip(flip_macro_row, flip_bits);
+            end
+          end
+`endif
         end else if (MACRO_DEPTH == 64) begin : g_64
           fakeregfile_64x64 u_macro (
               .rclk     (clk),
@@ -124,6 +148,13 @@ module bw_sram_1r1w #(
               .wdata_in (wide_wdata[k*MACRO_W+:MACRO_W]),
               .wmask_in ({MACRO_W{1'b1}})
           );
+`ifndef SYNTHESIS
+          always @(posedge clk) begin
+            if (flip_hit) begin
+              u_macro.backdoor_flip(flip_macro_row, flip_bits);
+            end
+          end
+`endif
         end else begin : g_32
           fakeregfile_32x46 u_macro (
               .rclk     (clk),
@@ -136,6 +167,13 @@ module bw_sram_1r1w #(
               .wdata_in (wide_wdata[k*MACRO_W+:MACRO_W]),
               .wmask_in ({MACRO_W{1'b1}})
           );
+`ifndef SYNTHESIS
+          always @(posedge clk) begin
+            if (flip_hit) begin
+              u_macro.backdoor_flip(flip_macro_row, flip_bits);
+            end
+          end
+`endif
         end
       end
     end

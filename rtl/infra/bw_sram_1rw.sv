@@ -86,6 +86,11 @@ module bw_sram_1rw #(
           end
         end
       end
+`ifndef SYNTHESIS
+      if (bw_sim_pkg::flip_req && bw_sim_pkg::flip_id == BD_ID && bw_sim_pkg::flip_row < DEPTH) begin
+        mem[bw_sim_pkg::flip_row] <= mem[bw_sim_pkg::flip_row] ^ bw_sim_pkg::flip_mask[WIDTH-1:0];
+      end
+`endif
     end
 
     always_ff @(posedge clk) begin
@@ -132,6 +137,18 @@ module bw_sram_1rw #(
         assign tile_rdata[t][c*COL_W+:COL_W] = col_rdata[COL_W-1:0];
 
         for (genvar k = 0; k < COL_TILES; k++) begin : g_tile
+`ifndef SYNTHESIS
+          // Backdoor flip of the column slice held by this macro
+          logic [ MACRO_W-1:0] flip_bits;
+          logic                flip_hit;
+          logic [MACRO_AW-1:0] flip_macro_row;
+
+          assign flip_bits = MACRO_W'(bw_sim_pkg::flip_mask[c*COL_W+:COL_W] >> (k * MACRO_W));
+          assign flip_hit = bw_sim_pkg::flip_req && bw_sim_pkg::flip_id == BD_ID &&
+              bw_sim_pkg::flip_row < DEPTH && bw_sim_pkg::flip_row / MACRO_DEPTH == t;
+          assign flip_macro_row = MACRO_AW'(bw_sim_pkg::flip_row % MACRO_DEPTH);
+`endif
+
           if (MACRO_W == 256) begin : g_256
             fakeram7_256x256 u_macro (
                 .clk    (clk),
@@ -141,6 +158,13 @@ module bw_sram_1rw #(
                 .wd_in  (col_wdata[k*MACRO_W+:MACRO_W]),
                 .rd_out (col_rdata[k*MACRO_W+:MACRO_W])
             );
+`ifndef SYNTHESIS
+            always @(posedge clk) begin
+              if (flip_hit) begin
+                u_macro.backdoor_flip(flip_macro_row, flip_bits);
+              end
+            end
+`endif
           end else if (MACRO_W == 128) begin : g_128
             fakeram_256x128 u_macro (
                 .clk    (clk),
@@ -150,6 +174,13 @@ module bw_sram_1rw #(
                 .wd_in  (col_wdata[k*MACRO_W+:MACRO_W]),
                 .rd_out (col_rdata[k*MACRO_W+:MACRO_W])
             );
+`ifndef SYNTHESIS
+            always @(posedge clk) begin
+              if (flip_hit) begin
+                u_macro.backdoor_flip(flip_macro_row, flip_bits);
+              end
+            end
+`endif
           end else if (MACRO_W == 64) begin : g_64
             fakeram_256x64 u_macro (
                 .clk    (clk),
@@ -159,6 +190,13 @@ module bw_sram_1rw #(
                 .wd_in  (col_wdata[k*MACRO_W+:MACRO_W]),
                 .rd_out (col_rdata[k*MACRO_W+:MACRO_W])
             );
+`ifndef SYNTHESIS
+            always @(posedge clk) begin
+              if (flip_hit) begin
+                u_macro.backdoor_flip(flip_macro_row, flip_bits);
+              end
+            end
+`endif
           end else begin : g_32
             fakeram7_256x32 u_macro (
                 .clk    (clk),
@@ -168,6 +206,13 @@ module bw_sram_1rw #(
                 .wd_in  (col_wdata[k*MACRO_W+:MACRO_W]),
                 .rd_out (col_rdata[k*MACRO_W+:MACRO_W])
             );
+`ifndef SYNTHESIS
+            always @(posedge clk) begin
+              if (flip_hit) begin
+                u_macro.backdoor_flip(flip_macro_row, flip_bits);
+              end
+            end
+`endif
           end
         end
       end
@@ -196,6 +241,14 @@ module bw_sram_1rw #(
   endproperty
   a_addr_range :
   assert property (p_addr_range);
+
+  // A one-port macro takes one operation per cycle, so a row clear and an
+  // access must never meet.
+  property p_one_operation;
+    @(posedge clk) !(clear && en);
+  endproperty
+  a_one_operation :
+  assert property (p_one_operation);
 `endif
 
 endmodule

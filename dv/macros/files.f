@@ -1,0 +1,2 @@
+-y dv/macros
+-f dv/tb/files.f
