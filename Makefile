@@ -10,6 +10,7 @@ PYTHON     ?= python3
 export TMPDIR ?= /tmp
 
 .PHONY: all setup lint lint-verilator lint-slang lint-format test elab formal mutants model corpus capacity clean
+.PHONY: flow-check synth pnr netlist-check netlist-reset netlist-unit
 
 all: lint test elab
 
@@ -87,6 +88,77 @@ model:
 
 capacity:
 	$(PYTHON) dv/run_tests.py --list dv/capacity.list --jobs 2 --timeout 3600
+
+# -----------------------------------------------------------------------------
+# synthesis, layout and netlist checks, outside CI
+# -----------------------------------------------------------------------------
+
+SYN_CONFIG  := $(CURDIR)/syn/config.mk
+FLOW         = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(SYN_CONFIG)
+SYNTH_WORK  := $(CURDIR)/$(BUILD)/synth/max
+SYNTH_UNITS ?= bw_admit bw_hdr_parse bw_key_build bw_lpm bw_em bw_acl_walk bw_acl_bucket \
+               bw_route_sel bw_ecmp bw_resolve bw_update bw_ecc bw_csr_stats bw_result_fifo
+PNR_CONFIG  ?= BW_CFG_MIN
+PNR_UNITS   ?= bw_ecmp bw_key_build
+PNR_WORK    := $(CURDIR)/$(BUILD)/pnr
+
+flow-check:
+	@test -f "$(FLOW_HOME)/Makefile" || { echo "FLOW_HOME must name the OpenROAD flow scripts"; exit 1; }
+
+synth: flow-check
+	@status=0; for unit in $(SYNTH_UNITS); do \
+	  work=$(SYNTH_WORK)/$$unit; \
+	  $(FLOW) WORK_HOME=$$work BW_CONFIG=BW_CFG_MAX DESIGN_NAME=$$unit synth \
+	  && BW_STAGE_ODB=1_synth.odb BW_STAGE_SDC=1_synth.sdc \
+	    BW_UNIT_REPORT=$$work/reports/asap7/$$unit/base/bw_units.rpt \
+	    $(FLOW) WORK_HOME=$$work BW_CONFIG=BW_CFG_MAX DESIGN_NAME=$$unit \
+	    RUN_SCRIPT=$(CURDIR)/syn/unit_timing.tcl RUN_LOG_NAME_STEM=bw_units run \
+	  || status=1; \
+	done; \
+	$(PYTHON) syn/report.py synth $(SYNTH_WORK) --designs $(SYNTH_UNITS) \
+	  > $(SYNTH_WORK)/synth.txt || status=1; \
+	cat $(SYNTH_WORK)/synth.txt; exit $$status
+
+pnr: flow-check
+	@status=0; for unit in $(PNR_UNITS); do \
+	  work=$(PNR_WORK)/$$unit; \
+	  $(FLOW) WORK_HOME=$$work BW_CONFIG=$(PNR_CONFIG) DESIGN_NAME=$$unit finish \
+	  && BW_LAYOUT_REPORT=$$work/reports/asap7/$$unit/base/bw_layout.rpt \
+	    $(FLOW) WORK_HOME=$$work BW_CONFIG=$(PNR_CONFIG) DESIGN_NAME=$$unit \
+	    RUN_SCRIPT=$(CURDIR)/syn/layout_report.tcl RUN_LOG_NAME_STEM=bw_layout run; \
+	  $(PYTHON) syn/report.py layout $$work --design $$unit --config $(PNR_CONFIG) || status=1; \
+	done; exit $$status
+
+
+# The reset check runs the bw_top netlist at BW_CFG_MIN in Icarus. The unit
+# check runs top_smoke with one laid-out unit replaced by its synthesized
+# netlist (NETLIST_FILE=6_final.v takes the routed one).
+NETLIST_UNIT ?= bw_ecmp
+NETLIST_WORK := $(BUILD)/netlist
+CELL_DIR      = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+CELL_MODELS   = $(wildcard $(CELL_DIR)/*RVT*.v) $(CELL_DIR)/empty.v
+NETLIST_FILE ?= 1_2_yosys.v
+UNIT_NETLIST  = $(PNR_WORK)/$(NETLIST_UNIT)/results/asap7/$(NETLIST_UNIT)/base/$(NETLIST_FILE)
+
+netlist-check: netlist-reset netlist-unit
+
+netlist-reset: flow-check
+	$(FLOW) WORK_HOME=$(CURDIR)/$(NETLIST_WORK)/top BW_CONFIG=BW_CFG_MIN SYNTH_HIERARCHICAL=1 synth
+	iverilog -g2012 -s tb_netlist_reset -o $(NETLIST_WORK)/reset.vvp dv/netlist/tb_netlist_reset.sv \
+	  $(NETLIST_WORK)/top/results/asap7/bw_top/base/1_2_yosys.v dv/macros/*.sv $(CELL_MODELS)
+	vvp -n $(NETLIST_WORK)/reset.vvp > $(NETLIST_WORK)/reset.log
+	@cat $(NETLIST_WORK)/reset.log
+	@grep -q "TEST PASSED" $(NETLIST_WORK)/reset.log
+
+netlist-unit: flow-check
+	@test -f $(UNIT_NETLIST) || { echo "no netlist of $(NETLIST_UNIT), run make pnr"; exit 1; }
+	@mkdir -p $(NETLIST_WORK)
+	@{ grep -v "/$(NETLIST_UNIT).sv$$" $(FLIST); echo $(UNIT_NETLIST); \
+	  for model in $(CELL_MODELS); do echo $$model; done; echo "-y dv/macros"; \
+	  grep -v "^-f $(FLIST)" dv/tb/files.f; echo "-Wno-PINNOTFOUND"; } > $(NETLIST_WORK)/files_$(NETLIST_UNIT).f
+	@echo "top_smoke_netlist_$(NETLIST_UNIT) tb_top $(NETLIST_WORK)/files_$(NETLIST_UNIT).f" \
+	  "+define+BW_CONFIG=BW_CFG_MIN +define+BW_MACROS +test=smoke +seed=1" > $(NETLIST_WORK)/tests.list
+	$(PYTHON) dv/run_tests.py --list $(NETLIST_WORK)/tests.list --jobs 1 --timeout 3600
 
 clean:
 	rm -rf $(BUILD)

@@ -1,0 +1,33 @@
+# =============================================================================
+# bw_top.sdc : clock and port constraints, ASAP7 picoseconds
+# =============================================================================
+
+set clk_period     2780.0
+set in_delay_max   [expr {0.25 * $clk_period}]
+set in_delay_min   [expr {0.05 * $clk_period}]
+set out_delay_max  [expr {0.25 * $clk_period}]
+set out_delay_min  [expr {0.02 * $clk_period}]
+
+create_clock -name clk -period $clk_period [get_ports clk]
+
+# -----------------------------------------------------------------------------
+# Ports
+# -----------------------------------------------------------------------------
+
+set data_inputs [all_inputs -no_clocks]
+
+set_input_delay  -max $in_delay_max  -clock clk $data_inputs
+set_input_delay  -min $in_delay_min  -clock clk $data_inputs
+set_output_delay -max $out_delay_max -clock clk [all_outputs]
+set_output_delay -min $out_delay_min -clock clk [all_outputs]
+
+# -----------------------------------------------------------------------------
+# Exceptions
+# -----------------------------------------------------------------------------
+
+# At bw_top the reset input only clears the two synchronizer flops, and its
+# release is retimed by them, so it has no timed path. A unit laid out alone
+# receives the synchronized reset, which is timed like any other input.
+if {$::env(DESIGN_NAME) eq "bw_top"} {
+  set_false_path -from [get_ports rst_n]
+}

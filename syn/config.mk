@@ -1,0 +1,58 @@
+# =============================================================================
+# config.mk : OpenROAD flow settings for synthesis and layout
+# =============================================================================
+
+BW_ROOT   := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+BW_CONFIG ?= BW_CFG_MAX
+
+# -----------------------------------------------------------------------------
+# Design
+# -----------------------------------------------------------------------------
+
+export PLATFORM         = asap7
+export DESIGN_NAME     ?= bw_top
+export DESIGN_NICKNAME ?= $(DESIGN_NAME)
+
+export VERILOG_FILES    = $(addprefix $(BW_ROOT)/,$(filter rtl/%.sv,$(shell cat $(BW_ROOT)/rtl/bw_top.f)))
+export VERILOG_DEFINES  = -DBW_CONFIG=$(BW_CONFIG) -DBW_MACROS -DSYNTHESIS
+export SDC_FILE         = $(BW_ROOT)/syn/bw_top.sdc
+
+# a unit laid out alone takes the build's sizes, not its own default
+export VERILOG_TOP_PARAMS = $(if $(filter bw_top,$(DESIGN_NAME)),,CFG bw_pkg::$(BW_CONFIG))
+
+# -----------------------------------------------------------------------------
+# Synthesis
+# -----------------------------------------------------------------------------
+
+export SYNTH_HDL_FRONTEND  = slang
+export SYNTH_ARGS          = -noabc
+export SYNTH_HIERARCHICAL ?= 0
+export ADDER_MAP_FILE      =
+
+# -----------------------------------------------------------------------------
+# Macros of the RAM wrappers
+# -----------------------------------------------------------------------------
+
+BW_MACROS = fakeram7_256x256 fakeram_256x128 fakeram_256x64 fakeram7_256x32 \
+            fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+
+export ADDITIONAL_LEFS = $(foreach m,$(BW_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(BW_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+
+# -----------------------------------------------------------------------------
+# Corners
+# -----------------------------------------------------------------------------
+
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# -----------------------------------------------------------------------------
+# Floorplan and layout
+# -----------------------------------------------------------------------------
+
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY    ?= 0.60
+export MACRO_PLACE_HALO  = 2 2
+export GDS_ALLOW_EMPTY   = fake.*
