@@ -18,13 +18,14 @@ repository with the make targets below and write only below ``build/``.
 =======================  ===========  ==========================================
 Target                   Build        Work
 =======================  ===========  ==========================================
-``make synth``           BW_CFG_MAX   Hierarchical synthesis of ``bw_top``,
-                                      per-unit cells, area, macros and slack
+``make synth``           BW_CFG_MAX   Synthesis of each unit in ``SYNTH_UNITS``,
+                                      cells, area, macros and slack
 ``make pnr``             BW_CFG_MIN   Layout of each unit in ``PNR_UNITS``
                                       to the final routed database
 ``make netlist-check``   BW_CFG_MIN   Reset check of the ``bw_top`` netlist in
-                                      Icarus, and ``top_smoke`` with one routed
-                                      unit netlist in Verilator
+                                      Icarus, and ``top_smoke`` with the
+                                      synthesized netlist of one laid-out unit
+                                      in Verilator
 =======================  ===========  ==========================================
 
 None of these targets is part of CI. ``syn/report.py`` reads the flow
