@@ -180,12 +180,15 @@ utilization of a 62,146 um2 core that the eight 256x256 macros dominate.
 ==============
 
 The flow refuses arrays of more than 4,096 bits that are not mapped onto
-macros. Three arrays outside the RAM wrappers reach or exceed that size at
-every build: the command queue of ``bw_update_axi`` (64 by 128 bits), the
-read-back queue (32 by 128 bits) and the route metadata delay in ``bw_top``
-(64 by 110 bits). The synthesis figures of this section were taken with
-``SYNTH_MEMORY_MAX_BITS`` raised to 8,192 on the command line, which maps
-these arrays onto flops.
+macros. In the RTL that was synthesized for sections 5 and 6, three arrays
+outside the RAM wrappers reached or exceeded that size: the command queue
+of ``bw_update_axi`` (64 by 128 bits), the read-back queue (32 by 128 bits)
+and the route metadata delay in ``bw_top`` (64 by 110 bits). Those runs
+raised ``SYNTH_MEMORY_MAX_BITS`` to 8,192 on the command line, which maps
+these arrays onto flops. The RTL has since moved such queues onto
+``bw_sram_1r1w`` and the delay lines onto shift registers, and the memory
+check has not been run on it yet. The ECMP scoring has also changed since
+those runs.
 
 Clock tree synthesis of ``bw_ecmp`` stopped when hold repair reached its
 buffer limit. After the clock tree is built the capture flops see an
