@@ -111,6 +111,7 @@ figures come from the BW_CFG_MIN build unless the test says otherwise.
 | Two versions of 4,096 ACL rules at BW_CFG_MAX, second version with about 4 percent changed, loaded under version-0 lookups and committed | fits in eight levels, lookups correct | 7,027 to 7,869 of 16,384 leaf rows on four seeds, eight levels, every lookup equal to the linear first-priority search | `make test` (acl_unit_rules4096, acl_unit_rules4096_seed2 to _seed4) |
 | Rule counter snapshot with an ACL rule hit every cycle | ready within 80 cycles of the RULE_SEL write | at most 64 cycles over 20 snapshots, values equal to the reference counts | `make test` (top_rule_snap) |
 | Scrub write-back against a software write at each cycle offset from 12 before to 24 after the scrub | new word kept, repair retried | cancelled at 19 offsets (EM rewrite) and 21 (trie node rewrite), entry kept at all 37 move offsets | `make test` (top_scrub_race, 16 s) |
+| Slow-corner slack at 2.78 ns before placement, BW_CFG_MAX (cells, area, macros) | no negative slack | key_build +1,422 ps (34,820 cells, 6,911 um2, 3 macros), ecmp with the earlier score +1,426 ps (74,773 cells, 100,252 um2, 32 macros); other units not completed (see known issues) | `make synth` |
 | Result order and version isolation | proved | proved at small sizes, unbounded | `make formal` |
 | Update protocol models | no error | no error, each hazard found with its fix removed | `make model` |
 | Mutants, 30 one-line faults across the units | every one killed, at most two waived | 28 killed, 2 waived as equivalent | `make mutants` |
@@ -123,12 +124,28 @@ figures come from the BW_CFG_MIN build unless the test says otherwise.
 - At full header load the scrubber reads only the slots that commands leave
   free, about 200 words in 21,000 cycles, so one pass at BW_CFG_MIN (322,216
   words) takes millions of cycles.
-- No synthesis, timing or layout run exists yet, so 360 MHz on ASAP7 is not
-  shown. The paths judged longest are the LPM stage decode (bitmap select,
-  popcount and three-input add), the first key-build cycle (profile read,
-  correction and the VRF address) and the ECMP score adds.
-- The ASAP7 macro mapping of the RAM wrappers (`BW_MACROS`) has only been read
-  by Yosys with blackbox macros, never simulated.
+- 360 MHz on ASAP7 is shown for two units only. `make synth` at BW_CFG_MAX
+  completed for key_build and ecmp (the ECMP figure predates the new score).
+  The whole block did not complete on this 23 GB machine (the flat run ran
+  out of memory, the hierarchical one stopped on the flow's 4,096-bit memory
+  limit before the command queue and the delay lines were moved off inferred
+  memories), and the LPM, ACL, EM and parser units did not finish technology
+  mapping in the time available. The LPM stage decode remains the path
+  judged longest.
+- `make pnr` has no passing layout. The bw_ecmp layout at BW_CFG_MIN met
+  setup (+667 ps) and hold after detailed placement with an ideal clock, then
+  stopped in clock tree synthesis on hold repair of inputs registered
+  directly, because the port delays in `syn/bw_top.sdc` are taken from the
+  ideal clock edge while the clock reaches the flops several hundred
+  picoseconds later. The port delays need a clock that carries the expected
+  insertion delay. No routed-net, DRC or per-corner figures exist.
+- `make netlist-check`: top_smoke on the synthesized bw_ecmp netlist fails
+  with every result field wrong, not yet diagnosed, and the reset check of
+  the bw_top netlist from X in Icarus has not run, because the BW_CFG_MIN
+  netlist was not completed.
+- The macro models of `dv/macros/` register read data at the clock edge
+  without the 218 ps delay of the Liberty files, and hold no read data across
+  a write or idle cycle.
 - An EM move never lands between a scrub read and its write-back (the move's
   own read waits for the scrub read to return), so top_scrub_race meets the
   race with rewrites of an EM entry and a free trie node, and its move sweep
