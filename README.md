@@ -75,7 +75,7 @@ Numbers are pipeline cycles. The latency from header acceptance to result is
 
 The test command used by CI is `bash .ci/run`. It installs its packages and
 runs, in this order, and closes with one "N passed, N failed" line in which
-each of lint, elab, formal and mutants counts as one check:
+each of lint, elab, formal, mutants and coverage counts as one check:
 
 ```
 make lint    # Verilator -Wall, slang and the Verible format on the three builds
@@ -83,10 +83,15 @@ make elab    # Yosys structural checks on the whole design
 make formal  # SymbiYosys proofs of result order and version isolation
 make test    # unit and top-level tests, closing with "N passed, N failed"
 make mutants # the deliberate test bugs of dv/mutants/mutants.tsv, each on a copy
+make coverage # line, branch and covergroup coverage of rtl/ over the test list
 ```
 
-`make model` runs the Murphi models of the update protocol and `make capacity`
-the full-capacity table loads of `dv/capacity.list` (both outside CI).
+Outside CI, `make model` runs the Murphi models of the update protocol,
+`make capacity` the full-capacity table loads of `dv/capacity.list`, `make
+synth` the unit-by-unit synthesis and timing at BW_CFG_MAX, `make pnr` the
+layouts at BW_CFG_MIN and `make netlist-check` the netlist simulations. The
+flow settings are in `syn/config.mk` and `syn/bw_top.sdc`, and `syn/report.py`
+prints their figures (section Implementation of the specification).
 
 The builds are selected with `+define+BW_CONFIG=BW_CFG_MIN`,
 `BW_CFG_DEFAULT` (the default) or `BW_CFG_MAX`.
