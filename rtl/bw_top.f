@@ -6,7 +6,6 @@ rtl/infra/bw_fifo.sv
 rtl/infra/bw_delay.sv
 rtl/infra/bw_slot_delay.sv
 rtl/infra/bw_rst_sync.sv
-rtl/infra/bw_skid.sv
 rtl/ecc/bw_secded_enc.sv
 rtl/ecc/bw_secded_dec.sv
 rtl/infra/bw_bank_ret.sv
