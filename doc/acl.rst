@@ -348,7 +348,8 @@ acl_unit_rules512_min      MIN         512 random rules, as rules512
 acl_unit_directed          DEFAULT     Eight-level graph, double-bit error in
                                        each rule slot of a leaf and in two at
                                        once, full leaf, tied rule numbers, hash
-                                       node with fragments
+                                       node with fragments, a hash node on
+                                       each of levels 4 to 7
 =========================  ==========  =========================================
 
 Random traffic aims at rule boundaries (block edges, range ends and the
@@ -358,7 +359,10 @@ errors are injected through the ``bw_sim_pkg`` backdoor into a root, node,
 hash and leaf word on a lookup path, and single-bit errors into a node and a
 leaf word. The second version replaces about 4 % of the rules and is loaded
 while version-0 traffic runs. Random graphs rarely contain hash nodes, so
-hash entries are checked by the port table of the directed test.
+hash entries are checked by the port table of the directed test. The same
+test places one hash node on each of levels 4 to 7 under a chain of
+destination prefixes that are peeled off one per level, and sends keys that
+hit its entries, miss them, and lack the port.
 
 7.2 Build statistics
 --------------------

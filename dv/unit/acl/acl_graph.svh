@@ -298,6 +298,7 @@ class acl_graph;
   bit  allow_quad    = 1'b1;
   bit  allow_hash    = 1'b1;
   bit  deep          = 1'b0;
+  int  deep_levels   = 0;
   bit  shuffle_slots = 1'b0;
   real growth        = 0.25;
   int  quad_tries    = 3;
@@ -1252,6 +1253,7 @@ class acl_graph;
     string               here;
     string               prior;
     bw_pkg::bw_acl_ptr_t ptr;
+    bit                  peel_saved;
 
     if (ids.size() == 0) return '0;
     if (ids.size() <= leaf_cap) return make_leaf(ids);
@@ -1267,6 +1269,11 @@ class acl_graph;
     if (updating && last_key.exists(path) && last_key[path] == here && !touches_change(ids)) begin
       return last_ptr[path];
     end
+    // With deep_levels set, the levels above it peel like a deep build and
+    // the rest are built as usual, so a hash node can be placed deep down.
+    peel_saved = deep;
+    if (deep_levels > 0) deep = level < deep_levels;
+
     prior = failure;
     if (!(updating && choice_at.exists(path) && !deep && follow(ids, level, path, region, ptr))) begin
       ptr = search(ids, level, path, region);
@@ -1287,6 +1294,7 @@ class acl_graph;
       reach_factor = saved;
       st_retries++;
     end
+    deep = peel_saved;
     if (failure != "") return ptr;
     memo[here]     = ptr;
     last_key[path] = here;

@@ -15,6 +15,7 @@ module tb_acl;
   localparam int      LATENCY   = LAT_ACL_WALK + LAT_ACL_BUCKET;
   localparam int      TABLE_AW  = $clog2(CFG.acl_tables);
   localparam int      WATCHDOG  = 400000;
+  localparam int      HASH_GROUP = 16;
 
   // ===========================================================================
   // Device under test
@@ -739,6 +740,103 @@ module tb_acl;
     inject(table_id, "hash", 1, 3);
   endtask
 
+  // Rules 0 to level-1 hold the disjoint destination prefixes 0, 10, 110 and
+  // so on, and are peeled off one per level. The rest share the prefix of
+  // level ones and mostly exact destination ports, so the hash node sits on
+  // the given level. A port range and a port wildcard join its entries, and
+  // one port carries two rules.
+  task automatic deep_hash(int table_id, int level);
+    bw_acl_rule_t rules[$];
+    bw_acl_rule_t group[$];
+    int           used_port[int];
+    int           used_number[int];
+    int           through;
+    int           entry_hits;
+
+    for (int i = 0; i < level + HASH_GROUP; i++) begin
+      bw_acl_rule_t r;
+      int number;
+      int port;
+      do number = rng.range(0, 4000); while (used_number.exists(number));
+      used_number[number] = 1;
+      r = gen.random_rule(number);
+      r.src       = '0;
+      r.sport     = '0;
+      r.dscp      = '0;
+      r.tcp_flags = '0;
+      r.inport    = '0;
+      r.flags     = '0;
+      r.dst.care  = 1'b1;
+      if (i < level) begin
+        r.dst.len   = 8'(i + 1);
+        r.dst.value = ~(128'h0) << (128 - i);
+        r.dport     = '0;
+      end else begin
+        r.dst.len         = 8'(level);
+        r.dst.value       = ~(128'h0) << (128 - level);
+        r.proto.care      = 1'b1;
+        r.proto.value     = (i % 3 == 0) ? 8'd17 : 8'd6;
+        r.proto.mask      = 8'hFF;
+        do port = rng.range(1, 65000); while (used_port.exists(port));
+        used_port[port]   = 1;
+        r.dport.care      = 1'b1;
+        r.dport.lo        = 16'(port);
+        r.dport.hi        = 16'(port);
+        if (i == level) begin
+          r.dport.hi = 16'(port + rng.range(100, 500));
+        end else if (i == level + 1) begin
+          r.dport = '0;
+        end else if (i == level + HASH_GROUP - 1) begin
+          r.dport = group[group.size() - 1].dport;
+        end
+        group.push_back(r);
+      end
+      rules.push_back(r);
+    end
+
+    graph.deep_levels = level;
+    graph.hash_bias   = 8.0;
+    compile_table(rules, 1'b0, table_id, $sformatf("hash on level %0d", level));
+    graph.deep_levels = 0;
+    graph.hash_bias   = 1.0;
+    if (graph.st_hash[level] == 0) fail($sformatf("no hash node built on level %0d", level));
+    load();
+
+    // keys of the group, with missing ports, fields dropped and fragments
+    through    = 0;
+    entry_hits = 0;
+    for (int i = 0; i < 250; i++) begin
+      bw_acl_key_t k;
+      acl_word_t   path[$];
+      bw_acl_ptr_t leaf;
+      int          pick;
+      pick = rng.range(0, 99);
+      if (pick < 10) k = gen.key_for(rules[rng.range(0, level - 1)], rng.chance(30));
+      else k = gen.key_for(group[rng.range(0, group.size() - 1)], rng.chance(30));
+      if (pick >= 60 && pick < 72) k.dport = 16'(rng.range(0, 65535));
+      else if (pick >= 72 && pick < 82) k = gen.fragment_of(k);
+      else if (pick >= 82 && pick < 90) k = gen.drop_fields(k);
+      leaf = graph.walk(1'b0, table_id, k, path);
+      foreach (path[w]) begin
+        if (path[w].bank == int'(bk_acl_hash(level))) begin
+          through++;
+          if (graph.hash_mem[level].exists(path[w].row) &&
+              graph.hash_mem[level][path[w].row].valid &&
+              graph.hash_mem[level][path[w].row].value == 128'(k.dport)) begin
+            entry_hits++;
+          end
+        end
+      end
+      send(1'b0, table_id, 1'b1, k);
+    end
+    if (through == 0 || entry_hits == 0) begin
+      fail($sformatf("level %0d: %0d keys read the hash bank, %0d matched an entry", level,
+                     through, entry_hits));
+    end
+    $display("tb_acl: hash node on level %0d, %0d keys read its bank, %0d matched an entry", level,
+             through, entry_hits);
+  endtask
+
   // Writes and reads for the ECMP banks, past the FIFO depth, and slots
   // naming those banks. The ACL units own none of them, so they must stay
   // quiet: no done, no read return.
@@ -827,6 +925,7 @@ module tb_acl;
       full_leaf(2);
       tied_leaf(3);
       port_table(4, 300);
+      for (int level = 4; level < ACL_LEVELS; level++) deep_hash(level + 1, level);
     end else begin
       random_rules(rule_count, lookup_count);
     end
