@@ -270,8 +270,10 @@ top_ecc_trie_max
 top_ecmp_remove_max
 top_exc_profiles           MIN      Every outer-header fault on outer-key and
                                     inner-key ports, every inner-walk fault
-                                    behind VXLAN, and an uncorrectable
-                                    profile word on a port of each kind
+                                    behind VXLAN, inner headers cut off by
+                                    the inner IPv4 or outer UDP length, and
+                                    an uncorrectable profile word on a port
+                                    of each kind
 top_scrub_race             MIN      The scrubber is placed on a word with a      1
                                     single-bit error through SCRUB_POS, and a
                                     move of an EM entry, a rewrite of it and a

@@ -2694,6 +2694,11 @@ package bw_top_tests_pkg;
   // ===========================================================================
 
   class bw_test_exc_profiles extends bw_top_test;
+    localparam int OUTER_L3 = 14;
+    localparam int OUTER_L4 = OUTER_L3 + 20;
+    localparam int INNER_L2 = OUTER_L4 + 8 + 8;
+    localparam int INNER_L3 = INNER_L2 + 14;
+
     bw_tables t;
 
     function new(string name, bw_env env);
@@ -2779,13 +2784,21 @@ package bw_top_tests_pkg;
           port = 2 * env.rng.range(0, 31) + 1;
           s = tunnel(port, shaped(port, inner_faults[f]));
           if (inner_faults[f] == F_TRUNC) begin
-            // the frame ends inside the inner TCP header
+            // the frame ends inside the inner TCP header, so the outer IPv4
+            // length check fires first
             s.inner.fault = F_NONE;
             send_cut(s, 14 + 20 + 8 + 8 + 14 + 20 + env.rng.range(1, 12));
           end else begin
             send(s, inner_faults[f] == F_EXT_LEN ? 14 + 20 + 8 + 8 + 14 + 40 + 1 : -1);
           end
         end
+      end
+      env.drain_results();
+
+      // inner headers cut off with the outer lengths consistent
+      for (int i = 0; i < 30; i++) begin
+        port = 2 * env.rng.range(0, 31) + 1;
+        send_inner_trunc(port, i % 3);
       end
       env.drain_results();
 
@@ -2807,6 +2820,52 @@ package bw_top_tests_pkg;
       for (int i = 0; i < 128; i++) item.beat.keep[i] = i < length;
       item.present = length;
       item.parse = bw_ref_parser::parse(item.beat);
+      item.serial = env.serial++;
+      env.hdr.queue.push_back(item);
+    endfunction
+
+    // Inner TRUNC shapes. The inner IPv4 datagram ends at its own header
+    // (shape 0) or inside the TCP header (shape 1), or the outer UDP and IPv4
+    // lengths and the frame end inside the inner Ethernet or IPv4 header
+    // (shape 2). The reference parser gives the expected result.
+    function void send_inner_trunc(int port, int shape);
+      bw_hdr_spec s;
+      bw_hdr_spec inner;
+      bw_hdr_item item;
+      int         total;
+      int         cut;
+
+      inner = shaped(port, F_NONE);
+      if (shape == 0) inner.fault = F_PAD_L4;
+      s = tunnel(port, inner);
+      item = env.gen.make(s);
+
+      // inner IPv4 total length
+      if (shape == 1) begin
+        total = 20 + env.rng.range(1, 19);
+        item.beat.data[8*(INNER_L3+2)+:8] = 8'(total >> 8);
+        item.beat.data[8*(INNER_L3+3)+:8] = 8'(total);
+      end
+
+      // outer IPv4 total length, UDP length and frame end
+      if (shape == 2) begin
+        cut = env.rng.range(1, 14 + 19);
+        total = INNER_L2 + cut - OUTER_L3;
+        item.beat.data[8*(OUTER_L3+2)+:8] = 8'(total >> 8);
+        item.beat.data[8*(OUTER_L3+3)+:8] = 8'(total);
+        item.beat.data[8*(OUTER_L4+4)+:8] = 8'((total - 20) >> 8);
+        item.beat.data[8*(OUTER_L4+5)+:8] = 8'(total - 20);
+        item.beat.user.pkt_len = PKT_LEN_W'(INNER_L2 + cut);
+        for (int i = 0; i < 128; i++) item.beat.keep[i] = i < INNER_L2 + cut;
+        item.present = INNER_L2 + cut;
+      end
+
+      item.parse = bw_ref_parser::parse(item.beat);
+      if (item.parse.outer_exc != EXC_NONE || item.parse.inner_exc != EXC_TRUNC) begin
+        env.readback_errors++;
+        $display("ERROR: exc_profiles: inner TRUNC shape %0d parses as outer %0d inner %0d",
+                 shape, item.parse.outer_exc, item.parse.inner_exc);
+      end
       item.serial = env.serial++;
       env.hdr.queue.push_back(item);
     endfunction
