@@ -521,7 +521,5 @@ Bin                                           Missing stimulus
                                               inner datagram inside the TCP header
 ============================================  ==========================================
 
-``rtl/infra/bw_skid.sv`` is listed in ``rtl/bw_top.f`` but is not
-instantiated by any module, so it has no point in any build.
 ``rtl/top/bw_top.sv`` holds only instances and assignments and has no
-point either.
+point.
