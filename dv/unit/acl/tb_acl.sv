@@ -782,12 +782,23 @@ module tb_acl;
         r.dport.care      = 1'b1;
         r.dport.lo        = 16'(port);
         r.dport.hi        = 16'(port);
+        // The range and the wildcard take opposite SYN values and protocols,
+        // so that no exact rule is shadowed and pruned away.
         if (i == level) begin
-          r.dport.hi = 16'(port + rng.range(100, 500));
+          r.dport.hi            = 16'(port + rng.range(100, 500));
+          r.tcp_flags.care      = 1'b1;
+          r.tcp_flags.value     = 8'h00;
+          r.tcp_flags.mask      = 8'h02;
+          r.proto.value         = 8'd17;
         end else if (i == level + 1) begin
-          r.dport = '0;
+          r.dport               = '0;
+          r.tcp_flags.care      = 1'b1;
+          r.tcp_flags.value     = 8'h02;
+          r.tcp_flags.mask      = 8'h02;
+          r.proto.value         = 8'd6;
         end else if (i == level + HASH_GROUP - 1) begin
-          r.dport = group[group.size() - 1].dport;
+          r.dport       = group[group.size() - 1].dport;
+          r.proto.value = group[group.size() - 1].proto.value == 8'd6 ? 8'd17 : 8'd6;
         end
         group.push_back(r);
       end
