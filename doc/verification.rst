@@ -508,17 +508,20 @@ Branch coverage, ``rtl/``               >= 90 %   99.36 % (624/628)      make co
 Covergroup bins hit                     all       180 of 186, 1 excl.    make coverage
 ======================================  ========  =====================  ==============
 
-The bins that are still missed are listed below, with the stimulus that
-would close each.
+The bins that were missed in that run are listed below. Their stimulus was
+added afterwards in the tests named, and it has not yet been measured with
+``make coverage``.
 
 ============================================  ==========================================
-Bin                                           Missing stimulus
+Bin                                           Stimulus added
 ============================================  ==========================================
-``cg_acl_node`` hash node on levels 4 to 7    The ACL unit testbench places hash nodes
-                                              on levels 0 to 3 only, and the top-level
-                                              builder places none
-``cg_exception.cp_inner_walk.trunc``          An inner IPv4 total length that ends the
-                                              inner datagram inside the TCP header
+``cg_acl_node`` hash node on levels 4 to 7    ``acl_unit_directed`` and its seeds place
+                                              one hash node on each level under a chain
+                                              of peeled destination prefixes
+``cg_exception.cp_inner_walk.trunc``          ``top_exc_profiles`` ends the inner
+                                              datagram at or inside the TCP header, or
+                                              the outer UDP datagram inside the inner
+                                              Ethernet or IPv4 header
 ============================================  ==========================================
 
 ``rtl/top/bw_top.sv`` holds only instances and assignments and has no
