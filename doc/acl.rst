@@ -349,7 +349,7 @@ acl_unit_directed          DEFAULT     Eight-level graph, double-bit error in
                                        each rule slot of a leaf and in two at
                                        once, full leaf, tied rule numbers, hash
                                        node with fragments, a hash node on
-                                       each of levels 4 to 7
+                                       each of levels 1 to 7
 =========================  ==========  =========================================
 
 Random traffic aims at rule boundaries (block edges, range ends and the
@@ -360,7 +360,7 @@ hash and leaf word on a lookup path, and single-bit errors into a node and a
 leaf word. The second version replaces about 4 % of the rules and is loaded
 while version-0 traffic runs. Random graphs rarely contain hash nodes, so
 hash entries are checked by the port table of the directed test. The same
-test places one hash node on each of levels 4 to 7 under a chain of
+test places one hash node on each of levels 1 to 7 under a chain of
 destination prefixes that are peeled off one per level, and sends keys that
 hit its entries, miss them, and lack the port.
 

@@ -488,41 +488,25 @@ Covergroup            Sampled in                      Bins
 7.5 Results
 -----------
 
-The figures below were measured on the RTL of this branch before its last
-rebase onto the main line, by ``run_coverage.py --merge-only`` over the data
-files of several invocations of the script on the same RTL and
-instrumentation. The whole-block testbench and the ACL, CSR and ECC units
-ran in one, the update unit in a second and the other units in an earlier
-one, and ``ecmp_members32_seed14`` was run by hand with the coverage binary
-and its plusargs. ``secded_unit`` and ``top_em_capacity_min``, which
-arrived with the rebase, were not run with coverage, so the merge reports
-their data files as missing.
-
-The coverage figures are listed in the following table.
+The figures below come from ``make coverage`` over 74 tests on the final
+RTL. The ACL directed tests were then run again with hash nodes placed on
+levels 1 to 3 as well as 4 to 7, and the data files were merged with
+``run_coverage.py --merge-only``. The figures are listed in the following
+table.
 
 ======================================  ========  =====================  ==============
 Figure                                  Target    Measured               Test
 ======================================  ========  =====================  ==============
-Line coverage, ``rtl/``                 >= 90 %   99.59 % (2207/2216)    make coverage
-Branch coverage, ``rtl/``               >= 90 %   99.36 % (624/628)      make coverage
-Covergroup bins hit                     all       180 of 186, 1 excl.    make coverage
+Line coverage, ``rtl/``                 >= 90 %   99.07 % (2225/2246)    make coverage
+Branch coverage, ``rtl/``               >= 90 %   98.92 % (641/648)      make coverage
+Covergroup bins hit                     all       185 of 186, 1 excl.    make coverage
 ======================================  ========  =====================  ==============
 
-The bins that were missed in that run are listed below. Their stimulus was
-added afterwards in the tests named, and it has not yet been measured with
-``make coverage``.
-
-============================================  ==========================================
-Bin                                           Stimulus added
-============================================  ==========================================
-``cg_acl_node`` hash node on levels 4 to 7    ``acl_unit_directed`` and its seeds place
-                                              one hash node on each level under a chain
-                                              of peeled destination prefixes
-``cg_exception.cp_inner_walk.trunc``          ``top_exc_profiles`` ends the inner
-                                              datagram at or inside the TCP header, or
-                                              the outer UDP datagram inside the inner
-                                              Ethernet or IPv4 header
-============================================  ==========================================
+The hash nodes on every level come from ``acl_unit_directed`` and its seeds,
+which place one hash node on each of levels 1 to 7 under a chain of peeled
+destination prefixes. The inner-walk truncation comes from
+``top_exc_profiles``, which ends the inner datagram at or inside the TCP
+header, or the outer UDP datagram inside the inner Ethernet or IPv4 header.
 
 ``rtl/top/bw_top.sv`` holds only instances and assignments and has no
 point.

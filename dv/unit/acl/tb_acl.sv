@@ -937,6 +937,7 @@ module tb_acl;
       tied_leaf(3);
       port_table(4, 300);
       for (int level = 4; level < ACL_LEVELS; level++) deep_hash(level + 1, level);
+      for (int level = 1; level < 4; level++) deep_hash(level + 8, level);
     end else begin
       random_rules(rule_count, lookup_count);
     end

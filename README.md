@@ -117,9 +117,13 @@ figures come from the BW_CFG_MIN build unless the test says otherwise.
 | Rule counter snapshot with an ACL rule hit every cycle | ready within 80 cycles of the RULE_SEL write | at most 64 cycles over 20 snapshots, values equal to the reference counts | `make test` (top_rule_snap) |
 | Scrub write-back against a software write at each cycle offset from 12 before to 24 after the scrub | new word kept, repair retried | cancelled at 19 offsets (EM rewrite) and 21 (trie node rewrite), entry kept at all 37 move offsets | `make test` (top_scrub_race, 16 s) |
 | Slow-corner slack at 2.78 ns before placement, BW_CFG_MAX (cells, area, macros) | no negative slack | key_build +1,422 ps (34,820 cells, 6,911 um2, 3 macros), ecmp with the earlier score +1,426 ps (74,773 cells, 100,252 um2, 32 macros); other units not completed (see known issues) | `make synth` |
+| Line coverage of rtl/ over 74 unit and top-level tests | at least 90 percent | 99.07 percent (2,225 of 2,246 lines) | `make coverage` |
+| Branch coverage of rtl/ (both arms of every if and ?:) | at least 90 percent | 98.92 percent (641 of 648 arms) | `make coverage` |
+| Covergroup bins of the test plan | every bin hit or excluded with its reason | 185 of 186 hit, 1 excluded (see doc/verification.rst section 7) | `make coverage` |
 | Result order and version isolation | proved | proved at small sizes, unbounded | `make formal` |
 | Update protocol models | no error | no error, each hazard found with its fix removed | `make model` |
-| Mutants, 30 one-line faults across the units | every one killed, at most two waived | 28 killed, 2 waived as equivalent | `make mutants` |
+| Single and double bit flips in every bank kind under random traffic, results, error counts, log and interrupt checked | corrected lookups unchanged, uncorrectable ones punted with the table's code | 36,184 results at BW_CFG_MAX without a mismatch, flips in all 14 bank kinds, both builds pass | `make test` (top_ecc_all_banks, top_ecc_all_banks_max) |
+| Mutants, one-line faults across the units | 30 rows, every one killed, at most two waived | 28 rows, 26 killed, 2 waived as equivalent | `make mutants` |
 
 ## Known issues
 
@@ -170,10 +174,18 @@ figures come from the BW_CFG_MIN build unless the test says otherwise.
   word they read and are cancelled by a later software write. Since only a
   commit waits for a drain, the proof harness holds no property about writes
   to version-addressed storage. The Murphi models check that ordering.
-- A full `.ci/run` took about 13 minutes on an idle 8-core machine, beyond
-  the ten-minute aim. Most of it is spent building the top-level testbench
-  in three builds and the mutant copies.
-- Coverage collection is not set up.
+- The mutant table holds 28 rows. M09 and M10 left it when the bank return
+  registers moved into bw_bank_ret, and no later draw has added rows yet.
+- The ECC test accepts a range for the error counts of headers in flight
+  while a word is flipped, and outside its directed steps it checks that log
+  entries are valid and unrepeated, not that the log is complete.
+- A full `.ci/run` took 66 minutes on an idle 8-core machine, beyond the
+  half-hour aim: `make test` about 24, `make coverage` about 29 (the ECMP
+  unit's coverage builds at BW_CFG_MAX and DEFAULT take 13 and 19 minutes)
+  and `make mutants` about 8.
+- The coverage build leaves out the BW_CFG_DEFAULT, BW_CFG_MAX and BW_MACROS
+  builds of the whole testbench for their build time (dv/coverage/left_out.list),
+  so points that only they reach are not measured.
 - The ACL leaf banks at BW_CFG_MAX hold 16,384 rows (61.6 Mb with SECDED,
   30.8 Mb more than 8,192 rows), because two versions of a random 4,096-rule
   set take 7,027 to 7,869 rows and one compiler run exceeded 8,192. Rules
