@@ -3124,13 +3124,27 @@ package bw_top_tests_pkg;
       end
     endtask
 
+    // A random pool header that reads a word of the kind, and that word
+    function bit pick_reader(int kind, string label, output int index, output longint key);
+      int kinds[$];
+      int found[$];
+      kinds = '{kind};
+      readers(kinds, found);
+      if (found.size() == 0) begin
+        env.readback_errors++;
+        $display("ERROR: %s: no header of the pool reads such a word", label);
+        return 1'b0;
+      end
+      index = found[env.rng.range(0, found.size() - 1)];
+      key = word_of(index, kinds);
+      return 1'b1;
+    endfunction
+
     // -------------------------------------------------------------------------
     // Directed: one header on one damaged word of each kind
     // -------------------------------------------------------------------------
 
     task directed(int kind);
-      int     kinds[$];
-      int     found[$];
       int     index;
       longint key;
       int     bank;
@@ -3140,16 +3154,8 @@ package bw_top_tests_pkg;
       int     entries;
       string  label;
 
-      kinds = '{kind};
-      readers(kinds, found);
       label = {"directed ", ecc_kind_name(kind)};
-      if (found.size() == 0) begin
-        env.readback_errors++;
-        $display("ERROR: %s: no header of the pool reads such a word", label);
-        return;
-      end
-      index = found[env.rng.range(0, found.size() - 1)];
-      key = word_of(index, kinds);
+      if (!pick_reader(kind, label, index, key)) return;
       bank = int'(key >> 32);
       addr = int'(key & 32'hFFFF_FFFF);
       first = env.rng.range(0, bw_env::code_width(bank) - 1);
@@ -3192,8 +3198,6 @@ package bw_top_tests_pkg;
     // a correctable first word beside it. The log entry of the second step is
     // printed, because the specification does not say which word it names.
     task two_words(int kind);
-      int        kinds[$];
-      int        found[$];
       int        index;
       int        bank;
       int        first_addr;
@@ -3203,16 +3207,8 @@ package bw_top_tests_pkg;
       int        remembered[$];
       string     label;
 
-      kinds = '{kind};
-      readers(kinds, found);
       label = {"two words ", ecc_kind_name(kind)};
-      if (found.size() == 0) begin
-        env.readback_errors++;
-        $display("ERROR: %s: no header of the pool reads such a word", label);
-        return;
-      end
-      index = found[env.rng.range(0, found.size() - 1)];
-      key = word_of(index, kinds);
+      if (!pick_reader(kind, label, index, key)) return;
       bank = int'(key >> 32);
       first_addr = (kind == ECC_KIND_HSTASH || kind == ECC_KIND_FSTASH) ? 0 :
                    int'(key & 32'hFFFF_FFFF) / EM_WAYS * EM_WAYS;
