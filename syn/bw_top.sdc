@@ -3,8 +3,16 @@
 # =============================================================================
 
 set clk_period     2780.0
-set in_delay_max   [expr {0.25 * $clk_period}]
-set in_delay_min   [expr {0.05 * $clk_period}]
+
+# The flops that drive this block's inputs sit on the same clock tree as its
+# own flops, so their outputs change one clock insertion delay after the clock
+# edge at the clock port. The input delays carry that delay as an estimate:
+# without it, inputs registered directly meet the capture flops' propagated
+# clock some hundred picoseconds early and hold repair has to buffer every one
+# of them. Before clock tree synthesis (ideal clock) it only tightens setup.
+set clk_insertion  [expr {0.20 * $clk_period}]
+set in_delay_max   [expr {0.25 * $clk_period + $clk_insertion}]
+set in_delay_min   [expr {0.05 * $clk_period + $clk_insertion}]
 set out_delay_max  [expr {0.25 * $clk_period}]
 set out_delay_min  [expr {0.02 * $clk_period}]
 
