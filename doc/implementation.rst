@@ -55,15 +55,24 @@ A unit laid out alone is elaborated with the sizes of the chosen build, so
 
 The single clock ``clk`` has a period of 2,780 ps (360 MHz). Every port
 other than the clock carries a maximum and a minimum delay against
-``clk``. The delays are listed in the following table as fractions of the
-period.
+``clk``. The registers that drive a unit's inputs sit on the same clock tree
+as the unit's own, so their outputs change one insertion delay after the
+clock edge at the clock port. The input delays therefore include an
+estimated insertion delay of 0.20 of the period (556 ps). Without it, every
+input that is registered directly misses hold by several hundred
+picoseconds once the clock is propagated. Before clock tree synthesis the
+estimate only shortens the setup budget of the input paths. The output
+delays are counted from the ideal edge, so the propagated clock of the
+launching flop shortens their setup budget by its own insertion delay.
 
-=================  =============  ==========
-Port direction     Maximum        Minimum
-=================  =============  ==========
-Input              0.25 (695 ps)  0.05 (139 ps)
-Output             0.25 (695 ps)  0.02 (56 ps)
-=================  =============  ==========
+The delays are listed in the following table as fractions of the period.
+
+=================  ====================  ====================
+Port direction     Maximum               Minimum
+=================  ====================  ====================
+Input              0.45 (1,251 ps)       0.25 (695 ps)
+Output             0.25 (695 ps)         0.02 (56 ps)
+=================  ====================  ====================
 
 At ``bw_top`` the reset input is a false path, because it only clears the
 two flops of the reset synchronizer and its release is retimed by them. A
