@@ -137,6 +137,11 @@ NETLIST_UNIT ?= bw_ecmp
 NETLIST_WORK := $(BUILD)/netlist
 CELL_DIR      = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 CELL_MODELS   = $(wildcard $(CELL_DIR)/*RVT*.v) $(CELL_DIR)/empty.v
+
+# Verilator updates the outputs of the PDK's sequential UDPs at once, so a
+# value passes through several flops on one edge. It takes the sequential
+# cells from dv/netlist/asap7_seq_cells.sv instead.
+CELL_MODELS_VLT = $(filter-out $(wildcard $(CELL_DIR)/*_SEQ_*.v),$(CELL_MODELS)) dv/netlist/asap7_seq_cells.sv
 NETLIST_FILE ?= 1_2_yosys.v
 UNIT_NETLIST  = $(PNR_WORK)/$(NETLIST_UNIT)/results/asap7/$(NETLIST_UNIT)/base/$(NETLIST_FILE)
 
@@ -154,7 +159,7 @@ netlist-unit: flow-check
 	@test -f $(UNIT_NETLIST) || { echo "no netlist of $(NETLIST_UNIT), run make pnr"; exit 1; }
 	@mkdir -p $(NETLIST_WORK)
 	@{ grep -v "/$(NETLIST_UNIT).sv$$" $(FLIST); echo $(UNIT_NETLIST); \
-	  for model in $(CELL_MODELS); do echo $$model; done; echo "-y dv/macros"; \
+	  for model in $(CELL_MODELS_VLT); do echo $$model; done; echo "-y dv/macros"; \
 	  grep -v "^-f $(FLIST)" dv/tb/files.f; echo "-Wno-PINNOTFOUND"; } > $(NETLIST_WORK)/files_$(NETLIST_UNIT).f
 	@echo "top_smoke_netlist_$(NETLIST_UNIT) tb_top $(NETLIST_WORK)/files_$(NETLIST_UNIT).f" \
 	  "+define+BW_CONFIG=BW_CFG_MIN +define+BW_MACROS +test=smoke +seed=1" > $(NETLIST_WORK)/tests.list
