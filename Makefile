@@ -10,7 +10,7 @@ PYTHON     ?= python3
 export TMPDIR ?= /tmp
 
 .PHONY: all setup lint lint-verilator lint-slang lint-format test elab formal mutants model corpus capacity clean
-.PHONY: flow-check synth pnr netlist-check netlist-reset netlist-unit
+.PHONY: flow-check synth pnr netlist-check netlist-reset netlist-unit netlist-cells
 
 all: lint test elab
 
@@ -155,7 +155,10 @@ netlist-reset: flow-check
 	@cat $(NETLIST_WORK)/reset.log
 	@grep -q "TEST PASSED" $(NETLIST_WORK)/reset.log
 
-netlist-unit: flow-check
+netlist-cells: flow-check
+	$(PYTHON) dv/netlist/check_cells.py --cells $(CELL_DIR)
+
+netlist-unit: flow-check netlist-cells
 	@test -f $(UNIT_NETLIST) || { echo "no netlist of $(NETLIST_UNIT), run make pnr"; exit 1; }
 	@mkdir -p $(NETLIST_WORK)
 	@{ grep -v "/$(NETLIST_UNIT).sv$$" $(FLIST); echo $(UNIT_NETLIST); \
