@@ -149,6 +149,7 @@ netlist-check: netlist-reset netlist-unit
 
 netlist-reset: flow-check
 	$(FLOW) WORK_HOME=$(CURDIR)/$(NETLIST_WORK)/top BW_CONFIG=BW_CFG_MIN SYNTH_HIERARCHICAL=1 synth
+	@rm -f $(NETLIST_WORK)/reset.vvp $(NETLIST_WORK)/reset.log
 	iverilog -g2012 -s tb_netlist_reset -o $(NETLIST_WORK)/reset.vvp dv/netlist/tb_netlist_reset.sv \
 	  $(NETLIST_WORK)/top/results/asap7/bw_top/base/1_2_yosys.v dv/macros/*.sv $(CELL_MODELS)
 	vvp -n $(NETLIST_WORK)/reset.vvp > $(NETLIST_WORK)/reset.log

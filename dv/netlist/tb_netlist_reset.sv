@@ -9,6 +9,7 @@ module tb_netlist_reset;
   // verilog_format: off
   localparam int CLK_HALF_PS   = 1389;
   localparam int RESET_CYCLES  = 8;
+  localparam int QUIET_CYCLES  = 2;
   localparam int CHECK_CYCLES  = 600;
   localparam int HDR_W         = 1024;
   localparam int HDR_BYTES     = 128;
@@ -128,12 +129,14 @@ module tb_netlist_reset;
   // ===========================================================================
 
   int unknown_cycles;
+  int busy_cycles;
 
-  task automatic check_known(input int cycle);
+  function automatic string unknown_names();
     string names;
     names = "";
     if ($isunknown(s_hdr_tready)) names = {names, " s_hdr_tready"};
     if ($isunknown(m_res_tvalid)) names = {names, " m_res_tvalid"};
+    if ($isunknown(m_res_tlast)) names = {names, " m_res_tlast"};
     if ($isunknown(s_axi_awready)) names = {names, " s_axi_awready"};
     if ($isunknown(s_axi_wready)) names = {names, " s_axi_wready"};
     if ($isunknown(s_axi_bvalid)) names = {names, " s_axi_bvalid"};
@@ -150,25 +153,67 @@ module tb_netlist_reset;
     if ($isunknown(s_axil_rvalid)) names = {names, " s_axil_rvalid"};
     if ($isunknown(s_axil_rresp)) names = {names, " s_axil_rresp"};
     if ($isunknown(irq)) names = {names, " irq"};
+    return names;
+  endfunction
+
+  task automatic check_known(input int cycle);
+    string names;
+    names = unknown_names();
     if (names != "") begin
       unknown_cycles++;
       if (unknown_cycles <= 10) $display("cycle %0d after reset: unknown%s", cycle, names);
     end
   endtask
 
+  // No port accepts or offers a transfer while reset is asserted and for two
+  // cycles after its release (Interface, section 11).
+  task automatic check_quiet(input string phase);
+    if ({s_hdr_tready, m_res_tvalid, s_axi_awready, s_axi_wready, s_axi_arready,
+         s_axil_awready, s_axil_wready, s_axil_arready} !== '0) begin
+      busy_cycles++;
+      if (busy_cycles <= 10) begin
+        $display("%s: s_hdr_tready %b m_res_tvalid %b s_axi_awready %b wready %b arready %b",
+                 phase, s_hdr_tready, m_res_tvalid, s_axi_awready, s_axi_wready, s_axi_arready);
+        $display("%s: s_axil_awready %b wready %b arready %b", phase, s_axil_awready,
+                 s_axil_wready, s_axil_arready);
+      end
+    end
+  endtask
+
   // Every register and memory starts unknown, as the cell and macro models
   // leave them. The outputs are sampled each cycle from the release on.
+  string before_reset;
+
   initial begin
     unknown_cycles = 0;
-    rst_n          = 1'b0;
-    repeat (RESET_CYCLES) @(posedge clk);
-    @(negedge clk);
+    busy_cycles    = 0;
+    rst_n          = 1'b1;
+
+    // Before the first clock edge and without reset some output must be
+    // unknown, or the netlist is missing or the check cannot see X.
+    #(CLK_HALF_PS / 2);
+    before_reset = unknown_names();
+    $display("unknown before reset:%s", before_reset);
+
+    rst_n = 1'b0;
+    #1;
+    check_quiet("reset asserted");
+    repeat (RESET_CYCLES) begin
+      @(negedge clk);
+      check_quiet("in reset");
+    end
     rst_n = 1'b1;
     for (int cycle = 0; cycle < CHECK_CYCLES; cycle++) begin
       @(negedge clk);
       check_known(cycle);
+      if (cycle < QUIET_CYCLES) check_quiet($sformatf("cycle %0d after reset", cycle));
     end
-    if (unknown_cycles == 0) begin
+
+    if (before_reset == "") begin
+      $display("TEST FAILED: every control output known before reset");
+    end else if (busy_cycles != 0) begin
+      $display("TEST FAILED: a port ready or valid in %0d cycles of reset", busy_cycles);
+    end else if (unknown_cycles == 0) begin
       $display("TEST PASSED: every control output known for %0d cycles after reset", CHECK_CYCLES);
     end else begin
       $display("TEST FAILED: control outputs unknown in %0d of %0d cycles", unknown_cycles,
