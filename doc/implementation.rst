@@ -216,3 +216,48 @@ lack of memory after one hour in the resource-sharing pass (3.9 GB).
 Hierarchical synthesis of ``bw_top`` at BW_CFG_MIN, which the reset check
 of ``make netlist-check`` needs, was stopped the same way in technology
 mapping, so the reset check has not run.
+
+8. Netlist checks
+=================
+
+The netlist checks simulate synthesized netlists with the ASAP7 cell models
+of the PDK and the RAM macro models of ``dv/macros/``. They are listed in
+the following table.
+
+=======================  ====================  ======================================
+Target                   Simulator             Check
+=======================  ====================  ======================================
+``make netlist-unit``    Verilator             ``top_smoke`` at BW_CFG_MIN with
+                                               ``BW_MACROS``, ``bw_ecmp`` replaced by
+                                               its netlist from ``make pnr``
+``make netlist-reset``   Icarus                ``bw_top`` netlist at BW_CFG_MIN from
+                                               unknown registers and memories
+``make netlist-cells``   Icarus, Verilator     Cell models against the PDK models
+=======================  ====================  ======================================
+
+``NETLIST_FILE=6_final.v`` selects the routed netlist of the unit instead of
+the synthesized one. ``make netlist-unit`` runs ``make netlist-cells``
+first.
+
+Verilator takes the sequential cells from ``dv/netlist/asap7_seq_cells.sv``.
+The PDK builds them from UDP tables, whose outputs Verilator 5.052 updates at
+once rather than at the end of the time step, so a value can pass through
+several flops on one clock edge. With the PDK models every result of
+``top_smoke`` was wrong. Icarus keeps the PDK models, because they carry
+unknown values through the flops. ``make netlist-cells`` compares every
+sequential model with the PDK cell in Icarus under random inputs, compares
+the full truth table of every other cell in Icarus and Verilator, and moves
+a pulse through four flops on a buffered clock in Verilator, one flop per
+edge. The model of ``DFFASRHQNx1`` differs from the PDK cell in one case,
+set released while reset is held, which the netlists cannot reach because
+they tie ``SETN`` high.
+
+The reset check first samples the outputs before the first clock edge,
+with reset not yet asserted, and requires at least one control output to
+be unknown, so that a netlist that cannot show unknown values fails. It then
+requires the ready outputs and ``m_res_tvalid`` to be low while reset is
+asserted and for two cycles after its release (Interface Specification,
+section 11), and every control output (``s_hdr_tready``, ``m_res_tvalid``,
+``m_res_tlast``, the AXI4 and AXI4-Lite ready, valid, last and response
+outputs, and ``irq``) to be known in each of the 600 cycles after the
+release.
