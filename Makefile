@@ -143,12 +143,13 @@ CELL_MODELS   = $(wildcard $(CELL_DIR)/*RVT*.v) $(CELL_DIR)/empty.v
 # cells from dv/netlist/asap7_seq_cells.sv instead.
 CELL_MODELS_VLT = $(filter-out $(wildcard $(CELL_DIR)/*_SEQ_*.v),$(CELL_MODELS)) dv/netlist/asap7_seq_cells.sv
 NETLIST_FILE ?= 1_2_yosys.v
+NETLIST_HIER ?= 1
 UNIT_NETLIST  = $(PNR_WORK)/$(NETLIST_UNIT)/results/asap7/$(NETLIST_UNIT)/base/$(NETLIST_FILE)
 
 netlist-check: netlist-reset netlist-unit
 
 netlist-reset: flow-check
-	$(FLOW) WORK_HOME=$(CURDIR)/$(NETLIST_WORK)/top BW_CONFIG=BW_CFG_MIN SYNTH_HIERARCHICAL=1 synth
+	$(FLOW) WORK_HOME=$(CURDIR)/$(NETLIST_WORK)/top BW_CONFIG=BW_CFG_MIN SYNTH_HIERARCHICAL=$(NETLIST_HIER) synth
 	@rm -f $(NETLIST_WORK)/reset.vvp $(NETLIST_WORK)/reset.log
 	iverilog -g2012 -s tb_netlist_reset -o $(NETLIST_WORK)/reset.vvp dv/netlist/tb_netlist_reset.sv \
 	  $(NETLIST_WORK)/top/results/asap7/bw_top/base/1_2_yosys.v dv/macros/*.sv $(CELL_MODELS)
