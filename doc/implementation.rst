@@ -214,8 +214,11 @@ which would have met the same hold repair limit on its registered inputs.
 Flat synthesis of ``bw_lpm`` at BW_CFG_MAX was stopped by the kernel for
 lack of memory after one hour in the resource-sharing pass (3.9 GB).
 Hierarchical synthesis of ``bw_top`` at BW_CFG_MIN, which the reset check
-of ``make netlist-check`` needs, was stopped the same way in technology
-mapping, so the reset check has not run.
+of ``make netlist-check`` needs, passed technology mapping with a peak of
+2.8 GB and then maps its 309 modules one by one in ABC. Three runs were
+ended from outside in that step, after 29, 20 and 41 minutes (107 modules
+mapped at most), when the other layout runs on the shared machine left less
+than 2 GB free. The reset check has not run.
 
 8. Netlist checks
 =================
