@@ -148,8 +148,11 @@ UNIT_NETLIST  = $(PNR_WORK)/$(NETLIST_UNIT)/results/asap7/$(NETLIST_UNIT)/base/$
 
 netlist-check: netlist-reset netlist-unit
 
+# The reset check needs gates, not timing, so ABC maps with its area script,
+# which maps once where the speed script iterates five times.
 netlist-reset: flow-check
-	$(FLOW) WORK_HOME=$(CURDIR)/$(NETLIST_WORK)/top BW_CONFIG=BW_CFG_MIN SYNTH_HIERARCHICAL=$(NETLIST_HIER) synth
+	$(FLOW) WORK_HOME=$(CURDIR)/$(NETLIST_WORK)/top BW_CONFIG=BW_CFG_MIN SYNTH_HIERARCHICAL=$(NETLIST_HIER) \
+	  ABC_AREA=1 synth
 	@rm -f $(NETLIST_WORK)/reset.vvp $(NETLIST_WORK)/reset.log
 	iverilog -g2012 -s tb_netlist_reset -o $(NETLIST_WORK)/reset.vvp dv/netlist/tb_netlist_reset.sv \
 	  $(NETLIST_WORK)/top/results/asap7/bw_top/base/1_2_yosys.v dv/macros/*.sv $(CELL_MODELS)
