@@ -26,6 +26,13 @@ export VERILOG_TOP_PARAMS = $(if $(filter bw_top,$(DESIGN_NAME)),,CFG bw_pkg::$(
 
 export SYNTH_HDL_FRONTEND  = slang
 export SYNTH_ARGS          = -noabc
+
+# Resource sharing did not finish on the LPM unit within 20 minutes at
+# BW_CFG_MAX, so that unit alone is synthesized without it.
+ifeq ($(DESIGN_NAME),bw_lpm)
+export SYNTH_ARGS          = -noabc -noshare
+endif
+
 export SYNTH_HIERARCHICAL ?= 0
 export ADDER_MAP_FILE      =
 
