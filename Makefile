@@ -99,7 +99,7 @@ SYNTH_WORK  := $(CURDIR)/$(BUILD)/synth/max
 SYNTH_UNITS ?= bw_admit bw_hdr_parse bw_key_build bw_lpm bw_em bw_acl_walk bw_acl_bucket \
                bw_route_sel bw_ecmp bw_resolve bw_update bw_ecc bw_csr_stats bw_result_fifo
 PNR_CONFIG  ?= BW_CFG_MIN
-PNR_UNITS   ?= bw_ecmp bw_key_build
+PNR_UNITS   ?= bw_resolve bw_result_fifo bw_admit bw_route_sel bw_ecc bw_ecmp bw_key_build
 PNR_WORK    := $(CURDIR)/$(BUILD)/pnr
 
 flow-check:

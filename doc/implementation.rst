@@ -39,7 +39,10 @@ The flow settings are listed in the following table.
 Setting                     Value
 ==========================  ================================================
 Front end                   ``SYNTH_HDL_FRONTEND = slang``,
-                            ``SYNTH_ARGS = -noabc``
+                            ``SYNTH_ARGS = -noabc``, with ``-noshare``
+                            added for ``bw_lpm``
+Technology mapping          ABC speed script, area script for ``bw_lpm``,
+                            ``bw_acl_walk`` and ``bw_hdr_parse``
 Defines                     ``BW_CONFIG``, ``BW_MACROS``, ``SYNTHESIS``
 Corners                     ``WC`` (slow, used for synthesis) and ``BC``
 Macro halo                  2 um by 2 um
@@ -127,10 +130,16 @@ port delays of section 2, which stand for the registers of the neighbouring
 unit. The glue of ``bw_top`` itself (the reset synchronizer and the slot and
 metadata delay lines between units) is not part of any unit run.
 
-A single run of the whole block did not complete on the build machine.
-Flat synthesis of ``bw_top`` at BW_CFG_MAX ran out of memory in the coarse
-optimization, and hierarchical synthesis stopped in the flow's memory check
-(section 7).
+A single run of the whole block did not complete on the build machine
+(23 GB). Flat synthesis of ``bw_top`` at BW_CFG_MAX ran out of memory in the
+coarse optimization, so the block is synthesized unit by unit.
+
+Two units need settings of their own. Yosys's resource sharing did not
+finish on ``bw_lpm`` within 20 minutes, so that unit is synthesized without
+it (``-noshare``). ABC's speed script ran for 56 minutes on ``bw_lpm`` and
+49 minutes on ``bw_acl_walk`` without finishing, so the three large lookup
+units (``bw_lpm``, ``bw_acl_walk``, ``bw_hdr_parse``) are mapped with ABC's
+area script, which maps once where the speed script iterates five times.
 
 ``syn/unit_timing.tcl`` counts the standard cells, macros and area of each
 unit and reports the worst slack, the total negative slack and the worst
@@ -141,25 +150,41 @@ the reset input, as stated in section 2.
 ====================
 
 The figures below come from ``make synth`` at the slow corner with the
-2,780 ps clock, before placement. A unit marked as not run did not finish
-synthesis on the build machine (section 7).
+2,780 ps clock, before placement. A unit marked as not finished did not
+complete synthesis on the build machine (section 7).
 
-The measured units are listed in the following table. Slack is in
-picoseconds, area in square micrometres and includes the macros.
+The units are listed in the following table. Slack is in picoseconds, area
+in square micrometres and includes the macros.
 
-==================  ========  ========  ======  ======  ======
-Unit                Cells     Area      Macros  WNS     TNS
-==================  ========  ========  ======  ======  ======
-``u_key_build``     34,820    6,911     3       +1,422  0
-``u_ecmp``          74,773    100,252   32      +1,426  0
-==================  ========  ========  ======  ======  ======
+====================  ========  ========  ======  ========  ======
+Unit                  Cells     Area      Macros  WNS       TNS
+====================  ========  ========  ======  ========  ======
+``bw_admit``          4,134     713       0       +1,147    0
+``bw_hdr_parse``      127,129   15,884    0       +552      0
+``bw_key_build``      35,723    7,035     3       +1,067    0
+``bw_lpm``            not finished
+``bw_em``             195,420   561,652   192     +220      0
+``bw_acl_walk``       not finished
+``bw_acl_bucket``     not finished
+``bw_route_sel``      296       52        0       +1,281    0
+``bw_ecmp``           112,858   103,797   32      +1,060    0
+``bw_resolve``        443       73        0       +1,093    0
+``bw_update``         42,911    6,827     2       +666      0
+``bw_ecc``            18,220    2,692     0       +1,025    0
+``bw_csr_stats``      27,325    13,272    32      +187      0
+``bw_result_fifo``    2,248     884       2       +1,216    0
+====================  ========  ========  ======  ========  ======
 
-The worst path of ``u_key_build`` runs from the profile macro through the
-SECDED correction of the profile word and the key select into the Toeplitz
-partial sums (1,337 ps). The worst path of ``u_ecmp`` runs from a member
-macro through the tile select of the RAM wrapper and the double-error
-detection of the member word (1,319 ps). The other units had not finished
-synthesis when this section was written.
+No finished unit has a failing path, so no path of the RTL was changed for
+timing. In every finished unit the 40 worst paths start at input ports,
+which carry 1,251 ps of input delay. The tightest, in ``bw_csr_stats``
+(+187 ps), runs from the statistics input into the first stage of the rule
+counter through one net with a fanout of 42 that is unbuffered before
+placement (560 ps). The worst path of ``bw_em`` (+220 ps) runs from the slot
+input into the address of a 256x256 flow-table macro. Register-to-register
+paths, among them the rule counter increment, the ECMP score, the result
+FIFO read and the first key-build cycle, do not appear among the 40 worst
+paths of their units and were not timed separately.
 
 6. Layout
 =========
@@ -172,53 +197,58 @@ no DRC violation and no setup or hold slack is negative at either corner.
 The whole block is not laid out, because it exceeds 40,000 cells at
 BW_CFG_MIN.
 
-The layouts run so far are listed in the following table.
+The layouts are listed in the following table. Cells are counted after
+layout without fill and tap cells, slack is the worst at either corner.
 
-=================  ==========  ========  =============================================
-Unit               Cells       Macros    Outcome
-=================  ==========  ========  =============================================
-``bw_ecmp``        17,481      8         Stopped in clock tree synthesis (section 7)
-``bw_key_build``   34,823      3         Stopped by hand in macro placement
-=================  ==========  ========  =============================================
+====================  =======  ======  ========  ========  ==========================
+Unit                  Cells    Macros  Setup     Hold      Outcome
+====================  =======  ======  ========  ========  ==========================
+``bw_resolve``        746      0       +1,128    +159      pass
+``bw_result_fifo``    2,588    2       +723      +7        pass
+``bw_ecc``            18,117   0       +718      +26       not routed (section 7)
+``bw_ecmp``           22,304   8       +481      +15       not routed (section 7)
+``bw_key_build``      35,726   3       +515      +18       not routed (section 7)
+====================  =======  ======  ========  ========  ==========================
 
-After detailed placement, with ideal clocks, ``bw_ecmp`` had a setup slack
-of +667 ps and a hold slack of +31 ps, at 7.4 percent standard-cell
-utilization of a 62,146 um2 core that the eight 256x256 macros dominate.
+For the units not routed the table gives the synthesized cell count and
+the slow-corner slack after global routing. The other units
+(``bw_hdr_parse``, ``bw_lpm``, ``bw_em``, ``bw_acl_walk``,
+``bw_acl_bucket``, ``bw_update``, ``bw_csr_stats``) were not laid out
+(section 7).
 
 7. Open issues
 ==============
 
-The flow refuses arrays of more than 4,096 bits that are not mapped onto
-macros. In the RTL that was synthesized for sections 5 and 6, three arrays
-outside the RAM wrappers reached or exceeded that size: the command queue
-of ``bw_update_axi`` (64 by 128 bits), the read-back queue (32 by 128 bits)
-and the route metadata delay in ``bw_top`` (64 by 110 bits). Those runs
-raised ``SYNTH_MEMORY_MAX_BITS`` to 8,192 on the command line, which maps
-these arrays onto flops. The RTL has since moved such queues onto
-``bw_sram_1r1w`` and the delay lines onto shift registers, and the memory
-check has not been run on it yet. The ECMP scoring has also changed since
-those runs.
+Detailed routing does not fit the build machine (23 GB) beside other runs.
+The router of ``bw_ecmp``, whose eight 256x256 macros set a 63,200 um2
+core, peaked at 20.8 GB in its first pass, which left 7,294 violations, and
+was stopped in the second pass. The routers of ``bw_key_build`` (at 13.3 GB,
+80 percent through its first pass) and ``bw_ecc`` (at 5.6 GB, 30 percent
+through its first pass on two threads) were stopped by the kernel for lack
+of memory while synthesis and simulation runs shared the machine. All three
+layouts had met setup and hold after clock tree synthesis and global
+routing. The units not laid out were left out for memory and run time.
 
-Clock tree synthesis of ``bw_ecmp`` stopped when hold repair reached its
-buffer limit. After the clock tree is built the capture flops see an
-insertion delay of several hundred picoseconds, while the minimum input
-delay of 139 ps is counted from the ideal clock edge. Every input that is
-registered directly (``hash_i`` into ``hash_read``, for example) then
-misses hold by up to 416 ps at 2,407 endpoints. The input delays of a unit
-laid out alone must be referred to a clock that carries the expected
-insertion delay before the layout can pass.
+Clock tree synthesis needs the insertion delay estimate of section 2. With
+input delays counted from the ideal edge, hold repair of ``bw_ecmp`` reached
+its buffer limit with 2,407 violating endpoints (worst -416 ps at inputs
+registered directly). With the estimate it inserted 1,538 hold buffers,
+most of them in front of macro data inputs, and closed hold.
 
-The layout of ``bw_key_build`` was stopped before clock tree synthesis,
-which would have met the same hold repair limit on its registered inputs.
+The ``bw_lpm``, ``bw_acl_walk`` and ``bw_acl_bucket`` runs did not
+finish. The LPM unit sat 20 minutes in resource sharing, then 56 minutes
+in ABC's speed script without sharing, and a third run with the area
+script was stopped by the kernel for lack of memory at 4.7 GB. The ACL
+walk ran 49 minutes in ABC's speed script, and the ACL bucket was stopped
+for memory twice in ABC. The LPM stage decode, the path judged longest
+before synthesis, is therefore not measured.
 
-Flat synthesis of ``bw_lpm`` at BW_CFG_MAX was stopped by the kernel for
-lack of memory after one hour in the resource-sharing pass (3.9 GB).
 Hierarchical synthesis of ``bw_top`` at BW_CFG_MIN, which the reset check
-of ``make netlist-check`` needs, passed technology mapping with a peak of
-2.8 GB and then maps its 309 modules one by one in ABC. Three runs were
-ended from outside in that step, after 29, 20 and 41 minutes (107 modules
-mapped at most), when the other layout runs on the shared machine left less
-than 2 GB free. The reset check has not run.
+of section 8 needs, passed technology mapping with a peak of 2.8 GB and
+then maps its 309 modules one by one in ABC. Three runs were stopped in
+that step for lack of memory, and a fourth, with the ABC area script, had
+not reached ABC after 50 minutes. The reset check has not run on a
+netlist.
 
 8. Netlist checks
 =================

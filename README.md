@@ -88,10 +88,15 @@ make coverage # line, branch and covergroup coverage of rtl/ over the test list
 
 Outside CI, `make model` runs the Murphi models of the update protocol,
 `make capacity` the full-capacity table loads of `dv/capacity.list`, `make
-synth` the unit-by-unit synthesis and timing at BW_CFG_MAX, `make pnr` the
-layouts at BW_CFG_MIN and `make netlist-check` the netlist simulations. The
-flow settings are in `syn/config.mk` and `syn/bw_top.sdc`, and `syn/report.py`
-prints their figures (section Implementation of the specification).
+synth` the unit-by-unit synthesis and timing at BW_CFG_MAX and `make pnr` the
+layouts at BW_CFG_MIN. `make netlist-unit` runs top_smoke with the
+synthesized bw_ecmp netlist in Verilator (`NETLIST_FILE=6_final.v` takes the
+routed one), `make netlist-reset` the reset check of the bw_top netlist from
+unknown state in Icarus (`NETLIST_HIER=0` for a flat synthesis), and `make
+netlist-cells` compares the cell models of these simulations with the PDK's.
+The flow settings are in `syn/config.mk` and `syn/bw_top.sdc`, and
+`syn/report.py` prints their figures (section Implementation of the
+specification).
 
 The builds are selected with `+define+BW_CONFIG=BW_CFG_MIN`,
 `BW_CFG_DEFAULT` (the default) or `BW_CFG_MAX`.
@@ -116,7 +121,10 @@ figures come from the BW_CFG_MIN build unless the test says otherwise.
 | Two versions of 4,096 ACL rules at BW_CFG_MAX, second version with about 4 percent changed, loaded under version-0 lookups and committed | fits in eight levels, lookups correct | 7,027 to 7,869 of 16,384 leaf rows on four seeds, eight levels, every lookup equal to the linear first-priority search | `make test` (acl_unit_rules4096, acl_unit_rules4096_seed2 to _seed4) |
 | Rule counter snapshot with an ACL rule hit every cycle | ready within 80 cycles of the RULE_SEL write | at most 64 cycles over 20 snapshots, values equal to the reference counts | `make test` (top_rule_snap) |
 | Scrub write-back against a software write at each cycle offset from 12 before to 24 after the scrub | new word kept, repair retried | cancelled at 19 offsets (EM rewrite) and 21 (trie node rewrite), entry kept at all 37 move offsets | `make test` (top_scrub_race, 16 s) |
-| Slow-corner slack at 2.78 ns before placement, BW_CFG_MAX (cells, area, macros) | no negative slack | key_build +1,422 ps (34,820 cells, 6,911 um2, 3 macros), ecmp with the earlier score +1,426 ps (74,773 cells, 100,252 um2, 32 macros); other units not completed (see known issues) | `make synth` |
+| Slow-corner slack at 2.78 ns before placement, BW_CFG_MAX, unit by unit | no negative slack | no negative slack in the 11 units completed: worst csr_stats +187 ps (27,325 cells, 13,272 um2, 32 macros), em +220 ps (195,420 cells, 561,652 um2, 192 macros), update +666 ps (42,911 cells), ecmp +1,060 ps (112,858 cells, 32 macros), key_build +1,067 ps (35,723 cells), hdr_parse +552 ps (127,129 cells, 15,884 um2), admit, resolve, result_fifo, route_sel and ecc above +1,000 ps; lpm, acl_walk and acl_bucket not completed (see known issues) | `make synth` |
+| Layout at BW_CFG_MIN, 360 MHz, slow and fast corners: every net routed, no router DRC violation, no negative setup or hold slack | pass | pass for resolve (746 cells) and result_fifo (2,588 cells, 2 macros); ecmp (22,304 cells, 8 macros), key_build (35,726 cells) and ecc (18,117 cells) met setup and hold through global routing (+481 / +15, +515 / +18 and +718 / +26 ps at WC) and were not detail-routed (see known issues) | `make pnr` |
+| top_smoke with bw_ecmp replaced by its synthesized ASAP7 netlist, BW_CFG_MIN | results equal to the reference model | 200 results, 0 errors | `make netlist-unit` (top_smoke_netlist_bw_ecmp) |
+| bw_top netlist at BW_CFG_MIN from unknown registers and memories in Icarus | every control output known after reset | not run: the hierarchical bw_top synthesis at BW_CFG_MIN did not reach the end of technology mapping (see known issues) | `make netlist-reset` |
 | Line coverage of rtl/ over 74 unit and top-level tests | at least 90 percent | 99.07 percent (2,225 of 2,246 lines) | `make coverage` |
 | Branch coverage of rtl/ (both arms of every if and ?:) | at least 90 percent | 98.92 percent (641 of 648 arms) | `make coverage` |
 | Covergroup bins of the test plan | every bin hit or excluded with its reason | 185 of 186 hit, 1 excluded (see doc/verification.rst section 7) | `make coverage` |
@@ -133,25 +141,42 @@ figures come from the BW_CFG_MIN build unless the test says otherwise.
 - At full header load the scrubber reads only the slots that commands leave
   free, about 200 words in 21,000 cycles, so one pass at BW_CFG_MIN (322,216
   words) takes millions of cycles.
-- 360 MHz on ASAP7 is shown for two units only. `make synth` at BW_CFG_MAX
-  completed for key_build and ecmp (the ECMP figure predates the new score).
-  The whole block did not complete on this 23 GB machine (the flat run ran
-  out of memory, the hierarchical one stopped on the flow's 4,096-bit memory
-  limit before the command queue and the delay lines were moved off inferred
-  memories), and the LPM, ACL, EM and parser units did not finish technology
-  mapping in the time available. The LPM stage decode remains the path
-  judged longest.
-- `make pnr` has no passing layout. The bw_ecmp layout at BW_CFG_MIN met
-  setup (+667 ps) and hold after detailed placement with an ideal clock, then
-  stopped in clock tree synthesis on hold repair of inputs registered
-  directly, because the port delays in `syn/bw_top.sdc` are taken from the
-  ideal clock edge while the clock reaches the flops several hundred
-  picoseconds later. The port delays need a clock that carries the expected
-  insertion delay. No routed-net, DRC or per-corner figures exist.
-- `make netlist-check`: top_smoke on the synthesized bw_ecmp netlist fails
-  with every result field wrong, not yet diagnosed, and the reset check of
-  the bw_top netlist from X in Icarus has not run, because the BW_CFG_MIN
-  netlist was not completed.
+- 360 MHz on ASAP7 is shown before placement at BW_CFG_MAX for 11 of
+  14 units, synthesized one by one because the flat run of the whole block
+  ran out of memory on this 23 GB machine. The LPM unit did not complete:
+  its first run sat 20 minutes in Yosys's resource sharing, the second (without sharing) 56 minutes in ABC, and
+  the third (ABC area script) was ended by the kernel for memory at 4.7 GB
+  while layouts shared the machine. The ACL walk and ACL bucket runs were
+  ended the same way or ran out of time in ABC. The LPM stage decode, the
+  path judged longest, is therefore still unmeasured. The worst paths of
+  every completed unit start at input ports, and the tightest (csr_stats,
+  +187 ps) runs through one net with a fanout of 42 that placement will
+  buffer. Register-to-register paths were not timed on their own.
+- The LPM unit is synthesized without Yosys's resource sharing, and the
+  LPM, ACL walk and parser units are mapped with ABC's area script, because
+  sharing and the speed script did not finish on them within 20 and about
+  50 minutes.
+- `make pnr` passes for resolve (746 cells) and result_fifo (2,588 cells,
+  2 macros) only. Detailed routing of ecmp peaked at 20.8 GB in its first
+  pass (7,294 violations left) and was stopped in the second, and those of
+  key_build (13.3 GB) and ecc (5.6 GB, two threads) were ended by the kernel
+  for memory while other runs shared the machine. All three had met setup
+  and hold after clock tree synthesis and global routing (ecmp +481 / +15
+  ps, key_build +515 / +18 ps, ecc +718 / +26 ps at WC). The LPM, EM, ACL,
+  parser, update and statistics units and the whole block were not laid out,
+  for memory and run time. The port delays of `syn/bw_top.sdc` carry an
+  estimated clock insertion delay of 556 ps, not yet compared with the
+  insertion delays of the layouts.
+- `make netlist-unit` passes on the synthesized bw_ecmp netlist; the routed
+  one does not exist (see above). Verilator takes the ASAP7 sequential cells
+  from `dv/netlist/asap7_seq_cells.sv`, because it updates the PDK's UDP
+  flops at once, which made every result wrong; `make netlist-cells` checks
+  those models against the PDK's in Icarus.
+- `make netlist-reset` has not run to the end: the hierarchical bw_top
+  synthesis at BW_CFG_MIN (peak 2.8 GB) was ended three times in ABC when the
+  machine ran out of memory, and a fourth run with the ABC area script was
+  still before technology mapping after 50 minutes. The testbench was
+  checked only against small stand-in bw_top modules.
 - The macro models of `dv/macros/` register read data at the clock edge
   without the 218 ps delay of the Liberty files, and hold no read data across
   a write or idle cycle.
