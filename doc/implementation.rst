@@ -247,7 +247,7 @@ Hierarchical synthesis of ``bw_top`` at BW_CFG_MIN, which the reset check
 of section 8 needs, passed technology mapping with a peak of 2.8 GB and
 then maps its 309 modules one by one in ABC. Three runs were stopped in
 that step for lack of memory, and a fourth, with the ABC area script, had
-not reached ABC after 50 minutes. The reset check has not run on a
+not reached ABC when it was stopped after 70 minutes. The reset check has not run on a
 netlist.
 
 8. Netlist checks

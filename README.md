@@ -175,7 +175,7 @@ figures come from the BW_CFG_MIN build unless the test says otherwise.
 - `make netlist-reset` has not run to the end: the hierarchical bw_top
   synthesis at BW_CFG_MIN (peak 2.8 GB) was ended three times in ABC when the
   machine ran out of memory, and a fourth run with the ABC area script was
-  still before technology mapping after 50 minutes. The testbench was
+  still before technology mapping when it was stopped after 70 minutes. The testbench was
   checked only against small stand-in bw_top modules.
 - The macro models of `dv/macros/` register read data at the clock edge
   without the 218 ps delay of the Liberty files, and hold no read data across
