@@ -47,6 +47,15 @@ def run(cmd, log):
     return result.returncode == 0
 
 
+def verilate(bench, top, files, work):
+    """Builds one bench in Verilator and returns its output, None on a failed build."""
+    mdir = os.path.join(work, f"{top}_obj")
+    if not run(VERILATOR + [bench] + files + ["--top-module", top, "--Mdir", mdir, "-o", "sim"],
+               os.path.join(work, f"{top}_verilator.log")):
+        return None
+    return subprocess.run([os.path.join(mdir, "sim")], capture_output=True, text=True).stdout
+
+
 # =============================================================================
 # Sequential cells
 # =============================================================================
@@ -134,12 +143,10 @@ def check_combinational(files, work):
         print("combinational: Icarus build failed")
         return False
     icarus = subprocess.run(["vvp", "-n", vvp], capture_output=True, text=True).stdout
-    mdir = os.path.join(work, "comb_obj")
-    if not run(VERILATOR + [bench] + files + ["--top-module", "tb_comb", "--Mdir", mdir, "-o", "sim"],
-               os.path.join(work, "comb_verilator.log")):
+    verilator = verilate(bench, "tb_comb", files, work)
+    if verilator is None:
         print("combinational: Verilator build failed")
         return False
-    verilator = subprocess.run([os.path.join(mdir, "sim")], capture_output=True, text=True).stdout
 
     def table(text):
         return [line for line in text.splitlines() if re.match(r"^\w+_ASAP7_75t_R \d+", line)]
@@ -194,12 +201,10 @@ def check_chain(files, work):
     bench = os.path.join(work, "tb_chain.sv")
     with open(bench, "w") as handle:
         handle.write(CHAIN)
-    mdir = os.path.join(work, "chain_obj")
-    if not run(VERILATOR + [bench] + files + ["--top-module", "tb_chain", "--Mdir", mdir, "-o", "sim"],
-               os.path.join(work, "chain_verilator.log")):
+    text = verilate(bench, "tb_chain", files, work)
+    if text is None:
         print("chain: Verilator build failed")
         return False
-    text = subprocess.run([os.path.join(mdir, "sim")], capture_output=True, text=True).stdout
     seen = re.findall(r"chain ([01]{4})", text)
     print(f"chain: {' '.join(seen)} (expected 0010 0100 1000 0000)")
     return seen == ["0010", "0100", "1000", "0000"]
