@@ -137,8 +137,8 @@ coarse optimization, so the block is synthesized unit by unit.
 Two units need settings of their own. Yosys's resource sharing did not
 finish on ``bw_lpm`` within 20 minutes, so that unit is synthesized without
 it (``-noshare``). ABC's speed script ran for 56 minutes on ``bw_lpm`` and
-49 minutes on ``bw_acl_walk`` without finishing, so the three large lookup
-units (``bw_lpm``, ``bw_acl_walk``, ``bw_hdr_parse``) are mapped with ABC's
+49 minutes on ``bw_acl_walk`` without finishing, so these two units and the
+parser (``bw_lpm``, ``bw_acl_walk``, ``bw_hdr_parse``) are mapped with ABC's
 area script, which maps once where the speed script iterates five times.
 
 ``syn/unit_timing.tcl`` counts the standard cells, macros and area of each

@@ -34,8 +34,9 @@ export SYNTH_ARGS          = -noabc -noshare
 endif
 
 # ABC's speed script ran for 49 and 56 minutes on the ACL walk and LPM units
-# at BW_CFG_MAX without finishing, so the large lookup units are mapped with
-# its area script, which maps once where the speed script iterates five times.
+# at BW_CFG_MAX without finishing, so those two units and the parser, the
+# other large unit, are mapped with its area script, which maps once where
+# the speed script iterates five times.
 ifneq ($(filter $(DESIGN_NAME),bw_lpm bw_acl_walk bw_hdr_parse),)
 export ABC_AREA            = 1
 endif
