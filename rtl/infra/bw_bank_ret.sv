@@ -54,19 +54,29 @@ module bw_bank_ret #(
   end
 
   // ===========================================================================
-  // Lowest erring entry
+  // Named entry, uncorrectable first
   // ===========================================================================
 
+  // Both encoders run in parallel on the decoder flags, so the kind only
+  // adds the final select.
+  logic [SEL_W-1:0] sbe_sel;
+  logic [SEL_W-1:0] dbe_sel;
   logic [SEL_W-1:0] err_sel;
 
   always_comb begin
-    err_sel = '0;
+    sbe_sel = '0;
+    dbe_sel = '0;
     for (int e = ENTRIES - 1; e >= 0; e--) begin
-      if (sbe_i[e] || dbe_i[e]) begin
-        err_sel = SEL_W'(e);
+      if (sbe_i[e]) begin
+        sbe_sel = SEL_W'(e);
+      end
+      if (dbe_i[e]) begin
+        dbe_sel = SEL_W'(e);
       end
     end
   end
+
+  assign err_sel = (|dbe_i) ? dbe_sel : sbe_sel;
 
   // ===========================================================================
   // Read return and error events
@@ -123,6 +133,12 @@ module bw_bank_ret #(
   endproperty
   a_select_range :
   assert property (p_select_range);
+
+  property p_named_kind;
+    @(posedge clk) disable iff (!rst_n) (|dbe_i) |-> dbe_i[err_sel];
+  endproperty
+  a_named_kind :
+  assert property (p_named_kind);
 `endif
 
 endmodule
