@@ -40,27 +40,27 @@ module bw_ecc_log #(
   // Merge of the sources
   // ===========================================================================
 
-  // Banks belong to exactly one source, so the masks merge by OR. Only the
-  // lowest source with an error is offered to the log, and the others are
-  // only counted.
+  // Banks belong to exactly one source, so the masks merge by OR. The log
+  // takes one source, uncorrectable first, and the others are only counted.
   logic   [BANKS-1:0] sbe_any;
   logic   [BANKS-1:0] dbe_any;
   logic               pick_valid;
   entry_t             pick;
 
   always_comb begin
-    sbe_any    = '0;
-    dbe_any    = '0;
-    pick_valid = 1'b0;
-    pick       = '0;
-    for (int s = SOURCES - 1; s >= 0; s--) begin
+    sbe_any = '0;
+    dbe_any = '0;
+    for (int s = 0; s < SOURCES; s++) begin
       sbe_any = sbe_any | evt_i[s].sbe;
       dbe_any = dbe_any | evt_i[s].dbe;
-      if (|{evt_i[s].sbe, evt_i[s].dbe}) begin
-        pick_valid = 1'b1;
-        pick.dbe   = evt_i[s].dbe[evt_i[s].bank];
-        pick.bank  = evt_i[s].bank;
-        pick.addr  = evt_i[s].addr;
+    end
+    pick_valid = |{sbe_any, dbe_any};
+    pick       = '0;
+    for (int s = SOURCES - 1; s >= 0; s--) begin
+      if ((|dbe_any) ? (|evt_i[s].dbe) : (|evt_i[s].sbe)) begin
+        pick.dbe  = |dbe_any;
+        pick.bank = evt_i[s].bank;
+        pick.addr = evt_i[s].addr;
       end
     end
   end
@@ -140,7 +140,7 @@ module bw_ecc_log #(
   always_comb begin
     repeat_hit = 1'b0;
     for (int i = 0; i < RECENT; i++) begin
-      if (recent_valid[i] && recent[i].bank == cand.bank && recent[i].addr == cand.addr) begin
+      if (recent_valid[i] && recent[i] == cand) begin
         repeat_hit = 1'b1;
       end
     end
@@ -208,19 +208,21 @@ module bw_ecc_log #(
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  // Each source names its lowest erring bank, and no bank reports twice
+  // Each source names its lowest bank of the worse kind, and no bank reports twice
   for (genvar s = 0; s < SOURCES; s++) begin : g_source_check
     logic [BANKS-1:0] erring;
+    logic [BANKS-1:0] named;
     logic [BANKS-1:0] below;
 
     assign erring = evt_i[s].sbe | evt_i[s].dbe;
+    assign named  = (|evt_i[s].dbe) ? evt_i[s].dbe : evt_i[s].sbe;
     assign below  = (BANKS'(1) << evt_i[s].bank) - 1'b1;
 
-    property p_lowest_bank;
-      @(posedge clk) disable iff (!rst_n) |erring |-> erring[evt_i[s].bank] && (erring & below) == '0;
+    property p_named_bank;
+      @(posedge clk) disable iff (!rst_n) |erring |-> named[evt_i[s].bank] && (named & below) == '0;
     endproperty
-    a_lowest_bank :
-    assert property (p_lowest_bank);
+    a_named_bank :
+    assert property (p_named_bank);
 
     for (genvar o = s + 1; o < SOURCES; o++) begin : g_pair
       property p_disjoint;
