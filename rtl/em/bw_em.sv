@@ -226,6 +226,7 @@ module bw_em #(
   logic        [EM_BANKS-1:0]             evt_sbe;
   logic        [EM_BANKS-1:0]             evt_dbe;
   logic        [EM_BANKS-1:0][ADDR_W-1:0] evt_addr;
+  logic        [EM_BANKS-1:0]             evt_named;
   bw_ecc_evt_t                            evt;
 
   assign evt_sbe = {
@@ -247,12 +248,15 @@ module bw_em #(
     host_err_addr[SRC_C1:SRC_C0]
   };
 
+  // uncorrectable banks first
+  assign evt_named = (|evt_dbe) ? evt_dbe : evt_sbe;
+
   always_comb begin
     evt = '0;
     for (int b = EM_BANKS - 1; b >= 0; b--) begin
       evt.sbe[EM_BANK_ID[b]] = evt_sbe[b];
       evt.dbe[EM_BANK_ID[b]] = evt_dbe[b];
-      if (evt_sbe[b] || evt_dbe[b]) begin
+      if (evt_named[b]) begin
         evt.bank = EM_BANK_ID[b];
         evt.addr = evt_addr[b];
       end
