@@ -324,7 +324,8 @@ module bw_lpm #(
   // Maintenance and error events
   // ===========================================================================
 
-  bw_ecc_evt_t evt;
+  bw_ecc_evt_t                 evt;
+  logic        [LPM_BANKS-1:0] evt_named;
 
   assign done_o = BANKS'(bank_done) << BK_LPM_L0;
 
@@ -337,12 +338,15 @@ module bw_lpm #(
     end
   end
 
+  // uncorrectable banks first
+  assign evt_named = (|bank_dbe) ? bank_dbe : bank_sbe;
+
   always_comb begin
     evt = '0;
     for (int k = LPM_BANKS - 1; k >= 0; k--) begin
       evt.sbe[int'(BK_LPM_L0)+k] = bank_sbe[k];
       evt.dbe[int'(BK_LPM_L0)+k] = bank_dbe[k];
-      if (bank_sbe[k] || bank_dbe[k]) begin
+      if (evt_named[k]) begin
         evt.bank = BANK_W'(int'(BK_LPM_L0) + k);
         evt.addr = bank_addr[k];
       end
