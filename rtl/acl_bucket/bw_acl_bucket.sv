@@ -336,14 +336,18 @@ module bw_acl_bucket #(
     end
   end
 
-  bw_ecc_evt_t evt;
+  bw_ecc_evt_t                 evt;
+  logic        [ACL_SLOTS-1:0] evt_named;
+
+  // uncorrectable banks first
+  assign evt_named = (|bank_err_dbe) ? bank_err_dbe : bank_err_sbe;
 
   always_comb begin
     evt = '0;
     for (int j = ACL_SLOTS - 1; j >= 0; j--) begin
       evt.sbe[bk_acl_leaf(j)] = bank_err_sbe[j];
       evt.dbe[bk_acl_leaf(j)] = bank_err_dbe[j];
-      if (bank_err_sbe[j] || bank_err_dbe[j]) begin
+      if (evt_named[j]) begin
         evt.bank = bk_acl_leaf(j);
         evt.addr = bank_err_addr[j];
       end

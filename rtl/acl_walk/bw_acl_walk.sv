@@ -237,7 +237,17 @@ module bw_acl_walk #(
     end
   end
 
-  bw_ecc_evt_t evt;
+  bw_ecc_evt_t                  evt;
+  logic                         evt_any_dbe;
+  logic                         root_named;
+  logic        [ACL_LEVELS-1:0] node_named;
+  logic        [ACL_LEVELS-1:0] hash_named;
+
+  // uncorrectable banks first
+  assign evt_any_dbe = root_err_dbe || (|node_err_dbe) || (|hash_err_dbe);
+  assign root_named  = evt_any_dbe ? root_err_dbe : root_err_sbe;
+  assign node_named  = evt_any_dbe ? node_err_dbe : node_err_sbe;
+  assign hash_named  = evt_any_dbe ? hash_err_dbe : hash_err_sbe;
 
   // root, then node banks, then hash banks is ascending bank order
   always_comb begin
@@ -251,18 +261,18 @@ module bw_acl_walk #(
       evt.dbe[bk_acl_hash(k)] = hash_err_dbe[k];
     end
     for (int k = ACL_LEVELS - 1; k >= 0; k--) begin
-      if (hash_err_sbe[k] || hash_err_dbe[k]) begin
+      if (hash_named[k]) begin
         evt.bank = bk_acl_hash(k);
         evt.addr = hash_err_addr[k];
       end
     end
     for (int k = ACL_LEVELS - 1; k >= 0; k--) begin
-      if (node_err_sbe[k] || node_err_dbe[k]) begin
+      if (node_named[k]) begin
         evt.bank = bk_acl_node(k);
         evt.addr = node_err_addr[k];
       end
     end
-    if (root_err_sbe || root_err_dbe) begin
+    if (root_named) begin
       evt.bank = BK_ACL_ROOT;
       evt.addr = root_err_addr;
     end
