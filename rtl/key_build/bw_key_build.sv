@@ -552,7 +552,8 @@ module bw_key_build #(
     ecc_evt_d.dbe[BK_PROFILE] = profile_err_dbe;
     ecc_evt_d.sbe[BK_VRF]     = vrf_err_sbe;
     ecc_evt_d.dbe[BK_VRF]     = vrf_err_dbe;
-    if (profile_err_sbe || profile_err_dbe) begin
+    // uncorrectable banks first
+    if (profile_err_dbe || (profile_err_sbe && !vrf_err_dbe)) begin
       ecc_evt_d.bank = BK_PROFILE;
       ecc_evt_d.addr = profile_err_addr;
     end else begin
