@@ -196,8 +196,9 @@ module tb_tbl_bank;
         if (damage[w] == 1) err_due_sbe = 1'b1;
         if (damage[w] == 2) err_due_dbe = 1'b1;
       end
+      // lowest uncorrectable entry, else lowest correctable one
       for (int c = COLS - 1; c >= 0; c--) begin
-        if (damage[word_of(look_row, c)] != 0) err_due_addr = (look_row << CB) | c;
+        if (damage[word_of(look_row, c)] == (err_due_dbe ? 2 : 1)) err_due_addr = (look_row << CB) | c;
       end
     end
     look_pending = 1'b0;
@@ -344,6 +345,60 @@ module tb_tbl_bank;
   endtask
 
   // ===========================================================================
+  // Named entry of a multi-entry read
+  // ===========================================================================
+
+  int order_errors;
+
+  // One lookup of row, then its error event two cycles after the access
+  task automatic order_lookup(input string name, input int row, input bit want_sbe, input bit want_dbe,
+                              input int want_addr);
+    @(negedge clk);
+    idle_inputs();
+    lk_en   = 1'b1;
+    lk_addr = AW'(row);
+    @(negedge clk);
+    idle_inputs();
+    @(negedge clk);
+    #1;
+    if (err_sbe !== want_sbe || err_dbe !== want_dbe || int'(err_addr) != want_addr) begin
+      order_errors++;
+      fail($sformatf("%s: event %b%b address %0d, want %b%b address %0d", name, err_sbe, err_dbe, err_addr, want_sbe,
+                     want_dbe, want_addr));
+    end
+  endtask
+
+  // Expected addresses follow the rule, uncorrectable entry first
+  task automatic phase_order();
+    int row;
+    drain();
+    order_errors = 0;
+
+    row = 3;
+    inject(word_of(row, 0), 1);
+    inject(word_of(row, 2), 2);
+    order_lookup("correctable entry 0, uncorrectable entry 2", row, 1'b1, 1'b1, row * COLS + 2);
+
+    row = 5;
+    inject(word_of(row, 0), 1);
+    inject(word_of(row, 1), 2);
+    inject(word_of(row, 3), 2);
+    order_lookup("correctable entry 0, uncorrectable entries 1 and 3", row, 1'b1, 1'b1, row * COLS + 1);
+
+    row = 6;
+    inject(word_of(row, 1), 1);
+    inject(word_of(row, 3), 1);
+    order_lookup("correctable entries 1 and 3", row, 1'b1, 1'b0, row * COLS + 1);
+
+    row = 9;
+    inject(word_of(row, 3), 2);
+    order_lookup("uncorrectable entry 3", row, 1'b0, 1'b1, row * COLS + 3);
+
+    repeat (3) step(0, 0, 0, 0, 0);
+    $display("named entry: 4 directed lookups, %0d failed", order_errors);
+  endtask
+
+  // ===========================================================================
   // Main
   // ===========================================================================
 
@@ -366,6 +421,7 @@ module tb_tbl_bank;
 
     repeat (3) @(negedge clk);
     phase_init();
+    if (COLS >= 4) phase_order();
     phase_traffic(20000);
     phase_errors();
     phase_traffic(10000);
