@@ -130,36 +130,63 @@ BW_CFG_MAX      1,024,680
 5. Error counters and log
 =========================
 
-5.1 Counters
+5.1 Error events
+----------------
+
+Each of the six table units reports one event per cycle on ``evt_i``, as
+source 0 (key build), 1 (LPM), 2 (EM), 3 (ACL walk), 4 (ACL bucket) or 5
+(ECMP). An event holds a correctable mask and an uncorrectable mask, with one
+bit per bank, and names one bank and one address. Uncorrectable errors are
+named before correctable ones at every level, as listed below.
+
+==========  ================================================================
+Level       Named
+==========  ================================================================
+Entry       A lookup that reads several entries of a bank (the four ways of
+            an EM bucket, the stash) names the bank's lowest-numbered
+            uncorrectable entry. Only when no entry is uncorrectable does it
+            name the lowest-numbered correctable entry.
+Bank        A unit names its lowest-numbered bank with an uncorrectable
+            error, else its lowest-numbered bank with a correctable error,
+            together with the address that this bank names.
+Log         The log takes the lowest-numbered source with an uncorrectable
+            error, else the lowest-numbered source with a correctable error
+            (section 5.3).
+==========  ================================================================
+
+A maintenance read, scrub read or move read names the word it reads, with
+that word's own kind of error.
+
+5.2 Counters
 ------------
 
-Each of the six table units reports one event per cycle on ``evt_i``, with a
-correctable mask and an uncorrectable mask (one bit per bank) and the address
-of its lowest erring bank. Every bank has a 16-bit correctable count and a
-16-bit uncorrectable count, which saturate at 65,535 and are cleared by reset
-only. A bank reports at most one event per cycle, so errors in several
-columns of one read count once.
+Every bank has a 16-bit correctable count and a 16-bit uncorrectable count,
+which saturate at 65,535 and are cleared by reset only. A bank sets at most
+one bit in each mask per cycle, so it counts at most one correctable and one
+uncorrectable error per cycle however many entries of one read were in
+error. A read that finds both kinds in one bank counts one of each.
 
-5.2 Log
+5.3 Log
 -------
 
 The log holds up to 16 entries of {dbe, bank, address}, oldest first. One
 entry can enter per cycle. It is taken from the lowest-numbered source with
-an error in that cycle and names that source's lowest erring bank. The other
-banks of that source and every other source reporting in the same cycle are
-counted but not logged.
+an uncorrectable error in that cycle or, when no source has one, from the
+lowest-numbered source with a correctable error. The entry carries that
+source's named bank and address, and dbe is set when the source has an
+uncorrectable error. The other banks of that source and every other source
+reporting in the same cycle are counted but not logged.
 
-The log remembers the last 8 {bank, address} pairs that entered it. An error
-at a remembered pair is counted and not logged again, which keeps one failing
-word from filling the log. Only the pair is compared, so a word first logged
-as correctable is not logged again when it becomes uncorrectable. Its
-uncorrectable count and interrupt still show the change.
+The log remembers the last 8 {dbe, bank, address} entries that entered it.
+An error whose kind, bank and address equal a remembered entry is counted and
+not logged again, which keeps one failing word from filling the log. A word
+first logged as correctable is logged again when it is found uncorrectable.
 
 An entry that finds the log full is lost and sets ``status_o.overflow``,
 which stays set until the next pop. A lost entry is not remembered, so the
 next error at the same word is offered to the log again.
 
-5.3 Interrupt pulses
+5.4 Interrupt pulses
 --------------------
 
 ``irq_o.sbe`` and ``irq_o.dbe`` pulse three cycles after a cycle with any
