@@ -257,7 +257,7 @@ punted whatever the select found.
 
 A single-bit error is corrected and reported only through ecc_evt_o. Every
 bank event is reported on ecc_evt_o two cycles after the access, with the
-address of the lowest erring bank of the cycle.
+bank and address given by the rule of the ECC section (section 5.1).
 
 5. Updates
 ==========

@@ -162,7 +162,7 @@ eight members of that word from the selection and is reported in
 ``ecmp_o.err``. When ``route_i.err`` already holds an error, the lower of the
 two bank numbers is reported. A correctable error is corrected and only
 reported on ``ecc_evt_o``, which is valid three cycles after the access and
-names the lowest bank with an error and its row.
+names a bank and its row by the rule of the ECC section (section 5.1).
 
 7. Verification
 ===============

@@ -137,8 +137,9 @@ An uncorrectable error in any of the four entries of a bucket that a header
 read, or in any stash entry of a table it searched, sets ``em_o.err.dbe``.
 ``em_o.err.bank`` names the lowest such bank. An entry with an uncorrectable
 error never hits. A correctable error is corrected and only reported on
-``ecc_evt_o``, which is valid three cycles after the access and names the
-lowest bank with an error and the address of its first erring entry.
+``ecc_evt_o``, which is valid three cycles after the access. The event's bank
+and address follow the rule of the ECC section (section 5.1), so a bucket
+read with a correctable way 0 and an uncorrectable way 2 names way 2.
 
 6. Verification
 ===============
@@ -164,4 +165,8 @@ Updates             Live bit changes, deletes and inserts under traffic
 Invalid keys        Known keys with the valid bit clear
 ECC                 Single and double flips through the SRAM backdoor and
                     in the stash, check-bit double flips, maintenance reads
+Named error         A correctable way 0 and an uncorrectable way 2 of one
+                    bucket, a correctable H0 and an uncorrectable H1 word,
+                    a correctable stash entry 0 and an uncorrectable entry 1,
+                    each checked against the bank and address of the rule
 ==================  ========================================================

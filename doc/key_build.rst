@@ -206,7 +206,8 @@ of the keys are then undefined. An uncorrectable VRF word sets it with bank 1,
 even for a header whose default route is not used. Final resolution punts
 both. A correctable
 error is corrected and only reported on ``ecc_evt_o``, which is valid three
-cycles after the access and names the lowest bank with an error and its row.
+cycles after the access and names a bank and its row by the rule of the ECC
+section (section 5.1).
 
 9. Verification
 ===============

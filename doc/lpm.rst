@@ -199,8 +199,8 @@ A slot that is not a header, or a header whose route key is invalid, reads
 no bank and leaves with hit and err.dbe clear.
 
 ``ecc_evt_o`` is registered one cycle after the bank error outputs, which
-follow the access cycle by two cycles. Its address is that of the
-lowest-numbered bank with an error in that cycle.
+follow the access cycle by two cycles. Its bank and address follow the rule
+of the ECC section (section 5.1).
 
 8. Table building
 =================
