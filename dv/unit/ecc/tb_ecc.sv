@@ -456,8 +456,7 @@ module tb_ecc;
     for (int s = 0; s < SOURCES; s++) begin
       evt[s] = '0;
       if ($urandom_range(99) < rate) begin
-        int lowest;
-        lowest = NUM_BANKS;
+        logic [BANKS-1:0] named;
         repeat (1 + $urandom_range(
             2
         )) begin
@@ -466,21 +465,23 @@ module tb_ecc;
           if (owner(b) != s) continue;
           if ($urandom_range(3) == 0) evt[s].dbe[b] = 1'b1;
           else evt[s].sbe[b] = 1'b1;
-          if (b < lowest) lowest = b;
         end
-        if (lowest < NUM_BANKS) begin
-          evt[s].bank = BANK_W'(lowest);
-          evt[s].addr = ADDR_W'($urandom_range(addr_pool - 1));
+        // a unit names its lowest uncorrectable bank, else its lowest correctable one
+        named = (evt[s].dbe != '0) ? evt[s].dbe : evt[s].sbe;
+        for (int b = NUM_BANKS - 1; b >= 0; b--) begin
+          if (named[b]) evt[s].bank = BANK_W'(b);
         end
+        if (named != '0) evt[s].addr = ADDR_W'($urandom_range(addr_pool - 1));
       end
     end
   endtask
 
-  // Reference log: counts, lowest source, repeat filter, depth, overflow
+  // Reference log: counts, uncorrectable source first, repeat filter, depth, overflow
   task automatic model_cycle(input bit pop);
     bit     seen;
     bit     any_sbe;
     bit     any_dbe;
+    bit     dbe_source;
     entry_t pick;
     bit     pick_valid;
 
@@ -492,7 +493,7 @@ module tb_ecc;
     if (cand_valid[1]) begin
       seen = 1'b0;
       foreach (model_recent[i]) begin
-        if (model_recent[i].bank == cand[1].bank && model_recent[i].addr == cand[1].addr) seen = 1'b1;
+        if (model_recent[i] == cand[1]) seen = 1'b1;
       end
       if (seen) begin
         repeats++;
@@ -511,10 +512,12 @@ module tb_ecc;
     pick_valid = 1'b0;
     any_sbe    = 1'b0;
     any_dbe    = 1'b0;
+    dbe_source = 1'b0;
+    for (int s = 0; s < SOURCES; s++) if (evt[s].dbe != '0) dbe_source = 1'b1;
     for (int s = SOURCES - 1; s >= 0; s--) begin
-      if (evt[s].sbe != '0 || evt[s].dbe != '0) begin
+      if (dbe_source ? (evt[s].dbe != '0) : (evt[s].sbe != '0)) begin
         pick_valid = 1'b1;
-        pick.dbe   = evt[s].dbe[evt[s].bank];
+        pick.dbe   = dbe_source;
         pick.bank  = int'(evt[s].bank);
         pick.addr  = int'(evt[s].addr);
       end
@@ -596,10 +599,107 @@ module tb_ecc;
     end
   endtask
 
+  // ===========================================================================
+  // Log order and kind, directed
+  // ===========================================================================
+
+  int order_errors;
+
+  task automatic order_cycle(input bw_ecc_evt_t [SOURCES-1:0] events, input bit pop);
+    @(negedge clk);
+    compare_log();
+    log_pop = pop;
+    evt     = events;
+    model_cycle(pop);
+  endtask
+
+  // The log must hold exactly want, oldest first. It is popped empty.
+  task automatic order_expect(input string name, input entry_t want[$]);
+    repeat (4) order_cycle('0, 1'b0);
+    if (int'(status.level) != want.size()) begin
+      order_errors++;
+      fail($sformatf("%s: log level %0d, want %0d", name, status.level, want.size()));
+    end
+    foreach (want[i]) begin
+      @(negedge clk);
+      compare_log();
+      if (!status.head.valid || status.head.dbe != want[i].dbe || int'(status.head.bank) != want[i].bank ||
+          int'(status.head.addr) != want[i].addr) begin
+        order_errors++;
+        fail($sformatf("%s: entry %0d {%0d %0d %0h}, want {%0d %0d %0h}", name, i, status.head.dbe, status.head.bank,
+                       status.head.addr, want[i].dbe, want[i].bank, want[i].addr));
+      end
+      log_pop = 1'b1;
+      evt     = '0;
+      model_cycle(1'b1);
+    end
+    order_cycle('0, 1'b0);
+    repeat (3) order_cycle('0, 1'b0);
+  endtask
+
+  // Expected entries follow the rule: uncorrectable source first, and the
+  // kind is part of the remembered word.
+  task automatic check_order();
+    bw_ecc_evt_t [SOURCES-1:0] events;
+    entry_t                    want   [$];
+    order_errors = 0;
+
+    // two sources in one cycle, the correctable one lower
+    events             = '0;
+    events[0].sbe[0]   = 1'b1;
+    events[0].bank     = BANK_W'(0);
+    events[0].addr     = ADDR_W'('h11);
+    events[3].dbe[3]   = 1'b1;
+    events[3].bank     = BANK_W'(3);
+    events[3].addr     = ADDR_W'('h22);
+    order_cycle(events, 1'b0);
+    want = '{'{dbe: 1'b1, bank: 3, addr: 'h22}};
+    order_expect("correctable source 0, uncorrectable source 3", want);
+
+    // correctable source 1 below two uncorrectable sources
+    events             = '0;
+    events[1].sbe[1]   = 1'b1;
+    events[1].bank     = BANK_W'(1);
+    events[1].addr     = ADDR_W'('h31);
+    events[4].dbe[10]  = 1'b1;
+    events[4].bank     = BANK_W'(10);
+    events[4].addr     = ADDR_W'('h32);
+    events[5].dbe[5]   = 1'b1;
+    events[5].bank     = BANK_W'(5);
+    events[5].addr     = ADDR_W'('h33);
+    order_cycle(events, 1'b0);
+    want = '{'{dbe: 1'b1, bank: 10, addr: 'h32}};
+    order_expect("correctable source 1, uncorrectable sources 4 and 5", want);
+
+    // one word logged correctable, then uncorrectable, then both again
+    events           = '0;
+    events[2].sbe[2] = 1'b1;
+    events[2].bank   = BANK_W'(2);
+    events[2].addr   = ADDR_W'('h44);
+    order_cycle(events, 1'b0);
+    order_cycle('0, 1'b0);
+    events[2].sbe[2] = 1'b0;
+    events[2].dbe[2] = 1'b1;
+    order_cycle(events, 1'b0);
+    order_cycle('0, 1'b0);
+    order_cycle(events, 1'b0);
+    order_cycle('0, 1'b0);
+    events[2].sbe[2] = 1'b1;
+    events[2].dbe[2] = 1'b0;
+    order_cycle(events, 1'b0);
+    want = '{'{dbe: 1'b0, bank: 2, addr: 'h44}, '{dbe: 1'b1, bank: 2, addr: 'h44}};
+    order_expect("word logged correctable, then uncorrectable", want);
+
+    check_counts();
+    $display("log order: 3 directed cases, %0d failed checks", order_errors);
+    repeats = 0;
+  endtask
+
   task automatic check_log();
     irq_sbe_pipe = '{0, 0, 0};
     irq_dbe_pipe = '{0, 0, 0};
     cand_valid   = '{0, 0};
+    check_order();
     // repeats of a few words with no pops, so the filter and the overflow act
     log_run(400, 30, 4, 0, -1);
     if (repeats == 0) fail("repeat filter not exercised");
