@@ -190,9 +190,12 @@ figures come from the BW_CFG_MIN build unless the test says otherwise.
 - In top_lpm_full_max the second version changes prefixes of only two VRFs,
   because the testbench builder rebuilds the whole trie of a changed VRF and
   family, and two full copies of every trie do not fit LPM_N2.
-- When one EM access returns a correctable entry and an uncorrectable later
-  one, the log entry is marked uncorrectable at the address of the
-  correctable entry. The EM section names only the first erring entry.
+- The ECMP unit still names its lowest bank with any error in its error
+  event, not its lowest bank with an uncorrectable error (ECC section 5.1),
+  because bw_ecmp was not changed with the other units. When one cycle holds
+  a correctable lower stage and an uncorrectable higher one, the log marks
+  the correctable word uncorrectable and the source check of bw_ecc_log
+  fails.
 - The six corner-case tests of the requirements also run at BW_CFG_MAX (the
   `_max` tests). The other directed top-level tests run at BW_CFG_MIN.
 - The version-isolation proof leaves out scrub write-backs, which rewrite the
