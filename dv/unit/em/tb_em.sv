@@ -136,7 +136,7 @@ module tb_em;
     bw_route_t route;
     bit [2:0]  dbe;           // by source: choice 0, choice 1, stash
     bit [2:0]  sbe;
-    int        first_col[3];
+    int        named_col[3];  // lowest uncorrectable entry, else lowest correctable one
   } ref_t;
 
   // Linear search of every stored entry. A hit outside the key's own buckets
@@ -144,7 +144,7 @@ module tb_em;
   function automatic ref_t search(int t, rec_t k, bit valid, bit version);
     ref_t res;
     int   b   [2];
-    res = '{hit: 1'b0, route: '0, dbe: '0, sbe: '0, first_col: '{-1, -1, -1}};
+    res = '{hit: 1'b0, route: '0, dbe: '0, sbe: '0, named_col: '{-1, -1, -1}};
     if (!valid) return res;
     b[0] = bucket_of(t, k, 0);
     b[1] = bucket_of(t, k, 1);
@@ -152,9 +152,10 @@ module tb_em;
       for (int w = 0; w < EM_WAYS; w++) begin
         int st;
         st = flip_state(t, c, b[c], w);
+        if (st == 2 && !res.dbe[c]) res.named_col[c] = w;
+        if (st == 1 && !res.sbe[c] && !res.dbe[c]) res.named_col[c] = w;
         if (st == 2) res.dbe[c] = 1'b1;
         if (st == 1) res.sbe[c] = 1'b1;
-        if (st != 0 && res.first_col[c] < 0) res.first_col[c] = w;
       end
       for (int row = 0; row < buckets(t); row++) begin
         for (int w = 0; w < EM_WAYS; w++) begin
@@ -174,9 +175,10 @@ module tb_em;
       int   st;
       st = flip_state(t, STASH_SRC, s, 0);
       e  = dev_stash[t][s];
+      if (st == 2 && !res.dbe[2]) res.named_col[2] = s;
+      if (st == 1 && !res.sbe[2] && !res.dbe[2]) res.named_col[2] = s;
       if (st == 2) res.dbe[2] = 1'b1;
       if (st == 1) res.sbe[2] = 1'b1;
-      if (st != 0 && res.first_col[2] < 0) res.first_col[2] = s;
       if (e.live[version] && same_key(t, e, k.e) && st != 2 && !res.hit) begin
         res.hit   = 1'b1;
         res.route = e.route;
@@ -196,7 +198,19 @@ module tb_em;
   int          dbe_seen;
   bw_em_out_t  exp_out  [int];
   bw_ecc_evt_t exp_evt  [int];
+  int          exp_addr [int][int];  // by cycle and bank
   bw_rd_ret_t  exp_ret  [int];
+
+  // directed expectations of the named bank and address, by cycle
+  typedef struct {
+    string             name;
+    logic [BANK_W-1:0] bank;
+    int                addr;
+  } named_t;
+
+  named_t      exp_named[int];
+  int          named_checks;
+  int          order_errors;
 
   function automatic void fail(string what);
     errors++;
@@ -253,21 +267,39 @@ module tb_em;
     end else if (rd_ret !== '0) begin
       fail("unexpected read return");
     end
+    if (exp_named.exists(cycle)) begin
+      named_checks++;
+      if (ecc_evt.bank !== exp_named[cycle].bank || int'(ecc_evt.addr) != exp_named[cycle].addr) begin
+        order_errors++;
+        fail($sformatf("%s: ecc_evt_o names bank %0d addr %0h, want bank %0d addr %0h", exp_named[cycle].name,
+                       ecc_evt.bank, ecc_evt.addr, exp_named[cycle].bank, exp_named[cycle].addr));
+      end
+    end
     exp_out.delete(cycle);
     exp_evt.delete(cycle);
+    exp_addr.delete(cycle);
+    exp_named.delete(cycle);
     exp_ret.delete(cycle);
   endfunction
 
-  // callers add events from the highest bank down, so the last names the address
+  // The event names the lowest uncorrectable bank, else the lowest
+  // correctable one, with that bank's own named entry.
   function automatic void add_event(int at, logic [BANK_W-1:0] bank, bit sbe, bit dbe, int addr);
-    bw_ecc_evt_t ee;
+    bw_ecc_evt_t      ee;
+    logic [BANKS-1:0] named;
     if (!sbe && !dbe) return;
-    ee           = exp_evt.exists(at) ? exp_evt[at] : '0;
-    ee.sbe[bank] = sbe;
-    ee.dbe[bank] = dbe;
-    ee.bank      = bank;
-    ee.addr      = ADDR_W'(addr);
-    exp_evt[at]  = ee;
+    ee               = exp_evt.exists(at) ? exp_evt[at] : '0;
+    ee.sbe[bank]     = sbe;
+    ee.dbe[bank]     = dbe;
+    exp_addr[at][bank] = addr;
+    named            = (ee.dbe != '0) ? ee.dbe : ee.sbe;
+    for (int b = BANKS - 1; b >= 0; b--) begin
+      if (named[b]) begin
+        ee.bank = BANK_W'(b);
+        ee.addr = ADDR_W'(exp_addr[at][b]);
+      end
+    end
+    exp_evt[at] = ee;
   endfunction
 
   function automatic void expect_lookup(int at, rec_t host, bit host_v, rec_t flow, bit flow_v, bit version);
@@ -295,7 +327,7 @@ module tb_em;
     if (eo.err.dbe) dbe_seen++;
     exp_out[at+LAT_LPM] = eo;
 
-    // bank error events, applied from the highest bank down so the lowest names the address
+    // bank error events
     for (int i = 5; i >= 0; i--) begin
       int   t;
       int   src;
@@ -304,8 +336,8 @@ module tb_em;
       src = order[i][1];
       k   = (t == HOST) ? host : flow;
       if (!r[t].sbe[src] && !r[t].dbe[src]) continue;
-      add_event(at + 3, bank_of(t, src), r[t].sbe[src], r[t].dbe[src], (src == 2) ? r[t].first_col[src] : bucket_of(
-                t, k, src) * 4 + r[t].first_col[src]);
+      add_event(at + 3, bank_of(t, src), r[t].sbe[src], r[t].dbe[src], (src == 2) ? r[t].named_col[src] : bucket_of(
+                t, k, src) * 4 + r[t].named_col[src]);
     end
   endfunction
 
@@ -354,6 +386,8 @@ module tb_em;
     bit                   flip;       // backdoor flip after this cycle
     bit [FLIP_W-1:0]      flip_mask;
     bit [FLOW_CODE_W-1:0] word_mask;
+    bit                   check_named;  // directed check of the event's bank and address
+    named_t               named;
   } req_t;
 
   req_t reqs    [$];
@@ -378,7 +412,9 @@ module tb_em;
       e: '0,
       flip: 0,
       flip_mask: '0,
-      word_mask: '0
+      word_mask: '0,
+      check_named: 0,
+      named: '{name: "", bank: '0, addr: 0}
     };
     return r;
   endfunction
@@ -443,6 +479,7 @@ module tb_em;
       mop     = r.mop;
       if (r.lookup) begin
         expect_lookup(cycle, r.host, r.host_v, r.flow, r.flow_v, r.slot.version);
+        if (r.check_named) exp_named[cycle+3] = r.named;
         lookups++;
       end
       if (r.effect) apply_effect(r);
@@ -894,6 +931,58 @@ module tb_em;
     end
   endfunction
 
+  // Host lookup with a directed check of the named bank and address
+  function automatic void named_lookup(string name, rec_t host, logic [BANK_W-1:0] bank, int addr);
+    req_t r;
+    r             = blank();
+    r.slot        = header_slot(1'b0);
+    r.lookup      = 1'b1;
+    r.host        = host;
+    r.host_v      = 1'b1;
+    r.flow_v      = 1'b0;
+    r.check_named = 1'b1;
+    r.named       = '{name: name, bank: bank, addr: addr};
+    reqs.push_back(r);
+  endfunction
+
+  function automatic void restore(int t, int src, int row, int col);
+    if (src == STASH_SRC) table_op(MOP_WRITE, t, src, row, 0, plan_stash[t][row].e);
+    else table_op(MOP_WRITE, t, src, row, col, plan_tab[t][src][row][col].e);
+  endfunction
+
+  // Expected bank and address follow the rule, uncorrectable first
+  function automatic void test_order();
+    rec_t key;
+    int   b0;
+    int   b1;
+    key    = random_key(HOST, 1'b0);
+    b0     = 0;
+    b1     = HOST_NB - 1;
+    key.h0 = 16'(b0);
+    key.h1 = 16'(b1);
+
+    // correctable way 0 and uncorrectable way 2 of one bucket
+    inject(HOST, 0, b0, 0, 1'b0);
+    inject(HOST, 0, b0, 2, 1'b1);
+    named_lookup("correctable way 0, uncorrectable way 2", key, BK_EM_H0, b0 * 4 + 2);
+    restore(HOST, 0, b0, 0);
+    restore(HOST, 0, b0, 2);
+
+    // correctable in the lower bank, uncorrectable in the higher one
+    inject(HOST, 0, b0, 0, 1'b0);
+    inject(HOST, 1, b1, 1, 1'b1);
+    named_lookup("correctable bank H0, uncorrectable bank H1", key, BK_EM_H1, b1 * 4 + 1);
+    restore(HOST, 0, b0, 0);
+    restore(HOST, 1, b1, 1);
+
+    // correctable stash entry 0, uncorrectable stash entry 1
+    inject(HOST, STASH_SRC, 0, 0, 1'b0);
+    inject(HOST, STASH_SRC, 1, 0, 1'b1);
+    named_lookup("correctable stash entry 0, uncorrectable stash entry 1", key, BK_EM_HSTASH, 1);
+    restore(HOST, STASH_SRC, 0, 0);
+    restore(HOST, STASH_SRC, 1, 0);
+  endfunction
+
   // ===========================================================================
   // Main sequence
   // ===========================================================================
@@ -917,6 +1006,8 @@ module tb_em;
     lookups         = 0;
     hits            = '{0, 0};
     dbe_seen        = 0;
+    named_checks    = 0;
+    order_errors    = 0;
     kicked_to_stash = '{0, 0};
     stash_reads     = '{0, 0};
     traffic         = 1'b0;
@@ -952,6 +1043,7 @@ module tb_em;
     traffic = 1'b1;
     test_stash();
     test_family();
+    test_order();
     repeat (500) random_lookup('0);
     wait (reqs.size() == 0);
 
@@ -987,6 +1079,8 @@ module tb_em;
     $display("tb_em: %0d lookups, %0d host hits, %0d flow hits, %0d with dbe, %0d errors", lookups, hits[HOST],
              hits[FLOW], dbe_seen, errors);
     $display("tb_em: stash placements tried, host %0d, flow %0d", kicked_to_stash[HOST], kicked_to_stash[FLOW]);
+    $display("tb_em: named bank and address, %0d directed checks, %0d failed", named_checks, order_errors);
+    if (named_checks != 3) fail($sformatf("%0d of 3 directed event checks made", named_checks));
     if (hits[HOST] == 0 || hits[FLOW] == 0 || dbe_seen == 0 || kicked_to_stash[HOST] == 0 || kicked_to_stash[FLOW] == 0 ||
         stash_reads[HOST] == 0 || stash_reads[FLOW] == 0) begin
       fail("stimulus too weak");
