@@ -228,16 +228,17 @@ module tb_acl;
   hdr_req_t req_q[$];
   bit       running;
 
-  // an event names the lowest erring bank of its cycle and that bank's address
+  // an event names the lowest uncorrectable bank of its cycle, else the
+  // lowest correctable one, and that bank's address
   function automatic void note_event(bw_ecc_evt_t e, string unit);
-    logic [BANKS-1:0] erring;
+    logic [BANKS-1:0] named;
     int               lowest;
-    erring = e.sbe | e.dbe;
-    if (erring == '0) return;
+    named = (e.dbe != '0) ? e.dbe : e.sbe;
+    if (named == '0) return;
     lowest = -1;
-    for (int b = BANKS - 1; b >= 0; b--) if (erring[b]) lowest = b;
+    for (int b = BANKS - 1; b >= 0; b--) if (named[b]) lowest = b;
     if (int'(e.bank) != lowest) begin
-      fail($sformatf("%s event names bank %0d, lowest erring bank %0d", unit, e.bank, lowest));
+      fail($sformatf("%s event names bank %0d, want bank %0d", unit, e.bank, lowest));
     end
     event_addr[lowest] = int'(e.addr);
   endfunction

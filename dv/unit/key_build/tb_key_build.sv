@@ -613,9 +613,11 @@ module tb_key_build;
       end
       if (ecc_evt.sbe != '0 || ecc_evt.dbe != '0) begin
         evt_addr = ecc_evt.addr;
-        if ((ecc_evt.sbe[BK_PROFILE] || ecc_evt.dbe[BK_PROFILE]) != (ecc_evt.bank == BK_PROFILE)) begin
+        // uncorrectable bank first, else the lowest correctable one
+        if ((ecc_evt.dbe[BK_PROFILE] || (ecc_evt.sbe[BK_PROFILE] && !ecc_evt.dbe[BK_VRF])) !=
+            (ecc_evt.bank == BK_PROFILE)) begin
           errors++;
-          $error("ecc event bank %0d does not name the lowest erring bank", ecc_evt.bank);
+          $error("ecc event names bank %0d against the uncorrectable-first rule", ecc_evt.bank);
         end
       end
     end
