@@ -412,6 +412,15 @@ class bw_scoreboard;
   int            ecc_hits[64];          // headers that read a damaged word, by bank
   int            ecc_either;            // headers in flight while a word on their path changed
 
+  // uncorrectable words that the log must name: admission cycles of the
+  // headers that named each word, and of every header with an uncorrectable
+  // read with the access stages of those reads
+  bit            ecc_watch;
+  longint        ecc_named[longint][$];
+  longint        ecc_dbe_cycles[$];
+  bit [63:0]     ecc_dbe_stages[$];
+  bit            ecc_dbe_read[longint];
+
   function new(bw_builder builder);
     this.builder = builder;
     model = new();
@@ -523,8 +532,8 @@ class bw_scoreboard;
         default:          ;
       endcase
     end
-    // a read with both kinds may count its correctable column or not
-    return {has_sbe && !has_dbe, has_sbe || fuzzy, has_dbe};
+    // a read with both kinds counts one of each
+    return {has_sbe, has_sbe || fuzzy, has_dbe};
   endfunction
 
   function void ecc_tally(bw_ecc_read list[$], bw_ecc_view view, ref bit [2:0] events[64]);
@@ -534,6 +543,74 @@ class bw_scoreboard;
       one = ecc_events(list[i], view);
       events[list[i].bank] |= one;
     end
+  endfunction
+
+  // The word an access names in the log: the lowest uncorrectable bank, then
+  // its lowest uncorrectable address. It is kept only when both views agree
+  // that the header read it uncorrectable and every uncorrectable read of the
+  // header lies in the banks of one unit, because the order of the units in
+  // the log is not part of this check.
+  static function int ecc_unit(int bank);
+    if (bank <= BK_VRF) return 0;
+    if (bank <= BK_LPM_RES) return 1;
+    if (bank <= BK_EM_FSTASH) return 2;
+    if (bank < BK_ACL_LEAF0) return 3;
+    if (bank < BK_ECMP0) return 4;
+    return 5;
+  endfunction
+
+  // Banks read in one access of a header share a stage. The reads of one bank
+  // by different headers leave it in different cycles.
+  static function int ecc_stage(int bank);
+    if (bank >= BK_EM_H0 && bank <= BK_EM_FSTASH) return BK_EM_H0;
+    if (bank >= BK_ACL_LEAF0 && bank < BK_ECMP0) return BK_ACL_LEAF0;
+    return bank;
+  endfunction
+
+  function void ecc_note(longint cycle, bw_ecc_read list_early[$], bw_ecc_view early,
+                         bw_ecc_read list_late[$], bw_ecc_view late, bit skip_keys,
+                         bit skip_ecmp);
+    longint dbe_words[longint];
+    longint lowest;
+    int     unit;
+    bit     one_unit;
+    bit     in_early;
+    bit     in_late;
+    bit [63:0] stages;
+    foreach (list_early[i])
+      foreach (list_early[i].addrs[j])
+        if (early.at(list_early[i].bank, list_early[i].addrs[j]) == ECC_DBE)
+          dbe_words[bw_builder::key(list_early[i].bank, list_early[i].addrs[j])] = 1;
+    foreach (list_late[i])
+      foreach (list_late[i].addrs[j])
+        if (late.at(list_late[i].bank, list_late[i].addrs[j]) == ECC_DBE)
+          dbe_words[bw_builder::key(list_late[i].bank, list_late[i].addrs[j])] = 1;
+    if (dbe_words.size() == 0) return;
+    stages = '0;
+    foreach (dbe_words[k]) stages[ecc_stage(int'(k >> 32))] = 1'b1;
+    ecc_dbe_cycles.push_back(cycle);
+    ecc_dbe_stages.push_back(stages);
+    foreach (dbe_words[k])
+      if (early.at(int'(k >> 32), int'(k & 32'hFFFF_FFFF)) == ECC_DBE &&
+          late.at(int'(k >> 32), int'(k & 32'hFFFF_FFFF)) == ECC_DBE)
+        ecc_dbe_read[k] = 1;
+    void'(dbe_words.first(lowest));
+    unit = ecc_unit(int'(lowest >> 32));
+    one_unit = 1;
+    foreach (dbe_words[k]) if (ecc_unit(int'(k >> 32)) != unit) one_unit = 0;
+    if (!one_unit || (skip_keys && unit != 0) || (skip_ecmp && unit == 5)) return;
+    in_early = 0;
+    in_late = 0;
+    foreach (list_early[i])
+      foreach (list_early[i].addrs[j])
+        if (bw_builder::key(list_early[i].bank, list_early[i].addrs[j]) == lowest) in_early = 1;
+    foreach (list_late[i])
+      foreach (list_late[i].addrs[j])
+        if (bw_builder::key(list_late[i].bank, list_late[i].addrs[j]) == lowest) in_late = 1;
+    if (!in_early || !in_late || early.at(int'(lowest >> 32), int'(lowest & 32'hFFFF_FFFF)) != ECC_DBE ||
+        late.at(int'(lowest >> 32), int'(lowest & 32'hFFFF_FFFF)) != ECC_DBE)
+      return;
+    ecc_named[lowest].push_back(cycle);
   endfunction
 
   // Expected result with the words damaged at the header's admission. When a
@@ -572,6 +649,12 @@ class bw_scoreboard;
       unknown_early = unknown_late;
       upstream_early = upstream_late;
       ev_early = ev_late;
+    end
+
+    if (ecc_watch) begin
+      if (!differ) list_early = list_late;
+      ecc_note(a.cycle, list_early, differ ? early : late, list_late, late,
+               unknown_late || unknown_early, upstream_late || upstream_early);
     end
 
     // counts, bounded when the two views differ
@@ -737,6 +820,7 @@ class bw_env;
   int             count_sbe[64];
   int             count_dbe[64];
   longint         log_seen[$];
+  bit             log_seen_dbe[$];
   longint         log_recent[$];
   int             flips_single[ECC_KINDS];
   int             flips_double[ECC_KINDS];
@@ -1187,6 +1271,11 @@ class bw_env;
     sb.ecc_clear();
   endtask
 
+  // the remembered pair of a log entry, {kind, bank, address}
+  static function longint log_pair(bit dbe, longint key);
+    return key | (longint'(dbe) << 48);
+  endfunction
+
   // Pop the whole log. Every entry must name a word that had the entry's kind
   // of error, and no entry may repeat one of the eight pairs logged before it.
   task ecc_drain_log(string label, output int entries, output bit overflow, input bit quiet = 1);
@@ -1216,8 +1305,10 @@ class bw_env;
     if (head[0]) begin
       key = bw_builder::key(int'(head[7:2]), int'(head[27:8]));
       log_seen.push_back(key);
-      // An access that returned a correctable and an uncorrectable word may log
-      // the uncorrectable kind at the address of the correctable word.
+      log_seen_dbe.push_back(head[1]);
+      // An uncorrectable entry must name an uncorrectable word. One at a
+      // correctable word of a bank with an uncorrectable word gets its own
+      // message, because it points at the wrong entry of a mixed access.
       mixed = 0;
       if (head[1] && sb.flip_ever.exists(key) && !sb.flip_ever[key][ECC_DBE] &&
           (sb.flip_ever[key][ECC_SBE] || sb.flip_ever[key][ECC_SBE_OR_CLEAN])) begin
@@ -1226,7 +1317,8 @@ class bw_env;
       end
       if (mixed) begin
         log_mixed++;
-        $display("%s: log entry dbe 1 bank %0d address %0d names a correctable word of a bank with an uncorrectable one",
+        readback_errors++;
+        $display("ERROR: %s: log entry dbe 1 bank %0d address %0d names a correctable word of a bank with an uncorrectable one",
                  label, head[7:2], head[27:8]);
       end else if (!(sb.flip_ever.exists(key) &&
             (head[1] ? sb.flip_ever[key][ECC_DBE]
@@ -1236,13 +1328,13 @@ class bw_env;
         $display("ERROR: %s: log entry dbe %0d bank %0d address %0d names no word with that error",
                  label, head[1], head[7:2], head[27:8]);
       end
-      found = log_recent.find_first_index(x) with (x == key);
+      found = log_recent.find_first_index(x) with (x == log_pair(head[1], key));
       if (found.size() != 0) begin
         readback_errors++;
-        $display("ERROR: %s: log entry bank %0d address %0d repeats a pair among the last eight",
-                 label, head[7:2], head[27:8]);
+        $display("ERROR: %s: log entry dbe %0d bank %0d address %0d repeats a pair among the last eight",
+                 label, head[1], head[7:2], head[27:8]);
       end
-      log_recent.push_back(key);
+      log_recent.push_back(log_pair(head[1], key));
       if (log_recent.size() > 8) void'(log_recent.pop_front());
       log_checked[bank_kind(int'(head[7:2]))]++;
       reg_write(12'h208, 32'h1);
