@@ -41,6 +41,7 @@ package bw_top_tests_pkg;
   typedef class bw_test_exc_profiles;
   typedef class bw_test_rule_snap;
   typedef class bw_test_ecc_all;
+  typedef class bw_test_ecc_order;
 
   // ===========================================================================
   // Base test
@@ -90,6 +91,7 @@ package bw_top_tests_pkg;
         "exc_profiles":      begin bw_test_exc_profiles t = new(name, env); test = t; end
         "rule_snap":         begin bw_test_rule_snap   t = new(name, env); test = t; end
         "ecc_all_banks":     begin bw_test_ecc_all     t = new(name, env); test = t; end
+        "ecc_log_order":     begin bw_test_ecc_order   t = new(name, env); test = t; end
         default:             test = null;
       endcase
       return test;
@@ -2272,7 +2274,7 @@ package bw_top_tests_pkg;
       return is_flow ? WORD_W'(f) : WORD_W'(h);
     endfunction
 
-    // header for a stored key, a near miss or an absent key
+    // header for a stored key, a nearby miss or an absent key
     function bw_hdr_spec lookup(int id, bit is_flow, int kind);
       bw_em_host_t h;
       bw_em_flow_t f;
@@ -3179,14 +3181,18 @@ package bw_top_tests_pkg;
       settle({label, " single again"}, entries);
       expect_log({label, " single again"}, entries, 0, key);
 
-      // uncorrectable at the same pair, punted and not logged again
+      // uncorrectable at the same word, punted and logged again as uncorrectable
       env.flip_word(bank, addr, '{second});
       env.wait_cycles(10);
       offer_item(index);
       quiesce();
       expect_seen({label, " double"}, bank, 1);
       settle({label, " double"}, entries);
-      expect_log({label, " double"}, entries, 0, key);
+      expect_log({label, " double"}, entries, 1, key);
+      if (entries != 0 && !env.log_seen_dbe[$]) begin
+        env.readback_errors++;
+        $display("ERROR: %s double: the entry is not marked uncorrectable", label);
+      end
       env.unflip_all();
     endtask
 
@@ -3195,8 +3201,8 @@ package bw_top_tests_pkg;
     // -------------------------------------------------------------------------
 
     // An uncorrectable word after the first word of a bucket row or stash, then
-    // a correctable first word beside it. The log entry of the second step is
-    // printed, because the specification does not say which word it names.
+    // a correctable first word beside it. The second access still names the
+    // uncorrectable word, which is remembered, so nothing enters the log.
     task two_words(int kind);
       int        index;
       int        bank;
@@ -3215,7 +3221,8 @@ package bw_top_tests_pkg;
       later_addr = first_addr + env.rng.range(1, (kind == ECC_KIND_HSTASH || kind == ECC_KIND_FSTASH) ?
                                                  int'(BW_CFG_BUILD.em_stash) - 1 : EM_WAYS - 1);
 
-      remembered = env.log_recent.find_first_index(x) with (x == bw_builder::key(bank, later_addr));
+      remembered = env.log_recent.find_first_index(x) with (
+          x == bw_env::log_pair(1'b1, bw_builder::key(bank, later_addr)));
       env.flip_word(bank, later_addr, '{3, 9});
       env.wait_cycles(10);
       offer_item(index);
@@ -3235,6 +3242,7 @@ package bw_top_tests_pkg;
                label, bank, later_addr, first_addr, entries,
                entries != 0 && env.log_seen[$] == bw_builder::key(bank, first_addr) ?
                " naming the single" : "");
+      expect_log({label, " first single"}, entries, 0, bw_builder::key(bank, later_addr));
       env.unflip_all();
     endtask
 
@@ -3430,6 +3438,78 @@ package bw_top_tests_pkg;
     // Random flips under traffic
     // -------------------------------------------------------------------------
 
+    // Every word that a header named while it was uncorrectable must be in the
+    // log as uncorrectable, or remembered from before the segment. A missed
+    // word is excused only when every header that named it had a neighbour
+    // within 64 cycles with an uncorrectable read at another stage, because
+    // the two events may then have met in one cycle, where the log takes one
+    // entry.
+    task check_complete(string label, int first, longint recent[$], bit lost);
+      int     required;
+      int     excused;
+      int     missed;
+      int     shadowed;
+      bit     found;
+      bit     alone;
+      bit     nearby;
+      longint gap;
+      bit [63:0] others;
+      required = 0;
+      excused = 0;
+      missed = 0;
+      foreach (env.sb.ecc_named[k]) begin
+        required++;
+        found = 0;
+        for (int e = first; e < env.log_seen.size(); e++)
+          if (env.log_seen[e] == k && env.log_seen_dbe[e]) found = 1;
+        foreach (recent[i]) if (recent[i] == bw_env::log_pair(1'b1, k)) found = 1;
+        if (found || lost) continue;
+        alone = 0;
+        foreach (env.sb.ecc_named[k][i]) begin
+          nearby = 0;
+          foreach (env.sb.ecc_dbe_cycles[j]) begin
+            gap = env.sb.ecc_dbe_cycles[j] - env.sb.ecc_named[k][i];
+            others = env.sb.ecc_dbe_stages[j];
+            others[bw_scoreboard::ecc_stage(int'(k >> 32))] = 1'b0;
+            if (gap != 0 && gap >= -64 && gap <= 64 && others != 0) nearby = 1;
+          end
+          if (!nearby) alone = 1;
+        end
+        if (alone) begin
+          missed++;
+          env.readback_errors++;
+          if (missed <= 8)
+            $display("ERROR: %s: bank %0d address %0d named uncorrectable by %0d headers (first admitted cycle %0d) and not logged",
+                     label, int'(k >> 32), int'(k & 32'hFFFF_FFFF), env.sb.ecc_named[k].size(),
+                     env.sb.ecc_named[k][0]);
+        end else begin
+          excused++;
+          $display("%s: bank %0d address %0d not logged, every header naming it had an uncorrectable neighbour",
+                   label, int'(k >> 32), int'(k & 32'hFFFF_FFFF));
+        end
+      end
+      if (lost)
+        $display("%s: log overflowed, completeness of %0d uncorrectable words not checked", label,
+                 required);
+
+      // words read uncorrectable only beside a lower uncorrectable word
+      shadowed = 0;
+      foreach (env.sb.ecc_dbe_read[k]) begin
+        if (env.sb.ecc_named.exists(k)) continue;
+        found = 0;
+        for (int e = first; e < env.log_seen.size(); e++)
+          if (env.log_seen[e] == k && env.log_seen_dbe[e]) found = 1;
+        if (!found) shadowed++;
+      end
+      $display("ecc_all: %s: %0d uncorrectable words named, %0d missed, %0d excused, %0d read only behind a lower uncorrectable word and not logged",
+               label, required, missed, excused, shadowed);
+      env.sb.ecc_watch = 0;
+      env.sb.ecc_named.delete();
+      env.sb.ecc_dbe_cycles.delete();
+      env.sb.ecc_dbe_stages.delete();
+      env.sb.ecc_dbe_read.delete();
+    endtask
+
     task segment(string label, int kinds[$], int headers, int flips);
       int     found[$];
       int     banks[$];
@@ -3445,8 +3525,21 @@ package bw_top_tests_pkg;
       int     index;
       int     kind[$];
       int     found_kind[$];
+      int        log_first;
+      longint    recent[$];
+      bit        lost;
+      bit        flipping;
+      bit [31:0] status;
 
       env.sb.ecc_either = 0;
+      env.sb.ecc_named.delete();
+      env.sb.ecc_dbe_cycles.delete();
+      env.sb.ecc_dbe_stages.delete();
+      env.sb.ecc_dbe_read.delete();
+      env.sb.ecc_watch = 1;
+      log_first = env.log_seen.size();
+      recent = env.log_recent;
+      lost = 0;
       readers(kinds, found);
       for (int b = 0; b < NUM_BANKS; b++) begin
         int match[$];
@@ -3459,46 +3552,59 @@ package bw_top_tests_pkg;
       end
 
       total_entries = 0;
-      for (int f = 0; f < flips && env.hdr.queue.size() > 50; f++) begin
-        env.wait_cycles(env.rng.range(80, 300));
+      flipping = 1;
+      fork
+        begin
+          for (int f = 0; f < flips && env.hdr.queue.size() > 50; f++) begin
+            env.wait_cycles(env.rng.range(80, 300));
 
-        // on a lookup path of one kind, or anywhere in the banks
-        kind = '{kinds[env.rng.range(0, kinds.size() - 1)]};
-        readers(kind, found_kind);
-        if (found_kind.size() != 0 && env.rng.chance(70)) begin
-          index = found_kind[env.rng.range(0, found_kind.size() - 1)];
-          key = word_of(index, kind);
-          for (int k = 0; k < 4; k++) offer_item(index);
-        end else begin
-          bank = banks[env.rng.range(0, banks.size() - 1)];
-          addr = env.rng.range(0, bank_rows(bank) - 1);
-          if (bank == BK_PROFILE && addr % 64 == 63) addr--;
-          key = bw_builder::key(bank, addr);
+            // on a lookup path of one kind, or anywhere in the banks
+            kind = '{kinds[env.rng.range(0, kinds.size() - 1)]};
+            readers(kind, found_kind);
+            if (found_kind.size() != 0 && env.rng.chance(70)) begin
+              index = found_kind[env.rng.range(0, found_kind.size() - 1)];
+              key = word_of(index, kind);
+              for (int k = 0; k < 4; k++) offer_item(index);
+            end else begin
+              bank = banks[env.rng.range(0, banks.size() - 1)];
+              addr = env.rng.range(0, bank_rows(bank) - 1);
+              if (bank == BK_PROFILE && addr % 64 == 63) addr--;
+              key = bw_builder::key(bank, addr);
+            end
+            bank = int'(key >> 32);
+            addr = int'(key & 32'hFFFF_FFFF);
+            count = env.sb.flip_bits.exists(key) ? env.sb.flip_bits[key].size() : 0;
+            positions.delete();
+            if (count == 0 || (count == 1 && env.rng.chance(50))) begin
+              do first = env.rng.range(0, bw_env::code_width(bank) - 1);
+              while (count == 1 && env.sb.flip_bits[key][0] == first);
+              positions.push_back(first);
+              if (count == 0 && env.rng.chance(50))
+                positions.push_back((first + env.rng.range(1, bw_env::code_width(bank) - 1)) %
+                                    bw_env::code_width(bank));
+            end else begin
+              positions.push_back(env.sb.flip_bits[key][0]);
+            end
+            env.flip_word(bank, addr, positions);
+          end
+          quiesce();
+          flipping = 0;
         end
-        bank = int'(key >> 32);
-        addr = int'(key & 32'hFFFF_FFFF);
-        count = env.sb.flip_bits.exists(key) ? env.sb.flip_bits[key].size() : 0;
-        positions.delete();
-        if (count == 0 || (count == 1 && env.rng.chance(50))) begin
-          do first = env.rng.range(0, bw_env::code_width(bank) - 1);
-          while (count == 1 && env.sb.flip_bits[key][0] == first);
-          positions.push_back(first);
-          if (count == 0 && env.rng.chance(50))
-            positions.push_back((first + env.rng.range(1, bw_env::code_width(bank) - 1)) %
-                                bw_env::code_width(bank));
-        end else begin
-          positions.push_back(env.sb.flip_bits[key][0]);
-        end
-        env.flip_word(bank, addr, positions);
-        if (f % 6 == 5) begin
+
+        // pops while the flips run, so that the log does not fill
+        while (flipping) begin
           env.ecc_drain_log(label, entries, overflow, 0);
           total_entries += entries;
+          lost |= overflow;
+          env.wait_cycles(16);
         end
-      end
-      quiesce();
+      join
       env.unflip_all();
+      env.reg_read(12'h204, status);
+      lost |= status[8];
       settle(label, entries);
       total_entries += entries;
+      check_complete(label, log_first, recent, lost);
       $display("ecc_all: %s: %0d headers, %0d log entries, %0d headers in flight while a word on their path changed",
                label, headers, total_entries, env.sb.ecc_either);
     endtask
@@ -3571,6 +3677,393 @@ package bw_top_tests_pkg;
       for (int k = 0; k < ECC_KINDS; k++)
         $display("ecc_all: %-10s %11d %5d %14d %12d %15d", ecc_kind_name(k), env.flips_single[k],
                  env.flips_double[k], hits[k], env.log_checked[k], env.counts_checked[k]);
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Uncorrectable errors named before correctable ones
+  // ===========================================================================
+
+  class bw_test_ecc_order extends bw_test_ecc_all;
+    int steps;
+
+    function new(string name, bw_env env);
+      super.new(name, env);
+      steps = 0;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Helpers
+    // -------------------------------------------------------------------------
+
+    // count changes of one bank since the last settle
+    task expect_counts(string label, int bank, int sbe, int dbe);
+      bit [31:0] data;
+      int        got_sbe;
+      int        got_dbe;
+      env.reg_write(12'h20C, 32'(bank));
+      env.reg_read(12'h210, data);
+      got_sbe = int'(data[15:0]) - env.count_sbe[bank];
+      got_dbe = int'(data[31:16]) - env.count_dbe[bank];
+      if (got_sbe != sbe || got_dbe != dbe) begin
+        env.readback_errors++;
+        $display("ERROR: %s: bank %0d counted sbe %0d dbe %0d, expected sbe %0d dbe %0d", label,
+                 bank, got_sbe, got_dbe, sbe, dbe);
+      end
+    endtask
+
+    // lowest uncorrectable bank of a pool header in the reference model, -1 for none
+    function int model_bank(int index);
+      bw_expect   e;
+      bw_ecc_read list[$];
+      bw_ecc_view view;
+      bit         unknown;
+      bit         upstream;
+      e = env.sb.model.predict(pool[index], t);
+      view = env.sb.ecc_view(longint'(env.vif.cycle));
+      bw_ecc_paths::reads(env.builder, version, t, e, view, list, unknown, upstream);
+      return bw_ecc_paths::dbe_bank(list, view);
+    endfunction
+
+    // Send one pool header and check that it was punted with the bank that the
+    // reference model gives, which must be the bank made uncorrectable.
+    task send_punted(string label, int index, int bank);
+      int         serial;
+      int         want;
+      bw_result_t r;
+      want = model_bank(index);
+      if (want != bank) begin
+        env.readback_errors++;
+        $display("ERROR: %s: the reference model punts at bank %0d, the step expects %0d", label,
+                 want, bank);
+      end
+      serial = env.serial;
+      offer_item(index);
+      quiesce();
+      if (!env.sb.kept.exists(serial)) begin
+        env.readback_errors++;
+        $display("ERROR: %s: no result for header %0d", label, serial);
+        return;
+      end
+      r = env.sb.kept[serial];
+      if (r.action != ACT_PUNT || int'(r.exc) != int'(EXC_ECC) || int'(r.ecc_bank) != want) begin
+        env.readback_errors++;
+        $display("ERROR: %s: result action %0d exc %0d ecc_bank %0d, expected punt, exc %0d, bank %0d",
+                 label, r.action, r.exc, r.ecc_bank, EXC_ECC, want);
+      end
+    endtask
+
+    // the new log entries must be exactly the listed ones, oldest first
+    function void expect_entries(string label, int entries, longint keys[$], bit kinds[$]);
+      int  first;
+      bit  bad;
+      first = env.log_seen.size() - entries;
+      bad = entries != keys.size();
+      for (int i = 0; i < entries && !bad; i++)
+        if (env.log_seen[first+i] != keys[i] || env.log_seen_dbe[first+i] != kinds[i]) bad = 1;
+      if (bad) begin
+        env.readback_errors++;
+        $display("ERROR: %s: %0d new log entries, expected %0d", label, entries, keys.size());
+        for (int i = 0; i < entries; i++)
+          $display("  got      dbe %0d bank %0d address %0d", env.log_seen_dbe[first+i],
+                   int'(env.log_seen[first+i] >> 32), int'(env.log_seen[first+i] & 32'hFFFF_FFFF));
+        foreach (keys[i])
+          $display("  expected dbe %0d bank %0d address %0d", kinds[i], int'(keys[i] >> 32),
+                   int'(keys[i] & 32'hFFFF_FFFF));
+      end
+    endfunction
+
+    function bit live_at(int bank, int addr);
+      bw_em_host_t entry;
+      entry = bw_em_host_t'(env.builder.stored(bank, addr));
+      return entry.live != 0;
+    endfunction
+
+    // pool header on the host choice-0 bucket with the most entries
+    function int pick_bucket(output int base, output int used[$]);
+      int best;
+      int count;
+      int addr;
+      best = -1;
+      used.delete();
+      foreach (pool_words[i]) begin
+        foreach (pool_words[i][j]) begin
+          if (int'(pool_words[i][j] >> 32) != BK_EM_H0) continue;
+          addr = int'(pool_words[i][j] & 32'hFFFF_FFFF);
+          if (addr % EM_WAYS != 0) continue;
+          count = 0;
+          for (int w = 0; w < EM_WAYS; w++) count += int'(live_at(BK_EM_H0, addr + w));
+          if (best < 0 || count > used.size()) begin
+            best = i;
+            base = addr;
+            used.delete();
+            for (int w = 0; w < EM_WAYS; w++) if (live_at(BK_EM_H0, addr + w)) used.push_back(addr + w);
+          end
+        end
+      end
+      return best;
+    endfunction
+
+    function int first_at(int index, int bank);
+      foreach (pool_words[index][j])
+        if (int'(pool_words[index][j] >> 32) == bank) return int'(pool_words[index][j] & 32'hFFFF_FFFF);
+      return -1;
+    endfunction
+
+    function longint key(int bank, int addr);
+      return bw_builder::key(bank, addr);
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Steps
+    // -------------------------------------------------------------------------
+
+    // one correctable and one later uncorrectable entry of one bucket
+    task bucket_step(int index, int base, int used[$], int low, int high);
+      int     entries;
+      longint keys[$];
+      bit     kinds[$];
+      string  label;
+      label = "bucket";
+      $display("ecc_order: %s: bank %0d bucket %0d holds %0d entries, single at %0d, double at %0d",
+               label, BK_EM_H0, base / EM_WAYS, used.size(), low, high);
+      env.flip_word(BK_EM_H0, low, '{4});
+      env.flip_word(BK_EM_H0, high, '{2, 11});
+      env.wait_cycles(10);
+      send_punted(label, index, BK_EM_H0);
+      expect_counts(label, BK_EM_H0, 1, 1);
+      settle(label, entries);
+      keys = '{key(BK_EM_H0, high)};
+      kinds = '{1'b1};
+      expect_entries(label, entries, keys, kinds);
+      env.unflip_all();
+      steps++;
+    endtask
+
+    // a correctable entry in a lower bank of the unit, an uncorrectable one in a higher
+    task bank_step(int index, int low_bank, int low_addr, int high_bank, int high_addr);
+      int     entries;
+      longint keys[$];
+      bit     kinds[$];
+      string  label;
+      label = $sformatf("banks %0d and %0d", low_bank, high_bank);
+      $display("ecc_order: %s: single at bank %0d address %0d, double at bank %0d address %0d",
+               label, low_bank, low_addr, high_bank, high_addr);
+      env.flip_word(low_bank, low_addr, '{7});
+      env.flip_word(high_bank, high_addr, '{1, 6});
+      env.wait_cycles(10);
+      send_punted(label, index, high_bank);
+      expect_counts(label, low_bank, 1, 0);
+      expect_counts(label, high_bank, 0, 1);
+      settle(label, entries);
+      keys = '{key(high_bank, high_addr)};
+      kinds = '{1'b1};
+      expect_entries(label, entries, keys, kinds);
+      env.unflip_all();
+      steps++;
+    endtask
+
+    // one word correctable, then uncorrectable, then read again in both states
+    task kind_step(int index, int bank, int addr);
+      int     entries;
+      longint keys[$];
+      bit     kinds[$];
+      longint none[$];
+      bit     no_kinds[$];
+      string  label;
+      keys = '{key(bank, addr)};
+      $display("ecc_order: word: bank %0d address %0d", bank, addr);
+
+      label = "word correctable";
+      env.flip_word(bank, addr, '{3});
+      env.wait_cycles(10);
+      offer_item(index);
+      quiesce();
+      expect_counts(label, bank, 1, 0);
+      settle(label, entries);
+      kinds = '{1'b0};
+      expect_entries(label, entries, keys, kinds);
+
+      label = "word uncorrectable";
+      env.flip_word(bank, addr, '{8});
+      env.wait_cycles(10);
+      send_punted(label, index, bank);
+      expect_counts(label, bank, 0, 1);
+      settle(label, entries);
+      kinds = '{1'b1};
+      expect_entries(label, entries, keys, kinds);
+
+      label = "word uncorrectable again";
+      send_punted(label, index, bank);
+      expect_counts(label, bank, 0, 1);
+      settle(label, entries);
+      expect_entries(label, entries, none, no_kinds);
+
+      label = "word correctable again";
+      env.flip_word(bank, addr, '{8});
+      env.wait_cycles(10);
+      offer_item(index);
+      quiesce();
+      expect_counts(label, bank, 1, 0);
+      settle(label, entries);
+      expect_entries(label, entries, none, no_kinds);
+      env.unflip_all();
+      steps++;
+    endtask
+
+    // A correctable word in one unit and an uncorrectable word in another, on
+    // every bank that the header reads outside the host table. The two events
+    // leave their units in the same cycle at some offsets and in different
+    // cycles at others, and the uncorrectable entry must be logged at every one.
+    task source_sweep(int index);
+      longint host[$];
+      longint other[$];
+      longint low;
+      longint high;
+      longint single_word;
+      longint double_word;
+      int     found[$];
+      int     next;
+      int     entries;
+      int     first;
+      int     met;
+      int     tried;
+      bit     bad;
+      bit     saw_double;
+      string  label;
+
+      foreach (pool_words[index][j]) begin
+        if (int'(pool_words[index][j] >> 32) == BK_EM_H0 || int'(pool_words[index][j] >> 32) == BK_EM_H1)
+          host.push_back(pool_words[index][j]);
+        else if (int'(pool_words[index][j] >> 32) < BK_EM_H0 || int'(pool_words[index][j] >> 32) > BK_EM_FSTASH)
+          other.push_back(pool_words[index][j]);
+      end
+      next = 0;
+      met = 0;
+      tried = 0;
+      foreach (other[i]) begin
+        // a host word not remembered as uncorrectable
+        for (int n = 0; n < host.size(); n++) begin
+          found = env.log_recent.find_first_index(x) with (x == bw_env::log_pair(1'b1, host[next]));
+          if (found.size() == 0) break;
+          next = (next + 1) % host.size();
+        end
+        if (other[i] < host[next]) begin
+          single_word = other[i];
+          double_word = host[next];
+        end else begin
+          single_word = host[next];
+          double_word = other[i];
+        end
+        found = env.log_recent.find_first_index(x) with (x == bw_env::log_pair(1'b1, double_word));
+        if (found.size() != 0) continue;
+        next = (next + 1) % host.size();
+        label = $sformatf("sources, single at bank %0d address %0d, double at bank %0d address %0d",
+                          int'(single_word >> 32), int'(single_word & 32'hFFFF_FFFF), int'(double_word >> 32),
+                          int'(double_word & 32'hFFFF_FFFF));
+        env.flip_word(int'(single_word >> 32), int'(single_word & 32'hFFFF_FFFF), '{0});
+        env.flip_word(int'(double_word >> 32), int'(double_word & 32'hFFFF_FFFF), '{5, 9});
+        env.wait_cycles(10);
+        send_punted(label, index, int'(double_word >> 32));
+        expect_counts(label, int'(single_word >> 32), 1, 0);
+        expect_counts(label, int'(double_word >> 32), 0, 1);
+        settle(label, entries);
+
+        // the uncorrectable entry, and the correctable one unless both met in one cycle
+        first = env.log_seen.size() - entries;
+        bad = entries < 1 || entries > 2;
+        saw_double = 0;
+        for (int e = first; e < env.log_seen.size(); e++) begin
+          if (env.log_seen[e] == double_word && env.log_seen_dbe[e]) saw_double = 1;
+          else if (env.log_seen[e] != single_word || env.log_seen_dbe[e]) bad = 1;
+        end
+        if (bad || !saw_double) begin
+          env.readback_errors++;
+          if (saw_double)
+            $display("ERROR: %s: %0d new log entries, one beside the uncorrectable word unexpected",
+                     label, entries);
+          else
+            $display("ERROR: %s: %0d new log entries, the uncorrectable word not logged", label,
+                     entries);
+          for (int e = first; e < env.log_seen.size(); e++)
+            $display("  got dbe %0d bank %0d address %0d", env.log_seen_dbe[e],
+                     int'(env.log_seen[e] >> 32), int'(env.log_seen[e] & 32'hFFFF_FFFF));
+        end
+        if (entries == 1) met++;
+        tried++;
+        env.unflip_all();
+      end
+      $display("ecc_order: sources: %0d pairs, %0d logged the uncorrectable entry alone", tried, met);
+      if (tried == 0) begin
+        env.readback_errors++;
+        $display("ERROR: sources: the header reads no bank outside the host table");
+      end
+      steps++;
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Body
+    // -------------------------------------------------------------------------
+
+    virtual task body();
+      int        index;
+      int        base;
+      int        used[$];
+      int        free_way;
+      int        low;
+      int        high;
+      int        host1;
+      int        entries;
+      int        widest;
+      int        banks[int];
+      bit        overflow;
+
+      make_tables();
+      tgen.hosts(t, 400);
+      load_tables();
+      traffic.t = t;
+      make_pool(300);
+      env.sb.keep_results = 1;
+
+      // clean start
+      env.ecc_read_counts(env.count_sbe, env.count_dbe);
+      env.ecc_drain_log("start", entries, overflow);
+      if (entries != 0) begin
+        env.readback_errors++;
+        $display("ERROR: %0d log entries before any flip", entries);
+      end
+
+      index = pick_bucket(base, used);
+      if (index < 0) $fatal(1, "no pool header reads a host bucket");
+      host1 = first_at(index, BK_EM_H1);
+      low = used.size() >= 2 ? used[0] : base;
+      high = used.size() >= 2 ? used[used.size() - 1] : base + EM_WAYS - 1;
+      bucket_step(index, base, used, low, high);
+
+      free_way = base;
+      while (free_way == low || free_way == high) free_way++;
+      bank_step(index, BK_EM_H0, free_way, BK_EM_H1, host1 + 1);
+      bank_step(index, BK_EM_H1, host1 + 2, BK_EM_HSTASH, 1);
+      kind_step(index, BK_EM_H1, host1 + 3);
+
+      // the pool header on a host bucket that reads the most banks
+      index = -1;
+      widest = 0;
+      foreach (pool_words[i]) begin
+        banks.delete();
+        foreach (pool_words[i][j]) banks[int'(pool_words[i][j] >> 32)] = 1;
+        if (banks.exists(BK_EM_H0) && banks.size() > widest) begin
+          widest = banks.size();
+          index = i;
+        end
+      end
+      $display("ecc_order: sources: header %0d reads %0d banks", index, widest);
+      source_sweep(index);
+
+      if (steps != 5) begin
+        env.readback_errors++;
+        $display("ERROR: %0d of 5 steps ran", steps);
+      end
     endtask
   endclass
 
