@@ -104,24 +104,33 @@ accepted against both.
 
 Each header adds at most one event per bank to the expected error counts,
 correctable when an access returned a single-bit word and uncorrectable when
-it returned a double-bit word. The counts are compared as a range whose
-bounds differ only for headers that were in flight during a flip. The
-ranges are left open above in three cases that the specification does not
-decide. An access that returns a single-bit and a double-bit word may or may
-not count the correctable error. The keys after an uncorrectable profile
-word are undefined, so the reads of every other bank are unknown. The route
-after an uncorrectable profile, VRF, LPM or EM word is unknown, so the
-reads of the ECMP banks are unknown. The root is taken as not read for a
-profile with the ACL disabled.
+it returned a double-bit word. An access that returned both counts one of
+each. The counts are compared as a range whose bounds differ only for
+headers that were in flight during a flip. The ranges are left open above in
+two cases that the specification does not decide. The keys after an
+uncorrectable profile word are undefined, so the reads of every other bank
+are unknown. The route after an uncorrectable profile, VRF, LPM or EM word
+is unknown, so the reads of the ECMP banks are unknown. The root is taken
+as not read for a profile with the ACL disabled.
 
 The error log is checked by rule. Every entry must name a word that had the
-entry's kind of error, and no entry may repeat one of the eight pairs
-logged before it. An uncorrectable entry that names a correctable word of a
-bank that also held an uncorrectable word is accepted and printed, because
-an EM access can return both and the event names its first erring entry.
-Exact counts, log entries and interrupt causes are checked where a single
-header reads a single damaged word, and the log is filled to overflow with
-eighteen profile words.
+entry's kind of error, so an uncorrectable entry at a correctable word is an
+error, and no entry may repeat one of the eight {kind, bank, address}
+entries logged before it. Exact counts, log entries and interrupt causes are
+checked where a single header reads a single damaged word, and the log is
+filled to overflow with eighteen profile words.
+
+Under random flips the log is also checked for completeness. For every
+header the model takes the word that the log rule names, the lowest
+uncorrectable bank and its lowest uncorrectable address, when every
+uncorrectable word of the header lies in the banks of one unit and both
+views agree on it. Each such word must be logged as uncorrectable by the
+end of the segment, or be one of the eight remembered entries at its start.
+The check is skipped for a segment in which the overflow flag was seen. A
+missed word is excused, and printed, when every header that named it had
+another header with an uncorrectable read within 64 cycles, because their
+events may have met in one cycle. The log is drained after every second
+flip so that it does not fill.
 
 3. Table builder
 ================
@@ -241,8 +250,19 @@ top_ecc_all_banks          MIN      Single and double flips in every bank
 top_ecc_all_banks_max      MAX      kind, one header at a time and under
                                     traffic, results, per-bank counts, log
                                     rules and ECC interrupt causes against
-                                    the model, and scrubber repair of
+                                    the model, log completeness under
+                                    random flips, and scrubber repair of
                                     profile and VRF words
+top_ecc_log_order          MIN      Uncorrectable before correctable: a
+                                    single-bit and a later double-bit entry
+                                    of one host bucket, a single-bit word in
+                                    a lower EM bank and a double-bit word in
+                                    a higher one, a word logged correctable
+                                    and then uncorrectable, and a single-bit
+                                    word in one unit beside a double-bit word
+                                    in another on every bank of one header.
+                                    Log entries, bank counts and the punt
+                                    with the bank of the model are checked
 top_cmd_errors             MIN      SLVERR for bad size, burst, window and
                                     strobes; malformed commands dropped with
                                     no side effect

@@ -202,8 +202,15 @@ figures come from the BW_CFG_MIN build unless the test says otherwise.
 - The mutant table holds 28 rows. M09 and M10 left it when the bank return
   registers moved into bw_bank_ret, and no later draw has added rows yet.
 - The ECC test accepts a range for the error counts of headers in flight
-  while a word is flipped, and outside its directed steps it checks that log
-  entries are valid and unrepeated, not that the log is complete.
+  while a word is flipped. Under random flips it checks that the log is
+  complete, but it excuses a missed word when another header with an
+  uncorrectable read was within 64 cycles of every header that named it, and
+  it skips a segment in which the log overflowed.
+- top_ecc_log_order, top_ecc_all_banks and top_ecc_all_banks_max are listed
+  in dv/known_failures.list. They check that the error log names an
+  uncorrectable entry, bank and source before a correctable one and
+  remembers the kind of each logged word, and the design still logs the
+  lowest erring entry and bank and remembers only the bank and address.
 - A full `.ci/run` took 66 minutes on an idle 8-core machine, beyond the
   half-hour aim: `make test` about 24, `make coverage` about 29 (the ECMP
   unit's coverage builds at BW_CFG_MAX and DEFAULT take 13 and 19 minutes)
