@@ -4015,6 +4015,7 @@ package bw_top_tests_pkg;
       int        host1;
       int        entries;
       int        widest;
+      int        want_steps;
       int        banks[int];
       bit        overflow;
 
@@ -4046,6 +4047,24 @@ package bw_top_tests_pkg;
       bank_step(index, BK_EM_H1, host1 + 2, BK_EM_HSTASH, 1);
       kind_step(index, BK_EM_H1, host1 + 3);
 
+      // two member stages of one group, on builds with more than one
+      if (bw_tables::member_stages() >= 2) begin
+        index = -1;
+        foreach (pool_words[i])
+          if (index < 0 && first_at(i, int'(bk_ecmp(1))) >= 0) index = i;
+        if (index < 0) begin
+          env.readback_errors++;
+          $display("ERROR: no pool header reads a group route");
+        end else begin
+          bank_step(index, int'(bk_ecmp(0)), first_at(index, int'(bk_ecmp(0))), int'(bk_ecmp(1)),
+                    first_at(index, int'(bk_ecmp(1))));
+        end
+        want_steps = 6;
+      end else begin
+        $display("ecc_order: member stages: not run, the build has one member stage");
+        want_steps = 5;
+      end
+
       // the pool header on a host bucket that reads the most banks
       index = -1;
       widest = 0;
@@ -4060,9 +4079,9 @@ package bw_top_tests_pkg;
       $display("ecc_order: sources: header %0d reads %0d banks", index, widest);
       source_sweep(index);
 
-      if (steps != 5) begin
+      if (steps != want_steps) begin
         env.readback_errors++;
-        $display("ERROR: %0d of 5 steps ran", steps);
+        $display("ERROR: %0d of %0d steps ran", steps, want_steps);
       end
     endtask
   endclass
