@@ -263,6 +263,10 @@ top_ecc_log_order          MIN      Uncorrectable before correctable: a
                                     in another on every bank of one header.
                                     Log entries, bank counts and the punt
                                     with the bank of the model are checked
+top_ecc_log_order_max      MAX      As top_ecc_log_order, and a single-bit
+                                    word in member stage 0 beside a
+                                    double-bit word in stage 1 of one group
+                                    (BW_CFG_MIN has one member stage)
 top_cmd_errors             MIN      SLVERR for bad size, burst, window and
                                     strobes; malformed commands dropped with
                                     no side effect

@@ -206,8 +206,8 @@ figures come from the BW_CFG_MIN build unless the test says otherwise.
   complete, but it excuses a missed word when another header with an
   uncorrectable read was within 64 cycles of every header that named it, and
   it skips a segment in which the log overflowed.
-- top_ecc_log_order, top_ecc_all_banks and top_ecc_all_banks_max are listed
-  in dv/known_failures.list. They check that the error log names an
+- top_ecc_log_order, top_ecc_log_order_max, top_ecc_all_banks and
+  top_ecc_all_banks_max are listed in dv/known_failures.list. They check that the error log names an
   uncorrectable entry, bank and source before a correctable one and
   remembers the kind of each logged word, and the design still logs the
   lowest erring entry and bank and remembers only the bank and address.
