@@ -3596,7 +3596,7 @@ package bw_top_tests_pkg;
           env.ecc_drain_log(label, entries, overflow, 0);
           total_entries += entries;
           lost |= overflow;
-          env.wait_cycles(16);
+          env.wait_cycles(2);
         end
       join
       env.unflip_all();
