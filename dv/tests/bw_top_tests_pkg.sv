@@ -2274,7 +2274,7 @@ package bw_top_tests_pkg;
       return is_flow ? WORD_W'(f) : WORD_W'(h);
     endfunction
 
-    // header for a stored key, a nearby miss or an absent key
+    // header for a stored key, a near miss or an absent key
     function bw_hdr_spec lookup(int id, bit is_flow, int kind);
       bw_em_host_t h;
       bw_em_flow_t f;
