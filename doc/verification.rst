@@ -127,10 +127,10 @@ uncorrectable word of the header lies in the banks of one unit and both
 views agree on it. Each such word must be logged as uncorrectable by the
 end of the segment, or be one of the eight remembered entries at its start.
 The check is skipped for a segment in which the overflow flag was seen. A
-missed word is excused, and printed, when every header that named it had
-another header with an uncorrectable read within 64 cycles, because their
-events may have met in one cycle. The log is drained after every second
-flip so that it does not fill.
+missed word is excused, and printed, when every header that named it had a
+neighbour within 64 cycles with an uncorrectable read at another access
+stage, because their events may have met in one cycle. The log is popped
+every other cycle while the flips run, so that it does not fill.
 
 3. Table builder
 ================

@@ -203,9 +203,9 @@ figures come from the BW_CFG_MIN build unless the test says otherwise.
   registers moved into bw_bank_ret, and no later draw has added rows yet.
 - The ECC test accepts a range for the error counts of headers in flight
   while a word is flipped. Under random flips it checks that the log is
-  complete, but it excuses a missed word when another header with an
-  uncorrectable read was within 64 cycles of every header that named it, and
-  it skips a segment in which the log overflowed.
+  complete, but it excuses a missed word when every header that named it had
+  a neighbour within 64 cycles with an uncorrectable read at another access
+  stage, and it skips a segment in which the log overflowed.
 - top_ecc_log_order, top_ecc_log_order_max, top_ecc_all_banks and
   top_ecc_all_banks_max are listed in dv/known_failures.list. They check that the error log names an
   uncorrectable entry, bank and source before a correctable one and
