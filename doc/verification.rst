@@ -379,7 +379,8 @@ BW_CFG_MAX      16,384         32,024 of 32,776 slots  top_em_capacity_max
 =========
 
 Every top-level test and ``model_check_corpus_rss`` passes with the seeds
-of ``dv/tests.list``. Each run takes less than 4 s and stays below 70 MB
+of ``dv/tests.list``, except the tests of ``dv/known_failures.list``, which
+are explained in the README known issues. Each run takes less than 4 s and stays below 70 MB
 of resident memory, except the EM capacity tests. top_em_capacity_min,
 top_em_capacity_default and top_em_capacity_max_rated took 6, 84 and 98 s of
 CPU time and at most 100 MB. In ``make capacity``, top_em_capacity_max and

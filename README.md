@@ -205,7 +205,12 @@ figures come from the BW_CFG_MIN build unless the test says otherwise.
   while a word is flipped. Under random flips it checks that the log is
   complete, but it excuses a missed word when every header that named it had
   a neighbour within 64 cycles with an uncorrectable read at another access
-  stage, and it skips a segment in which the log overflowed.
+  stage, and it skips a segment in which the log overflowed. The PROFILE
+  segment of top_ecc_all_banks overflows in every run (408 to 575 entries),
+  because more than eight damaged profile words are read in turn by headers
+  arriving about every cycle, so the eight remembered entries forget each
+  word before its next read and entries arrive faster than register pops.
+  Its completeness is not checked.
 - top_ecc_log_order, top_ecc_log_order_max, top_ecc_all_banks and
   top_ecc_all_banks_max are listed in dv/known_failures.list. They check that the error log names an
   uncorrectable entry, bank and source before a correctable one and
