@@ -206,8 +206,9 @@ figures come from the BW_CFG_MIN build unless the test says otherwise.
   complete, but it excuses a missed word when every header that named it had
   a neighbour within 64 cycles with an uncorrectable read at another access
   stage, and it skips a segment in which the log overflowed. The PROFILE
-  segment of top_ecc_all_banks overflows in every run (408 to 575 entries),
-  because more than eight damaged profile words are read in turn by headers
+  segment of top_ecc_all_banks overflowed in every run made (`make test`,
+  408 entries with the current log and 575 with the uncorrectable-first
+  log), because more than eight damaged profile words are read in turn by headers
   arriving about every cycle, so the eight remembered entries forget each
   word before its next read and entries arrive faster than register pops.
   Its completeness is not checked.
