@@ -201,22 +201,23 @@ figures come from the BW_CFG_MIN build unless the test says otherwise.
   to version-addressed storage. The Murphi models check that ordering.
 - The mutant table holds 28 rows. M09 and M10 left it when the bank return
   registers moved into bw_bank_ret, and no later draw has added rows yet.
-- The ECC test accepts a range for the error counts of headers in flight
-  while a word is flipped. Under random flips it checks that the log is
-  complete, but it excuses a missed word when every header that named it had
-  a neighbour within 64 cycles with an uncorrectable read at another access
-  stage, and it skips a segment in which the log overflowed. The PROFILE
-  segment of top_ecc_all_banks overflowed in every run made (`make test`,
-  408 entries with the current log and 575 with the uncorrectable-first
-  log), because more than eight damaged profile words are read in turn by headers
-  arriving about every cycle, so the eight remembered entries forget each
-  word before its next read and entries arrive faster than register pops.
-  Its completeness is not checked.
+- The ECC test accepts a range for the error counts of headers in flight while
+  a word is flipped. Under random flips it checks that the log is complete,
+  but it excuses a missed word when every header that named it had a neighbour
+  within 64 cycles with an uncorrectable read at another access stage, and it
+  skips a segment in which the log overflowed. The PROFILE segment of
+  top_ecc_all_banks overflowed in every run made (`make test`, 408 entries
+  with the current log and 575 with the uncorrectable-first log), because more
+  than eight damaged profile words are read in turn by headers arriving about
+  every cycle, so the eight remembered entries forget each word before its
+  next read and entries arrive faster than register pops. Its completeness is
+  not checked.
 - top_ecc_log_order, top_ecc_log_order_max, top_ecc_all_banks and
-  top_ecc_all_banks_max are listed in dv/known_failures.list. They check that the error log names an
-  uncorrectable entry, bank and source before a correctable one and
-  remembers the kind of each logged word, and the design still logs the
-  lowest erring entry and bank and remembers only the bank and address.
+  top_ecc_all_banks_max are listed in dv/known_failures.list. They check that
+  the error log names an uncorrectable entry, bank and source before a
+  correctable one and remembers the kind of each logged word, and the design
+  still logs the lowest erring entry and bank and remembers only the bank and
+  address.
 - A full `.ci/run` took 66 minutes on an idle 8-core machine, beyond the
   half-hour aim: `make test` about 24, `make coverage` about 29 (the ECMP
   unit's coverage builds at BW_CFG_MAX and DEFAULT take 13 and 19 minutes)
