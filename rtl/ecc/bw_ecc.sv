@@ -30,14 +30,14 @@ module bw_ecc #(
 
   import bw_pkg::*;
 
-  localparam int ROW_W = $clog2(TILE_DEPTH);
+  localparam int INIT_ROWS = init_rows(CFG);
 
   // ===========================================================================
   // Initialization sweep
   // ===========================================================================
 
   // The sweep starts in reset, so row 0 is cleared on the first clock after
-  // release and init_done rises TILE_DEPTH cycles after release.
+  // release and init_done rises INIT_ROWS cycles after release.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       init_o.active <= 1'b1;
@@ -45,7 +45,7 @@ module bw_ecc #(
       init_done_o   <= 1'b0;
     end else if (init_o.active) begin
       init_o.row <= init_o.row + 1'b1;
-      if (init_o.row == ROW_W'(TILE_DEPTH - 1)) begin
+      if (init_o.row == INIT_ROW_W'(INIT_ROWS - 1)) begin
         init_o.active <= 1'b0;
         init_done_o   <= 1'b1;
       end
@@ -116,6 +116,11 @@ module bw_ecc #(
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  initial begin
+    assert (INIT_ROWS > 0 && INIT_ROWS <= 2 ** INIT_ROW_W)
+    else $fatal(1, "bw_ecc: %0d initialization rows do not fit the row counter", INIT_ROWS);
+  end
+
   property p_done_sticky;
     @(posedge clk) disable iff (!rst_n) init_done_o |=> init_done_o;
   endproperty

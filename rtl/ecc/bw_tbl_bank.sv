@@ -114,11 +114,10 @@ module bw_tbl_bank #(
   assign wdata = {COLS{code}};
 
   bw_sram_1rw #(
-      .DEPTH     (DEPTH),
-      .WIDTH     (COLS * CODE_W),
-      .COLS      (COLS),
-      .TILE_DEPTH(TILE_DEPTH),
-      .BD_ID     (BANK)
+      .DEPTH(DEPTH),
+      .WIDTH(COLS * CODE_W),
+      .COLS (COLS),
+      .BD_ID(BANK)
   ) u_sram (
       .clk      (clk),
       .en       (en),
@@ -127,7 +126,7 @@ module bw_tbl_bank #(
       .wdata    (wdata),
       .rdata    (rcode),
       .clear    (init_i.active),
-      .clear_row(init_i.row[$clog2(TILE_DEPTH)-1:0])
+      .clear_row(init_i.row)
   );
 
   // ===========================================================================

@@ -140,7 +140,7 @@ package bw_pkg;
   localparam int WORD_BEATS  = 6;
   localparam int WORD_W      = WORD_BEATS * CMD_W;
   localparam int PTR_W       = 20;
-  localparam int TILE_DEPTH  = 256;
+  localparam int INIT_ROW_W  = 11;
   localparam int ACL_TBL_W   = 4;
   localparam int ACL_LEVELS  = 8;
   localparam int ACL_SLOTS   = 8;
@@ -690,8 +690,8 @@ package bw_pkg;
   } bw_rd_ret_t;
 
   typedef struct packed {
-    logic                          active;
-    logic [$clog2(TILE_DEPTH)-1:0] row;
+    logic                  active;
+    logic [INIT_ROW_W-1:0] row;
   } bw_init_t;
 
   // one per unit and cycle; counters take every bit, the log takes the address
@@ -824,6 +824,71 @@ package bw_pkg;
   endfunction
 
   // ===========================================================================
+  // RAM macro choice
+  // ===========================================================================
+
+  // kinds 0 to 3 are 256 rows of 32, 64, 128 and 256 bits, kind 4 is 2048x39
+  localparam int SRAM_KINDS = 5;
+  localparam int SRAM_MAX_TILES = 32;
+
+  function automatic int sram_rows(input int kind);
+    return (kind == 4) ? 2048 : 256;
+  endfunction
+
+  function automatic int sram_bits(input int kind);
+    case (kind)
+      0:       return 32;
+      1:       return 64;
+      2:       return 128;
+      3:       return 256;
+      default: return 39;
+    endcase
+  endfunction
+
+  function automatic int sram_tiles(input int kind, input int depth);
+    return (depth + sram_rows(kind) - 1) / sram_rows(kind);
+  endfunction
+
+  function automatic int sram_macros(input int kind, input int depth, input int width,
+                                     input int cols);
+    return sram_tiles(kind, depth) * cols *
+        ((width / cols + sram_bits(kind) - 1) / sram_bits(kind));
+  endfunction
+
+  // Fewest macros with at most SRAM_MAX_TILES tiles, then fewest macro bits.
+  // An array too deep for every kind takes the fewest tiles instead.
+  function automatic int sram_kind(input int depth, input int width, input int cols);
+    int best;
+    int over;
+    int macros;
+    int bits;
+    int best_over;
+    int best_macros;
+    int best_bits;
+    best        = 0;
+    best_over   = 0;
+    best_macros = 0;
+    best_bits   = 0;
+    for (int k = 0; k < SRAM_KINDS; k++) begin
+      over   = (sram_tiles(k, depth) > SRAM_MAX_TILES) ? sram_tiles(k, depth) : 0;
+      macros = sram_macros(k, depth, width, cols);
+      bits   = macros * sram_rows(k) * sram_bits(k);
+      if (k == 0 || over < best_over || (over == best_over && (macros < best_macros ||
+          (macros == best_macros && bits < best_bits)))) begin
+        best        = k;
+        best_over   = over;
+        best_macros = macros;
+        best_bits   = bits;
+      end
+    end
+    return best;
+  endfunction
+
+  function automatic int sram_tile_depth(input int depth, input int width, input int cols);
+    return sram_rows(sram_kind(depth, width, cols));
+  endfunction
+
+  // ===========================================================================
   // SECDED sizing
   // ===========================================================================
 
@@ -836,6 +901,58 @@ package bw_pkg;
 
   function automatic int secded_w(input int k);
     return k + secded_r(k) + 1;
+  endfunction
+
+  // ===========================================================================
+  // Bank geometry and initialization length
+  // ===========================================================================
+
+  // rows of a bank's RAM wrapper, zero for the stashes and absent banks
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic int bank_ram_rows(input bw_cfg_t cfg, input int bank);
+    int stages;
+    stages = (int'(cfg.ecmp_members) + ECMP_PER_STAGE - 1) / ECMP_PER_STAGE;
+    if (bank == int'(BK_PROFILE)) return 2 * cfg.ports;
+    if (bank == int'(BK_VRF)) return 2 << cfg.vrf_bits;
+    if (bank == int'(BK_LPM_L0)) return 1 << (2 + cfg.vrf_bits + 8);
+    if (bank == int'(BK_LPM_N1)) return 1 << cfg.lpm_n1_aw;
+    if (bank == int'(BK_LPM_N1) + 1) return 1 << cfg.lpm_n2_aw;
+    if (bank == int'(BK_LPM_N1) + 2) return 1 << cfg.lpm_n3_aw;
+    if (bank > int'(BK_LPM_N1) + 2 && bank < int'(BK_LPM_RES)) return 1 << cfg.lpm_deep_aw;
+    if (bank == int'(BK_LPM_RES)) return 1 << cfg.lpm_res_aw;
+    if (bank == int'(BK_EM_H0) || bank == int'(BK_EM_H1)) return 1 << cfg.em_host_aw;
+    if (bank == int'(BK_EM_F0) || bank == int'(BK_EM_F1)) return 1 << cfg.em_flow_aw;
+    if (bank == int'(BK_ACL_ROOT)) return 2 * cfg.acl_tables;
+    if (bank >= int'(BK_ACL_NODE0) && bank < int'(BK_ACL_HASH0)) return 1 << cfg.acl_node_aw;
+    if (bank >= int'(BK_ACL_HASH0) && bank < int'(BK_ACL_LEAF0)) return 1 << cfg.acl_hash_aw;
+    if (bank >= int'(BK_ACL_LEAF0) && bank < int'(BK_ECMP0)) return 1 << cfg.acl_leaf_aw;
+    if (bank >= int'(BK_ECMP0) && bank < int'(BK_ECMP0) + stages) return 2 * cfg.ecmp_groups;
+    return 0;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic int bank_ram_cols(input int bank);
+    if (bank >= int'(BK_EM_H0) && bank <= int'(BK_EM_F1)) return EM_WAYS;
+    return 1;
+  endfunction
+
+  // The sweep clears one row of every tile per cycle, so it lasts as long as
+  // the deepest tile of the build.
+  function automatic int init_rows(input bw_cfg_t cfg);
+    int rows;
+    int cols;
+    int width;
+    int deepest;
+    deepest = 0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      rows  = bank_ram_rows(cfg, b);
+      cols  = bank_ram_cols(b);
+      width = cols * secded_w(bank_width(BANK_W'(b)));
+      if (rows > 0 && sram_tile_depth(rows, width, cols) > deepest) begin
+        deepest = sram_tile_depth(rows, width, cols);
+      end
+    end
+    return deepest;
   endfunction
 
   // ===========================================================================
