@@ -48,7 +48,7 @@ export ADDER_MAP_FILE      =
 # Macros of the RAM wrappers
 # -----------------------------------------------------------------------------
 
-BW_MACROS = fakeram7_256x256 fakeram_256x128 fakeram_256x64 fakeram7_256x32 \
+BW_MACROS = fakeram7_2048x39 fakeram7_256x256 fakeram_256x128 fakeram_256x64 fakeram7_256x32 \
             fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
 
 export ADDITIONAL_LEFS = $(foreach m,$(BW_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
