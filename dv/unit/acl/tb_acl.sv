@@ -922,8 +922,8 @@ module tb_acl;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     init.active = 1'b1;
-    for (int r = 0; r < TILE_DEPTH; r++) begin
-      init.row = 8'(r);
+    for (int r = 0; r < init_rows(CFG); r++) begin
+      init.row = INIT_ROW_W'(r);
       @(negedge clk);
     end
     init = '0;

@@ -127,12 +127,68 @@ module tb_ecc;
   endfunction
 
   // ===========================================================================
+  // Initialization length, written from the RAM macro rule
+  // ===========================================================================
+
+  // Candidate macros as rows and bits. A bank takes the fewest macros with at
+  // most 32 tiles, then the fewest macro bits, and a bank too deep for every
+  // candidate takes the fewest tiles. Initialization lasts as many cycles as
+  // the deepest tile of any bank.
+  localparam int MACRO_ROWS[5] = '{256, 256, 256, 256, 2048};
+  localparam int MACRO_BITS[5] = '{32, 64, 128, 256, 39};
+
+  function automatic int check_bits(input int k);
+    int r;
+    r = 1;
+    while ((1 << r) < k + r + 1) r++;
+    return k + r + 1;
+  endfunction
+
+  function automatic int tile_rows(input int rows, input int column_bits, input int cols);
+    longint score;
+    longint best_score;
+    int     tiles;
+    int     macros;
+    int     best;
+    best       = 0;
+    best_score = -1;
+    for (int m = 0; m < 5; m++) begin
+      tiles  = (rows + MACRO_ROWS[m] - 1) / MACRO_ROWS[m];
+      macros = tiles * cols * ((column_bits + MACRO_BITS[m] - 1) / MACRO_BITS[m]);
+      score  = (tiles > 32) ? (longint'(tiles) << 48) : 0;
+      score += (longint'(macros) << 32) + longint'(macros) * MACRO_ROWS[m] * MACRO_BITS[m] / 1024;
+      if (best_score < 0 || score < best_score) begin
+        best       = m;
+        best_score = score;
+      end
+    end
+    return MACRO_ROWS[best];
+  endfunction
+
+  function automatic int expected_init_rows();
+    int cols;
+    int rows;
+    int deepest;
+    deepest = 0;
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      // stashes are flops outside the RAM wrappers
+      if (depth_of(bank) == 0 || bank == 23 || bank == 24) continue;
+      cols = (bank >= 19 && bank <= 22) ? 4 : 1;
+      rows = tile_rows(depth_of(bank) / cols, check_bits(bank_width(BANK_W'(bank))), cols);
+      if (rows > deepest) deepest = rows;
+    end
+    return deepest;
+  endfunction
+
+  // ===========================================================================
   // Initialization
   // ===========================================================================
 
   task automatic check_init();
     int start;
     int row;
+    int want;
+    want  = expected_init_rows();
     start = cycle;
     row   = 0;
     #1;
@@ -140,13 +196,13 @@ module tb_ecc;
       if (!init.active) fail("init not active before done");
       if (int'(init.row) != row) fail($sformatf("init row %0d, want %0d", init.row, row));
       row++;
-      if (cycle - start > 2 * TILE_DEPTH) begin
+      if (cycle - start > 2 * want) begin
         fail("initialization never finished");
         break;
       end
       @(negedge clk);
     end
-    if (row != TILE_DEPTH) fail($sformatf("initialization swept %0d rows", row));
+    if (row != want) fail($sformatf("initialization swept %0d rows, want %0d", row, want));
     if (init.active) fail("active after done");
     repeat (20) begin
       @(negedge clk);

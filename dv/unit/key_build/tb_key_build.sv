@@ -982,9 +982,9 @@ module tb_key_build;
     #1;
 
     // clear the macros as the ECC unit does after reset
-    for (int r = 0; r < TILE_DEPTH; r++) begin
+    for (int r = 0; r < init_rows(CFG); r++) begin
       init.active = 1'b1;
-      init.row    = 8'(r);
+      init.row    = INIT_ROW_W'(r);
       @(posedge clk);
       #1;
     end

@@ -558,10 +558,10 @@ module tb_lpm;
     repeat (4) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
-    for (int row = 0; row < TILE_DEPTH; row++) begin
+    for (int row = 0; row < init_rows(CFG); row++) begin
       @(negedge clk);
       init.active = 1'b1;
-      init.row    = 8'(row);
+      init.row    = INIT_ROW_W'(row);
     end
     @(negedge clk);
     init = '0;

@@ -286,8 +286,8 @@ module tb_tbl_bank;
     rst_n = 1'b1;
     #1;
     if (rd_ret.valid !== 1'b0) fail("read return in the cycle of the reset release");
-    for (row = 0; row < TILE_DEPTH; row++) begin
-      init.row = 8'(row);
+    for (row = 0; row < 2 ** INIT_ROW_W; row++) begin
+      init.row = INIT_ROW_W'(row);
       @(negedge clk);
     end
     init = '0;
