@@ -1,0 +1,5 @@
+-y dv/macros
+rtl/pkg/bw_pkg.sv
+rtl/infra/bw_sim_pkg.sv
+rtl/infra/bw_sram_1rw.sv
+dv/unit/sram/tb_sram.sv
