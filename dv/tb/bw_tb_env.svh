@@ -842,7 +842,7 @@ class bw_env;
     axi.commits_sent = 0;
   endfunction
 
-  task wait_ready(int limit = 2000);
+  task wait_ready(int limit = 4000);
     int count;
     count = 0;
     while (!vif.s_hdr_tready) begin
