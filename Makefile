@@ -10,7 +10,7 @@ PYTHON     ?= python3
 export TMPDIR ?= /tmp
 
 .PHONY: all setup lint lint-verilator lint-slang lint-format test elab formal mutants model corpus capacity clean
-.PHONY: flow-check synth pnr netlist-check netlist-reset netlist-unit netlist-cells
+.PHONY: flow-check synth pnr netlist-check netlist-reset netlist-unit netlist-cells sram-map
 
 all: lint test elab
 
@@ -59,6 +59,12 @@ elab:
 	@mkdir -p $(BUILD)/elab
 	yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
 	@echo "elab: no latch, loop, undriven or multiply driven net"
+
+# Macro, tiles and Liberty area of every bank in the macro build
+sram-map: flow-check
+	@mkdir -p $(BUILD)
+	@$(PYTHON) syn/sram_map.py --lib-dir $(FLOW_HOME)/platforms/asap7/lib/NLDM $(CONFIGS) \
+	  > $(BUILD)/sram_map.txt; status=$$?; cat $(BUILD)/sram_map.txt; exit $$status
 
 # -----------------------------------------------------------------------------
 # formal and mutants
