@@ -100,8 +100,8 @@ is a line of ``dv/tests.list``.
      - A one-word-per-cycle initialization sweep of level 0 holds
        ``s_hdr_tready`` low for 262,144 cycles after every reset.
      - Medium
-     - Initialization clears every macro of a bank in parallel, so it lasts
-       one macro depth (256 cycles).
+     - Initialization clears every tile of a bank in parallel, so it lasts
+       one tile depth (2,048 cycles with the deepest tiles).
      - ecc_unit_init, top_reset
    * - 10
      - Back-to-back hits on one rule lose a count, software counter reads

@@ -49,17 +49,32 @@ irq_o                out    One-cycle pulses for sbe, dbe and scrub_fixed
 3. Initialization
 =================
 
-After reset every bank clears all of its macros in parallel. ``init_o.active``
-is high from reset, and ``init_o.row`` counts from 0 to 255, one row per
-cycle. Each bank writes the all-zero word with valid check bits to that row of
-every macro. The all-zero data word has all-zero check bits, so the cleared
-word decodes without error.
+After reset every bank clears all of its RAM tiles in parallel.
+``init_o.active`` is high from reset, and ``init_o.row`` (11 bits) counts
+from 0 up to the initialization length less one, one row per cycle. Each
+bank writes the all-zero word with valid check bits to that row of every
+tile. A bank whose tiles are shallower than the sweep ignores the rows past
+its tile depth. The all-zero data word has all-zero check bits, so the
+cleared word decodes without error.
 
-Initialization lasts 256 cycles after the release of reset at every
-configuration, because its length is set by the macro depth
-(``TILE_DEPTH``). ``init_done_o`` rises in the cycle after the last row and
-stays high until the next reset. Admission and maintenance slots wait for
-it.
+The initialization length is the deepest tile of any bank in the build
+(``init_rows`` in ``bw_pkg``). The tile depth of a bank follows from its
+rows, width and columns by the macro rule of the implementation document,
+section 3, in the flop build as well as in the macro build, so both builds
+take the same time. The length of the shipped builds is given below. In
+every build the LPM level-0 bank (262,144 rows) is tiled in 2,048-row
+macros, which sets the length.
+
+==============  ==========================
+Build           Initialization (cycles)
+==============  ==========================
+BW_CFG_MIN      2,048
+BW_CFG_DEFAULT  2,048
+BW_CFG_MAX      2,048
+==============  ==========================
+
+``init_done_o`` rises in the cycle after the last row and stays high until
+the next reset. Admission and maintenance slots wait for it.
 
 4. Scrubber
 ===========

@@ -26,6 +26,8 @@ Target                   Build        Work
                                       Icarus, and ``top_smoke`` with the
                                       synthesized netlist of one laid-out unit
                                       in Verilator
+``make sram-map``        every build  Macro, tiles and macro area of every RAM
+                                      bank from the elaborated design
 =======================  ===========  ==========================================
 
 None of these targets is part of CI. ``syn/report.py`` reads the flow
@@ -89,36 +91,143 @@ per-unit timing of ``make synth`` therefore leaves out every path from
 3. RAM macros
 =============
 
+3.1 Mapping
+-----------
+
 With ``BW_MACROS`` defined the RAM wrappers map every array of more than
-4,096 bits onto ASAP7 macros, and smaller arrays stay in flops. The
-mapping is listed in the following table.
+4,096 bits onto ASAP7 macros, and smaller arrays stay in flops. The two-port
+wrapper ``bw_sram_1r1w`` uses the register-file macros in the following
+table.
 
 ==================  ======================  ===========================================
 Wrapper             Macro                   Tiling
 ==================  ======================  ===========================================
-``bw_sram_1rw``     ``fakeram7_256x32``     256 rows per tile, column width up to 32
-``bw_sram_1rw``     ``fakeram_256x64``      column width 33 to 64
-``bw_sram_1rw``     ``fakeram_256x128``     column width 65 to 128
-``bw_sram_1rw``     ``fakeram7_256x256``    column width above 128, several macros
-                                            side by side
 ``bw_sram_1r1w``    ``fakeregfile_32x46``   depth up to 32, 46 bits per macro
 ``bw_sram_1r1w``    ``fakeregfile_64x64``   depth 33 to 64
 ``bw_sram_1r1w``    ``fakeregfile_128x64``  depth above 64, 128 rows per tile
 ==================  ======================  ===========================================
 
-Every macro of a one-port wrapper lies inside one write column, so a
-column write enables only its own macros. A row clear of the
-initialization writes zero to the same row of every tile. The one-port
-macros take one operation per cycle, and ``bw_sram_1rw`` asserts that a
-row clear and an access never meet.
+The one-port wrapper ``bw_sram_1rw`` chooses one macro per array from the
+five macros below. Their areas are the cell areas of the Liberty views, and
+all five come to 0.042 um2 per bit.
+
+======================  =====  ====  ==========
+Macro                   Rows   Bits  Area (um2)
+======================  =====  ====  ==========
+``fakeram7_256x32``     256    32    343.985
+``fakeram_256x64``      256    64    687.971
+``fakeram_256x128``     256    128   1,375.941
+``fakeram7_256x256``    256    256   2,751.883
+``fakeram7_2048x39``    2,048  39    3,353.857
+======================  =====  ====  ==========
+
+An array of DEPTH rows and WIDTH bits in COLS write columns is cut into
+tiles of the macro's row count. Each column of a tile is covered by macros
+side by side, so no macro spans two columns and a column write enables only
+its own macros. The read data returns through one mux over the tiles, so the
+tile count is the depth of the read mux. The macro is chosen by the
+following rule, applied in order:
+
+* a macro that gives at most 32 tiles is taken before any that gives more,
+  and among those that give more the fewest tiles win,
+* then the fewest macros,
+* then the fewest macro bits.
+
+The rule is the function ``sram_kind`` in ``bw_pkg``, a constant function of
+DEPTH, WIDTH and COLS evaluated at elaboration. It is evaluated whether or
+not ``BW_MACROS`` is defined, and the flop array of the simulation build
+clears its rows by the same tiles. The initialization length therefore
+follows the deepest tile of the build in both builds (see the ECC unit,
+section 3). A row clear writes zero to the same row of every tile, and a
+tile shallower than the sweep ignores the rows past its depth. The one-port
+macros take one operation per cycle, and ``bw_sram_1rw`` asserts that a row
+clear and an access never meet and that every clear sweep reaches the last
+row of its tiles.
+
+No macro has more than 2,048 rows, so an array of more than 65,536 rows
+cannot meet the 32-tile bound. The LPM level-0 bank (262,144 rows, 128 tiles)
+exceeds it in every build and the LPM result bank (131,072 rows, 64 tiles)
+at BW_CFG_MAX. The macros ``fakeram7_256x32`` and ``fakeram_256x128`` are
+not chosen for any bank of the shipped builds.
 
 The Liberty views define read data only for a read cycle. The behavioural
 models in ``dv/macros/`` therefore leave the read data unknown after a
 write cycle or an idle cycle, and a two-port read of the row being written
 is unknown as well. The models keep the ``bw_sim_pkg`` backdoor, so bit
-flips reach the macro that holds the row and column. ``top_random_macros``
-and ``top_ecc_trie_macros`` run the top level at BW_CFG_MIN on the macro
-mapping.
+flips reach the macro that holds the row and column. The tests
+``sram_unit_2048x39``, ``sram_unit_256x256``, ``sram_unit_256x128``,
+``sram_unit_256x64`` and ``sram_unit_256x32`` run ``bw_sram_1rw`` on each
+macro against a reference array, with column writes, clear sweeps and
+backdoor flips. ``top_random_macros`` and ``top_ecc_trie_macros`` run the
+top level at BW_CFG_MIN on the macro mapping.
+
+3.2 Macros per unit
+-------------------
+
+The tables below give, for each unit, the macro of its banks, the tiles
+(the read-mux depth), the macro count and the macro area. They are printed
+by ``make sram-map``. That target elaborates ``bw_top`` with slang in the
+macro build at each build, with ``BW_SRAM_REPORT`` defined so that every
+``bw_sram_1rw`` instance reports its macro, tiles and macro count in an
+elaboration-time ``$info``. It then multiplies the macro counts by the cell
+area of the macro's Liberty view. Banks of the same shape share a row, and
+a count such as 8 x 8 means eight banks of eight macros each. Bits include
+the check bits of every column.
+
+The mapping at BW_CFG_MIN is listed below.
+
+=============  =======================  ============  ====================  =====  =======  ==========
+Unit           Banks (ids)              Rows x bits   Macro                 Tiles  Macros   Area (um2)
+=============  =======================  ============  ====================  =====  =======  ==========
+bw_key_build   PROFILE (0)              128 x 47      ``fakeram_256x64``    1      1        688
+bw_key_build   VRF (1)                  512 x 43      ``fakeram_256x64``    2      2        1,376
+bw_lpm         LPM_L0 (2)               262,144 x 49  ``fakeram7_2048x39``  128    256      858,587
+bw_lpm         LPM node (3)             2,048 x 690   ``fakeram7_2048x39``  1      18       60,369
+bw_lpm         LPM node (4, 5)          4,096 x 690   ``fakeram7_2048x39``  2      2 x 36   241,478
+bw_lpm         LPM node (6 to 17)       1,024 x 690   ``fakeram7_256x256``  4      12 x 12  396,271
+bw_lpm         LPM_RES (18)             8,192 x 24    ``fakeram7_2048x39``  4      4        13,415
+bw_em          EM host choice (19, 20)  128 x 664     ``fakeram7_256x256``  1      2 x 4    22,015
+bw_em          EM flow choice (21, 22)  128 x 1,340   ``fakeram7_256x256``  1      2 x 8    44,030
+bw_acl_walk    ACL_ROOT (25)            32 x 26       flops                                 0
+bw_acl_walk    ACL node (26 to 33)      1,024 x 449   ``fakeram7_256x256``  4      8 x 8    176,121
+bw_acl_walk    ACL hash (34 to 41)      1,024 x 178   ``fakeram7_256x256``  4      8 x 4    88,060
+bw_acl_bucket  ACL leaf (42 to 49)      1,024 x 470   ``fakeram7_256x256``  4      8 x 8    176,121
+bw_ecmp        ECMP member (50)         2,048 x 209   ``fakeram7_2048x39``  1      6        20,123
+=============  =======================  ============  ====================  =====  =======  ==========
+
+The mapping at BW_CFG_MAX is listed below.
+
+=============  =======================  =============  ====================  =====  ========  ==========
+Unit           Banks (ids)              Rows x bits    Macro                 Tiles  Macros    Area (um2)
+=============  =======================  =============  ====================  =====  ========  ==========
+bw_key_build   PROFILE (0)              128 x 47       ``fakeram_256x64``    1      1         688
+bw_key_build   VRF (1)                  512 x 43       ``fakeram_256x64``    2      2         1,376
+bw_lpm         LPM_L0 (2)               262,144 x 49   ``fakeram7_2048x39``  128    256       858,587
+bw_lpm         LPM node (3 to 5)        65,536 x 690   ``fakeram7_2048x39``  32     3 x 576   5,795,465
+bw_lpm         LPM node (6 to 17)       16,384 x 690   ``fakeram7_2048x39``  8      12 x 144  5,795,465
+bw_lpm         LPM_RES (18)             131,072 x 24   ``fakeram7_2048x39``  64     64        214,647
+bw_em          EM host choice (19, 20)  2,048 x 664    ``fakeram7_2048x39``  1      2 x 20    134,154
+bw_em          EM flow choice (21, 22)  2,048 x 1,340  ``fakeram7_2048x39``  1      2 x 36    241,478
+bw_acl_walk    ACL_ROOT (25)            32 x 26        flops                                  0
+bw_acl_walk    ACL node (26 to 33)      8,192 x 449    ``fakeram7_2048x39``  4      8 x 48    1,287,881
+bw_acl_walk    ACL hash (34 to 41)      8,192 x 178    ``fakeram7_2048x39``  4      8 x 20    536,617
+bw_acl_bucket  ACL leaf (42 to 49)      16,384 x 470   ``fakeram7_2048x39``  8      8 x 104   2,790,409
+bw_ecmp        ECMP member (50 to 53)   2,048 x 209    ``fakeram7_2048x39``  1      4 x 6     80,493
+=============  =======================  =============  ====================  =====  ========  ==========
+
+The unit totals of both builds are given below.
+
+=============  ==========  ===============  ==========  ===============
+Unit           MIN macros  MIN area (um2)   MAX macros  MAX area (um2)
+=============  ==========  ===============  ==========  ===============
+bw_key_build   3           2,064            3           2,064
+bw_lpm         494         1,570,121        3,776       12,664,164
+bw_em          24          66,045           112         375,632
+bw_acl_walk    96          264,181          544         1,824,498
+bw_acl_bucket  64          176,121          832         2,790,409
+bw_ecmp        6           20,123           24          80,493
+All            687         2,098,655        5,291       17,737,260
+=============  ==========  ===============  ==========  ===============
 
 4. Synthesis
 ============

@@ -369,8 +369,8 @@ rule words of its leaf, and for an ECMP route the member words of its group.
 A header with an applied exception reads only its profile and VRF words.
 
 After reset every bank is cleared in parallel to the all-zero word with valid
-check bits, while ``s_hdr_tready`` is low. Initialization takes 256 cycles at
-every configuration, because its length is set by the depth of one macro.
+check bits, while ``s_hdr_tready`` is low. Initialization takes 2,048 cycles
+in every shipped build, because its length is set by the deepest RAM tile.
 Commands are accepted during initialization and executed afterwards.
 
 A background scrubber, enabled by CTRL.scrub_en, reads every word of every

@@ -111,7 +111,7 @@ figures come from the BW_CFG_MIN build unless the test says otherwise.
 | Latency, acceptance to result, no backpressure | at most 64 cycles | 60 cycles | `make test` (top_latency) |
 | Admission ratio, 20,000 headers offered every cycle, writes offered at one per 16 cycles with commits, scrubber on (cycles counted from the first to the last admission) | at least 15/16 (0.9375) | 0.9375 (20,000 headers in 21,333 cycles), 18 commits, at BW_CFG_MAX 0.9375 with 12 commits | `make test` (top_throughput, top_throughput_max) |
 | Table writes executed during that run | at least one per 16 cycles of the window, less one | 1,334 in 21,336 cycles (1,332 needed), at BW_CFG_MAX 1,333, with a commit every 15 writes 1,334 and 143 commits | `make test` (top_throughput, top_throughput_max, top_throughput_commits) |
-| Initialization after reset | | 256 cycles at every build | `make test` (ecc_unit_init) |
+| Initialization after reset | | 2,048 cycles at BW_CFG_MIN, BW_CFG_DEFAULT and BW_CFG_MAX (deepest tile of the build) | `make test` (ecc_unit_init), `make sram-map` |
 | LPM capacity at BW_CFG_MAX, 32,768 IPv4 and 8,192 IPv6 prefixes | fits | fits, fullest node bank 50 percent | `make test` (lpm_sizing_max) |
 | LPM through the command port at BW_CFG_MAX, 32,768 IPv4 and 8,192 IPv6 prefixes, then about 4 percent changed and committed under traffic | fits, lookups correct | 150,597 writes in 1,018,743 cycles, second version 29,814 writes, 5,736 lookups without error, LPM_N2 at 59 percent with both versions | `make capacity` (top_lpm_full_max) |
 | EM rated entries (host and flow together) placed by the cuckoo placer with moves while lookups run | 1,024 / 8,192 / 16,384 at MIN / DEFAULT / MAX | every rated load placed and every lookup correct, at 50 percent of the slots | `make test` (top_em_capacity_min, top_em_capacity_default, top_em_capacity_max_rated) |
@@ -177,6 +177,15 @@ figures come from the BW_CFG_MIN build unless the test says otherwise.
   machine ran out of memory, and a fourth run with the ABC area script was
   still before technology mapping when it was stopped after 70 minutes. The testbench was
   checked only against small stand-in bw_top modules.
+- Two banks exceed the bound of 32 tiles on a RAM read mux, because no
+  one-port macro has more than 2,048 rows: the LPM level-0 bank (262,144
+  rows, 128 tiles of fakeram7_2048x39) in every build and the LPM result
+  bank (131,072 rows, 64 tiles) at BW_CFG_MAX (`make sram-map`). Every other
+  bank is within 32 tiles. The 2,048-row tiles make initialization last
+  2,048 cycles in every build.
+- The macros fakeram7_256x32 and fakeram_256x128 are chosen by no bank of
+  the shipped builds, and fakeram7_256x32 only ever for arrays of one tile,
+  so sram_unit_256x32 runs one tile and sram_unit_256x64 two.
 - The macro models of `dv/macros/` register read data at the clock edge
   without the 218 ps delay of the Liberty files, and hold no read data across
   a write or idle cycle.
