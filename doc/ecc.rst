@@ -57,13 +57,14 @@ tile. A bank whose tiles are shallower than the sweep ignores the rows past
 its tile depth. The all-zero data word has all-zero check bits, so the
 cleared word decodes without error.
 
-The initialization length is the deepest tile of any bank in the build
-(``init_rows`` in ``bw_pkg``). The tile depth of a bank follows from its
-rows, width and columns by the macro rule of the implementation document,
-section 3, in the flop build as well as in the macro build, so both builds
-take the same time. The length of the shipped builds is given below. In
-every build the LPM level-0 bank (262,144 rows) is tiled in 2,048-row
-macros, which sets the length.
+Initialization lasts one cycle per row of the deepest tile of any bank in
+the build (``init_rows`` in ``bw_pkg``). The tile depth of a bank follows
+from its rows, width and columns by the macro rule of the implementation
+document, section 3, in the flop build as well as in the macro build, so
+both builds take the same time. In every shipped build the LPM level-0 bank
+(262,144 rows) is tiled in 2,048-row macros, which sets the length. The
+lengths below were printed by ``make sram-map``, and ``ecc_unit_init``
+(``make test``) checks the sweep of ``bw_ecc`` against the rule.
 
 ==============  ==========================
 Build           Initialization (cycles)
