@@ -460,14 +460,18 @@ module bw_ecmp #(
   // ECC events
   // ===========================================================================
 
-  bw_ecc_evt_t evt;
+  bw_ecc_evt_t              evt;
+  logic        [STAGES-1:0] evt_named;
+
+  // uncorrectable banks first
+  assign evt_named = (|bank_err_dbe) ? bank_err_dbe : bank_err_sbe;
 
   always_comb begin
     evt = '0;
     for (int k = STAGES - 1; k >= 0; k--) begin
       evt.sbe[bk_ecmp(k)] = bank_err_sbe[k];
       evt.dbe[bk_ecmp(k)] = bank_err_dbe[k];
-      if (bank_err_sbe[k] || bank_err_dbe[k]) begin
+      if (evt_named[k]) begin
         evt.bank = bk_ecmp(k);
         evt.addr = bank_err_addr[k];
       end

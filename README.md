@@ -199,12 +199,6 @@ figures come from the BW_CFG_MIN build unless the test says otherwise.
 - In top_lpm_full_max the second version changes prefixes of only two VRFs,
   because the testbench builder rebuilds the whole trie of a changed VRF and
   family, and two full copies of every trie do not fit LPM_N2.
-- The ECMP unit still names its lowest bank with any error in its error
-  event, not its lowest bank with an uncorrectable error (ECC section 5.1),
-  because bw_ecmp was not changed with the other units. When one cycle holds
-  a correctable lower stage and an uncorrectable higher one, the log marks
-  the correctable word uncorrectable and the source check of bw_ecc_log
-  fails.
 - The six corner-case tests of the requirements also run at BW_CFG_MAX (the
   `_max` tests). The other directed top-level tests run at BW_CFG_MIN.
 - The version-isolation proof leaves out scrub write-backs, which rewrite the
@@ -224,12 +218,6 @@ figures come from the BW_CFG_MIN build unless the test says otherwise.
   every cycle, so the eight remembered entries forget each word before its
   next read and entries arrive faster than register pops. Its completeness is
   not checked.
-- top_ecc_log_order, top_ecc_log_order_max, top_ecc_all_banks and
-  top_ecc_all_banks_max are listed in dv/known_failures.list. They check that
-  the error log names an uncorrectable entry, bank and source before a
-  correctable one and remembers the kind of each logged word, and the design
-  still logs the lowest erring entry and bank and remembers only the bank and
-  address.
 - A full `.ci/run` took 66 minutes on an idle 8-core machine, beyond the
   half-hour aim: `make test` about 24, `make coverage` about 29 (the ECMP
   unit's coverage builds at BW_CFG_MAX and DEFAULT take 13 and 19 minutes)
