@@ -73,7 +73,10 @@ module tb_ecmp;
       32'h3956C25B, 32'h59F111F1, 32'h923F82A4, 32'hAB1C5ED5
   };
 
+  // Kept out of line, because Verilator otherwise unrolls the eight rounds at
+  // every call site of every inlined caller and the build takes many minutes.
   function automatic bit [31:0] score(bit [31:0] h, bit [15:0] nh, bit [7:0] r);
+    /* verilator no_inline_task */
     bit [31:0] k;
     bit [31:0] x;
     bit [31:0] y;
