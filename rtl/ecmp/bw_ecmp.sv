@@ -49,26 +49,24 @@ module bw_ecmp #(
   // Score network
   // ===========================================================================
 
-  function automatic logic [3:0] sbox(input logic [3:0] x);
-    case (x)
-      4'h0:    return 4'hC;
-      4'h1:    return 4'h5;
-      4'h2:    return 4'h6;
-      4'h3:    return 4'hB;
-      4'h4:    return 4'h9;
-      4'h5:    return 4'h0;
-      4'h6:    return 4'hA;
-      4'h7:    return 4'hD;
-      4'h8:    return 4'h3;
-      4'h9:    return 4'hE;
-      4'hA:    return 4'hF;
-      4'hB:    return 4'h8;
-      4'hC:    return 4'h4;
-      4'hD:    return 4'h7;
-      4'hE:    return 4'h1;
-      default: return 4'h2;
-    endcase
-  endfunction
+  localparam logic [3:0] SBOX[16] = '{
+      4'hC,
+      4'h5,
+      4'h6,
+      4'hB,
+      4'h9,
+      4'h0,
+      4'hA,
+      4'hD,
+      4'h3,
+      4'hE,
+      4'hF,
+      4'h8,
+      4'h4,
+      4'h7,
+      4'h1,
+      4'h2
+  };
 
   function automatic logic [SCORE_W-1:0] round_constant(input int round);
     case (round)
@@ -97,7 +95,7 @@ module bw_ecmp #(
     end
     keyed = state ^ key ^ round_constant(round);
     for (int n = 0; n < NIBBLES; n++) begin
-      substituted[4*n+:4] = sbox(keyed[4*n+:4]);
+      substituted[4*n+:4] = SBOX[keyed[4*n+:4]];
     end
     for (int i = 0; i < SCORE_W; i++) begin
       permuted[NIBBLES*(i%4)+i/4] = substituted[i];
