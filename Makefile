@@ -45,8 +45,9 @@ lint-format:
 # test
 # -----------------------------------------------------------------------------
 
+# The test builds carry coverage, so make coverage merges the data of this run.
 test:
-	$(PYTHON) dv/run_tests.py
+	$(PYTHON) dv/run_tests.py --coverage
 
 corpus:
 	$(PYTHON) dv/tests/cases/gen_parse_corpus.py

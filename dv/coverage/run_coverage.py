@@ -2,19 +2,20 @@
 # =============================================================================
 # run_coverage.py : coverage build, runs, merge and figures
 # =============================================================================
-"""Build the tests of dv/tests.list, less those of dv/coverage/left_out.list
-and the known failures, with Verilator line and user coverage, run them,
-merge the data files and check the line, branch and covergroup figures
-against dv/coverage/exclusions.list. Exits non-zero on a
-failed or missing run, a missing data file, an unparsed line, a stale
-exclusion, a figure below the target or a covergroup bin never hit."""
+"""Merge the coverage data of the tests of dv/tests.list, less those of
+dv/coverage/left_out.list and the known failures, and check the line, branch
+and covergroup figures against dv/coverage/exclusions.list. make test builds
+with coverage and leaves the data and its verdicts in build/coverage; a test
+whose data do not come from the current rtl/ and dv/ is built and run here.
+Exits non-zero on a failed or missing run, a missing data file, an unparsed
+line, a stale exclusion, a figure below the target or a covergroup bin never
+hit."""
 
 import argparse
 import collections
-import concurrent.futures
+import json
 import os
 import re
-import shlex
 import subprocess
 import sys
 import time
@@ -26,8 +27,6 @@ import run_tests  # noqa: E402
 HERE = os.path.join(ROOT, "dv", "coverage")
 OUT = os.path.join(ROOT, "build", "coverage")
 TARGET = 90.0
-COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
-BIND_FILE = os.path.join("dv", "coverage", "bw_cov_bind.sv")
 WORST = 10
 
 
@@ -109,59 +108,6 @@ def read_exclusions(path):
             else:
                 raise CoverageError(f"{path}:{number}: cannot parse '{what}'")
     return exclusions
-
-
-# -----------------------------------------------------------------------------
-# Build and run
-# -----------------------------------------------------------------------------
-
-def verilator_flags():
-    """The flags of make test, less its -CFLAGS -O1. Verilator then compiles
-    the model with -Os and the constructors, which register every coverage
-    point and are megabytes long in the whole-block testbench, without
-    optimization."""
-    flags = list(run_tests.VERILATOR_FLAGS)
-    for index in range(len(flags) - 1):
-        if flags[index] == "-CFLAGS" and flags[index + 1] == "-O1":
-            del flags[index:index + 2]
-            break
-    return flags
-
-
-def build(key, entry, defines, log_dir):
-    out_dir = os.path.join(OUT, "obj", key)
-    os.makedirs(out_dir, exist_ok=True)
-    cmd = ["verilator"] + verilator_flags() + COVERAGE_FLAGS + defines + [
-        "-f", os.path.join(ROOT, entry["flist"]), os.path.join(ROOT, BIND_FILE),
-        "--top-module", entry["top"], "--Mdir", out_dir, "-o", "sim"]
-    log = os.path.join(log_dir, key + ".build.log")
-    start = time.time()
-    with open(log, "w") as handle:
-        result = subprocess.run(cmd, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
-    return result.returncode == 0, os.path.join(out_dir, "sim"), log, time.time() - start
-
-
-def run(entry, binary, log_dir, dat_dir, timeout):
-    dat = os.path.join(dat_dir, entry["name"] + ".dat")
-    if os.path.exists(dat):
-        os.remove(dat)
-    plus = [a for a in entry["args"] if not (a.startswith("+define+") or a.startswith("-D"))]
-    cmd = [binary, "+verilator+rand+reset+2", "+verilator+coverage+file+" + dat] + plus
-    log = os.path.join(log_dir, entry["name"] + ".log")
-    start = time.time()
-    try:
-        with open(log, "w") as handle:
-            result = subprocess.run(cmd, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT,
-                                    timeout=timeout)
-        code = result.returncode
-    except subprocess.TimeoutExpired:
-        code = "timeout"
-    elapsed = time.time() - start
-    with open(log, errors="replace") as handle:
-        text = handle.read()
-    passed = code == 0 and "TEST PASSED" in text and "%Error" not in text \
-        and "%Fatal" not in text
-    return passed, code, elapsed, log, dat
 
 
 # -----------------------------------------------------------------------------
@@ -426,10 +372,20 @@ def rtl_files():
     return files
 
 
+def load_manifest(digest):
+    """Verdicts of the coverage runs of this tree, by test name."""
+    path = os.path.join(OUT, "run.json")
+    if not os.path.exists(path):
+        return {}
+    with open(path) as handle:
+        manifest = json.load(handle)
+    return manifest.get("tests", {}) if manifest.get("tree") == digest else {}
+
+
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
-    parser.add_argument("--timeout", type=int, default=300)
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--timeout", type=int, default=0)
     parser.add_argument("--filter", default="",
                         help="build and run only these tests, then merge every data file")
     parser.add_argument("--merge-only", action="store_true",
@@ -439,48 +395,39 @@ def main():
     start = time.time()
     failures = []
     entries = run_tests.read_list(os.path.join(ROOT, "dv", "tests.list"))
-    known_path = os.path.join(ROOT, "dv", "known_failures.list")
-    known = set()
-    if os.path.exists(known_path):
-        known = {l.split("#", 1)[0].strip() for l in open(known_path)} - {""}
+    known = run_tests.read_known()
     chosen = read_selection(os.path.join(HERE, "left_out.list"), entries, known)
     exclusions = read_exclusions(os.path.join(HERE, "exclusions.list"))
-    log_dir = os.path.join(OUT, "logs")
     dat_dir = os.path.join(OUT, "dat")
-    os.makedirs(log_dir, exist_ok=True)
     os.makedirs(dat_dir, exist_ok=True)
 
-    to_run = [e for e in chosen if opts.filter in e["name"]] if not opts.merge_only else []
-    builds = {}
-    for entry in to_run:
-        key, defines = run_tests.build_key(entry)
-        builds.setdefault(key, (entry, defines))
-
-    # the whole-block testbench takes longest to compile, so it starts first,
-    # and each test runs as soon as its build is done
-    order = sorted(builds, key=lambda k: (builds[k][0]["top"] != "tb_top", k))
-    with concurrent.futures.ThreadPoolExecutor(max_workers=opts.jobs) as build_pool, \
-            concurrent.futures.ThreadPoolExecutor(max_workers=opts.jobs) as run_pool:
-        built = {build_pool.submit(build, k, *builds[k], log_dir): k for k in order}
-        runs = {}
-        for future in concurrent.futures.as_completed(built):
-            key = built[future]
-            ok, binary, log, elapsed = future.result()
-            print(f"build {key}: {'ok' if ok else 'FAILED (' + log + ')'} ({elapsed:.0f} s)",
+    # runs of make test on this tree count, other tests are built and run here
+    digest = run_tests.tree_digest()
+    done = load_manifest(digest)
+    if opts.merge_only:
+        to_run = []
+    elif opts.filter:
+        to_run = [e for e in chosen if opts.filter in e["name"]]
+    else:
+        to_run = [e for e in chosen if e["name"] not in done]
+    print(f"coverage: data of this tree from make test for {len(chosen) - len(to_run)} "
+          f"tests, {len(to_run)} to run")
+    if to_run:
+        results, _ = run_tests.run_entries(to_run, opts.jobs, coverage=True,
+                                           timeout=opts.timeout or None)
+        run_tests.write_manifest(to_run, results, digest)
+        for entry in to_run:
+            print(f"{'PASS' if results[entry['name']][0] else 'FAIL'}  {entry['name']}",
                   flush=True)
-            for entry in to_run:
-                if run_tests.build_key(entry)[0] != key:
-                    continue
-                if not ok:
-                    failures.append(f"{entry['name']}: build failed")
-                    continue
-                runs[run_pool.submit(run, entry, binary, log_dir, dat_dir, opts.timeout)] = entry
-        for future in concurrent.futures.as_completed(runs):
-            entry = runs[future]
-            ok, code, elapsed, log, dat = future.result()
-            print(f"{'PASS' if ok else 'FAIL'}  {entry['name']} ({elapsed:.1f} s)", flush=True)
-            if not ok:
-                failures.append(f"{entry['name']}: did not pass (exit {code}, {log})")
+        done = load_manifest(digest)
+    for entry in chosen:
+        verdict = done.get(entry["name"])
+        if verdict is None:
+            if not opts.merge_only:
+                failures.append(f"{entry['name']}: no run of this tree")
+        elif not verdict["passed"]:
+            failures.append(f"{entry['name']}: did not pass (exit {verdict['code']}, "
+                            f"{verdict['log']})")
 
     # every selected test must have left its data file
     points = {}
