@@ -8,7 +8,8 @@ the line, and runs the named test there. A mutant is killed when the test
 fails, the watchdog included. A mutant whose copy does not build is reported
 as such and counts neither way. Rows waived in dv/mutants/waivers.tsv may
 survive. Exit status is non-zero when an unwaived mutant survives or a row
-cannot be applied."""
+cannot be applied. The copies build and run at once and share one pool of job
+slots, handed to each copy's dv/run_tests.py as a make jobserver."""
 
 import argparse
 import concurrent.futures
@@ -18,6 +19,8 @@ import subprocess
 import sys
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+sys.path.insert(0, os.path.join(ROOT, "dv"))
+import run_tests  # noqa: E402
 
 
 def load(path):
@@ -40,7 +43,7 @@ def tests_line(name):
     return None
 
 
-def run_one(row, timeout):
+def run_one(row, timeout, server):
     dest = os.path.join(ROOT, "build", "mutants", row["id"])
     shutil.rmtree(dest, ignore_errors=True)
     files = subprocess.run(["git", "ls-files"], cwd=ROOT, capture_output=True, text=True,
@@ -64,8 +67,9 @@ def run_one(row, timeout):
     with open(os.path.join(dest, "dv", "mutant.list"), "w") as handle:
         handle.write(entry)
     result = subprocess.run([sys.executable, "dv/run_tests.py", "--list", "dv/mutant.list",
-                             "--jobs", "1", "--timeout", str(timeout)],
-                            cwd=dest, capture_output=True, text=True)
+                             "--timeout", str(timeout)],
+                            cwd=dest, capture_output=True, text=True, env=server.env(),
+                            pass_fds=server.fds())
     out = result.stdout
     if "build " in out and "FAILED" in out.split("\n")[0]:
         return row, "no build", out
@@ -77,8 +81,9 @@ def run_one(row, timeout):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
-    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
-    parser.add_argument("--timeout", type=int, default=300)
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--timeout", type=int, default=0,
+                        help="wall-clock limit per run, 0 for the backstop of dv/run_tests.py")
     opts = parser.parse_args()
 
     waived = set()
@@ -88,8 +93,9 @@ def main():
 
     rows = load(opts.table)
     outcome = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=opts.jobs) as pool:
-        for row, status, _ in pool.map(lambda r: run_one(r, opts.timeout), rows):
+    server = run_tests.Jobserver(opts.jobs)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=len(rows) or 1) as pool:
+        for row, status, _ in pool.map(lambda r: run_one(r, opts.timeout, server), rows):
             outcome[row["id"]] = status
 
     bad = 0
