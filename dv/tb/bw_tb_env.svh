@@ -409,6 +409,8 @@ class bw_scoreboard;
   longint        ecc_dbe_min[64];
   longint        ecc_dbe_max[64];
   bit            ecc_open[64];          // no upper bound, keys or route unknown
+  longint        flip_cycles[$];        // cycles of the recorded flips, ascending
+  bw_ecc_view    view_cache[int];       // views by the number of flips up to their cycle
   int            ecc_hits[64];          // headers that read a damaged word, by bank
   int            ecc_either;            // headers in flight while a word on their path changed
 
@@ -431,6 +433,8 @@ class bw_scoreboard;
     flip_at.delete();
     flip_state.delete();
     flip_ever.delete();
+    flip_cycles.delete();
+    view_cache.delete();
     ecc_clear();
   endfunction
 
@@ -477,10 +481,25 @@ class bw_scoreboard;
   // ECC model over the flip history
   // ---------------------------------------------------------------------------
 
-  // state of every damaged word at a cycle; words set in corrupt hold their state
+  // State of every damaged word at a cycle; words set in corrupt hold their
+  // state. The view only depends on how many recorded flips lie at or before
+  // the cycle, so it is kept by that number until the next flip is recorded.
+  // Callers only read a view.
   function bw_ecc_view ecc_view(longint cycle);
     bw_ecc_view view;
     int         state;
+    int         low;
+    int         high;
+    int         middle;
+    low  = 0;
+    high = flip_cycles.size();
+    while (low < high) begin
+      middle = (low + high) / 2;
+      if (flip_cycles[middle] <= cycle) low = middle + 1;
+      else high = middle;
+    end
+    if (corrupt.size() == 0 && view_cache.exists(low)) return view_cache[low];
+
     view = new();
     foreach (corrupt[k]) view.state[k] = corrupt[k];
     foreach (flip_at[k]) begin
@@ -489,12 +508,15 @@ class bw_scoreboard;
       if (state != ECC_CLEAN) view.state[k] = state;
       else if (view.state.exists(k)) view.state.delete(k);
     end
+    foreach (view.state[k]) view.banks[int'(k >> 32)] = 1'b1;
+    if (corrupt.size() == 0) view_cache[low] = view;
     return view;
   endfunction
 
   function void ecc_record(longint key, int state, longint cycle);
     longint at[$];
     int     states[$];
+    int     place;
     if (flip_at.exists(key)) begin
       at = flip_at[key];
       states = flip_state[key];
@@ -505,6 +527,10 @@ class bw_scoreboard;
     flip_state[key] = states;
     if (!flip_ever.exists(key)) flip_ever[key] = '0;
     flip_ever[key][state] = 1'b1;
+    place = flip_cycles.size();
+    while (place > 0 && flip_cycles[place - 1] > cycle) place--;
+    flip_cycles.insert(place, cycle);
+    view_cache.delete();
   endfunction
 
   // events of one bank access: {sbe at least, sbe at most, dbe}
@@ -557,8 +583,11 @@ class bw_scoreboard;
 
     early = ecc_view(a.cycle - 3);
     late = ecc_view(a.cycle + 70);
-    differ = early.state.size() != late.state.size();
-    foreach (late.state[k]) if (!early.state.exists(k) || early.state[k] != late.state[k]) differ = 1;
+    differ = 0;
+    if (early != late) begin
+      differ = early.state.size() != late.state.size();
+      foreach (late.state[k]) if (!early.state.exists(k) || early.state[k] != late.state[k]) differ = 1;
+    end
 
     bw_ecc_paths::reads(builder, epoch[0], versions[epoch], e, late, list_late, unknown_late,
                         upstream_late);
@@ -575,9 +604,7 @@ class bw_scoreboard;
     end
 
     // counts, bounded when the two views differ
-    foreach (damaged[b]) damaged[b] = 0;
-    foreach (late.state[k]) damaged[int'(k >> 32)] = 1;
-    foreach (early.state[k]) damaged[int'(k >> 32)] = 1;
+    foreach (damaged[b]) damaged[b] = late.banks[b] || early.banks[b];
     for (int b = 0; b < 64; b++) begin
       ecc_sbe_min[b] += (ev_late[b][2] && ev_early[b][2]) ? 1 : 0;
       ecc_sbe_max[b] += (ev_late[b][1] || ev_early[b][1]) ? 1 : 0;
