@@ -29,6 +29,7 @@ import subprocess
 import sys
 import threading
 import time
+import traceback
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 VERILATOR_FLAGS = [
@@ -104,13 +105,16 @@ def build_flags(coverage):
 
 
 def tree_digest():
-    """Digest of every file under rtl/ and dv/, which the builds and runs read."""
+    """Digest of every file under rtl/ and dv/, which the builds and runs read,
+    less the run time estimates."""
     digest = hashlib.sha1()
     for top in ("rtl", "dv"):
         for folder, dirs, files in os.walk(os.path.join(ROOT, top)):
             dirs[:] = sorted(d for d in dirs if d != "__pycache__")
             for name in sorted(files):
                 path = os.path.join(folder, name)
+                if path == TIMES_FILE:
+                    continue
                 digest.update(os.path.relpath(path, ROOT).encode() + b"\0")
                 with open(path, "rb") as handle:
                     digest.update(handle.read())
@@ -218,6 +222,8 @@ class Pool:
     def _work(self, task):
         try:
             task()
+        except Exception:  # a runner fault fails its tests, not the pool
+            traceback.print_exc()
         finally:
             self.server.release()
             with self.cond:
@@ -362,7 +368,7 @@ def write_manifest(entries, results, digest):
         if old.get("tree") == digest:
             manifest["tests"] = old.get("tests", {})
     for entry in entries:
-        passed, code, wall, cpu, log = results[entry["name"]]
+        passed, code, wall, cpu, log = results.get(entry["name"], (False, "runner fault", 0, 0, ""))
         manifest["tests"][entry["name"]] = {"passed": passed, "code": str(code), "log": log}
     with open(path, "w") as handle:
         json.dump(manifest, handle, indent=1)
@@ -394,7 +400,7 @@ def main():
     passed = failed = xfail = 0
     for entry in entries:
         name = entry["name"]
-        ok, code, elapsed, cpu, log = results[name]
+        ok, code, elapsed, cpu, log = results.get(name, (False, "runner fault", 0.0, 0.0, ""))
         if ok and name in known:
             print(f"XPASS {name} ({elapsed:.1f} s): listed as a known failure but passed")
             passed += 1

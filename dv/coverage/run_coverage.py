@@ -417,7 +417,7 @@ def main():
                                            timeout=opts.timeout or None)
         run_tests.write_manifest(to_run, results, digest)
         for entry in to_run:
-            print(f"{'PASS' if results[entry['name']][0] else 'FAIL'}  {entry['name']}",
+            print(f"{'PASS' if results.get(entry['name'], (False,))[0] else 'FAIL'}  {entry['name']}",
                   flush=True)
         done = load_manifest(digest)
     for entry in chosen:
