@@ -355,10 +355,12 @@ BW_CFG_MAX      16,384         32,024 of 32,776 slots  top_em_capacity_max
 =========
 
 Every top-level test and ``model_check_corpus_rss`` passes with the seeds
-of ``dv/tests.list``. Each run takes less than 4 s and stays below 70 MB
-of resident memory, except the EM capacity tests. top_em_capacity_min,
-top_em_capacity_default and top_em_capacity_max_rated took 6, 84 and 98 s of
-CPU time and at most 100 MB. In ``make capacity``, top_em_capacity_max and
+of ``dv/tests.list``. In the instrumented builds of ``make test`` each
+top-level run takes at most 27 s of CPU time (top_ecc_all_banks), except
+the EM capacity tests. top_em_capacity_min, top_em_capacity_default and
+top_em_capacity_max_rated took 7, 136 and 168 s. On the uninstrumented
+builds every run stayed below 70 MB of resident memory and the EM capacity
+tests below 100 MB. In ``make capacity``, top_em_capacity_max and
 top_lpm_full_max take about 5 and 3 minutes of CPU time.
 
 7. Coverage
@@ -367,23 +369,25 @@ top_lpm_full_max take about 5 and 3 minutes of CPU time.
 7.1 Build and runs
 ------------------
 
-``make coverage`` compiles the tests of ``dv/tests.list`` a second time with
-Verilator ``--coverage-line`` and ``--coverage-user`` and runs them with the
-same plusargs and seeds. The tests named in ``dv/coverage/left_out.list``,
-each with its reason, and the tests of ``dv/known_failures.list`` are not
-run. A test that is added to ``dv/tests.list`` is therefore run in the
-coverage build unless it is left out by name. Each run must pass with the
-checks of ``make test`` and must write its data file
-(``build/coverage/dat/<test>.dat``). The data files are merged by
-``dv/coverage/run_coverage.py``, which also writes annotated sources
-(``build/coverage/annotated``) and an lcov file for browsing.
+``make test`` compiles each testbench configuration of ``dv/tests.list``
+once with Verilator ``--assert``, ``--coverage-line`` and ``--coverage-user``
+and runs every test on it, so the verdicts and the coverage data come from
+one run. Each test writes its data file (``build/coverage/dat/<test>.dat``),
+and ``dv/run_tests.py`` records the verdicts with a digest of ``rtl/`` and
+``dv/`` (less ``dv/run_times.json``) in ``build/coverage/run.json``. ``make coverage`` takes the data of
+every test of ``dv/tests.list`` except those named in
+``dv/coverage/left_out.list`` (none at present, each would carry its reason)
+and those of ``dv/known_failures.list``. A test whose verdict does not come
+from the current tree is built and run by ``make coverage`` itself, so a
+check that could not run fails. Each run must have passed and written its
+data file. The data files are merged by ``dv/coverage/run_coverage.py``,
+which also writes annotated sources (``build/coverage/annotated``) and an
+lcov file for browsing.
 
-``make test`` is not shortened by the coverage build. The instrumented
-models are slower and are built from different C++, so the uninstrumented
-runs of ``make test`` stay the check of record and the coverage runs are an
-addition. The BW_CFG_MAX and BW_CFG_DEFAULT builds of the whole testbench
-are left out for their build time, and points that only they reach have
-not been measured. The ECMP unit tests still run at all three builds.
+The instrumented models are compiled with ``-Os`` and the uninstrumented
+ones with ``-O1``, and no test is run uninstrumented in CI. The
+BW_CFG_DEFAULT, BW_CFG_MAX and BW_MACROS builds of the whole testbench are
+measured with the others.
 
 7.2 Figures
 -----------
@@ -488,17 +492,15 @@ Covergroup            Sampled in                      Bins
 7.5 Results
 -----------
 
-The figures below come from ``make coverage`` over 74 tests on the final
-RTL. The ACL directed tests were then run again with hash nodes placed on
-levels 1 to 3 as well as 4 to 7, and the data files were merged with
-``run_coverage.py --merge-only``. The figures are listed in the following
-table.
+The figures below come from ``make coverage`` over the data of the 97 tests
+of ``dv/tests.list``, all configurations of the whole testbench included.
+They are listed in the following table.
 
 ======================================  ========  =====================  ==============
 Figure                                  Target    Measured               Test
 ======================================  ========  =====================  ==============
-Line coverage, ``rtl/``                 >= 90 %   99.07 % (2225/2246)    make coverage
-Branch coverage, ``rtl/``               >= 90 %   98.92 % (641/648)      make coverage
+Line coverage, ``rtl/``                 >= 90 %   98.82 % (2254/2281)    make coverage
+Branch coverage, ``rtl/``               >= 90 %   98.52 % (666/676)      make coverage
 Covergroup bins hit                     all       185 of 186, 1 excl.    make coverage
 ======================================  ========  =====================  ==============
 

@@ -81,10 +81,51 @@ each of lint, elab, formal, mutants and coverage counts as one check:
 make lint    # Verilator -Wall, slang and the Verible format on the three builds
 make elab    # Yosys structural checks on the whole design
 make formal  # SymbiYosys proofs of result order and version isolation
-make test    # unit and top-level tests, closing with "N passed, N failed"
+make test    # unit and top-level tests with coverage, closing with "N passed, N failed"
 make mutants # the deliberate test bugs of dv/mutants/mutants.tsv, each on a copy
-make coverage # line, branch and covergroup coverage of rtl/ over the test list
+make coverage # line, branch and covergroup coverage of rtl/ from the make test data
 ```
+
+`make test` builds each testbench configuration of `dv/tests.list` once,
+with assertions and Verilator line and user coverage, and runs every test on
+it. Its verdicts and the coverage data come from this one run, and `make
+coverage` merges the data when they belong to the current `rtl/` and `dv/`
+(it builds and runs the tests itself otherwise). Builds and runs share one
+pool of job slots, one per core, which is also the make jobserver of the C++
+compiles. The builds whose build and longest run take longest start first,
+from the times in `dv/run_times.json`. The mutant copies share one such pool.
+A run is stopped by its testbench's cycle watchdog. The wall-clock limit of
+`dv/run_tests.py` is a backstop only, 900 s or five times the run time in
+`dv/run_times.json`, whichever is longer.
+
+### CI run time
+
+The CI run time is given per make target in the following table. The CPU
+time (user and system, all processes) was measured with the accounting of
+`dv/run_tests.py` (wait4 of every build and run) and with `/usr/bin/time`,
+on the shared 8-core machine with 4 job slots while other jobs kept it
+loaded. The wall times on 8 idle cores are estimated from these CPU figures
+by a list-scheduling estimate of the runner's pool, because the machine was
+never idle.
+
+| Target | CPU minutes, measured | Wall on 8 cores, estimated from the CPU figures |
+|---|---|---|
+| `make lint` | 1.8 (`/usr/bin/time`) | 1.8, beside `make test` |
+| `make elab` | 1.1 (`/usr/bin/time`, peak 1.4 GB) | 1.0, beside `make test` |
+| `make formal` | 0.8 (`/usr/bin/time`, longest proof 31 s) | 0.8, beside `make test` |
+| `make test`, 30 builds | 98 (whole-block builds 11 to 18 each, ECMP unit builds 3 each) | |
+| `make test`, 97 runs | 14 (longest top_em_capacity_max_rated, 2.8) | |
+| `make test` | 112 (peak 1.8 GB) | 14 |
+| `make mutants`, 28 copies | 48 (`/usr/bin/time`, 26 rows in one run, the 2 ECMP rows in a second) | 7 |
+| `make coverage`, data present | 0.1 (`/usr/bin/time`) | 0.1 |
+| Package installation | not measured | |
+
+The whole `.ci/run` comes to about 165 CPU minutes, so about 23 minutes on
+8 cores and 85 minutes on 2 cores (estimated from the same figures, with one
+minute assumed for the package installation, which was not measured). The `make test` figures come from two runs of
+`dv/run_tests.py --coverage`: the whole-block builds and their runs were
+measured again after the last scoreboard change, and the unit builds and
+runs, which that change does not touch, come from the run before it.
 
 Outside CI, `make model` runs the Murphi models of the update protocol,
 `make capacity` the full-capacity table loads of `dv/capacity.list`, `make
@@ -125,8 +166,8 @@ figures come from the BW_CFG_MIN build unless the test says otherwise.
 | Layout at BW_CFG_MIN, 360 MHz, slow and fast corners: every net routed, no router DRC violation, no negative setup or hold slack | pass | pass for resolve (746 cells) and result_fifo (2,588 cells, 2 macros); ecmp (22,304 cells, 8 macros), key_build (35,726 cells) and ecc (18,117 cells) met setup and hold through global routing (+481 / +15, +515 / +18 and +718 / +26 ps at WC) and were not detail-routed (see known issues) | `make pnr` |
 | top_smoke with bw_ecmp replaced by its synthesized ASAP7 netlist, BW_CFG_MIN | results equal to the reference model | 200 results, 0 errors | `make netlist-unit` (top_smoke_netlist_bw_ecmp) |
 | bw_top netlist at BW_CFG_MIN from unknown registers and memories in Icarus | every control output known after reset | not run: the hierarchical bw_top synthesis at BW_CFG_MIN did not reach the end of technology mapping (see known issues) | `make netlist-reset` |
-| Line coverage of rtl/ over 74 unit and top-level tests | at least 90 percent | 99.07 percent (2,225 of 2,246 lines) | `make coverage` |
-| Branch coverage of rtl/ (both arms of every if and ?:) | at least 90 percent | 98.92 percent (641 of 648 arms) | `make coverage` |
+| Line coverage of rtl/ over the 97 unit and top-level tests | at least 90 percent | 98.82 percent (2,254 of 2,281 lines) | `make coverage` |
+| Branch coverage of rtl/ (both arms of every if and ?:) | at least 90 percent | 98.52 percent (666 of 676 arms) | `make coverage` |
 | Covergroup bins of the test plan | every bin hit or excluded with its reason | 185 of 186 hit, 1 excluded (see doc/verification.rst section 7) | `make coverage` |
 | Result order and version isolation | proved | proved at small sizes, unbounded | `make formal` |
 | Update protocol models | no error | no error, each hazard found with its fix removed | `make model` |
@@ -204,13 +245,10 @@ figures come from the BW_CFG_MIN build unless the test says otherwise.
 - The ECC test accepts a range for the error counts of headers in flight
   while a word is flipped, and outside its directed steps it checks that log
   entries are valid and unrepeated, not that the log is complete.
-- A full `.ci/run` took 66 minutes on an idle 8-core machine, beyond the
-  half-hour aim: `make test` about 24, `make coverage` about 29 (the ECMP
-  unit's coverage builds at BW_CFG_MAX and DEFAULT take 13 and 19 minutes)
-  and `make mutants` about 8.
-- The coverage build leaves out the BW_CFG_DEFAULT, BW_CFG_MAX and BW_MACROS
-  builds of the whole testbench for their build time (dv/coverage/left_out.list),
-  so points that only they reach are not measured.
+- The CI figures of section CI run time were measured on a loaded machine
+  with 4 job slots, and the wall times on 8 and 2 idle cores are estimates
+  from the measured CPU time. A whole `.ci/run` has not been timed on an
+  idle machine.
 - The ACL leaf banks at BW_CFG_MAX hold 16,384 rows (61.6 Mb with SECDED,
   30.8 Mb more than 8,192 rows), because two versions of a random 4,096-rule
   set take 7,027 to 7,869 rows and one compiler run exceeded 8,192. Rules
