@@ -5,8 +5,9 @@
 """Reads dv/mutants/mutants.tsv (id, file, line, kind, old text, new text, test)
 and, for each row, copies the tracked files into build/mutants/<id>/, replaces
 the line, and runs the named test there. A mutant is killed when the test
-fails, the watchdog included. A mutant whose copy does not build is reported
-as such and counts neither way. Rows waived in dv/mutants/waivers.tsv may
+fails, the watchdog included. A mutant whose copy does not build (in the
+test's Verilator build or in slang) is no kill, and its row must leave the
+table. Rows waived in dv/mutants/waivers.tsv may
 survive. Exit status is non-zero when an unwaived mutant survives or a row
 cannot be applied. The copies build and run at once and share one pool of job
 slots, handed to each copy's dv/run_tests.py as a make jobserver."""
@@ -64,6 +65,17 @@ def run_one(row, timeout, server):
     entry = tests_line(row["test"])
     if entry is None:
         return row, "no test", ""
+
+    # a copy that slang refuses would fail lint, elaboration and synthesis,
+    # even where Verilator builds it
+    config = "BW_CFG_DEFAULT"
+    for word in entry.split():
+        if word.startswith("+define+BW_CONFIG="):
+            config = word.split("=", 1)[1]
+    lint = subprocess.run(["slang", f"-DBW_CONFIG={config}", "-DSYNTHESIS", "-f", "rtl/bw_top.f",
+                           "--top", "bw_top", "-q"], cwd=dest, capture_output=True, text=True)
+    if lint.returncode != 0:
+        return row, "no build", lint.stdout + lint.stderr
     with open(os.path.join(dest, "dv", "mutant.list"), "w") as handle:
         handle.write(entry)
     result = subprocess.run([sys.executable, "dv/run_tests.py", "--list", "dv/mutant.list",
@@ -104,7 +116,7 @@ def main():
         note = ""
         if status == "survived" and row["id"] in waived:
             note = " (waived)"
-        elif status in ("survived", "line gone", "no test"):
+        elif status in ("survived", "line gone", "no test", "no build"):
             bad += 1
         print(f"{row['id']:>4} {status:<10} {row['test']:<28} {row['file']}:{row['line']}{note}")
     killed = sum(1 for s in outcome.values() if s == "killed")
