@@ -172,7 +172,7 @@ figures come from the BW_CFG_MIN build unless the test says otherwise.
 | Result order and version isolation | proved | proved at small sizes, unbounded | `make formal` |
 | Update protocol models | no error | no error, each hazard found with its fix removed | `make model` |
 | Single and double bit flips in every bank kind under random traffic, results, error counts, log and interrupt checked | corrected lookups unchanged, uncorrectable ones punted with the table's code | 36,184 results at BW_CFG_MAX without a mismatch, flips in all 14 bank kinds, both builds pass | `make test` (top_ecc_all_banks, top_ecc_all_banks_max) |
-| Mutants, one-line faults across the units | 30 rows, every one killed, at most two waived | 28 rows, 26 killed, 2 waived as equivalent | `make mutants` |
+| Mutants, one-line faults across the units | 30 rows, every one killed, at most two waived | 30 rows, 27 killed, 3 waived as equivalent (M18, M27, and M32 proved by `dv/mutants/equiv.py`) | `make mutants` |
 
 ## Known issues
 
@@ -246,8 +246,15 @@ figures come from the BW_CFG_MIN build unless the test says otherwise.
   word they read and are cancelled by a later software write. Since only a
   commit waits for a drain, the proof harness holds no property about writes
   to version-addressed storage. The Murphi models check that ordering.
-- The mutant table holds 28 rows. M09 and M10 left it when the bank return
-  registers moved into bw_bank_ret, and no later draw has added rows yet.
+- The mutant table holds 30 rows with three waivers, one more than the two
+  allowed. M21 left it when its line changed with the uncorrectable-first
+  error event, and M33 because slang refuses its copy (an index past a
+  constant table). Of the rows drawn to replace them (M31, M32, M34), M32
+  widens a zero pad beyond the register it feeds, so it cannot change any
+  signal. `dv/mutants/equiv.py` proves it equivalent, and it is waived
+  beside M18 and M27. Note that draw names sharing their first characters
+  draw the same first line, because draw.sh seeds shuf with the repeated
+  name.
 - The ECC test accepts a range for the error counts of headers in flight while
   a word is flipped. Under random flips it checks that the log is complete,
   but it excuses a missed word when every header that named it had a neighbour
