@@ -248,13 +248,14 @@ figures come from the BW_CFG_MIN build unless the test says otherwise.
   to version-addressed storage. The Murphi models check that ordering.
 - The mutant table holds 30 rows with three waivers, one more than the two
   allowed. M21 left it when its line changed with the uncorrectable-first
-  error event, and M33 because slang refuses its copy (an index past a
-  constant table). Of the rows drawn to replace them (M31, M32, M34), M32
-  widens a zero pad beyond the register it feeds, so it cannot change any
-  signal. `dv/mutants/equiv.py` proves it equivalent, and it is waived
-  beside M18 and M27. Note that draw names sharing their first characters
-  draw the same first line, because draw.sh seeds shuf with the repeated
-  name.
+  error event, and M23 and M33 because slang refuses their copies (an index
+  one past a generate range or a constant table), which `make mutants` now
+  checks before it runs the test. Of the rows drawn to replace them (M31,
+  M32, M34, M35), M32 widens a zero pad beyond the register it feeds, so it
+  cannot change any signal. `dv/mutants/equiv.py` proves it equivalent, and
+  it is waived beside M18 and M27. Note that draw names sharing their first
+  characters draw the same first line, because draw.sh seeds shuf with the
+  repeated name.
 - The ECC test accepts a range for the error counts of headers in flight while
   a word is flipped. Under random flips it checks that the log is complete,
   but it excuses a missed word when every header that named it had a neighbour
