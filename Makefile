@@ -95,9 +95,12 @@ capacity:
 
 SYN_CONFIG  := $(CURDIR)/syn/config.mk
 FLOW         = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(SYN_CONFIG)
-SYNTH_WORK  := $(CURDIR)/$(BUILD)/synth/max
+SYNTH_CONFIG ?= BW_CFG_MAX
+SYNTH_CORES ?= 2
+SYNTH_WORK  := $(CURDIR)/$(BUILD)/synth/$(shell echo $(SYNTH_CONFIG:BW_CFG_%=%) | tr A-Z a-z)
 SYNTH_UNITS ?= bw_admit bw_hdr_parse bw_key_build bw_lpm bw_em bw_acl_walk bw_acl_bucket \
-               bw_route_sel bw_ecmp bw_resolve bw_update bw_ecc bw_csr_stats bw_result_fifo
+               bw_route_sel bw_ecmp bw_resolve bw_update bw_ecc bw_csr_stats bw_result_fifo \
+               bw_top_glue
 PNR_CONFIG  ?= BW_CFG_MIN
 PNR_UNITS   ?= bw_resolve bw_result_fifo bw_admit bw_route_sel bw_ecc bw_ecmp bw_key_build
 PNR_WORK    := $(CURDIR)/$(BUILD)/pnr
@@ -105,17 +108,25 @@ PNR_WORK    := $(CURDIR)/$(BUILD)/pnr
 flow-check:
 	@test -f "$(FLOW_HOME)/Makefile" || { echo "FLOW_HOME must name the OpenROAD flow scripts"; exit 1; }
 
+# bw_top_glue is bw_top with every unit a black box (syn/config.mk)
+SYNTH_TIME = /usr/bin/time -f 'Elapsed time: %E[h:]min:sec. CPU time: user %U sys %S (%P). Peak memory: %MKB.'
+
 synth: flow-check
 	@status=0; for unit in $(SYNTH_UNITS); do \
 	  work=$(SYNTH_WORK)/$$unit; \
-	  $(FLOW) WORK_HOME=$$work BW_CONFIG=BW_CFG_MAX DESIGN_NAME=$$unit synth \
-	  && BW_STAGE_ODB=1_synth.odb BW_STAGE_SDC=1_synth.sdc \
+	  case $$unit in \
+	    bw_top_glue) design="DESIGN_NAME=bw_top BW_GLUE=1" ;; \
+	    *) design="DESIGN_NAME=$$unit" ;; \
+	  esac; \
+	  flow="$(FLOW) WORK_HOME=$$work BW_CONFIG=$(SYNTH_CONFIG) NUM_CORES=$(SYNTH_CORES) $$design"; \
+	  $$flow synth \
+	  && $(SYNTH_TIME) -o $$work/logs/asap7/$$unit/base/bw_units_time.log \
+	    env BW_STAGE_ODB=1_synth.odb BW_STAGE_SDC=1_synth.sdc \
 	    BW_UNIT_REPORT=$$work/reports/asap7/$$unit/base/bw_units.rpt \
-	    $(FLOW) WORK_HOME=$$work BW_CONFIG=BW_CFG_MAX DESIGN_NAME=$$unit \
-	    RUN_SCRIPT=$(CURDIR)/syn/unit_timing.tcl RUN_LOG_NAME_STEM=bw_units run \
+	    $$flow RUN_SCRIPT=$(CURDIR)/syn/unit_timing.tcl RUN_LOG_NAME_STEM=bw_units run \
 	  || status=1; \
 	done; \
-	$(PYTHON) syn/report.py synth $(SYNTH_WORK) --designs $(SYNTH_UNITS) \
+	$(PYTHON) syn/report.py synth $(SYNTH_WORK) --config $(SYNTH_CONFIG) --designs $(SYNTH_UNITS) \
 	  > $(SYNTH_WORK)/synth.txt || status=1; \
 	cat $(SYNTH_WORK)/synth.txt; exit $$status
 

@@ -14,8 +14,13 @@ import sys
 
 UNIT_LINE = re.compile(r"unit (\S+) cells (\d+) macros (\d+) area ([0-9.]+)$")
 WNS_LINE = re.compile(r"unit (\S+) wns (-?[0-9.]+)$")
+TNS_LINE = re.compile(r"unit (\S+) tns (-?[0-9.]+)$")
 EMPTY_LINE = re.compile(r"unit (\S+) (no-cells|unconstrained)$")
 END_LINE = re.compile(r"endpoint (\S+) (-?[0-9.]+) (\S+)$")
+PATH_LINE = re.compile(r"path (\S+) (all|reg|to-macro|from-macro) (-?[0-9.]+) (\S+) (\S+)$")
+NO_PATH_LINE = re.compile(r"path (\S+) (all|reg|to-macro|from-macro) none$")
+PATH_KINDS = ("all", "reg", "to-macro", "from-macro")
+TIME_LINE = re.compile(r"Elapsed time: (?:(\d+):)?(\d+):([0-9.]+)\[h:\]min:sec\..*Peak memory: (\d+)KB\.")
 
 
 def fail(message):
@@ -42,6 +47,7 @@ def run_dirs(work, design):
 def parse_units(path):
     units = {}
     corners = {}
+    paths = {}
     section = None
     corner = None
     for number, line in enumerate(read(path).splitlines(), 1):
@@ -49,35 +55,70 @@ def parse_units(path):
         where = f"{path}:{number}"
         if line == "section cells":
             section = "cells"
-        elif line.startswith("section endpoints "):
-            section = "endpoints"
+        elif line.startswith("section endpoints ") or line.startswith("section paths "):
+            section = line.split()[1]
             corner = line.split()[2]
-            corners[corner] = {}
-        elif line in ("end cells", "end endpoints"):
+            (corners if section == "endpoints" else paths)[corner] = {}
+        elif line in ("end cells", "end endpoints", "end paths") and section == line.split()[1]:
             section = None
         elif section == "cells" and UNIT_LINE.match(line):
             name, cells, macros, area = UNIT_LINE.match(line).groups()
             units[name] = {"cells": int(cells), "macros": int(macros), "area": float(area)}
         elif section == "endpoints" and WNS_LINE.match(line):
             name, wns = WNS_LINE.match(line).groups()
-            corners[corner][name] = {"wns": float(wns), "tns": 0.0, "failing": 0}
+            corners[corner][name] = {"wns": float(wns), "tns": None, "sum": 0.0, "failing": 0}
         elif section == "endpoints" and EMPTY_LINE.match(line):
             name, why = EMPTY_LINE.match(line).groups()
-            corners[corner][name] = {"wns": None, "tns": 0.0, "failing": 0, "why": why}
+            corners[corner][name] = {"wns": None, "tns": 0.0, "sum": 0.0, "failing": 0, "why": why}
         elif section == "endpoints" and END_LINE.match(line):
             name, slack, _ = END_LINE.match(line).groups()
             entry = corners[corner].get(name)
-            if entry is None:
-                fail(f"{where}: endpoint before the unit line")
-            entry["tns"] += float(slack)
+            if entry is None or entry["tns"] is not None:
+                fail(f"{where}: endpoint outside its unit's lines")
+            entry["sum"] += float(slack)
             entry["failing"] += 1
+        elif section == "endpoints" and TNS_LINE.match(line):
+            name, tns = TNS_LINE.match(line).groups()
+            entry = corners[corner].get(name)
+            if entry is None or entry["wns"] is None:
+                fail(f"{where}: total negative slack before the unit line")
+            entry["tns"] = float(tns)
+            # the endpoint lines are rounded to 0.1 ps
+            if abs(entry["tns"] - entry["sum"]) > 0.05 * entry["failing"] + 0.1:
+                fail(f"{where}: total negative slack {tns} is not the sum of the endpoints")
+        elif section == "paths" and PATH_LINE.match(line):
+            name, kind, slack, start, end = PATH_LINE.match(line).groups()
+            paths[corner].setdefault(name, {})[kind] = {
+                "slack": float(slack), "start": start, "end": end}
+        elif section == "paths" and NO_PATH_LINE.match(line):
+            name, kind = NO_PATH_LINE.match(line).groups()
+            paths[corner].setdefault(name, {})[kind] = None
         else:
             fail(f"{where}: cannot parse '{line}'")
     if section is not None:
         fail(f"{path}: section '{section}' not closed")
-    if not units or not corners:
-        fail(f"{path}: no cells or endpoint section")
-    return units, corners
+    if not units or not corners or not paths:
+        fail(f"{path}: no cells, endpoint or path section")
+    for corner, entries in corners.items():
+        for name, entry in entries.items():
+            if entry["tns"] is None:
+                fail(f"{path}: unit {name} has no total negative slack at {corner}")
+    return units, corners, paths
+
+
+def parse_times(log_dir, logs):
+    """Peak memory in MB and wall time in seconds over the named flow logs."""
+    peak = 0
+    wall = 0.0
+    for log in logs:
+        text = read(os.path.join(log_dir, log))
+        matches = TIME_LINE.findall(text)
+        if not matches:
+            fail(f"{log_dir}/{log}: no elapsed time line")
+        hours, minutes, seconds, memory = matches[-1]
+        wall += int(hours or 0) * 3600 + int(minutes) * 60 + float(seconds)
+        peak = max(peak, int(memory) // 1024)
+    return peak, wall
 
 
 PATH_START = re.compile(r"^Startpoint: (\S+)")
@@ -113,18 +154,49 @@ def signal_name(pin):
     return name
 
 
+SYNTH_LOGS = ("1_1_yosys_canonicalize.log", "1_2_yosys.log", "1_synth.log")
+TIMING_LOGS = ("bw_units_time.log",)
+
+
 def unit_figures(work, design, corner):
-    """Figures of one synthesized design, or the reason they are missing."""
+    """Figures of one synthesized design. A missing part ends the script."""
     dirs = run_dirs(os.path.join(work, design), design)
     stat = read(os.path.join(dirs["reports"], "synth_stat.txt"))
     match = re.search(r"Chip area for (?:top )?module '\\?[^']+':\s*([0-9.]+)", stat)
     if not match:
         fail(f"{design}: synth_stat.txt has no chip area line")
     report = os.path.join(dirs["reports"], "bw_units.rpt")
-    units, corners = parse_units(report)
+    units, corners, paths = parse_units(report)
     if corner not in corners:
         fail(f"{report}: no endpoint section for corner {corner}")
-    return units, corners[corner], dirs["reports"]
+    if corner not in paths:
+        fail(f"{report}: no path section for corner {corner}")
+    for name, figures in units.items():
+        if name == "top":
+            continue
+        entry = corners[corner].get(name)
+        if entry is None or entry["wns"] is None:
+            fail(f"{report}: unit {name} has no slack")
+        kinds = paths[corner].get(name, {})
+        for kind in PATH_KINDS:
+            if kind not in kinds:
+                fail(f"{report}: unit {name} has no '{kind}' path line")
+        if kinds["all"] is None:
+            fail(f"{report}: unit {name} has no worst path")
+        if figures["macros"] and (kinds["to-macro"] is None or kinds["from-macro"] is None):
+            fail(f"{report}: unit {name} has macros but no macro path")
+    return {
+        "units": units,
+        "timing": corners[corner],
+        "paths": paths[corner],
+        "reports": dirs["reports"],
+        "synth": parse_times(dirs["logs"], SYNTH_LOGS),
+        "sta": parse_times(dirs["logs"], TIMING_LOGS),
+    }
+
+
+def minutes(seconds):
+    return f"{seconds / 60:.1f}"
 
 
 def synth_report(opts):
@@ -132,32 +204,51 @@ def synth_report(opts):
     print(f"Synthesis at {opts.config}, corner {corner}, clock {opts.period} ps")
     print()
     print(f"| {'Unit':<14} | {'Cells':>8} | {'Area um2':>10} | {'Macros':>6} "
-          f"| {'WNS ps':>8} | {'TNS ps':>11} | {'Failing':>7} |")
-    print(f"|{'-' * 16}|{'-' * 10}|{'-' * 12}|{'-' * 8}|{'-' * 10}|{'-' * 13}|{'-' * 9}|")
+          f"| {'WNS ps':>8} | {'TNS ps':>11} | {'Failing':>7} "
+          f"| {'Synth MB':>8} | {'Synth min':>9} | {'STA MB':>6} | {'STA min':>7} |")
+    print(f"|{'-' * 16}|{'-' * 10}|{'-' * 12}|{'-' * 8}|{'-' * 10}|{'-' * 13}|{'-' * 9}"
+          f"|{'-' * 10}|{'-' * 11}|{'-' * 8}|{'-' * 9}|")
     missing = []
     results = []
     for design in opts.designs:
         dirs = run_dirs(os.path.join(opts.work, design), design)
         if not os.path.isfile(os.path.join(dirs["reports"], "bw_units.rpt")):
             missing.append(design)
-            print(f"| {design:<14} | {'not run':>8} | {'':>10} | {'':>6} | {'':>8} | {'':>11} | {'':>7} |")
+            print(f"| {design:<14} | {'not run':>8} | {'':>10} | {'':>6} | {'':>8} | {'':>11} "
+                  f"| {'':>7} | {'':>8} | {'':>9} | {'':>6} | {'':>7} |")
             continue
-        units, timing, reports = unit_figures(opts.work, design, corner)
-        for name, figures in units.items():
-            entry = timing.get(name)
-            if entry is None or entry["wns"] is None:
-                fail(f"{design}: unit {name} has no slack")
+        run = unit_figures(opts.work, design, corner)
+        for name, figures in run["units"].items():
+            (synth_mb, synth_s), (sta_mb, sta_s) = run["synth"], run["sta"]
+            if name == "top":
+                print(f"| {name:<14} | {figures['cells']:>8} | {figures['area']:>10.0f} "
+                      f"| {figures['macros']:>6} | {'':>8} | {'':>11} | {'':>7} "
+                      f"| {'':>8} | {'':>9} | {'':>6} | {'':>7} |")
+                continue
+            entry = run["timing"][name]
             print(f"| {name:<14} | {figures['cells']:>8} | {figures['area']:>10.0f} "
                   f"| {figures['macros']:>6} | {entry['wns']:>8.0f} | {entry['tns']:>11.0f} "
-                  f"| {entry['failing']:>7} |")
-            results.append((name, entry, reports))
+                  f"| {entry['failing']:>7} | {synth_mb:>8} | {minutes(synth_s):>9} "
+                  f"| {sta_mb:>6} | {minutes(sta_s):>7} |")
+            results.append((name, entry, run["paths"][name], run["reports"]))
 
     print()
-    for name, entry, reports in results:
+    print(f"Worst path of each kind at {corner}, slack in ps")
+    for name, entry, kinds, reports in results:
+        print(f"{name}")
+        for kind in PATH_KINDS:
+            path = kinds[kind]
+            if path is None:
+                print(f"  {kind:<10}  {'none':>8}")
+            else:
+                print(f"  {kind:<10}  {path['slack']:>8.1f}  {path['start']}  ->  {path['end']}")
+
+    for name, entry, kinds, reports in results:
         if entry["wns"] >= 0:
             continue
         paths = parse_paths(os.path.join(reports, f"bw_units.rpt.{name}.paths"))
         seen = set()
+        print()
         print(f"{name}: worst distinct paths")
         for path in paths:
             key = (signal_name(path["start"]), signal_name(path["end"]))

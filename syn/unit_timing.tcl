@@ -14,20 +14,82 @@ foreach inst [[ord::get_db_block] getInsts] {
   }
 }
 
-# A unit synthesized alone is reported as one group under its module name
-if {$::env(DESIGN_NAME) eq "bw_top"} {
+# A unit synthesized alone, or the bw_top glue, is one group under its name
+set design $::env(DESIGN_NICKNAME)
+if {$design eq "bw_top"} {
   set units {u_admit u_hdr_parse u_key_build u_lpm u_em u_acl_walk u_acl_bucket
     u_route_sel u_ecmp u_resolve u_update u_ecc u_csr_stats u_result_fifo}
 } else {
-  set units [list $::env(DESIGN_NAME)]
+  set units [list $design]
 }
 
 proc unit_cells {unit} {
-  if {$unit eq $::env(DESIGN_NAME)} {
+  if {$unit eq $::design} {
     return [get_cells *]
   }
   return [get_cells -quiet "$unit.* $unit/*"]
 }
+
+proc in_unit {unit name} {
+  return [expr {$unit eq $::design || [string match "$unit.*" $name] ||
+    [string match "$unit/*" $name]}]
+}
+
+# -----------------------------------------------------------------------------
+# Registers and macro pins per unit
+# -----------------------------------------------------------------------------
+
+set unit_clock_pins [dict create]
+set unit_data_pins [dict create]
+set unit_macro_inputs [dict create]
+set unit_macro_outputs [dict create]
+foreach unit $units {
+  foreach key {unit_clock_pins unit_data_pins unit_macro_inputs unit_macro_outputs} {
+    dict set $key $unit {}
+  }
+}
+
+# Macro pins per unit, clock pins left out
+set macro_names [dict create]
+foreach inst [[ord::get_db_block] getInsts] {
+  if {![[$inst getMaster] isBlock]} {
+    continue
+  }
+  set name [$inst getName]
+  set cell [get_cells $name]
+  dict set macro_names [get_full_name $cell] 1
+  foreach unit $units {
+    if {![in_unit $unit $name]} {
+      continue
+    }
+    foreach pin [get_pins -of_objects $cell] {
+      if {[get_property $pin direction] eq "output"} {
+        dict lappend unit_macro_outputs $unit $pin
+      } elseif {[get_property $pin direction] eq "input" &&
+          ![get_property $pin is_register_clock]} {
+        dict lappend unit_macro_inputs $unit $pin
+      }
+    }
+    break
+  }
+}
+
+# Some macro models count as registers, so flops are taken by instance
+foreach {key option} {unit_clock_pins -clock_pins unit_data_pins -data_pins} {
+  foreach pin [all_registers -edge_triggered $option] {
+    set name [get_full_name $pin]
+    if {[dict exists $macro_names [string range $name 0 [string last "/" $name]-1]]} {
+      continue
+    }
+    foreach unit $units {
+      if {[in_unit $unit $name]} {
+        dict lappend $key $unit $pin
+        break
+      }
+    }
+  }
+}
+
 set corners $::env(CORNERS)
 # written under a temporary name so that a failed run leaves no report
 file delete -force $::env(BW_UNIT_REPORT)
@@ -76,16 +138,22 @@ puts $out "end cells"
 # Endpoint slacks, setup at every corner
 # -----------------------------------------------------------------------------
 
+# A design of one unit is timed to every endpoint, its output ports included
+proc unit_paths {unit corner args} {
+  if {$unit eq $::design} {
+    return [find_timing_paths -path_delay max -corner $corner {*}$args]
+  }
+  return [find_timing_paths -path_delay max -corner $corner -to [unit_cells $unit] {*}$args]
+}
+
 foreach corner $corners {
   puts $out "section endpoints $corner"
   foreach unit $units {
-    set to [unit_cells $unit]
-    if {[llength $to] == 0} {
+    if {[llength [unit_cells $unit]] == 0} {
       puts $out "unit $unit no-cells"
       continue
     }
-    set worst [find_timing_paths -path_delay max -corner $corner -to $to \
-      -group_path_count 1 -endpoint_path_count 1]
+    set worst [unit_paths $unit $corner -group_path_count 1 -endpoint_path_count 1]
     if {[llength $worst] == 0} {
       puts $out "unit $unit unconstrained"
       continue
@@ -95,13 +163,71 @@ foreach corner $corners {
       set wns [expr {min($wns, [get_property $path slack])}]
     }
     puts $out [format "unit %s wns %.1f" $unit $wns]
-    foreach path [find_timing_paths -path_delay max -corner $corner -to $to \
-        -group_path_count 1000000 -endpoint_path_count 1 -slack_max 0] {
-      puts $out [format "endpoint %s %.1f %s" $unit [get_property $path slack] \
+    set tns 0.0
+    foreach path [unit_paths $unit $corner -group_path_count 1000000 \
+        -endpoint_path_count 1 -slack_max 0] {
+      set slack [get_property $path slack]
+      set tns [expr {$tns + $slack}]
+      puts $out [format "endpoint %s %.1f %s" $unit $slack \
+        [get_full_name [get_property $path endpoint]]]
+    }
+    puts $out [format "unit %s tns %.1f" $unit $tns]
+  }
+  puts $out "end endpoints"
+}
+
+# -----------------------------------------------------------------------------
+# Worst path of each kind, setup at every corner
+# -----------------------------------------------------------------------------
+
+# all: the worst path of the unit
+# reg: flop clock pin to flop data pin
+# to-macro: any start to a macro data, address or enable pin
+# from-macro: macro read data to any end
+proc worst_path {corner from to {through "*"}} {
+  set args [list -path_delay max -corner $corner -group_path_count 1 -endpoint_path_count 1]
+  foreach {option pins} [list -from $from -through $through -to $to] {
+    if {$pins eq "*"} {
+      continue
+    }
+    if {[llength $pins] == 0} {
+      return {}
+    }
+    lappend args $option $pins
+  }
+  # path ends are freed by the next search, so only their figures are kept
+  set best {}
+  foreach path [find_timing_paths {*}$args] {
+    set slack [get_property $path slack]
+    if {$best eq "" || $slack < [lindex $best 0]} {
+      set best [list $slack [get_full_name [get_property $path startpoint]] \
         [get_full_name [get_property $path endpoint]]]
     }
   }
-  puts $out "end endpoints"
+  return $best
+}
+
+foreach corner $corners {
+  puts $out "section paths $corner"
+  foreach unit $units {
+    set clock_pins [dict get $unit_clock_pins $unit]
+    set data_pins [dict get $unit_data_pins $unit]
+    set macro_to [dict get $unit_macro_inputs $unit]
+    set macro_from [dict get $unit_macro_outputs $unit]
+    set kinds [list \
+      all [worst_path $corner * [expr {$unit eq $design ? "*" : [unit_cells $unit]}]] \
+      reg [worst_path $corner $clock_pins $data_pins] \
+      to-macro [worst_path $corner * $macro_to] \
+      from-macro [worst_path $corner * * $macro_from]]
+    foreach {kind path} $kinds {
+      if {$path eq ""} {
+        puts $out "path $unit $kind none"
+      } else {
+        puts $out [format "path %s %s %.1f %s %s" $unit $kind {*}$path]
+      }
+    }
+  }
+  puts $out "end paths"
 }
 close $out
 file rename -force $::env(BW_UNIT_REPORT).tmp $::env(BW_UNIT_REPORT)
@@ -112,12 +238,17 @@ file rename -force $::env(BW_UNIT_REPORT).tmp $::env(BW_UNIT_REPORT)
 
 set corner [lindex $corners 0]
 foreach unit $units {
-  set to [unit_cells $unit]
-  if {[llength $to] == 0} {
+  if {[llength [unit_cells $unit]] == 0} {
     continue
   }
   set paths_file "$::env(BW_UNIT_REPORT).$unit.paths"
-  report_checks -path_delay max -corner $corner -to $to -group_path_count 40 \
-    -endpoint_path_count 1 -unique_paths_to_endpoint -fields {fanout} \
-    -digits 1 > $paths_file
+  if {$unit eq $design} {
+    report_checks -path_delay max -corner $corner -group_path_count 40 \
+      -endpoint_path_count 1 -unique_paths_to_endpoint -fields {fanout} \
+      -digits 1 > $paths_file
+  } else {
+    report_checks -path_delay max -corner $corner -to [unit_cells $unit] \
+      -group_path_count 40 -endpoint_path_count 1 -unique_paths_to_endpoint \
+      -fields {fanout} -digits 1 > $paths_file
+  }
 }
