@@ -41,6 +41,13 @@ ifneq ($(filter $(DESIGN_NAME),bw_lpm bw_acl_walk bw_hdr_parse),)
 export ABC_AREA            = 1
 endif
 
+# The glue of bw_top alone: every unit instance is cut out and its pins
+# become ports with the unit port delays (make synth SYNTH_UNITS=bw_top_glue).
+ifeq ($(BW_GLUE),1)
+export DESIGN_NICKNAME        = bw_top_glue
+export SYNTH_CANONICALIZE_TCL = $(BW_ROOT)/syn/glue.tcl
+endif
+
 export SYNTH_HIERARCHICAL ?= 0
 export ADDER_MAP_FILE      =
 
