@@ -44,66 +44,70 @@ def run_dirs(work, design):
 # Unit report of unit_timing.tcl
 # -----------------------------------------------------------------------------
 
+ENDPOINT_SECTIONS = ("endpoints", "repaired-endpoints")
+PATH_SECTIONS = ("paths", "repaired-paths")
+
+
 def parse_units(path):
+    """Cells per unit, and per section kind and corner the slack or path lines."""
     units = {}
-    corners = {}
-    paths = {}
+    sections = {kind: {} for kind in ENDPOINT_SECTIONS + PATH_SECTIONS}
     section = None
-    corner = None
+    table = None
     for number, line in enumerate(read(path).splitlines(), 1):
         line = line.strip()
         where = f"{path}:{number}"
+        words = line.split()
         if line == "section cells":
             section = "cells"
-        elif line.startswith("section endpoints ") or line.startswith("section paths "):
-            section = line.split()[1]
-            corner = line.split()[2]
-            (corners if section == "endpoints" else paths)[corner] = {}
-        elif line in ("end cells", "end endpoints", "end paths") and section == line.split()[1]:
+        elif len(words) == 3 and words[0] == "section" and words[1] in sections:
+            section = words[1]
+            table = sections[section][words[2]] = {}
+        elif len(words) == 2 and words[0] == "end" and words[1] == section:
             section = None
         elif section == "cells" and UNIT_LINE.match(line):
             name, cells, macros, area = UNIT_LINE.match(line).groups()
             units[name] = {"cells": int(cells), "macros": int(macros), "area": float(area)}
-        elif section == "endpoints" and WNS_LINE.match(line):
+        elif section in ENDPOINT_SECTIONS and WNS_LINE.match(line):
             name, wns = WNS_LINE.match(line).groups()
-            corners[corner][name] = {"wns": float(wns), "tns": None, "sum": 0.0, "failing": 0}
-        elif section == "endpoints" and EMPTY_LINE.match(line):
+            table[name] = {"wns": float(wns), "tns": None, "sum": 0.0, "failing": 0}
+        elif section in ENDPOINT_SECTIONS and EMPTY_LINE.match(line):
             name, why = EMPTY_LINE.match(line).groups()
-            corners[corner][name] = {"wns": None, "tns": 0.0, "sum": 0.0, "failing": 0, "why": why}
-        elif section == "endpoints" and END_LINE.match(line):
+            table[name] = {"wns": None, "tns": 0.0, "sum": 0.0, "failing": 0, "why": why}
+        elif section in ENDPOINT_SECTIONS and END_LINE.match(line):
             name, slack, _ = END_LINE.match(line).groups()
-            entry = corners[corner].get(name)
+            entry = table.get(name)
             if entry is None or entry["tns"] is not None:
                 fail(f"{where}: endpoint outside its unit's lines")
             entry["sum"] += float(slack)
             entry["failing"] += 1
-        elif section == "endpoints" and TNS_LINE.match(line):
+        elif section in ENDPOINT_SECTIONS and TNS_LINE.match(line):
             name, tns = TNS_LINE.match(line).groups()
-            entry = corners[corner].get(name)
+            entry = table.get(name)
             if entry is None or entry["wns"] is None:
                 fail(f"{where}: total negative slack before the unit line")
             entry["tns"] = float(tns)
             # the endpoint lines are rounded to 0.1 ps
             if abs(entry["tns"] - entry["sum"]) > 0.05 * entry["failing"] + 0.1:
                 fail(f"{where}: total negative slack {tns} is not the sum of the endpoints")
-        elif section == "paths" and PATH_LINE.match(line):
+        elif section in PATH_SECTIONS and PATH_LINE.match(line):
             name, kind, slack, start, end = PATH_LINE.match(line).groups()
-            paths[corner].setdefault(name, {})[kind] = {
-                "slack": float(slack), "start": start, "end": end}
-        elif section == "paths" and NO_PATH_LINE.match(line):
+            table.setdefault(name, {})[kind] = {"slack": float(slack), "start": start, "end": end}
+        elif section in PATH_SECTIONS and NO_PATH_LINE.match(line):
             name, kind = NO_PATH_LINE.match(line).groups()
-            paths[corner].setdefault(name, {})[kind] = None
+            table.setdefault(name, {})[kind] = None
         else:
             fail(f"{where}: cannot parse '{line}'")
     if section is not None:
         fail(f"{path}: section '{section}' not closed")
-    if not units or not corners or not paths:
-        fail(f"{path}: no cells, endpoint or path section")
-    for corner, entries in corners.items():
-        for name, entry in entries.items():
-            if entry["tns"] is None:
-                fail(f"{path}: unit {name} has no total negative slack at {corner}")
-    return units, corners, paths
+    if not units:
+        fail(f"{path}: no cells section")
+    for kind in ENDPOINT_SECTIONS:
+        for corner, entries in sections[kind].items():
+            for name, entry in entries.items():
+                if entry["tns"] is None:
+                    fail(f"{path}: unit {name} has no total negative slack in {kind} {corner}")
+    return units, sections
 
 
 def parse_times(log_dir, logs):
@@ -166,29 +170,32 @@ def unit_figures(work, design, corner):
     if not match:
         fail(f"{design}: synth_stat.txt has no chip area line")
     report = os.path.join(dirs["reports"], "bw_units.rpt")
-    units, corners, paths = parse_units(report)
-    if corner not in corners:
-        fail(f"{report}: no endpoint section for corner {corner}")
-    if corner not in paths:
-        fail(f"{report}: no path section for corner {corner}")
+    units, sections = parse_units(report)
+    for kind, table in sections.items():
+        if corner not in table:
+            fail(f"{report}: no {kind} section for corner {corner}")
     for name, figures in units.items():
         if name == "top":
             continue
-        entry = corners[corner].get(name)
-        if entry is None or entry["wns"] is None:
-            fail(f"{report}: unit {name} has no slack")
-        kinds = paths[corner].get(name, {})
-        for kind in PATH_KINDS:
-            if kind not in kinds:
-                fail(f"{report}: unit {name} has no '{kind}' path line")
-        if kinds["all"] is None:
-            fail(f"{report}: unit {name} has no worst path")
-        if figures["macros"] and (kinds["to-macro"] is None or kinds["from-macro"] is None):
-            fail(f"{report}: unit {name} has macros but no macro path")
+        for kind in ENDPOINT_SECTIONS:
+            entry = sections[kind][corner].get(name)
+            if entry is None or entry["wns"] is None:
+                fail(f"{report}: unit {name} has no slack in {kind}")
+        for section in PATH_SECTIONS:
+            kinds = sections[section][corner].get(name, {})
+            for kind in PATH_KINDS:
+                if kind not in kinds:
+                    fail(f"{report}: unit {name} has no '{kind}' line in {section}")
+            if kinds["all"] is None:
+                fail(f"{report}: unit {name} has no worst path in {section}")
+            if figures["macros"] and (kinds["to-macro"] is None or kinds["from-macro"] is None):
+                fail(f"{report}: unit {name} has macros but no macro path in {section}")
     return {
         "units": units,
-        "timing": corners[corner],
-        "paths": paths[corner],
+        "timing": sections["endpoints"][corner],
+        "paths": sections["paths"][corner],
+        "repaired": sections["repaired-endpoints"][corner],
+        "repaired_paths": sections["repaired-paths"][corner],
         "reports": dirs["reports"],
         "synth": parse_times(dirs["logs"], SYNTH_LOGS),
         "sta": parse_times(dirs["logs"], TIMING_LOGS),
@@ -201,63 +208,71 @@ def minutes(seconds):
 
 def synth_report(opts):
     corner = opts.corner
+    columns = (("Unit", 14), ("Cells", 8), ("Area um2", 10), ("Macros", 6), ("WNS ps", 7),
+               ("TNS ps", 9), ("Failing", 7), ("Rep WNS", 7), ("Rep TNS", 9),
+               ("Synth MB", 8), ("Synth min", 9), ("STA MB", 6), ("STA min", 7))
+
+    def row(values):
+        cells = [f"{values[0]:<{columns[0][1]}}"]
+        cells += [f"{value:>{width}}" for value, (_, width) in zip(values[1:], columns[1:])]
+        return "| " + " | ".join(cells) + " |"
+
     print(f"Synthesis at {opts.config}, corner {corner}, clock {opts.period} ps")
     print()
-    print(f"| {'Unit':<14} | {'Cells':>8} | {'Area um2':>10} | {'Macros':>6} "
-          f"| {'WNS ps':>8} | {'TNS ps':>11} | {'Failing':>7} "
-          f"| {'Synth MB':>8} | {'Synth min':>9} | {'STA MB':>6} | {'STA min':>7} |")
-    print(f"|{'-' * 16}|{'-' * 10}|{'-' * 12}|{'-' * 8}|{'-' * 10}|{'-' * 13}|{'-' * 9}"
-          f"|{'-' * 10}|{'-' * 11}|{'-' * 8}|{'-' * 9}|")
+    print(row([name for name, _ in columns]))
+    print("|" + "|".join("-" * (width + 2) for _, width in columns) + "|")
     missing = []
     results = []
     for design in opts.designs:
         dirs = run_dirs(os.path.join(opts.work, design), design)
         if not os.path.isfile(os.path.join(dirs["reports"], "bw_units.rpt")):
             missing.append(design)
-            print(f"| {design:<14} | {'not run':>8} | {'':>10} | {'':>6} | {'':>8} | {'':>11} "
-                  f"| {'':>7} | {'':>8} | {'':>9} | {'':>6} | {'':>7} |")
+            print(row([design, "not run"] + [""] * (len(columns) - 2)))
             continue
         run = unit_figures(opts.work, design, corner)
+        (synth_mb, synth_s), (sta_mb, sta_s) = run["synth"], run["sta"]
         for name, figures in run["units"].items():
-            (synth_mb, synth_s), (sta_mb, sta_s) = run["synth"], run["sta"]
             if name == "top":
-                print(f"| {name:<14} | {figures['cells']:>8} | {figures['area']:>10.0f} "
-                      f"| {figures['macros']:>6} | {'':>8} | {'':>11} | {'':>7} "
-                      f"| {'':>8} | {'':>9} | {'':>6} | {'':>7} |")
+                print(row([name, figures["cells"], f"{figures['area']:.0f}", figures["macros"]]
+                          + [""] * (len(columns) - 4)))
                 continue
             entry = run["timing"][name]
-            print(f"| {name:<14} | {figures['cells']:>8} | {figures['area']:>10.0f} "
-                  f"| {figures['macros']:>6} | {entry['wns']:>8.0f} | {entry['tns']:>11.0f} "
-                  f"| {entry['failing']:>7} | {synth_mb:>8} | {minutes(synth_s):>9} "
-                  f"| {sta_mb:>6} | {minutes(sta_s):>7} |")
-            results.append((name, entry, run["paths"][name], run["reports"]))
+            repaired = run["repaired"][name]
+            print(row([name, figures["cells"], f"{figures['area']:.0f}", figures["macros"],
+                       f"{entry['wns']:.0f}", f"{entry['tns']:.0f}", entry["failing"],
+                       f"{repaired['wns']:.0f}", f"{repaired['tns']:.0f}",
+                       synth_mb, minutes(synth_s), sta_mb, minutes(sta_s)]))
+            results.append((name, entry, repaired, run))
 
-    print()
-    print(f"Worst path of each kind at {corner}, slack in ps")
-    for name, entry, kinds, reports in results:
-        print(f"{name}")
-        for kind in PATH_KINDS:
-            path = kinds[kind]
-            if path is None:
-                print(f"  {kind:<10}  {'none':>8}")
-            else:
-                print(f"  {kind:<10}  {path['slack']:>8.1f}  {path['start']}  ->  {path['end']}")
-
-    for name, entry, kinds, reports in results:
-        if entry["wns"] >= 0:
-            continue
-        paths = parse_paths(os.path.join(reports, f"bw_units.rpt.{name}.paths"))
-        seen = set()
+    for title, key in (("as synthesized", "paths"), ("after design repair", "repaired_paths")):
         print()
-        print(f"{name}: worst distinct paths")
-        for path in paths:
-            key = (signal_name(path["start"]), signal_name(path["end"]))
-            if key in seen:
+        print(f"Worst path of each kind at {corner} {title}, slack in ps")
+        for name, _, _, run in results:
+            print(f"{name}")
+            for kind in PATH_KINDS:
+                path = run[key][name][kind]
+                if path is None:
+                    print(f"  {kind:<10}  {'none':>8}")
+                else:
+                    print(f"  {kind:<10}  {path['slack']:>8.1f}  {path['start']}  ->  {path['end']}")
+
+    for name, entry, repaired, run in results:
+        for figures, suffix, title in ((entry, ".paths", "as synthesized"),
+                                       (repaired, ".repaired.paths", "after design repair")):
+            if figures["wns"] >= 0:
                 continue
-            seen.add(key)
-            print(f"  {path['slack']:>8.1f}  {path['start']}  ->  {path['end']}")
-            if len(seen) == opts.paths:
-                break
+            paths = parse_paths(os.path.join(run["reports"], f"bw_units.rpt.{name}{suffix}"))
+            seen = set()
+            print()
+            print(f"{name}: worst distinct paths {title}")
+            for path in paths:
+                key = (signal_name(path["start"]), signal_name(path["end"]))
+                if key in seen:
+                    continue
+                seen.add(key)
+                print(f"  {path['slack']:>8.1f}  {path['start']}  ->  {path['end']}")
+                if len(seen) == opts.paths:
+                    break
     if missing:
         fail(f"no synthesis report for {' '.join(missing)}")
 

@@ -23,6 +23,49 @@ if {$design eq "bw_top"} {
   set units [list $design]
 }
 
+# -----------------------------------------------------------------------------
+# Glue ports
+# -----------------------------------------------------------------------------
+
+# In the glue run every unit pin is a port. A unit output that reaches another
+# unit through one buffer carries no glue logic, so its input delay is
+# removed: the search time of OpenSTA grows with the square of the number of
+# input delays, and the 15,571 inputs at BW_CFG_MIN did not finish in four
+# minutes. The clock pins of the units carry no output delay.
+proc drives_only_ports {net} {
+  foreach iterm [$net getITerms] {
+    if {![$iterm isInputSignal]} {
+      continue
+    }
+    set inst [$iterm getInst]
+    if {![string match "BUF*" [[$inst getMaster] getName]]} {
+      return 0
+    }
+    foreach out [$inst getITerms] {
+      if {[$out isOutputSignal] && [$out getNet] ne "NULL"} {
+        set out_net [$out getNet]
+        if {[llength [$out_net getITerms]] != 1 || [llength [$out_net getBTerms]] == 0} {
+          return 0
+        }
+      }
+    }
+  }
+  return 1
+}
+
+if {$design eq "bw_top_glue"} {
+  set pass_through {}
+  foreach bterm [[ord::get_db_block] getBTerms] {
+    if {[$bterm getIoType] eq "INPUT" && [$bterm getNet] ne "NULL" &&
+        [drives_only_ports [$bterm getNet]]} {
+      lappend pass_through [get_ports [$bterm getName]]
+    }
+  }
+  puts "glue: [llength $pass_through] pass-through inputs of [llength [all_inputs]]"
+  unset_input_delay -clock clk $pass_through
+  unset_output_delay -clock clk [get_ports -quiet "u_*__clk"]
+}
+
 proc unit_cells {unit} {
   if {$unit eq $::design} {
     return [get_cells *]
@@ -146,9 +189,9 @@ proc unit_paths {unit corner args} {
   return [find_timing_paths -path_delay max -corner $corner -to [unit_cells $unit] {*}$args]
 }
 
-foreach corner $corners {
-  puts $out "section endpoints $corner"
-  foreach unit $units {
+proc write_endpoints {out section corner} {
+  puts $out "section $section $corner"
+  foreach unit $::units {
     if {[llength [unit_cells $unit]] == 0} {
       puts $out "unit $unit no-cells"
       continue
@@ -173,7 +216,7 @@ foreach corner $corners {
     }
     puts $out [format "unit %s tns %.1f" $unit $tns]
   }
-  puts $out "end endpoints"
+  puts $out "end $section"
 }
 
 # -----------------------------------------------------------------------------
@@ -207,15 +250,15 @@ proc worst_path {corner from to {through "*"}} {
   return $best
 }
 
-foreach corner $corners {
-  puts $out "section paths $corner"
-  foreach unit $units {
-    set clock_pins [dict get $unit_clock_pins $unit]
-    set data_pins [dict get $unit_data_pins $unit]
-    set macro_to [dict get $unit_macro_inputs $unit]
-    set macro_from [dict get $unit_macro_outputs $unit]
+proc write_paths {out section corner} {
+  puts $out "section $section $corner"
+  foreach unit $::units {
+    set clock_pins [dict get $::unit_clock_pins $unit]
+    set data_pins [dict get $::unit_data_pins $unit]
+    set macro_to [dict get $::unit_macro_inputs $unit]
+    set macro_from [dict get $::unit_macro_outputs $unit]
     set kinds [list \
-      all [worst_path $corner * [expr {$unit eq $design ? "*" : [unit_cells $unit]}]] \
+      all [worst_path $corner * [expr {$unit eq $::design ? "*" : [unit_cells $unit]}]] \
       reg [worst_path $corner $clock_pins $data_pins] \
       to-macro [worst_path $corner * $macro_to] \
       from-macro [worst_path $corner * * $macro_from]]
@@ -227,28 +270,42 @@ foreach corner $corners {
       }
     }
   }
-  puts $out "end paths"
+  puts $out "end $section"
 }
-close $out
-file rename -force $::env(BW_UNIT_REPORT).tmp $::env(BW_UNIT_REPORT)
 
-# -----------------------------------------------------------------------------
-# Worst paths per unit at the first corner
-# -----------------------------------------------------------------------------
-
-set corner [lindex $corners 0]
-foreach unit $units {
-  if {[llength [unit_cells $unit]] == 0} {
-    continue
-  }
-  set paths_file "$::env(BW_UNIT_REPORT).$unit.paths"
-  if {$unit eq $design} {
-    report_checks -path_delay max -corner $corner -group_path_count 40 \
+proc write_worst_paths {corner suffix} {
+  foreach unit $::units {
+    if {[llength [unit_cells $unit]] == 0} {
+      continue
+    }
+    set paths_file "$::env(BW_UNIT_REPORT).$unit$suffix"
+    set to [expr {$unit eq $::design ? {} : [list -to [unit_cells $unit]]}]
+    report_checks -path_delay max -corner $corner {*}$to -group_path_count 40 \
       -endpoint_path_count 1 -unique_paths_to_endpoint -fields {fanout} \
       -digits 1 > $paths_file
-  } else {
-    report_checks -path_delay max -corner $corner -to [unit_cells $unit] \
-      -group_path_count 40 -endpoint_path_count 1 -unique_paths_to_endpoint \
-      -fields {fanout} -digits 1 > $paths_file
   }
 }
+
+foreach corner $corners {
+  write_endpoints $out endpoints $corner
+}
+foreach corner $corners {
+  write_paths $out paths $corner
+}
+write_worst_paths [lindex $corners 0] .paths
+
+# -----------------------------------------------------------------------------
+# Slack after design repair, first corner
+# -----------------------------------------------------------------------------
+
+# Synthesis leaves high-fanout nets on small drivers, which layout buffers.
+# The design is repaired for slew, capacitance and fanout without placement
+# and timed again, so that such nets are told apart from logic depth.
+repair_design
+set corner [lindex $corners 0]
+write_endpoints $out repaired-endpoints $corner
+write_paths $out repaired-paths $corner
+write_worst_paths $corner .repaired.paths
+
+close $out
+file rename -force $::env(BW_UNIT_REPORT).tmp $::env(BW_UNIT_REPORT)
