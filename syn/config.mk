@@ -41,6 +41,14 @@ ifneq ($(filter $(DESIGN_NAME),bw_lpm bw_acl_walk bw_hdr_parse),)
 export ABC_AREA            = 1
 endif
 
+# With the whole LPM unit flat, ABC's area script passed the 6 GB allowed for
+# one synthesis run after 19 minutes on 410,000 gates at BW_CFG_MAX. Each node
+# stage is kept as a module of its own and mapped alone.
+ifeq ($(DESIGN_NAME),bw_lpm)
+export BW_KEEP_MODULES        = bw_lpm_stage*
+export SYNTH_CANONICALIZE_TCL = $(BW_ROOT)/syn/keep.tcl
+endif
+
 # The glue of bw_top alone: every unit instance is cut out and its pins
 # become ports with the unit port delays (make synth SYNTH_UNITS=bw_top_glue).
 ifeq ($(BW_GLUE),1)
