@@ -299,9 +299,11 @@ write_worst_paths [lindex $corners 0] .paths
 # -----------------------------------------------------------------------------
 
 # Synthesis leaves high-fanout nets on small drivers, which layout buffers.
-# The design is repaired for slew, capacitance and fanout without placement
-# and timed again, so that such nets are told apart from logic depth.
-repair_design
+# The resizer buffers and sizes them for slew, capacitance and fanout before
+# placement, and the design is timed again, so that such nets are told apart
+# from logic depth. Without -pre_placement it inserts no buffer in a netlist
+# that has no placement.
+repair_design -pre_placement
 set corner [lindex $corners 0]
 write_endpoints $out repaired-endpoints $corner
 write_paths $out repaired-paths $corner
