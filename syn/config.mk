@@ -41,11 +41,21 @@ ifneq ($(filter $(DESIGN_NAME),bw_lpm bw_acl_walk bw_hdr_parse),)
 export ABC_AREA            = 1
 endif
 
-# With the whole LPM unit flat, ABC's area script passed the 6 GB allowed for
-# one synthesis run after 19 minutes on 410,000 gates at BW_CFG_MAX. Each node
-# stage is kept as a module of its own and mapped alone.
+# Flat at BW_CFG_MAX, ABC's area script passed the 6 GB allowed for one
+# synthesis run on the LPM unit (410,000 gates, after 19 minutes) and on the
+# ACL walk (187,000 gates, after 4 minutes), and earlier runs of the ACL
+# bucket were stopped for memory in ABC twice. These units keep their stages,
+# levels or banks as modules of their own, which ABC maps one by one.
 ifeq ($(DESIGN_NAME),bw_lpm)
-export BW_KEEP_MODULES        = bw_lpm_stage*
+export BW_KEEP_MODULES = bw_lpm_stage*
+endif
+ifeq ($(DESIGN_NAME),bw_acl_walk)
+export BW_KEEP_MODULES = bw_acl_level*
+endif
+ifeq ($(DESIGN_NAME),bw_acl_bucket)
+export BW_KEEP_MODULES = bw_tbl_bank*
+endif
+ifneq ($(BW_KEEP_MODULES),)
 export SYNTH_CANONICALIZE_TCL = $(BW_ROOT)/syn/keep.tcl
 endif
 
