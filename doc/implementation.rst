@@ -18,8 +18,9 @@ repository with the make targets below and write only below ``build/``.
 =======================  ===========  ==========================================
 Target                   Build        Work
 =======================  ===========  ==========================================
-``make synth``           BW_CFG_MAX   Synthesis of each unit in ``SYNTH_UNITS``,
-                                      cells, area, macros and slack
+``make synth``           BW_CFG_MAX   Synthesis of each unit in ``SYNTH_UNITS``
+                         (or MIN)     and of the ``bw_top`` glue, cells, area,
+                                      macros, slack and worst paths
 ``make pnr``             BW_CFG_MIN   Layout of each unit in ``PNR_UNITS``
                                       to the final routed database
 ``make netlist-check``   BW_CFG_MIN   Reset check of the ``bw_top`` netlist in
@@ -232,16 +233,27 @@ All            687         2,098,655        5,291       17,737,260
 4. Synthesis
 ============
 
-``make synth`` synthesizes each unit of ``bw_top`` at BW_CFG_MAX on its
-own, from the same configuration and constraints, and times the netlist at
-the slow corner before placement. Every unit port therefore carries the
-port delays of section 2, which stand for the registers of the neighbouring
-unit. The glue of ``bw_top`` itself (the reset synchronizer and the slot and
-metadata delay lines between units) is not part of any unit run.
+``make synth`` synthesizes each unit of ``bw_top`` on its own, from the same
+configuration and constraints, and times the netlist at both corners before
+placement. The build is BW_CFG_MAX unless ``SYNTH_CONFIG`` names another
+(``make synth SYNTH_CONFIG=BW_CFG_MIN``), and each build has its own work
+folder below ``build/synth``. Every unit port carries the port delays of
+section 2, which stand for the registers of the neighbouring unit.
 
 A single run of the whole block did not complete on the build machine
 (23 GB). Flat synthesis of ``bw_top`` at BW_CFG_MAX ran out of memory in the
 coarse optimization, so the block is synthesized unit by unit.
+
+The glue of ``bw_top`` (the reset synchronizer and the slot and metadata
+delay lines) is synthesized as the design ``bw_top_glue``. After
+elaboration ``syn/glue.tcl`` removes every unit instance and turns its pins
+into ports of ``bw_top``, which then carry the same port delays as the unit
+ports. A unit output that reaches another unit through one buffer holds no
+glue logic, and its input delay is removed in the timing run, because the
+search time of OpenSTA grows with the square of the number of input delays.
+With all 15,571 inputs of the BW_CFG_MIN glue constrained, the first search
+did not finish in four minutes. The clock pins of the units carry no output
+delay.
 
 Two units need settings of their own. Yosys's resource sharing did not
 finish on ``bw_lpm`` within 20 minutes, so that unit is synthesized without
@@ -250,10 +262,41 @@ it (``-noshare``). ABC's speed script ran for 56 minutes on ``bw_lpm`` and
 parser (``bw_lpm``, ``bw_acl_walk``, ``bw_hdr_parse``) are mapped with ABC's
 area script, which maps once where the speed script iterates five times.
 
-``syn/unit_timing.tcl`` counts the standard cells, macros and area of each
-unit and reports the worst slack, the total negative slack and the worst
-paths of its setup endpoints. Before placement it leaves out the paths from
-the reset input, as stated in section 2.
+``syn/unit_timing.tcl`` reports the figures of the following table for
+every unit, and ``syn/report.py`` stops with an error when a section or a
+line of them is missing.
+
+=========================  ==================================================
+Figure                     Definition
+=========================  ==================================================
+Cells, macros, area        Standard cells, macros, and the area of both in
+                           square micrometres
+WNS                        Worst setup slack over every endpoint, output
+                           ports included
+TNS                        Sum of the negative setup slacks, one per endpoint
+Worst path                 Start and end of the path with the WNS
+Register to register       Worst path from a flop clock pin to a flop data
+                           pin
+Into a macro               Worst path ending at a macro address, enable or
+                           write data pin
+Out of a macro             Worst path through a macro read data pin
+Repaired WNS and TNS       The same after the resizer has buffered and
+                           sized for slew, capacitance and fanout before
+                           placement (``repair_design -pre_placement``)
+Peak memory, run time      Largest resident set and wall time of the flow
+                           steps (``/usr/bin/time``), synthesis and timing
+                           apart
+=========================  ==================================================
+
+Yosys and ABC leave nets of high fanout on small drivers, which layout
+buffers. Before repair such a net can fail a path that has few logic
+levels, for example an address bit that drives the 576 macros of an LPM
+node bank. The repaired figures tell those nets apart from logic depth, and
+a path that fails after repair is a path of the RTL. The repair has no
+wire model beyond the Liberty wire loads, so it is no substitute for
+layout. Before placement the
+paths from ``rst_n`` and from the synchronizer flops are left out, as stated
+in section 2.
 
 5. Synthesis results
 ====================
@@ -344,13 +387,32 @@ its buffer limit with 2,407 violating endpoints (worst -416 ps at inputs
 registered directly). With the estimate it inserted 1,538 hold buffers,
 most of them in front of macro data inputs, and closed hold.
 
-The ``bw_lpm``, ``bw_acl_walk`` and ``bw_acl_bucket`` runs did not
-finish. The LPM unit sat 20 minutes in resource sharing, then 56 minutes
-in ABC's speed script without sharing, and a third run with the area
-script was stopped by the kernel for lack of memory at 4.7 GB. The ACL
-walk ran 49 minutes in ABC's speed script, and the ACL bucket was stopped
-for memory twice in ABC. The LPM stage decode, the path judged longest
-before synthesis, is therefore not measured.
+Before the one-port wrapper took the 2,048-row macro, the ``bw_lpm``,
+``bw_acl_walk`` and ``bw_acl_bucket`` runs did not finish. A run of the LPM
+unit on that RTL at BW_CFG_MAX (``-noshare``, ABC area script), with a cell
+count after each step, shows where the time and memory went. The unit then
+held 6,144 macros of 256 rows, and the read data of each bank returned
+through one mux over its tiles: 256 tiles of 690 bits for node stages 1 to
+3, 64 tiles for stages 4 to 15, 1,024 tiles of 49 bits for level 0 and 512
+tiles of 24 bits for the result bank. The coarse optimization took 4.6
+minutes at 2.5 GB, and the optimization after memory mapping 7.7 minutes in
+36 passes. Technology mapping received 1,429,269 cells, among them 1,241,639
+two-input muxes. Of these cells 1,148,258 (80 percent) came from
+``bw_sram_1rw``, 1,122,440 of them muxes, and 42,002 from the decode of the
+fifteen stages. ABC started after 18 minutes with Yosys at 4.75 GB and was
+stopped two minutes later, when the run passed 6 GB. The tile read muxes
+were therefore the bulk of the unit and the cause of its run time and
+memory.
+
+With the 2,048-row macro the flat LPM unit reached ABC after 6 minutes with
+409,827 gates and Yosys at 1.45 GB. ABC's area script then grew from 0.8 GB
+to 5.1 GB within a minute, 22 minutes into mapping, and the run was stopped
+at 6.5 GB. The flat ACL walk did the same 4 minutes into mapping 187,180
+gates (4.9 GB). Both units, and the ACL bucket, whose earlier runs had been
+stopped for memory in ABC twice, are now synthesized with their stages,
+levels or banks kept as modules of their own (``BW_KEEP_MODULES`` in
+``syn/config.mk``), so that ABC maps one module at a time. The LPM unit then
+completed in 30 minutes with a peak of 1.5 GB.
 
 Hierarchical synthesis of ``bw_top`` at BW_CFG_MIN, which the reset check
 of section 8 needs, passed technology mapping with a peak of 2.8 GB and

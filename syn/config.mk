@@ -42,7 +42,7 @@ export ABC_AREA            = 1
 endif
 
 # Flat at BW_CFG_MAX, ABC's area script passed the 6 GB allowed for one
-# synthesis run on the LPM unit (410,000 gates, after 19 minutes) and on the
+# synthesis run on the LPM unit (410,000 gates, after 22 minutes) and on the
 # ACL walk (187,000 gates, after 4 minutes), and earlier runs of the ACL
 # bucket were stopped for memory in ABC twice. These units keep their stages,
 # levels or banks as modules of their own, which ABC maps one by one.

@@ -88,8 +88,9 @@ make coverage # line, branch and covergroup coverage of rtl/ over the test list
 
 Outside CI, `make model` runs the Murphi models of the update protocol,
 `make capacity` the full-capacity table loads of `dv/capacity.list`, `make
-synth` the unit-by-unit synthesis and timing at BW_CFG_MAX and `make pnr` the
-layouts at BW_CFG_MIN. `make netlist-unit` runs top_smoke with the
+synth` the unit-by-unit synthesis and timing at BW_CFG_MAX (`SYNTH_CONFIG=BW_CFG_MIN`
+for the minimum build, `SYNTH_UNITS=bw_top_glue` for the glue of bw_top alone)
+and `make pnr` the layouts at BW_CFG_MIN. `make netlist-unit` runs top_smoke with the
 synthesized bw_ecmp netlist in Verilator (`NETLIST_FILE=6_final.v` takes the
 routed one), `make netlist-reset` the reset check of the bw_top netlist from
 unknown state in Icarus (`NETLIST_HIER=0` for a flat synthesis), and `make
