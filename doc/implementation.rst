@@ -302,41 +302,71 @@ in section 2.
 ====================
 
 The figures below come from ``make synth`` at the slow corner with the
-2,780 ps clock, before placement. A unit marked as not finished did not
-complete synthesis on the build machine (section 7).
+2,780 ps clock, before placement, on the RTL with the 2,048-row macro
+(section 3). Slack is in picoseconds, area in square micrometres and
+includes the macros. Memory is the largest resident set and time the wall
+time, for synthesis and for the timing run apart. A unit that is not listed
+was not run on this RTL (section 7).
 
-The units are listed in the following table. Slack is in picoseconds, area
-in square micrometres and includes the macros.
+5.1 Units at BW_CFG_MAX
+-----------------------
 
-====================  ========  ========  ======  ========  ======
-Unit                  Cells     Area      Macros  WNS       TNS
-====================  ========  ========  ======  ========  ======
-``bw_admit``          4,134     713       0       +1,147    0
-``bw_hdr_parse``      127,129   15,884    0       +552      0
-``bw_key_build``      35,723    7,035     3       +1,067    0
-``bw_lpm``            not finished
-``bw_em``             195,420   561,652   192     +220      0
-``bw_acl_walk``       not finished
-``bw_acl_bucket``     not finished
-``bw_route_sel``      296       52        0       +1,281    0
-``bw_ecmp``           112,858   103,797   32      +1,060    0
-``bw_resolve``        443       73        0       +1,093    0
-``bw_update``         42,911    6,827     2       +666      0
-``bw_ecc``            18,220    2,692     0       +1,025    0
-``bw_csr_stats``      27,325    13,272    32      +187      0
-``bw_result_fifo``    2,248     884       2       +1,216    0
-====================  ========  ========  ======  ========  ======
+The units are listed in the following table. WNS and TNS are taken on the
+netlist as synthesized, and the repaired figures after buffering before
+placement (section 4). The repair of ``bw_lpm`` had not finished after 17
+minutes and was stopped, and its timing figures come from a run that only
+resized cells, so they are given as synthesized (n/f: not finished).
 
-No finished unit has a failing path, so no path of the RTL was changed for
-timing. In every finished unit the 40 worst paths start at input ports,
-which carry 1,251 ps of input delay. The tightest, in ``bw_csr_stats``
-(+187 ps), runs from the statistics input into the first stage of the rule
-counter through one net with a fanout of 42 that is unbuffered before
-placement (560 ps). The worst path of ``bw_em`` (+220 ps) runs from the slot
-input into the address of a 256x256 flow-table macro. Register-to-register
-paths, among them the rule counter increment, the ECMP score, the result
-FIFO read and the first key-build cycle, do not appear among the 40 worst
-paths of their units and were not timed separately.
+==========  =======  ==========  ======  =======  ============  ========  ========  =======  ========  ======  =======
+Unit        Cells    Area        Macros  WNS      TNS           Rep. WNS  Rep. TNS  Syn. GB  Syn. min  STA GB  STA min
+==========  =======  ==========  ======  =======  ============  ========  ========  =======  ========  ======  =======
+``bw_lpm``  618,144  12,868,310  3,776   -17,056  -423,004,142  n/f       n/f       2.0      31        4.6     10
+==========  =======  ==========  ======  =======  ============  ========  ========  =======  ========  ======  =======
+
+5.2 Worst paths at BW_CFG_MAX
+-----------------------------
+
+The worst path of each kind after repair is listed in the following
+table, for ``bw_lpm`` as synthesized, because its repair did not finish
+(section 7).
+
+==========  ============  =======  ===============================================================================================  ===============================================================================================
+Unit        Path          Slack    Start                                                                                            End
+==========  ============  =======  ===============================================================================================  ===============================================================================================
+``bw_lpm``  worst         -17,056  init_i[11]                                                                                       g_stage[1].u_stage/u_bank.u_sram.g_macros.g_row[0].g_col[0].g_tile[0].g_2048.u_macro/addr_in[2]
+``bw_lpm``  reg to reg    +1,133   g_stage[15].u_stage/dst_o[2]$_DFF_P_/Q                                                           u_res_bank.u_sram.g_macros.tile_sel_q[1]$_DFFE_PP_/D
+``bw_lpm``  into macro    -17,056  init_i[11]                                                                                       g_stage[1].u_stage/u_bank.u_sram.g_macros.g_row[0].g_col[0].g_tile[0].g_2048.u_macro/addr_in[2]
+``bw_lpm``  out of macro  +1,261   g_stage[1].u_stage/u_bank.u_sram.g_macros.g_row[2].g_col[0].g_tile[5].g_2048.u_macro/rd_out[27]  g_stage[1].u_stage/u_bank.u_ret.err_sbe_o$_DFF_PN0_/D
+==========  ============  =======  ===============================================================================================  ===============================================================================================
+
+5.3 Units at BW_CFG_MIN
+-----------------------
+
+The cell counts at BW_CFG_MIN come from ``make synth SYNTH_CONFIG=BW_CFG_MIN``
+on the RTL before the 2,048-row macro (the one-port wrapper then tiled every
+array onto 256-row macros). They are listed in the following table, with the
+slack as synthesized. The units whose RTL changed with the new wrapper
+(``bw_key_build``, ``bw_em``, ``bw_ecmp``, ``bw_ecc`` and the units that
+were not run) must be synthesized again for figures of the current RTL. The
+glue cells include 16,972 buffers that the flow places on connections that
+pass from one unit to another.
+
+==================  =======  ======  ======  ======
+Unit                Cells    Area    Macros  WNS
+==================  =======  ======  ======  ======
+``bw_admit``        4,134    713     0       +518
+``bw_hdr_parse``    127,129  15,884  0       +552
+``bw_key_build``    35,723   7,035   3       +669
+``bw_em``           107,813  83,682  24      +625
+``bw_route_sel``    296      52      0       +1,281
+``bw_ecmp``         22,296   25,292  8       +678
+``bw_resolve``      443      73      0       +1,093
+``bw_update``       42,716   6,821   2       +298
+``bw_ecc``          18,117   2,685   0       +1,005
+``bw_csr_stats``    27,369   13,276  32      -334
+``bw_result_fifo``  2,248    884     2       +760
+``bw_top_glue``     23,900   3,277   0       +739
+==================  =======  ======  ======  ======
 
 6. Layout
 =========

@@ -122,7 +122,8 @@ figures come from the BW_CFG_MIN build unless the test says otherwise.
 | Two versions of 4,096 ACL rules at BW_CFG_MAX, second version with about 4 percent changed, loaded under version-0 lookups and committed | fits in eight levels, lookups correct | 7,027 to 7,869 of 16,384 leaf rows on four seeds, eight levels, every lookup equal to the linear first-priority search | `make test` (acl_unit_rules4096, acl_unit_rules4096_seed2 to _seed4) |
 | Rule counter snapshot with an ACL rule hit every cycle | ready within 80 cycles of the RULE_SEL write | at most 64 cycles over 20 snapshots, values equal to the reference counts | `make test` (top_rule_snap) |
 | Scrub write-back against a software write at each cycle offset from 12 before to 24 after the scrub | new word kept, repair retried | cancelled at 19 offsets (EM rewrite) and 21 (trie node rewrite), entry kept at all 37 move offsets | `make test` (top_scrub_race, 16 s) |
-| Slow-corner slack at 2.78 ns before placement, BW_CFG_MAX, unit by unit | no negative slack | no negative slack in the 11 units completed: worst csr_stats +187 ps (27,325 cells, 13,272 um2, 32 macros), em +220 ps (195,420 cells, 561,652 um2, 192 macros), update +666 ps (42,911 cells), ecmp +1,060 ps (112,858 cells, 32 macros), key_build +1,067 ps (35,723 cells), hdr_parse +552 ps (127,129 cells, 15,884 um2), admit, resolve, result_fifo, route_sel and ecc above +1,000 ps; lpm, acl_walk and acl_bucket not completed (see known issues) | `make synth` |
+| Slow-corner slack at 2.78 ns before placement, BW_CFG_MAX, unit by unit, output ports included, as synthesized and after buffering before placement | no negative slack | lpm (618,144 cells, 3,776 macros) fails as synthesized: WNS -17,056 ps, TNS -423,004,142 ps over 49,088 endpoints, every one a macro address or write data pin on a net of fanout 256 to 576; its buffered run did not finish; worst register-to-register path +1,133 ps, worst path out of a macro +1,261 ps. The other units were not run on the RTL with the 2,048-row macro (see known issues) | `make synth` |
+| Cells at BW_CFG_MIN, unit by unit, RTL before the 2,048-row macro | | admit 4,134, hdr_parse 127,129, key_build 35,723 (3 macros), em 107,813 (24), route_sel 296, ecmp 22,296 (8), resolve 443, update 42,716 (2), ecc 18,117, csr_stats 27,369 (32), result_fifo 2,248 (2), bw_top glue 23,900; lpm, acl_walk and acl_bucket not run | `make synth SYNTH_CONFIG=BW_CFG_MIN` |
 | Layout at BW_CFG_MIN, 360 MHz, slow and fast corners: every net routed, no router DRC violation, no negative setup or hold slack | pass | pass for resolve (746 cells) and result_fifo (2,588 cells, 2 macros); ecmp (22,304 cells, 8 macros), key_build (35,726 cells) and ecc (18,117 cells) met setup and hold through global routing (+481 / +15, +515 / +18 and +718 / +26 ps at WC) and were not detail-routed (see known issues) | `make pnr` |
 | top_smoke with bw_ecmp replaced by its synthesized ASAP7 netlist, BW_CFG_MIN | results equal to the reference model | 200 results, 0 errors | `make netlist-unit` (top_smoke_netlist_bw_ecmp) |
 | bw_top netlist at BW_CFG_MIN from unknown registers and memories in Icarus | every control output known after reset | not run: the hierarchical bw_top synthesis at BW_CFG_MIN did not reach the end of technology mapping (see known issues) | `make netlist-reset` |
@@ -142,21 +143,29 @@ figures come from the BW_CFG_MIN build unless the test says otherwise.
 - At full header load the scrubber reads only the slots that commands leave
   free, about 200 words in 21,000 cycles, so one pass at BW_CFG_MIN (322,216
   words) takes millions of cycles.
-- 360 MHz on ASAP7 is shown before placement at BW_CFG_MAX for 11 of
-  14 units, synthesized one by one because the flat run of the whole block
-  ran out of memory on this 23 GB machine. The LPM unit did not complete:
-  its first run sat 20 minutes in Yosys's resource sharing, the second (without sharing) 56 minutes in ABC, and
-  the third (ABC area script) was ended by the kernel for memory at 4.7 GB
-  while layouts shared the machine. The ACL walk and ACL bucket runs were
-  ended the same way or ran out of time in ABC. The LPM stage decode, the
-  path judged longest, is therefore still unmeasured. The worst paths of
-  every completed unit start at input ports, and the tightest (csr_stats,
-  +187 ps) runs through one net with a fanout of 42 that placement will
-  buffer. Register-to-register paths were not timed on their own.
-- The LPM unit is synthesized without Yosys's resource sharing, and the
-  LPM, ACL walk and parser units are mapped with ABC's area script, because
-  sharing and the speed script did not finish on them within 20 and about
-  50 minutes.
+- 360 MHz on ASAP7 is not shown for the LPM unit at BW_CFG_MAX. As
+  synthesized it fails by 17,056 ps, because each address and write data
+  bit of a node bank drives its 576 macros (256 for level 0) from one
+  unbuffered gate. Buffering before placement (`repair_design
+  -pre_placement`) had not finished after 17 minutes on its 618,144 cells
+  and was stopped, so the decode path from a stage's node register to the
+  next bank's address is measured only behind that fanout. Its
+  register-to-register paths (+1,133 ps) and the paths out of its macros
+  (+1,261 ps) meet timing.
+- On the RTL with the 2,048-row macro only the LPM unit has been
+  synthesized at BW_CFG_MAX so far; the flat ACL walk ran out of the 6 GB
+  allowed in ABC and was run again with its levels kept apart. The unit
+  figures of the earlier RTL (11 of 14 units without negative slack) timed
+  no output port and are replaced.
+- The LPM, ACL walk and ACL bucket units keep their stages, levels or
+  banks as modules of their own, because ABC's area script passed 6 GB on
+  the flat LPM (410,000 gates) and ACL walk (187,000 gates). The LPM unit
+  is still synthesized without Yosys's resource sharing, and the LPM, ACL
+  walk and parser units with ABC's area script, as before (20 and about
+  50 minutes without finishing on the earlier RTL); these settings were
+  not tried again on the current RTL.
+- The BW_CFG_MIN cell counts come from the RTL before the 2,048-row macro,
+  and lpm, acl_walk and acl_bucket were not run at BW_CFG_MIN.
 - `make pnr` passes for resolve (746 cells) and result_fifo (2,588 cells,
   2 macros) only. Detailed routing of ecmp peaked at 20.8 GB in its first
   pass (7,294 violations left) and was stopped in the second, and those of
