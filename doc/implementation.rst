@@ -442,7 +442,17 @@ gates (4.9 GB). Both units, and the ACL bucket, whose earlier runs had been
 stopped for memory in ABC twice, are now synthesized with their stages,
 levels or banks kept as modules of their own (``BW_KEEP_MODULES`` in
 ``syn/config.mk``), so that ABC maps one module at a time. The LPM unit then
-completed in 30 minutes with a peak of 1.5 GB.
+completed in 30 minutes with a peak of 1.5 GB. The settings ``-noshare``
+and the ABC area script were not tried again on the current RTL.
+
+The LPM unit fails as synthesized (section 5). Each of its 49,088 failing
+endpoints is an address or write data pin of a bank macro. One gate drives
+each address bit of a node bank to its 576 macros (256 for the level-0
+write data), which takes 18.4 ns before buffering. Buffering before
+placement had not finished after 17 minutes and was stopped. The decode of
+a stage, which computes the next bank's address in the same cycle, is
+therefore measured only behind that fanout and is not known to meet the
+clock. No RTL was changed for timing.
 
 Hierarchical synthesis of ``bw_top`` at BW_CFG_MIN, which the reset check
 of section 8 needs, passed technology mapping with a peak of 2.8 GB and
