@@ -447,8 +447,8 @@ and the ABC area script were not tried again on the current RTL.
 
 The LPM unit fails as synthesized (section 5). Each of its 49,088 failing
 endpoints is an address or write data pin of a bank macro. One gate drives
-each address bit of a node bank to its 576 macros (256 for the level-0
-write data), which takes 18.4 ns before buffering. Buffering before
+each address bit of a deep node bank to its 576 macros, which takes 18.4 ns
+before buffering, and the level-0 and result banks fail the same way. Buffering before
 placement had not finished after 17 minutes and was stopped. The decode of
 a stage, which computes the next bank's address in the same cycle, is
 therefore measured only behind that fanout and is not known to meet the
