@@ -148,10 +148,11 @@ figures come from the BW_CFG_MIN build unless the test says otherwise.
   bit of a deep node bank drives its 576 macros from one unbuffered gate
   (18.4 ns). Buffering before placement (`repair_design
   -pre_placement`) had not finished after 17 minutes on its 618,144 cells
-  and was stopped, so the decode path from a stage's node register to the
-  next bank's address is measured only behind that fanout. Its
-  register-to-register paths (+1,133 ps) and the paths out of its macros
-  (+1,261 ps) meet timing.
+  and was stopped. Timed apart, the decode from a stage's registers to the
+  gate that drives the next bank's address takes 1,307 ps, which leaves
+  1,423 ps for the buffer tree to 576 macros and its wires; only layout
+  can tell whether that holds. Its register-to-register paths (+1,133 ps)
+  and the paths out of its macros (+1,261 ps) meet timing.
 - On the RTL with the 2,048-row macro only the LPM unit has been
   synthesized at BW_CFG_MAX so far; the flat ACL walk ran out of the 6 GB
   allowed in ABC and was run again with its levels kept apart. The unit
