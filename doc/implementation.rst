@@ -448,14 +448,15 @@ and the ABC area script were not tried again on the current RTL.
 The LPM unit fails as synthesized (section 5). Each of its 49,088 failing
 endpoints is an address or write data pin of a bank macro. One gate drives
 each address bit of a deep node bank to its 576 macros, which takes 18.4 ns
-before buffering, and the level-0 and result banks fail the same way. Buffering before
-placement had not finished after 17 minutes and was stopped. The decode of
-a stage, which computes the next bank's address in the same cycle, was
-timed apart on the same netlist: from a node-stage-1 register through the
-prefix select, the popcount and the three-input add to the gate that drives
-an address bit of the stage-2 bank, the path takes 1,307 ps over 27 cells.
-That leaves 1,423 ps of the 2,730 ps before the macro's setup time for a
-buffer tree to 576 macros and its wires, which only layout can measure.
+before buffering, and the level-0 and result banks fail the same way.
+Buffering before placement had not finished after 17 minutes and was
+stopped. The decode of a stage, which computes the next bank's address in
+the same cycle, was timed apart on the same netlist: from a node-stage-1
+register through the child-bitmap chunk select, the popcount and the three-
+input add to the gate that drives an address bit of the stage-2 bank, the
+path takes 1,307 ps over 27 cells. That leaves 1,423 ps of the 2,730 ps
+before the macro's setup time for a buffer tree to 576 macros and its wires,
+which only layout can measure.
 No RTL was changed for timing.
 
 Hierarchical synthesis of ``bw_top`` at BW_CFG_MIN, which the reset check
