@@ -452,12 +452,11 @@ before buffering, and the level-0 and result banks fail the same way.
 Buffering before placement had not finished after 17 minutes and was
 stopped. The decode of a stage, which computes the next bank's address in
 the same cycle, was timed apart on the same netlist: from a node-stage-1
-register through the child-bitmap chunk select, the popcount and the three-
-input add to the gate that drives an address bit of the stage-2 bank, the
-path takes 1,307 ps over 27 cells. That leaves 1,423 ps of the 2,730 ps
+register through the child-bitmap chunk select, the popcount and the
+three-input add to the gate that drives an address bit of the stage-2 bank,
+the path takes 1,307 ps over 27 cells. That leaves 1,423 ps of the 2,730 ps
 before the macro's setup time for a buffer tree to 576 macros and its wires,
-which only layout can measure.
-No RTL was changed for timing.
+which only layout can measure. No RTL was changed for timing.
 
 Hierarchical synthesis of ``bw_top`` at BW_CFG_MIN, which the reset check
 of section 8 needs, passed technology mapping with a peak of 2.8 GB and
