@@ -255,12 +255,19 @@ With all 15,571 inputs of the BW_CFG_MIN glue constrained, the first search
 did not finish in four minutes. The clock pins of the units carry no output
 delay.
 
-Two units need settings of their own. Yosys's resource sharing did not
-finish on ``bw_lpm`` within 20 minutes, so that unit is synthesized without
-it (``-noshare``). ABC's speed script ran for 56 minutes on ``bw_lpm`` and
-49 minutes on ``bw_acl_walk`` without finishing, so these two units and the
-parser (``bw_lpm``, ``bw_acl_walk``, ``bw_hdr_parse``) are mapped with ABC's
-area script, which maps once where the speed script iterates five times.
+Three units need settings of their own, each with its reason in
+``syn/config.mk``. Yosys's resource sharing did not finish on ``bw_lpm``
+within 20 minutes, so that unit is synthesized without it (``-noshare``).
+ABC's speed script ran for 56 minutes on ``bw_lpm`` and 49 minutes on
+``bw_acl_walk`` without finishing, so these two units and the parser
+(``bw_lpm``, ``bw_acl_walk``, ``bw_hdr_parse``) are mapped with ABC's area
+script, which maps once where the speed script iterates five times. These
+figures come from the RTL before the 2,048-row macro. On the current RTL
+the area script passed the 6 GB allowed for one run on the flat LPM unit
+and ACL walk, so ``bw_lpm``, ``bw_acl_walk`` and ``bw_acl_bucket`` keep
+their node stages, levels or banks as modules of their own
+(``BW_KEEP_MODULES``, applied by ``syn/keep.tcl``). ABC then maps one module
+at a time, and the paths between the modules are timed as usual.
 
 ``syn/unit_timing.tcl`` reports the figures of the following table for
 every unit, and ``syn/report.py`` stops with an error when a section or a
