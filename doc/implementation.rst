@@ -46,6 +46,8 @@ Front end                   ``SYNTH_HDL_FRONTEND = slang``,
                             added for ``bw_lpm``
 Technology mapping          ABC speed script, area script for ``bw_lpm``,
                             ``bw_acl_walk`` and ``bw_hdr_parse``
+Kept modules                node stages of ``bw_lpm``, levels of
+                            ``bw_acl_walk``, banks of ``bw_acl_bucket``
 Defines                     ``BW_CONFIG``, ``BW_MACROS``, ``SYNTHESIS``
 Corners                     ``WC`` (slow, used for synthesis) and ``BC``
 Macro halo                  2 um by 2 um
