@@ -18,8 +18,9 @@ repository with the make targets below and write only below ``build/``.
 =======================  ===========  ==========================================
 Target                   Build        Work
 =======================  ===========  ==========================================
-``make synth``           BW_CFG_MAX   Synthesis of each unit in ``SYNTH_UNITS``,
-                                      cells, area, macros and slack
+``make synth``           BW_CFG_MAX   Synthesis of each unit in ``SYNTH_UNITS``
+                         (or MIN)     and of the ``bw_top`` glue, cells, area,
+                                      macros, slack and worst paths
 ``make pnr``             BW_CFG_MIN   Layout of each unit in ``PNR_UNITS``
                                       to the final routed database
 ``make netlist-check``   BW_CFG_MIN   Reset check of the ``bw_top`` netlist in
@@ -45,6 +46,8 @@ Front end                   ``SYNTH_HDL_FRONTEND = slang``,
                             added for ``bw_lpm``
 Technology mapping          ABC speed script, area script for ``bw_lpm``,
                             ``bw_acl_walk`` and ``bw_hdr_parse``
+Kept modules                node stages of ``bw_lpm``, levels of
+                            ``bw_acl_walk``, banks of ``bw_acl_bucket``
 Defines                     ``BW_CONFIG``, ``BW_MACROS``, ``SYNTHESIS``
 Corners                     ``WC`` (slow, used for synthesis) and ``BC``
 Macro halo                  2 um by 2 um
@@ -232,68 +235,147 @@ All            687         2,098,655        5,291       17,737,260
 4. Synthesis
 ============
 
-``make synth`` synthesizes each unit of ``bw_top`` at BW_CFG_MAX on its
-own, from the same configuration and constraints, and times the netlist at
-the slow corner before placement. Every unit port therefore carries the
-port delays of section 2, which stand for the registers of the neighbouring
-unit. The glue of ``bw_top`` itself (the reset synchronizer and the slot and
-metadata delay lines between units) is not part of any unit run.
+``make synth`` synthesizes each unit of ``bw_top`` on its own, from the same
+configuration and constraints, and times the netlist at both corners before
+placement. The build is BW_CFG_MAX unless ``SYNTH_CONFIG`` names another
+(``make synth SYNTH_CONFIG=BW_CFG_MIN``), and each build has its own work
+folder below ``build/synth``. Every unit port carries the port delays of
+section 2, which stand for the registers of the neighbouring unit.
 
 A single run of the whole block did not complete on the build machine
 (23 GB). Flat synthesis of ``bw_top`` at BW_CFG_MAX ran out of memory in the
 coarse optimization, so the block is synthesized unit by unit.
 
-Two units need settings of their own. Yosys's resource sharing did not
-finish on ``bw_lpm`` within 20 minutes, so that unit is synthesized without
-it (``-noshare``). ABC's speed script ran for 56 minutes on ``bw_lpm`` and
-49 minutes on ``bw_acl_walk`` without finishing, so these two units and the
-parser (``bw_lpm``, ``bw_acl_walk``, ``bw_hdr_parse``) are mapped with ABC's
-area script, which maps once where the speed script iterates five times.
+The glue of ``bw_top`` (the reset synchronizer and the slot and metadata
+delay lines) is synthesized as the design ``bw_top_glue``. After
+elaboration ``syn/glue.tcl`` removes every unit instance and turns its pins
+into ports of ``bw_top``, which then carry the same port delays as the unit
+ports. A unit output that reaches another unit through one buffer holds no
+glue logic, and its input delay is removed in the timing run, because the
+search time of OpenSTA grows with the square of the number of input delays.
+With all 15,571 inputs of the BW_CFG_MIN glue constrained, the first search
+did not finish in four minutes. The clock pins of the units carry no output
+delay.
 
-``syn/unit_timing.tcl`` counts the standard cells, macros and area of each
-unit and reports the worst slack, the total negative slack and the worst
-paths of its setup endpoints. Before placement it leaves out the paths from
-the reset input, as stated in section 2.
+Three units need settings of their own, each with its reason in
+``syn/config.mk``. Yosys's resource sharing did not finish on ``bw_lpm``
+within 20 minutes, so that unit is synthesized without it (``-noshare``).
+ABC's speed script ran for 56 minutes on ``bw_lpm`` and 49 minutes on
+``bw_acl_walk`` without finishing, so these two units and the parser
+(``bw_lpm``, ``bw_acl_walk``, ``bw_hdr_parse``) are mapped with ABC's area
+script, which maps once where the speed script iterates five times. These
+figures come from the RTL before the 2,048-row macro. On the current RTL
+the area script passed the 6 GB allowed for one run on the flat LPM unit
+and ACL walk, so ``bw_lpm``, ``bw_acl_walk`` and ``bw_acl_bucket`` keep
+their node stages, levels or banks as modules of their own
+(``BW_KEEP_MODULES``, applied by ``syn/keep.tcl``). ABC then maps one module
+at a time, and the paths between the modules are timed as usual.
+
+``syn/unit_timing.tcl`` reports the figures of the following table for
+every unit, and ``syn/report.py`` stops with an error when a section or a
+line of them is missing.
+
+=========================  ==================================================
+Figure                     Definition
+=========================  ==================================================
+Cells, macros, area        Standard cells, macros, and the area of both in
+                           square micrometres
+WNS                        Worst setup slack over every endpoint, output
+                           ports included
+TNS                        Sum of the negative setup slacks, one per endpoint
+Worst path                 Start and end of the path with the WNS
+Register to register       Worst path from a flop clock pin to a flop data
+                           pin
+Into a macro               Worst path ending at a macro address, enable or
+                           write data pin
+Out of a macro             Worst path through a macro read data pin
+Repaired WNS and TNS       The same after the resizer has buffered and
+                           sized for slew, capacitance and fanout before
+                           placement (``repair_design -pre_placement``)
+Peak memory, run time      Largest resident set and wall time of the flow
+                           steps (``/usr/bin/time``), synthesis and timing
+                           apart
+=========================  ==================================================
+
+Yosys and ABC leave nets of high fanout on small drivers, which layout
+buffers. Before repair such a net can fail a path that has few logic
+levels, for example an address bit that drives the 576 macros of an LPM
+node bank. The repaired figures tell those nets apart from logic depth, and
+a path that fails after repair is a path of the RTL. The repair has no
+wire model beyond the Liberty wire loads, so it is no substitute for
+layout. Before placement the
+paths from ``rst_n`` and from the synchronizer flops are left out, as stated
+in section 2.
 
 5. Synthesis results
 ====================
 
 The figures below come from ``make synth`` at the slow corner with the
-2,780 ps clock, before placement. A unit marked as not finished did not
-complete synthesis on the build machine (section 7).
+2,780 ps clock, before placement, on the RTL with the 2,048-row macro
+(section 3). Slack is in picoseconds, area in square micrometres and
+includes the macros. Memory is the largest resident set and time the wall
+time, for synthesis and for the timing run apart. A unit that is not listed
+was not run on this RTL (section 7).
 
-The units are listed in the following table. Slack is in picoseconds, area
-in square micrometres and includes the macros.
+5.1 Units at BW_CFG_MAX
+-----------------------
 
-====================  ========  ========  ======  ========  ======
-Unit                  Cells     Area      Macros  WNS       TNS
-====================  ========  ========  ======  ========  ======
-``bw_admit``          4,134     713       0       +1,147    0
-``bw_hdr_parse``      127,129   15,884    0       +552      0
-``bw_key_build``      35,723    7,035     3       +1,067    0
-``bw_lpm``            not finished
-``bw_em``             195,420   561,652   192     +220      0
-``bw_acl_walk``       not finished
-``bw_acl_bucket``     not finished
-``bw_route_sel``      296       52        0       +1,281    0
-``bw_ecmp``           112,858   103,797   32      +1,060    0
-``bw_resolve``        443       73        0       +1,093    0
-``bw_update``         42,911    6,827     2       +666      0
-``bw_ecc``            18,220    2,692     0       +1,025    0
-``bw_csr_stats``      27,325    13,272    32      +187      0
-``bw_result_fifo``    2,248     884       2       +1,216    0
-====================  ========  ========  ======  ========  ======
+The units are listed in the following table. WNS and TNS are taken on the
+netlist as synthesized, and the repaired figures after buffering before
+placement (section 4). The repair of ``bw_lpm`` had not finished after 17
+minutes and was stopped, and its timing figures come from a run that only
+resized cells, so they are given as synthesized (n/f: not finished).
 
-No finished unit has a failing path, so no path of the RTL was changed for
-timing. In every finished unit the 40 worst paths start at input ports,
-which carry 1,251 ps of input delay. The tightest, in ``bw_csr_stats``
-(+187 ps), runs from the statistics input into the first stage of the rule
-counter through one net with a fanout of 42 that is unbuffered before
-placement (560 ps). The worst path of ``bw_em`` (+220 ps) runs from the slot
-input into the address of a 256x256 flow-table macro. Register-to-register
-paths, among them the rule counter increment, the ECMP score, the result
-FIFO read and the first key-build cycle, do not appear among the 40 worst
-paths of their units and were not timed separately.
+==========  =======  ==========  ======  =======  ============  ========  ========  =======  ========  ======  =======
+Unit        Cells    Area        Macros  WNS      TNS           Rep. WNS  Rep. TNS  Syn. GB  Syn. min  STA GB  STA min
+==========  =======  ==========  ======  =======  ============  ========  ========  =======  ========  ======  =======
+``bw_lpm``  618,144  12,868,310  3,776   -17,056  -423,004,142  n/f       n/f       2.0      31        4.6     10
+==========  =======  ==========  ======  =======  ============  ========  ========  =======  ========  ======  =======
+
+5.2 Worst paths at BW_CFG_MAX
+-----------------------------
+
+The worst path of each kind after repair is listed in the following
+table, for ``bw_lpm`` as synthesized, because its repair did not finish
+(section 7).
+
+==========  ============  =======  ===============================================================================================  ===============================================================================================
+Unit        Path          Slack    Start                                                                                            End
+==========  ============  =======  ===============================================================================================  ===============================================================================================
+``bw_lpm``  worst         -17,056  init_i[11]                                                                                       g_stage[1].u_stage/u_bank.u_sram.g_macros.g_row[0].g_col[0].g_tile[0].g_2048.u_macro/addr_in[2]
+``bw_lpm``  reg to reg    +1,133   g_stage[15].u_stage/dst_o[2]$_DFF_P_/Q                                                           u_res_bank.u_sram.g_macros.tile_sel_q[1]$_DFFE_PP_/D
+``bw_lpm``  into macro    -17,056  init_i[11]                                                                                       g_stage[1].u_stage/u_bank.u_sram.g_macros.g_row[0].g_col[0].g_tile[0].g_2048.u_macro/addr_in[2]
+``bw_lpm``  out of macro  +1,261   g_stage[1].u_stage/u_bank.u_sram.g_macros.g_row[2].g_col[0].g_tile[5].g_2048.u_macro/rd_out[27]  g_stage[1].u_stage/u_bank.u_ret.err_sbe_o$_DFF_PN0_/D
+==========  ============  =======  ===============================================================================================  ===============================================================================================
+
+5.3 Units at BW_CFG_MIN
+-----------------------
+
+The cell counts at BW_CFG_MIN come from ``make synth SYNTH_CONFIG=BW_CFG_MIN``
+on the RTL before the 2,048-row macro (the one-port wrapper then tiled every
+array onto 256-row macros). They are listed in the following table, with the
+slack as synthesized. The units whose RTL changed with the new wrapper
+(``bw_key_build``, ``bw_em``, ``bw_ecmp``, ``bw_ecc`` and the units that
+were not run) must be synthesized again for figures of the current RTL. The
+glue cells include 16,972 buffers that the flow places on connections that
+pass from one unit to another.
+
+==================  =======  ======  ======  ======
+Unit                Cells    Area    Macros  WNS
+==================  =======  ======  ======  ======
+``bw_admit``        4,134    713     0       +518
+``bw_hdr_parse``    127,129  15,884  0       +552
+``bw_key_build``    35,723   7,035   3       +669
+``bw_em``           107,813  83,682  24      +625
+``bw_route_sel``    296      52      0       +1,281
+``bw_ecmp``         22,296   25,292  8       +678
+``bw_resolve``      443      73      0       +1,093
+``bw_update``       42,716   6,821   2       +298
+``bw_ecc``          18,117   2,685   0       +1,005
+``bw_csr_stats``    27,369   13,276  32      -334
+``bw_result_fifo``  2,248    884     2       +760
+``bw_top_glue``     23,900   3,277   0       +739
+==================  =======  ======  ======  ======
 
 6. Layout
 =========
@@ -344,13 +426,46 @@ its buffer limit with 2,407 violating endpoints (worst -416 ps at inputs
 registered directly). With the estimate it inserted 1,538 hold buffers,
 most of them in front of macro data inputs, and closed hold.
 
-The ``bw_lpm``, ``bw_acl_walk`` and ``bw_acl_bucket`` runs did not
-finish. The LPM unit sat 20 minutes in resource sharing, then 56 minutes
-in ABC's speed script without sharing, and a third run with the area
-script was stopped by the kernel for lack of memory at 4.7 GB. The ACL
-walk ran 49 minutes in ABC's speed script, and the ACL bucket was stopped
-for memory twice in ABC. The LPM stage decode, the path judged longest
-before synthesis, is therefore not measured.
+Before the one-port wrapper took the 2,048-row macro, the ``bw_lpm``,
+``bw_acl_walk`` and ``bw_acl_bucket`` runs did not finish. A run of the LPM
+unit on that RTL at BW_CFG_MAX (``-noshare``, ABC area script), with a cell
+count after each step, shows where the time and memory went. The unit then
+held 6,144 macros of 256 rows, and the read data of each bank returned
+through one mux over its tiles: 256 tiles of 690 bits for node stages 1 to
+3, 64 tiles for stages 4 to 15, 1,024 tiles of 49 bits for level 0 and 512
+tiles of 24 bits for the result bank. The coarse optimization took 4.6
+minutes at 2.5 GB, and the optimization after memory mapping 7.7 minutes in
+36 passes. Technology mapping received 1,429,269 cells, among them 1,241,639
+two-input muxes. Of these cells 1,148,258 (80 percent) came from
+``bw_sram_1rw``, 1,122,440 of them muxes, and 42,002 from the decode of the
+fifteen stages. ABC started after 18 minutes with Yosys at 4.75 GB and was
+stopped two minutes later, when the run passed 6 GB. The tile read muxes
+were therefore the bulk of the unit and the cause of its run time and
+memory.
+
+With the 2,048-row macro the flat LPM unit reached ABC after 6 minutes with
+409,827 gates and Yosys at 1.45 GB. ABC's area script then grew from 0.8 GB
+to 5.1 GB within a minute, 22 minutes into mapping, and the run was stopped
+at 6.5 GB. The flat ACL walk did the same 4 minutes into mapping 187,180
+gates (4.9 GB). Both units, and the ACL bucket, whose earlier runs had been
+stopped for memory in ABC twice, are now synthesized with their stages,
+levels or banks kept as modules of their own (``BW_KEEP_MODULES`` in
+``syn/config.mk``), so that ABC maps one module at a time. The LPM unit then
+completed in 30 minutes with a peak of 1.5 GB. The settings ``-noshare``
+and the ABC area script were not tried again on the current RTL.
+
+The LPM unit fails as synthesized (section 5). Each of its 49,088 failing
+endpoints is an address or write data pin of a bank macro. One gate drives
+each address bit of a deep node bank to its 576 macros, which takes 18.4 ns
+before buffering, and the level-0 and result banks fail the same way.
+Buffering before placement had not finished after 17 minutes and was
+stopped. The decode of a stage, which computes the next bank's address in
+the same cycle, was timed apart on the same netlist: from a node-stage-1
+register through the child-bitmap chunk select, the popcount and the
+three-input add to the gate that drives an address bit of the stage-2 bank,
+the path takes 1,307 ps over 27 cells. That leaves 1,423 ps of the 2,730 ps
+before the macro's setup time for a buffer tree to 576 macros and its wires,
+which only layout can measure. No RTL was changed for timing.
 
 Hierarchical synthesis of ``bw_top`` at BW_CFG_MIN, which the reset check
 of section 8 needs, passed technology mapping with a peak of 2.8 GB and

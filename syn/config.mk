@@ -41,6 +41,31 @@ ifneq ($(filter $(DESIGN_NAME),bw_lpm bw_acl_walk bw_hdr_parse),)
 export ABC_AREA            = 1
 endif
 
+# Flat at BW_CFG_MAX, ABC's area script passed the 6 GB allowed for one
+# synthesis run on the LPM unit (410,000 gates, after 22 minutes) and on the
+# ACL walk (187,000 gates, after 4 minutes), and earlier runs of the ACL
+# bucket were stopped for memory in ABC twice. These units keep their stages,
+# levels or banks as modules of their own, which ABC maps one by one.
+ifeq ($(DESIGN_NAME),bw_lpm)
+export BW_KEEP_MODULES = bw_lpm_stage*
+endif
+ifeq ($(DESIGN_NAME),bw_acl_walk)
+export BW_KEEP_MODULES = bw_acl_level*
+endif
+ifeq ($(DESIGN_NAME),bw_acl_bucket)
+export BW_KEEP_MODULES = bw_tbl_bank*
+endif
+ifneq ($(BW_KEEP_MODULES),)
+export SYNTH_CANONICALIZE_TCL = $(BW_ROOT)/syn/keep.tcl
+endif
+
+# The glue of bw_top alone: every unit instance is cut out and its pins
+# become ports with the unit port delays (make synth SYNTH_UNITS=bw_top_glue).
+ifeq ($(BW_GLUE),1)
+export DESIGN_NICKNAME        = bw_top_glue
+export SYNTH_CANONICALIZE_TCL = $(BW_ROOT)/syn/glue.tcl
+endif
+
 export SYNTH_HIERARCHICAL ?= 0
 export ADDER_MAP_FILE      =
 
