@@ -47,7 +47,8 @@ Defines                     ``BW_CONFIG``, ``BW_MACROS``, ``SYNTHESIS``
 Corners                     ``WC`` (slow, used for synthesis) and ``BC``
 Macro halo                  2 um by 2 um
 Adder map                   none (``ADDER_MAP_FILE`` empty)
-Core utilization            40 percent, placement density 0.60
+Core utilization            40 percent, lower for units with many
+                            ports (section 6), placement density 0.60
 ==========================  ================================================
 
 A unit laid out alone is elaborated with the sizes of the chosen build, so
@@ -190,31 +191,57 @@ paths of their units and were not timed separately.
 =========
 
 ``make pnr`` lays out each unit of ``PNR_UNITS`` at BW_CFG_MIN with the
-stock flow, and ``syn/layout_report.tcl`` reports the routed nets, the setup
-and hold slack at both corners after extraction, the area and the
-utilization. A layout passes when every net is routed, the router reports
-no DRC violation and no setup or hold slack is negative at either corner.
-The whole block is not laid out, because it exceeds 40,000 cells at
-BW_CFG_MIN.
+stock flow, and ``syn/layout_report.tcl`` reads the final database with its
+extracted parasitics. It reports the routed nets, the setup and hold slack
+and the clock insertion delay at both corners, the area and the
+utilization, and whether every port carries a minimum and a maximum delay
+of different values. A layout passes when every net is routed, the router
+reports no DRC violation, no setup or hold slack is negative at either
+corner and every port carries both delays. The whole block is not laid
+out, because it exceeds 40,000 cells at BW_CFG_MIN.
+
+The pin placer needs about 0.096 um of core edge per port on M4 and M5, and
+several units have more ports than cells. ``bw_admit`` (2,530 ports) did
+not place its pins at 40 percent utilization. Units whose ports would take
+more than about half the core edge at 40 percent are laid out at a lower
+utilization, set in the floorplan section of ``syn/config.mk``, so that the
+core perimeter is about twice what the pins need. The units are listed in
+the following table.
+
+====================  ======  ===========
+Unit                  Ports   Utilization
+====================  ======  ===========
+``bw_admit``          2,530   5 percent
+``bw_ecc``            2,725   15 percent
+``bw_key_build``      4,471   15 percent
+``bw_update``         3,892   20 percent
+====================  ======  ===========
 
 The layouts are listed in the following table. Cells are counted after
-layout without fill and tap cells, slack is the worst at either corner.
+layout without fill and tap cells. Slack is the worst at either corner, in
+picoseconds.
 
-====================  =======  ======  ========  ========  ==========================
+====================  =======  ======  ========  ========  ==========
 Unit                  Cells    Macros  Setup     Hold      Outcome
-====================  =======  ======  ========  ========  ==========================
+====================  =======  ======  ========  ========  ==========
+``bw_route_sel``      622      0       +1,301    +153      pass
 ``bw_resolve``        746      0       +1,128    +159      pass
-``bw_result_fifo``    2,588    2       +723      +7        pass
-``bw_ecc``            18,117   0       +718      +26       not routed (section 7)
-``bw_ecmp``           22,304   8       +481      +15       not routed (section 7)
-``bw_key_build``      35,726   3       +515      +18       not routed (section 7)
-====================  =======  ======  ========  ========  ==========================
+====================  =======  ======  ========  ========  ==========
 
-For the units not routed the table gives the synthesized cell count and
-the slow-corner slack after global routing. The other units
-(``bw_hdr_parse``, ``bw_lpm``, ``bw_em``, ``bw_acl_walk``,
-``bw_acl_bucket``, ``bw_update``, ``bw_csr_stats``) were not laid out
-(section 7).
+Every run of the table used ``NUM_CORES=4`` and the constraints with the
+556 ps insertion estimate of section 2. Its peak memory and run time,
+measured with ``/usr/bin/time -v`` around ``make pnr``, are listed in the
+following table together with the measured insertion delay at the slow
+corner.
+
+====================  ===========  ========  ===================
+Unit                  Peak memory  Run time  Insertion delay WC
+====================  ===========  ========  ===================
+``bw_route_sel``      1.4 GB       6 min     83 to 92 ps
+``bw_resolve``        1.5 GB       12 min    105 to 122 ps
+====================  ===========  ========  ===================
+
+The units not in the table were not laid out in this pass (section 7).
 
 7. Open issues
 ==============

@@ -71,3 +71,23 @@ export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY    ?= 0.60
 export MACRO_PLACE_HALO  = 2 2
 export GDS_ALLOW_EMPTY   = fake.*
+
+# The pin placer needs about 0.096 um of core edge per port on M4 and M5.
+# Units whose ports outnumber their cells' share of the edge get a core of
+# about twice that perimeter, so that the pins do not fill the whole edge.
+ifeq ($(DESIGN_NAME),bw_admit)
+# 2,530 ports, 716 um2 of cells
+export CORE_UTILIZATION = 5
+endif
+ifeq ($(DESIGN_NAME),bw_ecc)
+# 2,725 ports, about 2,700 um2 of cells
+export CORE_UTILIZATION = 15
+endif
+ifeq ($(DESIGN_NAME),bw_key_build)
+# 4,471 ports, about 7,000 um2 of cells and macros
+export CORE_UTILIZATION = 15
+endif
+ifeq ($(DESIGN_NAME),bw_update)
+# 3,892 ports, about 6,800 um2 of cells and macros
+export CORE_UTILIZATION = 20
+endif

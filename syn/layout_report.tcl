@@ -44,6 +44,66 @@ foreach corner $::env(CORNERS) {
 }
 
 # -----------------------------------------------------------------------------
+# Clock insertion delay per corner
+# -----------------------------------------------------------------------------
+
+# rise-to-rise latency of the first table, the edge every flop captures on
+foreach corner $::env(CORNERS) {
+  set latency_file $::env(BW_LAYOUT_REPORT).latency
+  report_clock_latency -scenes $corner > $latency_file
+  set handle [open $latency_file]
+  set text [read $handle]
+  close $handle
+  file delete $latency_file
+  if {![regexp -line {^\s*([0-9.]+)\s+([0-9.]+) latency$} $text -> low high]} {
+    error "no clock latency for corner $corner"
+  }
+  puts $out [format "insertion %s min %.1f max %.1f" $corner $low $high]
+}
+
+# -----------------------------------------------------------------------------
+# Port delays
+# -----------------------------------------------------------------------------
+
+# A port passes with a minimum and a maximum delay of different values. The
+# delays are read back from the constraints as written by the timer.
+set sdc_file $::env(BW_LAYOUT_REPORT).sdc
+write_sdc -no_timestamp $sdc_file
+set handle [open $sdc_file]
+set delays [dict create]
+while {[gets $handle line] >= 0} {
+  if {[regexp {^set_(?:input|output)_delay ([0-9.]+) .* -(min|max) .*\[get_ports \{(.+)\}\]$} \
+      $line -> value kind port]} {
+    dict set delays $port $kind $value
+  }
+}
+close $handle
+file delete $sdc_file
+set clock_ports {}
+foreach clock [all_clocks] {
+  foreach source [get_property $clock sources] {
+    lappend clock_ports [get_full_name $source]
+  }
+}
+set ports 0
+set constrained 0
+foreach term [$block getBTerms] {
+  if {[$term getSigType] ne "SIGNAL"} {
+    continue
+  }
+  set name [$term getName]
+  if {[lsearch -exact $clock_ports $name] >= 0} {
+    continue
+  }
+  incr ports
+  if {[dict exists $delays $name min] && [dict exists $delays $name max] &&
+      [dict get $delays $name min] < [dict get $delays $name max]} {
+    incr constrained
+  }
+}
+puts $out "port_delays $constrained of $ports"
+
+# -----------------------------------------------------------------------------
 # Cells and area
 # -----------------------------------------------------------------------------
 

@@ -181,19 +181,21 @@ LAYOUT_KEYS = {
     "hold": re.compile(r"^hold (\S+) wns (-?[0-9.]+) tns (-?[0-9.]+)$"),
     "area": re.compile(r"^design_area ([0-9.]+) core_area ([0-9.]+) utilization ([0-9.]+)$"),
     "cells": re.compile(r"^cells (\d+) macros (\d+)$"),
+    "insertion": re.compile(r"^insertion (\S+) min ([0-9.]+) max ([0-9.]+)$"),
+    "ports": re.compile(r"^port_delays (\d+) of (\d+)$"),
 }
 
 
 def layout_report(opts):
     dirs = run_dirs(opts.work, opts.design)
-    figures = {"setup": {}, "hold": {}}
+    figures = {"setup": {}, "hold": {}, "insertion": {}}
     path = os.path.join(dirs["reports"], "bw_layout.rpt")
     for number, line in enumerate(read(path).splitlines(), 1):
         line = line.strip()
         for key, pattern in LAYOUT_KEYS.items():
             match = pattern.match(line)
             if match:
-                if key in ("setup", "hold"):
+                if key in ("setup", "hold", "insertion"):
                     figures[key][match.group(1)] = (float(match.group(2)), float(match.group(3)))
                 else:
                     figures[key] = match.groups()
@@ -211,19 +213,23 @@ def layout_report(opts):
     drc = int(counts[-1])
 
     routed, total = (int(x) for x in figures["routed"])
+    constrained, ports = (int(x) for x in figures["ports"])
     area, core, utilization = (float(x) for x in figures["area"])
     print(f"Layout of {opts.design}, {opts.config}")
     print(f"  cells {figures['cells'][0]}, macros {figures['cells'][1]}")
     print(f"  routed nets {routed} of {total}, router DRC violations {drc}")
     print(f"  design area {area:.0f} um2, core area {core:.0f} um2, utilization {utilization:.1f} %")
-    passed = routed == total and drc == 0
+    print(f"  ports with a minimum and a maximum delay {constrained} of {ports}")
+    passed = routed == total and drc == 0 and constrained == ports
     for corner in opts.corners:
-        if corner not in figures["setup"] or corner not in figures["hold"]:
-            fail(f"{path}: no setup or hold line for corner {corner}")
+        if any(corner not in figures[key] for key in ("setup", "hold", "insertion")):
+            fail(f"{path}: no setup, hold or insertion line for corner {corner}")
         setup = figures["setup"][corner]
         hold = figures["hold"][corner]
         print(f"  {corner}: setup WNS {setup[0]:.1f} ps TNS {setup[1]:.1f} ps, "
               f"hold WNS {hold[0]:.1f} ps TNS {hold[1]:.1f} ps")
+        low, high = figures["insertion"][corner]
+        print(f"  {corner}: clock insertion delay {low:.1f} to {high:.1f} ps")
         passed = passed and setup[0] >= 0 and hold[0] >= 0
     print(f"  result: {'pass' if passed else 'fail'}")
     return passed
