@@ -226,6 +226,7 @@ Unit                  Cells    Macros  Setup     Hold      Outcome
 ====================  =======  ======  ========  ========  ==========
 ``bw_route_sel``      622      0       +1,301    +153      pass
 ``bw_resolve``        746      0       +1,128    +159      pass
+``bw_result_fifo``    2,588    2       +723      +7        pass
 ====================  =======  ======  ========  ========  ==========
 
 Every run of the table used ``NUM_CORES=4`` and the constraints with the
@@ -239,6 +240,7 @@ Unit                  Peak memory  Run time  Insertion delay WC
 ====================  ===========  ========  ===================
 ``bw_route_sel``      1.4 GB       6 min     83 to 92 ps
 ``bw_resolve``        1.5 GB       12 min    105 to 122 ps
+``bw_result_fifo``    2.4 GB       30 min    128 to 153 ps
 ====================  ===========  ========  ===================
 
 The units not in the table were not laid out in this pass (section 7).
