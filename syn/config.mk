@@ -91,3 +91,13 @@ ifeq ($(DESIGN_NAME),bw_update)
 # 3,892 ports, about 6,800 um2 of cells and macros
 export CORE_UTILIZATION = 20
 endif
+
+# Detailed routing of bw_ecmp did not converge with the macro placer's
+# arrangement and 2 um halos. Its macros now stand in one row, each with a
+# 12 um channel on its pin side for the escapes and the cells that drive
+# them (a 2048x39 macro has 92 signal pins along its 167 um edge).
+ifeq ($(DESIGN_NAME),bw_ecmp)
+export MACRO_PLACEMENT_TCL = $(BW_ROOT)/syn/macro_row.tcl
+export BW_MACRO_CHANNEL    = 12
+export CORE_UTILIZATION    = 35
+endif

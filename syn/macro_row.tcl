@@ -1,0 +1,38 @@
+# =============================================================================
+# macro_row.tcl : RAM macros in one row along the lower core edge
+# =============================================================================
+
+# Every ASAP7 fake RAM has all its pins on its left edge. The macros are
+# placed side by side with their pins facing left, and a channel of
+# BW_MACRO_CHANNEL micrometres to the left of each macro takes the pin
+# escapes and the cells that drive them.
+
+set block   [ord::get_db_block]
+set dbu     [$block getDbUnitsPerMicron]
+set core    [$block getCoreArea]
+set channel [expr {round($::env(BW_MACRO_CHANNEL) * $dbu)}]
+lassign $::env(MACRO_PLACE_HALO) halo_x halo_y
+
+set macros {}
+foreach inst [$block getInsts] {
+  if {[[$inst getMaster] isBlock]} {
+    lappend macros [$inst getName]
+  }
+}
+
+# -----------------------------------------------------------------------------
+# Row from left to right
+# -----------------------------------------------------------------------------
+
+set x [expr {[$core xMin] + $channel}]
+set y [expr {[$core yMin] + round($halo_y * $dbu)}]
+foreach name [lsort -dictionary $macros] {
+  set master [[$block findInst $name] getMaster]
+  if {$x + [$master getWidth] > [$core xMax] ||
+      $y + [$master getHeight] > [$core yMax]} {
+    error "macro_row: $name does not fit the core, widen it"
+  }
+  place_macro -macro_name $name -location [list [expr {double($x) / $dbu}] \
+    [expr {double($y) / $dbu}]] -orientation R0
+  set x [expr {$x + [$master getWidth] + $channel}]
+}
