@@ -111,7 +111,7 @@ figures come from the BW_CFG_MIN build unless the test says otherwise.
 | Latency, acceptance to result, no backpressure | at most 64 cycles | 60 cycles | `make test` (top_latency) |
 | Admission ratio, 20,000 headers offered every cycle, writes offered at one per 16 cycles with commits, scrubber on (cycles counted from the first to the last admission) | at least 15/16 (0.9375) | 0.9375 (20,000 headers in 21,333 cycles), 18 commits, at BW_CFG_MAX 0.9375 with 12 commits | `make test` (top_throughput, top_throughput_max) |
 | Table writes executed during that run | at least one per 16 cycles of the window, less one | 1,334 in 21,336 cycles (1,332 needed), at BW_CFG_MAX 1,333, with a commit every 15 writes 1,334 and 143 commits | `make test` (top_throughput, top_throughput_max, top_throughput_commits) |
-| Initialization after reset | | 256 cycles at every build | `make test` (ecc_unit_init) |
+| Initialization after reset | | 2,048 cycles at BW_CFG_MIN, BW_CFG_DEFAULT and BW_CFG_MAX (deepest tile of the build) | `make test` (ecc_unit_init), `make sram-map` |
 | LPM capacity at BW_CFG_MAX, 32,768 IPv4 and 8,192 IPv6 prefixes | fits | fits, fullest node bank 50 percent | `make test` (lpm_sizing_max) |
 | LPM through the command port at BW_CFG_MAX, 32,768 IPv4 and 8,192 IPv6 prefixes, then about 4 percent changed and committed under traffic | fits, lookups correct | 150,597 writes in 1,018,743 cycles, second version 29,814 writes, 5,736 lookups without error, LPM_N2 at 59 percent with both versions | `make capacity` (top_lpm_full_max) |
 | EM rated entries (host and flow together) placed by the cuckoo placer with moves while lookups run | 1,024 / 8,192 / 16,384 at MIN / DEFAULT / MAX | every rated load placed and every lookup correct, at 50 percent of the slots | `make test` (top_em_capacity_min, top_em_capacity_default, top_em_capacity_max_rated) |
@@ -178,6 +178,15 @@ figures come from the BW_CFG_MIN build unless the test says otherwise.
   machine ran out of memory, and a fourth run with the ABC area script was
   still before technology mapping when it was stopped after 70 minutes. The testbench was
   checked only against small stand-in bw_top modules.
+- Two banks exceed the bound of 32 tiles on a RAM read mux, because no
+  one-port macro has more than 2,048 rows: the LPM level-0 bank (262,144
+  rows, 128 tiles of fakeram7_2048x39) in every build and the LPM result
+  bank (131,072 rows, 64 tiles) at BW_CFG_MAX (`make sram-map`). Every other
+  bank is within 32 tiles. The 2,048-row tiles make initialization last
+  2,048 cycles in every build.
+- The macros fakeram7_256x32 and fakeram_256x128 are chosen by no bank of
+  the shipped builds, and fakeram7_256x32 only ever for arrays of one tile,
+  so sram_unit_256x32 runs one tile and sram_unit_256x64 two.
 - The macro models of `dv/macros/` register read data at the clock edge
   without the 218 ps delay of the Liberty files, and hold no read data across
   a write or idle cycle.
@@ -191,9 +200,12 @@ figures come from the BW_CFG_MIN build unless the test says otherwise.
 - In top_lpm_full_max the second version changes prefixes of only two VRFs,
   because the testbench builder rebuilds the whole trie of a changed VRF and
   family, and two full copies of every trie do not fit LPM_N2.
-- When one EM access returns a correctable entry and an uncorrectable later
-  one, the log entry is marked uncorrectable at the address of the
-  correctable entry. The EM section names only the first erring entry.
+- The ECMP unit still names its lowest bank with any error in its error
+  event, not its lowest bank with an uncorrectable error (ECC section 5.1),
+  because bw_ecmp was not changed with the other units. When one cycle holds
+  a correctable lower stage and an uncorrectable higher one, the log marks
+  the correctable word uncorrectable and the source check of bw_ecc_log
+  fails.
 - The six corner-case tests of the requirements also run at BW_CFG_MAX (the
   `_max` tests). The other directed top-level tests run at BW_CFG_MIN.
 - The version-isolation proof leaves out scrub write-backs, which rewrite the
@@ -202,9 +214,23 @@ figures come from the BW_CFG_MIN build unless the test says otherwise.
   to version-addressed storage. The Murphi models check that ordering.
 - The mutant table holds 28 rows. M09 and M10 left it when the bank return
   registers moved into bw_bank_ret, and no later draw has added rows yet.
-- The ECC test accepts a range for the error counts of headers in flight
-  while a word is flipped, and outside its directed steps it checks that log
-  entries are valid and unrepeated, not that the log is complete.
+- The ECC test accepts a range for the error counts of headers in flight while
+  a word is flipped. Under random flips it checks that the log is complete,
+  but it excuses a missed word when every header that named it had a neighbour
+  within 64 cycles with an uncorrectable read at another access stage, and it
+  skips a segment in which the log overflowed. The PROFILE segment of
+  top_ecc_all_banks overflowed in every run made (`make test`, 408 entries
+  with the current log and 575 with the uncorrectable-first log), because more
+  than eight damaged profile words are read in turn by headers arriving about
+  every cycle, so the eight remembered entries forget each word before its
+  next read and entries arrive faster than register pops. Its completeness is
+  not checked.
+- top_ecc_log_order, top_ecc_log_order_max, top_ecc_all_banks and
+  top_ecc_all_banks_max are listed in dv/known_failures.list. They check that
+  the error log names an uncorrectable entry, bank and source before a
+  correctable one and remembers the kind of each logged word, and the design
+  still logs the lowest erring entry and bank and remembers only the bank and
+  address.
 - A full `.ci/run` took 66 minutes on an idle 8-core machine, beyond the
   half-hour aim: `make test` about 24, `make coverage` about 29 (the ECMP
   unit's coverage builds at BW_CFG_MAX and DEFAULT take 13 and 19 minutes)
