@@ -10,7 +10,7 @@ PYTHON     ?= python3
 export TMPDIR ?= /tmp
 
 .PHONY: all setup lint lint-verilator lint-slang lint-format test elab formal mutants model corpus capacity clean
-.PHONY: flow-check synth pnr netlist-check netlist-reset netlist-unit netlist-cells sram-map
+.PHONY: flow-check synth pnr netlist-check netlist-reset netlist-reset-units netlist-unit netlist-cells sram-map
 
 all: lint test elab
 
@@ -165,6 +165,34 @@ netlist-reset: flow-check
 	vvp -n $(NETLIST_WORK)/reset.vvp > $(NETLIST_WORK)/reset.log
 	@cat $(NETLIST_WORK)/reset.log
 	@grep -q "TEST PASSED" $(NETLIST_WORK)/reset.log
+
+# The same check on the RTL of bw_top with the units of NETLIST_UNITS replaced
+# by their netlists. Icarus cannot read the RTL, so Yosys elaborates the rest
+# into plain Verilog with its hierarchy kept. A flat file of the whole block
+# did not compile in Icarus within 20 minutes. The netlists drop the
+# parameters of their units, whose overrides slang is told to ignore.
+NETLIST_UNITS ?=
+RESET_WORK     = $(NETLIST_WORK)/reset_units
+RESET_NETLISTS = $(foreach unit,$(NETLIST_UNITS),$(PNR_WORK)/$(unit)/results/asap7/$(unit)/base/$(NETLIST_FILE))
+MACRO_LIBS     = $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/fake*.lib)
+
+netlist-reset-units: flow-check
+	@test -n "$(NETLIST_UNITS)" || { echo "NETLIST_UNITS must name laid-out units"; exit 1; }
+	@for file in $(RESET_NETLISTS); do test -f $$file || { echo "no netlist $$file, run make pnr"; exit 1; }; done
+	@rm -rf $(RESET_WORK)
+	@mkdir -p $(RESET_WORK)
+	@grep -v $(foreach unit,$(NETLIST_UNITS),-e "/$(unit).sv$$") $(FLIST) > $(RESET_WORK)/files.f
+	yosys -q -l $(RESET_WORK)/yosys.log -p "read_liberty -lib $(MACRO_LIBS); \
+	  $(foreach file,$(RESET_NETLISTS),read_verilog -lib $(file);) \
+	  read_slang -DSYNTHESIS -DBW_MACROS -DBW_CONFIG=BW_CFG_MIN -f $(RESET_WORK)/files.f --top bw_top \
+	    --keep-hierarchy -Wno-undefined-param-override -Werror=port-width-trunc -Werror=port-width-expand; \
+	  hierarchy -top bw_top; proc; opt_clean -purge; bmuxmap; demuxmap; bwmuxmap; \
+	  write_verilog -noattr $(RESET_WORK)/bw_top_rtl.v"
+	iverilog -g2012 -s tb_netlist_reset -o $(RESET_WORK)/reset.vvp dv/netlist/tb_netlist_reset.sv \
+	  $(RESET_WORK)/bw_top_rtl.v $(RESET_NETLISTS) dv/macros/*.sv $(CELL_MODELS)
+	vvp -n $(RESET_WORK)/reset.vvp > $(RESET_WORK)/reset.log
+	@cat $(RESET_WORK)/reset.log
+	@grep -q "TEST PASSED" $(RESET_WORK)/reset.log
 
 netlist-cells: flow-check
 	$(PYTHON) dv/netlist/check_cells.py --cells $(CELL_DIR)

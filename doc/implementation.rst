@@ -406,20 +406,48 @@ The netlist checks simulate synthesized netlists with the ASAP7 cell models
 of the PDK and the RAM macro models of ``dv/macros/``. They are listed in
 the following table.
 
-=======================  ====================  ======================================
-Target                   Simulator             Check
-=======================  ====================  ======================================
-``make netlist-unit``    Verilator             ``top_smoke`` at BW_CFG_MIN with
-                                               ``BW_MACROS``, ``bw_ecmp`` replaced by
-                                               its netlist from ``make pnr``
-``make netlist-reset``   Icarus                ``bw_top`` netlist at BW_CFG_MIN from
-                                               unknown registers and memories
-``make netlist-cells``   Icarus, Verilator     Cell models against the PDK models
-=======================  ====================  ======================================
+============================  ==========  ======================================
+Target                        Simulator   Check
+============================  ==========  ======================================
+``make netlist-unit``         Verilator   ``top_smoke`` at BW_CFG_MIN with
+                                          ``BW_MACROS``, the unit
+                                          ``NETLIST_UNIT`` replaced by its
+                                          netlist from ``make pnr``
+``make netlist-reset``        Icarus      ``bw_top`` netlist at BW_CFG_MIN from
+                                          unknown registers and memories
+``make netlist-reset-units``  Icarus      The same check on the RTL of
+                                          ``bw_top`` with the units of
+                                          ``NETLIST_UNITS`` replaced by their
+                                          netlists
+``make netlist-cells``        Both        Cell models against the PDK models
+============================  ==========  ======================================
 
 ``NETLIST_FILE=6_final.v`` selects the routed netlist of the unit instead of
 the synthesized one. ``make netlist-unit`` runs ``make netlist-cells``
 first.
+
+Icarus cannot read the RTL, so ``make netlist-reset-units`` has Yosys
+elaborate ``bw_top`` without the replaced units into plain Verilog with its
+hierarchy kept, and Icarus simulates that Verilog with the unit netlists.
+Every register of the RTL starts unknown as well. A port whose width differs
+between a netlist and the RTL stops the elaboration. A flat file of the
+elaborated block did not compile in Icarus within 20 minutes, while the
+hierarchical one compiles in under a minute.
+
+The results on the routed netlists are listed in the following table.
+``top_smoke`` compares 200 results with the reference model.
+
+====================  ========================  ==========================
+Unit                  ``make netlist-unit``     ``make netlist-reset-units``
+====================  ========================  ==========================
+``bw_route_sel``      200 results, 0 errors     pass
+``bw_resolve``        200 results, 0 errors     pass
+``bw_result_fifo``    200 results, 0 errors     pass
+====================  ========================  ==========================
+
+The reset check also passes with the three netlists in place at once. The
+check of the whole block from unit netlists (``make netlist-reset``) has not
+run (section 7).
 
 Verilator takes the sequential cells from ``dv/netlist/asap7_seq_cells.sv``.
 The PDK builds them from UDP tables, whose outputs Verilator 5.052 updates at

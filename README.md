@@ -90,10 +90,13 @@ Outside CI, `make model` runs the Murphi models of the update protocol,
 `make capacity` the full-capacity table loads of `dv/capacity.list`, `make
 synth` the unit-by-unit synthesis and timing at BW_CFG_MAX and `make pnr` the
 layouts at BW_CFG_MIN. `make netlist-unit` runs top_smoke with the
-synthesized bw_ecmp netlist in Verilator (`NETLIST_FILE=6_final.v` takes the
-routed one), `make netlist-reset` the reset check of the bw_top netlist from
-unknown state in Icarus (`NETLIST_HIER=0` for a flat synthesis), and `make
-netlist-cells` compares the cell models of these simulations with the PDK's.
+synthesized netlist of the unit `NETLIST_UNIT` in Verilator
+(`NETLIST_FILE=6_final.v` takes the routed one), `make netlist-reset` the
+reset check of the bw_top netlist from unknown state in Icarus
+(`NETLIST_HIER=0` for a flat synthesis), `make netlist-reset-units` the same
+check on the bw_top RTL with the units of `NETLIST_UNITS` replaced by their
+netlists, and `make netlist-cells` compares the cell models of these
+simulations with the PDK's.
 The flow settings are in `syn/config.mk` and `syn/bw_top.sdc`, and
 `syn/report.py` prints their figures (section Implementation of the
 specification).
@@ -126,6 +129,7 @@ figures come from the BW_CFG_MIN build unless the test says otherwise.
 | top_smoke with bw_ecmp replaced by its synthesized ASAP7 netlist, BW_CFG_MIN | results equal to the reference model | 200 results, 0 errors | `make netlist-unit` (top_smoke_netlist_bw_ecmp) |
 | top_smoke with one laid-out unit replaced by its routed ASAP7 netlist, BW_CFG_MIN | results equal to the reference model | route_sel, resolve and result_fifo: 200 results, 0 errors each | `make netlist-unit NETLIST_FILE=6_final.v` (top_smoke_netlist_bw_route_sel, top_smoke_netlist_bw_resolve, top_smoke_netlist_bw_result_fifo) |
 | bw_top netlist at BW_CFG_MIN from unknown registers and memories in Icarus | every control output known after reset | not run: the hierarchical bw_top synthesis at BW_CFG_MIN did not reach the end of technology mapping (see known issues) | `make netlist-reset` |
+| bw_top RTL at BW_CFG_MIN with laid-out units replaced by their routed netlists, from unknown registers and memories in Icarus | every control output known after reset | pass with route_sel, resolve and result_fifo, each alone and the three together | `make netlist-reset-units NETLIST_FILE=6_final.v` |
 | Line coverage of rtl/ over 74 unit and top-level tests | at least 90 percent | 99.07 percent (2,225 of 2,246 lines) | `make coverage` |
 | Branch coverage of rtl/ (both arms of every if and ?:) | at least 90 percent | 98.92 percent (641 of 648 arms) | `make coverage` |
 | Covergroup bins of the test plan | every bin hit or excluded with its reason | 185 of 186 hit, 1 excluded (see doc/verification.rst section 7) | `make coverage` |
