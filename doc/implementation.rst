@@ -368,15 +368,26 @@ The units not in the table were not laid out in this pass (section 7).
 7. Open issues
 ==============
 
-Detailed routing does not fit the build machine (23 GB) beside other runs.
-The router of ``bw_ecmp``, whose eight 256x256 macros set a 63,200 um2
-core, peaked at 20.8 GB in its first pass, which left 7,294 violations, and
-was stopped in the second pass. The routers of ``bw_key_build`` (at 13.3 GB,
-80 percent through its first pass) and ``bw_ecc`` (at 5.6 GB, 30 percent
-through its first pass on two threads) were stopped by the kernel for lack
-of memory while synthesis and simulation runs shared the machine. All three
-layouts had met setup and hold after clock tree synthesis and global
-routing. The units not laid out were left out for memory and run time.
+Detailed routing has used far more memory than the cell counts suggest.
+Earlier runs at 40 percent utilization were stopped: the router of
+``bw_ecmp``, whose eight 256x256 macros then set a 63,200 um2 core, peaked
+at 20.8 GB in its first pass with 7,294 violations, and those of
+``bw_key_build`` (13.3 GB) and ``bw_ecc`` (5.6 GB on two threads) were
+stopped by the kernel while other runs shared the machine. A run of
+``bw_ecc`` at 15 percent utilization, on the RTL before the 2048x39 macros
+were introduced, met setup after global routing (+586 ps) and had no
+violation 20 percent into the first pass of the router, but had reached
+8.7 GB on four threads. It was stopped there to give the machine to
+``bw_ecmp``.
+
+The units not laid out are ``bw_admit``, ``bw_ecc``, ``bw_key_build``,
+``bw_update``, ``bw_csr_stats``, ``bw_hdr_parse``, ``bw_lpm``, ``bw_em``,
+``bw_acl_walk`` and ``bw_acl_bucket``, for lack of machine time. The
+parser and EM units exceed 40,000 cells at BW_CFG_MAX, and the LPM and ACL
+units did not finish synthesis there. Their counts at BW_CFG_MIN were not
+measured, because their layouts were never started. A unit above 40,000
+cells at BW_CFG_MIN is to be laid out as its submodules (the parser's
+header steps, an LPM stage, an EM table, an ACL level).
 
 Clock tree synthesis needs the insertion delay estimate of section 2. With
 input delays counted from the ideal edge, hold repair of ``bw_ecmp`` reached
@@ -393,11 +404,15 @@ for memory twice in ABC. The LPM stage decode, the path judged longest
 before synthesis, is therefore not measured.
 
 Hierarchical synthesis of ``bw_top`` at BW_CFG_MIN, which the reset check
-of section 8 needs, passed technology mapping with a peak of 2.8 GB and
-then maps its 309 modules one by one in ABC. Three runs were stopped in
+of the whole netlist needs, passed technology mapping with a peak of 2.8 GB
+and then maps its 309 modules one by one in ABC. Three runs were stopped in
 that step for lack of memory, and a fourth, with the ABC area script, had
-not reached ABC when it was stopped after 70 minutes. The reset check has not run on a
-netlist.
+not reached ABC when it was stopped after 70 minutes. The whole-block check
+from unit netlists and synthesized glue needs a netlist of every unit at
+BW_CFG_MIN, and the LPM, EM, ACL, parser, update, statistics and key-build
+units have none, so ``make netlist-reset`` has not run. The reset check runs
+instead on the RTL of ``bw_top`` with the laid-out units in place (section
+8).
 
 8. Netlist checks
 =================

@@ -161,36 +161,33 @@ figures come from the BW_CFG_MIN build unless the test says otherwise.
   LPM, ACL walk and parser units are mapped with ABC's area script, because
   sharing and the speed script did not finish on them within 20 and about
   50 minutes.
-- `make pnr` passes for resolve (746 cells) and result_fifo (2,588 cells,
-  2 macros) only. Detailed routing of ecmp peaked at 20.8 GB in its first
-  pass (7,294 violations left) and was stopped in the second, and those of
-  key_build (13.3 GB) and ecc (5.6 GB, two threads) were ended by the kernel
-  for memory while other runs shared the machine. All three had met setup
-  and hold after clock tree synthesis and global routing (ecmp +481 / +15
-  ps, key_build +515 / +18 ps, ecc +718 / +26 ps at WC). The LPM, EM, ACL,
-  parser, update and statistics units and the whole block were not laid out,
-  for memory and run time. The port delays of `syn/bw_top.sdc` carry an
-  estimated clock insertion delay of 556 ps, not yet compared with the
-  insertion delays of the layouts.
-- `make netlist-unit` passes on the synthesized bw_ecmp netlist; the routed
-  one does not exist (see above). Verilator takes the ASAP7 sequential cells
-  from `dv/netlist/asap7_seq_cells.sv`, because it updates the PDK's UDP
-  flops at once, which made every result wrong; `make netlist-cells` checks
+- `make pnr` passes for route_sel, resolve and result_fifo only. Units
+  with more ports than their cells' share of the core edge are laid out at
+  5 to 20 percent utilization, because admit did not place its 2,530 pins
+  at 40 percent. Detailed routing takes far more memory than the cell
+  counts suggest: ecc at 15 percent utilization reached 8.7 GB on four
+  threads 20 percent into its first pass (no violation so far) and was
+  stopped to free the machine for ecmp. The macros of ecmp stand in one row,
+  each with a channel on its pin side. Admit, ecc, key_build, update,
+  csr_stats and the parser, LPM, EM and ACL units were not laid out, for
+  machine time, and their cell counts at BW_CFG_MIN were not measured.
+- The clock insertion estimate of `syn/bw_top.sdc` was lowered from 556 ps
+  to 222 ps (0.08 of the period) after the layouts measured 83 to 181 ps at
+  the slow corner. Route_sel, resolve and result_fifo were laid out and the
+  synthesis figures taken with the 556 ps estimate.
+- `make netlist-reset`, the whole block from unit netlists, has not run:
+  the hierarchical bw_top synthesis at BW_CFG_MIN (peak 2.8 GB) was ended
+  three times in ABC when the machine ran out of memory and a fourth run
+  was stopped after 70 minutes, and most units have no netlist at
+  BW_CFG_MIN. The reset check runs instead on the bw_top RTL with the
+  laid-out units replaced by their routed netlists (`make
+  netlist-reset-units`). Icarus cannot read the RTL, so Yosys elaborates it
+  into plain Verilog first, which is where that check differs from a
+  netlist.
+- Verilator takes the ASAP7 sequential cells in `make netlist-unit` from
+  `dv/netlist/asap7_seq_cells.sv`, because it updates the PDK's UDP flops
+  at once, which made every result wrong; `make netlist-cells` checks
   those models against the PDK's in Icarus.
-- `make netlist-reset` has not run to the end: the hierarchical bw_top
-  synthesis at BW_CFG_MIN (peak 2.8 GB) was ended three times in ABC when the
-  machine ran out of memory, and a fourth run with the ABC area script was
-  still before technology mapping when it was stopped after 70 minutes. The testbench was
-  checked only against small stand-in bw_top modules.
-- Two banks exceed the bound of 32 tiles on a RAM read mux, because no
-  one-port macro has more than 2,048 rows: the LPM level-0 bank (262,144
-  rows, 128 tiles of fakeram7_2048x39) in every build and the LPM result
-  bank (131,072 rows, 64 tiles) at BW_CFG_MAX (`make sram-map`). Every other
-  bank is within 32 tiles. The 2,048-row tiles make initialization last
-  2,048 cycles in every build.
-- The macros fakeram7_256x32 and fakeram_256x128 are chosen by no bank of
-  the shipped builds, and fakeram7_256x32 only ever for arrays of one tile,
-  so sram_unit_256x32 runs one tile and sram_unit_256x64 two.
 - The macro models of `dv/macros/` register read data at the clock edge
   without the 218 ps delay of the Liberty files, and hold no read data across
   a write or idle cycle.
