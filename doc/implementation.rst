@@ -64,7 +64,7 @@ other than the clock carries a maximum and a minimum delay against
 ``clk``. The registers that drive a unit's inputs sit on the same clock tree
 as the unit's own, so their outputs change one insertion delay after the
 clock edge at the clock port. The input delays therefore include an
-estimated insertion delay of 0.08 of the period (222 ps). Without it, every
+estimated insertion delay of 0.13 of the period (361 ps). Without it, every
 input that is registered directly misses hold by several hundred
 picoseconds once the clock is propagated. Before clock tree synthesis the
 estimate only shortens the setup budget of the input paths. The output
@@ -76,7 +76,7 @@ The delays are listed in the following table as fractions of the period.
 =================  ====================  ====================
 Port direction     Maximum               Minimum
 =================  ====================  ====================
-Input              0.33 (917 ps)         0.13 (361 ps)
+Input              0.38 (1,056 ps)       0.18 (500 ps)
 Output             0.25 (695 ps)         0.02 (56 ps)
 =================  ====================  ====================
 
@@ -84,12 +84,26 @@ The estimate was first set to 0.20 of the period (556 ps), which put the
 input delays at 0.45 and 0.25 of the period. The layouts of section 6
 measured slow-corner insertion delays of 83 to 122 ps in ``bw_route_sel``
 and ``bw_resolve``, 128 to 153 ps in ``bw_result_fifo`` and 161 to 181 ps
-in ``bw_ecc``, about a third of the estimate. The estimate was therefore
-lowered to 0.08 of the period, above every measured value, and the input
-delays were derived again from it. The layouts of ``bw_route_sel``,
-``bw_resolve``, ``bw_result_fifo`` and ``bw_ecc`` ran with the first
-constraints, and every later layout with the second. The synthesis figures
-of sections 4 and 5 were taken with the first constraints.
+in ``bw_ecc``, about a third of the estimate, so it was lowered to 0.08 of
+the period (222 ps). The clock tree of ``bw_ecmp`` then measured 253 to
+361 ps, the latest edge at a RAM macro, and the estimate was set to that
+largest value, 0.13 of the period. The input delays were derived again each
+time. Because the units share one clock tree in ``bw_top``, its insertion
+delay is at least that of the largest unit.
+
+The constraints used by each layout are listed in the following table.
+
+===================  ==========================================================
+Estimate             Layouts
+===================  ==========================================================
+0.20 (556 ps)        ``bw_route_sel``, ``bw_resolve``, ``bw_result_fifo``,
+                     ``bw_ecc`` (not finished)
+0.08 (222 ps)        ``bw_ecmp`` (not finished), ``bw_admit``
+0.13 (361 ps)        every later layout
+===================  ==========================================================
+
+The synthesis figures of sections 4 and 5 were taken with the first
+constraints.
 
 At ``bw_top`` the reset input is a false path, because it only clears the
 two flops of the reset synchronizer and its release is retimed by them. A
