@@ -351,6 +351,13 @@ Unit                  Ports   Utilization
 ``bw_update``         3,892   20 percent
 ====================  ======  ===========
 
+The eight 256x256 macros of ``bw_ecmp`` became six 2048x39 macros with the
+new RAM mapping (section 3). They are placed by ``syn/macro_row.tcl`` in one
+row along the lower core edge, each with a 12 um channel on its pin side,
+at 35 percent utilization. Global routing of that floorplan has no
+overflow and uses 3 percent of the routing resources, and setup slack after
+global routing is +610 ps.
+
 The layouts are listed in the following table. Cells are counted after
 layout without fill and tap cells. Slack is the worst at either corner, in
 picoseconds.
@@ -363,8 +370,8 @@ Unit                  Cells    Macros  Setup     Hold      Outcome
 ``bw_result_fifo``    2,588    2       +723      +7        pass
 ====================  =======  ======  ========  ========  ==========
 
-Every run of the table used ``NUM_CORES=4`` and the constraints with the
-556 ps insertion estimate of section 2. Its peak memory and run time,
+Every run of the table used ``NUM_CORES=4``, and section 2 gives the
+constraints of each. Its peak memory and run time,
 measured with ``/usr/bin/time -v`` around ``make pnr``, are listed in the
 following table together with the measured insertion delay at the slow
 corner.
@@ -382,17 +389,32 @@ The units not in the table were not laid out in this pass (section 7).
 7. Open issues
 ==============
 
-Detailed routing has used far more memory than the cell counts suggest.
-Earlier runs at 40 percent utilization were stopped: the router of
-``bw_ecmp``, whose eight 256x256 macros then set a 63,200 um2 core, peaked
-at 20.8 GB in its first pass with 7,294 violations, and those of
-``bw_key_build`` (13.3 GB) and ``bw_ecc`` (5.6 GB on two threads) were
-stopped by the kernel while other runs shared the machine. A run of
-``bw_ecc`` at 15 percent utilization, on the RTL before the 2048x39 macros
-were introduced, met setup after global routing (+586 ps) and had no
-violation 20 percent into the first pass of the router, but had reached
-8.7 GB on four threads. It was stopped there to give the machine to
-``bw_ecmp``.
+Detailed routing takes far more memory than the cell counts suggest. Its
+memory rises steeply through the first part of the first pass and then
+levels off, even with no violation. The runs are listed in the following
+table, with the memory reported by the router on four threads.
+
+====================  =======  ==========  ==========  ==========  ==============
+Unit                  Cells    Core um2    At 10 %     At 20 %     End of pass
+====================  =======  ==========  ==========  ==========  ==============
+``bw_admit``          about    14,210      2.9 GB      5.4 GB      6.9 GB
+                      1,000
+``bw_ecc``            about    17,877      4.5 GB      8.0 GB      stopped
+                      18,000
+``bw_ecmp``           about    65,005      5.5 GB      9.1 GB      stopped at
+                      23,000                                       10.4 GB
+====================  =======  ==========  ==========  ==========  ==============
+
+Writing the router's maze log is not the cause, because a first pass of
+``bw_ecmp`` without it reached 5.0 GB at 10 percent as well. The ``bw_ecc``
+run was on the RTL before the 2048x39 macros were introduced, at 15 percent
+utilization. It had met setup after global routing (+586 ps) and was stopped
+to give the machine to ``bw_ecmp``. The ``bw_ecmp`` run was stopped at the
+10 GB limit of this machine's layout runs. Earlier runs at 40 percent
+utilization were stopped the same way: ``bw_ecmp`` with its eight 256x256
+macros peaked at 20.8 GB with 7,294 violations, and ``bw_key_build``
+(13.3 GB) and ``bw_ecc`` (5.6 GB on two threads) were stopped by the kernel
+while other runs shared the machine.
 
 The units not laid out are ``bw_admit``, ``bw_ecc``, ``bw_key_build``,
 ``bw_update``, ``bw_csr_stats``, ``bw_hdr_parse``, ``bw_lpm``, ``bw_em``,

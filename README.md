@@ -165,16 +165,18 @@ figures come from the BW_CFG_MIN build unless the test says otherwise.
   with more ports than their cells' share of the core edge are laid out at
   5 to 20 percent utilization, because admit did not place its 2,530 pins
   at 40 percent. Detailed routing takes far more memory than the cell
-  counts suggest: ecc at 15 percent utilization reached 8.7 GB on four
-  threads 20 percent into its first pass (no violation so far) and was
-  stopped to free the machine for ecmp. The macros of ecmp stand in one row,
-  each with a channel on its pin side. Admit, ecc, key_build, update,
-  csr_stats and the parser, LPM, EM and ACL units were not laid out, for
-  machine time, and their cell counts at BW_CFG_MIN were not measured.
-- The clock insertion estimate of `syn/bw_top.sdc` was lowered from 556 ps
-  to 222 ps (0.08 of the period) after the layouts measured 83 to 181 ps at
-  the slow corner. Route_sel, resolve and result_fifo were laid out and the
-  synthesis figures taken with the 556 ps estimate.
+  counts suggest, rising steeply through the first part of its first pass
+  even without violations: ecmp (macros now in one row, no global routing
+  overflow, +610 ps after global routing) reached the 10 GB limit 20
+  percent into the pass and was stopped, and ecc reached 8.7 GB and was
+  stopped to free the machine. Ecc, key_build, update, csr_stats and the
+  parser, LPM, EM and ACL units were not laid out, for memory and machine
+  time, and their cell counts at BW_CFG_MIN were not measured.
+- The clock insertion estimate of `syn/bw_top.sdc` is 361 ps (0.13 of the
+  period), the largest measured in the layouts (ecmp after clock tree
+  synthesis). It was 556 ps for route_sel, resolve, result_fifo, ecc and
+  the synthesis figures, and 222 ps for ecmp and admit (doc/implementation.rst
+  section 2).
 - `make netlist-reset`, the whole block from unit netlists, has not run:
   the hierarchical bw_top synthesis at BW_CFG_MIN (peak 2.8 GB) was ended
   three times in ABC when the machine ran out of memory and a fourth run
