@@ -359,7 +359,8 @@ overflow and uses 3 percent of the routing resources, and setup slack after
 global routing is +610 ps.
 
 The layouts are listed in the following table. Cells are counted after
-layout without fill and tap cells. Slack is the worst at either corner, in
+layout without fill and tap cells. The 716 um2 of ``bw_admit`` grew to
+6,683 cells, most of them buffers on its 2,529 ports. Slack is the worst at either corner, in
 picoseconds.
 
 ====================  =======  ======  ========  ========  ==========
@@ -368,6 +369,7 @@ Unit                  Cells    Macros  Setup     Hold      Outcome
 ``bw_route_sel``      622      0       +1,301    +153      pass
 ``bw_resolve``        746      0       +1,128    +159      pass
 ``bw_result_fifo``    2,588    2       +723      +7        pass
+``bw_admit``          6,683    0       +766      +47       pass
 ====================  =======  ======  ========  ========  ==========
 
 Every run of the table used ``NUM_CORES=4``, and section 2 gives the
@@ -382,6 +384,7 @@ Unit                  Peak memory  Run time  Insertion delay WC
 ``bw_route_sel``      1.4 GB       6 min     83 to 92 ps
 ``bw_resolve``        1.5 GB       12 min    105 to 122 ps
 ``bw_result_fifo``    2.4 GB       30 min    128 to 153 ps
+``bw_admit``          8.1 GB       30 min    164 to 196 ps
 ====================  ===========  ========  ===================
 
 The units not in the table were not laid out in this pass (section 7).
@@ -397,8 +400,7 @@ table, with the memory reported by the router on four threads.
 ====================  =======  ==========  ==========  ==========  ==============
 Unit                  Cells    Core um2    At 10 %     At 20 %     End of pass
 ====================  =======  ==========  ==========  ==========  ==============
-``bw_admit``          about    14,210      2.9 GB      5.4 GB      6.9 GB
-                      1,000
+``bw_admit``          6,683    14,210      2.9 GB      5.4 GB      6.9 GB
 ``bw_ecc``            about    17,877      4.5 GB      8.0 GB      stopped
                       18,000
 ``bw_ecmp``           about    65,005      5.5 GB      9.1 GB      stopped at
@@ -416,7 +418,7 @@ macros peaked at 20.8 GB with 7,294 violations, and ``bw_key_build``
 (13.3 GB) and ``bw_ecc`` (5.6 GB on two threads) were stopped by the kernel
 while other runs shared the machine.
 
-The units not laid out are ``bw_admit``, ``bw_ecc``, ``bw_key_build``,
+The units not laid out are ``bw_ecc``, ``bw_key_build``,
 ``bw_update``, ``bw_csr_stats``, ``bw_hdr_parse``, ``bw_lpm``, ``bw_em``,
 ``bw_acl_walk`` and ``bw_acl_bucket``, for lack of machine time. The
 parser and EM units exceed 40,000 cells at BW_CFG_MAX, and the LPM and ACL

@@ -125,7 +125,7 @@ figures come from the BW_CFG_MIN build unless the test says otherwise.
 | Rule counter snapshot with an ACL rule hit every cycle | ready within 80 cycles of the RULE_SEL write | at most 64 cycles over 20 snapshots, values equal to the reference counts | `make test` (top_rule_snap) |
 | Scrub write-back against a software write at each cycle offset from 12 before to 24 after the scrub | new word kept, repair retried | cancelled at 19 offsets (EM rewrite) and 21 (trie node rewrite), entry kept at all 37 move offsets | `make test` (top_scrub_race, 16 s) |
 | Slow-corner slack at 2.78 ns before placement, BW_CFG_MAX, unit by unit | no negative slack | no negative slack in the 11 units completed: worst csr_stats +187 ps (27,325 cells, 13,272 um2, 32 macros), em +220 ps (195,420 cells, 561,652 um2, 192 macros), update +666 ps (42,911 cells), ecmp +1,060 ps (112,858 cells, 32 macros), key_build +1,067 ps (35,723 cells), hdr_parse +552 ps (127,129 cells, 15,884 um2), admit, resolve, result_fifo, route_sel and ecc above +1,000 ps; lpm, acl_walk and acl_bucket not completed (see known issues) | `make synth` |
-| Layout at BW_CFG_MIN, 360 MHz, slow and fast corners: every net routed, no router DRC violation, no negative setup or hold slack, a minimum and a maximum delay on every port | pass | pass for route_sel (622 cells, +1,301 / +153 ps), resolve (746 cells, +1,128 / +159 ps) and result_fifo (2,588 cells, 2 macros, +723 / +7 ps); the other units are listed in doc/implementation.rst sections 6 and 7 | `make pnr` |
+| Layout at BW_CFG_MIN, 360 MHz, slow and fast corners: every net routed, no router DRC violation, no negative setup or hold slack, a minimum and a maximum delay on every port | pass | pass for route_sel (622 cells, +1,301 / +153 ps), resolve (746 cells, +1,128 / +159 ps), result_fifo (2,588 cells, 2 macros, +723 / +7 ps) and admit (6,683 cells, +766 / +47 ps); the other units are listed in doc/implementation.rst sections 6 and 7 | `make pnr` |
 | top_smoke with bw_ecmp replaced by its synthesized ASAP7 netlist, BW_CFG_MIN | results equal to the reference model | 200 results, 0 errors | `make netlist-unit` (top_smoke_netlist_bw_ecmp) |
 | top_smoke with one laid-out unit replaced by its routed ASAP7 netlist, BW_CFG_MIN | results equal to the reference model | route_sel, resolve and result_fifo: 200 results, 0 errors each | `make netlist-unit NETLIST_FILE=6_final.v` (top_smoke_netlist_bw_route_sel, top_smoke_netlist_bw_resolve, top_smoke_netlist_bw_result_fifo) |
 | bw_top netlist at BW_CFG_MIN from unknown registers and memories in Icarus | every control output known after reset | not run: the hierarchical bw_top synthesis at BW_CFG_MIN did not reach the end of technology mapping (see known issues) | `make netlist-reset` |
@@ -161,7 +161,7 @@ figures come from the BW_CFG_MIN build unless the test says otherwise.
   LPM, ACL walk and parser units are mapped with ABC's area script, because
   sharing and the speed script did not finish on them within 20 and about
   50 minutes.
-- `make pnr` passes for route_sel, resolve and result_fifo only. Units
+- `make pnr` passes for route_sel, resolve, result_fifo and admit only. Units
   with more ports than their cells' share of the core edge are laid out at
   5 to 20 percent utilization, because admit did not place its 2,530 pins
   at 40 percent. Detailed routing takes far more memory than the cell
