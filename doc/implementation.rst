@@ -407,8 +407,10 @@ Unit                  Cells    Core um2    At 10 %     At 20 %     End of pass
                       23,000                                       10.4 GB
 ====================  =======  ==========  ==========  ==========  ==============
 
-Writing the router's maze log is not the cause, because a first pass of
-``bw_ecmp`` without it reached 5.0 GB at 10 percent as well. The ``bw_ecc``
+Neither the router's maze log nor the thread count is the cause. A first
+pass of ``bw_ecmp`` without the maze log reached 5.0 GB at 10 percent on
+four threads, and one on a single thread had reached 4.8 GB before
+10 percent when it was stopped. The ``bw_ecc``
 run was on the RTL before the 2048x39 macros were introduced, at 15 percent
 utilization. It had met setup after global routing (+586 ps) and was stopped
 to give the machine to ``bw_ecmp``. The ``bw_ecmp`` run was stopped at the
@@ -496,9 +498,10 @@ Unit                  ``make netlist-unit``     ``make netlist-reset-units``
 ``bw_route_sel``      200 results, 0 errors     pass
 ``bw_resolve``        200 results, 0 errors     pass
 ``bw_result_fifo``    200 results, 0 errors     pass
+``bw_admit``          not run                   pass
 ====================  ========================  ==========================
 
-The reset check also passes with the three netlists in place at once. The
+The reset check also passes with the four netlists in place at once. The
 check of the whole block from unit netlists (``make netlist-reset``) has not
 run (section 7).
 
