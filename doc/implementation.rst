@@ -432,8 +432,11 @@ header steps, an LPM stage, an EM table, an ACL level).
 Clock tree synthesis needs the insertion delay estimate of section 2. With
 input delays counted from the ideal edge, hold repair of ``bw_ecmp`` reached
 its buffer limit with 2,407 violating endpoints (worst -416 ps at inputs
-registered directly). With the estimate it inserted 1,538 hold buffers,
-most of them in front of macro data inputs, and closed hold.
+registered directly). With the 556 ps estimate it inserted 1,538 hold
+buffers, most of them in front of macro data inputs, and closed hold. With
+the 222 ps estimate and the 2048x39 macros, 1,353 endpoints failed hold
+before repair (worst -437 ps, into the slot delay line) and repair closed
+hold with 4,019 buffers, 1.3 percent of the cell area.
 
 The ``bw_lpm``, ``bw_acl_walk`` and ``bw_acl_bucket`` runs did not
 finish. The LPM unit sat 20 minutes in resource sharing, then 56 minutes
