@@ -360,8 +360,8 @@ global routing is +610 ps.
 
 The layouts are listed in the following table. Cells are counted after
 layout without fill and tap cells. The 716 um2 of ``bw_admit`` grew to
-6,683 cells, most of them buffers on its 2,529 ports. Slack is the worst at either corner, in
-picoseconds.
+6,683 cells, most of them buffers on its 2,529 ports. Slack is the worst
+at either corner, in picoseconds.
 
 ====================  =======  ======  ========  ========  ==========
 Unit                  Cells    Macros  Setup     Hold      Outcome
@@ -373,10 +373,9 @@ Unit                  Cells    Macros  Setup     Hold      Outcome
 ====================  =======  ======  ========  ========  ==========
 
 Every run of the table used ``NUM_CORES=4``, and section 2 gives the
-constraints of each. Its peak memory and run time,
-measured with ``/usr/bin/time -v`` around ``make pnr``, are listed in the
-following table together with the measured insertion delay at the slow
-corner.
+constraints of each. Its peak memory and run time, measured with
+``/usr/bin/time -v`` around ``make pnr``, are listed in the following table
+together with the measured insertion delay at the slow corner.
 
 ====================  ===========  ========  ===================
 Unit                  Peak memory  Run time  Insertion delay WC
@@ -410,9 +409,8 @@ Unit                  Cells    Core um2    At 10 %     At 20 %     End of pass
 Neither the router's maze log nor the thread count is the cause. A first
 pass of ``bw_ecmp`` without the maze log reached 5.0 GB at 10 percent on
 four threads, and one on a single thread had reached 4.8 GB before
-10 percent when it was stopped. The ``bw_ecc``
-run was on the RTL before the 2048x39 macros were introduced, at 15 percent
-utilization. It had met setup after global routing (+586 ps) and was stopped
+10 percent when it was stopped. The ``bw_ecc`` run was on the RTL before
+the 2048x39 macros were introduced, at 15 percent utilization. It had met setup after global routing (+586 ps) and was stopped
 to give the machine to ``bw_ecmp``. The ``bw_ecmp`` run was stopped at the
 10 GB limit of this machine's layout runs. Earlier runs at 40 percent
 utilization were stopped the same way: ``bw_ecmp`` with its eight 256x256
@@ -436,7 +434,7 @@ registered directly). With the 556 ps estimate it inserted 1,538 hold
 buffers, most of them in front of macro data inputs, and closed hold. With
 the 222 ps estimate and the 2048x39 macros, 1,353 endpoints failed hold
 before repair (worst -437 ps, into the slot delay line) and repair closed
-hold with 4,019 buffers, 1.3 percent of the cell area.
+hold with 4,019 buffers, which added 1.3 percent to the design area.
 
 The ``bw_lpm``, ``bw_acl_walk`` and ``bw_acl_bucket`` runs did not
 finish. The LPM unit sat 20 minutes in resource sharing, then 56 minutes
