@@ -499,7 +499,7 @@ Unit                  ``make netlist-unit``     ``make netlist-reset-units``
 ``bw_route_sel``      200 results, 0 errors     pass
 ``bw_resolve``        200 results, 0 errors     pass
 ``bw_result_fifo``    200 results, 0 errors     pass
-``bw_admit``          not run                   pass
+``bw_admit``          200 results, 0 errors     pass
 ====================  ========================  ==========================
 
 The reset check also passes with the four netlists in place at once. The

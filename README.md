@@ -127,7 +127,7 @@ figures come from the BW_CFG_MIN build unless the test says otherwise.
 | Slow-corner slack at 2.78 ns before placement, BW_CFG_MAX, unit by unit | no negative slack | no negative slack in the 11 units completed: worst csr_stats +187 ps (27,325 cells, 13,272 um2, 32 macros), em +220 ps (195,420 cells, 561,652 um2, 192 macros), update +666 ps (42,911 cells), ecmp +1,060 ps (112,858 cells, 32 macros), key_build +1,067 ps (35,723 cells), hdr_parse +552 ps (127,129 cells, 15,884 um2), admit, resolve, result_fifo, route_sel and ecc above +1,000 ps; lpm, acl_walk and acl_bucket not completed (see known issues) | `make synth` |
 | Layout at BW_CFG_MIN, 360 MHz, slow and fast corners: every net routed, no router DRC violation, no negative setup or hold slack, a minimum and a maximum delay on every port | pass | pass for route_sel (622 cells, +1,301 / +153 ps), resolve (746 cells, +1,128 / +159 ps), result_fifo (2,588 cells, 2 macros, +723 / +7 ps) and admit (6,683 cells, +766 / +47 ps); the other units are listed in doc/implementation.rst sections 6 and 7 | `make pnr` |
 | top_smoke with bw_ecmp replaced by its synthesized ASAP7 netlist, BW_CFG_MIN | results equal to the reference model | 200 results, 0 errors | `make netlist-unit` (top_smoke_netlist_bw_ecmp) |
-| top_smoke with one laid-out unit replaced by its routed ASAP7 netlist, BW_CFG_MIN | results equal to the reference model | route_sel, resolve and result_fifo: 200 results, 0 errors each | `make netlist-unit NETLIST_FILE=6_final.v` (top_smoke_netlist_bw_route_sel, top_smoke_netlist_bw_resolve, top_smoke_netlist_bw_result_fifo) |
+| top_smoke with one laid-out unit replaced by its routed ASAP7 netlist, BW_CFG_MIN | results equal to the reference model | route_sel, resolve, result_fifo and admit: 200 results, 0 errors each | `make netlist-unit NETLIST_FILE=6_final.v` (top_smoke_netlist_bw_route_sel, top_smoke_netlist_bw_resolve, top_smoke_netlist_bw_result_fifo, top_smoke_netlist_bw_admit) |
 | bw_top netlist at BW_CFG_MIN from unknown registers and memories in Icarus | every control output known after reset | not run: the hierarchical bw_top synthesis at BW_CFG_MIN did not reach the end of technology mapping (see known issues) | `make netlist-reset` |
 | bw_top RTL at BW_CFG_MIN with laid-out units replaced by their routed netlists, from unknown registers and memories in Icarus | every control output known after reset | pass with route_sel, resolve, result_fifo and admit, each alone and the four together | `make netlist-reset-units NETLIST_FILE=6_final.v` |
 | Line coverage of rtl/ over 74 unit and top-level tests | at least 90 percent | 99.07 percent (2,225 of 2,246 lines) | `make coverage` |
