@@ -52,7 +52,8 @@ Defines                     ``BW_CONFIG``, ``BW_MACROS``, ``SYNTHESIS``
 Corners                     ``WC`` (slow, used for synthesis) and ``BC``
 Macro halo                  2 um by 2 um
 Adder map                   none (``ADDER_MAP_FILE`` empty)
-Core utilization            40 percent, placement density 0.60
+Core utilization            40 percent, lower for units with many
+                            ports (section 6), placement density 0.60
 ==========================  ================================================
 
 A unit laid out alone is elaborated with the sizes of the chosen build, so
@@ -66,7 +67,7 @@ other than the clock carries a maximum and a minimum delay against
 ``clk``. The registers that drive a unit's inputs sit on the same clock tree
 as the unit's own, so their outputs change one insertion delay after the
 clock edge at the clock port. The input delays therefore include an
-estimated insertion delay of 0.20 of the period (556 ps). Without it, every
+estimated insertion delay of 0.13 of the period (361 ps). Without it, every
 input that is registered directly misses hold by several hundred
 picoseconds once the clock is propagated. Before clock tree synthesis the
 estimate only shortens the setup budget of the input paths. The output
@@ -78,9 +79,34 @@ The delays are listed in the following table as fractions of the period.
 =================  ====================  ====================
 Port direction     Maximum               Minimum
 =================  ====================  ====================
-Input              0.45 (1,251 ps)       0.25 (695 ps)
+Input              0.38 (1,056 ps)       0.18 (500 ps)
 Output             0.25 (695 ps)         0.02 (56 ps)
 =================  ====================  ====================
+
+The estimate was first set to 0.20 of the period (556 ps), which put the
+input delays at 0.45 and 0.25 of the period. The layouts of section 6
+measured slow-corner insertion delays of 83 to 122 ps in ``bw_route_sel``
+and ``bw_resolve``, 128 to 153 ps in ``bw_result_fifo`` and 161 to 181 ps
+in ``bw_ecc``, about a third of the estimate, so it was lowered to 0.08 of
+the period (222 ps). The clock tree of ``bw_ecmp`` then measured 253 to
+361 ps, the latest edge at a RAM macro, and the estimate was set to that
+largest value, 0.13 of the period. The input delays were derived again each
+time. Because the units share one clock tree in ``bw_top``, its insertion
+delay is at least that of the largest unit.
+
+The constraints used by each layout are listed in the following table.
+
+===================  ==========================================================
+Estimate             Layouts
+===================  ==========================================================
+0.20 (556 ps)        ``bw_route_sel``, ``bw_resolve``, ``bw_result_fifo``,
+                     ``bw_ecc`` (not finished)
+0.08 (222 ps)        ``bw_ecmp`` (not finished), ``bw_admit``
+0.13 (361 ps)        every later layout
+===================  ==========================================================
+
+The synthesis figures of sections 4 and 5 were taken with the first
+constraints.
 
 At ``bw_top`` the reset input is a false path, because it only clears the
 two flops of the reset synchronizer and its release is retimed by them. A
@@ -381,50 +407,121 @@ Unit                Cells    Area    Macros  WNS
 =========
 
 ``make pnr`` lays out each unit of ``PNR_UNITS`` at BW_CFG_MIN with the
-stock flow, and ``syn/layout_report.tcl`` reports the routed nets, the setup
-and hold slack at both corners after extraction, the area and the
-utilization. A layout passes when every net is routed, the router reports
-no DRC violation and no setup or hold slack is negative at either corner.
-The whole block is not laid out, because it exceeds 40,000 cells at
-BW_CFG_MIN.
+stock flow, and ``syn/layout_report.tcl`` reads the final database with its
+extracted parasitics. It reports the routed nets, the setup and hold slack
+and the clock insertion delay at both corners, the area and the
+utilization, and whether every port carries a minimum and a maximum delay
+of different values. A layout passes when every net is routed, the router
+reports no DRC violation, no setup or hold slack is negative at either
+corner and every port carries both delays. The whole block is not laid
+out, because it exceeds 40,000 cells at BW_CFG_MIN.
+
+The pin placer needs about 0.096 um of core edge per port on M4 and M5, and
+several units have more ports than cells. ``bw_admit`` (2,530 ports) did
+not place its pins at 40 percent utilization. Units whose ports would take
+more than about half the core edge at 40 percent are laid out at a lower
+utilization, set in the floorplan section of ``syn/config.mk``, so that the
+core perimeter is about twice what the pins need. The units are listed in
+the following table.
+
+====================  ======  ===========
+Unit                  Ports   Utilization
+====================  ======  ===========
+``bw_admit``          2,530   5 percent
+``bw_ecc``            2,725   15 percent
+``bw_key_build``      4,471   15 percent
+``bw_update``         3,892   20 percent
+====================  ======  ===========
+
+The eight 256x256 macros of ``bw_ecmp`` became six 2048x39 macros with the
+new RAM mapping (section 3). They are placed by ``syn/macro_row.tcl`` in one
+row along the lower core edge, each with a 12 um channel on its pin side,
+at 35 percent utilization. Global routing of that floorplan has no
+overflow and uses 3 percent of the routing resources, and setup slack after
+global routing is +610 ps.
 
 The layouts are listed in the following table. Cells are counted after
-layout without fill and tap cells, slack is the worst at either corner.
+layout without fill and tap cells. The 716 um2 of ``bw_admit`` grew to
+6,683 cells, most of them buffers on its 2,529 ports. Slack is the worst
+at either corner, in picoseconds.
 
-====================  =======  ======  ========  ========  ==========================
+====================  =======  ======  ========  ========  ==========
 Unit                  Cells    Macros  Setup     Hold      Outcome
-====================  =======  ======  ========  ========  ==========================
+====================  =======  ======  ========  ========  ==========
+``bw_route_sel``      622      0       +1,301    +153      pass
 ``bw_resolve``        746      0       +1,128    +159      pass
 ``bw_result_fifo``    2,588    2       +723      +7        pass
-``bw_ecc``            18,117   0       +718      +26       not routed (section 7)
-``bw_ecmp``           22,304   8       +481      +15       not routed (section 7)
-``bw_key_build``      35,726   3       +515      +18       not routed (section 7)
-====================  =======  ======  ========  ========  ==========================
+``bw_admit``          6,683    0       +766      +47       pass
+====================  =======  ======  ========  ========  ==========
 
-For the units not routed the table gives the synthesized cell count and
-the slow-corner slack after global routing. The other units
-(``bw_hdr_parse``, ``bw_lpm``, ``bw_em``, ``bw_acl_walk``,
-``bw_acl_bucket``, ``bw_update``, ``bw_csr_stats``) were not laid out
-(section 7).
+Every run of the table used ``NUM_CORES=4``, and section 2 gives the
+constraints of each. Its peak memory and run time, measured with
+``/usr/bin/time -v`` around ``make pnr``, are listed in the following table
+together with the measured insertion delay at the slow corner.
+
+====================  ===========  ========  ===================
+Unit                  Peak memory  Run time  Insertion delay WC
+====================  ===========  ========  ===================
+``bw_route_sel``      1.4 GB       6 min     83 to 92 ps
+``bw_resolve``        1.5 GB       12 min    105 to 122 ps
+``bw_result_fifo``    2.4 GB       30 min    128 to 153 ps
+``bw_admit``          8.1 GB       30 min    164 to 196 ps
+====================  ===========  ========  ===================
+
+The units not in the table were not laid out in this pass (section 7).
 
 7. Open issues
 ==============
 
-Detailed routing does not fit the build machine (23 GB) beside other runs.
-The router of ``bw_ecmp``, whose eight 256x256 macros set a 63,200 um2
-core, peaked at 20.8 GB in its first pass, which left 7,294 violations, and
-was stopped in the second pass. The routers of ``bw_key_build`` (at 13.3 GB,
-80 percent through its first pass) and ``bw_ecc`` (at 5.6 GB, 30 percent
-through its first pass on two threads) were stopped by the kernel for lack
-of memory while synthesis and simulation runs shared the machine. All three
-layouts had met setup and hold after clock tree synthesis and global
-routing. The units not laid out were left out for memory and run time.
+Detailed routing takes far more memory than the cell counts suggest. Its
+memory rises steeply through the first part of the first pass and then
+levels off, even with no violation. The runs are listed in the following
+table, with the memory reported by the router on four threads.
+
+====================  =======  ==========  ==========  ==========  ==============
+Unit                  Cells    Core um2    At 10 %     At 20 %     End of pass
+====================  =======  ==========  ==========  ==========  ==============
+``bw_admit``          6,683    14,210      2.9 GB      5.4 GB      6.9 GB
+``bw_ecc``            about    17,877      4.5 GB      8.0 GB      stopped
+                      18,000
+``bw_ecmp``           about    65,005      5.5 GB      9.1 GB      stopped at
+                      23,000                                       10.4 GB
+====================  =======  ==========  ==========  ==========  ==============
+
+Neither the router's maze log nor the thread count is the cause. A first
+pass of ``bw_ecmp`` without the maze log reached 5.0 GB at 10 percent on
+four threads, and one on a single thread had reached 4.8 GB before
+10 percent when it was stopped. The ``bw_ecc`` run was on the RTL before
+the 2048x39 macros were introduced, at 15 percent utilization. It had met setup after global routing (+586 ps) and was stopped
+to give the machine to ``bw_ecmp``. The ``bw_ecmp`` run was stopped at the
+10 GB limit of this machine's layout runs. A second ``bw_ecc`` run, on the
+current RTL with the 361 ps estimate and three threads, met setup after
+global routing (+849 ps) with insertion delays of 160 to 187 ps after clock
+tree synthesis. On three threads its router reached 4.3 GB at 10 percent
+and 6.8 GB at 20 percent of the first pass, without violations, and it had
+not finished detailed routing when these figures were recorded. Earlier runs at 40 percent
+utilization were stopped the same way: ``bw_ecmp`` with its eight 256x256
+macros peaked at 20.8 GB with 7,294 violations, and ``bw_key_build``
+(13.3 GB) and ``bw_ecc`` (5.6 GB on two threads) were stopped by the kernel
+while other runs shared the machine.
+
+The units not laid out are ``bw_ecc``, ``bw_key_build``,
+``bw_update``, ``bw_csr_stats``, ``bw_hdr_parse``, ``bw_lpm``, ``bw_em``,
+``bw_acl_walk`` and ``bw_acl_bucket``, for lack of machine time. The
+parser and EM units exceed 40,000 cells at BW_CFG_MAX, and the LPM and ACL
+units did not finish synthesis there. Their counts at BW_CFG_MIN were not
+measured, because their layouts were never started. A unit above 40,000
+cells at BW_CFG_MIN is to be laid out as its submodules (the parser's
+header steps, an LPM stage, an EM table, an ACL level).
 
 Clock tree synthesis needs the insertion delay estimate of section 2. With
 input delays counted from the ideal edge, hold repair of ``bw_ecmp`` reached
 its buffer limit with 2,407 violating endpoints (worst -416 ps at inputs
-registered directly). With the estimate it inserted 1,538 hold buffers,
-most of them in front of macro data inputs, and closed hold.
+registered directly). With the 556 ps estimate it inserted 1,538 hold
+buffers, most of them in front of macro data inputs, and closed hold. With
+the 222 ps estimate and the 2048x39 macros, 1,353 endpoints failed hold
+before repair (worst -437 ps, into the slot delay line) and repair closed
+hold with 4,019 buffers, which added 1.3 percent to the design area.
 
 Before the one-port wrapper took the 2,048-row macro, the ``bw_lpm``,
 ``bw_acl_walk`` and ``bw_acl_bucket`` runs did not finish. A run of the LPM
@@ -468,11 +565,15 @@ before the macro's setup time for a buffer tree to 576 macros and its wires,
 which only layout can measure. No RTL was changed for timing.
 
 Hierarchical synthesis of ``bw_top`` at BW_CFG_MIN, which the reset check
-of section 8 needs, passed technology mapping with a peak of 2.8 GB and
-then maps its 309 modules one by one in ABC. Three runs were stopped in
+of the whole netlist needs, passed technology mapping with a peak of 2.8 GB
+and then maps its 309 modules one by one in ABC. Three runs were stopped in
 that step for lack of memory, and a fourth, with the ABC area script, had
-not reached ABC when it was stopped after 70 minutes. The reset check has not run on a
-netlist.
+not reached ABC when it was stopped after 70 minutes. The whole-block check
+from unit netlists and synthesized glue needs a netlist of every unit at
+BW_CFG_MIN, and the LPM, EM, ACL, parser, update, statistics and key-build
+units have none, so ``make netlist-reset`` has not run. The reset check runs
+instead on the RTL of ``bw_top`` with the laid-out units in place (section
+8).
 
 8. Netlist checks
 =================
@@ -481,20 +582,49 @@ The netlist checks simulate synthesized netlists with the ASAP7 cell models
 of the PDK and the RAM macro models of ``dv/macros/``. They are listed in
 the following table.
 
-=======================  ====================  ======================================
-Target                   Simulator             Check
-=======================  ====================  ======================================
-``make netlist-unit``    Verilator             ``top_smoke`` at BW_CFG_MIN with
-                                               ``BW_MACROS``, ``bw_ecmp`` replaced by
-                                               its netlist from ``make pnr``
-``make netlist-reset``   Icarus                ``bw_top`` netlist at BW_CFG_MIN from
-                                               unknown registers and memories
-``make netlist-cells``   Icarus, Verilator     Cell models against the PDK models
-=======================  ====================  ======================================
+============================  ==========  ======================================
+Target                        Simulator   Check
+============================  ==========  ======================================
+``make netlist-unit``         Verilator   ``top_smoke`` at BW_CFG_MIN with
+                                          ``BW_MACROS``, the unit
+                                          ``NETLIST_UNIT`` replaced by its
+                                          netlist from ``make pnr``
+``make netlist-reset``        Icarus      ``bw_top`` netlist at BW_CFG_MIN from
+                                          unknown registers and memories
+``make netlist-reset-units``  Icarus      The same check on the RTL of
+                                          ``bw_top`` with the units of
+                                          ``NETLIST_UNITS`` replaced by their
+                                          netlists
+``make netlist-cells``        Both        Cell models against the PDK models
+============================  ==========  ======================================
 
 ``NETLIST_FILE=6_final.v`` selects the routed netlist of the unit instead of
 the synthesized one. ``make netlist-unit`` runs ``make netlist-cells``
 first.
+
+Icarus cannot read the RTL, so ``make netlist-reset-units`` has Yosys
+elaborate ``bw_top`` without the replaced units into plain Verilog with its
+hierarchy kept, and Icarus simulates that Verilog with the unit netlists.
+Every register of the RTL starts unknown as well. A port whose width differs
+between a netlist and the RTL stops the elaboration. A flat file of the
+elaborated block did not compile in Icarus within 20 minutes, while the
+hierarchical one compiles in under a minute.
+
+The results on the routed netlists are listed in the following table.
+``top_smoke`` compares 200 results with the reference model.
+
+====================  ========================  ==========================
+Unit                  ``make netlist-unit``     ``make netlist-reset-units``
+====================  ========================  ==========================
+``bw_route_sel``      200 results, 0 errors     pass
+``bw_resolve``        200 results, 0 errors     pass
+``bw_result_fifo``    200 results, 0 errors     pass
+``bw_admit``          200 results, 0 errors     pass
+====================  ========================  ==========================
+
+The reset check also passes with the four netlists in place at once. The
+check of the whole block from unit netlists (``make netlist-reset``) has not
+run (section 7).
 
 Verilator takes the sequential cells from ``dv/netlist/asap7_seq_cells.sv``.
 The PDK builds them from UDP tables, whose outputs Verilator 5.052 updates at

@@ -132,10 +132,13 @@ Outside CI, `make model` runs the Murphi models of the update protocol,
 synth` the unit-by-unit synthesis and timing at BW_CFG_MAX (`SYNTH_CONFIG=BW_CFG_MIN`
 for the minimum build, `SYNTH_UNITS=bw_top_glue` for the glue of bw_top alone)
 and `make pnr` the layouts at BW_CFG_MIN. `make netlist-unit` runs top_smoke with the
-synthesized bw_ecmp netlist in Verilator (`NETLIST_FILE=6_final.v` takes the
-routed one), `make netlist-reset` the reset check of the bw_top netlist from
-unknown state in Icarus (`NETLIST_HIER=0` for a flat synthesis), and `make
-netlist-cells` compares the cell models of these simulations with the PDK's.
+synthesized netlist of the unit `NETLIST_UNIT` in Verilator
+(`NETLIST_FILE=6_final.v` takes the routed one), `make netlist-reset` the
+reset check of the bw_top netlist from unknown state in Icarus
+(`NETLIST_HIER=0` for a flat synthesis), `make netlist-reset-units` the same
+check on the bw_top RTL with the units of `NETLIST_UNITS` replaced by their
+netlists, and `make netlist-cells` compares the cell models of these
+simulations with the PDK's.
 The flow settings are in `syn/config.mk` and `syn/bw_top.sdc`, and
 `syn/report.py` prints their figures (section Implementation of the
 specification).
@@ -165,9 +168,11 @@ figures come from the BW_CFG_MIN build unless the test says otherwise.
 | Scrub write-back against a software write at each cycle offset from 12 before to 24 after the scrub | new word kept, repair retried | cancelled at 19 offsets (EM rewrite) and 21 (trie node rewrite), entry kept at all 37 move offsets | `make test` (top_scrub_race, 16 s) |
 | Slow-corner slack at 2.78 ns before placement, BW_CFG_MAX, unit by unit, output ports included, as synthesized and after buffering before placement | no negative slack | lpm (618,144 cells, 3,776 macros) fails as synthesized: WNS -17,056 ps, TNS -423,004,142 ps over 49,088 endpoints, every one a macro address or write data pin, a deep node bank address bit driving 576 macros from one gate; its buffered run did not finish; worst register-to-register path +1,133 ps, worst path out of a macro +1,261 ps. The other units were not run on the RTL with the 2,048-row macro (see known issues) | `make synth` |
 | Cells at BW_CFG_MIN, unit by unit, RTL before the 2,048-row macro | | admit 4,134, hdr_parse 127,129, key_build 35,723 (3 macros), em 107,813 (24), route_sel 296, ecmp 22,296 (8), resolve 443, update 42,716 (2), ecc 18,117, csr_stats 27,369 (32), result_fifo 2,248 (2), bw_top glue 23,900; lpm, acl_walk and acl_bucket not run | `make synth SYNTH_CONFIG=BW_CFG_MIN` |
-| Layout at BW_CFG_MIN, 360 MHz, slow and fast corners: every net routed, no router DRC violation, no negative setup or hold slack | pass | pass for resolve (746 cells) and result_fifo (2,588 cells, 2 macros); ecmp (22,304 cells, 8 macros), key_build (35,726 cells) and ecc (18,117 cells) met setup and hold through global routing (+481 / +15, +515 / +18 and +718 / +26 ps at WC) and were not detail-routed (see known issues) | `make pnr` |
+| Layout at BW_CFG_MIN, 360 MHz, slow and fast corners: every net routed, no router DRC violation, no negative setup or hold slack, a minimum and a maximum delay on every port | pass | pass for route_sel (622 cells, +1,301 / +153 ps), resolve (746 cells, +1,128 / +159 ps), result_fifo (2,588 cells, 2 macros, +723 / +7 ps) and admit (6,683 cells, +766 / +47 ps); the other units are listed in doc/implementation.rst sections 6 and 7 | `make pnr` |
 | top_smoke with bw_ecmp replaced by its synthesized ASAP7 netlist, BW_CFG_MIN | results equal to the reference model | 200 results, 0 errors | `make netlist-unit` (top_smoke_netlist_bw_ecmp) |
+| top_smoke with one laid-out unit replaced by its routed ASAP7 netlist, BW_CFG_MIN | results equal to the reference model | route_sel, resolve, result_fifo and admit: 200 results, 0 errors each | `make netlist-unit NETLIST_FILE=6_final.v` (top_smoke_netlist_bw_route_sel, top_smoke_netlist_bw_resolve, top_smoke_netlist_bw_result_fifo, top_smoke_netlist_bw_admit) |
 | bw_top netlist at BW_CFG_MIN from unknown registers and memories in Icarus | every control output known after reset | not run: the hierarchical bw_top synthesis at BW_CFG_MIN did not reach the end of technology mapping (see known issues) | `make netlist-reset` |
+| bw_top RTL at BW_CFG_MIN with laid-out units replaced by their routed netlists, from unknown registers and memories in Icarus | every control output known after reset | pass with route_sel, resolve, result_fifo and admit, each alone and the four together | `make netlist-reset-units NETLIST_FILE=6_final.v` |
 | Line coverage of rtl/ over the 97 unit and top-level tests | at least 90 percent | 98.82 percent (2,254 of 2,281 lines) | `make coverage` |
 | Branch coverage of rtl/ (both arms of every if and ?:) | at least 90 percent | 98.52 percent (666 of 676 arms) | `make coverage` |
 | Covergroup bins of the test plan | every bin hit or excluded with its reason | 185 of 186 hit, 1 excluded (see doc/verification.rst section 7) | `make coverage` |
@@ -208,36 +213,37 @@ figures come from the BW_CFG_MIN build unless the test says otherwise.
   not tried again on the current RTL.
 - The BW_CFG_MIN cell counts come from the RTL before the 2,048-row macro,
   and lpm, acl_walk and acl_bucket were not run at BW_CFG_MIN.
-- `make pnr` passes for resolve (746 cells) and result_fifo (2,588 cells,
-  2 macros) only. Detailed routing of ecmp peaked at 20.8 GB in its first
-  pass (7,294 violations left) and was stopped in the second, and those of
-  key_build (13.3 GB) and ecc (5.6 GB, two threads) were ended by the kernel
-  for memory while other runs shared the machine. All three had met setup
-  and hold after clock tree synthesis and global routing (ecmp +481 / +15
-  ps, key_build +515 / +18 ps, ecc +718 / +26 ps at WC). The LPM, EM, ACL,
-  parser, update and statistics units and the whole block were not laid out,
-  for memory and run time. The port delays of `syn/bw_top.sdc` carry an
-  estimated clock insertion delay of 556 ps, not yet compared with the
-  insertion delays of the layouts.
-- `make netlist-unit` passes on the synthesized bw_ecmp netlist; the routed
-  one does not exist (see above). Verilator takes the ASAP7 sequential cells
-  from `dv/netlist/asap7_seq_cells.sv`, because it updates the PDK's UDP
-  flops at once, which made every result wrong; `make netlist-cells` checks
+- `make pnr` passes for route_sel, resolve, result_fifo and admit only. Units
+  with more ports than their cells' share of the core edge are laid out at
+  5 to 20 percent utilization, because admit did not place its 2,530 pins
+  at 40 percent. Detailed routing takes far more memory than the cell
+  counts suggest, rising steeply through the first part of its first pass
+  even without violations: ecmp (macros now in one row, no global routing
+  overflow, +610 ps after global routing) reached the 10 GB limit 20
+  percent into the pass and was stopped, and ecc reached 8.7 GB and was
+  stopped to free the machine. A second ecc run on the current RTL met
+  setup after global routing (+849 ps) and had not finished detailed
+  routing when these figures were recorded. Ecc, key_build, update, csr_stats and the
+  parser, LPM, EM and ACL units were not laid out, for memory and machine
+  time, and their cell counts at BW_CFG_MIN were not measured.
+- The clock insertion estimate of `syn/bw_top.sdc` is 361 ps (0.13 of the
+  period), the largest measured in the layouts (ecmp after clock tree
+  synthesis). It was 556 ps for route_sel, resolve, result_fifo, ecc and
+  the synthesis figures, and 222 ps for ecmp and admit (doc/implementation.rst
+  section 2).
+- `make netlist-reset`, the whole block from unit netlists, has not run:
+  the hierarchical bw_top synthesis at BW_CFG_MIN (peak 2.8 GB) was ended
+  three times in ABC when the machine ran out of memory and a fourth run
+  was stopped after 70 minutes, and most units have no netlist at
+  BW_CFG_MIN. The reset check runs instead on the bw_top RTL with the
+  laid-out units replaced by their routed netlists (`make
+  netlist-reset-units`). Icarus cannot read the RTL, so Yosys elaborates it
+  into plain Verilog first, which is where that check differs from a
+  netlist.
+- Verilator takes the ASAP7 sequential cells in `make netlist-unit` from
+  `dv/netlist/asap7_seq_cells.sv`, because it updates the PDK's UDP flops
+  at once, which made every result wrong; `make netlist-cells` checks
   those models against the PDK's in Icarus.
-- `make netlist-reset` has not run to the end: the hierarchical bw_top
-  synthesis at BW_CFG_MIN (peak 2.8 GB) was ended three times in ABC when the
-  machine ran out of memory, and a fourth run with the ABC area script was
-  still before technology mapping when it was stopped after 70 minutes. The testbench was
-  checked only against small stand-in bw_top modules.
-- Two banks exceed the bound of 32 tiles on a RAM read mux, because no
-  one-port macro has more than 2,048 rows: the LPM level-0 bank (262,144
-  rows, 128 tiles of fakeram7_2048x39) in every build and the LPM result
-  bank (131,072 rows, 64 tiles) at BW_CFG_MAX (`make sram-map`). Every other
-  bank is within 32 tiles. The 2,048-row tiles make initialization last
-  2,048 cycles in every build.
-- The macros fakeram7_256x32 and fakeram_256x128 are chosen by no bank of
-  the shipped builds, and fakeram7_256x32 only ever for arrays of one tile,
-  so sram_unit_256x32 runs one tile and sram_unit_256x64 two.
 - The macro models of `dv/macros/` register read data at the clock edge
   without the 218 ps delay of the Liberty files, and hold no read data across
   a write or idle cycle.
