@@ -326,11 +326,12 @@ placement (section 4). The repair of ``bw_lpm`` had not finished after 17
 minutes and was stopped, and its timing figures come from a run that only
 resized cells, so they are given as synthesized (n/f: not finished).
 
-==========  =======  ==========  ======  =======  ============  ========  ========  =======  ========  ======  =======
-Unit        Cells    Area        Macros  WNS      TNS           Rep. WNS  Rep. TNS  Syn. GB  Syn. min  STA GB  STA min
-==========  =======  ==========  ======  =======  ============  ========  ========  =======  ========  ======  =======
-``bw_lpm``  618,144  12,868,310  3,776   -17,056  -423,004,142  n/f       n/f       2.0      31        4.6     10
-==========  =======  ==========  ======  =======  ============  ========  ========  =======  ========  ======  =======
+=================  =======  ==========  ======  =======  ============  ========  ========  =======  ========  ======  =======
+Unit               Cells    Area        Macros  WNS      TNS           Rep. WNS  Rep. TNS  Syn. GB  Syn. min  STA GB  STA min
+=================  =======  ==========  ======  =======  ============  ========  ========  =======  ========  ======  =======
+``bw_lpm``         618,144  12,868,310  3,776   -17,056  -423,004,142  n/f       n/f       2.0      31        4.6     10
+``bw_acl_bucket``  206,994  2,845,021   832     -413     -3,651,465    +781      0         0.8      15        1.7     5
+=================  =======  ==========  ======  =======  ============  ========  ========  =======  ========  ======  =======
 
 5.2 Worst paths at BW_CFG_MAX
 -----------------------------
@@ -339,14 +340,18 @@ The worst path of each kind after repair is listed in the following
 table, for ``bw_lpm`` as synthesized, because its repair did not finish
 (section 7).
 
-==========  ============  =======  ===============================================================================================  ===============================================================================================
-Unit        Path          Slack    Start                                                                                            End
-==========  ============  =======  ===============================================================================================  ===============================================================================================
-``bw_lpm``  worst         -17,056  init_i[11]                                                                                       g_stage[1].u_stage/u_bank.u_sram.g_macros.g_row[0].g_col[0].g_tile[0].g_2048.u_macro/addr_in[2]
-``bw_lpm``  reg to reg    +1,133   g_stage[15].u_stage/dst_o[2]$_DFF_P_/Q                                                           u_res_bank.u_sram.g_macros.tile_sel_q[1]$_DFFE_PP_/D
-``bw_lpm``  into macro    -17,056  init_i[11]                                                                                       g_stage[1].u_stage/u_bank.u_sram.g_macros.g_row[0].g_col[0].g_tile[0].g_2048.u_macro/addr_in[2]
-``bw_lpm``  out of macro  +1,261   g_stage[1].u_stage/u_bank.u_sram.g_macros.g_row[2].g_col[0].g_tile[5].g_2048.u_macro/rd_out[27]  g_stage[1].u_stage/u_bank.u_ret.err_sbe_o$_DFF_PN0_/D
-==========  ============  =======  ===============================================================================================  ===============================================================================================
+=================  ============  =======  ===============================================================================================  ===============================================================================================
+Unit               Path          Slack    Start                                                                                            End
+=================  ============  =======  ===============================================================================================  ===============================================================================================
+``bw_lpm``         worst         -17,056  init_i[11]                                                                                       g_stage[1].u_stage/u_bank.u_sram.g_macros.g_row[0].g_col[0].g_tile[0].g_2048.u_macro/addr_in[2]
+``bw_lpm``         reg to reg    +1,133   g_stage[15].u_stage/dst_o[2]$_DFF_P_/Q                                                           u_res_bank.u_sram.g_macros.tile_sel_q[1]$_DFFE_PP_/D
+``bw_lpm``         into macro    -17,056  init_i[11]                                                                                       g_stage[1].u_stage/u_bank.u_sram.g_macros.g_row[0].g_col[0].g_tile[0].g_2048.u_macro/addr_in[2]
+``bw_lpm``         out of macro  +1,261   g_stage[1].u_stage/u_bank.u_sram.g_macros.g_row[2].g_col[0].g_tile[5].g_2048.u_macro/rd_out[27]  g_stage[1].u_stage/u_bank.u_ret.err_sbe_o$_DFF_PN0_/D
+``bw_acl_bucket``  worst         +781     slot_i[65]                                                                                       done_o[42]
+``bw_acl_bucket``  reg to reg    +965     g_bank[5].u_bank/u_sram.g_macros.tile_sel_q[0]$_DFFE_PP_/Q                                       err_c[0]$_DFF_PN0_/D
+``bw_acl_bucket``  into macro    +1,100   slot_i[65]                                                                                       g_bank[0].u_bank/u_sram.g_macros.g_row[0].g_col[0].g_tile[0].g_2048.u_macro/ce_in
+``bw_acl_bucket``  out of macro  +1,057   g_bank[5].u_bank/u_sram.g_macros.g_row[1].g_col[0].g_tile[2].g_2048.u_macro/rd_out[37]           err_c[0]$_DFF_PN0_/D
+=================  ============  =======  ===============================================================================================  ===============================================================================================
 
 5.3 Units at BW_CFG_MIN
 -----------------------
