@@ -331,6 +331,7 @@ Unit               Cells    Area        Macros  WNS      TNS           Rep. WNS 
 =================  =======  ==========  ======  =======  ============  ========  ========  =======  ========  ======  =======
 ``bw_lpm``         618,144  12,868,310  3,776   -17,056  -423,004,142  n/f       n/f       2.0      31        4.6     10
 ``bw_acl_bucket``  206,994  2,845,021   832     -413     -3,651,465    +781      0         0.8      15        1.7     5
+``bw_ecmp``        92,472   93,800      24      +680     0             +671      0         0.5      9         0.8     4
 =================  =======  ==========  ======  =======  ============  ========  ========  =======  ========  ======  =======
 
 5.2 Worst paths at BW_CFG_MAX
@@ -351,6 +352,10 @@ Unit               Path          Slack    Start                                 
 ``bw_acl_bucket``  reg to reg    +965     g_bank[5].u_bank/u_sram.g_macros.tile_sel_q[0]$_DFFE_PP_/Q                                       err_c[0]$_DFF_PN0_/D
 ``bw_acl_bucket``  into macro    +1,100   slot_i[65]                                                                                       g_bank[0].u_bank/u_sram.g_macros.g_row[0].g_col[0].g_tile[0].g_2048.u_macro/ce_in
 ``bw_acl_bucket``  out of macro  +1,057   g_bank[5].u_bank/u_sram.g_macros.g_row[1].g_col[0].g_tile[2].g_2048.u_macro/rd_out[37]           err_c[0]$_DFF_PN0_/D
+``bw_ecmp``        worst         +671     slot_i[65]                                                                                       done_o[50]
+``bw_ecmp``        reg to reg    +1,698   hash_mix[16]$_DFF_P_/Q                                                                           g_second_half[18].state[26]$_DFF_P_/D
+``bw_ecmp``        into macro    +1,184   init_i[11]                                                                                       g_bank[0].u_bank.u_sram.g_macros.g_row[0].g_col[0].g_tile[0].g_2048.u_macro/we_in
+``bw_ecmp``        out of macro  +1,626   g_bank[1].u_bank.u_sram.g_macros.g_row[0].g_col[0].g_tile[4].g_2048.u_macro/rd_out[22]           dbe_mix[0]$_DFF_PN0_/D
 =================  ============  =======  ===============================================================================================  ===============================================================================================
 
 5.3 Units at BW_CFG_MIN
