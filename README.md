@@ -155,7 +155,7 @@ figures come from the BW_CFG_MIN build unless the test says otherwise.
   and the paths out of its macros (+1,261 ps) meet timing.
 - Not every unit was synthesized at BW_CFG_MAX on the RTL with the
   2,048-row macro: the runs went one at a time and those still queued at
-  the end of the session were not run (the list is in the table above).
+  the time the runs were stopped were not run (listed in the table above).
   The flat ACL walk ran out of the 6 GB allowed in ABC, and its run with
   the levels kept apart was queued last. The unit figures of the earlier
   RTL (11 of 14 units without negative slack) timed no output port and are
