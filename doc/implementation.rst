@@ -326,16 +326,17 @@ placement (section 4). The repair of ``bw_lpm`` had not finished after 17
 minutes and was stopped, and its timing figures come from a run that only
 resized cells, so they are given as synthesized (n/f: not finished).
 
-=================  =======  ==========  ======  =======  ============  ========  ========  =======  ========  ======  =======
-Unit               Cells    Area        Macros  WNS      TNS           Rep. WNS  Rep. TNS  Syn. GB  Syn. min  STA GB  STA min
-=================  =======  ==========  ======  =======  ============  ========  ========  =======  ========  ======  =======
-``bw_admit``       4,134    713         0       +518     0             +508      0         0.3      0         0.3     0
-``bw_lpm``         618,144  12,868,310  3,776   -17,056  -423,004,142  n/f       n/f       2.0      31        4.6     10
-``bw_acl_bucket``  206,994  2,845,021   832     -413     -3,651,465    +781      0         0.8      15        1.7     5
-``bw_route_sel``   296      52          0       +1,281   0             +1,243    0         0.3      0         0.3     0
-``bw_ecmp``        92,472   93,800      24      +680     0             +671      0         0.5      9         0.8     4
-``bw_resolve``     443      73          0       +1,093   0             +1,071    0         0.3      0         0.3     0
-=================  =======  ==========  ======  =======  ============  ========  ========  =======  ========  ======  =======
+==================  =======  ==========  ======  =======  ============  ========  ========  =======  ========  ======  =======
+Unit                Cells    Area        Macros  WNS      TNS           Rep. WNS  Rep. TNS  Syn. GB  Syn. min  STA GB  STA min
+==================  =======  ==========  ======  =======  ============  ========  ========  =======  ========  ======  =======
+``bw_admit``        4,134    713         0       +518     0             +508      0         0.3      0         0.3     0
+``bw_lpm``          618,144  12,868,310  3,776   -17,056  -423,004,142  n/f       n/f       2.0      31        4.6     10
+``bw_acl_bucket``   206,994  2,845,021   832     -413     -3,651,465    +781      0         0.8      15        1.7     5
+``bw_route_sel``    296      52          0       +1,281   0             +1,243    0         0.3      0         0.3     0
+``bw_ecmp``         92,472   93,800      24      +680     0             +671      0         0.5      9         0.8     4
+``bw_resolve``      443      73          0       +1,093   0             +1,071    0         0.3      0         0.3     0
+``bw_result_fifo``  2,248    884         2       +760     0             +772      0         0.3      0         0.3     0
+==================  =======  ==========  ======  =======  ============  ========  ========  =======  ========  ======  =======
 
 5.2 Worst paths at BW_CFG_MAX
 -----------------------------
@@ -344,34 +345,38 @@ The worst path of each kind after repair is listed in the following
 table, for ``bw_lpm`` as synthesized, because its repair did not finish
 (section 7).
 
-=================  ============  =======  ===============================================================================================  ===============================================================================================
-Unit               Path          Slack    Start                                                                                            End
-=================  ============  =======  ===============================================================================================  ===============================================================================================
-``bw_admit``       worst         +508     mslot_req_i                                                                                      mslot_grant_o
-``bw_admit``       reg to reg    +2,277   since_grant[3]$_DFFE_PN1P_/QN                                                                    credits[7]$_DFF_PN1_/D
-``bw_admit``       into macro    none
-``bw_admit``       out of macro  none
-``bw_lpm``         worst         -17,056  init_i[11]                                                                                       g_stage[1].u_stage/u_bank.u_sram.g_macros.g_row[0].g_col[0].g_tile[0].g_2048.u_macro/addr_in[2]
-``bw_lpm``         reg to reg    +1,133   g_stage[15].u_stage/dst_o[2]$_DFF_P_/Q                                                           u_res_bank.u_sram.g_macros.tile_sel_q[1]$_DFFE_PP_/D
-``bw_lpm``         into macro    -17,056  init_i[11]                                                                                       g_stage[1].u_stage/u_bank.u_sram.g_macros.g_row[0].g_col[0].g_tile[0].g_2048.u_macro/addr_in[2]
-``bw_lpm``         out of macro  +1,261   g_stage[1].u_stage/u_bank.u_sram.g_macros.g_row[2].g_col[0].g_tile[5].g_2048.u_macro/rd_out[27]  g_stage[1].u_stage/u_bank.u_ret.err_sbe_o$_DFF_PN0_/D
-``bw_acl_bucket``  worst         +781     slot_i[65]                                                                                       done_o[42]
-``bw_acl_bucket``  reg to reg    +965     g_bank[5].u_bank/u_sram.g_macros.tile_sel_q[0]$_DFFE_PP_/Q                                       err_c[0]$_DFF_PN0_/D
-``bw_acl_bucket``  into macro    +1,100   slot_i[65]                                                                                       g_bank[0].u_bank/u_sram.g_macros.g_row[0].g_col[0].g_tile[0].g_2048.u_macro/ce_in
-``bw_acl_bucket``  out of macro  +1,057   g_bank[5].u_bank/u_sram.g_macros.g_row[1].g_col[0].g_tile[2].g_2048.u_macro/rd_out[37]           err_c[0]$_DFF_PN0_/D
-``bw_route_sel``   worst         +1,243   lpm_i[25]                                                                                        route_o[16]$_SDFF_PP0_/D
-``bw_route_sel``   reg to reg    none
-``bw_route_sel``   into macro    none
-``bw_route_sel``   out of macro  none
-``bw_ecmp``        worst         +671     slot_i[65]                                                                                       done_o[50]
-``bw_ecmp``        reg to reg    +1,698   hash_mix[16]$_DFF_P_/Q                                                                           g_second_half[18].state[26]$_DFF_P_/D
-``bw_ecmp``        into macro    +1,184   init_i[11]                                                                                       g_bank[0].u_bank.u_sram.g_macros.g_row[0].g_col[0].g_tile[0].g_2048.u_macro/we_in
-``bw_ecmp``        out of macro  +1,626   g_bank[1].u_bank.u_sram.g_macros.g_row[0].g_col[0].g_tile[4].g_2048.u_macro/rd_out[22]           dbe_mix[0]$_DFF_PN0_/D
-``bw_resolve``     worst         +1,071   meta_i[81]                                                                                       res_o[62]$_SDFF_PN0_/D
-``bw_resolve``     reg to reg    none
-``bw_resolve``     into macro    none
-``bw_resolve``     out of macro  none
-=================  ============  =======  ===============================================================================================  ===============================================================================================
+==================  ============  =======  ===============================================================================================  ===============================================================================================
+Unit                Path          Slack    Start                                                                                            End
+==================  ============  =======  ===============================================================================================  ===============================================================================================
+``bw_admit``        worst         +508     mslot_req_i                                                                                      mslot_grant_o
+``bw_admit``        reg to reg    +2,277   since_grant[3]$_DFFE_PN1P_/QN                                                                    credits[7]$_DFF_PN1_/D
+``bw_admit``        into macro    none
+``bw_admit``        out of macro  none
+``bw_lpm``          worst         -17,056  init_i[11]                                                                                       g_stage[1].u_stage/u_bank.u_sram.g_macros.g_row[0].g_col[0].g_tile[0].g_2048.u_macro/addr_in[2]
+``bw_lpm``          reg to reg    +1,133   g_stage[15].u_stage/dst_o[2]$_DFF_P_/Q                                                           u_res_bank.u_sram.g_macros.tile_sel_q[1]$_DFFE_PP_/D
+``bw_lpm``          into macro    -17,056  init_i[11]                                                                                       g_stage[1].u_stage/u_bank.u_sram.g_macros.g_row[0].g_col[0].g_tile[0].g_2048.u_macro/addr_in[2]
+``bw_lpm``          out of macro  +1,261   g_stage[1].u_stage/u_bank.u_sram.g_macros.g_row[2].g_col[0].g_tile[5].g_2048.u_macro/rd_out[27]  g_stage[1].u_stage/u_bank.u_ret.err_sbe_o$_DFF_PN0_/D
+``bw_acl_bucket``   worst         +781     slot_i[65]                                                                                       done_o[42]
+``bw_acl_bucket``   reg to reg    +965     g_bank[5].u_bank/u_sram.g_macros.tile_sel_q[0]$_DFFE_PP_/Q                                       err_c[0]$_DFF_PN0_/D
+``bw_acl_bucket``   into macro    +1,100   slot_i[65]                                                                                       g_bank[0].u_bank/u_sram.g_macros.g_row[0].g_col[0].g_tile[0].g_2048.u_macro/ce_in
+``bw_acl_bucket``   out of macro  +1,057   g_bank[5].u_bank/u_sram.g_macros.g_row[1].g_col[0].g_tile[2].g_2048.u_macro/rd_out[37]           err_c[0]$_DFF_PN0_/D
+``bw_route_sel``    worst         +1,243   lpm_i[25]                                                                                        route_o[16]$_SDFF_PP0_/D
+``bw_route_sel``    reg to reg    none
+``bw_route_sel``    into macro    none
+``bw_route_sel``    out of macro  none
+``bw_ecmp``         worst         +671     slot_i[65]                                                                                       done_o[50]
+``bw_ecmp``         reg to reg    +1,698   hash_mix[16]$_DFF_P_/Q                                                                           g_second_half[18].state[26]$_DFF_P_/D
+``bw_ecmp``         into macro    +1,184   init_i[11]                                                                                       g_bank[0].u_bank.u_sram.g_macros.g_row[0].g_col[0].g_tile[0].g_2048.u_macro/we_in
+``bw_ecmp``         out of macro  +1,626   g_bank[1].u_bank.u_sram.g_macros.g_row[0].g_col[0].g_tile[4].g_2048.u_macro/rd_out[22]           dbe_mix[0]$_DFF_PN0_/D
+``bw_resolve``      worst         +1,071   meta_i[81]                                                                                       res_o[62]$_SDFF_PN0_/D
+``bw_resolve``      reg to reg    none
+``bw_resolve``      into macro    none
+``bw_resolve``      out of macro  none
+``bw_result_fifo``  worst         +772     m_ready                                                                                          pop_o
+``bw_result_fifo``  reg to reg    +2,293   read_busy$_DFF_PN0_/QN                                                                           u_head.g_flops.store[1][100]$_DFFE_PP_/D
+``bw_result_fifo``  into macro    +1,288   push_i                                                                                           u_ram.g_macros.g_row[0].g_tile[0].g_128.u_macro/wen_in
+``bw_result_fifo``  out of macro  +2,456   u_ram.g_macros.g_row[0].g_tile[0].g_128.u_macro/rdata_out[0]                                     u_head.g_flops.store[1][0]$_DFFE_PP_/D
+==================  ============  =======  ===============================================================================================  ===============================================================================================
 
 5.3 Units at BW_CFG_MIN
 -----------------------
