@@ -497,6 +497,10 @@ the path takes 1,307 ps over 27 cells. That leaves 1,423 ps of the 2,730 ps
 before the macro's setup time for a buffer tree to 576 macros and its wires,
 which only layout can measure. No RTL was changed for timing.
 
+The units were synthesized at BW_CFG_MAX one at a time, LPM and ACL bucket
+first. The units without figures in section 5 were still queued when the
+runs were stopped and were not run on the current RTL: ``bw_hdr_parse``, ``bw_key_build``, ``bw_em``, ``bw_acl_walk``, ``bw_update``, ``bw_ecc``, ``bw_csr_stats`` and ``bw_top_glue``.
+
 Hierarchical synthesis of ``bw_top`` at BW_CFG_MIN, which the reset check
 of section 8 needs, passed technology mapping with a peak of 2.8 GB and
 then maps its 309 modules one by one in ABC. Three runs were stopped in
