@@ -335,6 +335,7 @@ Unit                Cells    Area        Macros  WNS      TNS           Rep. WNS
 ``bw_route_sel``    296      52          0       +1,281   0             +1,243    0         0.3      0         0.3     0
 ``bw_ecmp``         92,472   93,800      24      +680     0             +671      0         0.5      9         0.8     4
 ``bw_resolve``      443      73          0       +1,093   0             +1,071    0         0.3      0         0.3     0
+``bw_update``       42,911   6,827       2       +323     0             +275      0         0.4      2         0.5     2
 ``bw_ecc``          17,570   2,638       0       +972     0             +949      0         0.3      1         0.4     0
 ``bw_result_fifo``  2,248    884         2       +760     0             +772      0         0.3      0         0.3     0
 ==================  =======  ==========  ======  =======  ============  ========  ========  =======  ========  ======  =======
@@ -373,6 +374,10 @@ Unit                Path          Slack    Start                                
 ``bw_resolve``      reg to reg    none
 ``bw_resolve``      into macro    none
 ``bw_resolve``      out of macro  none
+``bw_update``       worst         +275     scrub_rd_i[20]                                                                                   scrub_rd_ack_o
+``bw_update``       reg to reg    +1,646   u_exec.cmd[123]$_DFFE_PP_/Q                                                                      status_o[63]$_DFFE_PN0P_/D
+``bw_update``       into macro    +1,150   init_done_i                                                                                      u_axi.u_cmd_queue.g_ram.u_ram.g_macros.g_row[0].g_tile[0].g_64.u_macro/ren_in
+``bw_update``       out of macro  +2,494   u_axi.u_cmd_queue.g_ram.u_ram.g_macros.g_row[0].g_tile[0].g_64.u_macro/rdata_out[0]              u_axi.u_cmd_queue.g_ram.ahead[0][128]$_DFFE_PP_/D
 ``bw_ecc``          worst         +949     evt_i[804]                                                                                       u_log.cand[16]$_DFF_P_/D
 ``bw_ecc``          reg to reg    +2,015   u_log.cand[15]$_DFF_P_/Q                                                                         u_log.recent_valid[0]$_DFFE_PN0P_/D
 ``bw_ecc``          into macro    none
@@ -504,7 +509,7 @@ which only layout can measure. No RTL was changed for timing.
 
 The units were synthesized at BW_CFG_MAX one at a time, LPM and ACL bucket
 first. The units without figures in section 5 were still queued when the
-runs were stopped and were not run on the current RTL: ``bw_hdr_parse``, ``bw_key_build``, ``bw_em``, ``bw_acl_walk``, ``bw_update``, ``bw_csr_stats`` and ``bw_top_glue``.
+runs were stopped and were not run on the current RTL: ``bw_hdr_parse``, ``bw_key_build``, ``bw_em``, ``bw_acl_walk``, ``bw_csr_stats`` and ``bw_top_glue``.
 
 Hierarchical synthesis of ``bw_top`` at BW_CFG_MIN, which the reset check
 of section 8 needs, passed technology mapping with a peak of 2.8 GB and
