@@ -329,15 +329,15 @@ resized cells, so they are given as synthesized (n/f: not finished).
 ==================  =======  ==========  ======  =======  ============  ========  ========  =======  ========  ======  =======
 Unit                Cells    Area        Macros  WNS      TNS           Rep. WNS  Rep. TNS  Syn. GB  Syn. min  STA GB  STA min
 ==================  =======  ==========  ======  =======  ============  ========  ========  =======  ========  ======  =======
-``bw_admit``        4,134    713         0       +518     0             +508      0         0.3      0         0.3     0
-``bw_lpm``          618,144  12,868,310  3,776   -17,056  -423,004,142  n/f       n/f       2.0      31        4.6     10
-``bw_acl_bucket``   206,994  2,845,021   832     -413     -3,651,465    +781      0         0.8      15        1.7     5
-``bw_route_sel``    296      52          0       +1,281   0             +1,243    0         0.3      0         0.3     0
-``bw_ecmp``         92,472   93,800      24      +680     0             +671      0         0.5      9         0.8     4
-``bw_resolve``      443      73          0       +1,093   0             +1,071    0         0.3      0         0.3     0
-``bw_update``       42,911   6,827       2       +323     0             +275      0         0.4      2         0.5     2
-``bw_ecc``          17,570   2,638       0       +972     0             +949      0         0.3      1         0.4     0
-``bw_result_fifo``  2,248    884         2       +760     0             +772      0         0.3      0         0.3     0
+``bw_admit``        4,134    713         0       +518     0             +508      0         0.3      0.4       0.3     0.3
+``bw_lpm``          618,144  12,868,310  3,776   -17,056  -423,004,142  n/f       n/f       2.0      31.0      4.6     9.5
+``bw_acl_bucket``   206,994  2,845,021   832     -413     -3,651,465    +781      0         0.8      15.0      1.7     4.6
+``bw_route_sel``    296      52          0       +1,281   0             +1,243    0         0.3      0.3       0.3     0.2
+``bw_ecmp``         92,472   93,800      24      +680     0             +671      0         0.5      9.5       0.8     3.5
+``bw_resolve``      443      73          0       +1,093   0             +1,071    0         0.3      0.3       0.3     0.2
+``bw_update``       42,911   6,827       2       +323     0             +275      0         0.4      2.2       0.5     1.5
+``bw_ecc``          17,570   2,638       0       +972     0             +949      0         0.3      1.1       0.4     0.5
+``bw_result_fifo``  2,248    884         2       +760     0             +772      0         0.3      0.3       0.3     0.2
 ==================  =======  ==========  ======  =======  ============  ========  ========  =======  ========  ======  =======
 
 5.2 Worst paths at BW_CFG_MAX
