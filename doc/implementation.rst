@@ -398,7 +398,9 @@ slack as synthesized. The units whose RTL changed with the new wrapper
 (``bw_key_build``, ``bw_em``, ``bw_ecmp``, ``bw_ecc`` and the units that
 were not run) must be synthesized again for figures of the current RTL. The
 glue cells include 16,972 buffers that the flow places on connections that
-pass from one unit to another.
+pass from one unit to another. The negative slack of ``bw_csr_stats``
+comes from one inverter that drives 38 loads (1,056 ps), and the unit has
++612 ps once that driver is resized.
 
 ==================  =======  ======  ======  ======
 Unit                Cells    Area    Macros  WNS
