@@ -337,6 +337,7 @@ Unit                Cells    Area        Macros  WNS      TNS           Rep. WNS
 ``bw_resolve``      443      73          0       +1,093   0             +1,071    0         0.3      0.3       0.3     0.2
 ``bw_update``       42,911   6,827       2       +323     0             +275      0         0.4      2.2       0.5     1.5
 ``bw_ecc``          17,570   2,638       0       +972     0             +949      0         0.3      1.1       0.4     0.5
+``bw_csr_stats``    27,325   13,272      32      +187     0             +595      0         0.4      3.3       0.5     1.1
 ``bw_result_fifo``  2,248    884         2       +760     0             +772      0         0.3      0.3       0.3     0.2
 ==================  =======  ==========  ======  =======  ============  ========  ========  =======  ========  ======  =======
 
@@ -382,6 +383,10 @@ Unit                Path          Slack    Start                                
 ``bw_ecc``          reg to reg    +2,015   u_log.cand[15]$_DFF_P_/Q                                                                         u_log.recent_valid[0]$_DFFE_PN0P_/D
 ``bw_ecc``          into macro    none
 ``bw_ecc``          out of macro  none
+``bw_csr_stats``    worst         +595     stat_i[18]                                                                                       exc_count[95]$_DFFE_PN0P_/D
+``bw_csr_stats``    reg to reg    +1,834   traffic[64]$_DFFE_PN0P_/QN                                                                       traffic[127]$_DFFE_PN0P_/D
+``bw_csr_stats``    into macro    +794     stat_i[15]                                                                                       u_rule_cnt.u_ram.g_macros.g_row[18].g_tile[0].g_128.u_macro/raddr_in[2]
+``bw_csr_stats``    out of macro  +2,244   u_rule_cnt.u_ram.g_macros.g_row[27].g_tile[0].g_128.u_macro/rdata_out[17]                        u_rule_cnt.s2[17]$_DFF_P_/D
 ``bw_result_fifo``  worst         +772     m_ready                                                                                          pop_o
 ``bw_result_fifo``  reg to reg    +2,293   read_busy$_DFF_PN0_/QN                                                                           u_head.g_flops.store[1][100]$_DFFE_PP_/D
 ``bw_result_fifo``  into macro    +1,288   push_i                                                                                           u_ram.g_macros.g_row[0].g_tile[0].g_128.u_macro/wen_in
@@ -511,7 +516,7 @@ which only layout can measure. No RTL was changed for timing.
 
 The units were synthesized at BW_CFG_MAX one at a time, LPM and ACL bucket
 first. The units without figures in section 5 were still queued when the
-runs were stopped and were not run on the current RTL: ``bw_hdr_parse``, ``bw_key_build``, ``bw_em``, ``bw_acl_walk``, ``bw_csr_stats`` and ``bw_top_glue``.
+runs were stopped and were not run on the current RTL: ``bw_hdr_parse``, ``bw_key_build``, ``bw_em``, ``bw_acl_walk`` and ``bw_top_glue``.
 
 Hierarchical synthesis of ``bw_top`` at BW_CFG_MIN, which the reset check
 of section 8 needs, passed technology mapping with a peak of 2.8 GB and
