@@ -352,11 +352,20 @@ placement (section 4). The repair of ``bw_lpm`` had not finished after 17
 minutes and was stopped, and its timing figures come from a run that only
 resized cells, so they are given as synthesized (n/f: not finished).
 
-==========  =======  ==========  ======  =======  ============  ========  ========  =======  ========  ======  =======
-Unit        Cells    Area        Macros  WNS      TNS           Rep. WNS  Rep. TNS  Syn. GB  Syn. min  STA GB  STA min
-==========  =======  ==========  ======  =======  ============  ========  ========  =======  ========  ======  =======
-``bw_lpm``  618,144  12,868,310  3,776   -17,056  -423,004,142  n/f       n/f       2.0      31        4.6     10
-==========  =======  ==========  ======  =======  ============  ========  ========  =======  ========  ======  =======
+==================  =======  ==========  ======  =======  ============  ========  ========  =======  ========  ======  =======
+Unit                Cells    Area        Macros  WNS      TNS           Rep. WNS  Rep. TNS  Syn. GB  Syn. min  STA GB  STA min
+==================  =======  ==========  ======  =======  ============  ========  ========  =======  ========  ======  =======
+``bw_admit``        4,134    713         0       +518     0             +508      0         0.3      0.4       0.3     0.3
+``bw_lpm``          618,144  12,868,310  3,776   -17,056  -423,004,142  n/f       n/f       2.0      31.0      4.6     9.5
+``bw_acl_bucket``   206,994  2,845,021   832     -413     -3,651,465    +781      0         0.8      15.0      1.7     4.6
+``bw_route_sel``    296      52          0       +1,281   0             +1,243    0         0.3      0.3       0.3     0.2
+``bw_ecmp``         92,472   93,800      24      +680     0             +671      0         0.5      9.5       0.8     3.5
+``bw_resolve``      443      73          0       +1,093   0             +1,071    0         0.3      0.3       0.3     0.2
+``bw_update``       42,911   6,827       2       +323     0             +275      0         0.4      2.2       0.5     1.5
+``bw_ecc``          17,570   2,638       0       +972     0             +949      0         0.3      1.1       0.4     0.5
+``bw_csr_stats``    27,325   13,272      32      +187     0             +595      0         0.4      3.3       0.5     1.1
+``bw_result_fifo``  2,248    884         2       +760     0             +772      0         0.3      0.3       0.3     0.2
+==================  =======  ==========  ======  =======  ============  ========  ========  =======  ========  ======  =======
 
 5.2 Worst paths at BW_CFG_MAX
 -----------------------------
@@ -365,14 +374,50 @@ The worst path of each kind after repair is listed in the following
 table, for ``bw_lpm`` as synthesized, because its repair did not finish
 (section 7).
 
-==========  ============  =======  ===============================================================================================  ===============================================================================================
-Unit        Path          Slack    Start                                                                                            End
-==========  ============  =======  ===============================================================================================  ===============================================================================================
-``bw_lpm``  worst         -17,056  init_i[11]                                                                                       g_stage[1].u_stage/u_bank.u_sram.g_macros.g_row[0].g_col[0].g_tile[0].g_2048.u_macro/addr_in[2]
-``bw_lpm``  reg to reg    +1,133   g_stage[15].u_stage/dst_o[2]$_DFF_P_/Q                                                           u_res_bank.u_sram.g_macros.tile_sel_q[1]$_DFFE_PP_/D
-``bw_lpm``  into macro    -17,056  init_i[11]                                                                                       g_stage[1].u_stage/u_bank.u_sram.g_macros.g_row[0].g_col[0].g_tile[0].g_2048.u_macro/addr_in[2]
-``bw_lpm``  out of macro  +1,261   g_stage[1].u_stage/u_bank.u_sram.g_macros.g_row[2].g_col[0].g_tile[5].g_2048.u_macro/rd_out[27]  g_stage[1].u_stage/u_bank.u_ret.err_sbe_o$_DFF_PN0_/D
-==========  ============  =======  ===============================================================================================  ===============================================================================================
+==================  ============  =======  ===============================================================================================  ===============================================================================================
+Unit                Path          Slack    Start                                                                                            End
+==================  ============  =======  ===============================================================================================  ===============================================================================================
+``bw_admit``        worst         +508     mslot_req_i                                                                                      mslot_grant_o
+``bw_admit``        reg to reg    +2,277   since_grant[3]$_DFFE_PN1P_/QN                                                                    credits[7]$_DFF_PN1_/D
+``bw_admit``        into macro    none
+``bw_admit``        out of macro  none
+``bw_lpm``          worst         -17,056  init_i[11]                                                                                       g_stage[1].u_stage/u_bank.u_sram.g_macros.g_row[0].g_col[0].g_tile[0].g_2048.u_macro/addr_in[2]
+``bw_lpm``          reg to reg    +1,133   g_stage[15].u_stage/dst_o[2]$_DFF_P_/Q                                                           u_res_bank.u_sram.g_macros.tile_sel_q[1]$_DFFE_PP_/D
+``bw_lpm``          into macro    -17,056  init_i[11]                                                                                       g_stage[1].u_stage/u_bank.u_sram.g_macros.g_row[0].g_col[0].g_tile[0].g_2048.u_macro/addr_in[2]
+``bw_lpm``          out of macro  +1,261   g_stage[1].u_stage/u_bank.u_sram.g_macros.g_row[2].g_col[0].g_tile[5].g_2048.u_macro/rd_out[27]  g_stage[1].u_stage/u_bank.u_ret.err_sbe_o$_DFF_PN0_/D
+``bw_acl_bucket``   worst         +781     slot_i[65]                                                                                       done_o[42]
+``bw_acl_bucket``   reg to reg    +965     g_bank[5].u_bank/u_sram.g_macros.tile_sel_q[0]$_DFFE_PP_/Q                                       err_c[0]$_DFF_PN0_/D
+``bw_acl_bucket``   into macro    +1,100   slot_i[65]                                                                                       g_bank[0].u_bank/u_sram.g_macros.g_row[0].g_col[0].g_tile[0].g_2048.u_macro/ce_in
+``bw_acl_bucket``   out of macro  +1,057   g_bank[5].u_bank/u_sram.g_macros.g_row[1].g_col[0].g_tile[2].g_2048.u_macro/rd_out[37]           err_c[0]$_DFF_PN0_/D
+``bw_route_sel``    worst         +1,243   lpm_i[25]                                                                                        route_o[16]$_SDFF_PP0_/D
+``bw_route_sel``    reg to reg    none
+``bw_route_sel``    into macro    none
+``bw_route_sel``    out of macro  none
+``bw_ecmp``         worst         +671     slot_i[65]                                                                                       done_o[50]
+``bw_ecmp``         reg to reg    +1,698   hash_mix[16]$_DFF_P_/Q                                                                           g_second_half[18].state[26]$_DFF_P_/D
+``bw_ecmp``         into macro    +1,184   init_i[11]                                                                                       g_bank[0].u_bank.u_sram.g_macros.g_row[0].g_col[0].g_tile[0].g_2048.u_macro/we_in
+``bw_ecmp``         out of macro  +1,626   g_bank[1].u_bank.u_sram.g_macros.g_row[0].g_col[0].g_tile[4].g_2048.u_macro/rd_out[22]           dbe_mix[0]$_DFF_PN0_/D
+``bw_resolve``      worst         +1,071   meta_i[81]                                                                                       res_o[62]$_SDFF_PN0_/D
+``bw_resolve``      reg to reg    none
+``bw_resolve``      into macro    none
+``bw_resolve``      out of macro  none
+``bw_update``       worst         +275     scrub_rd_i[20]                                                                                   scrub_rd_ack_o
+``bw_update``       reg to reg    +1,646   u_exec.cmd[123]$_DFFE_PP_/Q                                                                      status_o[63]$_DFFE_PN0P_/D
+``bw_update``       into macro    +1,150   init_done_i                                                                                      u_axi.u_cmd_queue.g_ram.u_ram.g_macros.g_row[0].g_tile[0].g_64.u_macro/ren_in
+``bw_update``       out of macro  +2,494   u_axi.u_cmd_queue.g_ram.u_ram.g_macros.g_row[0].g_tile[0].g_64.u_macro/rdata_out[0]              u_axi.u_cmd_queue.g_ram.ahead[0][128]$_DFFE_PP_/D
+``bw_ecc``          worst         +949     evt_i[804]                                                                                       u_log.cand[16]$_DFF_P_/D
+``bw_ecc``          reg to reg    +2,015   u_log.cand[15]$_DFF_P_/Q                                                                         u_log.recent_valid[0]$_DFFE_PN0P_/D
+``bw_ecc``          into macro    none
+``bw_ecc``          out of macro  none
+``bw_csr_stats``    worst         +595     stat_i[18]                                                                                       exc_count[95]$_DFFE_PN0P_/D
+``bw_csr_stats``    reg to reg    +1,834   traffic[64]$_DFFE_PN0P_/QN                                                                       traffic[127]$_DFFE_PN0P_/D
+``bw_csr_stats``    into macro    +794     stat_i[15]                                                                                       u_rule_cnt.u_ram.g_macros.g_row[18].g_tile[0].g_128.u_macro/raddr_in[2]
+``bw_csr_stats``    out of macro  +2,244   u_rule_cnt.u_ram.g_macros.g_row[27].g_tile[0].g_128.u_macro/rdata_out[17]                        u_rule_cnt.s2[17]$_DFF_P_/D
+``bw_result_fifo``  worst         +772     m_ready                                                                                          pop_o
+``bw_result_fifo``  reg to reg    +2,293   read_busy$_DFF_PN0_/QN                                                                           u_head.g_flops.store[1][100]$_DFFE_PP_/D
+``bw_result_fifo``  into macro    +1,288   push_i                                                                                           u_ram.g_macros.g_row[0].g_tile[0].g_128.u_macro/wen_in
+``bw_result_fifo``  out of macro  +2,456   u_ram.g_macros.g_row[0].g_tile[0].g_128.u_macro/rdata_out[0]                                     u_head.g_flops.store[1][0]$_DFFE_PP_/D
+==================  ============  =======  ===============================================================================================  ===============================================================================================
 
 5.3 Units at BW_CFG_MIN
 -----------------------
@@ -384,7 +429,9 @@ slack as synthesized. The units whose RTL changed with the new wrapper
 (``bw_key_build``, ``bw_em``, ``bw_ecmp``, ``bw_ecc`` and the units that
 were not run) must be synthesized again for figures of the current RTL. The
 glue cells include 16,972 buffers that the flow places on connections that
-pass from one unit to another.
+pass from one unit to another. The negative slack of ``bw_csr_stats``
+comes from one inverter that drives 38 loads (1,056 ps), and the unit has
++612 ps once that driver is resized.
 
 ==================  =======  ======  ======  ======
 Unit                Cells    Area    Macros  WNS
@@ -563,6 +610,10 @@ three-input add to the gate that drives an address bit of the stage-2 bank,
 the path takes 1,307 ps over 27 cells. That leaves 1,423 ps of the 2,730 ps
 before the macro's setup time for a buffer tree to 576 macros and its wires,
 which only layout can measure. No RTL was changed for timing.
+
+The units were synthesized at BW_CFG_MAX one at a time, LPM and ACL bucket
+first. The units without figures in section 5 were still queued when the
+runs were stopped and were not run on the current RTL: ``bw_hdr_parse``, ``bw_key_build``, ``bw_em``, ``bw_acl_walk`` and ``bw_top_glue``.
 
 Hierarchical synthesis of ``bw_top`` at BW_CFG_MIN, which the reset check
 of the whole netlist needs, passed technology mapping with a peak of 2.8 GB
