@@ -416,8 +416,9 @@ to give the machine to ``bw_ecmp``. The ``bw_ecmp`` run was stopped at the
 current RTL with the 361 ps estimate and three threads, met setup after
 global routing (+849 ps) with insertion delays of 160 to 187 ps after clock
 tree synthesis. On three threads its router reached 4.3 GB at 10 percent
-and 6.8 GB at 20 percent of the first pass, without violations, and it had
-not finished detailed routing when these figures were recorded. Earlier runs at 40 percent
+and 6.8 GB at 20 percent of the first pass, without violations, and
+8.7 GB at 70 percent with 1,679 violations. It was stopped at the 10 GB
+limit shortly after. Earlier runs at 40 percent
 utilization were stopped the same way: ``bw_ecmp`` with its eight 256x256
 macros peaked at 20.8 GB with 7,294 violations, and ``bw_key_build``
 (13.3 GB) and ``bw_ecc`` (5.6 GB on two threads) were stopped by the kernel

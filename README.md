@@ -211,8 +211,8 @@ figures come from the BW_CFG_MIN build unless the test says otherwise.
   overflow, +610 ps after global routing) reached the 10 GB limit 20
   percent into the pass and was stopped, and ecc reached 8.7 GB and was
   stopped to free the machine. A second ecc run on the current RTL met
-  setup after global routing (+849 ps) and had not finished detailed
-  routing when these figures were recorded. Ecc, key_build, update, csr_stats and the
+  setup after global routing (+849 ps) and reached the 10 GB limit 70
+  percent into the first pass on three threads. Ecc, key_build, update, csr_stats and the
   parser, LPM, EM and ACL units were not laid out, for memory and machine
   time, and their cell counts at BW_CFG_MIN were not measured.
 - The clock insertion estimate of `syn/bw_top.sdc` is 361 ps (0.13 of the
