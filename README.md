@@ -100,32 +100,25 @@ A run is stopped by its testbench's cycle watchdog. The wall-clock limit of
 
 ### CI run time
 
-The CI run time is given per make target in the following table. The CPU
-time (user and system, all processes) was measured with the accounting of
-`dv/run_tests.py` (wait4 of every build and run) and with `/usr/bin/time`,
-on the shared 8-core machine with 4 job slots while other jobs kept it
-loaded. The wall times on 8 idle cores are estimated from these CPU figures
-by a list-scheduling estimate of the runner's pool, because the machine was
-never idle.
+Two whole runs of `bash .ci/run` on clean clones, as root with an empty
+HOME, were timed with `/usr/bin/time` on the 8-core build machine while
+synthesis and layout runs of other work shared it (load average about 9 to
+14). They took 34.8 and 29.4 minutes and 209 and 209 CPU minutes (user and
+system, all processes). The parts of the second run are listed in the
+following table, from the times the targets print.
 
-| Target | CPU minutes, measured | Wall on 8 cores, estimated from the CPU figures |
+| Target | Wall minutes | CPU minutes |
 |---|---|---|
-| `make lint` | 1.8 (`/usr/bin/time`) | 1.8, beside `make test` |
-| `make elab` | 1.1 (`/usr/bin/time`, peak 1.4 GB) | 1.0, beside `make test` |
-| `make formal` | 0.8 (`/usr/bin/time`, longest proof 31 s) | 0.8, beside `make test` |
-| `make test`, 30 builds | 98 (whole-block builds 11 to 18 each, ECMP unit builds 3 each) | |
-| `make test`, 97 runs | 14 (longest top_em_capacity_max_rated, 2.8) | |
-| `make test` | 112 (peak 1.8 GB) | 14 |
-| `make mutants`, 28 copies | 48 (`/usr/bin/time`, 26 rows in one run, the 2 ECMP rows in a second) | 7 |
-| `make coverage`, data present | 0.1 (`/usr/bin/time`) | 0.1 |
-| Package installation | not measured | |
+| `make lint`, `make elab`, `make formal` (beside `make test`) | 5.9, 3.4, 4.6 | 2.2, 0.9, 1.2 |
+| `make test` (37 builds, 106 runs, with coverage) | 20.7 | 146.7 (builds 123.0, runs 19.4) |
+| `make mutants` (30 copies) | 8.4 | 62.0 |
+| `make coverage` (data of `make test`) | 0.2 | 0.2 |
 
-The whole `.ci/run` comes to about 165 CPU minutes, so about 23 minutes on
-8 cores and 85 minutes on 2 cores (estimated from the same figures, with one
-minute assumed for the package installation, which was not measured). The `make test` figures come from two runs of
-`dv/run_tests.py --coverage`: the whole-block builds and their runs were
-measured again after the last scoreboard change, and the unit builds and
-runs, which that change does not touch, come from the run before it.
+The second run is inside the 30 minutes on 8 cores, the first is not, and
+both miss the 180 CPU minutes by about 16 percent (see the known issues). No run
+was made on an idle machine or on 2 cores. From the CPU time, a 2-core
+machine needs about 105 minutes, inside the 120-minute limit with little
+margin.
 
 Outside CI, `make model` runs the Murphi models of the update protocol,
 `make capacity` the full-capacity table loads of `dv/capacity.list`, `make
@@ -173,8 +166,8 @@ figures come from the BW_CFG_MIN build unless the test says otherwise.
 | top_smoke with one laid-out unit replaced by its routed ASAP7 netlist, BW_CFG_MIN | results equal to the reference model | route_sel, resolve, result_fifo and admit: 200 results, 0 errors each | `make netlist-unit NETLIST_FILE=6_final.v` (top_smoke_netlist_bw_route_sel, top_smoke_netlist_bw_resolve, top_smoke_netlist_bw_result_fifo, top_smoke_netlist_bw_admit) |
 | bw_top netlist at BW_CFG_MIN from unknown registers and memories in Icarus | every control output known after reset | not run: the hierarchical bw_top synthesis at BW_CFG_MIN did not reach the end of technology mapping (see known issues) | `make netlist-reset` |
 | bw_top RTL at BW_CFG_MIN with laid-out units replaced by their routed netlists, from unknown registers and memories in Icarus | every control output known after reset | pass with route_sel, resolve, result_fifo and admit, each alone and the four together | `make netlist-reset-units NETLIST_FILE=6_final.v` |
-| Line coverage of rtl/ over the 97 unit and top-level tests | at least 90 percent | 98.82 percent (2,254 of 2,281 lines) | `make coverage` |
-| Branch coverage of rtl/ (both arms of every if and ?:) | at least 90 percent | 98.52 percent (666 of 676 arms) | `make coverage` |
+| Line coverage of rtl/ over the 106 unit and top-level tests | at least 90 percent | 98.83 percent (2,275 of 2,302 lines) | `make coverage` |
+| Branch coverage of rtl/ (both arms of every if and ?:) | at least 90 percent | 98.57 percent (690 of 700 arms) | `make coverage` |
 | Covergroup bins of the test plan | every bin hit or excluded with its reason | 185 of 186 hit, 1 excluded (see doc/verification.rst section 7) | `make coverage` |
 | Result order and version isolation | proved | proved at small sizes, unbounded | `make formal` |
 | Update protocol models | no error | no error, each hazard found with its fix removed | `make model` |
@@ -267,14 +260,14 @@ figures come from the BW_CFG_MIN build unless the test says otherwise.
   to version-addressed storage. The Murphi models check that ordering.
 - The mutant table holds 30 rows with three waivers, one more than the two
   allowed. M21 left it when its line changed with the uncorrectable-first
-  error event, and M23 and M33 because slang refuses their copies (an index
-  one past a generate range or a constant table), which `make mutants` now
-  checks before it runs the test. Of the rows drawn to replace them (M31,
-  M32, M34, M35), M32 widens a zero pad beyond the register it feeds, so it
-  cannot change any signal. `dv/mutants/equiv.py` proves it equivalent, and
-  it is waived beside M18 and M27. Note that draw names sharing their first
-  characters draw the same first line, because draw.sh seeds shuf with the
-  repeated name.
+  error event, and M17, M23 and M33 because slang refuses their copies (an
+  index one past a generate range or a constant table), which `make mutants`
+  now checks before it runs the test. Of the rows drawn to replace them
+  (M31, M32, M34, M35, M36), M32 widens a zero pad beyond the register it
+  feeds, so it cannot change any signal. `dv/mutants/equiv.py` proves it
+  equivalent, and it is waived beside M18 and M27. Note that draw names
+  sharing their first characters draw the same first line, because draw.sh
+  seeds shuf with the repeated name.
 - The ECC test accepts a range for the error counts of headers in flight while
   a word is flipped. Under random flips it checks that the log is complete,
   but it excuses a missed word when every header that named it had a neighbour
@@ -286,10 +279,14 @@ figures come from the BW_CFG_MIN build unless the test says otherwise.
   every cycle, so the eight remembered entries forget each word before its
   next read and entries arrive faster than register pops. Its completeness is
   not checked.
-- The CI figures of section CI run time were measured on a loaded machine
-  with 4 job slots, and the wall times on 8 and 2 idle cores are estimates
-  from the measured CPU time. A whole `.ci/run` has not been timed on an
-  idle machine.
+- `.ci/run` misses its CPU target: 209 CPU minutes in both timed runs on a
+  loaded machine, against 180, and its wall time (29.4 and 34.8 minutes on
+  8 cores) sits at the 30-minute target. `make test` builds 37 testbench configurations (123
+  CPU minutes, the four whole-block builds 11 to 18 each) and `make mutants`
+  builds 30 unit testbench copies (62). The seven wrapper unit builds added
+  with the 2,048-row macro (about 6 CPU minutes) could share two builds, and
+  the mutant copies recompile every unchanged module. Neither was done. The
+  figures were not measured on an idle machine.
 - The ACL leaf banks at BW_CFG_MAX hold 16,384 rows (61.6 Mb with SECDED,
   30.8 Mb more than 8,192 rows), because two versions of a random 4,096-rule
   set take 7,027 to 7,869 rows and one compiler run exceeded 8,192. Rules
