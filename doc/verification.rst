@@ -380,10 +380,11 @@ BW_CFG_MAX      16,384         32,024 of 32,776 slots  top_em_capacity_max
 
 Every top-level test and ``model_check_corpus_rss`` passes with the seeds
 of ``dv/tests.list``, except the tests of ``dv/known_failures.list``, which
-are explained in the README known issues. In the instrumented builds of ``make test`` each
-top-level run takes at most 27 s of CPU time (top_ecc_all_banks), except
-the EM capacity tests. top_em_capacity_min, top_em_capacity_default and
-top_em_capacity_max_rated took 7, 136 and 168 s. On the uninstrumented
+are explained in the README known issues. In the instrumented builds of
+``make test``, timed in a CI run on a loaded machine, each top-level run
+took at most 40 s of wall time (top_ecc_all_banks), except the EM capacity
+tests. top_em_capacity_min, top_em_capacity_default and
+top_em_capacity_max_rated took 13, 181 and 208 s. On the uninstrumented
 builds every run stayed below 70 MB of resident memory and the EM capacity
 tests below 100 MB. In ``make capacity``, top_em_capacity_max and
 top_lpm_full_max take about 5 and 3 minutes of CPU time.
