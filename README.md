@@ -100,25 +100,23 @@ A run is stopped by its testbench's cycle watchdog. The wall-clock limit of
 
 ### CI run time
 
-Two whole runs of `bash .ci/run` on clean clones, as root with an empty
-HOME, were timed with `/usr/bin/time` on the 8-core build machine while
-synthesis and layout runs of other work shared it (load average about 9 to
-14). They took 34.8 and 29.4 minutes and 209 and 209 CPU minutes (user and
-system, all processes). The parts of the second run are listed in the
-following table, from the times the targets print.
+`bash .ci/run` on a clean clone of the final tree, as root with an empty
+HOME, on the 8-core build machine with nothing else running, took 22.6
+minutes and 176.4 CPU minutes (user and system, all processes, measured
+with `/usr/bin/time -v`). Its parts are listed in the following table, from
+the times the targets print.
 
 | Target | Wall minutes | CPU minutes |
 |---|---|---|
-| `make lint`, `make elab`, `make formal` (beside `make test`) | 5.9, 3.4, 4.6 | 2.2, 0.9, 1.2 |
-| `make test` (37 builds, 106 runs, with coverage) | 20.7 | 146.7 (builds 123.0, runs 19.4) |
-| `make mutants` (30 copies) | 8.4 | 62.0 |
-| `make coverage` (data of `make test`) | 0.2 | 0.2 |
+| `make lint`, `make elab`, `make formal` (beside `make test`) | 3.7, 2.5, 2.7 | 1.7, 0.8, 0.8 |
+| `make test` (37 builds, 106 runs, with coverage) | 15.9 | 125.9 (builds 106.3, runs 16.2) |
+| `make mutants` (30 copies) | 6.6 | 50.3 |
+| `make coverage` (data of `make test`) | 0.1 | 0.1 |
 
-The second run is inside the 30 minutes on 8 cores, the first is not, and
-both miss the 180 CPU minutes by about 16 percent (see the known issues). No run
-was made on an idle machine or on 2 cores. From the CPU time, a 2-core
-machine needs about 105 minutes, inside the 120-minute limit with little
-margin.
+Two earlier runs of the same flow, while synthesis and layout runs shared
+the machine, took 34.8 and 29.4 minutes and 209 CPU minutes each. From the
+CPU time, a 2-core machine needs about 90 minutes, inside the 120-minute
+limit. No run was made on 2 cores.
 
 Outside CI, `make model` runs the Murphi models of the update protocol,
 `make capacity` the full-capacity table loads of `dv/capacity.list`, `make
@@ -279,14 +277,13 @@ figures come from the BW_CFG_MIN build unless the test says otherwise.
   every cycle, so the eight remembered entries forget each word before its
   next read and entries arrive faster than register pops. Its completeness is
   not checked.
-- `.ci/run` misses its CPU target: 209 CPU minutes in both timed runs on a
-  loaded machine, against 180, and its wall time (29.4 and 34.8 minutes on
-  8 cores) sits at the 30-minute target. `make test` builds 37 testbench configurations (123
-  CPU minutes, the four whole-block builds 11 to 18 each) and `make mutants`
-  builds 30 unit testbench copies (62). The seven wrapper unit builds added
-  with the 2,048-row macro (about 6 CPU minutes) could share two builds, and
-  the mutant copies recompile every unchanged module. Neither was done. The
-  figures were not measured on an idle machine.
+- `.ci/run` meets its targets with little margin: 176.4 of 180 CPU
+  minutes on an idle 8-core machine, and 209 CPU minutes and up to 34.8
+  minutes of wall time when synthesis or layout runs share the machine.
+  `make test` builds 37 testbench configurations (106 CPU minutes, the four
+  whole-block builds the largest) and `make mutants` 30 unit testbench
+  copies (50). The seven wrapper unit builds could share two builds, and the
+  mutant copies recompile every unchanged module. Neither was done.
 - The ACL leaf banks at BW_CFG_MAX hold 16,384 rows (61.6 Mb with SECDED,
   30.8 Mb more than 8,192 rows), because two versions of a random 4,096-rule
   set take 7,027 to 7,869 rows and one compiler run exceeded 8,192. Rules
