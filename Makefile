@@ -114,6 +114,11 @@ SYNTH_UNITS ?= bw_admit bw_hdr_parse bw_key_build bw_lpm bw_em bw_acl_walk bw_ac
 PNR_CONFIG  ?= BW_CFG_MIN
 PNR_UNITS   ?= bw_resolve bw_result_fifo bw_admit bw_route_sel bw_ecc bw_ecmp bw_key_build
 PNR_WORK    := $(CURDIR)/$(BUILD)/pnr
+PNR_CORES   ?= 8
+# The detailed router's memory grows through its first pass with the C
+# library's allocator (route_sel: 1,549 MB peak, 1,169 MB with jemalloc), so
+# the layout steps run with jemalloc where the machine has it.
+PNR_MALLOC  ?= $(wildcard /usr/lib/x86_64-linux-gnu/libjemalloc.so.2)
 
 flow-check:
 	@test -f "$(FLOW_HOME)/Makefile" || { echo "FLOW_HOME must name the OpenROAD flow scripts"; exit 1; }
@@ -143,7 +148,8 @@ synth: flow-check
 pnr: flow-check
 	@status=0; for unit in $(PNR_UNITS); do \
 	  work=$(PNR_WORK)/$$unit; \
-	  $(FLOW) WORK_HOME=$$work BW_CONFIG=$(PNR_CONFIG) DESIGN_NAME=$$unit finish \
+	  $(if $(PNR_MALLOC),LD_PRELOAD=$(PNR_MALLOC)) $(FLOW) WORK_HOME=$$work BW_CONFIG=$(PNR_CONFIG) \
+	    DESIGN_NAME=$$unit NUM_CORES=$(PNR_CORES) finish \
 	  && BW_LAYOUT_REPORT=$$work/reports/asap7/$$unit/base/bw_layout.rpt \
 	    $(FLOW) WORK_HOME=$$work BW_CONFIG=$(PNR_CONFIG) DESIGN_NAME=$$unit \
 	    RUN_SCRIPT=$(CURDIR)/syn/layout_report.tcl RUN_LOG_NAME_STEM=bw_layout run; \
