@@ -128,6 +128,119 @@ export CORE_UTILIZATION    = 35
 endif
 
 # -----------------------------------------------------------------------------
+# Units laid out as their submodules (make pnr)
+# -----------------------------------------------------------------------------
+
+# A unit above 40,000 cells at BW_CFG_MIN is laid out as its submodules. The
+# parts of the update unit get CFG and otherwise their own default values,
+# so they are laid out under their own names. Every other submodule is
+# wrapped in syn/sub/ with exactly the parameters that its unit gives it,
+# and so is each unit for its glue.
+ifneq ($(wildcard $(BW_ROOT)/syn/sub/$(DESIGN_NAME).sv),)
+export VERILOG_FILES += $(BW_ROOT)/syn/sub/$(DESIGN_NAME).sv
+endif
+
+# The glue designs hold the logic of a unit's own file. syn/cut.tcl removes
+# the submodules named here and turns their pins into ports.
+ifeq ($(DESIGN_NAME),bw_hdr_parse_pnr_glue)
+export BW_CUT_MODULES = bw_hdr_step
+endif
+ifeq ($(DESIGN_NAME),bw_lpm_pnr_glue)
+export BW_CUT_MODULES = bw_lpm_stage bw_tbl_bank
+endif
+ifeq ($(DESIGN_NAME),bw_em_pnr_glue)
+export BW_CUT_MODULES = bw_em_table
+endif
+ifeq ($(DESIGN_NAME),bw_em_pnr_flow_glue)
+export BW_CUT_MODULES = bw_tbl_bank bw_em_stash
+endif
+ifeq ($(DESIGN_NAME),bw_acl_walk_pnr_glue)
+export BW_CUT_MODULES = bw_acl_level
+endif
+ifeq ($(DESIGN_NAME),bw_acl_bucket_pnr_glue)
+export BW_CUT_MODULES = bw_tbl_bank
+endif
+ifeq ($(DESIGN_NAME),bw_update_pnr_glue)
+export BW_CUT_MODULES = bw_update_axi bw_update_cmd bw_update_exec
+endif
+ifneq ($(BW_CUT_MODULES),)
+export SYNTH_CANONICALIZE_TCL = $(BW_ROOT)/syn/cut.tcl
+endif
+
+# The same pin rule as for the units above. The cell areas are estimates
+# from a Yosys count without ABC, scaled by the unit's synthesized cells and
+# area per cell (doc/implementation.rst section 6.2). Below 2 percent the
+# value is given to a tenth.
+ifeq ($(DESIGN_NAME),bw_em_pnr_glue)
+# 2,971 ports, about 390 um2 of cells
+export CORE_UTILIZATION = 1.9
+endif
+ifeq ($(DESIGN_NAME),bw_hdr_parse_pnr_glue)
+# 5,648 ports, about 700 um2 of cells
+export CORE_UTILIZATION = 0.9
+endif
+ifeq ($(DESIGN_NAME),bw_update_cmd)
+# 1,043 ports, about 970 um2 of cells
+export CORE_UTILIZATION = 38
+endif
+ifeq ($(DESIGN_NAME),bw_hdr_parse_pnr_step8)
+# 2,552 ports, about 1,200 um2 of cells
+export CORE_UTILIZATION = 7
+endif
+ifeq ($(DESIGN_NAME),bw_hdr_parse_pnr_step7)
+# 2,896 ports, about 1,500 um2 of cells
+export CORE_UTILIZATION = 7
+endif
+ifeq ($(DESIGN_NAME),bw_acl_walk_pnr_glue)
+# 9,470 ports, about 2,000 um2 of cells
+export CORE_UTILIZATION = 0.9
+endif
+ifeq ($(DESIGN_NAME),bw_hdr_parse_pnr_step6)
+# 3,136 ports, about 1,700 um2 of cells
+export CORE_UTILIZATION = 7
+endif
+ifeq ($(DESIGN_NAME),bw_hdr_parse_pnr_step5)
+# 3,408 ports, about 1,900 um2 of cells
+export CORE_UTILIZATION = 7
+endif
+ifeq ($(DESIGN_NAME),bw_hdr_parse_pnr_step4)
+# 3,584 ports, about 2,000 um2 of cells
+export CORE_UTILIZATION = 6
+endif
+ifeq ($(DESIGN_NAME),bw_em_pnr_flow_glue)
+# 7,511 ports, about 2,700 um2 of cells
+export CORE_UTILIZATION = 2
+endif
+ifeq ($(DESIGN_NAME),bw_hdr_parse_pnr_step3)
+# 3,712 ports, about 2,100 um2 of cells
+export CORE_UTILIZATION = 6
+endif
+ifeq ($(DESIGN_NAME),bw_em_pnr_flow_stash)
+# 2,944 ports, about 2,900 um2 of cells
+export CORE_UTILIZATION = 14
+endif
+ifeq ($(DESIGN_NAME),bw_hdr_parse_pnr_step2)
+# 3,936 ports, about 2,300 um2 of cells
+export CORE_UTILIZATION = 6
+endif
+ifeq ($(DESIGN_NAME),bw_update_exec)
+# 4,426 ports, about 2,800 um2 of cells
+export CORE_UTILIZATION = 6
+endif
+ifeq ($(DESIGN_NAME),bw_hdr_parse_pnr_step1)
+# 4,208 ports, about 2,500 um2 of cells
+export CORE_UTILIZATION = 6
+endif
+ifeq ($(DESIGN_NAME),bw_lpm_pnr_glue)
+# 15,626 ports, about 6,000 um2 of cells
+export CORE_UTILIZATION = 1
+endif
+ifeq ($(DESIGN_NAME),bw_acl_bucket_pnr_glue)
+# 11,671 ports, about 7,500 um2 of cells
+export CORE_UTILIZATION = 2
+endif
+
+# -----------------------------------------------------------------------------
 # LPM banks placed alone (make lpm-stage)
 # -----------------------------------------------------------------------------
 

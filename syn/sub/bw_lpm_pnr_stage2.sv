@@ -1,0 +1,69 @@
+// =============================================================================
+// bw_lpm_pnr_stage2.sv : LPM node stage 2 laid out alone
+// =============================================================================
+
+module bw_lpm_pnr_stage2 #(
+    parameter  bw_pkg::bw_cfg_t CFG = bw_pkg::BW_CFG_DEFAULT,
+    localparam int              AW  = CFG.lpm_n2_aw
+) (
+    input  logic                                    clk,
+    input  logic                                    rst_n,
+    input  bw_pkg::bw_init_t                        init_i,
+    input  bw_pkg::bw_mop_t                         mop_i,
+    output logic                                    done_o,
+    output bw_pkg::bw_rd_ret_t                      rd_ret_o,
+    output logic                                    err_sbe_o,
+    output logic                                    err_dbe_o,
+    output logic               [bw_pkg::ADDR_W-1:0] err_addr_o,
+    input  bw_pkg::bw_slot_t                        slot_i,
+    input  logic                                    walk_i,
+    input  logic               [            AW-1:0] addr_i,
+    input  logic                                    ipv6_i,
+    input  logic               [             127:0] dst_i,
+    input  logic                                    best_v_i,
+    input  logic               [ bw_pkg::PTR_W-1:0] best_i,
+    input  bw_pkg::bw_err_t                         err_i,
+    output bw_pkg::bw_slot_t                        slot_o,
+    output logic                                    walk_o,
+    output logic               [ bw_pkg::PTR_W-1:0] addr_o,
+    output logic                                    ipv6_o,
+    output logic               [             127:0] dst_o,
+    output logic                                    best_v_o,
+    output logic               [ bw_pkg::PTR_W-1:0] best_o,
+    output bw_pkg::bw_err_t                         err_o
+);
+
+  bw_lpm_stage #(
+      .STAGE   (2),
+      .DEPTH   (1 << AW),
+      .mop_t   (bw_pkg::bw_mop_t),
+      .rd_ret_t(bw_pkg::bw_rd_ret_t)
+  ) u_stage (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .init_i    (init_i),
+      .mop_i     (mop_i),
+      .done_o    (done_o),
+      .rd_ret_o  (rd_ret_o),
+      .err_sbe_o (err_sbe_o),
+      .err_dbe_o (err_dbe_o),
+      .err_addr_o(err_addr_o),
+      .slot_i    (slot_i),
+      .walk_i    (walk_i),
+      .addr_i    (addr_i),
+      .ipv6_i    (ipv6_i),
+      .dst_i     (dst_i),
+      .best_v_i  (best_v_i),
+      .best_i    (best_i),
+      .err_i     (err_i),
+      .slot_o    (slot_o),
+      .walk_o    (walk_o),
+      .addr_o    (addr_o),
+      .ipv6_o    (ipv6_o),
+      .dst_o     (dst_o),
+      .best_v_o  (best_v_o),
+      .best_o    (best_o),
+      .err_o     (err_o)
+  );
+
+endmodule
