@@ -22,7 +22,9 @@ Target                   Build        Work
                          (or MIN)     and of the ``bw_top`` glue, cells, area,
                                       macros, slack and worst paths
 ``make pnr``             BW_CFG_MIN   Layout of each unit in ``PNR_UNITS``
-                                      to the final routed database
+                                      to the final routed database, or of
+                                      the submodule designs of the large
+                                      units (section 6.2)
 ``make netlist-check``   BW_CFG_MIN   Reset check of the ``bw_top`` netlist in
                                       Icarus, and ``top_smoke`` with the
                                       synthesized netlist of one laid-out unit
@@ -514,7 +516,7 @@ Unit                Cells    Area       Macros  WNS     Rep. WNS  Run min  Peak 
 slack as synthesized (9,088 endpoints) ends at macro pins on unbuffered
 nets, and its buffering, which did not finish at BW_CFG_MAX, finished here
 with +833 ps before placement. Units above 40,000 cells at BW_CFG_MIN,
-which are laid out by submodule (section 6), are ``bw_hdr_parse``,
+which are laid out by submodule (section 6.2), are ``bw_hdr_parse``,
 ``bw_lpm``, ``bw_em``, ``bw_acl_walk``, ``bw_acl_bucket`` and
 ``bw_update``.
 
@@ -852,6 +854,130 @@ from a decode, and meets the period into the chip enables. The result bank
 stage 15, whose path into the result index register fails by 991 ps in the
 stage design before any macro load, so it fails as well.
 
+6.2 Units laid out as submodules
+--------------------------------
+
+The parser, LPM, EM, ACL walk, ACL bucket and update units exceed 40,000
+cells at BW_CFG_MIN (section 5.3) and are each laid out as their
+submodules, at the sizes of that build. ``PNR_SUBMODULES`` in the Makefile lists
+the designs, smallest first by estimated cells and the level-0 bank last,
+and ``make pnr PNR_UNITS='$(PNR_SUBMODULES)'`` lays them out one by one. A
+submodule is elaborated with exactly the parameters that its unit gives it.
+Where these are more than ``CFG``, a wrapper in ``syn/sub/`` named
+``bw_<unit>_pnr_<part>`` sets them and passes every port straight through.
+The parts of ``bw_update`` get ``CFG`` and otherwise their own default
+values and are laid out under their own names. Because every instance
+carries its own step, stage, level or bank number, no two instances share a
+layout.
+
+The logic of a unit's own file is laid out as the unit's glue design
+(``bw_<unit>_pnr_glue``), a wrapper around the unit. ``syn/cut.tcl``
+flattens it, removes the submodules named by ``BW_CUT_MODULES`` and turns
+their pins into ports, as ``syn/glue.tcl`` does for ``bw_top_glue``
+(section 4). A port bit that would only carry a signal from one port to
+another is then removed, so that the nets between two submodules, or
+between a unit port and a submodule, run between the blocks and not
+through the glue. The ports of a glue design are single bits with plain
+names (``slot_i[3]`` becomes ``slot_i_3_``). The EM flow table exceeds
+40,000 cells by itself (about 69,000) and is split again into its two
+choice banks, its stash and its own glue. The host table (about 36,500
+cells) is one design. The ACL root bank (32 rows in flops) stays in the
+walk glue beside the root pointer register that it feeds.
+
+The designs are listed in the following table. A row that names a range of
+designs gives the figures of each of them. The parameters leave out
+``CFG``, which every design but the header steps takes from the build, and
+the type parameters, which are those of ``bw_top``. Ports are the port
+bits of the elaborated design, for a glue design after the cut. Cells are
+estimated from a Yosys count of each design without ABC (``synth -noabc
+-run :check``), scaled by the ratio of the unit's synthesized cells (section 5.3)
+to the sum of the counts of its designs. That ratio is 1.55 for the parser,
+1.22 for the LPM unit, 1.01 for the EM unit, 1.24 for the ACL walk, 1.48
+for the ACL bucket and 1.72 for the update unit. Utilization is in percent
+and follows the pin rule of section 6, with the cell area taken as the
+estimated cells times the unit's synthesized area per cell, plus the
+macros.
+
+=================  ==============================  ==========================  =========================  ======  ======  ========================  =====
+Unit               Design                          Instances covered           Parameters                 Ports   Cells   Macros                    Util.
+=================  ==============================  ==========================  =========================  ======  ======  ========================  =====
+``bw_hdr_parse``   ``bw_hdr_parse_pnr_step1``      ``g_step[1].u_step``        STEP 1                     4,208   19,700  none                      6
+``bw_hdr_parse``   ``bw_hdr_parse_pnr_step2``      ``g_step[2].u_step``        STEP 2                     3,936   18,400  none                      6
+``bw_hdr_parse``   ``bw_hdr_parse_pnr_step3``      ``g_step[3].u_step``        STEP 3                     3,712   16,800  none                      6
+``bw_hdr_parse``   ``bw_hdr_parse_pnr_step4``      ``g_step[4].u_step``        STEP 4                     3,584   16,000  none                      6
+``bw_hdr_parse``   ``bw_hdr_parse_pnr_step5``      ``g_step[5].u_step``        STEP 5                     3,408   15,100  none                      7
+``bw_hdr_parse``   ``bw_hdr_parse_pnr_step6``      ``g_step[6].u_step``        STEP 6                     3,136   13,700  none                      7
+``bw_hdr_parse``   ``bw_hdr_parse_pnr_step7``      ``g_step[7].u_step``        STEP 7                     2,896   12,300  none                      7
+``bw_hdr_parse``   ``bw_hdr_parse_pnr_step8``      ``g_step[8].u_step``        STEP 8                     2,552   9,500   none                      7
+``bw_hdr_parse``   ``bw_hdr_parse_pnr_glue``       Entry checks and                                       5,648   5,600   none                      0.9
+                                                   registers, result
+                                                   register, ``u_slot_delay``
+``bw_lpm``         ``bw_lpm_pnr_stage1``           ``g_stage[1].u_stage``      STAGE 1, DEPTH 2,048       2,115   28,000  18 ``fakeram7_2048x39``   40
+``bw_lpm``         ``bw_lpm_pnr_stage2``           ``g_stage[2].u_stage``      STAGE 2, DEPTH 4,096       2,116   28,900  36 ``fakeram7_2048x39``   40
+``bw_lpm``         ``bw_lpm_pnr_stage3``           ``g_stage[3].u_stage``      STAGE 3, DEPTH 4,096       2,116   28,900  36 ``fakeram7_2048x39``   40
+``bw_lpm``         ``bw_lpm_pnr_stage4`` to        ``g_stage[4].u_stage`` to   STAGE 4 to 14,             2,114   30,600  12 ``fakeram7_256x256``   40
+                   ``bw_lpm_pnr_stage14``          ``g_stage[14].u_stage``     DEPTH 1,024
+``bw_lpm``         ``bw_lpm_pnr_stage15``          ``g_stage[15].u_stage``     STAGE 15, DEPTH 1,024      2,114   29,400  12 ``fakeram7_256x256``   40
+``bw_lpm``         ``bw_lpm_pnr_l0_bank``          ``u_l0_bank``               BANK 2, DEPTH 262,144,     1,698   10,200  256 ``fakeram7_2048x39``  40
+                                                                               DATA_W 42
+``bw_lpm``         ``bw_lpm_pnr_result_bank``      ``u_res_bank``              BANK 18, DEPTH 8,192,      1,669   1,100   4 ``fakeram7_2048x39``    40
+                                                                               DATA_W 18
+``bw_lpm``         ``bw_lpm_pnr_glue``             Level-0 registers and                                  15,626  33,600  none                      1
+                                                   decode, result read and
+                                                   output registers, read
+                                                   return, ECC events
+``bw_em``          ``bw_em_pnr_host``              ``u_host``                  ``bw_em_host_t``, AW 7,    2,000   36,500  8 ``fakeram7_256x256``    40
+                                                                               STASH 4, banks 19, 20, 23
+``bw_em``          ``bw_em_pnr_flow_choice0``      ``u_flow.u_choice0``        BANK 21, DEPTH 128,        2,951   17,500  8 ``fakeram7_256x256``    40
+                                                                               DATA_W 325, COLS 4
+``bw_em``          ``bw_em_pnr_flow_choice1``      ``u_flow.u_choice1``        BANK 22, DEPTH 128,        2,951   17,500  8 ``fakeram7_256x256``    40
+                                                                               DATA_W 325, COLS 4
+``bw_em``          ``bw_em_pnr_flow_stash``        ``u_flow.u_stash``          BANK 24, ENTRIES 4,        2,944   17,500  none                      14
+                                                                               DATA_W 325
+``bw_em``          ``bw_em_pnr_flow_glue``         ``u_flow`` read, match and  ``bw_em_flow_t``, AW 7,    7,511   16,500  none                      2
+                                                   select stages, read         STASH 4, banks 21, 22, 24
+                                                   return
+``bw_em``          ``bw_em_pnr_glue``              Result merge,                                          2,971   2,400   none                      1.9
+                                                   ``u_result_delay``, ECC
+                                                   events
+``bw_acl_walk``    ``bw_acl_walk_pnr_level0`` to   ``g_level[0].u_level`` to   LEVEL 0 to 7               2,499   32,200  12 ``fakeram7_256x256``   40
+                   ``bw_acl_walk_pnr_level7``      ``g_level[7].u_level``
+``bw_acl_walk``    ``bw_acl_walk_pnr_glue``        ``u_root_bank``, root read                             9,470   12,300  none                      0.9
+                                                   and pointer registers,
+                                                   output, ECC events
+``bw_acl_bucket``  ``bw_acl_bucket_pnr_bank0`` to  ``g_bank[0].u_bank`` to     BANK 42 to 49,             2,108   16,600  8 ``fakeram7_256x256``    40
+                   ``bw_acl_bucket_pnr_bank7``     ``g_bank[7].u_bank``        DEPTH 1,024, DATA_W 460
+``bw_acl_bucket``  ``bw_acl_bucket_pnr_glue``      Rule read, field compare,                              11,671  47,200  none                      2
+                                                   priority select, read
+                                                   return, ECC events
+``bw_update``      ``bw_update_axi``               ``u_axi``                   AXI_ID_W 4, AXI_AW 16      636     16,000  2 ``fakeregfile_64x64``   40
+``bw_update``      ``bw_update_cmd``               ``u_cmd``                                              1,043   6,500   none                      38
+``bw_update``      ``bw_update_exec``              ``u_exec``                                             4,426   19,000  none                      6
+``bw_update``      ``bw_update_pnr_glue``          Epoch, drain counters,                                 237     1,200   none                      40
+                                                   status and events
+=================  ==============================  ==========================  =========================  ======  ======  ========================  =====
+
+The designs are synthesized with the settings of section 1. The settings
+of section 4 that name a unit (``-noshare``, the ABC area script and the
+kept modules) do not apply to them. The glue of ``bw_acl_bucket``, about
+47,000 cells, is the only design above 40,000 cells. Its field compare and
+priority select sit in the unit's own file without a submodule, and a
+further split needs a change of the RTL, which was not made. The glue
+designs of the LPM, ACL walk and ACL bucket units have 9,470 to 15,626
+port bits, most of them the read returns of the banks (799 bits from each
+bank), which the unit's own file collects. They are therefore laid out at
+0.9 to 2 percent utilization.
+
+Many paths cross from one design into the next without a register at the
+boundary, among them the address that a node stage decodes for the next
+stage's bank, the pointer from one ACL level to the next and the corrected
+read data that a bank returns to its glue. Each design times its part of
+such a path against the port delays of section 2, which leave 0.75 of the
+period to the driving design and 0.62 to the receiving one, 1.37 periods
+together. A design that passes alone therefore does not prove the path.
+These paths must be timed again on the assembled unit. None of the designs
+of this section has been laid out.
+
 7. Open issues
 ==============
 
@@ -892,9 +1018,8 @@ The units not laid out are ``bw_ecc``, ``bw_key_build``,
 ``bw_update``, ``bw_csr_stats``, ``bw_hdr_parse``, ``bw_lpm``, ``bw_em``,
 ``bw_acl_walk`` and ``bw_acl_bucket``, for lack of machine time. Of
 these, the parser, LPM, EM, ACL walk, ACL bucket and update units exceed
-40,000 cells at BW_CFG_MIN (section 5.3). A unit above 40,000 cells at BW_CFG_MIN is to be laid out as its
-submodules (the parser's header steps, an LPM stage, an EM table, an ACL
-level or bank).
+40,000 cells at BW_CFG_MIN (section 5.3) and are to be laid out as the
+designs of section 6.2, none of which has been laid out.
 
 Clock tree synthesis needs the insertion delay estimate of section 2. With
 input delays counted from the ideal edge, hold repair of ``bw_ecmp`` reached

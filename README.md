@@ -164,7 +164,8 @@ Outside CI, `make model` runs the Murphi models of the update protocol,
 `make capacity` the full-capacity table loads of `dv/capacity.list`, `make
 synth` the unit-by-unit synthesis and timing at BW_CFG_MAX (`SYNTH_CONFIG=BW_CFG_MIN`
 for the minimum build, `SYNTH_UNITS=bw_top_glue` for the glue of bw_top alone)
-and `make pnr` the layouts at BW_CFG_MIN. `make netlist-unit` runs top_smoke with the
+and `make pnr` the layouts at BW_CFG_MIN (`PNR_UNITS='$(PNR_SUBMODULES)'` for the
+submodule designs of the units above 40,000 cells). `make netlist-unit` runs top_smoke with the
 synthesized netlist of the unit `NETLIST_UNIT` in Verilator
 (`NETLIST_FILE=6_final.v` takes the routed one), `make netlist-reset` the
 reset check of the bw_top netlist from unknown state in Icarus
