@@ -6,6 +6,8 @@
 Bilgewater-ACL Interface Specification
 ==========================================
 
+:Release: 1.0
+
 1. Design
 =========
 

@@ -31,7 +31,7 @@ W1C (write one to clear) or WO (write-only, reads zero).
 Offset     Name             Access  Reset         Content
 =========  ===============  ======  ============  ===================================
 0x000      ID               RO      0x42574143    Block identifier
-0x004      VERSION          RO      0x00010000    Register map version 1.0
+0x004      VERSION          RO      0x00010000    Release number
 0x008      CONFIG0          RO      build         Rated ACL rules and EM entries
 0x00C      CONFIG1          RO      build         Ports, VRF bits, ECMP members, ACL tables
 0x010      CONFIG2          RO      build         ECMP groups, result FIFO, command queue
@@ -113,15 +113,17 @@ CONFIG5   23:16   acl_leaf_aw
 CONFIG5   31:24   rb_queue_depth
 ========  ======  ========================
 
-3.2 Control and status
-----------------------
+3.2 Version, control and status
+-------------------------------
 
-The fields of CTRL, STATUS, EPOCH and CMD_ERR are listed below. Bits not
-listed read zero.
+The fields of VERSION, CTRL, STATUS, EPOCH and CMD_ERR are listed below.
+Bits not listed read zero.
 
 ===========  ======  ==============  ==================================================
 Register     Bits    Field           Meaning
 ===========  ======  ==============  ==================================================
+VERSION      15:0    minor           Minor release number
+VERSION      31:16   major           Major release number
 CTRL         0       admit_en        Header admission enabled (reset 1)
 CTRL         1       scrub_en        Background scrubber enabled (reset 0)
 STATUS       0       init_done       Table initialization complete

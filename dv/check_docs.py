@@ -6,6 +6,10 @@ of dv/tests.list or the make targets that cover it. The README's measured
 results name tests in parentheses after their make target. Every name must
 be a test of dv/tests.list or dv/capacity.list, a test that the Makefile
 generates, a design that a make target runs, or a make target.
+
+The release named under the titles of the README and the interface
+specification must equal the VERSION reset value of the RTL, the register
+map and the register header.
 """
 
 import re
@@ -38,6 +42,31 @@ def review_names():
         cover = re.sub(r"\(``make\s+([\w-]+)``\)", r"make \1", cover)
         rows.append((items[0].strip(), cover))
     return rows
+
+
+# release as text (major.minor) or as the VERSION value (major and minor halves)
+RELEASE_SOURCES = [
+    ("README.md", r"^Release (\d+)\.(\d+)$", 10),
+    ("doc/interface.rst", r"^:Release: (\d+)\.(\d+)$", 10),
+    ("doc/registers.rst", r"^0x004 +VERSION +RO +0x([0-9A-Fa-f]{4})([0-9A-Fa-f]{4}) ", 16),
+    ("sw/bw_regs.h", r"^#define BW_VERSION_VALUE +0x([0-9A-Fa-f]{4})([0-9A-Fa-f]{4})u", 16),
+    ("rtl/csr_stats/bw_csr_stats.sv", r"VERSION_VALUE = 32'h([0-9A-Fa-f]{4})_([0-9A-Fa-f]{4});", 16),
+]
+
+
+def release_errors():
+    releases = {}
+    errors = []
+    for path, pattern, base in RELEASE_SOURCES:
+        found = re.findall(pattern, (ROOT / path).read_text(), re.M)
+        if len(found) != 1:
+            errors.append(f"{path}: {len(found)} release lines, expected one")
+            continue
+        releases[path] = tuple(int(part, base) for part in found[0])
+    if len(set(releases.values())) > 1:
+        named = ", ".join(f"{path} {major}.{minor}" for path, (major, minor) in releases.items())
+        errors.append(f"release numbers differ: {named}")
+    return errors
 
 
 def main():
@@ -86,6 +115,9 @@ def main():
                 design = re.search(rf"\b{name}\b", makefile) is not None
                 if name not in tests and not generated and not design:
                     errors.append(f"README row '{cells[0][:40]}': {name} is not a test")
+
+    checked += len(RELEASE_SOURCES)
+    errors += release_errors()
 
     for error in errors:
         print(error)

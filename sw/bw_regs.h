@@ -128,6 +128,12 @@
 #define BW_CONFIG5_RB_QUEUE_SHIFT       24u
 #define BW_CONFIG5_RB_QUEUE_MASK        0xFF000000u
 
+/* VERSION */
+#define BW_VERSION_MINOR_SHIFT          0u
+#define BW_VERSION_MINOR_MASK           0x0000FFFFu
+#define BW_VERSION_MAJOR_SHIFT          16u
+#define BW_VERSION_MAJOR_MASK           0xFFFF0000u
+
 /* CTRL */
 #define BW_CTRL_ADMIT_EN                0x00000001u
 #define BW_CTRL_SCRUB_EN                0x00000002u

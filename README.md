@@ -1,5 +1,7 @@
 # Bilgewater-ACL
 
+Release 1.0
+
 Bilgewater-ACL is the ingress route and ACL classifier of a 200 Gb/s DPU. It
 admits one 1024-bit header beat per cycle at 360 MHz, parses it, looks it up
 in a VRF-aware tree-bitmap LPM trie, two cuckoo exact-match tables and a
@@ -78,7 +80,7 @@ runs, in this order, and closes with one "N passed, N failed" line in which
 each of lint, elab, formal, mutants and coverage counts as one check:
 
 ```
-make lint    # Verilator -Wall, slang and the Verible format on the three builds, test names of the docs
+make lint    # Verilator -Wall, slang and the Verible format on the three builds, test names and release of the docs
 make elab    # Yosys structural checks on the whole design, BW_CFG_DEFAULT build
 make formal  # SymbiYosys proofs of result order and version isolation
 make test    # unit and top-level tests with coverage, closing with "N passed, N failed"
