@@ -2,9 +2,10 @@
 """Check that the names in the test columns of the documents exist.
 
 Each finding of doc/design_review.rst names in its last column the tests
-of dv/tests.list or the make targets that cover it. The README's measured
-results name tests in parentheses after their make target. Every name must
-be a test of dv/tests.list or dv/capacity.list, a test that the Makefile
+of dv/tests.list (the tests of make test) or the make targets that cover it,
+and a finding that names none fails. The README's measured results name
+tests in parentheses after their make target. Every such name must be a
+test of dv/tests.list or dv/capacity.list, a test that the Makefile
 generates, a design that a make target runs, or a make target.
 
 The release named under the titles of the README and the interface
@@ -31,17 +32,21 @@ def make_targets():
 
 
 def review_names():
-    """(finding, name) pairs of the last column of the findings table."""
+    """(finding, cover) pairs of the findings table, and its malformed rows."""
     rows = []
+    malformed = []
     text = (ROOT / "doc/design_review.rst").read_text()
     for block in re.split(r"\n   \* - ", text)[1:]:
         items = re.split(r"\n     - ", block)
-        if len(items) != 5 or not items[0].strip().isdigit():
+        if not items[0].strip().isdigit():
+            continue
+        if len(items) != 5:
+            malformed.append(items[0].strip())
             continue
         cover = " ".join(items[4].split())
         cover = re.sub(r"\(``make\s+([\w-]+)``\)", r"make \1", cover)
         rows.append((items[0].strip(), cover))
-    return rows
+    return rows, malformed
 
 
 # release as text (major.minor) or as the VERSION value (major and minor halves)
@@ -70,15 +75,20 @@ def release_errors():
 
 
 def main():
-    tests = list_names("dv/tests.list") | list_names("dv/capacity.list")
+    make_test = list_names("dv/tests.list")
+    tests = make_test | list_names("dv/capacity.list")
     targets = make_targets()
     errors = []
 
-    rows = review_names()
+    rows, malformed = review_names()
     if len(rows) < 10:
         errors.append(f"design_review.rst: only {len(rows)} finding rows parsed")
+    for finding in malformed:
+        errors.append(f"finding {finding}: not five columns")
     checked = 0
     for finding, cover in rows:
+        if not re.search(r"make [\w-]+|\b[a-z][a-z0-9]*_[\w]+\b", cover):
+            errors.append(f"finding {finding}: names no test or make target")
         for target in re.findall(r"make ([\w-]+)", cover):
             checked += 1
             if target not in targets:
@@ -86,7 +96,7 @@ def main():
         cover = re.sub(r"Murphi \w+ model make [\w-]+", "", cover)
         for name in re.findall(r"\b[a-z][a-z0-9]*_[\w]+\b", cover):
             checked += 1
-            if name not in tests:
+            if name not in make_test:
                 errors.append(f"finding {finding}: {name} is not in dv/tests.list")
         cover = re.sub(r"\([^()]*\)", "", cover)
         rest = re.sub(r"\b[a-z][a-z0-9]*_[\w]+\b|make [\w-]+|Murphi \w+ model|\band\b|[,\s]", "", cover)
