@@ -17,6 +17,12 @@ fi
 
 failures=0
 
+# Print one failed check and count it
+fail() {
+  printf '%-32s FAIL  %s\n' "$1" "$2"
+  failures=$((failures + 1))
+}
+
 # ---------------------------------------------------------------------------
 # Build and run one model
 # ---------------------------------------------------------------------------
@@ -36,8 +42,7 @@ check() {
 
   if ! rumur --deadlock-detection off --quiet --output "$out/$name.c" "$source" >"$log" 2>&1 ||
      ! cc -O2 -mcx16 -o "$out/$name" "$out/$name.c" -lpthread >>"$log" 2>&1; then
-    printf '%-32s FAIL  build failed, see %s\n' "$name" "$log"
-    failures=$((failures + 1))
+    fail "$name" "build failed, see $log"
     return
   fi
   timeout "$limit" "$out/$name" >"$log" 2>&1 || true
@@ -47,15 +52,13 @@ check() {
 
   if [ "$expect" = "pass" ]; then
     if ! grep -qxF 'No error found.' <<<"$reported" || grep -qE '^[0-9]+ error\(s\) found\.$' <<<"$reported"; then
-      printf '%-32s FAIL  no clean pass, see %s\n' "$name" "$log"
-      failures=$((failures + 1))
+      fail "$name" "no clean pass, see $log"
       return
     fi
     note="no error"
   else
     if grep -qF 'No error found' <<<"$reported" || ! grep -qxF -- "$expect" <<<"$reported"; then
-      printf '%-32s FAIL  expected "%s", see %s\n' "$name" "$expect" "$log"
-      failures=$((failures + 1))
+      fail "$name" "expected \"$expect\", see $log"
       return
     fi
     note="found: $expect"
@@ -63,8 +66,7 @@ check() {
 
   if [ -n "$cover" ]; then
     if ! grep -qE "^cover \"$cover\" hit [1-9][0-9]* times\$" <<<"$reported"; then
-      printf '%-32s FAIL  cover "%s" not hit, see %s\n' "$name" "$cover" "$log"
-      failures=$((failures + 1))
+      fail "$name" "cover \"$cover\" not hit, see $log"
       return
     fi
     note="$note, cover hit: $cover"
@@ -86,21 +88,18 @@ check_off() {
 
   sed "s/^\(  $switch *: *\)true;/\1false;/" "$source" >"$target"
   if ! grep -q "^  $switch *: *false;" "$target"; then
-    printf '%-32s FAIL  switch %s not found in %s\n' "$name" "$switch" "$source"
-    failures=$((failures + 1))
+    fail "$name" "switch $switch not found in $source"
     return
   fi
   if [ -n "$drop" ]; then
     if grep -q "^invariant \"$drop\"" "$target"; then
       sed -i "/^invariant \"$drop\"/,/^  end;/d" "$target"
     else
-      printf '%-32s FAIL  invariant "%s" not found in %s\n' "$name" "$drop" "$source"
-      failures=$((failures + 1))
+      fail "$name" "invariant \"$drop\" not found in $source"
       return
     fi
     if grep -qF "\"$drop\"" "$target"; then
-      printf '%-32s FAIL  invariant "%s" not dropped\n' "$name" "$drop"
-      failures=$((failures + 1))
+      fail "$name" "invariant \"$drop\" not dropped"
       return
     fi
   fi
