@@ -352,12 +352,12 @@ Latency, isolated headers                <= 64       60               top_latenc
 Latency, back to back, no backpressure   <= 64       60               top_latency
 Admission ratio at full offered load     >= 15/16    0.9375           top_throughput
 Headers admitted / cycles                none        20,000 / 21,333  top_throughput
-Table writes executed in the window      >= 1,332    1,334 / 21,336   top_throughput
-Commits executed in the window           none        18               top_throughput
-Scrub words walked in the window         none        >= 192           top_throughput
+Table writes executed in the window      >= 1,332    1,333 / 21,336   top_throughput
+Commits executed in the window           none        9                top_throughput
 Admission ratio, commit every 15 writes  >= 15/16    0.9375           top_throughput_commits
-Table writes executed, same run          >= 1,332    1,334 / 21,336   top_throughput_commits
-Commits executed, same run               none        143              top_throughput_commits
+Table writes executed, same run          >= 1,332    1,333 / 21,336   top_throughput_commits
+Commits executed, same run               none        142              top_throughput_commits
+Scrub words walked, same run             none        >= 171           top_throughput_commits
 =======================================  ==========  ===============  =====================
 
 In ``top_throughput`` the cycles are counted from the first admission to the
@@ -368,8 +368,12 @@ WRITES register read at the first and at the last admission, less the scrub
 write-backs, and the window is taken from the issue of the first read to the
 answer of the last. Single-bit errors in VRF and level-0 words that no
 lookup reads mark the progress of the scrubber, whose full pass at MIN is
-322,216 words. Every other version changes one route and rebuilds a trie in
-``top_throughput``, and no version does in ``top_throughput_commits``.
+322,216 words. Each marker passed in the window is one word walked, so the
+figure is a lower bound. In ``top_throughput`` the scrubber passes the
+marked VRF words while the tables load, before the window, so that test
+measures no progress. Every other version changes one route and rebuilds a
+trie in ``top_throughput``, and no version does in
+``top_throughput_commits``.
 
 The capacity runs of ``dv/capacity.list`` take too long for ``make test``
 and are started with ``make capacity``. ``top_em_capacity_max`` is
@@ -381,7 +385,7 @@ commits a second version under traffic in which about 4 percent of the
 prefixes change. The changes are kept to two VRFs, because the builder
 rebuilds the whole trie of a changed VRF and family, and two full copies of
 the table would not fit LPM_N2. With both versions stored, the fullest node
-bank is LPM_N2 at 38,778 of 65,536 rows.
+bank is LPM_N2 at 38,792 of 65,536 rows.
 
 The EM loads at the first failed insertion are listed below. Host and flow
 keys are inserted alternately, and the slots include both stashes.
@@ -389,12 +393,12 @@ keys are inserted alternately, and the slots include both stashes.
 ==============  =============  ======================  =====================
 Build           Rated entries  First failure at        Test
 ==============  =============  ======================  =====================
-BW_CFG_MIN      1,024          1,982 of 2,056 slots    top_em_capacity_min
-                               (96.4 percent)
-BW_CFG_DEFAULT  8,192          15,970 of 16,392 slots  top_em_capacity_default
-                               (97.4 percent)
-BW_CFG_MAX      16,384         32,024 of 32,776 slots  top_em_capacity_max
-                               (97.7 percent)
+BW_CFG_MIN      1,024          2,012 of 2,056 slots    top_em_capacity_min
+                               (97.9 percent)
+BW_CFG_DEFAULT  8,192          16,038 of 16,392 slots  top_em_capacity_default
+                               (97.8 percent)
+BW_CFG_MAX      16,384         32,040 of 32,776 slots  top_em_capacity_max
+                               (97.8 percent)
 ==============  =============  ======================  =====================
 
 6. Status
@@ -409,7 +413,7 @@ top_em_capacity_min, top_em_capacity_default and top_em_capacity_max_rated
 took 9, 60 and 70 s. On the uninstrumented
 builds every run stayed below 70 MB of resident memory and the EM capacity
 tests below 100 MB. In ``make capacity``, top_em_capacity_max and
-top_lpm_full_max take about 5 and 3 minutes of CPU time.
+top_lpm_full_max take about 3 minutes of CPU time each.
 
 7. Coverage
 ===========

@@ -184,24 +184,24 @@ The builds are selected with `+define+BW_CONFIG=BW_CFG_MIN`,
 ## Measured results
 
 Each figure names the make target and, where there is one, the test that
-measured it. The
-figures come from the BW_CFG_MIN build unless the test says otherwise.
+measured it. The figures come from the BW_CFG_MIN build unless the test
+says otherwise.
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
 | Latency, acceptance to result, no backpressure | at most 64 cycles | 60 cycles | `make test` (top_latency) |
-| Admission ratio, 20,000 headers offered every cycle, writes offered at one per 16 cycles with commits, scrubber on (cycles counted from the first to the last admission) | at least 15/16 (0.9375) | 0.9375 (20,000 headers in 21,333 cycles), 18 commits, at BW_CFG_MAX 0.9375 with 12 commits | `make test` (top_throughput, top_throughput_max) |
-| Table writes executed during that run | at least one per 16 cycles of the window, less one | 1,334 in 21,336 cycles (1,332 needed), at BW_CFG_MAX 1,333, with a commit every 15 writes 1,334 and 143 commits | `make test` (top_throughput, top_throughput_max, top_throughput_commits) |
+| Admission ratio, 20,000 headers offered every cycle, writes offered at one per 16 cycles with commits, scrubber on (cycles counted from the first to the last admission) | at least 15/16 (0.9375) | 0.9375 (20,000 headers in 21,333 cycles), 9 commits, at BW_CFG_MAX 0.9375 with 11 commits | `make test` (top_throughput, top_throughput_max) |
+| Table writes executed during that run | at least one per 16 cycles of the window, less one | 1,333 in 21,336 cycles (1,332 needed), at BW_CFG_MAX 1,333, with a commit every 15 writes 1,333 and 142 commits | `make test` (top_throughput, top_throughput_max, top_throughput_commits) |
 | Initialization after reset | | 2,048 cycles at BW_CFG_MIN, BW_CFG_DEFAULT and BW_CFG_MAX, one cycle per row of the deepest macro tile of the build; ecc_unit_init checks the initialization walk on a reduced configuration of its own | `make sram-map`, `make test` (ecc_unit_init) |
 | LPM capacity at BW_CFG_MAX, 32,768 IPv4 and 8,192 IPv6 prefixes, sized by the testbench trie builder without the RTL | fits | fits, fullest node bank 50 percent | `make test` (lpm_sizing_max) |
-| LPM through the command port at BW_CFG_MAX, 32,768 IPv4 and 8,192 IPv6 prefixes, then about 4 percent changed and committed under traffic | fits, lookups correct | 150,597 writes in 1,018,743 cycles, second version 29,814 writes, 5,736 lookups without error, LPM_N2 at 59 percent with both versions | `make capacity` (top_lpm_full_max) |
+| LPM through the command port at BW_CFG_MAX, 32,768 IPv4 and 8,192 IPv6 prefixes, then about 4 percent changed and committed under traffic | fits, lookups correct | 150,601 writes in 1,019,249 cycles, second version 29,866 writes, 5,738 lookups without error, LPM_N2 at 59 percent with both versions | `make capacity` (top_lpm_full_max) |
 | EM rated entries (host and flow together) placed by the cuckoo placer with moves while lookups run | 1,024 / 8,192 / 16,384 at MIN / DEFAULT / MAX | every rated load placed and every lookup correct, at 50 percent of the slots | `make test` (top_em_capacity_min, top_em_capacity_default, top_em_capacity_max_rated) |
-| EM load at the first failed insertion | | 1,982 of 2,056 slots (96.4 percent) at MIN, 15,970 of 16,392 (97.4 percent) at DEFAULT, 32,024 of 32,776 (97.7 percent) at MAX | `make test` (top_em_capacity_min, top_em_capacity_default), `make capacity` (top_em_capacity_max) |
+| EM load at the first failed insertion | | 2,012 of 2,056 slots (97.9 percent) at MIN, 16,038 of 16,392 (97.8 percent) at DEFAULT, 32,040 of 32,776 (97.8 percent) at MAX | `make test` (top_em_capacity_min, top_em_capacity_default), `make capacity` (top_em_capacity_max) |
 | ECMP shares over 20,000 flow hashes at 4, 16 and 32 members | chi-square at 1 percent significance | distinct next hops 2.4, 10.7 and 31.0 against limits 11.37, 30.61 and 52.21 | `make test` (ecmp_members4_seed1, ecmp_members16_seed2, ecmp_members32_seed3) |
-| ECMP weighting, one next hop on three of four entries | 75 percent of flows, within four standard deviations | 3,051 of 4,000 flows (76.3 percent) | `make test` (top_ecmp_weighted) |
+| ECMP weighting, one next hop on three of four entries | 75 percent of flows, within four standard deviations | 3,048 of 4,000 flows (76.2 percent) | `make test` (top_ecmp_weighted) |
 | Two versions of 4,096 ACL rules at BW_CFG_MAX, second version with about 4 percent changed, loaded under version-0 lookups and committed | fits in eight levels, lookups correct | 7,027 to 7,869 of 16,384 leaf rows on four seeds, eight levels, every lookup equal to the linear first-priority search | `make test` (acl_unit_rules4096, acl_unit_rules4096_seed2 to _seed4) |
 | Rule counter snapshot with an ACL rule hit every cycle | ready within 80 cycles of the RULE_SEL write | at most 64 cycles over 20 snapshots, values equal to the reference counts | `make test` (top_rule_snap) |
-| Scrub write-back against a software write at each cycle offset from 12 before to 24 after the scrub | new word kept, repair retried | cancelled at 19 offsets (EM rewrite) and 21 (trie node rewrite), entry kept at all 37 move offsets | `make test` (top_scrub_race, 16 s) |
+| Scrub write-back against a software write at each cycle offset from 12 before to 24 after the scrub | new word kept, repair retried | cancelled at 19 offsets (EM rewrite) and 21 (trie node rewrite), entry kept at all 37 move offsets | `make test` (top_scrub_race) |
 | Slow-corner slack at 2.78 ns before placement, BW_CFG_MAX, unit by unit, output ports included, as synthesized and after buffering before placement | no negative slack | lpm (618,144 cells, 3,776 macros) fails as synthesized: WNS -17,056 ps, TNS -423,004,142 ps over 49,088 endpoints, every one a macro address or write data pin, a deep node bank address bit driving 576 macros from one gate; its buffered run did not finish; worst register-to-register path +1,133 ps, worst path out of a macro +1,261 ps; in a separate timing run of the stage alone, not part of `make synth`, the decode to the next bank's address took 1,307 ps before that fanout. Other units, WNS as synthesized / after buffering: key_build (35,157 cells, 3 macros) +883 / +863 ps; em (108,744 cells, 112 macros) +338 / +786 ps; bw_top glue (23,918 cells) +934 / +922 ps; acl_bucket (206,994 cells, 832 macros) -413 / +781 ps; ecmp (92,472 cells, 24 macros) +680 / +671 ps; admit (4,134 cells) +518 / +508 ps; route_sel (296 cells) +1,281 / +1,243 ps; resolve (443 cells) +1,093 / +1,071 ps; result_fifo (2,248 cells, 2 macros) +760 / +772 ps; ecc (17,570 cells) +972 / +949 ps; update (42,911 cells, 2 macros) +323 / +275 ps; csr_stats (27,325 cells, 32 macros) +187 / +595 ps; hdr_parse (127,129 cells) +746 / +670 ps; acl_walk (271,358 cells, 544 macros, levels kept as modules) -25 / +905 ps. Every run was made before the one-tile-select-per-column change of the RAM wrapper (doc/implementation.rst section 6.1.1) | `make synth` |
 | LPM node stage at BW_CFG_MAX placed alone, its 576-macro bank addressed by a stage's decode, slow corner, placement parasitics, ideal clock | no negative slack into or out of the macros | fails. After the decode and tile select changes: -3,939 ps from the decode into a macro address (-3,416 ps into a chip enable), -3,380 ps from a macro through the tile read mux and SECDED, -4,987 ps from a tile select register, -3,597 ps into the write data, -991 ps into the result index register, on a 1,690 x 2,120 um die with 178,202 cells after buffering, 32.4 min at a peak of 2.6 GB. Before the changes -4,549, -4,042, -3,413, -6,370, -3,461 and -2,251 ps | `make lpm-stage LPM_STAGE_DESIGNS=bw_lpm_pnr_stage LPM_STAGE_REPAIR=0` (bw_lpm_pnr_stage) |
 | LPM level-0 bank placed alone (256 macros, 128 tiles, the same in every build), fed from key registers, same conditions | no negative slack | fails: -2,285 ps from a tile select register through the read mux and SECDED, -496 ps from a macro, -231 ps and -438 ps from the operation FIFO into an address and the write data; after timing repair -1,973, -238, -147 and -243 ps; 1,090 x 1,400 um, 35,107 cells, 8.6 min at 1.1 GB | `make lpm-stage LPM_STAGE_DESIGNS=bw_lpm_pnr_l0` (bw_lpm_pnr_l0) |
@@ -215,7 +215,7 @@ figures come from the BW_CFG_MIN build unless the test says otherwise.
 | Branch coverage of rtl/ (both arms of every if and ?:) | at least 90 percent | 98.57 percent (688 of 698 arms) | `make coverage` |
 | Covergroup bins of the test plan | every bin hit or excluded with its reason | 185 of 186 hit, 1 excluded (see doc/verification.rst section 7) | `make coverage` |
 | Result order and version isolation | proved | proved at small sizes, unbounded | `make formal` |
-| Update protocol models | no error | both models as designed without error (message model 6,432,068 states, pipeline model 739,293); each of 9 copies with one switch off prints the exact report of the property that switch protects; 2 copies pass as expected with their covers hit (lookups without the drain wait, copy-on-write reuse right after the retiring commit); 16 min, 0.64 GB peak | `make model` |
+| Update protocol models | no error | both models as designed without error (message model 6,432,068 states, pipeline model 739,293); each of 9 copies with one switch off prints the exact report of the property that switch protects; 2 copies pass as expected with their covers hit (lookups without the drain wait, copy-on-write reuse right after the retiring commit); 14 min, 0.64 GB peak | `make model` |
 | Single and double bit flips in every bank kind under random traffic, results, error counts, log and interrupt checked | corrected lookups unchanged, uncorrectable ones punted with the table's code | 37,791 results at BW_CFG_MAX without a mismatch, flips in all 14 bank kinds, both builds pass, every uncorrectable profile word logged while one is damaged at a time | `make test` (top_ecc_all_banks, top_ecc_all_banks_max) |
 | Mutants, one-line faults across the units | 30 rows, each killed or proved equivalent, at most two waived | 27 of 30 rows killed, M32 proved equivalent by `python3 dv/mutants/equiv.py M32 --top bw_hdr_step --param STEP=8`, M18 and M27 waived with their reasons (not proved by `dv/mutants/equiv.py`) | `make mutants` |
 
@@ -223,10 +223,15 @@ figures come from the BW_CFG_MIN build unless the test says otherwise.
 
 - The throughput figures sit at their limits by construction: with headers
   always waiting a maintenance slot takes one cycle in 16, and writes are
-  offered at exactly one per 16 cycles, so the write count passes by two.
-- At full header load the scrubber reads only the slots that commands leave
-  free, about 200 words in 21,000 cycles, so one pass at BW_CFG_MIN (322,216
-  words) takes millions of cycles.
+  offered at exactly one per 16 cycles, so the write count passes by one.
+- At full header load a maintenance slot comes once in 16 cycles and
+  carries at most one scrub read, so one pass of the scrubber at BW_CFG_MIN
+  (322,216 words) takes more than 5 million cycles. In
+  top_throughput_commits (`make test`) the scrubber passed 171 marked
+  words, each written back, in the 21,336-cycle window. In top_throughput
+  it had passed the marked VRF words before the window and found no
+  further marker in it, so its progress there was not measured. Both tests
+  print the progress and neither checks it.
 - Missed target: 360 MHz at BW_CFG_MAX for the LPM walk. Best figures, from
   `make lpm-stage` on a stage with its 576-macro node bank placed alone
   after two attempts (a measurement, then the decode and tile select
@@ -318,7 +323,13 @@ figures come from the BW_CFG_MIN build unless the test says otherwise.
 - The version-isolation proof leaves out scrub write-backs, which rewrite the
   word they read and are cancelled by a later software write. Since only a
   commit waits for a drain, the proof harness holds no property about writes
-  to version-addressed storage. The Murphi models check that ordering.
+  to version-addressed storage. The Murphi models check that ordering. Nor
+  does the proof check that software writes name the version that is not
+  current.
+- The proofs of `make formal` hold for a result FIFO of depth 4 and a slot
+  pipeline of 3 cycles in place of the lookup units. Depth 8 is not run,
+  because abc pdr did not finish in 10 minutes there and bounded model
+  checking reached only step 24 (doc/formal.rst section 5).
 - The mutant table holds 30 rows. 27 are killed, M32 is proved equivalent
   and M18 and M27 are waived, the two that the rules allow. M21 left the
   table when its line changed with the uncorrectable-first error event, M09
@@ -353,14 +364,16 @@ figures come from the BW_CFG_MIN build unless the test says otherwise.
   words comes from a phase before it, in which profile words are damaged,
   read and repaired one at a time. There the log must not overflow and every
   word named uncorrectable must be logged (13 words at BW_CFG_MIN and 13 at
-  BW_CFG_MAX in the runs made).
+  BW_CFG_MAX in the runs of top_ecc_all_banks and top_ecc_all_banks_max in
+  `make test`).
 - `.ci/run` was not run on a 2-core machine. Its CPU time on 8 cores (97,
   104 and 117 CPU minutes in the three timed runs) gives an estimate of 50
   to 60 minutes there, which was not measured.
 - The ACL leaf banks at BW_CFG_MAX hold 16,384 rows (61.6 Mb with SECDED,
   30.8 Mb more than 8,192 rows), because two versions of a random 4,096-rule
-  set take 7,027 to 7,869 rows, 96 percent of 8,192 at the largest, which
-  leaves no margin for other rule sets. Rules
-  with a wildcard destination are still replicated into every destination
-  region (a factor of about 9 to 10 at 4,096 rules), and a 4 percent update
-  writes 2,300 to 3,000 leaves.
+  set take 7,027 to 7,869 rows (acl_unit_rules4096 and its seeds 2 to 4 in
+  `make test`), 96 percent of 8,192 at the largest, which leaves no margin
+  for other rule sets. Rules with a wildcard destination are still
+  replicated into every destination region (9.79 rule slots per rule in
+  the first version of acl_unit_rules4096), and a 4 percent update writes
+  2,300 to 3,000 leaves.
