@@ -2,10 +2,15 @@
 """Check that the names in the test columns of the documents exist.
 
 Each finding of doc/design_review.rst names in its last column the tests
-of dv/tests.list or the make targets that cover it. The README's measured
-results name tests in parentheses after their make target. Every name must
-be a test of dv/tests.list or dv/capacity.list, a test that the Makefile
+of dv/tests.list (the tests of make test) or the make targets that cover it,
+and a finding that names none fails. The README's measured results name
+tests in parentheses after their make target. Every such name must be a
+test of dv/tests.list or dv/capacity.list, a test that the Makefile
 generates, a design that a make target runs, or a make target.
+
+The release named under the titles of the README and the interface
+specification must equal the VERSION reset value of the RTL, the register
+map and the register header.
 """
 
 import re
@@ -27,29 +32,63 @@ def make_targets():
 
 
 def review_names():
-    """(finding, name) pairs of the last column of the findings table."""
+    """(finding, cover) pairs of the findings table, and its malformed rows."""
     rows = []
+    malformed = []
     text = (ROOT / "doc/design_review.rst").read_text()
     for block in re.split(r"\n   \* - ", text)[1:]:
         items = re.split(r"\n     - ", block)
-        if len(items) != 5 or not items[0].strip().isdigit():
+        if not items[0].strip().isdigit():
+            continue
+        if len(items) != 5:
+            malformed.append(items[0].strip())
             continue
         cover = " ".join(items[4].split())
         cover = re.sub(r"\(``make\s+([\w-]+)``\)", r"make \1", cover)
         rows.append((items[0].strip(), cover))
-    return rows
+    return rows, malformed
+
+
+# release as text (major.minor) or as the VERSION value (major and minor halves)
+RELEASE_SOURCES = [
+    ("README.md", r"^Release (\d+)\.(\d+)$", 10),
+    ("doc/interface.rst", r"^:Release: (\d+)\.(\d+)$", 10),
+    ("doc/registers.rst", r"^0x004 +VERSION +RO +0x([0-9A-Fa-f]{4})([0-9A-Fa-f]{4}) ", 16),
+    ("sw/bw_regs.h", r"^#define BW_VERSION_VALUE +0x([0-9A-Fa-f]{4})([0-9A-Fa-f]{4})u", 16),
+    ("rtl/csr_stats/bw_csr_stats.sv", r"VERSION_VALUE = 32'h([0-9A-Fa-f]{4})_([0-9A-Fa-f]{4});", 16),
+]
+
+
+def release_errors():
+    releases = {}
+    errors = []
+    for path, pattern, base in RELEASE_SOURCES:
+        found = re.findall(pattern, (ROOT / path).read_text(), re.M)
+        if len(found) != 1:
+            errors.append(f"{path}: {len(found)} release lines, expected one")
+            continue
+        releases[path] = tuple(int(part, base) for part in found[0])
+    if len(set(releases.values())) > 1:
+        named = ", ".join(f"{path} {major}.{minor}" for path, (major, minor) in releases.items())
+        errors.append(f"release numbers differ: {named}")
+    return errors
 
 
 def main():
-    tests = list_names("dv/tests.list") | list_names("dv/capacity.list")
+    make_test = list_names("dv/tests.list")
+    tests = make_test | list_names("dv/capacity.list")
     targets = make_targets()
     errors = []
 
-    rows = review_names()
+    rows, malformed = review_names()
     if len(rows) < 10:
         errors.append(f"design_review.rst: only {len(rows)} finding rows parsed")
+    for finding in malformed:
+        errors.append(f"finding {finding}: not five columns")
     checked = 0
     for finding, cover in rows:
+        if not re.search(r"make [\w-]+|\b[a-z][a-z0-9]*_[\w]+\b", cover):
+            errors.append(f"finding {finding}: names no test or make target")
         for target in re.findall(r"make ([\w-]+)", cover):
             checked += 1
             if target not in targets:
@@ -57,7 +96,7 @@ def main():
         cover = re.sub(r"Murphi \w+ model make [\w-]+", "", cover)
         for name in re.findall(r"\b[a-z][a-z0-9]*_[\w]+\b", cover):
             checked += 1
-            if name not in tests:
+            if name not in make_test:
                 errors.append(f"finding {finding}: {name} is not in dv/tests.list")
         cover = re.sub(r"\([^()]*\)", "", cover)
         rest = re.sub(r"\b[a-z][a-z0-9]*_[\w]+\b|make [\w-]+|Murphi \w+ model|\band\b|[,\s]", "", cover)
@@ -86,6 +125,9 @@ def main():
                 design = re.search(rf"\b{name}\b", makefile) is not None
                 if name not in tests and not generated and not design:
                     errors.append(f"README row '{cells[0][:40]}': {name} is not a test")
+
+    checked += len(RELEASE_SOURCES)
+    errors += release_errors()
 
     for error in errors:
         print(error)
