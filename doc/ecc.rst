@@ -140,7 +140,7 @@ Build           Words per pass
 ==============  ================
 BW_CFG_MIN      322,216
 BW_CFG_DEFAULT  578,216
-BW_CFG_MAX      1,024,680
+BW_CFG_MAX      1,090,216
 ==============  ================
 
 5. Error counters and log

@@ -47,7 +47,8 @@ Ingress ports                     64           64               64
 VRFs                              256          256              256
 ACL tables                        16           16               16
 ACL rules (rated)                 512          2,048            4,096
-ACL node, hash, leaf rows         1,024        4,096            8,192
+ACL node and hash rows            1,024        4,096            8,192
+ACL leaf rows                     1,024        4,096            16,384
 EM entries, host plus flow        1,024        8,192            16,384
 EM buckets per choice bank        128          1,024            2,048
 EM stash entries per table        4            4                4
