@@ -138,6 +138,14 @@ endclass
 // AXI4 command master
 // =============================================================================
 
+// command header taken by the command port
+typedef struct {
+  longint cycle;
+  int     opcode;
+  int     bank;
+  int     addr;
+} bw_cmd_seen_t;
+
 class bw_axi_master;
   bw_vif_t      vif;
   bw_rng        rng;
@@ -151,6 +159,8 @@ class bw_axi_master;
   int           resp_errors;
   bit           busy;
   int           next_id;
+  bit           log_on;
+  bw_cmd_seen_t seen[$];
 
   function new(bw_vif_t vif, bw_rng rng);
     this.vif = vif;
@@ -164,6 +174,7 @@ class bw_axi_master;
     resp_errors = 0;
     busy = 0;
     next_id = 0;
+    log_on = 0;
   endfunction
 
   // one write burst, returns bresp
@@ -199,6 +210,9 @@ class bw_axi_master;
       if (opcodes.size() > i && opcodes[i] == OP_COMMIT)
         bw_coverage::get().cg_commit.sample(vif.m_res_tvalid, vif.m_res_tready);
       if (opcodes.size() > i && opcodes[i] == OP_WRITE) writes_sent++;
+      if (log_on && opcodes.size() > i && opcodes[i] >= 0)
+        seen.push_back('{cycle: longint'(vif.cycle), opcode: opcodes[i],
+                         bank: int'(words[i][119:114]), addr: int'(words[i][111:92])});
       words_sent++;
       @(negedge vif.clk);
     end

@@ -319,19 +319,40 @@ package bw_top_tests_pkg;
     endtask
   endclass
 
+  // one read of SCRUB_POS with the command queue level before it
+  class bw_scrub_sample;
+    longint pre;
+    longint issued;
+    longint answered;
+    int     queue;
+    int     word;
+  endclass
+
   class bw_test_throughput extends bw_top_test;
+    // scrub bound at full header load, in cycles
+    localparam int SLOT = 16;
+    localparam int WORD = 7 * SLOT;
+    localparam int RETRY = WORD;
+
     bit     reg_busy;
     bit     running;
+    bit     sampling;
     int     drains_seen;
     int     route_every;
     int     marker_bank[$];
     int     marker_row[$];
+    bit     marked[int];
+    bw_scrub_sample samples[$];
+    int     starts[NUM_BANKS + 1];
 
     function new(string name, bw_env env);
       super.new(name, env);
       reg_busy = 0;
       running = 0;
+      sampling = 0;
       drains_seen = 0;
+      starts[0] = 0;
+      for (int b = 0; b < NUM_BANKS; b++) starts[b + 1] = starts[b] + bank_rows(b);
     endfunction
 
     // -------------------------------------------------------------------------
@@ -368,15 +389,20 @@ package bw_top_tests_pkg;
     // Rows of a retired version go back to the free list once DRAIN_COUNT
     // shows its drain, and the epoch of later admissions is at least that count.
     task poll_drains();
-      bit [31:0] count;
-      longint    issued;
-      longint    answered;
+      bit [31:0]      count;
+      longint         issued;
+      longint         answered;
+      bw_scrub_sample sample;
       while (running) begin
         reg_read(12'h034, count, issued, answered);
         if (int'(count) > drains_seen) begin
           drains_seen = int'(count);
           env.builder.reclaim(drains_seen - 1);
           if (env.commits_known < drains_seen) env.commits_known = drains_seen;
+        end
+        if (sampling) begin
+          sample_scrub(sample);
+          samples.push_back(sample);
         end
         env.wait_cycles(16);
       end
@@ -408,6 +434,7 @@ package bw_top_tests_pkg;
       bit used[int];
       marker_bank.delete();
       marker_row.delete();
+      marked.delete();
       for (int p = 0; p < int'(BW_CFG_BUILD.ports); p++) used[int'(env.sb.versions[1].profile[p].vrf)] = 1;
       for (int row = 0; row < bank_rows(BK_VRF); row++) begin
         if (used.exists(row % 256)) continue;
@@ -420,6 +447,7 @@ package bw_top_tests_pkg;
         marker_row.push_back(row);
       end
       foreach (marker_row[i]) env.flip(marker_bank[i], marker_row[i], 1);
+      foreach (marker_row[i]) marked[bank_start(marker_bank[i]) + marker_row[i]] = 1;
     endtask
 
     // correctable errors counted in the two marker banks
@@ -440,6 +468,75 @@ package bw_top_tests_pkg;
       words = 0;
       for (int b = 0; b < NUM_BANKS; b++) words += bank_rows(b);
       return words;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Scrub position and the commands that can hold it
+    // -------------------------------------------------------------------------
+
+    function int bank_start(int bank);
+      return starts[bank];
+    endfunction
+
+    function int bank_of(int word);
+      int bank;
+      bank = 0;
+      while (bank < NUM_BANKS - 1 && word >= starts[bank + 1]) bank++;
+      return bank;
+    endfunction
+
+    // A command queued before the sample can still execute after it, so
+    // the queue level is read ahead of the position.
+    task sample_scrub(output bw_scrub_sample sample);
+      bit [31:0] data;
+      longint    stamp;
+      int        bank;
+      int        addr;
+      sample = new();
+      sample.pre = longint'(env.vif.cycle);
+      reg_read(12'h024, data, stamp, stamp);
+      sample.queue = int'(data[15:8]);
+      reg_read(12'h218, data, sample.issued, sample.answered);
+      bank = int'(data[29:24]);
+      addr = int'(data[19:0]);
+      if (bank >= NUM_BANKS || addr >= bank_rows(bank)) begin
+        env.readback_errors++;
+        $display("ERROR: SCRUB_POS bank %0d address %0d outside the banks", bank, addr);
+        sample.word = 0;
+      end else begin
+        sample.word = bank_start(bank) + addr;
+      end
+    endtask
+
+    // Cycles that one command can take from a walk over words first to last.
+    // Only a marker word asks for a write-back, so only a write to one of
+    // them can cancel a repair and send the walk back to read it again.
+    function int cost(bw_cmd_seen_t cmd, int first, int last);
+      int word;
+      if (cmd.opcode == OP_COMMIT) return SLOT;
+      if (cmd.opcode != OP_WRITE || cmd.bank >= NUM_BANKS || cmd.addr >= bank_rows(cmd.bank)) return 0;
+      if (cmd.bank < bank_of(first) || cmd.bank > bank_of(last)) return 0;
+      word = bank_start(cmd.bank) + cmd.addr;
+      return word >= first && word <= last && marked.exists(word) ? SLOT + RETRY : SLOT;
+    endfunction
+
+    // The commands taken between the two samples, and those still queued at
+    // the first one, which are the last queue + 2 taken before it (one is
+    // being executed and one may have dirtied the word being repaired).
+    function longint allowance(bw_scrub_sample from, bw_scrub_sample upto, int first, int last);
+      longint total;
+      int     earlier;
+      total = 0;
+      earlier = 0;
+      for (int i = env.axi.seen.size() - 1; i >= 0; i--) begin
+        if (env.axi.seen[i].cycle > upto.answered) continue;
+        if (env.axi.seen[i].cycle < from.pre) begin
+          if (earlier == from.queue + 2) break;
+          earlier++;
+        end
+        total += cost(env.axi.seen[i], first, last);
+      end
+      return total;
     endfunction
 
     // words of the pass behind the walk once this many markers were found
@@ -481,6 +578,22 @@ package bw_top_tests_pkg;
       int        writes_before;
       int        needed;
       real       ratio;
+      bw_scrub_sample first;
+      bw_scrub_sample last;
+      bw_scrub_sample chain[$];
+      int        low;
+      int        high;
+      int        walked;
+      longint    scrub_window;
+      longint    scrub_allow;
+      int        scrub_needed;
+      int        run;
+      longint    hold;
+      longint    limit;
+      longint    longest;
+      longint    longest_limit;
+      int        longest_word;
+      int        holds_over;
 
       if (!$value$plusargs("headers=%d", count)) count = 20000;
       if (!$value$plusargs("route_every=%d", route_every)) route_every = 2;
@@ -499,6 +612,7 @@ package bw_top_tests_pkg;
 
       // commands flow before the first header and until the last one
       env.axi.pace = 16;
+      env.axi.log_on = 1;
       running = 1;
       built = 0;
       writes_before = env.builder.total_writes;
@@ -520,6 +634,8 @@ package bw_top_tests_pkg;
           reg_read(12'h028, epochs[0], stamp, stamp);
           read_markers(found[0]);
           reg_read(12'h214, passes[0], stamp, stamp);
+          sample_scrub(first);
+          sampling = 1;
           reg_read(12'h038, drain_wait[0], stamp, stamp);
         end
       join_none
@@ -543,6 +659,8 @@ package bw_top_tests_pkg;
       reg_read(12'h028, epochs[1], stamp, stamp);
       read_markers(found[1]);
       reg_read(12'h214, passes[1], stamp, stamp);
+      sampling = 0;
+      sample_scrub(last);
       reg_read(12'h038, drain_wait[1], stamp, stamp);
 
       // finish the commands and the results
@@ -575,6 +693,72 @@ package bw_top_tests_pkg;
                sent[1] - sent[0], int'(status[0][15:8]), int'(status[1][15:8]), starved);
       if (found[1] >= marker_row.size())
         $display("throughput: the walk passed every marker, progress is a lower bound");
+
+      // Scrub walk. With headers waiting a requested slot comes within 16
+      // cycles and a read returns within 64, so a word, its write-back and the
+      // next read's slot take at most seven slot intervals (WORD), and each
+      // command can add one slot (a commit or a write to a bank of the walk)
+      // or one word more (a write to a marker word of the walk). The walk must
+      // cover (window - allowance) / WORD - 1 words, and no position may stay
+      // longer than WORD plus the allowance of the commands around it.
+      walked = int'(passes[1] - passes[0]) * pass_words() + last.word - first.word;
+      low = first.word;
+      high = last.word;
+      if (passes[1] != passes[0]) begin
+        low = 0;
+        high = pass_words() - 1;
+      end
+      scrub_window = last.issued - first.answered;
+      scrub_allow = allowance(first, last, low, high);
+      scrub_needed = int'((scrub_window - scrub_allow) / WORD) - 1;
+
+      // longest stay of the position, between the outer samples of a stay
+      chain.push_back(first);
+      foreach (samples[i])
+        if (samples[i].answered > first.answered && samples[i].issued < last.issued) chain.push_back(samples[i]);
+      chain.push_back(last);
+      longest = 0;
+      longest_limit = WORD;
+      longest_word = first.word;
+      holds_over = 0;
+      run = 0;
+      for (int i = 1; i <= chain.size(); i++) begin
+        if (i < chain.size() && chain[i].word == chain[run].word) continue;
+        if (i - 1 > run) begin
+          hold = chain[i - 1].issued - chain[run].answered;
+          limit = WORD + allowance(chain[run > 0 ? run - 1 : run], chain[i < chain.size() ? i : i - 1],
+                                   chain[run].word, chain[run].word);
+          if (hold > longest) begin
+            longest = hold;
+            longest_limit = limit;
+            longest_word = chain[run].word;
+          end
+          if (hold > limit) begin
+            holds_over++;
+            if (holds_over <= 5)
+              $display("ERROR: scrub position stayed on word %0d for %0d cycles from cycle %0d, limit %0d",
+                       chain[run].word, hold, chain[run].answered, limit);
+          end
+        end
+        run = i;
+      end
+      $display("throughput: scrub walked %0d words (word %0d to %0d) in a %0d-cycle window, at least %0d needed, %0d cycles allowed to commands",
+               walked, first.word, last.word, scrub_window, scrub_needed, scrub_allow);
+      $display("throughput: scrub position sampled %0d times, longest stay %0d cycles on word %0d (limit %0d)",
+               chain.size(), longest, longest_word, longest_limit);
+      if (scrub_needed < 1) begin
+        env.readback_errors++;
+        $display("ERROR: commands take %0d of the %0d-cycle window, so no scrub progress can be required",
+                 scrub_allow, scrub_window);
+      end else if (walked < scrub_needed) begin
+        env.readback_errors++;
+        $display("ERROR: scrub walked %0d words in a %0d-cycle window, at least %0d needed",
+                 walked, scrub_window, scrub_needed);
+      end
+      if (holds_over != 0) begin
+        env.readback_errors++;
+        $display("ERROR: scrub position stayed too long %0d times", holds_over);
+      end
       if (ratio < 15.0 / 16.0) begin
         env.readback_errors++;
         $display("ERROR: admission ratio %0.4f below 15/16", ratio);
