@@ -73,9 +73,10 @@ is a line of ``dv/tests.list``.
      - High
      - One slot carries up to one operation per bank. The scrubber uses the
        read place of slots that commands leave free.
-     - top_throughput, top_throughput_commits (write rate, the scrubber's
-       progress is printed but not checked), update_unit_seed1 (one
-       operation per bank in a slot)
+     - top_throughput_commits, top_throughput, top_throughput_max (write
+       rate, and the scrubber's walk and longest stay against a bound from
+       the slot cadence and the commands of the window), update_unit_seed1
+       (one operation per bank in a slot)
    * - 6
      - A drain after each commit held every write for about 59 cycles, and
        with a commit every eight writes the write rate fell to 68 percent of

@@ -235,10 +235,12 @@ top_latency                MIN      Acceptance to ``m_res_tvalid`` at most 64
 top_throughput             MIN      20,000 headers offered every cycle, one      5, 6
 top_throughput_max         MAX      table write offered per 16 cycles with
 top_throughput_commits     MIN      commits in between and the scrubber on,
-                                    admission ratio at least 15/16 and
+                                    admission ratio at least 15/16,
                                     executed writes at least one per 16
-                                    cycles less one (``_commits``: no trie
-                                    change, a commit every 15 writes)
+                                    cycles less one, and the scrubber's walk
+                                    and longest stay against the bound of
+                                    section 5 (``_commits``: no trie change,
+                                    a commit every 15 writes)
 top_commit_traffic         MIN      Four commits that change every decision,
                                     under traffic, no mixed lookup
 top_acl_commit_stall       MIN      ACL commit with ``m_res_tready`` low and
@@ -356,8 +358,11 @@ Table writes executed in the window      >= 1,332    1,333 / 21,336   top_throug
 Commits executed in the window           none        9                top_throughput
 Admission ratio, commit every 15 writes  >= 15/16    0.9375           top_throughput_commits
 Table writes executed, same run          >= 1,332    1,333 / 21,336   top_throughput_commits
-Commits executed, same run               none        142              top_throughput_commits
-Scrub words walked, same run             none        >= 171           top_throughput_commits
+Commits executed, same run               none        141              top_throughput_commits
+Scrub words walked, same run             >= 169      582              top_throughput_commits
+Longest scrub stay, same run (cycles)    <= 112      23               top_throughput_commits
+Scrub words walked                       >= 43       166              top_throughput
+Longest scrub stay (cycles)              <= 4,208    4,073            top_throughput
 =======================================  ==========  ===============  =====================
 
 In ``top_throughput`` the cycles are counted from the first admission to the
@@ -366,14 +371,47 @@ cycles for the whole span, and a commit follows the last write of each
 version in the same burst. The executed writes are the difference of the
 WRITES register read at the first and at the last admission, less the scrub
 write-backs, and the window is taken from the issue of the first read to the
-answer of the last. Single-bit errors in VRF and level-0 words that no
-lookup reads mark the progress of the scrubber, whose full pass at MIN is
-322,216 words. Each marker passed in the window is one word walked, so the
-figure is a lower bound. In ``top_throughput`` the scrubber passes the
-marked VRF words while the tables load, before the window, so that test
-measures no progress. Every other version changes one route and rebuilds a
-trie in ``top_throughput``, and no version does in
-``top_throughput_commits``.
+answer of the last. The scrub write-backs are counted on single-bit errors
+planted in VRF and level-0 words that no lookup reads (the marker words).
+Every other version changes one route and rebuilds a trie in
+``top_throughput``, and no version does in ``top_throughput_commits``.
+
+The scrubber's walk is read from SCRUB_POS and SCRUB_PASSES at both ends of
+the window, and from SCRUB_POS about every 30 cycles in between, each read
+preceded by a read of the command queue level in STATUS. The bound follows
+from the specification. With headers always waiting, a requested
+maintenance slot is granted within 16 cycles (interface specification,
+section 4, and register map, section 3.7). A scrub read returns within 64
+cycles, because every bank lies inside the 60-cycle pipeline and a read
+returns two cycles after its access. A word therefore takes at most seven
+slot intervals (112 cycles), one for its read, four for the return, one
+for a write-back and one for the next read, which cannot share the slot of
+a write-back to the same bank (ECC unit, section 4.1, and table update,
+sections 5.2 and 5.6).
+
+A command can take one slot (16 cycles) from the scrubber when it is a
+commit or a write to a bank that the walk is in, because a slot carries one
+operation per bank and the command at the head binds first. A write to a
+marker word of the walk can also cancel its repair, which costs one word
+more. Writes to other banks share the slot and cost nothing. The commands
+counted for an interval are those taken on the command port during it and
+the last ones taken before it, as many as the queue level plus two. The
+walk must cover the window less this allowance, divided by 112, less one
+word for the word under way at the start. No position may be held longer
+than 112 cycles plus the allowance of the commands taken between the samples
+on either side of the stay. A test fails when either bound is missed, or
+when the allowance leaves no word to require.
+
+The bound sits well below the measured walk, which takes two slots per clean
+word and three per repaired word in ``top_throughput_commits``. It is not
+tighter because the specification gives no delay for the read return path
+between the banks and the update unit, so the 64-cycle figure is taken for
+every bank. In ``top_throughput`` and ``top_throughput_max`` a rebuilt trie
+rewrites the level-0 words of its VRF and family, one per slot, while the
+walk is in LPM_L0, and the scrubber then waits for up to 4,073 cycles.
+Those writes lower the required walk to 43 words at MIN and 41 at MAX,
+against 166 and 162 measured. Only ``top_throughput_commits`` repairs words
+in its window, and the other two tests walk clean level-0 words.
 
 The capacity runs of ``dv/capacity.list`` take too long for ``make test``
 and are started with ``make capacity``. ``top_em_capacity_max`` is

@@ -192,7 +192,8 @@ says otherwise.
 |---|---|---|---|
 | Latency, acceptance to result, no backpressure | at most 64 cycles | 60 cycles | `make test` (top_latency) |
 | Admission ratio, 20,000 headers offered every cycle, writes offered at one per 16 cycles with commits, scrubber on (cycles counted from the first to the last admission) | at least 15/16 (0.9375) | 0.9375 (20,000 headers in 21,333 cycles), 9 commits, at BW_CFG_MAX 0.9375 with 11 commits | `make test` (top_throughput, top_throughput_max) |
-| Table writes executed during that run | at least one per 16 cycles of the window, less one | 1,333 in 21,336 cycles (1,332 needed), at BW_CFG_MAX 1,333, with a commit every 15 writes 1,333 and 142 commits | `make test` (top_throughput, top_throughput_max, top_throughput_commits) |
+| Table writes executed during that run | at least one per 16 cycles of the window, less one | 1,333 in 21,336 cycles (1,332 needed), at BW_CFG_MAX 1,333, with a commit every 15 writes 1,333 and 141 commits | `make test` (top_throughput, top_throughput_max, top_throughput_commits) |
+| Scrubber walk during that run, read from SCRUB_POS | at least the window less an allowance for the commands of the window, at 112 cycles per word, less one word, and no position held longer than 112 cycles plus the allowance of the commands around it (doc/verification.rst section 5) | 582 words in 21,328 cycles (169 needed) and a longest stay of 23 cycles (limit 112) with a commit every 15 writes, 166 words (43 needed) and 4,073 cycles (limit 4,208) with trie rebuilds, at BW_CFG_MAX 162 words (41 needed) and 4,073 cycles (limit 4,208) | `make test` (top_throughput_commits, top_throughput, top_throughput_max) |
 | Initialization after reset | | 2,048 cycles at BW_CFG_MIN, BW_CFG_DEFAULT and BW_CFG_MAX, one cycle per row of the deepest macro tile of the build; ecc_unit_init checks the initialization walk on a reduced configuration of its own | `make sram-map`, `make test` (ecc_unit_init) |
 | LPM capacity at BW_CFG_MAX, 32,768 IPv4 and 8,192 IPv6 prefixes, sized by the testbench trie builder without the RTL | fits | fits, fullest node bank 50 percent | `make test` (lpm_sizing_max) |
 | LPM through the command port at BW_CFG_MAX, 32,768 IPv4 and 8,192 IPv6 prefixes, then about 4 percent changed and committed under traffic | fits, lookups correct | 150,601 writes in 1,019,249 cycles, second version 29,866 writes, 5,738 lookups without error, LPM_N2 at 59 percent with both versions | `make capacity` (top_lpm_full_max) |
@@ -227,12 +228,16 @@ says otherwise.
   offered at exactly one per 16 cycles, so the write count passes by one.
 - At full header load a maintenance slot comes once in 16 cycles and
   carries at most one scrub read, so one pass of the scrubber at BW_CFG_MIN
-  (322,216 words) takes more than 5 million cycles. In
-  top_throughput_commits (`make test`) the scrubber passed 171 marked
-  words, each written back, in the 21,336-cycle window. In top_throughput
-  it had passed the marked VRF words before the window and found no
-  further marker in it, so its progress there was not measured. Both tests
-  print the progress and neither checks it.
+  (322,216 words) takes more than 5 million cycles. The throughput tests
+  check the walk against a bound from the slot cadence, which allows seven
+  slots per word because the specification gives no delay for the read
+  return path. The bound is therefore less than a third of the walk
+  measured in top_throughput_commits (169 words needed, 582 walked), and a
+  scrubber that lost half of its slots would still pass.
+- While software rewrites many words of the bank that the scrubber is in,
+  each slot carries one of those writes and the scrubber waits. In
+  top_throughput a trie rebuild held it on one level-0 word for 4,073
+  cycles, within the allowance of the test for those writes.
 - Missed target: 360 MHz at BW_CFG_MAX for the LPM walk. Best figures, from
   `make lpm-stage` on a stage with its 576-macro node bank placed alone
   after two attempts (a measurement, then the decode and tile select
