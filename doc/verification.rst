@@ -235,7 +235,7 @@ top_latency                MIN      Acceptance to ``m_res_tvalid`` at most 64
 top_throughput             MIN      20,000 headers offered every cycle, one      5, 6
 top_throughput_max         MAX      table write offered per 16 cycles with
 top_throughput_commits     MIN      commits in between and the scrubber on,
-                                    admission ratio at least 15/16,
+                                    at most ceil(n / 16) of n cycles lost,
                                     executed writes at least one per 16
                                     cycles less one, and the scrubber's walk
                                     and longest stay against the bound of

@@ -759,9 +759,11 @@ package bw_top_tests_pkg;
         env.readback_errors++;
         $display("ERROR: scrub position stayed too long %0d times", holds_over);
       end
-      if (ratio < 15.0 / 16.0) begin
+      // A span of n cycles holds at most ceil(n / 16) maintenance slots.
+      if (env.hdr.accepted < span - (span + 15) / 16) begin
         env.readback_errors++;
-        $display("ERROR: admission ratio %0.4f below 15/16", ratio);
+        $display("ERROR: %0d headers admitted in %0d cycles, at least %0d needed (ratio %0.4f)",
+                 env.hdr.accepted, span, span - (span + 15) / 16, ratio);
       end
       if (executed < needed) begin
         env.readback_errors++;
