@@ -100,6 +100,13 @@ largest value, 0.13 of the period. The input delays were derived again each
 time. Because the units share one clock tree in ``bw_top``, its insertion
 delay is at least that of the largest unit.
 
+The later layouts of ``bw_ecc`` and ``bw_ecmp`` ran with the 361 ps
+estimate. ``bw_ecc`` measured 209 to 298 ps at the slow corner, and
+``bw_ecmp`` 338 to 460 ps, more than the estimate, on a different
+placement from the run that set it. Both met hold. The estimate was not
+raised to 460 ps, because the port delays would change for every layout
+and each would have to run again.
+
 The constraints used by each layout are listed in the following table.
 
 ===================  ==========================================================
@@ -108,11 +115,12 @@ Estimate             Layouts
 0.20 (556 ps)        ``bw_route_sel``, ``bw_resolve``, ``bw_result_fifo``,
                      ``bw_ecc`` (not finished)
 0.08 (222 ps)        ``bw_ecmp`` (not finished), ``bw_admit``
-0.13 (361 ps)        every later layout
+0.13 (361 ps)        every later layout, ``bw_ecc`` and ``bw_ecmp`` among them
 ===================  ==========================================================
 
-The synthesis figures of sections 4 and 5 were taken with the first
-constraints.
+The synthesis runs of sections 4 and 5 span all three estimates, and the
+sections do not record which estimate each run used. The estimate moves
+only the setup budget of the input paths before clock tree synthesis.
 
 At ``bw_top`` the reset input is a false path, because it only clears the
 two flops of the reset synchronizer and its release is retimed by them. A
@@ -554,8 +562,8 @@ The eight 256x256 macros of ``bw_ecmp`` became six 2048x39 macros with the
 new RAM mapping (section 3). They are placed by ``syn/macro_row.tcl`` in one
 row along the lower core edge, each with a 12 um channel on its pin side,
 at 35 percent utilization. Global routing of that floorplan has no
-overflow and uses 3 percent of the routing resources, and setup slack after
-global routing is +610 ps.
+overflow and uses 3 percent of the routing resources, and the layout
+passes (table below).
 
 The layouts are listed in the following table. Cells are counted after
 layout without fill and tap cells. The 716 um2 of ``bw_admit`` grew to
@@ -569,12 +577,20 @@ Unit                  Cells    Macros  Setup     Hold      Outcome
 ``bw_resolve``        746      0       +1,128    +159      pass
 ``bw_result_fifo``    2,588    2       +723      +7        pass
 ``bw_admit``          6,683    0       +766      +47       pass
+``bw_ecc``            21,865   0       +922      +30       pass
+``bw_ecmp``           20,414   6       +563      +11       pass
 ====================  =======  ======  ========  ========  ==========
 
-Every run of the table used ``NUM_CORES=4``, and section 2 gives the
-constraints of each. Its peak memory and run time, measured with
-``/usr/bin/time -v`` around ``make pnr``, are listed in the following table
-together with the measured insertion delay at the slow corner.
+The first four runs used ``NUM_CORES=4`` and the C library's allocator.
+``bw_ecc`` and ``bw_ecmp`` ran alone on the machine with eight threads
+(``PNR_CORES``) and with jemalloc (``PNR_MALLOC``), which lowered the
+router's peak for ``bw_route_sel`` from 1,549 to 1,246 MB. Section 2 gives
+the constraints of each run. The peak memory and run time, measured with
+``/usr/bin/time -v`` around ``make pnr`` and, for the last two, summed over
+the flow's step logs, are listed in the following table together with the
+measured insertion delay at the slow corner. The steps of ``bw_ecc`` up to
+global routing ran as a separate flow call before ``make pnr`` resumed
+from them.
 
 ====================  ===========  ========  ===================
 Unit                  Peak memory  Run time  Insertion delay WC
@@ -583,7 +599,13 @@ Unit                  Peak memory  Run time  Insertion delay WC
 ``bw_resolve``        1.5 GB       12 min    105 to 122 ps
 ``bw_result_fifo``    2.4 GB       30 min    128 to 153 ps
 ``bw_admit``          8.1 GB       30 min    164 to 196 ps
+``bw_ecc``            10.1 GB      52 min    209 to 298 ps
+``bw_ecmp``           14.7 GB      59 min    338 to 460 ps
 ====================  ===========  ========  ===================
+
+Detailed routing took 33 of the 52 minutes of ``bw_ecc`` and 38 of the 59
+minutes of ``bw_ecmp``. Its first pass left 5,121 and 2,964 violations,
+and the router had cleared them after six and five passes.
 
 The units not in the table were not laid out in this pass (section 7).
 
@@ -982,9 +1004,13 @@ of this section has been laid out.
 ==============
 
 Detailed routing takes far more memory than the cell counts suggest. Its
-memory rises steeply through the first part of the first pass and then
-levels off, even with no violation. The runs are listed in the following
-table, with the memory reported by the router on four threads.
+memory rises through each pass and falls at the end of it, whatever the
+thread count, which fits a router that holds a batch of routing regions
+until the batch ends (the router's own code was not read). In the
+``bw_ecc`` layout of section 6 it rose to 10.1 GB in the first pass and
+fell to 1.9 GB after it. The earlier runs, which did not finish, are listed
+in the following table, with the memory reported by the router on four
+threads.
 
 ====================  =======  ==========  ==========  ==========  ==============
 Unit                  Cells    Core um2    At 10 %     At 20 %     End of pass
@@ -996,30 +1022,25 @@ Unit                  Cells    Core um2    At 10 %     At 20 %     End of pass
                       23,000                                       10.4 GB
 ====================  =======  ==========  ==========  ==========  ==============
 
-Neither the router's maze log nor the thread count is the cause. A first
-pass of ``bw_ecmp`` without the maze log reached 5.0 GB at 10 percent on
-four threads, and one on a single thread had reached 4.8 GB before
-10 percent when it was stopped. The ``bw_ecc`` run was on the RTL before
-the 2048x39 macros were introduced, at 15 percent utilization. It had met setup after global routing (+586 ps) and was stopped
-to give the machine to ``bw_ecmp``. The ``bw_ecmp`` run was stopped at the
-10 GB limit of this machine's layout runs. A second ``bw_ecc`` run, on the
-current RTL with the 361 ps estimate and three threads, met setup after
-global routing (+849 ps) with insertion delays of 160 to 187 ps after clock
-tree synthesis. On three threads its router reached 4.3 GB at 10 percent
-and 6.8 GB at 20 percent of the first pass, without violations, and
-8.7 GB at 70 percent with 1,679 violations. It was stopped at the 10 GB
-limit shortly after. Earlier runs at 40 percent
+Neither the router's maze log nor the thread count changed the figures. A
+first pass of ``bw_ecmp`` without the maze log reached 5.0 GB at 10 percent
+on four threads, and one on a single thread had reached 4.8 GB before 10
+percent when it was stopped. These runs were stopped at a 10 GB limit that
+held while other work shared the machine. A second ``bw_ecc`` run on three
+threads reached 8.7 GB at 70 percent of its first pass with 1,679
+violations and was stopped at that limit. Earlier runs at 40 percent
 utilization were stopped the same way: ``bw_ecmp`` with its eight 256x256
 macros peaked at 20.8 GB with 7,294 violations, and ``bw_key_build``
 (13.3 GB) and ``bw_ecc`` (5.6 GB on two threads) were stopped by the kernel
-while other runs shared the machine.
+while other runs shared the machine. Run alone with eight threads and
+jemalloc, ``bw_ecc`` and ``bw_ecmp`` passed (section 6).
 
-The units not laid out are ``bw_ecc``, ``bw_key_build``,
-``bw_update``, ``bw_csr_stats``, ``bw_hdr_parse``, ``bw_lpm``, ``bw_em``,
-``bw_acl_walk`` and ``bw_acl_bucket``, for lack of machine time. Of
-these, the parser, LPM, EM, ACL walk, ACL bucket and update units exceed
-40,000 cells at BW_CFG_MIN (section 5.3) and are to be laid out as the
-designs of section 6.2, none of which has been laid out.
+The units without a finished layout are ``bw_key_build``, ``bw_update``,
+``bw_csr_stats``, ``bw_hdr_parse``, ``bw_lpm``, ``bw_em``, ``bw_acl_walk``
+and ``bw_acl_bucket``, for lack of machine time. Of these, the parser, LPM,
+EM, ACL walk, ACL bucket and update units exceed 40,000 cells at BW_CFG_MIN
+(section 5.3) and are to be laid out as the designs of section 6.2, none
+of which has been laid out.
 
 Clock tree synthesis needs the insertion delay estimate of section 2. With
 input delays counted from the ideal edge, hold repair of ``bw_ecmp`` reached

@@ -208,11 +208,11 @@ says otherwise.
 | LPM node stage at BW_CFG_MAX placed alone, its 576-macro bank addressed by a stage's decode, slow corner, placement parasitics, ideal clock | no negative slack into or out of the macros | fails. After the decode and tile select changes: -3,939 ps from the decode into a macro address (-3,416 ps into a chip enable), -3,380 ps from a macro through the tile read mux and SECDED, -4,987 ps from a tile select register, -3,597 ps into the write data, -991 ps into the result index register, on a 1,690 x 2,120 um die with 178,202 cells after buffering, 32.4 min at a peak of 2.6 GB. Before the changes -4,549, -4,042, -3,413, -6,370, -3,461 and -2,251 ps | `make lpm-stage LPM_STAGE_DESIGNS=bw_lpm_pnr_stage LPM_STAGE_REPAIR=0` (bw_lpm_pnr_stage) |
 | LPM level-0 bank placed alone (256 macros, 128 tiles, the same in every build), fed from key registers, same conditions | no negative slack | fails: -2,285 ps from a tile select register through the read mux and SECDED, -496 ps from a macro, -231 ps and -438 ps from the operation FIFO into an address and the write data; after timing repair -1,973, -238, -147 and -243 ps; 1,090 x 1,400 um, 35,107 cells, 8.6 min at 1.1 GB | `make lpm-stage LPM_STAGE_DESIGNS=bw_lpm_pnr_l0` (bw_lpm_pnr_l0) |
 | Cells at BW_CFG_MIN, unit by unit, and slack after buffering before placement | | admit 4,134 (+702 ps), hdr_parse 127,129 (the BW_CFG_MAX run, the parser does not depend on the build), key_build 35,157 (3 macros), lpm 497,150 (494 macros, -6,735 ps as synthesized on unbuffered macro nets, +833 after buffering), em 107,920 (24 macros, +871), acl_walk 270,044 (96 macros, +936), acl_bucket 179,688 (64 macros, +974), route_sel 296, ecmp 17,166 (6 macros, +867), resolve 443, update 42,716 (2 macros, +425), ecc 17,427, csr_stats 27,369 (32 macros, +811), result_fifo 2,248 (2 macros), bw_top glue 23,918 | `make synth SYNTH_CONFIG=BW_CFG_MIN` |
-| Layout at BW_CFG_MIN, 360 MHz, slow and fast corners: every net routed, no router DRC violation, no negative setup or hold slack, a minimum and a maximum delay on every port | pass | pass for route_sel (622 cells, +1,301 / +153 ps), resolve (746 cells, +1,128 / +159 ps), result_fifo (2,588 cells, 2 macros, +723 / +7 ps) and admit (6,683 cells, +766 / +47 ps); the other units are listed in doc/implementation.rst sections 6 and 7 | `make pnr PNR_UNITS="bw_route_sel bw_resolve bw_result_fifo bw_admit"` |
+| Layout at BW_CFG_MIN, 360 MHz, slow and fast corners: every net routed, no router DRC violation, no negative setup or hold slack, a minimum and a maximum delay on every port | pass | pass for route_sel (622 cells, +1,301 / +153 ps), resolve (746 cells, +1,128 / +159 ps), result_fifo (2,588 cells, 2 macros, +723 / +7 ps), admit (6,683 cells, +766 / +47 ps), ecc (21,865 cells, +922 / +30 ps, 52 min at a peak of 10.1 GB) and ecmp (20,414 cells, 6 macros, +563 / +11 ps, 59 min at 14.7 GB); the other units are listed in doc/implementation.rst sections 6 and 7 | `make pnr PNR_UNITS="bw_route_sel bw_resolve bw_result_fifo bw_admit"`, `make pnr PNR_UNITS="bw_ecc bw_ecmp"` |
 | top_smoke with bw_ecmp replaced by its synthesized ASAP7 netlist, BW_CFG_MIN | results equal to the reference model | 200 results, 0 errors | `make netlist-unit` (top_smoke_netlist_bw_ecmp) |
-| top_smoke with one laid-out unit replaced by its routed ASAP7 netlist, BW_CFG_MIN | results equal to the reference model | route_sel, resolve, result_fifo and admit: 200 results, 0 errors each | `make netlist-unit NETLIST_FILE=6_final.v NETLIST_UNIT=<unit>`, one run per unit (top_smoke_netlist_bw_route_sel, top_smoke_netlist_bw_resolve, top_smoke_netlist_bw_result_fifo, top_smoke_netlist_bw_admit) |
+| top_smoke with one laid-out unit replaced by its routed ASAP7 netlist, BW_CFG_MIN | results equal to the reference model | route_sel, resolve, result_fifo, admit and ecc: 200 results, 0 errors each | `make netlist-unit NETLIST_FILE=6_final.v NETLIST_UNIT=<unit>`, one run per unit (top_smoke_netlist_bw_route_sel, top_smoke_netlist_bw_resolve, top_smoke_netlist_bw_result_fifo, top_smoke_netlist_bw_admit, top_smoke_netlist_bw_ecc) |
 | bw_top netlist at BW_CFG_MIN from unknown registers and memories in Icarus | every control output known after reset | not run: the hierarchical bw_top synthesis at BW_CFG_MIN did not reach the end of technology mapping (see known issues) | `make netlist-reset` |
-| bw_top RTL at BW_CFG_MIN with laid-out units replaced by their routed netlists, from unknown registers and memories in Icarus | every control output known after reset | pass with route_sel, resolve, result_fifo and admit, each alone and the four together | `make netlist-reset-units NETLIST_FILE=6_final.v NETLIST_UNITS="bw_route_sel bw_resolve bw_result_fifo bw_admit"` and each unit alone |
+| bw_top RTL at BW_CFG_MIN with laid-out units replaced by their routed netlists, from unknown registers and memories in Icarus | every control output known after reset | pass with route_sel, resolve, result_fifo and admit, each alone and the four together, and with ecc and route_sel together | `make netlist-reset-units NETLIST_FILE=6_final.v NETLIST_UNITS="bw_route_sel bw_resolve bw_result_fifo bw_admit"`, each unit alone, and `NETLIST_UNITS="bw_ecc bw_route_sel"` |
 | Line coverage of rtl/ over the 109 unit and top-level tests | at least 90 percent | 98.84 percent (2,295 of 2,322 lines) | `make coverage` |
 | Branch coverage of rtl/ (both arms of every if and ?:) | at least 90 percent | 98.57 percent (688 of 698 arms) | `make coverage` |
 | Covergroup bins of the test plan | every bin hit or excluded with its reason | 185 of 186 hit, 1 excluded (see doc/verification.rst section 7) | `make coverage` |
@@ -271,26 +271,31 @@ says otherwise.
   not tried again on the current RTL.
 - At BW_CFG_MIN key_build, em, acl_bucket and ecmp were synthesized before
   the tile select change of the RAM wrapper, and were not run again.
-- `make pnr` passes for route_sel, resolve, result_fifo and admit only. Units
-  with more ports than their cells' share of the core edge are laid out at
-  5 to 20 percent utilization, because admit did not place its 2,530 pins
-  at 40 percent. Detailed routing takes far more memory than the cell
-  counts suggest, rising steeply through the first part of its first pass.
-  Ecmp (macros in one row, no global routing overflow, +610 ps after global
-  routing) reached 9.1 GB 20 percent into the pass and was stopped at
-  10.4 GB, past the 10 GB limit of these runs. A first ecc run reached
-  8.0 GB at 20 percent and was stopped to free the machine. A second ecc
-  run on the current RTL met setup after global routing (+849 ps) and on
-  three threads reached 6.8 GB at 20 percent without violations and 8.7 GB
-  at 70 percent with 1,679 violations, and was stopped at the 10 GB limit.
-  Ecc, key_build, update, csr_stats and the parser, LPM, EM and ACL units
-  were not laid out, for memory and machine time (doc/implementation.rst
-  section 7).
+- `make pnr` passes for route_sel, resolve, result_fifo, admit, ecc and
+  ecmp. Units with more ports than their cells' share of the core edge are
+  laid out at 5 to 20 percent utilization, because admit did not place its
+  2,530 pins at 40 percent. Detailed routing takes far more memory than the
+  cell counts suggest. Its memory rises through each pass and falls at its
+  end (ecc 10.1 GB in the first pass, 1.9 GB after it). Earlier ecc and ecmp runs
+  were stopped at a 10 GB limit that held while other work shared the
+  machine; run alone on eight threads with jemalloc they finished at 10.1
+  and 14.7 GB. Key_build, update, csr_stats and the parser, LPM, EM and ACL
+  units have no finished layout (doc/implementation.rst section 7). The
+  submodule designs of the units above 40,000 cells (doc/implementation.rst
+  section 6.2) are prepared and none has been laid out. Most of them have
+  thousands of port bits and are laid out at 1 to 7 percent utilization, and
+  a pass of a design does not time the paths that cross its boundary
+  unregistered (the LPM next-stage address, the ACL pointer between levels,
+  bank read data into the glue). The ACL bucket glue is still about 47,000
+  cells, because its field compare and priority select have no submodule.
 - The clock insertion estimate of `syn/bw_top.sdc` is 361 ps (0.13 of the
-  period), the largest measured in the layouts (ecmp after clock tree
-  synthesis). It was 556 ps for route_sel, resolve, result_fifo, ecc and
-  the synthesis figures, and 222 ps for ecmp and admit (doc/implementation.rst
-  section 2).
+  period), the largest measured by an earlier ecmp layout. The ecmp layout
+  of this tree measured 338 to 460 ps at the slow corner, more than the
+  estimate, and met hold with it. The estimate was not raised to 460 ps and
+  the port delays were not derived again, because that needs every layout
+  run again. The recorded route_sel, resolve and result_fifo layouts ran
+  with an estimate of 556 ps, admit with 222 ps, ecc and ecmp with 361 ps
+  (doc/implementation.rst section 2).
 - `make netlist-reset`, the whole block from unit netlists, has not run:
   the hierarchical bw_top synthesis at BW_CFG_MIN (peak 2.8 GB) was ended
   three times in ABC when the machine ran out of memory and a fourth run
