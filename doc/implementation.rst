@@ -1164,14 +1164,13 @@ Unit                  ``make netlist-unit``     ``make netlist-reset-units``
 ``bw_resolve``        200 results, 0 errors     pass
 ``bw_result_fifo``    200 results, 0 errors     pass
 ``bw_admit``          200 results, 0 errors     pass
-``bw_ecc``            200 results, 0 errors     pass, with ``bw_route_sel``
-``bw_ecmp``           200 results, 0 errors     not run
+``bw_ecc``            200 results, 0 errors     pass
+``bw_ecmp``           200 results, 0 errors     pass
 ====================  ========================  ==========================
 
 The reset check also passes with the first four netlists in place at once.
 The ``bw_ecc`` netlist was checked together with a routed ``bw_route_sel``
-of the same tree, and the ``bw_ecmp`` netlist was not put through the reset
-check for machine time. The
+of the same tree, and the ``bw_ecmp`` netlist together with both. The
 check of the whole block from unit netlists (``make netlist-reset``) has not
 run (section 7).
 
