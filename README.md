@@ -162,6 +162,15 @@ tests add one build and three runs; the rest of the increase over the two
 runs above was not broken down. From this run a 2-core machine would need
 about 60 minutes.
 
+The run on the tree with the scrubber checks of the throughput tests (no
+RTL change) was made the same way, but beside the synthesis and placement
+steps of a csr_stats layout on the same machine. It ended "114 passed, 0
+failed" in 20.1 minutes and 122.4 CPU minutes (6,963 s user, 382 s system,
+peak 1.9 GB). `make test` took 16.5 minutes (98.3 CPU minutes, 33 builds
+85.5 and 109 runs 12.8), `make lint` 7.0, `make elab` 4.9, `make formal`
+5.7 and `make mutants` 3.3 (18.7 CPU minutes). The longer wall times come
+from the shared machine and were not measured again alone.
+
 Outside CI, `make model` runs the Murphi models of the update protocol,
 `make capacity` the full-capacity table loads of `dv/capacity.list`, `make
 synth` the unit-by-unit synthesis and timing at BW_CFG_MAX (`SYNTH_CONFIG=BW_CFG_MIN`
