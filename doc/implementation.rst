@@ -890,7 +890,10 @@ Where these are more than ``CFG``, a wrapper in ``syn/sub/`` named
 The parts of ``bw_update`` get ``CFG`` and otherwise their own default
 values and are laid out under their own names. Because every instance
 carries its own step, stage, level or bank number, no two instances share a
-layout.
+layout. The wrappers of one family differ only in that number. Each is
+still a module of its own, so that every layout carries its own module
+name when a unit is assembled from the blocks, and because the flow hands
+the design name to its later steps only as given on its command line.
 
 The logic of a unit's own file is laid out as the unit's glue design
 (``bw_<unit>_pnr_glue``), a wrapper around the unit. ``syn/cut.tcl``
