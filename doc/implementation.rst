@@ -1038,6 +1038,14 @@ macros peaked at 20.8 GB with 7,294 violations, and ``bw_key_build``
 while other runs shared the machine. Run alone with eight threads and
 jemalloc, ``bw_ecc`` and ``bw_ecmp`` passed (section 6).
 
+A first layout of ``bw_csr_stats`` ran in the same way, with its 32
+macros placed by the flow's macro placer at 40 percent utilization. Macro
+placement took 9 minutes and global placement 10. It met setup after
+global routing (+561 ps), and its router left 12,383 violations after the
+first pass, 1,726 after the second and 1,141 after the third, at a peak of
+15.8 GB. It was still routing when these figures were written, so it has
+no result.
+
 The units without a finished layout are ``bw_key_build``, ``bw_update``,
 ``bw_csr_stats``, ``bw_hdr_parse``, ``bw_lpm``, ``bw_em``, ``bw_acl_walk``
 and ``bw_acl_bucket``, for lack of machine time. Of these, the parser, LPM,

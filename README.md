@@ -288,8 +288,13 @@ says otherwise.
   end (ecc 10.1 GB in the first pass, 1.9 GB after it). Earlier ecc and ecmp runs
   were stopped at a 10 GB limit that held while other work shared the
   machine; run alone on eight threads with jemalloc they finished at 10.1
-  and 14.7 GB. Key_build, update, csr_stats and the parser, LPM, EM and ACL
-  units have no finished layout (doc/implementation.rst section 7). The
+  and 14.7 GB. A first csr_stats layout (32 macros placed by the flow's
+  macro placer, 40 percent utilization, +561 ps after global routing) was
+  still in detailed routing when these figures were written: 12,383
+  violations after the first pass, 1,726 after the second and 1,141 after
+  the third, at a router peak of 15.8 GB. Key_build, update, csr_stats and
+  the parser, LPM, EM and ACL units have no finished layout
+  (doc/implementation.rst section 7). The
   submodule designs of the units above 40,000 cells (doc/implementation.rst
   section 6.2) are prepared and none has been laid out. Most of them have
   thousands of port bits and are laid out at 1 to 7 percent utilization, and
