@@ -135,9 +135,9 @@ PNR_SUBMODULES := bw_lpm_pnr_result_bank bw_update_pnr_glue bw_em_pnr_glue bw_hd
                   bw_lpm_pnr_l0_bank
 PNR_WORK    := $(CURDIR)/$(BUILD)/pnr
 PNR_CORES   ?= 8
-# The detailed router's memory grows through its first pass with the C
-# library's allocator (route_sel: a peak of 1,549 MB, 1,246 MB with jemalloc), so
-# the layout steps run with jemalloc where the machine has it.
+# The detailed router peaks lower with jemalloc than with the C library's
+# allocator (route_sel: 1,246 MB against 1,549 MB), so the layout steps run
+# with jemalloc where the machine has it.
 PNR_MALLOC  ?= $(wildcard /usr/lib/x86_64-linux-gnu/libjemalloc.so.2)
 
 flow-check:
