@@ -300,8 +300,9 @@ module bw_acl_walk #(
 
 `ifndef SYNTHESIS
   initial begin
-    assert (WALK_CYCLES == LAT_ACL_WALK)
-    else $fatal(1, "bw_acl_walk: %0d cycles against LAT_ACL_WALK %0d", WALK_CYCLES, LAT_ACL_WALK);
+    assert (WALK_CYCLES == lat_acl_walk(CFG))
+    else
+      $fatal(1, "bw_acl_walk: %0d cycles against lat_acl_walk %0d", WALK_CYCLES, lat_acl_walk(CFG));
     assert (ROOT_ROWS == 2 ** (TABLE_AW + 1))
     else $fatal(1, "bw_acl_walk: acl_tables %0d is not a power of two", CFG.acl_tables);
   end

@@ -35,7 +35,7 @@ module bw_ecmp #(
   localparam int TIE_W = NH_W + 8;
   localparam int SCORE_W = 32;
   localparam int RANK_W = SCORE_W + TIE_W;
-  localparam int ROUTE_DELAY = LAT_ECMP - 1;
+  localparam int ROUTE_DELAY = lat_ecmp(CFG) - 1;
   localparam int NIBBLES = SCORE_W / 4;
   localparam int ROUNDS = 8;
   localparam int ROUNDS_PER_CYCLE = ROUNDS / 2;

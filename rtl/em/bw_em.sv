@@ -32,7 +32,7 @@ module bw_em #(
   localparam int SRC_STASH = 2;
   localparam int EM_BANKS = 6;
   localparam int TABLE_LAT = 4;
-  localparam int TAIL_CYCLES = LAT_LPM - TABLE_LAT;
+  localparam int TAIL_CYCLES = lat_lpm(CFG) - TABLE_LAT;
 
   // table sources, and the six banks in id order
   localparam logic [EM_BANKS-1:0][BANK_W-1:0] EM_BANK_ID = {

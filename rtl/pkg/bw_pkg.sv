@@ -155,23 +155,10 @@ package bw_pkg;
   // ===========================================================================
 
   // verilog_format: off
-  localparam int LAT_ADMIT     = 1;
-  localparam int LAT_PARSE     = 10;
-  localparam int LAT_KEY       = 3;
-  localparam int LAT_LPM       = 34;
-  localparam int LAT_ROUTE     = 1;
-  localparam int LAT_ECMP      = 9;
-  localparam int LAT_ACL_WALK  = 35;
-  localparam int LAT_ACL_BUCKET = 6;
-  localparam int LAT_FINAL     = 1;
-
-  localparam int T_KEY    = LAT_ADMIT + LAT_PARSE;
-  localparam int T_LOOKUP = T_KEY + LAT_KEY;
-  localparam int T_ROUTE  = T_LOOKUP + LAT_LPM;
-  localparam int T_ECMP   = T_ROUTE + LAT_ROUTE;
-  localparam int T_FINAL  = T_ECMP + LAT_ECMP;
-  localparam int T_BUCKET = T_LOOKUP + LAT_ACL_WALK;
-  localparam int T_ACL_DONE = T_BUCKET + LAT_ACL_BUCKET;
+  localparam int LAT_ADMIT = 1;
+  localparam int LAT_PARSE = 10;
+  localparam int LAT_ROUTE = 1;
+  localparam int LAT_FINAL = 1;
   // verilog_format: on
 
   // ===========================================================================
@@ -839,6 +826,7 @@ package bw_pkg;
   // kinds 0 to 3 are 256 rows of 32, 64, 128 and 256 bits, kind 4 is 2048x39
   localparam int SRAM_KINDS = 5;
   localparam int SRAM_MAX_TILES = 32;
+  localparam int SRAM_FLOP_BITS = 4096;  // arrays up to this size stay in flops
 
   function automatic int sram_rows(input int kind);
     return (kind == 4) ? 2048 : 256;
@@ -910,6 +898,138 @@ package bw_pkg;
 
   function automatic int secded_w(input int k);
     return k + secded_r(k) + 1;
+  endfunction
+
+  // ===========================================================================
+  // Bank access stages
+  // ===========================================================================
+
+  // Registers added to a table bank beyond its one-cycle read: address
+  // stages on the way to the macros, read stages on the way back, and a
+  // cycle of its own for SECDED correction.
+  typedef struct packed {
+    logic [1:0] addr;
+    logic [1:0] read;
+    logic       ecc;
+  } bw_stages_t;
+
+  localparam bw_stages_t NO_STAGES = '{addr: 2'd0, read: 2'd0, ecc: 1'b0};
+
+  // Stage counts by macro count, from the placed figures of each bank size
+  // (implementation section 6.1). A bank kept in flops has none.
+  function automatic bw_stages_t geometry_stages(input int depth, input int width, input int cols);
+    int kind;
+    int macros;
+    kind   = sram_kind(depth, width, cols);
+    macros = sram_macros(kind, depth, width, cols);
+    if (depth * width <= SRAM_FLOP_BITS) return NO_STAGES;
+    if (macros >= 512) return '{addr: 2'd2, read: 2'd2, ecc: 1'b1};
+    if (macros >= 256) return '{addr: 2'd1, read: 2'd1, ecc: 1'b1};
+    return NO_STAGES;
+  endfunction
+
+  // Chosen small banks of the stage test build (+define+BW_STAGE_TEST), so
+  // that proofs and random tests see banks with one and two extra stages.
+  function automatic bw_stages_t test_stages(input int bank);
+    case (bank)
+      int'(BK_PROFILE):       return '{addr: 2'd1, read: 2'd0, ecc: 1'b0};
+      int'(BK_VRF):           return '{addr: 2'd0, read: 2'd1, ecc: 1'b1};
+      int'(BK_LPM_L0):        return '{addr: 2'd1, read: 2'd1, ecc: 1'b0};
+      int'(BK_LPM_N1) + 1:    return '{addr: 2'd2, read: 2'd0, ecc: 1'b0};
+      int'(BK_LPM_N1) + 4:    return '{addr: 2'd0, read: 2'd1, ecc: 1'b0};
+      int'(BK_LPM_RES):       return '{addr: 2'd1, read: 2'd0, ecc: 1'b1};
+      int'(BK_EM_H0):         return '{addr: 2'd1, read: 2'd1, ecc: 1'b0};
+      int'(BK_EM_H1):         return '{addr: 2'd1, read: 2'd1, ecc: 1'b0};
+      int'(BK_EM_F0):         return '{addr: 2'd0, read: 2'd1, ecc: 1'b0};
+      int'(BK_EM_F1):         return '{addr: 2'd0, read: 2'd1, ecc: 1'b0};
+      int'(BK_ACL_ROOT):      return '{addr: 2'd1, read: 2'd0, ecc: 1'b0};
+      int'(BK_ACL_NODE0) + 1: return '{addr: 2'd1, read: 2'd1, ecc: 1'b0};
+      int'(BK_ACL_HASH0) + 2: return '{addr: 2'd0, read: 2'd2, ecc: 1'b0};
+      default:                ;
+    endcase
+    if (bank >= int'(BK_ACL_LEAF0) && bank < int'(BK_ECMP0))
+      return '{addr: 2'd0, read: 2'd1, ecc: 1'b1};
+    if (bank >= int'(BK_ECMP0) && bank < int'(BK_ECMP0) + ECMP_STAGES)
+      return '{addr: 2'd1, read: 2'd0, ecc: 1'b0};
+    return NO_STAGES;
+  endfunction
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Stages of one bank given its RAM wrapper's geometry. Banks that one
+  // lookup reads in the same cycle have the same geometry, so they match.
+  function automatic bw_stages_t tbl_stages(input int bank, input int depth, input int data_w,
+                                            input int cols);
+    bw_stages_t st;
+    st = geometry_stages(depth, cols * secded_w(data_w), cols);
+`ifdef BW_STAGE_TEST
+    if (st == NO_STAGES) st = test_stages(bank);
+`endif
+    return st;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // cycles from a bank access to its corrected word
+  function automatic int tbl_lat(input int bank, input int depth, input int data_w, input int cols);
+    bw_stages_t st;
+    st = tbl_stages(bank, depth, data_w, cols);
+    return 1 + int'(st.addr) + int'(st.read) + int'(st.ecc);
+  endfunction
+
+  // ===========================================================================
+  // Unit latencies of a build, from the bank access latencies
+  // ===========================================================================
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic int lat_key(input bw_cfg_t cfg);
+    return 3;
+  endfunction
+
+  function automatic int lat_lpm(input bw_cfg_t cfg);
+    return 34;
+  endfunction
+
+  function automatic int lat_ecmp(input bw_cfg_t cfg);
+    return 9;
+  endfunction
+
+  function automatic int lat_acl_walk(input bw_cfg_t cfg);
+    return 35;
+  endfunction
+
+  function automatic int lat_acl_bucket(input bw_cfg_t cfg);
+    return 6;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // cycle of each pipeline point, counted from the input register
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic int t_key(input bw_cfg_t cfg);
+    return LAT_ADMIT + LAT_PARSE;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic int t_lookup(input bw_cfg_t cfg);
+    return t_key(cfg) + lat_key(cfg);
+  endfunction
+
+  function automatic int t_route(input bw_cfg_t cfg);
+    return t_lookup(cfg) + lat_lpm(cfg);
+  endfunction
+
+  function automatic int t_ecmp(input bw_cfg_t cfg);
+    return t_route(cfg) + LAT_ROUTE;
+  endfunction
+
+  function automatic int t_final(input bw_cfg_t cfg);
+    return t_ecmp(cfg) + lat_ecmp(cfg);
+  endfunction
+
+  function automatic int t_bucket(input bw_cfg_t cfg);
+    return t_lookup(cfg) + lat_acl_walk(cfg);
+  endfunction
+
+  function automatic int t_acl_done(input bw_cfg_t cfg);
+    return t_bucket(cfg) + lat_acl_bucket(cfg);
   endfunction
 
   // ===========================================================================

@@ -289,7 +289,7 @@ module bw_top #(
 
   bw_delay #(
       .data_t(bw_meta_t),
-      .CYCLES(LAT_LPM)
+      .CYCLES(lat_lpm(CFG))
   ) u_meta_route (
       .clk (clk),
       .din (keys.meta),
@@ -344,7 +344,7 @@ module bw_top #(
 
   bw_delay #(
       .data_t(bw_meta_t),
-      .CYCLES(LAT_ROUTE + LAT_ECMP)
+      .CYCLES(LAT_ROUTE + lat_ecmp(CFG))
   ) u_meta_final (
       .clk (clk),
       .din (route_meta),
@@ -401,7 +401,7 @@ module bw_top #(
 
   bw_delay #(
       .data_t(bw_acl_out_t),
-      .CYCLES(T_FINAL - T_ACL_DONE)
+      .CYCLES(t_final(CFG) - t_acl_done(CFG))
   ) u_acl_delay (
       .clk (clk),
       .din (acl_out),

@@ -12,7 +12,7 @@ module tb_acl;
   `include "acl_graph.svh"
 
   localparam bw_cfg_t CFG       = BW_CFG_BUILD;
-  localparam int      LATENCY   = LAT_ACL_WALK + LAT_ACL_BUCKET;
+  localparam int      LATENCY   = lat_acl_walk(CFG) + lat_acl_bucket(CFG);
   localparam int      TABLE_AW  = $clog2(CFG.acl_tables);
   localparam int      WATCHDOG  = 400000;
   localparam int      HASH_GROUP = 16;
@@ -320,7 +320,7 @@ module tb_acl;
     slot_in = s;
     keys_in = kb;
     mop     = m;
-    exp_slot[cycle+LAT_ACL_WALK] = s;
+    exp_slot[cycle+lat_acl_walk(CFG)] = s;
   endfunction
 
   always @(negedge clk) begin

@@ -234,9 +234,9 @@ module tb_ecmp;
     route_in                 = r;
     hash_in                  = h;
     mop                      = m;
-    exp_slot[cycle+LAT_ECMP] = s;
+    exp_slot[cycle+lat_ecmp(CFG)] = s;
     if (s.hdr) begin
-      exp_out[cycle+LAT_ECMP] = expect_out(r, h, s.version);
+      exp_out[cycle+lat_ecmp(CFG)] = expect_out(r, h, s.version);
       lookups++;
       if (r.route.valid && r.route.is_group) begin
         expect_events(cycle + 3, s.version, int'(r.route.id[GROUP_AW-1:0]), '1);
@@ -479,11 +479,11 @@ module tb_ecmp;
       bit [31:0] h;
       h = $urandom;
       lookup(g, 1'b0, h);
-      cycles.push_back(cycle + LAT_ECMP);
+      cycles.push_back(cycle + lat_ecmp(CFG));
       lookup(g, 1'b1, h);
-      cycles.push_back(cycle + LAT_ECMP);
+      cycles.push_back(cycle + lat_ecmp(CFG));
     end
-    repeat (LAT_ECMP + 1) step(bubble(), random_route(), 0, '0);
+    repeat (lat_ecmp(CFG) + 1) step(bubble(), random_route(), 0, '0);
     moved          = 0;
     expected_moved = 0;
     for (int i = 0; i < cycles.size(); i += 2) begin
@@ -578,9 +578,9 @@ module tb_ecmp;
     write_group(1'b0, g, list);
     for (int i = 0; i < SHARE_FLOWS; i++) begin
       lookup(g, 1'b0, $urandom);
-      cycles.push_back(cycle + LAT_ECMP);
+      cycles.push_back(cycle + lat_ecmp(CFG));
     end
-    repeat (LAT_ECMP + 1) step(bubble(), random_route(), 0, '0);
+    repeat (lat_ecmp(CFG) + 1) step(bubble(), random_route(), 0, '0);
     foreach (cycles[i]) begin
       bw_ecmp_out_t o;
       o = seen_out[cycles[i]];
@@ -695,7 +695,7 @@ module tb_ecmp;
     test_shares();
     test_ecc();
     random_traffic(2000);
-    repeat (LAT_ECMP + 4) step(bubble(), random_route(), 0, '0);
+    repeat (lat_ecmp(CFG) + 4) step(bubble(), random_route(), 0, '0);
 
     if (exp_out.size() != 0) fail($sformatf("%0d results never checked", exp_out.size()));
     $display("tb_ecmp: %0d lookups, %0d errors", lookups, errors);

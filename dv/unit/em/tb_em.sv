@@ -325,7 +325,7 @@ module tb_em;
       end
     end
     if (eo.err.dbe) dbe_seen++;
-    exp_out[at+LAT_LPM] = eo;
+    exp_out[at+lat_lpm(CFG)] = eo;
 
     // bank error events
     for (int i = 5; i >= 0; i--) begin
@@ -1072,7 +1072,7 @@ module tb_em;
     test_ecc(60);
     repeat (500) random_lookup('0);
     wait (reqs.size() == 0);
-    repeat (LAT_LPM + 4) @(negedge clk);
+    repeat (lat_lpm(CFG) + 4) @(negedge clk);
     #2;
 
     if (exp_out.size() != 0) fail($sformatf("%0d results never checked", exp_out.size()));

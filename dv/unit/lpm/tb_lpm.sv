@@ -10,7 +10,7 @@ module tb_lpm;
   localparam bw_cfg_t CFG = BW_CFG_BUILD;
   localparam int LPM_BANKS = LPM_STAGES + 2;
   localparam int RING = 64;
-  localparam int OUT_LAG = LAT_LPM - 1;
+  localparam int OUT_LAG = lat_lpm(CFG) - 1;
   localparam int WATCHDOG = 2000000;
 
   // Bank access cycle, counted from the cycle the slot enters
@@ -405,7 +405,7 @@ module tb_lpm;
     @(posedge clk);
     #1;
 
-    // Lookup result of the slot that entered LAT_LPM cycles ago
+    // Lookup result of the slot that entered lat_lpm(CFG) cycles ago
     want = expect_ring[(cycle+RING-OUT_LAG)%RING];
     if (rst_n && cycle >= OUT_LAG) begin
       if (slot_out !== want.slot) begin
@@ -462,7 +462,7 @@ module tb_lpm;
     saved_hdr = hdr_pct;
     hdr_pct   = 0;
     while (!ops_idle()) @(posedge clk);
-    run(LAT_LPM + 4);
+    run(lat_lpm(CFG) + 4);
     hdr_pct = saved_hdr;
   endtask
 
