@@ -230,11 +230,15 @@ four entries. An entry (``bw_em_host_t``, ``bw_em_flow_t``) is visible in
 version v when its live bit v is set. A lookup hits when a visible entry's
 key equals the lookup key, family included. An invalid key misses.
 
-Bucket choice c of a key is the low bits of a CRC-32 over the key fields
-packed MSB first, {vrf, ipv6, dst} (137 bits) for the host table and {vrf,
-ipv6, src, dst, sport, dport, proto} (305 bits) for the flow table. Choice 0
-uses the polynomial 0x04C11DB7 and choice 1 uses 0x1EDC6F41, both with the
-register preset to 0xFFFFFFFF, no reflection and no final inversion. The
+Bucket choice c of a key is the low bits of a mixed CRC-32 over the key
+fields packed MSB first, {vrf, ipv6, dst} (137 bits) for the host table and
+{vrf, ipv6, src, dst, sport, dport, proto} (305 bits) for the flow table.
+Choice 0 uses the polynomial 0x04C11DB7 and choice 1 uses 0x1EDC6F41, both
+with the register preset to 0xFFFFFFFF, no reflection and no final
+inversion. The CRC then passes a four-round bucket mix with constants of
+its own for each table and choice, which the key build section defines in
+full (section 7.2), so that software places entries as the block looks
+them up. The
 stash is searched with both choices. A key found twice with identical routes
 is one hit.
 

@@ -180,16 +180,56 @@ partial sums.
 7.2 EM bucket hashes
 --------------------
 
-host_h0 and host_h1 are the low 16 bits of ``crc32_bits`` of ``bw_pkg`` over
-{vrf, ipv6, dst} (137 bits), with polynomial CRC_POLY_H0 and CRC_POLY_H1 and
-preset CRC_INIT. flow_h0 and flow_h1 use n = 305 over {vrf, ipv6, src, dst,
-sport, dport, proto}. The fields are the key fields, whether the key is
-valid or not. The EM unit masks the hashes to its bucket count.
+Each choice of each EM table has its own index function, a CRC-32 of the
+key followed by a non-linear bucket mix. A CRC alone is linear over GF(2),
+so keys that differ in a few bits, such as the hosts of one subnet or the
+flows of one host, would fall on a coset of a small subspace of bucket
+indexes. The mix removes that structure.
+
+The CRC is ``crc32_bits`` of ``bw_pkg`` (MSB first, no reflection, no final
+inversion, preset CRC_INIT = 0xFFFFFFFF) over the key fields packed MSB
+first, {vrf, ipv6, dst} (137 bits) for the host table and {vrf, ipv6, src,
+dst, sport, dport, proto} (305 bits) for the flow table. Choice 0 uses
+CRC_POLY_H0 (0x04C11DB7) and choice 1 uses CRC_POLY_H1 (0x1EDC6F41). The
+fields are the key fields, whether the key is valid or not.
+
+The bucket mix of function f takes the 32-bit CRC x through four rounds.
+Round r (0 to 3) computes, in this order:
+
+1. x = x XOR K[4f + r],
+2. each nibble x[4k+3:4k] (k = 0 to 7) replaced by S[nibble],
+3. each bit i of x (i = 0 to 30) moved to bit (8i mod 31), bit 31 kept.
+
+The S-box S is the 4-bit S-box of the PRESENT block cipher, listed below
+for inputs 0 to F in hexadecimal. The round constants K[0] to K[15] are the
+first sixteen 32-bit words of the fractional part of pi.
+
+=====  =====================================================================
+Table  Values
+=====  =====================================================================
+S      C 5 6 B 9 0 A D 3 E F 8 4 7 1 2
+K      243F6A88 85A308D3 13198A2E 03707344 A4093822 299F31D0 082EFA98
+       EC4E6C89 452821E6 38D01377 BE5466CF 34E90C6C C0AC29B7 C97C50DD
+       3F84D5B5 B5470917
+=====  =====================================================================
+
+The four hashes use the functions in the following table. Each is the low
+16 bits of the mixed CRC, and the EM unit masks it to its bucket count.
+
+=========  ==========  ========
+Hash       Polynomial  Function
+=========  ==========  ========
+host_h0    H0          0
+host_h1    H1          1
+flow_h0    H0          2
+flow_h1    H1          3
+=========  ==========  ========
 
 Each CRC output bit is a fixed XOR of input bits plus a constant from the
 preset. The unit computes the XOR masks at elaboration by running the shift
 register on bit masks, and reduces them in the same two cycles as the
-Toeplitz hash.
+Toeplitz hash. The mix is about sixteen gate levels and follows the CRC
+within the unit's cycles.
 
 8. Errors and maintenance
 =========================
