@@ -151,24 +151,21 @@ PNR_CONFIG  ?= BW_CFG_MIN
 PNR_UNITS   ?= bw_resolve bw_result_fifo bw_admit bw_route_sel bw_ecc bw_ecmp bw_key_build
 # The units above 40,000 cells at BW_CFG_MIN are laid out as these designs
 # (doc/implementation.rst section 6.2), smallest first by estimated cells and
-# the level-0 bank with its 256 macros last:
+# the level-0 bank with its 256 macros last. An entry design:index lays out
+# the instance of a wrapper given by its index parameter, in a folder and
+# under a report name of its own (bw_lpm_pnr_node:4 in bw_lpm_pnr_node_4).
+# Instances that differ only in a bank number or a bit select are laid out
+# once, so not every instance has an entry.
 # make pnr PNR_UNITS='$(PNR_SUBMODULES)'
 PNR_SUBMODULES := bw_lpm_pnr_result_bank bw_update_pnr_glue bw_em_pnr_glue bw_acl_bucket_pnr_match \
-                  bw_hdr_parse_pnr_glue bw_update_cmd bw_hdr_parse_pnr_step8 bw_acl_bucket_pnr_glue \
-                  bw_hdr_parse_pnr_step7 bw_acl_walk_pnr_glue bw_hdr_parse_pnr_step6 \
-                  bw_hdr_parse_pnr_step5 bw_update_axi bw_hdr_parse_pnr_step4 bw_em_pnr_flow_glue \
-                  bw_acl_bucket_pnr_bank0 bw_acl_bucket_pnr_bank1 bw_acl_bucket_pnr_bank2 \
-                  bw_acl_bucket_pnr_bank3 bw_acl_bucket_pnr_bank4 bw_acl_bucket_pnr_bank5 \
-                  bw_acl_bucket_pnr_bank6 bw_acl_bucket_pnr_bank7 bw_hdr_parse_pnr_step3 \
-                  bw_em_pnr_flow_stash bw_em_pnr_flow_choice0 bw_em_pnr_flow_choice1 \
-                  bw_hdr_parse_pnr_step2 bw_update_exec bw_hdr_parse_pnr_step1 bw_lpm_pnr_stage1 \
-                  bw_lpm_pnr_stage2 bw_lpm_pnr_stage3 bw_lpm_pnr_stage15 bw_lpm_pnr_stage4 \
-                  bw_lpm_pnr_stage5 bw_lpm_pnr_stage6 bw_lpm_pnr_stage7 bw_lpm_pnr_stage8 \
-                  bw_lpm_pnr_stage9 bw_lpm_pnr_stage10 bw_lpm_pnr_stage11 bw_lpm_pnr_stage12 \
-                  bw_lpm_pnr_stage13 bw_lpm_pnr_stage14 bw_acl_walk_pnr_level0 \
-                  bw_acl_walk_pnr_level1 bw_acl_walk_pnr_level2 bw_acl_walk_pnr_level3 \
-                  bw_acl_walk_pnr_level4 bw_acl_walk_pnr_level5 bw_acl_walk_pnr_level6 \
-                  bw_acl_walk_pnr_level7 bw_lpm_pnr_glue bw_em_pnr_host bw_lpm_pnr_l0_bank
+                  bw_hdr_parse_pnr_glue bw_update_cmd bw_hdr_parse_pnr_step:8 bw_acl_bucket_pnr_glue \
+                  bw_hdr_parse_pnr_step:7 bw_acl_walk_pnr_glue bw_hdr_parse_pnr_step:6 \
+                  bw_hdr_parse_pnr_step:5 bw_update_axi bw_hdr_parse_pnr_step:4 bw_em_pnr_flow_glue \
+                  bw_acl_bucket_pnr_bank:0 bw_hdr_parse_pnr_step:3 bw_em_pnr_flow_stash \
+                  bw_em_pnr_flow_choice:0 bw_hdr_parse_pnr_step:2 bw_update_exec bw_hdr_parse_pnr_step:1 \
+                  bw_lpm_pnr_node:1 bw_lpm_pnr_node:2 bw_lpm_pnr_node:3 bw_lpm_pnr_node:15 \
+                  bw_lpm_pnr_node:4 bw_acl_walk_pnr_level:0 bw_lpm_pnr_glue bw_em_pnr_host \
+                  bw_lpm_pnr_l0_bank
 PNR_WORK    := $(CURDIR)/$(BUILD)/pnr
 PNR_CORES   ?= 8
 # The detailed router peaks lower with jemalloc than with the C library's
@@ -201,30 +198,40 @@ synth: flow-check
 	  > $(SYNTH_WORK)/synth.txt || status=1; \
 	cat $(SYNTH_WORK)/synth.txt; exit $$status
 
+# Shell lines that split an entry of PNR_UNITS into its design, the flow
+# arguments and the run name
+PNR_ENTRY = case $$entry in \
+	      *:*) design=$${entry%%:*}; index=$${entry\#*:}; run=$${design}_$$index; \
+	           design_args="DESIGN_NAME=$$design BW_INDEX=$$index" ;; \
+	      *) design=$$entry; run=$$entry; design_args="DESIGN_NAME=$$entry" ;; \
+	    esac
+
 pnr: flow-check
-	@status=0; for unit in $(PNR_UNITS); do \
-	  work=$(PNR_WORK)/$$unit; \
+	@status=0; for entry in $(PNR_UNITS); do \
+	  $(PNR_ENTRY); \
+	  work=$(PNR_WORK)/$$run; \
 	  $(if $(PNR_MALLOC),LD_PRELOAD=$(PNR_MALLOC)) $(FLOW) WORK_HOME=$$work BW_CONFIG=$(PNR_CONFIG) \
-	    DESIGN_NAME=$$unit NUM_CORES=$(PNR_CORES) finish \
-	  && BW_LAYOUT_REPORT=$$work/reports/asap7/$$unit/base/bw_layout.rpt \
-	    $(FLOW) WORK_HOME=$$work BW_CONFIG=$(PNR_CONFIG) DESIGN_NAME=$$unit \
+	    $$design_args NUM_CORES=$(PNR_CORES) finish \
+	  && BW_LAYOUT_REPORT=$$work/reports/asap7/$$run/base/bw_layout.rpt \
+	    $(FLOW) WORK_HOME=$$work BW_CONFIG=$(PNR_CONFIG) $$design_args \
 	    RUN_SCRIPT=$(CURDIR)/syn/layout_report.tcl RUN_LOG_NAME_STEM=bw_layout run; \
-	  $(PYTHON) syn/report.py layout $$work --design $$unit --config $(PNR_CONFIG) || status=1; \
+	  $(PYTHON) syn/report.py layout $$work --design $$run --config $(PNR_CONFIG) || status=1; \
 	done; exit $$status
 
 
 # A finished layout timed again with the current syn/bw_top.sdc, for layouts
 # made before a change of the constraints (doc/implementation.rst section 2).
 pnr-retime: flow-check
-	@status=0; for unit in $(PNR_UNITS); do \
-	  work=$(PNR_WORK)/$$unit; \
-	  results=$$work/results/asap7/$$unit/base; \
-	  if [ ! -f $$results/6_final.odb ]; then echo "$$unit: no finished layout"; status=1; continue; fi; \
+	@status=0; for entry in $(PNR_UNITS); do \
+	  $(PNR_ENTRY); \
+	  work=$(PNR_WORK)/$$run; \
+	  results=$$work/results/asap7/$$run/base; \
+	  if [ ! -f $$results/6_final.odb ]; then echo "$$run: no finished layout"; status=1; continue; fi; \
 	  cp syn/bw_top.sdc $$results/bw_retime.sdc \
-	  && BW_LAYOUT_SDC=bw_retime.sdc BW_LAYOUT_REPORT=$$work/reports/asap7/$$unit/base/bw_retime.rpt \
-	    $(FLOW) WORK_HOME=$$work BW_CONFIG=$(PNR_CONFIG) DESIGN_NAME=$$unit \
+	  && BW_LAYOUT_SDC=bw_retime.sdc BW_LAYOUT_REPORT=$$work/reports/asap7/$$run/base/bw_retime.rpt \
+	    $(FLOW) WORK_HOME=$$work BW_CONFIG=$(PNR_CONFIG) $$design_args \
 	    RUN_SCRIPT=$(CURDIR)/syn/layout_report.tcl RUN_LOG_NAME_STEM=bw_retime run \
-	  && $(PYTHON) syn/report.py layout $$work --design $$unit --config $(PNR_CONFIG) \
+	  && $(PYTHON) syn/report.py layout $$work --design $$run --config $(PNR_CONFIG) \
 	    --report bw_retime.rpt || status=1; \
 	done; exit $$status
 

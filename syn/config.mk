@@ -149,6 +149,28 @@ ifneq ($(wildcard $(BW_ROOT)/syn/sub/$(DESIGN_NAME).sv),)
 export VERILOG_FILES += $(BW_ROOT)/syn/sub/$(DESIGN_NAME).sv
 endif
 
+# Index parameter of each wrapper of several instances
+BW_INDEX_PARAM.bw_hdr_parse_pnr_step  = STEP
+BW_INDEX_PARAM.bw_lpm_pnr_node        = STAGE
+BW_INDEX_PARAM.bw_em_pnr_flow_choice  = CHOICE
+BW_INDEX_PARAM.bw_acl_walk_pnr_level  = LEVEL
+BW_INDEX_PARAM.bw_acl_bucket_pnr_bank = SLOT
+
+# Such a wrapper takes its instance from BW_INDEX (make pnr with an entry
+# design:index). The run keeps the wrapper's module name, and its folders
+# and reports are named after the instance (bw_lpm_pnr_node_4).
+BW_INDEX       ?=
+BW_INDEX_PARAM  = $(BW_INDEX_PARAM.$(DESIGN_NAME))
+ifneq ($(BW_INDEX_PARAM),)
+ifeq ($(BW_INDEX),)
+$(error $(DESIGN_NAME) needs BW_INDEX, the value of its parameter $(BW_INDEX_PARAM))
+endif
+export VERILOG_TOP_PARAMS += $(BW_INDEX_PARAM) $(BW_INDEX)
+export DESIGN_NICKNAME     = $(DESIGN_NAME)_$(BW_INDEX)
+else ifneq ($(BW_INDEX),)
+$(error $(DESIGN_NAME) has no index parameter for BW_INDEX $(BW_INDEX))
+endif
+
 # The glue designs hold the logic of a unit's own file. syn/cut.tcl removes
 # the submodules named here and turns their pins into ports.
 ifeq ($(DESIGN_NAME),bw_hdr_parse_pnr_glue)
@@ -196,7 +218,7 @@ ifeq ($(DESIGN_NAME),bw_update_cmd)
 # 1,043 ports, about 970 um2 of cells
 export CORE_UTILIZATION = 40
 endif
-ifeq ($(DESIGN_NAME),bw_hdr_parse_pnr_step8)
+ifeq ($(DESIGN_NAME)-$(BW_INDEX),bw_hdr_parse_pnr_step-8)
 # 2,552 ports, about 1,200 um2 of cells
 export CORE_UTILIZATION = 21
 endif
@@ -204,7 +226,7 @@ ifeq ($(DESIGN_NAME),bw_acl_bucket_pnr_glue)
 # 10,895 ports, about 1,800 um2 of cells
 export CORE_UTILIZATION = 1.8
 endif
-ifeq ($(DESIGN_NAME),bw_hdr_parse_pnr_step7)
+ifeq ($(DESIGN_NAME)-$(BW_INDEX),bw_hdr_parse_pnr_step-7)
 # 2,896 ports, about 1,500 um2 of cells
 export CORE_UTILIZATION = 21
 endif
@@ -212,15 +234,15 @@ ifeq ($(DESIGN_NAME),bw_acl_walk_pnr_glue)
 # 9,470 ports, about 2,000 um2 of cells
 export CORE_UTILIZATION = 3
 endif
-ifeq ($(DESIGN_NAME),bw_hdr_parse_pnr_step6)
+ifeq ($(DESIGN_NAME)-$(BW_INDEX),bw_hdr_parse_pnr_step-6)
 # 3,136 ports, about 1,700 um2 of cells
 export CORE_UTILIZATION = 21
 endif
-ifeq ($(DESIGN_NAME),bw_hdr_parse_pnr_step5)
+ifeq ($(DESIGN_NAME)-$(BW_INDEX),bw_hdr_parse_pnr_step-5)
 # 3,408 ports, about 1,900 um2 of cells
 export CORE_UTILIZATION = 21
 endif
-ifeq ($(DESIGN_NAME),bw_hdr_parse_pnr_step4)
+ifeq ($(DESIGN_NAME)-$(BW_INDEX),bw_hdr_parse_pnr_step-4)
 # 3,584 ports, about 2,000 um2 of cells
 export CORE_UTILIZATION = 18
 endif
@@ -228,7 +250,7 @@ ifeq ($(DESIGN_NAME),bw_em_pnr_flow_glue)
 # 7,511 ports, about 2,700 um2 of cells
 export CORE_UTILIZATION = 6
 endif
-ifeq ($(DESIGN_NAME),bw_hdr_parse_pnr_step3)
+ifeq ($(DESIGN_NAME)-$(BW_INDEX),bw_hdr_parse_pnr_step-3)
 # 3,712 ports, about 2,100 um2 of cells
 export CORE_UTILIZATION = 18
 endif
@@ -236,7 +258,7 @@ ifeq ($(DESIGN_NAME),bw_em_pnr_flow_stash)
 # 2,944 ports, about 2,900 um2 of cells
 export CORE_UTILIZATION = 40
 endif
-ifeq ($(DESIGN_NAME),bw_hdr_parse_pnr_step2)
+ifeq ($(DESIGN_NAME)-$(BW_INDEX),bw_hdr_parse_pnr_step-2)
 # 3,936 ports, about 2,300 um2 of cells
 export CORE_UTILIZATION = 18
 endif
@@ -244,7 +266,7 @@ ifeq ($(DESIGN_NAME),bw_update_exec)
 # 4,426 ports, about 2,800 um2 of cells
 export CORE_UTILIZATION = 18
 endif
-ifeq ($(DESIGN_NAME),bw_hdr_parse_pnr_step1)
+ifeq ($(DESIGN_NAME)-$(BW_INDEX),bw_hdr_parse_pnr_step-1)
 # 4,208 ports, about 2,500 um2 of cells
 export CORE_UTILIZATION = 18
 endif

@@ -1,9 +1,10 @@
 // =============================================================================
-// bw_acl_walk_pnr_level5.sv : ACL walk level 5 laid out alone
+// bw_acl_walk_pnr_level.sv : one ACL walk level laid out alone
 // =============================================================================
 
-module bw_acl_walk_pnr_level5 #(
-    parameter bw_pkg::bw_cfg_t CFG = bw_pkg::BW_CFG_DEFAULT
+module bw_acl_walk_pnr_level #(
+    parameter bw_pkg::bw_cfg_t CFG   = bw_pkg::BW_CFG_DEFAULT,
+    parameter int              LEVEL = 0
 ) (
     input  logic                                     clk,
     input  logic                                     rst_n,
@@ -30,7 +31,7 @@ module bw_acl_walk_pnr_level5 #(
 
   bw_acl_level #(
       .CFG     (CFG),
-      .LEVEL   (5),
+      .LEVEL   (LEVEL),
       .mop_t   (bw_pkg::bw_mop_t),
       .rd_ret_t(bw_pkg::bw_rd_ret_t)
   ) u_level (
@@ -56,5 +57,13 @@ module bw_acl_walk_pnr_level5 #(
       .err_o          (err_o),
       .ptr_o          (ptr_o)
   );
+
+  // ===========================================================================
+  // Parameter checks
+  // ===========================================================================
+
+  if (LEVEL < 0 || LEVEL >= bw_pkg::ACL_LEVELS) begin : g_level_range
+    $error("bw_acl_walk_pnr_level: LEVEL %0d is not a walk level", LEVEL);
+  end
 
 endmodule

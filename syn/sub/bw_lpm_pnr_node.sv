@@ -1,10 +1,12 @@
 // =============================================================================
-// bw_lpm_pnr_stage11.sv : LPM node stage 11 laid out alone
+// bw_lpm_pnr_node.sv : one LPM node stage laid out alone
 // =============================================================================
 
-module bw_lpm_pnr_stage11 #(
-    parameter  bw_pkg::bw_cfg_t CFG = bw_pkg::BW_CFG_DEFAULT,
-    localparam int              AW  = CFG.lpm_deep_aw
+module bw_lpm_pnr_node #(
+    parameter  bw_pkg::bw_cfg_t CFG   = bw_pkg::BW_CFG_DEFAULT,
+    parameter  int              STAGE = 1,
+    localparam int              DEPTH = bw_pkg::bank_ram_rows(CFG, bw_pkg::bk_lpm_node(STAGE)),
+    localparam int              AW    = $clog2(DEPTH)
 ) (
     input  logic                                    clk,
     input  logic                                    rst_n,
@@ -34,8 +36,8 @@ module bw_lpm_pnr_stage11 #(
 );
 
   bw_lpm_stage #(
-      .STAGE   (11),
-      .DEPTH   (1 << AW),
+      .STAGE   (STAGE),
+      .DEPTH   (DEPTH),
       .mop_t   (bw_pkg::bw_mop_t),
       .rd_ret_t(bw_pkg::bw_rd_ret_t)
   ) u_stage (
@@ -65,5 +67,13 @@ module bw_lpm_pnr_stage11 #(
       .best_o    (best_o),
       .err_o     (err_o)
   );
+
+  // ===========================================================================
+  // Parameter checks
+  // ===========================================================================
+
+  if (STAGE < 1 || STAGE > bw_pkg::LPM_STAGES) begin : g_stage_range
+    $error("bw_lpm_pnr_node: STAGE %0d is not a node stage", STAGE);
+  end
 
 endmodule

@@ -1,11 +1,14 @@
 // =============================================================================
-// bw_acl_bucket_pnr_bank6.sv : ACL leaf bank of slot 6 laid out alone
+// bw_em_pnr_flow_choice.sv : one EM flow table choice bank laid out alone
 // =============================================================================
 
-module bw_acl_bucket_pnr_bank6 #(
+module bw_em_pnr_flow_choice #(
     parameter  bw_pkg::bw_cfg_t CFG    = bw_pkg::BW_CFG_DEFAULT,
-    localparam int              AW     = CFG.acl_leaf_aw,
-    localparam int              DATA_W = $bits(bw_pkg::bw_acl_rule_t)
+    parameter  int              CHOICE = 0,
+    localparam int              BANK   = int'((CHOICE == 0) ? bw_pkg::BK_EM_F0 : bw_pkg::BK_EM_F1),
+    localparam int              AW     = CFG.em_flow_aw,
+    localparam int              DATA_W = $bits(bw_pkg::bw_em_flow_t),
+    localparam int              COLS   = bw_pkg::EM_WAYS
 ) (
     input  logic                                                clk,
     input  logic                                                rst_n,
@@ -14,9 +17,9 @@ module bw_acl_bucket_pnr_bank6 #(
     input  logic                                                mnt_go_i,
     input  logic                                                lk_en_i,
     input  logic               [            AW-1:0]             lk_addr_i,
-    output logic               [               0:0][DATA_W-1:0] rdata_o,
-    output logic               [               0:0]             sbe_o,
-    output logic               [               0:0]             dbe_o,
+    output logic               [          COLS-1:0][DATA_W-1:0] rdata_o,
+    output logic               [          COLS-1:0]             sbe_o,
+    output logic               [          COLS-1:0]             dbe_o,
     output logic                                                done_o,
     output bw_pkg::bw_rd_ret_t                                  rd_ret_o,
     output logic                                                err_sbe_o,
@@ -25,10 +28,10 @@ module bw_acl_bucket_pnr_bank6 #(
 );
 
   bw_tbl_bank #(
-      .BANK    (int'(bw_pkg::bk_acl_leaf(6))),
+      .BANK    (BANK),
       .DEPTH   (2 ** AW),
       .DATA_W  (DATA_W),
-      .COLS    (1),
+      .COLS    (COLS),
       .mop_t   (bw_pkg::bw_mop_t),
       .rd_ret_t(bw_pkg::bw_rd_ret_t)
   ) u_bank (
@@ -48,5 +51,13 @@ module bw_acl_bucket_pnr_bank6 #(
       .err_dbe_o (err_dbe_o),
       .err_addr_o(err_addr_o)
   );
+
+  // ===========================================================================
+  // Parameter checks
+  // ===========================================================================
+
+  if (CHOICE < 0 || CHOICE > 1) begin : g_choice_range
+    $error("bw_em_pnr_flow_choice: CHOICE %0d is not a choice bank", CHOICE);
+  end
 
 endmodule

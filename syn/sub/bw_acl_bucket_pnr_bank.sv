@@ -1,9 +1,10 @@
 // =============================================================================
-// bw_acl_bucket_pnr_bank3.sv : ACL leaf bank of slot 3 laid out alone
+// bw_acl_bucket_pnr_bank.sv : ACL leaf bank of one slot laid out alone
 // =============================================================================
 
-module bw_acl_bucket_pnr_bank3 #(
+module bw_acl_bucket_pnr_bank #(
     parameter  bw_pkg::bw_cfg_t CFG    = bw_pkg::BW_CFG_DEFAULT,
+    parameter  int              SLOT   = 0,
     localparam int              AW     = CFG.acl_leaf_aw,
     localparam int              DATA_W = $bits(bw_pkg::bw_acl_rule_t)
 ) (
@@ -25,7 +26,7 @@ module bw_acl_bucket_pnr_bank3 #(
 );
 
   bw_tbl_bank #(
-      .BANK    (int'(bw_pkg::bk_acl_leaf(3))),
+      .BANK    (int'(bw_pkg::bk_acl_leaf(SLOT))),
       .DEPTH   (2 ** AW),
       .DATA_W  (DATA_W),
       .COLS    (1),
@@ -48,5 +49,13 @@ module bw_acl_bucket_pnr_bank3 #(
       .err_dbe_o (err_dbe_o),
       .err_addr_o(err_addr_o)
   );
+
+  // ===========================================================================
+  // Parameter checks
+  // ===========================================================================
+
+  if (SLOT < 0 || SLOT >= bw_pkg::ACL_SLOTS) begin : g_slot_range
+    $error("bw_acl_bucket_pnr_bank: SLOT %0d is not a rule slot", SLOT);
+  end
 
 endmodule

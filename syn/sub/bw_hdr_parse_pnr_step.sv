@@ -1,9 +1,9 @@
 // =============================================================================
-// bw_hdr_parse_pnr_step8.sv : parser header step 8 laid out alone
+// bw_hdr_parse_pnr_step.sv : one parser header step laid out alone
 // =============================================================================
 
-module bw_hdr_parse_pnr_step8 #(
-    localparam int STEP    = 8,
+module bw_hdr_parse_pnr_step #(
+    parameter  int STEP    = 1,
     localparam int WIN_IN  = bw_hdr_parse_pkg::step_window(4'(STEP)),
     localparam int WIN_OUT = bw_hdr_parse_pkg::step_window_out(4'(STEP))
 ) (
@@ -29,5 +29,13 @@ module bw_hdr_parse_pnr_step8 #(
       .win_o (win_o),
       .acc_o (acc_o)
   );
+
+  // ===========================================================================
+  // Parameter checks
+  // ===========================================================================
+
+  if (STEP < 1 || STEP > bw_hdr_parse_pkg::MAX_STEPS) begin : g_step_range
+    $error("bw_hdr_parse_pnr_step: STEP %0d is not a header step", STEP);
+  end
 
 endmodule
