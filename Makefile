@@ -306,26 +306,31 @@ netlist-reset: flow-check
 # by their netlists. Icarus cannot read the RTL, so Yosys elaborates the rest
 # into plain Verilog with its hierarchy kept. A flat file of the whole block
 # did not compile in Icarus within 20 minutes. The netlists drop the
-# parameters of their units, whose overrides slang is told to ignore.
+# parameters of their units, whose overrides slang is told to ignore. An
+# entry of PNR_UNITS form names a unit, an update part or a submodule
+# layout (bw_lpm_pnr_node:4). dv/netlist/unit_netlists.py renames the
+# netlist of an indexed layout after its run, because every instance of a
+# wrapper is written under the wrapper's module name, and retypes only the
+# instances that the layout stands for.
 NETLIST_UNITS ?=
 RESET_WORK     = $(NETLIST_WORK)/reset_units
-RESET_NETLISTS = $(foreach unit,$(NETLIST_UNITS),$(PNR_WORK)/$(unit)/results/asap7/$(unit)/base/$(NETLIST_FILE))
 MACRO_LIBS     = $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/fake*.lib)
 
 netlist-reset-units: flow-check
 	@test -n "$(NETLIST_UNITS)" || { echo "NETLIST_UNITS must name laid-out units"; exit 1; }
-	@for file in $(RESET_NETLISTS); do test -f $$file || { echo "no netlist $$file, run make pnr"; exit 1; }; done
 	@rm -rf $(RESET_WORK)
 	@mkdir -p $(RESET_WORK)
-	@grep -v $(foreach unit,$(NETLIST_UNITS),-e "/$(unit).sv$$") $(FLIST) > $(RESET_WORK)/files.f
+	$(PYTHON) dv/netlist/unit_netlists.py --work $(PNR_WORK) --netlist $(NETLIST_FILE) --flist $(FLIST) \
+	  --out $(RESET_WORK) $(NETLIST_UNITS)
 	yosys -q -l $(RESET_WORK)/yosys.log -p "read_liberty -lib $(MACRO_LIBS); \
-	  $(foreach file,$(RESET_NETLISTS),read_verilog -lib $(file);) \
+	  script $(RESET_WORK)/read.ys; \
 	  read_slang -DSYNTHESIS -DBW_MACROS -DBW_CONFIG=BW_CFG_MIN -f $(RESET_WORK)/files.f --top bw_top \
 	    --keep-hierarchy -Wno-undefined-param-override -Werror=port-width-trunc -Werror=port-width-expand; \
+	  script $(RESET_WORK)/substitute.ys; \
 	  hierarchy -top bw_top; proc; opt_clean -purge; bmuxmap; demuxmap; bwmuxmap; \
 	  write_verilog -noattr $(RESET_WORK)/bw_top_rtl.v"
 	iverilog -g2012 -s tb_netlist_reset -o $(RESET_WORK)/reset.vvp dv/netlist/tb_netlist_reset.sv \
-	  $(RESET_WORK)/bw_top_rtl.v $(RESET_NETLISTS) dv/macros/*.sv $(CELL_MODELS)
+	  $(RESET_WORK)/bw_top_rtl.v $$(cat $(RESET_WORK)/netlists.f) dv/macros/*.sv $(CELL_MODELS)
 	vvp -n $(RESET_WORK)/reset.vvp > $(RESET_WORK)/reset.log
 	@cat $(RESET_WORK)/reset.log
 	@grep -q "TEST PASSED" $(RESET_WORK)/reset.log
@@ -333,7 +338,10 @@ netlist-reset-units: flow-check
 netlist-cells: flow-check
 	$(PYTHON) dv/netlist/check_cells.py --cells $(CELL_DIR)
 
+# Only a design with a file of its own in the file list can be replaced here.
 netlist-unit: flow-check netlist-cells
+	@grep -q "/$(NETLIST_UNIT).sv$$" $(FLIST) || { echo "$(NETLIST_UNIT) is no module of $(FLIST)," \
+	  "make netlist-reset-units takes submodule layouts"; exit 1; }
 	@test -f $(UNIT_NETLIST) || { echo "no netlist of $(NETLIST_UNIT), run make pnr"; exit 1; }
 	@mkdir -p $(NETLIST_WORK)
 	@{ grep -v "/$(NETLIST_UNIT).sv$$" $(FLIST); echo $(UNIT_NETLIST); \
