@@ -306,12 +306,11 @@ netlist-reset: flow-check
 # by their netlists. Icarus cannot read the RTL, so Yosys elaborates the rest
 # into plain Verilog with its hierarchy kept. A flat file of the whole block
 # did not compile in Icarus within 20 minutes. The netlists drop the
-# parameters of their units, whose overrides slang is told to ignore. An
-# entry of PNR_UNITS form names a unit, an update part or a submodule
-# layout (bw_lpm_pnr_node:4). dv/netlist/unit_netlists.py renames the
-# netlist of an indexed layout after its run, because every instance of a
-# wrapper is written under the wrapper's module name, and retypes only the
-# instances that the layout stands for.
+# parameters of their units, whose overrides slang is told to ignore. The
+# entries are those of PNR_UNITS (bw_ecmp, bw_lpm_pnr_node:4).
+# dv/netlist/unit_netlists.py renames the netlist of an indexed layout after
+# its run, because every instance of a wrapper is written under the
+# wrapper's module name, and retypes only the instance that was laid out.
 NETLIST_UNITS ?=
 RESET_WORK     = $(NETLIST_WORK)/reset_units
 MACRO_LIBS     = $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/fake*.lib)

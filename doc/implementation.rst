@@ -923,24 +923,81 @@ stage design before any macro load, so it fails as well.
 
 The parser, LPM, EM, ACL walk, ACL bucket and update units exceed 40,000
 cells at BW_CFG_MIN (section 5.3) and are each laid out as their
-submodules, at the sizes of that build. ``PNR_SUBMODULES`` in the Makefile
-lists the designs, smallest first by estimated cells and the level-0 bank
-last, and ``make pnr PNR_UNITS='$(PNR_SUBMODULES)'`` lays them out one by
-one. A submodule is elaborated with exactly the parameters that its unit
-gives it. Where these are more than ``CFG``, a wrapper in ``syn/sub/``
-named ``bw_<unit>_pnr_<part>`` sets them and passes every port straight
-through. The parts of ``bw_update`` get ``CFG`` and otherwise their own
-default values and are laid out under their own names. Because every
-instance carries its own step, stage, level or bank number, no two
-instances share a layout. The wrappers of one family differ only in that
-number. The slot compares of ``bw_acl_bucket`` are the exception.
-``bw_acl_match`` has no parameters, so its eight instances are the same
-module with the same logic, and one design (``bw_acl_bucket_pnr_match``)
-stands for all of them. A parameter that differed by slot would require a
-design per slot. Each wrapper is still a module of its own, so that every
-layout carries its own module name when a unit is assembled from the
-blocks, and because the flow hands the design name to its later steps only
-as given on its command line.
+submodules, at the sizes of that build. A submodule is elaborated with
+exactly the parameters that its unit gives it. Where these are more than
+``CFG``, a wrapper in ``syn/sub/`` named ``bw_<unit>_pnr_<part>`` sets them
+and passes every port straight through. The parts of ``bw_update`` get
+``CFG`` and otherwise their own default values and are laid out under their
+own names. The slot compare ``bw_acl_match`` has no parameters, so its
+eight instances are the same module with the same logic, and one design
+(``bw_acl_bucket_pnr_match``) stands for all of them.
+
+A submodule that its unit repeats has one wrapper, which takes the number
+of the instance as a parameter. The flow passes that parameter beside
+``CFG`` as a top-level parameter, with its value from the make variable
+``BW_INDEX`` (``syn/config.mk``). The wrappers are listed in the following
+table.
+
+==========================  =========  ===========  ==============================
+Wrapper                     Parameter  Values       Instance in the unit
+==========================  =========  ===========  ==============================
+``bw_hdr_parse_pnr_step``   STEP       1 to 8       ``g_step[STEP].u_step``
+``bw_lpm_pnr_node``         STAGE      1 to 15      ``g_stage[STAGE].u_stage``
+``bw_em_pnr_flow_choice``   CHOICE     0, 1         ``u_flow.u_choice0``,
+                                                    ``u_flow.u_choice1``
+``bw_acl_walk_pnr_level``   LEVEL      0 to 7       ``g_level[LEVEL].u_level``
+``bw_acl_bucket_pnr_bank``  SLOT       0 to 7       ``g_bank[SLOT].u_bank``
+==========================  =========  ===========  ==============================
+
+``PNR_SUBMODULES`` in the Makefile lists the layouts, smallest first by
+estimated cells and the level-0 bank last, and ``make pnr
+PNR_UNITS='$(PNR_SUBMODULES)'`` runs them one by one. An entry
+``design:index`` lays out one instance of a wrapper. Its work folder and
+its reports are named after the instance, while its netlist keeps the
+module name of the wrapper. For example, ``make pnr
+PNR_UNITS=bw_lpm_pnr_node:4`` lays out node stage 4 in
+``build/pnr/bw_lpm_pnr_node_4``, and ``syn/report.py`` reads its results
+there under the name ``bw_lpm_pnr_node_4``.
+
+Instances that differ only in a bank number or in a bit select are laid out
+once, and one of them stands for the others, as listed in the following
+table. Their elaborated designs (the flow's ``read_slang`` at BW_CFG_MIN
+and BW_CFG_MAX, then ``proc`` and ``flatten``) have the same cells, and
+only the connections named in the table differ. The bank number sets the
+``slot_i.mask`` bit that starts maintenance, the constant that the
+operation bank is compared with and the bank field of the read return and
+of the error. Generic-gate counts (``synth -flatten -noabc`` at BW_CFG_MIN)
+are given for the instance laid out and for others.
+
+=============================  ===========  ================================  ===============
+Layout                         Stands for   What differs                      Generic cells
+=============================  ===========  ================================  ===============
+``bw_lpm_pnr_node:4``          Stages 5     Bank number, and the byte of the  23,755 (stages
+                               to 14        destination that the stride       9 and 14:
+                                            decode reads                      23,756, 23,754)
+``bw_acl_walk_pnr_level:0``    Levels 1     Node and hash bank numbers        24,738 (levels
+                               to 7                                           5 and 7:
+                                                                              24,717, 24,730)
+``bw_acl_bucket_pnr_bank:0``   Slots 1      Bank number                       11,157 (slots 3
+                               to 7                                           and 7: 11,158,
+                                                                              11,157)
+``bw_em_pnr_flow_choice:0``    Choice 1     Bank number (21, 22)              16,369 (both)
+=============================  ===========  ================================  ===============
+
+The other instances differ in structure and are each laid out. Stage 15 is
+the last stage of both address families, so its walk output is constant
+and the child position register (256 flops) with its compare is removed
+(22,819 generic cells). Stage 3 ends the IPv4 walk, so its walk output also
+depends on the IPv6 flag, which that of stage 2 does not (22,395 against
+22,474 generic cells). Stages 1 to 3 have banks of their own sizes (2,048,
+4,096 and 4,096 rows at BW_CFG_MIN, against 1,024 from stage 4). Every
+parser step takes a window of a different width, so the eight steps are
+laid out apart.
+
+The timing and area of a layout hold for the instances that it stands for,
+but its netlist does not, because the bank number and the bit selects are
+part of its logic. A netlist is therefore only ever put in place of the
+instance that was laid out (section 8).
 
 The logic of a unit's own file is laid out as the unit's glue design
 (``bw_<unit>_pnr_glue``), a wrapper around the unit. ``syn/cut.tcl``
@@ -956,41 +1013,41 @@ choice banks, its stash and its own glue. The host table (about 36,500
 cells) is one design. The ACL root bank (32 rows in flops) stays in the
 walk glue beside the root pointer register that it feeds.
 
-The designs are listed in the following table. A row that names a range of
-designs gives the figures of each of them. The parameters leave out
+The layouts are listed in the following table, each with the instances
+that it stands for, and the figures are those of one instance. The
+parameters leave out
 ``CFG``, which every design but the header steps and the ACL slot compare
 takes from the build, and the type parameters, which are those of
 ``bw_top``. Ports are the port bits of the elaborated design, for a glue
-design after the cut. Cells are estimated from a Yosys count of each design
-without ABC (``synth -noabc -run :check``), scaled by the ratio of the
-unit's synthesized cells (section 5.3) to the sum of the counts of its
-designs, the ACL slot compare counted once per slot. That ratio is 1.55 for
-the parser, 1.22 for the LPM unit, 1.01 for the EM unit, 1.24 for the ACL
-walk, 1.48 for the ACL bucket and 1.72 for the update unit. Utilization is
-in percent and follows the pin rule of section 6, with the cell area taken
-as the estimated cells times the unit's synthesized area per cell, plus the
-macros.
+design after the cut. Cells are estimated from a Yosys count of each
+design without ABC (``synth -noabc -run :check``), scaled by the ratio of
+the unit's synthesized cells (section 5.3) to the sum of the counts of all
+its instances. That ratio is 1.55 for the parser, 1.22 for the LPM unit,
+1.01 for the EM unit, 1.24 for the ACL walk, 1.48 for the ACL bucket and
+1.72 for the update unit. Utilization is in percent and follows the pin
+rule of section 6, with the cell area taken as the estimated cells times
+the unit's synthesized area per cell, plus the macros.
 
 =================  ==============================  ==========================  =========================  ======  ======  ========================  =====
 Unit               Design                          Instances covered           Parameters                 Ports   Cells   Macros                    Util.
 =================  ==============================  ==========================  =========================  ======  ======  ========================  =====
-``bw_hdr_parse``   ``bw_hdr_parse_pnr_step1``      ``g_step[1].u_step``        STEP 1                     4,208   19,700  none                      18
-``bw_hdr_parse``   ``bw_hdr_parse_pnr_step2``      ``g_step[2].u_step``        STEP 2                     3,936   18,400  none                      18
-``bw_hdr_parse``   ``bw_hdr_parse_pnr_step3``      ``g_step[3].u_step``        STEP 3                     3,712   16,800  none                      18
-``bw_hdr_parse``   ``bw_hdr_parse_pnr_step4``      ``g_step[4].u_step``        STEP 4                     3,584   16,000  none                      18
-``bw_hdr_parse``   ``bw_hdr_parse_pnr_step5``      ``g_step[5].u_step``        STEP 5                     3,408   15,100  none                      21
-``bw_hdr_parse``   ``bw_hdr_parse_pnr_step6``      ``g_step[6].u_step``        STEP 6                     3,136   13,700  none                      21
-``bw_hdr_parse``   ``bw_hdr_parse_pnr_step7``      ``g_step[7].u_step``        STEP 7                     2,896   12,300  none                      21
-``bw_hdr_parse``   ``bw_hdr_parse_pnr_step8``      ``g_step[8].u_step``        STEP 8                     2,552   9,500   none                      21
+``bw_hdr_parse``   ``bw_hdr_parse_pnr_step:1``     ``g_step[1].u_step``        STEP 1                     4,208   19,700  none                      18
+``bw_hdr_parse``   ``bw_hdr_parse_pnr_step:2``     ``g_step[2].u_step``        STEP 2                     3,936   18,400  none                      18
+``bw_hdr_parse``   ``bw_hdr_parse_pnr_step:3``     ``g_step[3].u_step``        STEP 3                     3,712   16,800  none                      18
+``bw_hdr_parse``   ``bw_hdr_parse_pnr_step:4``     ``g_step[4].u_step``        STEP 4                     3,584   16,000  none                      18
+``bw_hdr_parse``   ``bw_hdr_parse_pnr_step:5``     ``g_step[5].u_step``        STEP 5                     3,408   15,100  none                      21
+``bw_hdr_parse``   ``bw_hdr_parse_pnr_step:6``     ``g_step[6].u_step``        STEP 6                     3,136   13,700  none                      21
+``bw_hdr_parse``   ``bw_hdr_parse_pnr_step:7``     ``g_step[7].u_step``        STEP 7                     2,896   12,300  none                      21
+``bw_hdr_parse``   ``bw_hdr_parse_pnr_step:8``     ``g_step[8].u_step``        STEP 8                     2,552   9,500   none                      21
 ``bw_hdr_parse``   ``bw_hdr_parse_pnr_glue``       Entry checks and                                       5,648   5,600   none                      3
                                                    registers, result
                                                    register, ``u_slot_delay``
-``bw_lpm``         ``bw_lpm_pnr_stage1``           ``g_stage[1].u_stage``      STAGE 1, DEPTH 2,048       2,115   28,000  18 ``fakeram7_2048x39``   40
-``bw_lpm``         ``bw_lpm_pnr_stage2``           ``g_stage[2].u_stage``      STAGE 2, DEPTH 4,096       2,116   28,900  36 ``fakeram7_2048x39``   40
-``bw_lpm``         ``bw_lpm_pnr_stage3``           ``g_stage[3].u_stage``      STAGE 3, DEPTH 4,096       2,116   28,900  36 ``fakeram7_2048x39``   40
-``bw_lpm``         ``bw_lpm_pnr_stage4`` to        ``g_stage[4].u_stage`` to   STAGE 4 to 14,             2,114   30,600  12 ``fakeram7_256x256``   40
-                   ``bw_lpm_pnr_stage14``          ``g_stage[14].u_stage``     DEPTH 1,024
-``bw_lpm``         ``bw_lpm_pnr_stage15``          ``g_stage[15].u_stage``     STAGE 15, DEPTH 1,024      2,114   29,400  12 ``fakeram7_256x256``   40
+``bw_lpm``         ``bw_lpm_pnr_node:1``           ``g_stage[1].u_stage``      STAGE 1, DEPTH 2,048       2,115   28,000  18 ``fakeram7_2048x39``   40
+``bw_lpm``         ``bw_lpm_pnr_node:2``           ``g_stage[2].u_stage``      STAGE 2, DEPTH 4,096       2,116   28,900  36 ``fakeram7_2048x39``   40
+``bw_lpm``         ``bw_lpm_pnr_node:3``           ``g_stage[3].u_stage``      STAGE 3, DEPTH 4,096       2,116   28,900  36 ``fakeram7_2048x39``   40
+``bw_lpm``         ``bw_lpm_pnr_node:4``           ``g_stage[4].u_stage`` to   STAGE 4, DEPTH 1,024       2,114   30,600  12 ``fakeram7_256x256``   40
+                                                   ``g_stage[14].u_stage``
+``bw_lpm``         ``bw_lpm_pnr_node:15``          ``g_stage[15].u_stage``     STAGE 15, DEPTH 1,024      2,114   29,400  12 ``fakeram7_256x256``   40
 ``bw_lpm``         ``bw_lpm_pnr_l0_bank``          ``u_l0_bank``               BANK 2, DEPTH 262,144,     1,698   10,200  256 ``fakeram7_2048x39``  40
                                                                                DATA_W 42
 ``bw_lpm``         ``bw_lpm_pnr_result_bank``      ``u_res_bank``              BANK 18, DEPTH 8,192,      1,669   1,100   4 ``fakeram7_2048x39``    40
@@ -1001,10 +1058,9 @@ Unit               Design                          Instances covered           P
                                                    return, ECC events
 ``bw_em``          ``bw_em_pnr_host``              ``u_host``                  ``bw_em_host_t``, AW 7,    2,000   36,500  8 ``fakeram7_256x256``    40
                                                                                STASH 4, banks 19, 20, 23
-``bw_em``          ``bw_em_pnr_flow_choice0``      ``u_flow.u_choice0``        BANK 21, DEPTH 128,        2,951   17,500  8 ``fakeram7_256x256``    40
-                                                                               DATA_W 325, COLS 4
-``bw_em``          ``bw_em_pnr_flow_choice1``      ``u_flow.u_choice1``        BANK 22, DEPTH 128,        2,951   17,500  8 ``fakeram7_256x256``    40
-                                                                               DATA_W 325, COLS 4
+``bw_em``          ``bw_em_pnr_flow_choice:0``     ``u_flow.u_choice0``,       CHOICE 0 (BANK 21),        2,951   17,500  8 ``fakeram7_256x256``    40
+                                                   ``u_flow.u_choice1``        DEPTH 128, DATA_W 325,
+                                                                               COLS 4
 ``bw_em``          ``bw_em_pnr_flow_stash``        ``u_flow.u_stash``          BANK 24, ENTRIES 4,        2,944   17,500  none                      40
                                                                                DATA_W 325
 ``bw_em``          ``bw_em_pnr_flow_glue``         ``u_flow`` read, match and  ``bw_em_flow_t``, AW 7,    7,511   16,500  none                      6
@@ -1013,13 +1069,13 @@ Unit               Design                          Instances covered           P
 ``bw_em``          ``bw_em_pnr_glue``              Result merge,                                          2,971   2,400   none                      6
                                                    ``u_result_delay``, ECC
                                                    events
-``bw_acl_walk``    ``bw_acl_walk_pnr_level0`` to   ``g_level[0].u_level`` to   LEVEL 0 to 7               2,499   32,200  12 ``fakeram7_256x256``   40
-                   ``bw_acl_walk_pnr_level7``      ``g_level[7].u_level``
+``bw_acl_walk``    ``bw_acl_walk_pnr_level:0``     ``g_level[0].u_level`` to   LEVEL 0                    2,499   32,200  12 ``fakeram7_256x256``   40
+                                                   ``g_level[7].u_level``
 ``bw_acl_walk``    ``bw_acl_walk_pnr_glue``        ``u_root_bank``, root read                             9,470   12,300  none                      3
                                                    and pointer registers,
                                                    output, ECC events
-``bw_acl_bucket``  ``bw_acl_bucket_pnr_bank0`` to  ``g_bank[0].u_bank`` to     BANK 42 to 49,             2,108   16,600  8 ``fakeram7_256x256``    40
-                   ``bw_acl_bucket_pnr_bank7``     ``g_bank[7].u_bank``        DEPTH 1,024, DATA_W 460
+``bw_acl_bucket``  ``bw_acl_bucket_pnr_bank:0``    ``g_bank[0].u_bank`` to     SLOT 0 (BANK 42),          2,108   16,600  8 ``fakeram7_256x256``    40
+                                                   ``g_bank[7].u_bank``        DEPTH 1,024, DATA_W 460
 ``bw_acl_bucket``  ``bw_acl_bucket_pnr_match``     ``g_slot[0].u_match`` to    none                       826     4,500   none                      40
                                                    ``g_slot[7].u_match``
 ``bw_acl_bucket``  ``bw_acl_bucket_pnr_glue``      Rule read, key registers,                              10,895  11,400  none                      1.8
@@ -1205,9 +1261,9 @@ Target                        Simulator   Check
 ``make netlist-reset``        Icarus      ``bw_top`` netlist at BW_CFG_MIN from
                                           unknown registers and memories
 ``make netlist-reset-units``  Icarus      The same check on the RTL of
-                                          ``bw_top`` with the units of
-                                          ``NETLIST_UNITS`` replaced by their
-                                          netlists
+                                          ``bw_top`` with the layouts of
+                                          ``NETLIST_UNITS`` in place of the
+                                          instances that they were made for
 ``make netlist-cells``        Both        Cell models against the PDK models
 ============================  ==========  ======================================
 
@@ -1218,6 +1274,18 @@ first.
 Icarus cannot read the RTL, so ``make netlist-reset-units`` has Yosys
 elaborate ``bw_top`` without the replaced units into plain Verilog with its
 hierarchy kept, and Icarus simulates that Verilog with the unit netlists.
+``NETLIST_UNITS`` takes the entries of ``PNR_UNITS``. A unit or an update
+part replaces its module. A submodule layout of section 6.2 replaces the
+instances that it was laid out for, and no other, because an instance
+that it stands for in layout has other bank numbers in its logic.
+``dv/netlist/unit_netlists.py`` copies the netlist of an indexed layout
+with its module renamed after the run (``bw_lpm_pnr_node`` becomes
+``bw_lpm_pnr_node_4``), so that two instances of one wrapper can be
+loaded together, and Yosys retypes the instance in its unit to that module
+before the elaboration is written out. An instance that is not found, a
+glue design or a port that the netlist lacks stops the check. ``make
+netlist-unit`` replaces a module of ``rtl/bw_top.f`` only, that is a unit
+or an update part.
 Every register of the RTL starts unknown as well. A port whose width differs
 between a netlist and the RTL stops the elaboration. A flat file of the
 elaborated block did not compile in Icarus within 20 minutes, while the

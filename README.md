@@ -189,7 +189,8 @@ the top-level random and stress tests over seeds 1001 to 1020,
 doc/verification.rst section 4), `make synth` the unit-by-unit synthesis and
 timing at BW_CFG_MAX (`SYNTH_CONFIG=BW_CFG_MIN` for the minimum build, `SYNTH_UNITS=bw_top_glue` for the glue of bw_top alone)
 and `make pnr` the layouts at BW_CFG_MIN (`PNR_UNITS='$(PNR_SUBMODULES)'` for the
-submodule designs of the units above 40,000 cells), `make pnr-retime` the
+submodule designs of the units above 40,000 cells, `PNR_UNITS=bw_lpm_pnr_node:4`
+for one instance of a submodule wrapper), `make pnr-retime` the
 timing of finished layouts with the current constraints, and `make
 em-seeds` the EM rated load over 20 seeds of each key pattern and host
 share. `make netlist-unit` runs top_smoke with the
@@ -197,8 +198,8 @@ synthesized netlist of the unit `NETLIST_UNIT` in Verilator
 (`NETLIST_FILE=6_final.v` takes the routed one), `make netlist-reset` the
 reset check of the bw_top netlist from unknown state in Icarus
 (`NETLIST_HIER=0` for a flat synthesis), `make netlist-reset-units` the same
-check on the bw_top RTL with the units of `NETLIST_UNITS` replaced by their
-netlists, and `make netlist-cells` compares the cell models of these
+check on the bw_top RTL with the layouts of `NETLIST_UNITS` (units or
+submodule instances, as in `PNR_UNITS`) in place, and `make netlist-cells` compares the cell models of these
 simulations with the PDK's.
 The flow settings are in `syn/config.mk` and `syn/bw_top.sdc`, and
 `syn/report.py` prints their figures (section Implementation of the
@@ -316,7 +317,10 @@ says otherwise.
   that cross its boundary unregistered (the LPM next-stage address, the
   ACL pointer between levels, bank read data into the glue). The ACL
   bucket's slot compare is a module of its own, prepared as one layout
-  design that stands for its eight identical instances. A generic Yosys
+  design that stands for its eight identical instances. Instances that
+  differ only in bank numbers and bit selects are laid out once (16
+  layouts for the 41 instances of the repeated submodules). The netlist of
+  such a layout stands in only for its own instance. A generic Yosys
   mapping of the remaining ACL bucket glue gives 7,773 gates, and neither
   design has been synthesized with the ASAP7 library.
 - The clock insertion estimate of `syn/bw_top.sdc` is 473 ps (0.17 of the
