@@ -310,7 +310,8 @@ netlist-reset: flow-check
 # entries are those of PNR_UNITS (bw_ecmp, bw_lpm_pnr_node:4).
 # dv/netlist/unit_netlists.py renames the netlist of an indexed layout after
 # its run, because every instance of a wrapper is written under the
-# wrapper's module name, and retypes only the instance that was laid out.
+# wrapper's module name, and retypes only the instances that it was laid
+# out for.
 NETLIST_UNITS ?=
 RESET_WORK     = $(NETLIST_WORK)/reset_units
 MACRO_LIBS     = $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/fake*.lib)

@@ -3,12 +3,12 @@
 // =============================================================================
 
 module bw_em_pnr_flow_choice #(
-    parameter  bw_pkg::bw_cfg_t CFG    = bw_pkg::BW_CFG_DEFAULT,
-    parameter  int              CHOICE = 0,
-    localparam int              BANK   = int'((CHOICE == 0) ? bw_pkg::BK_EM_F0 : bw_pkg::BK_EM_F1),
-    localparam int              AW     = CFG.em_flow_aw,
-    localparam int              DATA_W = $bits(bw_pkg::bw_em_flow_t),
-    localparam int              COLS   = bw_pkg::EM_WAYS
+    parameter  bw_pkg::bw_cfg_t  CFG    = bw_pkg::BW_CFG_DEFAULT,
+    parameter  int               CHOICE = 0,
+    localparam bw_pkg::bw_bank_e BANK   = (CHOICE == 0) ? bw_pkg::BK_EM_F0 : bw_pkg::BK_EM_F1,
+    localparam int               AW     = CFG.em_flow_aw,
+    localparam int               DATA_W = $bits(bw_pkg::bw_em_flow_t),
+    localparam int               COLS   = bw_pkg::EM_WAYS
 ) (
     input  logic                                                clk,
     input  logic                                                rst_n,
@@ -28,7 +28,7 @@ module bw_em_pnr_flow_choice #(
 );
 
   bw_tbl_bank #(
-      .BANK    (BANK),
+      .BANK    (int'(BANK)),
       .DEPTH   (2 ** AW),
       .DATA_W  (DATA_W),
       .COLS    (COLS),

@@ -5,7 +5,8 @@
 module bw_lpm_pnr_node #(
     parameter  bw_pkg::bw_cfg_t CFG   = bw_pkg::BW_CFG_DEFAULT,
     parameter  int              STAGE = 1,
-    localparam int              DEPTH = bw_pkg::bank_ram_rows(CFG, bw_pkg::bk_lpm_node(STAGE)),
+    localparam int              BANK  = int'(bw_pkg::bk_lpm_node(STAGE)),
+    localparam int              DEPTH = bw_pkg::bank_ram_rows(CFG, BANK),
     localparam int              AW    = $clog2(DEPTH)
 ) (
     input  logic                                    clk,
