@@ -986,18 +986,18 @@ Layout                         Stands for   What differs                      Ge
 
 The other instances differ in structure and are each laid out. Stage 15 is
 the last stage of both address families, so its walk output is constant
-and the child position register (256 flops) with its compare is removed
-(22,819 generic cells). Stage 3 ends the IPv4 walk, so its walk output also
+and the child position register (256 flops) with its decode and compare
+is removed (22,819 generic cells). Stage 3 ends the IPv4 walk, so its walk output also
 depends on the IPv6 flag, which that of stage 2 does not (22,395 against
 22,474 generic cells). Stages 1 to 3 have banks of their own sizes (2,048,
 4,096 and 4,096 rows at BW_CFG_MIN, against 1,024 from stage 4). Every
 parser step takes a window of a different width, so the eight steps are
 laid out apart.
 
-The timing and area of a layout hold for the instances that it stands for,
-but its netlist does not, because the bank number and the bit selects are
-part of its logic. A netlist is therefore only ever put in place of the
-instance that was laid out (section 8).
+The timing and area of a layout are taken for the instances that it
+stands for, but its netlist is not, because the bank number and the bit
+selects are part of its logic. A netlist is therefore only put in place of
+the instance that was laid out (section 8).
 
 The logic of a unit's own file is laid out as the unit's glue design
 (``bw_<unit>_pnr_glue``), a wrapper around the unit. ``syn/cut.tcl``
