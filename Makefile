@@ -10,7 +10,7 @@ PYTHON     ?= python3
 export TMPDIR ?= /tmp
 
 .PHONY: all setup lint lint-verilator lint-slang lint-format lint-docs test elab formal mutants model corpus capacity sweep em-seeds clean
-.PHONY: flow-check synth pnr pnr-retime lpm-stage netlist-check netlist-reset netlist-reset-units netlist-unit netlist-cells sram-map
+.PHONY: flow-check synth pnr pnr-retime lpm-stage bank-place netlist-check netlist-reset netlist-reset-units netlist-unit netlist-cells sram-map
 
 all: lint test elab
 
@@ -263,6 +263,48 @@ lpm-stage: flow-check
 	    $(if $(filter 1,$(LPM_STAGE_REPAIR)),--repair) --optional-kinds $$optional \
 	    > $$work/lpm_stage.txt || status=1; \
 	  cat $$work/lpm_stage.txt; \
+	done; exit $$status
+
+# Table banks placed alone in bw_bank_pnr, each at BANK_PLACE_CONFIG with its
+# own floorplan from syn/bank_floorplan.py, through the same steps and checks
+# as lpm-stage. BANK_PLACE_BANKS lists folder:bank pairs, the bank an index of
+# bw_pkg::bw_bank_e (doc/implementation.rst section 6.1.3).
+BANK_PLACE_CONFIG      ?= BW_CFG_MAX
+BANK_PLACE_BANKS       ?= em_flow0:21 acl_node0:26 lpm_result:18 acl_leaf0:42 lpm_node4:6 \
+                          lpm_level0:2 lpm_node1:3
+BANK_PLACE_CORES       ?= 4
+BANK_PLACE_REPAIR      ?= 1
+BANK_PLACE_REPAIR_ARGS ?= -max_passes 10 -max_iterations 500 -repair_tns 1
+BANK_PLACE_WORK        := $(CURDIR)/$(BUILD)/bank_place/$(shell echo $(BANK_PLACE_CONFIG:BW_CFG_%=%) | tr A-Z a-z)
+
+bank-place: flow-check
+	@case "$(BANK_PLACE_REPAIR)" in 0|1) ;; *) echo "BANK_PLACE_REPAIR must be 0 or 1"; exit 1 ;; esac
+	@for entry in $(BANK_PLACE_BANKS); do \
+	  case $$entry in [a-z]*:[0-9]*) ;; *) echo "bank-place: $$entry is not folder:bank"; exit 1 ;; esac; \
+	done
+	@status=0; design=bw_bank_pnr; for entry in $(BANK_PLACE_BANKS); do \
+	  name=$${entry%%:*}; bank=$${entry#*:}; \
+	  work=$(BANK_PLACE_WORK)/$$name; \
+	  logs=$$work/logs/asap7/$$design/base; \
+	  flow="$(FLOW) WORK_HOME=$$work BW_CONFIG=$(BANK_PLACE_CONFIG) DESIGN_NAME=$$design BW_BANK=$$bank NUM_CORES=$(BANK_PLACE_CORES)"; \
+	  mkdir -p $$work; \
+	  rm -f $$work/bank_place.txt $$logs/bw_placed_time.log $$work/reports/asap7/$$design/base/bw_placed.rpt*; \
+	  set -- $$($$flow print-BW_MACRO_CHANNEL print-BW_MACRO_GAP print-MACRO_PLACE_HALO | sed 's/^[^:]*: //'); \
+	  $(PYTHON) syn/bank_floorplan.py --config $(BANK_PLACE_CONFIG) --bank $$bank \
+	    --lef-dir $(FLOW_HOME)/platforms/asap7/lef --channel "$$1" --gap "$$2" --halo "$$4" \
+	    > $$work/bank_floorplan.txt \
+	  && $$flow $$work/results/asap7/$$design/base/3_4_place_resized.odb \
+	  && $(SYNTH_TIME) -o $$logs/bw_placed_time.log \
+	    env BW_STAGE_ODB=3_4_place_resized.odb BW_STAGE_SDC=2_floorplan.sdc \
+	    BW_PLACED_REPORT=$$work/reports/asap7/$$design/base/bw_placed.rpt \
+	    BW_PLACED_REPAIR=$(BANK_PLACE_REPAIR) BW_REPAIR_ARGS="$(BANK_PLACE_REPAIR_ARGS)" \
+	    $$flow RUN_SCRIPT=$(CURDIR)/syn/placed_timing.tcl RUN_LOG_NAME_STEM=bw_placed run \
+	  || status=1; \
+	  $(PYTHON) syn/report.py placed $$work --design $$design --config $(BANK_PLACE_CONFIG) \
+	    --title "$$design $$name (bank $$bank)" \
+	    $(if $(filter 1,$(BANK_PLACE_REPAIR)),--repair) --optional-kinds result \
+	    > $$work/bank_place.txt || status=1; \
+	  cat $$work/bank_floorplan.txt $$work/bank_place.txt; \
 	done; exit $$status
 
 # The reset check runs the bw_top netlist at BW_CFG_MIN in Icarus. The unit

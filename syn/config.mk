@@ -311,3 +311,45 @@ export BW_MACRO_BLOCK = 16
 export CORE_AREA      = 10 10 1080 1390
 export DIE_AREA       = 0 0 1090 1400
 endif
+
+# -----------------------------------------------------------------------------
+# Table banks placed alone (make bank-place)
+# -----------------------------------------------------------------------------
+
+# bw_bank_pnr holds table bank BW_BANK (an index of bw_pkg::bw_bank_e) at the
+# geometry of the build, between input and output registers. It takes the
+# settings of the LPM designs above, for the same reasons. The macros are
+# placed by syn/macro_grid.tcl, and syn/bank_floorplan.py sizes the blocks
+# and the core from the bank's macro map and the macro LEF, so that no bank
+# needs a floorplan of its own (doc/implementation.rst section 6.1.3).
+ifeq ($(DESIGN_NAME),bw_bank_pnr)
+ifeq ($(BW_BANK),)
+$(error bw_bank_pnr needs BW_BANK, an index of bw_pkg::bw_bank_e)
+endif
+export VERILOG_FILES         += $(BW_ROOT)/syn/bank/bw_bank_pnr.sv
+export VERILOG_TOP_PARAMS    += BANK $(BW_BANK)
+export SYNTH_ARGS             = -noabc -noshare
+export ABC_AREA               = 1
+export MACRO_PLACEMENT_TCL    = $(BW_ROOT)/syn/macro_grid.tcl
+export BW_MACRO_CHANNEL       = 12
+export BW_MACRO_GAP           = 20
+export CORE_UTILIZATION       =
+export REMOVE_ABC_BUFFERS     = 1
+export GPL_ROUTABILITY_DRIVEN = 0
+export PDN_TCL                = $(BW_ROOT)/syn/pdn_rails.tcl
+export GLOBAL_PLACEMENT_ARGS  = -bin_grid_count 256
+export GPL_TIMING_DRIVEN      = 0
+export SKIP_REPORT_METRICS    = 1
+
+# The platform folder is not yet set when the flow reads this file, and the
+# flow runs in its own folder, so the LEF path is taken from there.
+BW_BANK_PLAN := $(shell python3 $(BW_ROOT)/syn/bank_floorplan.py --make --config $(BW_CONFIG) \
+  --bank $(BW_BANK) --lef-dir $(or $(FLOW_HOME),$(CURDIR))/platforms/$(PLATFORM)/lef \
+  --channel $(BW_MACRO_CHANNEL) --gap $(BW_MACRO_GAP) --halo $(lastword $(MACRO_PLACE_HALO)))
+ifneq ($(words $(BW_BANK_PLAN)),9)
+$(error bw_bank_pnr has no floorplan for bank $(BW_BANK) at $(BW_CONFIG))
+endif
+export BW_MACRO_BLOCK = $(word 1,$(BW_BANK_PLAN))
+export CORE_AREA      = $(wordlist 2,5,$(BW_BANK_PLAN))
+export DIE_AREA       = $(wordlist 6,9,$(BW_BANK_PLAN))
+endif

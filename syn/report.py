@@ -3,7 +3,7 @@
 # report.py : synthesis and layout figures from the flow reports
 # =============================================================================
 """Print the per-unit synthesis table, the layout figures of one flow run or
-the placed timing of one LPM design.
+the placed timing of one LPM design or table bank.
 
 Every report named below must exist and every line of the unit report must
 parse. Anything missing or unreadable ends the script with exit code 1."""
@@ -439,7 +439,7 @@ def placed_report(opts):
     steps = [(step, parse_times(dirs["logs"], (step + ".log",)))
              for step in PLACED_STEPS + ("bw_placed_time",)]
 
-    print(f"Placed timing of {opts.design}, {opts.config}, slack in ps")
+    print(f"Placed timing of {opts.title or opts.design}, {opts.config}, slack in ps")
     print(f"  die {die[0]:.1f} x {die[1]:.1f} um")
     for name in expected:
         figures = sections[name]
@@ -487,6 +487,8 @@ def main():
                         help="placed: the report must hold the timing repair section")
     parser.add_argument("--optional-kinds", nargs="*", default=[],
                         help="placed: path kinds that the design may lack")
+    parser.add_argument("--title", default=None,
+                        help="placed: name of the run in the title, the design if not given")
     opts = parser.parse_args()
     if opts.stage == "synth":
         synth_report(opts)
