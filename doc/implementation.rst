@@ -35,6 +35,9 @@ Target                   Build        Work
                          (or MIN)     each placed and buffered alone and timed
                                       with placement parasitics, before and
                                       after setup repair (section 6.1)
+``make bank-place``      BW_CFG_MAX   Any table bank placed alone in its own
+                         (or any)     floorplan and timed in the same way
+                                      (section 6.1.3)
 =======================  ===========  ==========================================
 
 None of these targets is part of CI. ``syn/report.py`` reads the flow
@@ -917,6 +920,98 @@ from a decode, and meets the period into the chip enables. The result bank
 (64 macros) was not placed. It is addressed by the prefix decode of
 stage 15, whose path into the result index register fails by 991 ps in the
 stage design before any macro load, so it fails as well.
+
+6.1.3 Table banks placed alone
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make bank-place`` places a single table bank of any kind, at the geometry
+of any build, in the design ``bw_bank_pnr`` (``syn/bank/bw_bank_pnr.sv``).
+The design holds one ``bw_tbl_bank`` whose rows, data width and columns
+are those of the bank in the build (``bank_ram_rows``, ``bank_width`` and
+``bank_ram_cols`` of ``bw_pkg``), so it maps onto the same macros and tiles
+as in its unit. The bank is chosen by its index in ``bw_bank_e``, which the
+flow passes as the top-level parameter ``BANK`` beside ``CFG``. Every input
+is registered before the bank and every output after it, so each path into
+a macro starts at a register and each path out of one ends at a register.
+The read data keeps all its bits. The widest bank, the EM flow choice with
+four columns of 325 data bits, gives the design 2,955 ports, which take
+about 7 percent of its die edge at BW_CFG_MAX (section 6). The ports are
+listed in the following table.
+
+=====================================  =========  ==============================================
+Port                                   Direction  Use
+=====================================  =========  ==============================================
+``init_i``                             in         Initialization sweep
+``mop_i``                              in         Maintenance operation, pushed into the bank's
+                                                  FIFO when it names the bank
+``mnt_go_i``                           in         Maintenance slot of the bank
+``lk_en_i``, ``lk_addr_i``             in         Lookup enable and row
+``rdata_o``                            out        Corrected read data of every column
+``sbe_o``, ``dbe_o``                   out        SECDED flags of every column
+``done_o``                             out        Maintenance operation executed
+``rd_ret_o``                           out        Read return of a maintenance read
+``err_sbe_o``, ``err_dbe_o``,          out        Error event and its address
+``err_addr_o``
+=====================================  =========  ==============================================
+
+The floorplan of each bank is computed by ``syn/bank_floorplan.py``, which
+``syn/config.mk`` calls when the flow reads its configuration. The script
+elaborates the design with slang and takes the macro, the tiles and the
+macro count from the report of ``bw_sram_1rw``, and the macro size from its
+LEF. ``syn/macro_grid.tcl`` places each column slice as one block, so a
+block holds one macro for each tile. A macro with its 12 um channel and
+2 um halos takes 32.33 by 170.6 um for the 2048x39 kind and 45.25 by 88 um
+for the 256x256 kind. Every block width in macros and every number of
+blocks across the core are tried, with 20 um between blocks, and the
+arrangement with the smallest width plus height is kept, the squarer one
+on a tie. The core is that arrangement plus at least 10 um, rounded up to
+10 um, and the die adds 10 um on every side. The rule gives exactly the
+floorplans of the node stage and the level-0 bank at BW_CFG_MAX listed
+above. A bank that stays in flops or is absent from the build has no
+floorplan, and the flow configuration stops with an error.
+
+The target runs, for each bank, the flow steps and the timing script of
+``make lpm-stage`` with the same flow settings and the same report check.
+Its default list holds seven banks, smallest first, whose geometry and
+floorplan at BW_CFG_MAX are listed in the following table. Every one of
+them maps onto 2048x39 macros in that build.
+
+==============  ====  =======  =========  =====  ======  ========================  =================
+Folder          Bank  Rows     Data bits  Tiles  Macros  Blocks                    Die
+==============  ====  =======  =========  =====  ======  ========================  =================
+``em_flow0``    21    2,048    4 x 325    1      36      12 by 3 of 1 by 1 macros  640 by 590 um
+``acl_node0``   26    8,192    439        4      48      4 by 3 of 4 by 1 macros   610 by 590 um
+``lpm_result``  18    131,072  18         64     64      1 of 16 by 4 macros       550 by 720 um
+``acl_leaf0``   42    16,384   460        8      104     7 by 2 of 4 by 2 macros   1,060 by 740 um
+``lpm_node4``   6     16,384   679        8      144     6 by 3 of 4 by 2 macros   910 by 1,100 um
+``lpm_level0``  2     262,144  42         128    256     2 by 1 of 16 by 8 macros  1,090 by 1,400 um
+``lpm_node1``   3     65,536   679        32     576     6 by 3 of 8 by 4 macros   1,690 by 2,120 um
+==============  ====  =======  =========  =====  ======  ========================  =================
+
+The variables of the target are listed in the following table.
+
+==========================  ================================================  ===========================
+Variable                    Use                                               Default
+==========================  ================================================  ===========================
+``BANK_PLACE_CONFIG``       Build of every bank                               ``BW_CFG_MAX``
+``BANK_PLACE_BANKS``        Banks run, in order, each as ``folder:bank``      The seven banks above
+                            with the bank an index of ``bw_bank_e``
+``BANK_PLACE_CORES``        Threads of every flow step (``NUM_CORES``)        4
+``BANK_PLACE_REPAIR``       Setup repair after the placed timing (0 or 1)     1
+``BANK_PLACE_REPAIR_ARGS``  Bounds of ``repair_timing -setup``                ``-max_passes 10
+                                                                              -max_iterations 500
+                                                                              -repair_tns 1``
+==========================  ================================================  ===========================
+
+A run writes below ``build/bank_place/`` in a folder for its build, one
+folder for each bank, named by the first part of its entry. The flow work
+of that bank is kept there, with ``bank_floorplan.txt``, which holds the
+bank's geometry and floorplan, and ``bank_place.txt``, which holds the
+figures and step times printed by ``syn/report.py placed``. The check and
+the exit code are those of ``make lpm-stage``. The design has no result
+index register, so its result kind is always empty. A single bank in
+another build is run with, for example, ``make bank-place
+BANK_PLACE_CONFIG=BW_CFG_MIN BANK_PLACE_BANKS=acl_hash2:36``.
 
 6.2 Units laid out as submodules
 --------------------------------

@@ -46,9 +46,12 @@ def nanometres(text):
     return round(float(text) * NM)
 
 
+def count(number, noun):
+    return f"{number} {noun}" if number == 1 else f"{number} {noun}s"
+
+
 def microns(value):
-    text = f"{value / NM:.3f}".rstrip("0").rstrip(".")
-    return text
+    return f"{value / NM:.3f}".rstrip("0").rstrip(".")
 
 
 # -----------------------------------------------------------------------------
@@ -157,13 +160,11 @@ def main():
 
     g = geometry
     print(f"Bank {g['bank']} at {opts.config}")
-    columns = "1 column" if g["cols"] == 1 else f"{g['cols']} columns"
-    print(f"  {g['rows']} rows of {g['data']} data bits in {columns}, "
+    print(f"  {g['rows']} rows of {g['data']} data bits in {count(g['cols'], 'column')}, "
           f"{g['bits']} bits with check bits")
-    tiles = "1 tile" if g["tiles"] == 1 else f"{g['tiles']} tiles"
-    print(f"  {g['macro']} ({microns(width)} by {microns(height)} um), {tiles}, "
-          f"{g['macros']} macros")
-    print(f"  {plan['slices']} slices, {plan['across']} by {plan['bands']} blocks of "
+    print(f"  {g['macro']} ({microns(width)} by {microns(height)} um), "
+          f"{count(g['tiles'], 'tile')}, {count(g['macros'], 'macro')}")
+    print(f"  {count(plan['slices'], 'slice')}, {plan['across']} by {plan['bands']} blocks of "
           f"{plan['per_row']} by {plan['block_rows']} macros, "
           f"{microns(plan['span'][0])} by {microns(plan['span'][1])} um")
     print(f"  core {' '.join(microns(v) for v in plan['core'])}")

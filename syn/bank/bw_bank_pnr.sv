@@ -126,13 +126,14 @@ module bw_bank_pnr #(
   // Assertions
   // ===========================================================================
 
-`ifdef BW_SRAM_REPORT
-  $info("bw_bank_pnr bank %0d rows %0d data %0d cols %0d", BANK, DEPTH, DATA_W, COLS);
-`endif
-
   // Stashes and the banks that a build leaves out have no rows.
   if (DEPTH == 0) begin : g_no_rows
     $error("bw_bank_pnr: bank %0d has no RAM in this build", BANK);
   end
+
+  // Elaboration report for syn/bank_floorplan.py
+`ifdef BW_SRAM_REPORT
+  $info("bw_bank_pnr bank %0d rows %0d data %0d cols %0d", BANK, DEPTH, DATA_W, COLS);
+`endif
 
 endmodule
