@@ -16,6 +16,7 @@ rtl/ecc/bw_ecc.sv
 rtl/hdr_parse/bw_hdr_parse_pkg.sv
 rtl/hdr_parse/bw_hdr_step.sv
 rtl/hdr_parse/bw_hdr_parse.sv
+rtl/key_build/bw_key_mix.sv
 rtl/key_build/bw_key_crc.sv
 rtl/key_build/bw_key_toeplitz.sv
 rtl/key_build/bw_key_build.sv

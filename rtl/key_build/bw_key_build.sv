@@ -342,7 +342,7 @@ module bw_key_build #(
   });
 
   // ===========================================================================
-  // Hash networks, stage 1 partial sums and stage 2 fold
+  // Hash networks, stage 1 partial sums, stage 2 fold and bucket mix
   // ===========================================================================
 
   logic [   HASH_W-1:0] rss_hash;
@@ -366,6 +366,7 @@ module bw_key_build #(
       .POLY (CRC_POLY_H0),
       .INIT (CRC_INIT),
       .N    (HOST_BITS),
+      .FUNC (0),
       .OUT_W(EM_HASH_W),
       .CHUNK(CHUNK)
   ) u_host_h0 (
@@ -378,6 +379,7 @@ module bw_key_build #(
       .POLY (CRC_POLY_H1),
       .INIT (CRC_INIT),
       .N    (HOST_BITS),
+      .FUNC (1),
       .OUT_W(EM_HASH_W),
       .CHUNK(CHUNK)
   ) u_host_h1 (
@@ -390,6 +392,7 @@ module bw_key_build #(
       .POLY (CRC_POLY_H0),
       .INIT (CRC_INIT),
       .N    (FLOW_BITS),
+      .FUNC (2),
       .OUT_W(EM_HASH_W),
       .CHUNK(CHUNK)
   ) u_flow_h0 (
@@ -402,6 +405,7 @@ module bw_key_build #(
       .POLY (CRC_POLY_H1),
       .INIT (CRC_INIT),
       .N    (FLOW_BITS),
+      .FUNC (3),
       .OUT_W(EM_HASH_W),
       .CHUNK(CHUNK)
   ) u_flow_h1 (

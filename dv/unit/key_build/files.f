@@ -7,6 +7,7 @@ rtl/ecc/bw_secded_enc.sv
 rtl/ecc/bw_secded_dec.sv
 rtl/infra/bw_bank_ret.sv
 rtl/ecc/bw_tbl_bank.sv
+rtl/key_build/bw_key_mix.sv
 rtl/key_build/bw_key_crc.sv
 rtl/key_build/bw_key_toeplitz.sv
 rtl/key_build/bw_key_build.sv
