@@ -91,7 +91,9 @@ A table is looked up when the slot is a header and the table's key is valid.
 An invalid key reads nothing, misses and reports no error. The bucket of
 choice 0 is ``host_h0`` (``flow_h0``) masked to the low em_host_aw
 (em_flow_aw) bits, and the bucket of choice 1 is ``host_h1`` (``flow_h1``)
-masked the same way. The hashes are computed by key build.
+masked the same way. Key build computes each hash as a CRC-32 of the key
+followed by a non-linear bucket mix (key build, section 7.2), so keys that
+differ in a few bits still spread over the buckets.
 
 An entry hits when it is visible in the header's version, it was read without
 an uncorrectable error, and every key field equals the key. A key found in

@@ -67,7 +67,7 @@ Cycle  Work
        formed. VRF bank accessed, or its maintenance operation executes.
        Hash inputs formed and reduced to partial sums over 64-bit chunks
 2      VRF word corrected and the default route selected. Partial sums
-       folded into the hashes. Errors merged
+       folded into the CRCs and the bucket mix applied. Errors merged
 3      ``keys_o`` and ``slot_o`` valid
 =====  =====================================================================
 
@@ -228,8 +228,10 @@ flow_h1    H1          3
 Each CRC output bit is a fixed XOR of input bits plus a constant from the
 preset. The unit computes the XOR masks at elaboration by running the shift
 register on bit masks, and reduces them in the same two cycles as the
-Toeplitz hash. The mix is about sixteen gate levels and follows the CRC
-within the unit's cycles.
+Toeplitz hash. The mix follows the fold in cycle 2. Its round-key XOR is a
+set of inverters and its bit move is wiring, which leaves four layers of
+4-input S-box functions, about sixteen gate levels after the three XOR
+levels of the five-way fold.
 
 8. Errors and maintenance
 =========================
@@ -254,8 +256,8 @@ section (section 5.1).
 
 The unit testbench ``dv/unit/key_build/tb_key_build.sv`` writes both tables
 through ``mop_i`` and maintenance slots and compares every ``keys_o`` with a
-model that computes the Toeplitz hash byte by byte and the CRCs bit by bit.
-Its cases are listed below.
+model that computes the Toeplitz hash byte by byte, the CRCs bit by bit and
+the bucket mix round by round. Its cases are listed below.
 
 ==============  ==========================================================
 Case            Content
@@ -263,6 +265,9 @@ Case            Content
 rss             The IPv4 and IPv6 vectors of the Microsoft RSS
                 verification suite, with and without ports, and the
                 symmetric option in both directions
+mix             The model's mix of each function on six words, and the
+                four hashes of five host and flow keys, against values
+                printed by ``dv/unit/key_build/mix_vectors.py``
 random          Random parse results of both versions between random
                 maintenance writes and reads of both banks, with inner and
                 outer selection, exceptions, ICMP and equal addresses

@@ -480,6 +480,12 @@ key_build_rss_vectors      MIN      The hash of the IPv4 and IPv6 vectors of
                                     and without ports, against the published
                                     values, and the symmetric option in both
                                     directions (key build, section 9)
+key_build_mix_vectors      MIN      The model's bucket mix of all four
+                                    functions against known words, and the
+                                    four bucket hashes of five host and flow
+                                    keys against known values, both from an
+                                    independent Python computation of the
+                                    mixed CRC (key build, section 9)
 key_build_ecc              MIN      Single-bit flips in a profile and a VRF
                                     word corrected and reported, an
                                     uncorrectable VRF word reported for every

@@ -109,6 +109,32 @@ module tb_key_build;
     return crc;
   endfunction
 
+  // bucket mix of function func, four rounds of key, S-box and bit move
+  function automatic logic [31:0] mix_model(input int func, input logic [31:0] x);
+    /* verilator no_inline_task */
+    logic [ 3:0] sbox [16];
+    logic [31:0] keys [16];
+    logic [31:0] moved;
+    sbox = '{4'hC, 4'h5, 4'h6, 4'hB, 4'h9, 4'h0, 4'hA, 4'hD,
+             4'h3, 4'hE, 4'hF, 4'h8, 4'h4, 4'h7, 4'h1, 4'h2};
+    keys = '{32'h243F6A88, 32'h85A308D3, 32'h13198A2E, 32'h03707344,
+             32'hA4093822, 32'h299F31D0, 32'h082EFA98, 32'hEC4E6C89,
+             32'h452821E6, 32'h38D01377, 32'hBE5466CF, 32'h34E90C6C,
+             32'hC0AC29B7, 32'hC97C50DD, 32'h3F84D5B5, 32'hB5470917};
+    for (int r = 0; r < 4; r++) begin
+      x = x ^ keys[4*func+r];
+      for (int k = 0; k < 8; k++) begin
+        x[4*k+:4] = sbox[x[4*k+:4]];
+      end
+      moved[31] = x[31];
+      for (int i = 0; i < 31; i++) begin
+        moved[(8*i)%31] = x[i];
+      end
+      x = moved;
+    end
+    return x;
+  endfunction
+
   function automatic void push_bits(ref bit stream[$], input logic [127:0] value, input int width);
     /* verilator no_inline_task */
     for (int i = width - 1; i >= 0; i--) begin
@@ -246,9 +272,9 @@ module tb_key_build;
       push_bits(stream, 128'(prof.vrf), 8);
       push_bits(stream, 128'(f.ipv6), 1);
       push_bits(stream, f.dst, 128);
-      crc       = crc_model(CRC_POLY_H0, stream);
+      crc       = mix_model(0, crc_model(CRC_POLY_H0, stream));
       k.host_h0 = crc[EM_HASH_W-1:0];
-      crc       = crc_model(CRC_POLY_H1, stream);
+      crc       = mix_model(1, crc_model(CRC_POLY_H1, stream));
       k.host_h1 = crc[EM_HASH_W-1:0];
 
       // flow key {vrf, ipv6, src, dst, sport, dport, proto}
@@ -260,9 +286,9 @@ module tb_key_build;
       push_bits(stream, 128'(f.sport), 16);
       push_bits(stream, 128'(f.dport), 16);
       push_bits(stream, 128'(f.proto), 8);
-      crc                 = crc_model(CRC_POLY_H0, stream);
+      crc                 = mix_model(2, crc_model(CRC_POLY_H0, stream));
       k.flow_h0           = crc[EM_HASH_W-1:0];
-      crc                 = crc_model(CRC_POLY_H1, stream);
+      crc                 = mix_model(3, crc_model(CRC_POLY_H1, stream));
       k.flow_h1           = crc[EM_HASH_W-1:0];
 
       k.acl_valid         = live && prof.acl_en;
@@ -792,6 +818,122 @@ module tb_key_build;
     end
   endtask
 
+  // Known values of the bucket mix and of the four hashes, printed by
+  // dv/unit/key_build/mix_vectors.py, which computes the CRC and the mix in
+  // Python from Key Build section 7.2.
+  typedef struct packed {
+    logic [1:0]  func;
+    logic [31:0] x;
+    logic [31:0] mixed;
+  } mix_vector_t;
+
+  typedef struct packed {
+    logic [7:0]           vrf;
+    logic                 ipv6;
+    logic [127:0]         src;
+    logic [127:0]         dst;
+    logic [15:0]          sport;
+    logic [15:0]          dport;
+    logic [7:0]           proto;
+    logic [EM_HASH_W-1:0] host_h0;
+    logic [EM_HASH_W-1:0] host_h1;
+    logic [EM_HASH_W-1:0] flow_h0;
+    logic [EM_HASH_W-1:0] flow_h1;
+  } key_vector_t;
+
+  localparam mix_vector_t MIX_VECTORS[24] = '{
+      '{0, 32'h00000000, 32'hDCA6A3DF},
+      '{0, 32'hFFFFFFFF, 32'h8C42C83D},
+      '{0, 32'h00000001, 32'hEBA8E3A7},
+      '{0, 32'h80000000, 32'h28B5E178},
+      '{0, 32'h12345678, 32'hD9BC0927},
+      '{0, 32'hDEADBEEF, 32'hAB93948C},
+      '{1, 32'h00000000, 32'h3FF7F77A},
+      '{1, 32'hFFFFFFFF, 32'hAD11B32C},
+      '{1, 32'h00000001, 32'h49B2F65D},
+      '{1, 32'h80000000, 32'hD459EF22},
+      '{1, 32'h12345678, 32'h3FA5CA17},
+      '{1, 32'hDEADBEEF, 32'hAA4F5B16},
+      '{2, 32'h00000000, 32'h17B74772},
+      '{2, 32'hFFFFFFFF, 32'hC7BB2910},
+      '{2, 32'h00000001, 32'h419897C9},
+      '{2, 32'h80000000, 32'h1CBBE62D},
+      '{2, 32'h12345678, 32'h5B859B21},
+      '{2, 32'hDEADBEEF, 32'hFFFB66A7},
+      '{3, 32'h00000000, 32'hF21AB53F},
+      '{3, 32'hFFFFFFFF, 32'hA6CD1A07},
+      '{3, 32'h00000001, 32'hB84CCA41},
+      '{3, 32'h80000000, 32'h12388C94},
+      '{3, 32'h12345678, 32'hCB7DA3F2},
+      '{3, 32'hDEADBEEF, 32'h34EBEC8E}
+  };
+
+  localparam key_vector_t KEY_VECTORS[5] = '{
+      '{8'h00, 1'b0, 128'hC0A8010A000000000000000000000000, 128'h0A000001000000000000000000000000,
+        16'd12345, 16'd80, 8'd6, 16'h7C5A, 16'h5868, 16'h1097, 16'hBCAE},
+      '{8'h00, 1'b0, 128'hC0A8010B000000000000000000000000, 128'h0A000002000000000000000000000000,
+        16'd12345, 16'd80, 8'd6, 16'h6020, 16'h8ED4, 16'hFA89, 16'h2B7B},
+      '{8'h11, 1'b1, 128'hFE800000000000000000000000000001, 128'h20010DB8000000000000000000000001,
+        16'd443, 16'd51000, 8'd17, 16'h0C4C, 16'hDEFE, 16'h9339, 16'hF148},
+      '{8'hFF, 1'b0, 128'h00000000000000000000000000000000, 128'h00000000000000000000000000000000,
+        16'd0, 16'd0, 8'd0, 16'hA004, 16'hD0C2, 16'h9BF2, 16'hEC7D},
+      '{8'h80, 1'b1, 128'h20010DB8000100000000000000000020, 128'h20010DB8FFFF00000000000000000003,
+        16'd53, 16'd53, 8'd17, 16'hDD69, 16'h8623, 16'h855A, 16'hE66C}
+  };
+
+  task automatic test_mix();
+    bw_profile_t prof;
+    bw_parse_t   p;
+    logic [31:0] got;
+    key_vector_t v;
+
+    // the model's mix against the known words
+    foreach (MIX_VECTORS[i]) begin
+      got = mix_model(int'(MIX_VECTORS[i].func), MIX_VECTORS[i].x);
+      if (got != MIX_VECTORS[i].mixed) begin
+        errors++;
+        $error("mix %0d of %08h: model %08h, known %08h", MIX_VECTORS[i].func, MIX_VECTORS[i].x,
+               got, MIX_VECTORS[i].mixed);
+      end
+    end
+
+    // the unit's hashes against the known values, one port a key
+    foreach (KEY_VECTORS[i]) begin
+      prof     = '0;
+      prof.vrf = KEY_VECTORS[i].vrf;
+      write_profile(profile_row(1'b0, PORT_W'(i + 1)), prof);
+    end
+    idle(2);
+    foreach (KEY_VECTORS[i]) begin
+      v               = KEY_VECTORS[i];
+      p               = random_parse();
+      p.outer_exc     = '0;
+      p.vxlan_v       = 1'b0;
+      p.port          = PORT_W'(i + 1);
+      p.outer.ipv4    = !v.ipv6;
+      p.outer.ipv6    = v.ipv6;
+      p.outer.src_v   = 1'b1;
+      p.outer.dst_v   = 1'b1;
+      p.outer.sport_v = 1'b1;
+      p.outer.dport_v = 1'b1;
+      p.outer.proto_v = 1'b1;
+      p.outer.src     = v.src;
+      p.outer.dst     = v.dst;
+      p.outer.sport   = v.sport;
+      p.outer.dport   = v.dport;
+      p.outer.proto   = v.proto;
+      step(header_slot(1'b0), p, 16'(i), '0);
+      drain();
+      if ({last_keys.host_h0, last_keys.host_h1, last_keys.flow_h0, last_keys.flow_h1}
+          != {v.host_h0, v.host_h1, v.flow_h0, v.flow_h1}) begin
+        errors++;
+        $error("key %0d: hashes %04h %04h %04h %04h, known %04h %04h %04h %04h", i,
+               last_keys.host_h0, last_keys.host_h1, last_keys.flow_h0, last_keys.flow_h1,
+               v.host_h0, v.host_h1, v.flow_h0, v.flow_h1);
+      end
+    end
+  endtask
+
   // Random slots: headers of both versions, bubbles, and maintenance writes and
   // reads of both banks bound to slots in any combination.
   task automatic test_random(input int slots, input int write_pct);
@@ -995,6 +1137,7 @@ module tb_key_build;
 
     case (test)
       "rss":    test_rss();
+      "mix":    test_mix();
       "random": test_random(20000, 15);
       "ecc":    test_ecc();
       default:  $fatal(1, "unknown test %s", test);
