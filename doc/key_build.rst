@@ -228,10 +228,10 @@ flow_h1    H1          3
 Each CRC output bit is a fixed XOR of input bits plus a constant from the
 preset. The unit computes the XOR masks at elaboration by running the shift
 register on bit masks, and reduces them in the same two cycles as the
-Toeplitz hash. The mix follows the fold in cycle 2. Its round-key XOR is a
-set of inverters and its bit move is wiring, which leaves four layers of
+Toeplitz hash. The mix follows the fold in cycle 2. Its round-key XOR
+reduces to inverters and its bit move to wiring, which leaves four layers of
 4-input S-box functions, about sixteen gate levels after the three XOR
-levels of the five-way fold.
+levels that fold the five flow partial sums.
 
 8. Errors and maintenance
 =========================
