@@ -51,6 +51,28 @@ def ipv6(text):
     return int(ipaddress.IPv6Address(text))
 
 
+def pi_words(count):
+    """Words of the fractional part of pi by Machin's formula."""
+    bits = 32 * count + 64
+    one = 1 << bits
+
+    def arctan_inv(x):
+        total = term = one // x
+        n = 1
+        while term:
+            term //= x * x
+            total += (-1) ** n * (term // (2 * n + 1))
+            n += 1
+        return total
+
+    fraction = 4 * (4 * arctan_inv(5) - arctan_inv(239)) - (3 << bits)
+    return [(fraction >> (bits - 32 * (k + 1))) & 0xFFFFFFFF for k in range(count)]
+
+
+# round keys as written in the specification, checked against pi
+assert ROUND_KEY == pi_words(16)
+assert sorted(SBOX) == list(range(16))
+
 # CRC-32/MPEG-2 (this CRC with CRC_POLY_H0) has the catalogued check value
 # 0376E6E7 over the ASCII digits 1 to 9.
 assert crc32(CRC_POLY_H0, [b for c in b"123456789" for b in bits_of(c, 8)]) == 0x0376E6E7
