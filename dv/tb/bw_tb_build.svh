@@ -51,6 +51,25 @@ function automatic int bank_rows(int bank);
 endfunction
 
 // =============================================================================
+// EM bucket mix
+// =============================================================================
+
+localparam bit [3:0] EM_MIX_SBOX[16] = '{
+    4'hC, 4'h5, 4'h6, 4'hB, 4'h9, 4'h0, 4'hA, 4'hD,
+    4'h3, 4'hE, 4'hF, 4'h8, 4'h4, 4'h7, 4'h1, 4'h2
+};
+
+// fractional part of pi, four words per hash function
+localparam bit [31:0] EM_MIX_KEY[16] = '{
+    32'h243F_6A88, 32'h85A3_08D3, 32'h1319_8A2E, 32'h0370_7344,
+    32'hA409_3822, 32'h299F_31D0, 32'h082E_FA98, 32'hEC4E_6C89,
+    32'h4528_21E6, 32'h38D0_1377, 32'hBE54_66CF, 32'h34E9_0C6C,
+    32'hC0AC_29B7, 32'hC97C_50DD, 32'h3F84_D5B5, 32'hB547_0917
+};
+
+localparam int EM_MIX_ROUNDS = 4;
+
+// =============================================================================
 // Built images shared between versions
 // =============================================================================
 
@@ -653,6 +672,139 @@ class bw_builder;
     return crc32_bits(poly, CRC_INIT, bits, 305);
   endfunction
 
+  // function 0 and 1 for the host choices, 2 and 3 for the flow choices
+  static function bit [31:0] em_mix(int function_id, bit [31:0] crc);
+    bit [31:0] x;
+    bit [31:0] moved;
+    x = crc;
+    for (int r = 0; r < EM_MIX_ROUNDS; r++) begin
+      x ^= EM_MIX_KEY[EM_MIX_ROUNDS*function_id+r];
+      for (int k = 0; k < 8; k++) x[4*k+:4] = EM_MIX_SBOX[x[4*k+:4]];
+      moved = '0;
+      moved[31] = x[31];
+      for (int i = 0; i < 31; i++) moved[(8*i)%31] = x[i];
+      x = moved;
+    end
+    return x;
+  endfunction
+
+  static function bit [EM_HASH_W-1:0] host_hash(int choice, bw_em_host_t h);
+    bit [31:0] crc;
+    crc = host_crc(choice == 0 ? CRC_POLY_H0 : CRC_POLY_H1, h);
+    return EM_HASH_W'(em_mix(choice, crc));
+  endfunction
+
+  static function bit [EM_HASH_W-1:0] flow_hash(int choice, bw_em_flow_t f);
+    bit [31:0] crc;
+    crc = flow_crc(choice == 0 ? CRC_POLY_H0 : CRC_POLY_H1, f);
+    return EM_HASH_W'(em_mix(2 + choice, crc));
+  endfunction
+
+  // CRCs and mixes of the vector file against these functions
+  static function int em_vector_errors(string path);
+    int          fd;
+    int          count;
+    int          errors;
+    string       line;
+    string       kind;
+    int          vrf;
+    int          ipv6;
+    bit [127:0]  src;
+    bit [127:0]  dst;
+    int          sport;
+    int          dport;
+    int          proto;
+    bit [31:0]   want[4];
+    bit [31:0]   got[4];
+    int          function_id;
+    bw_em_host_t h;
+    bw_em_flow_t f;
+    bit          bad;
+
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      $display("ERROR: EM hash vectors: %s not found", path);
+      return 1;
+    end
+    count = 0;
+    errors = 0;
+    while (!$feof(fd)) begin
+      if ($fgets(line, fd) == 0) break;
+      if (line.len() < 4 || line[0] == "#") continue;
+      if (line[line.len()-1] == "\n") line = line.substr(0, line.len() - 2);
+      if ($sscanf(line, "%s", kind) != 1) continue;
+      case (kind)
+        "host": begin
+          if ($sscanf(line, "%s %h %h %h %h %h %h %h", kind, vrf, ipv6, dst, want[0], want[1],
+                      want[2], want[3]) != 8) begin
+            errors++;
+            $display("ERROR: EM hash vectors: unreadable line %s", line);
+            continue;
+          end
+          h = '0;
+          h.vrf = VRF_W'(vrf);
+          h.ipv6 = ipv6[0];
+          h.dst = dst;
+          got[0] = host_crc(CRC_POLY_H0, h);
+          got[1] = host_crc(CRC_POLY_H1, h);
+          got[2] = em_mix(0, got[0]);
+          got[3] = em_mix(1, got[1]);
+          bad = got != want || host_hash(0, h) != want[2][EM_HASH_W-1:0] ||
+                host_hash(1, h) != want[3][EM_HASH_W-1:0];
+        end
+        "flow": begin
+          if ($sscanf(line, "%s %h %h %h %h %h %h %h %h %h %h %h", kind, vrf, ipv6, src, dst,
+                      sport, dport, proto, want[0], want[1], want[2], want[3]) != 12) begin
+            errors++;
+            $display("ERROR: EM hash vectors: unreadable line %s", line);
+            continue;
+          end
+          f = '0;
+          f.vrf = VRF_W'(vrf);
+          f.ipv6 = ipv6[0];
+          f.src = src;
+          f.dst = dst;
+          f.sport = 16'(sport);
+          f.dport = 16'(dport);
+          f.proto = 8'(proto);
+          got[0] = flow_crc(CRC_POLY_H0, f);
+          got[1] = flow_crc(CRC_POLY_H1, f);
+          got[2] = em_mix(2, got[0]);
+          got[3] = em_mix(3, got[1]);
+          bad = got != want || flow_hash(0, f) != want[2][EM_HASH_W-1:0] ||
+                flow_hash(1, f) != want[3][EM_HASH_W-1:0];
+        end
+        "mix": begin
+          if ($sscanf(line, "%s %h %h %h", kind, function_id, want[0], want[2]) != 4) begin
+            errors++;
+            $display("ERROR: EM hash vectors: unreadable line %s", line);
+            continue;
+          end
+          got = '{want[0], 32'h0, em_mix(function_id, want[0]), 32'h0};
+          bad = got[2] != want[2];
+        end
+        default: begin
+          errors++;
+          $display("ERROR: EM hash vectors: unknown line %s", line);
+          continue;
+        end
+      endcase
+      count++;
+      if (bad) begin
+        errors++;
+        $display("ERROR: EM hash vectors: %s\n  computed CRC %h %h, mixed %h %h", line, got[0],
+                 got[1], got[2], got[3]);
+      end
+    end
+    $fclose(fd);
+    if (count == 0) begin
+      errors++;
+      $display("ERROR: EM hash vectors: no vectors in %s", path);
+    end
+    $display("EM hash vectors: %0d checked, %0d disagree", count, errors);
+    return errors;
+  endfunction
+
   // place every entry of the next version with its live bit set, keeping
   // entries that the current version still uses untouched
   function void build_em(bit is_flow, bw_tables next, bit nv);
@@ -713,11 +865,11 @@ class bw_builder;
     for (int i = 0; i < count; i++) begin
       if (placed.exists(i)) continue;
       if (is_flow) begin
-        b0 = int'(flow_crc(CRC_POLY_H0, next.flows[i])) & (buckets - 1);
-        b1 = int'(flow_crc(CRC_POLY_H1, next.flows[i])) & (buckets - 1);
+        b0 = int'(flow_hash(0, next.flows[i])) & (buckets - 1);
+        b1 = int'(flow_hash(1, next.flows[i])) & (buckets - 1);
       end else begin
-        b0 = int'(host_crc(CRC_POLY_H0, next.hosts[i])) & (buckets - 1);
-        b1 = int'(host_crc(CRC_POLY_H1, next.hosts[i])) & (buckets - 1);
+        b0 = int'(host_hash(0, next.hosts[i])) & (buckets - 1);
+        b1 = int'(host_hash(1, next.hosts[i])) & (buckets - 1);
       end
       cand_bank.delete();
       cand_addr.delete();

@@ -707,8 +707,8 @@ class bw_ecc_paths;
       host.ipv6 = f.ipv6;
       host.dst = f.dst;
       buckets = 1 << BW_CFG_BUILD.em_host_aw;
-      em(1'b0, int'(bw_builder::host_crc(CRC_POLY_H0, host)) & (buckets - 1),
-         int'(bw_builder::host_crc(CRC_POLY_H1, host)) & (buckets - 1), list);
+      em(1'b0, int'(bw_builder::host_hash(0, host)) & (buckets - 1),
+         int'(bw_builder::host_hash(1, host)) & (buckets - 1), list);
     end
 
     // flow table
@@ -722,8 +722,8 @@ class bw_ecc_paths;
       flow.dport = f.dport;
       flow.proto = f.proto;
       buckets = 1 << BW_CFG_BUILD.em_flow_aw;
-      em(1'b1, int'(bw_builder::flow_crc(CRC_POLY_H0, flow)) & (buckets - 1),
-         int'(bw_builder::flow_crc(CRC_POLY_H1, flow)) & (buckets - 1), list);
+      em(1'b1, int'(bw_builder::flow_hash(0, flow)) & (buckets - 1),
+         int'(bw_builder::flow_hash(1, flow)) & (buckets - 1), list);
     end
     foreach (list[i]) begin
       if (list[i].bank < BK_EM_H0 || list[i].bank > BK_EM_FSTASH) continue;

@@ -91,12 +91,10 @@ class bw_em_placer;
   endfunction
 
   function int bucket(bit [WORD_W-1:0] word, int choice);
-    bit [31:0] poly;
-    poly = choice == 0 ? CRC_POLY_H0 : CRC_POLY_H1;
     if (is_flow)
-      return int'(bw_builder::flow_crc(poly, bw_em_flow_t'(word[$bits(bw_em_flow_t)-1:0]))) &
+      return int'(bw_builder::flow_hash(choice, bw_em_flow_t'(word[$bits(bw_em_flow_t)-1:0]))) &
              (buckets - 1);
-    return int'(bw_builder::host_crc(poly, bw_em_host_t'(word[$bits(bw_em_host_t)-1:0]))) &
+    return int'(bw_builder::host_hash(choice, bw_em_host_t'(word[$bits(bw_em_host_t)-1:0]))) &
            (buckets - 1);
   endfunction
 

@@ -60,6 +60,8 @@ package bw_top_tests_pkg;
   localparam bit [11:0] R_RULE_CNT_LO = 12'h304;
   localparam bit [11:0] R_RULE_CNT_HI = 12'h308;
 
+  localparam string EM_HASH_VECTORS = "dv/tests/cases/em_hash_vectors.txt";
+
   // ===========================================================================
   // Base test
   // ===========================================================================
@@ -170,6 +172,13 @@ package bw_top_tests_pkg;
     // -------------------------------------------------------------------------
     // Helpers
     // -------------------------------------------------------------------------
+
+    // Stop before any EM placement when the bucket hashes disagree with the
+    // vectors, because every later EM miss would then be misleading.
+    function void check_em_hash();
+      if (bw_builder::em_vector_errors(EM_HASH_VECTORS) != 0)
+        $fatal(1, "%s: EM bucket hashes disagree with %s", name, EM_HASH_VECTORS);
+    endfunction
 
     task traffic_run(int count, int port = -1);
       for (int i = 0; i < count; i++) env.offer(traffic.next(port));
@@ -1187,6 +1196,7 @@ package bw_top_tests_pkg;
       bw_tables    t;
       bw_em_host_t h;
       bw_hdr_spec  s;
+      check_em_hash();
       t = new();
       for (int p = 0; p < 64; p++) begin
         t.profile[p].vrf = 3;
@@ -1811,14 +1821,12 @@ package bw_top_tests_pkg;
 
     // bucket of one choice
     function int bucket(bit is_flow, int choice, bit [WORD_W-1:0] word);
-      bit [31:0] poly;
-      int        buckets;
-      poly = choice == 0 ? CRC_POLY_H0 : CRC_POLY_H1;
+      int buckets;
       buckets = is_flow ? (1 << BW_CFG_BUILD.em_flow_aw) : (1 << BW_CFG_BUILD.em_host_aw);
       if (is_flow)
-        return int'(bw_builder::flow_crc(poly, bw_em_flow_t'(word[$bits(bw_em_flow_t)-1:0]))) &
+        return int'(bw_builder::flow_hash(choice, bw_em_flow_t'(word[$bits(bw_em_flow_t)-1:0]))) &
                (buckets - 1);
-      return int'(bw_builder::host_crc(poly, bw_em_host_t'(word[$bits(bw_em_host_t)-1:0]))) &
+      return int'(bw_builder::host_hash(choice, bw_em_host_t'(word[$bits(bw_em_host_t)-1:0]))) &
              (buckets - 1);
     endfunction
 
@@ -1918,6 +1926,8 @@ package bw_top_tests_pkg;
       bw_hdr_spec  specs[$];
       bit [31:0]   data;
       bit [1:0]    resp;
+
+      check_em_hash();
 
       // tables
       t = vrf3_tables();
@@ -2779,6 +2789,7 @@ package bw_top_tests_pkg;
       longint      start_cycle;
       int          offered;
 
+      check_em_hash();
       rated = int'(BW_CFG_BUILD.em_entries);
       if (!$value$plusargs("batch=%d", batch)) batch = rated / 16;
       if (!$value$plusargs("lookup_pct=%d", lookup_pct)) lookup_pct = 20;

@@ -78,7 +78,7 @@ module tb_model_check;
     banks = '{BK_EM_H0, BK_EM_H1, BK_EM_HSTASH};
     for (int c = 0; c < 2; c++) begin
       int bucket;
-      bucket = int'(bw_builder::host_crc(c == 0 ? CRC_POLY_H0 : CRC_POLY_H1, key)) & (buckets - 1);
+      bucket = int'(bw_builder::host_hash(c, key)) & (buckets - 1);
       for (int w = 0; w < 4; w++) begin
         entry = bw_em_host_t'(b.stored(banks[c], bucket * 4 + w));
         if (entry.live[version] && entry.vrf == key.vrf && entry.ipv6 == key.ipv6 && entry.dst == key.dst)
@@ -267,6 +267,8 @@ module tb_model_check;
     end
     if (errors != 0) $fatal(1, "reference model disagrees with the published hash values");
     $fflush();
+    if (bw_builder::em_vector_errors("dv/tests/cases/em_hash_vectors.txt") != 0)
+      $fatal(1, "EM bucket hashes disagree with the vectors");
     image_check(errors);
     if (errors != 0) $fatal(1, "table images disagree with the linear searches");
     $display("TEST PASSED");
