@@ -257,8 +257,10 @@ Test                                   Build    Checks                          
 model_check_corpus_rss                 none     The reference parser against every line
                                                 of the parser corpus, the Toeplitz hash
                                                 against the Microsoft RSS verification
-                                                suite, and 9,000 lookups walked through
-                                                the built trie, EM and ACL images against
+                                                suite, the EM bucket hashes against
+                                                ``dv/tests/cases/em_hash_vectors.txt``,
+                                                and 9,000 lookups walked through the
+                                                built trie, EM and ACL images against
                                                 the linear searches of three versions
 top_smoke                              MIN      Small tables (prefixes, host routes, a       
                                                 flow override, ECMP group, ACL rules),
@@ -373,8 +375,7 @@ top_em_capacity_min_host90             MIN      As top_em_capacity_min, 90 perce
 top_em_capacity_min_flow90             MIN      As top_em_capacity_min, 90 percent flow      7
 top_em_capacity_min_clustered_host90   MIN      Clustered keys, 90 percent host              7
 top_em_capacity_min_spread_flow90      MIN      Spread keys, 90 percent flow                 7
-top_em_capacity_min_spread_host80      MIN      Spread keys, 80 percent host (known          7
-                                                failure, section 5)
+top_em_capacity_min_spread_host80      MIN      Spread keys, 80 percent host                 7
 top_em_capacity_default_clustered      DEFAULT  As top_em_capacity_default with clustered    7
                                                 keys
 top_em_capacity_default_host90         DEFAULT  As top_em_capacity_default, 90 percent host  7
@@ -763,12 +764,12 @@ keys are inserted alternately, and the slots include both stashes.
 ==============  =============  ======================  =====================
 Build           Rated entries  First failure at        Test
 ==============  =============  ======================  =====================
-BW_CFG_MIN      1,024          2,012 of 2,056 slots    top_em_capacity_min
-                               (97.9 percent)
-BW_CFG_DEFAULT  8,192          16,038 of 16,392 slots  top_em_capacity_default
-                               (97.8 percent)
-BW_CFG_MAX      16,384         32,040 of 32,776 slots  top_em_capacity_max
-                               (97.8 percent)
+BW_CFG_MIN      1,024          2,008 of 2,056 slots    top_em_capacity_min
+                               (97.7 percent)
+BW_CFG_DEFAULT  8,192          16,015 of 16,392 slots  top_em_capacity_default
+                               (97.7 percent)
+BW_CFG_MAX      16,384         32,012 of 32,776 slots  top_em_capacity_max
+                               (97.7 percent)
 ==============  =============  ======================  =====================
 
 The interface specification rates the EM entries of a build as one figure
@@ -778,7 +779,7 @@ that is all host or all flow would fill 99.6 percent of one table, above
 the 97.8 to 98.5 percent at which the tables of the random-key tests below
 first fail, so those splits are out of scope. One run of the test at
 BW_CFG_MIN with ``+host_pct=100 +seed=101``, which is in no test list,
-stopped at 1,014 host keys (98.6 percent). The tests vary the host share
+stopped at 1,007 host keys (98.0 percent). The tests vary the host share
 from 10 to 90 percent instead.
 
 The EM tests with clustered or spread keys (section 3) or an uneven host
@@ -794,15 +795,15 @@ its limit of 2,048 slots, so those loads are limits of the testbench placer.
 Test                                   Keys       Host   At the rated    At the first failure
                                                   share  load
 =====================================  =========  =====  ==============  =======================
-top_em_capacity_min_clustered          clustered  50     512 of 1,028    1,028 of 1,028 (100.0)
-top_em_capacity_min_spread             spread     50     512 of 1,028    877 of 1,028 (85.3)
-top_em_capacity_min_host90             random     90     921 of 1,028    1,007 of 1,028 (98.0)
-top_em_capacity_min_flow90             random     10     921 of 1,028    1,013 of 1,028 (98.5)
-top_em_capacity_min_clustered_host90   clustered  90     921 of 1,028    1,028 of 1,028 (100.0)
-top_em_capacity_min_spread_flow90      spread     10     921 of 1,028    976 of 1,028 (94.9)
-top_em_capacity_min_spread_host80      spread     80     not reached     628 of 1,028 (61.1)
-top_em_capacity_default_clustered      clustered  50     4,096 of 8,196  8,127 of 8,196 (99.2)
-top_em_capacity_default_host90         random     90     7,372 of 8,196  8,058 of 8,196 (98.3)
+top_em_capacity_min_clustered          clustered  50     512 of 1,028    1,012 of 1,028 (98.4)
+top_em_capacity_min_spread             spread     50     512 of 1,028    1,007 of 1,028 (98.0)
+top_em_capacity_min_host90             random     90     921 of 1,028    1,003 of 1,028 (97.6)
+top_em_capacity_min_flow90             random     10     921 of 1,028    994 of 1,028 (96.7)
+top_em_capacity_min_clustered_host90   clustered  90     921 of 1,028    1,007 of 1,028 (98.0)
+top_em_capacity_min_spread_flow90      spread     10     921 of 1,028    1,009 of 1,028 (98.2)
+top_em_capacity_min_spread_host80      spread     80     819 of 1,028    1,009 of 1,028 (98.2)
+top_em_capacity_default_clustered      clustered  50     4,096 of 8,196  8,044 of 8,196 (98.1)
+top_em_capacity_default_host90         random     90     7,372 of 8,196  8,042 of 8,196 (98.1)
 top_em_capacity_default_spread_host90  spread     90     7,372 of 8,196  stopped at the rated
                                                                          load
 top_em_capacity_max_clustered          clustered  50     8,192 of        15,899 of 16,388 (97.0)
@@ -815,23 +816,18 @@ top_em_capacity_max_spread_host90      spread     90     14,745 of       15,915 
                                                          16,388
 =====================================  =========  =====  ==============  =======================
 
-top_em_capacity_min_spread_host80 fails and is listed in
-``dv/known_failures.list``. Its host table fills at 628 keys, below the 819
-host keys of the rated load. The last key's displacement search closes over
-128 full slots (32 buckets) whose keys have both buckets among them, and the
-stash is full, so 129 keys compete for 128 slots and no placement of those
-keys exists. A bucket index is the low bits of a CRC-32 of the key, which is
-linear in the key bits apart from its preset. The 256 keys of a group
-therefore fall on a coset of a subspace of bucket indices in each choice,
-and groups with the same varying bit positions share that subspace. When the
-varying bits leave it smaller than the index, a group reaches only part of
-the buckets of a choice (88 of the 128 choice-1 buckets for the host keys of
-this run). At BW_CFG_MIN a table with an 80 or 90 percent share receives
-only three or four groups, and groups whose cosets coincide crowd into the
-same buckets. At equal shares each table holds half of its slots at the
-rated load. At BW_CFG_DEFAULT and BW_CFG_MAX a table receives 16 to 58
-groups, and none of those runs fell short, but only one seed was run for
-each of them.
+A bucket index is a CRC-32 of the key followed by the non-linear mix of
+the key build specification (section 7.2). A CRC alone is linear in the key
+bits apart from its preset, so the 256 keys of a group would fall on a coset
+of a subspace of bucket indices in each choice and could reach only part of
+the buckets. With that index top_em_capacity_min_spread_host80 filled its
+host table at 628 of 1,028 slots, below the 819 host keys of the rated load.
+With the mix its host keys reach all 128 buckets of both choices, and the
+host table first fails at 1,009 of 1,028 slots (98.2 percent). The placer
+computes the index with its own copy of the mix, and every EM test first
+compares it with ``dv/tests/cases/em_hash_vectors.txt``, whose values were
+computed once by ``gen_em_hash_vectors.py`` in the same folder, an
+independent bit-serial implementation of that section.
 
 ``make em-seeds`` runs the BW_CFG_MIN test over 20 seeds (1000 to 1019) of
 each key pattern and host share. Its results are listed below, with the
