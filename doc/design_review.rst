@@ -89,13 +89,14 @@ is a line of ``dv/tests.list``.
        hitless modify and copy-first moves need a free slot.
      - High
      - Each table holds its rated entries in at most 80 percent of its
-       slots, with a stash in flops.
+       slots, with a stash in flops. A non-linear mix follows the bucket
+       CRC, so keys that differ in a few bits still reach every bucket.
      - em_default_seed3 (60 percent of the choice capacity),
        top_em_capacity_min, top_em_capacity_default and
        top_em_capacity_max_rated (rated load with moves under lookups),
        top_em_capacity_min_spread_host80 (spread keys at 80 percent host,
-       a known failure, because the linear bucket hash reaches only part
-       of the buckets)
+       rated load placed, host table first full at 1,009 of 1,028 slots),
+       make em-seeds (rated load placed in all 160 runs)
    * - 8
      - QinQ with IPv6, four extension headers and TCP, or QinQ with VXLAN
        over IPv4 and TCP, needs nine walk steps if each tag is a step.

@@ -776,7 +776,7 @@ The interface specification rates the EM entries of a build as one figure
 for host and flow together (section 2), and each table holds exactly that
 many entries in its two choice banks, plus four in its stash. A rated load
 that is all host or all flow would fill 99.6 percent of one table, above
-the 97.8 to 98.5 percent at which the tables of the random-key tests below
+the 96.7 to 98.1 percent at which the tables of the random-key tests below
 first fail, so those splits are out of scope. One run of the test at
 BW_CFG_MIN with ``+host_pct=100 +seed=101``, which is in no test list,
 stopped at 1,007 host keys (98.0 percent). The tests vary the host share
@@ -806,13 +806,13 @@ top_em_capacity_default_clustered      clustered  50     4,096 of 8,196  8,044 o
 top_em_capacity_default_host90         random     90     7,372 of 8,196  8,042 of 8,196 (98.1)
 top_em_capacity_default_spread_host90  spread     90     7,372 of 8,196  stopped at the rated
                                                                          load
-top_em_capacity_max_clustered          clustered  50     8,192 of        15,899 of 16,388 (97.0)
+top_em_capacity_max_clustered          clustered  50     8,192 of        16,036 of 16,388 (97.9)
                                                          16,388
-top_em_capacity_max_spread             spread     50     8,192 of        15,762 of 16,388 (96.2)
+top_em_capacity_max_spread             spread     50     8,192 of        16,034 of 16,388 (97.8)
                                                          16,388
-top_em_capacity_max_host90             random     90     14,745 of       16,047 of 16,388 (97.9)
+top_em_capacity_max_host90             random     90     14,745 of       15,984 of 16,388 (97.5)
                                                          16,388
-top_em_capacity_max_spread_host90      spread     90     14,745 of       15,915 of 16,388 (97.1)
+top_em_capacity_max_spread_host90      spread     90     14,745 of       16,083 of 16,388 (98.1)
                                                          16,388
 =====================================  =========  =====  ==============  =======================
 
@@ -823,11 +823,12 @@ of a subspace of bucket indices in each choice and could reach only part of
 the buckets. With that index top_em_capacity_min_spread_host80 filled its
 host table at 628 of 1,028 slots, below the 819 host keys of the rated load.
 With the mix its host keys reach all 128 buckets of both choices, and the
-host table first fails at 1,009 of 1,028 slots (98.2 percent). The placer
-computes the index with its own copy of the mix, and every EM test first
-compares it with ``dv/tests/cases/em_hash_vectors.txt``, whose values were
-computed once by ``gen_em_hash_vectors.py`` in the same folder, an
-independent bit-serial implementation of that section.
+host table first fails at 1,009 of 1,028 slots (98.2 percent). The
+testbench computes the index with its own copy of the mix. The top-level EM
+tests and model_check_corpus_rss first compare it with
+``dv/tests/cases/em_hash_vectors.txt`` and stop on a difference. Those
+values were computed once by ``gen_em_hash_vectors.py`` in the same folder,
+a separate bit-serial implementation of that section.
 
 ``make em-seeds`` runs the BW_CFG_MIN test over 20 seeds (1000 to 1019) of
 each key pattern and host share. Its results are listed below, with the
@@ -839,14 +840,14 @@ have placed more keys.
 Keys       Host   Seeds short of the rated load   Lowest load at the first
            share                                  failure
 =========  =====  ==============================  ========================
-clustered  50     none                            901 of 1,028 (87.6)
-spread     50     none                            782 of 1,028 (76.1)
-clustered  80     none                            900 of 1,028 (87.5)
-spread     80     1001, 1015, 1017                628 of 1,028 (61.1)
-clustered  90     1003                            900 of 1,028 (87.5)
-spread     90     1001, 1002, 1003, 1019          836 of 1,028 (81.3)
-clustered  10     none                            964 of 1,028 (93.8)
-spread     10     1019                            914 of 1,028 (88.9)
+clustered  50     none                            998 of 1,028 (97.1)
+spread     50     none                            1,000 of 1,028 (97.3)
+clustered  80     none                            996 of 1,028 (96.9)
+spread     80     none                            997 of 1,028 (97.0)
+clustered  90     none                            998 of 1,028 (97.1)
+spread     90     none                            999 of 1,028 (97.2)
+clustered  10     none                            996 of 1,028 (96.9)
+spread     10     none                            1,000 of 1,028 (97.3)
 =========  =====  ==============================  ========================
 
 6. Status

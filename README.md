@@ -223,9 +223,11 @@ says otherwise.
 | LPM capacity at BW_CFG_MAX, 32,768 IPv4 and 8,192 IPv6 prefixes, sized by the testbench trie builder without the RTL | fits | fits, fullest node bank 50 percent | `make test` (lpm_sizing_max) |
 | LPM through the command port at BW_CFG_MAX, 32,768 IPv4 and 8,192 IPv6 prefixes, then about 4 percent changed and committed under traffic | fits, lookups correct | 150,601 writes in 1,019,249 cycles, second version 29,866 writes, 5,738 lookups without error, LPM_N2 at 59 percent with both versions | `make capacity` (top_lpm_full_max) |
 | EM rated entries (host and flow together) placed by the cuckoo placer with moves while lookups run, random keys, equal host and flow shares | 1,024 / 8,192 / 16,384 at MIN / DEFAULT / MAX | every rated load placed and every lookup correct, at 50 percent of the slots | `make test` (top_em_capacity_min, top_em_capacity_default, top_em_capacity_max_rated) |
-| The same with clustered or spread keys (groups of 256 keys equal but for 8 bits) or uneven host shares, one seed each | 1,024 / 8,192 / 16,384 at MIN / DEFAULT / MAX | placed and every lookup correct at equal shares with clustered keys at all three builds and spread keys at MIN and MAX, and at 90 percent host or flow with random keys at all three builds, clustered keys at MIN and spread keys at all three. Not placed with spread keys at 80 percent host at MIN, where the host table is full at 628 of 1,028 slots against 819 host keys (known failure) | `make test` (top_em_capacity_min_clustered, top_em_capacity_min_spread, top_em_capacity_min_host90, top_em_capacity_min_flow90, top_em_capacity_min_clustered_host90, top_em_capacity_min_spread_flow90, top_em_capacity_min_spread_host80, top_em_capacity_default_clustered, top_em_capacity_default_host90, top_em_capacity_default_spread_host90), `make capacity` (top_em_capacity_max_clustered, top_em_capacity_max_spread, top_em_capacity_max_host90, top_em_capacity_max_spread_host90) |
-| EM rated load at MIN over 20 seeds of each of clustered and spread keys at 50, 80, 90 and 10 percent host | 1,024 placed | 9 of 160 runs short, each with one table at 80 or 90 percent. Spread keys fell short on 3 of 20 seeds at 80 percent host, 4 at 90 and 1 at 10, clustered keys on 1 at 90, and no run at 50 percent, where the fuller table first failed at 76.1 percent of its slots or more. Every failed search closed below its limit, so no placement of those keys exists | `make em-seeds` |
-| EM load at the first failed insertion | | 2,012 of 2,056 slots (97.9 percent) at MIN, 16,038 of 16,392 (97.8 percent) at DEFAULT, 32,040 of 32,776 (97.8 percent) at MAX | `make test` (top_em_capacity_min, top_em_capacity_default), `make capacity` (top_em_capacity_max) |
+| The same with clustered or spread keys (groups of 256 keys equal but for 8 bits) or uneven host shares, one seed each | 1,024 / 8,192 / 16,384 at MIN / DEFAULT / MAX | placed and every lookup correct in all 14 tests, at equal shares with clustered keys at all three builds and spread keys at MIN and MAX, at 80 percent host with spread keys at MIN (host table first full at 1,009 of 1,028 slots), and at 90 percent host or flow with random keys at all three builds, clustered keys at MIN and spread keys at all three | `make test` (top_em_capacity_min_clustered, top_em_capacity_min_spread, top_em_capacity_min_host90, top_em_capacity_min_flow90, top_em_capacity_min_clustered_host90, top_em_capacity_min_spread_flow90, top_em_capacity_min_spread_host80, top_em_capacity_default_clustered, top_em_capacity_default_host90, top_em_capacity_default_spread_host90), `make capacity` (top_em_capacity_max_clustered, top_em_capacity_max_spread, top_em_capacity_max_host90, top_em_capacity_max_spread_host90) |
+| EM rated load at MIN over 20 seeds of each of clustered and spread keys at 50, 80, 90 and 10 percent host | 1,024 placed | rated load placed in all 160 runs, the fuller table first failed at 996 to 1,000 of its 1,028 slots (96.9 to 97.3 percent). Every failed search closed below its limit, so no placement of those keys exists | `make em-seeds` |
+| EM load at the first failed insertion, random keys, equal host and flow shares | | 2,008 of 2,056 slots (97.7 percent) at MIN, 16,015 of 16,392 (97.7 percent) at DEFAULT, 32,012 of 32,776 (97.7 percent) at MAX | `make test` (top_em_capacity_min, top_em_capacity_default), `make capacity` (top_em_capacity_max) |
+| The same with clustered keys | | 2,024 of 2,056 slots (98.4 percent) at MIN, 16,087 of 16,392 (98.1 percent) at DEFAULT, 32,072 of 32,776 (97.9 percent) at MAX | `make test` (top_em_capacity_min_clustered, top_em_capacity_default_clustered), `make capacity` (top_em_capacity_max_clustered) |
+| The same with spread keys | | 2,014 of 2,056 slots (98.0 percent) at MIN, 32,067 of 32,776 (97.8 percent) at MAX. At DEFAULT spread keys run only at 90 percent host, where the test stops at the rated load: rated load placed, 8,192 of 16,392 slots (50.0 percent), host table 7,372 of 8,196 (89.9 percent) | `make test` (top_em_capacity_min_spread, top_em_capacity_default_spread_host90), `make capacity` (top_em_capacity_max_spread) |
 | ECMP shares over 20,000 flow hashes at 4, 16 and 32 members | chi-square at 1 percent significance | distinct next hops 2.4, 10.7 and 31.0 against limits 11.37, 30.61 and 52.21 | `make test` (ecmp_members4_seed1, ecmp_members16_seed2, ecmp_members32_seed3) |
 | ECMP weighting, one next hop on three of four entries | 75 percent of flows, within four standard deviations | 3,048 of 4,000 flows (76.2 percent) | `make test` (top_ecmp_weighted) |
 | Two versions of 4,096 ACL rules at BW_CFG_MAX, second version with about 4 percent changed, loaded under version-0 lookups and committed | fits in eight levels, lookups correct | 7,027 to 7,869 of 16,384 leaf rows on four seeds, eight levels, every lookup equal to the linear first-priority search | `make test` (acl_unit_rules4096, acl_unit_rules4096_seed2 to _seed4) |
@@ -350,26 +352,13 @@ says otherwise.
   own read waits for the scrub read to return), so top_scrub_race meets the
   race with rewrites of an EM entry and a free trie node, and its move sweep
   checks only that the moved entry survives at every offset.
-- The rated EM entries are not always placed at BW_CFG_MIN when the keys
-  are clustered or spread (groups of 256 keys equal but for 8 bits) and one
-  table takes 80 or 90 percent of them. top_em_capacity_min_spread_host80
-  fills its host table at 628 of 1,028 slots, below the 819 host keys of the
-  rated 1,024, and is listed in `dv/known_failures.list`. In `make
-  em-seeds` 9 of the 120 runs with an uneven share fell short (seeds 1000
-  to 1019 of clustered and spread keys at 80, 90 and 10 percent host). The
-  bucket index is the low bits of a CRC-32, which is linear in the key, so
-  such a group reaches only part of the buckets of a choice
-  (doc/verification.rst section 5). The RTL follows the specified hash, and
-  the hash was not changed. Every run at equal host and flow shares placed
-  the rated load, and at BW_CFG_MIN its fuller table first failed at 76.1
-  percent of its slots or more.
 - The EM figures come from the testbench placer (breadth-first displacement
   over at most 2,048 slots, stash last). At BW_CFG_MIN the search can reach
   every slot of a table, so a failed insertion there means that no
   placement exists, while at BW_CFG_DEFAULT and BW_CFG_MAX every first
   failure came at the search limit. All-host and all-flow loads were not
   run as tests, because the rating covers both tables together and the
-  rated count fills 99.6 percent of one table, above the 97.8 to 98.5
+  rated count fills 99.6 percent of one table, above the 96.7 to 98.1
   percent at which a table first fails with random keys.
 - In top_lpm_full_max the second version changes prefixes of only two VRFs,
   because the testbench builder rebuilds the whole trie of a changed VRF and
