@@ -22,17 +22,20 @@ module bw_tbl_bank #(
     input logic mnt_go_i,  // maintenance slot with this bank's bit, access cycle
     input logic lk_en_i,
     input logic [AW-1:0] lk_addr_i,
-    output logic [COLS-1:0][DATA_W-1:0] rdata_o,  // cycle after the access, corrected
+    output logic [COLS-1:0][DATA_W-1:0] rdata_o,  // corrected, LAT cycles after the access
     output logic [COLS-1:0] sbe_o,
     output logic [COLS-1:0] dbe_o,
     output logic done_o,  // an operation executes this cycle
-    output rd_ret_t rd_ret_o,  // two cycles after the access
-    output logic err_sbe_o,  // two cycles after the access
+    output rd_ret_t rd_ret_o,  // LAT + 1 cycles after the access
+    output logic err_sbe_o,  // LAT + 1 cycles after the access
     output logic err_dbe_o,
     output logic [bw_pkg::ADDR_W-1:0] err_addr_o
 );
 
   import bw_pkg::*;
+
+  localparam bw_stages_t ST = tbl_stages(BANK, DEPTH, DATA_W, COLS);
+  localparam int LAT = tbl_lat(BANK, DEPTH, DATA_W, COLS);
 
   typedef struct packed {
     logic [1:0]        kind;
@@ -114,12 +117,15 @@ module bw_tbl_bank #(
   assign wdata = {COLS{code}};
 
   bw_sram_1rw #(
-      .DEPTH(DEPTH),
-      .WIDTH(COLS * CODE_W),
-      .COLS (COLS),
-      .BD_ID(BANK)
+      .DEPTH      (DEPTH),
+      .WIDTH      (COLS * CODE_W),
+      .COLS       (COLS),
+      .BD_ID      (BANK),
+      .ADDR_STAGES(int'(ST.addr)),
+      .READ_STAGES(int'(ST.read))
   ) u_sram (
       .clk      (clk),
+      .rst_n    (rst_n),
       .en       (en),
       .we       (we),
       .addr     (row),
@@ -133,33 +139,63 @@ module bw_tbl_bank #(
   // Read side
   // ===========================================================================
 
-  logic              rd_q;
-  logic [    AW-1:0] row_q;
-  logic [  COLS-1:0] sbe_raw;
-  logic [  COLS-1:0] dbe_raw;
-  logic [ADDR_W-1:0] err_base;
+  // Read flag and row of each access, LAT cycles long
+  logic [   LAT-1:0]             rd_line;
+  logic [   LAT-1:0][    AW-1:0] row_line;
+  logic                          rd_q;
+  logic [    AW-1:0]             row_q;
+  logic [  COLS-1:0][DATA_W-1:0] dec_data;
+  logic [  COLS-1:0]             dec_sbe;
+  logic [  COLS-1:0]             dec_dbe;
+  logic [  COLS-1:0]             sbe_raw;
+  logic [  COLS-1:0]             dbe_raw;
+  logic [ADDR_W-1:0]             err_base;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rd_q <= 1'b0;
+      rd_line <= '0;
     end else begin
-      rd_q <= en && !mnt_write && !init_i.active;
+      rd_line[0] <= en && !mnt_write && !init_i.active;
+      for (int s = 1; s < LAT; s++) begin
+        rd_line[s] <= rd_line[s-1];
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    row_q <= row;
+    row_line[0] <= row;
+    for (int s = 1; s < LAT; s++) begin
+      row_line[s] <= row_line[s-1];
+    end
   end
+
+  assign rd_q  = rd_line[LAT-1];
+  assign row_q = row_line[LAT-1];
 
   for (genvar c = 0; c < COLS; c++) begin : g_dec
     bw_secded_dec #(
         .K(DATA_W)
     ) u_dec (
         .code(rcode[c*CODE_W+:CODE_W]),
-        .data(rdata_o[c]),
-        .sbe (sbe_raw[c]),
-        .dbe (dbe_raw[c])
+        .data(dec_data[c]),
+        .sbe (dec_sbe[c]),
+        .dbe (dec_dbe[c])
     );
+  end
+
+  // Correction stage
+  if (ST.ecc) begin : g_ecc_stage
+    always_ff @(posedge clk) begin
+      if (rd_line[LAT-2]) begin
+        rdata_o <= dec_data;
+        sbe_raw <= dec_sbe;
+        dbe_raw <= dec_dbe;
+      end
+    end
+  end else begin : g_ecc_direct
+    assign rdata_o = dec_data;
+    assign sbe_raw = dec_sbe;
+    assign dbe_raw = dec_dbe;
   end
 
   assign sbe_o    = rd_q ? sbe_raw : '0;
@@ -174,7 +210,8 @@ module bw_tbl_bank #(
       .BANK    (BANK),
       .ENTRIES (COLS),
       .DATA_W  (DATA_W),
-      .rd_ret_t(rd_ret_t)
+      .rd_ret_t(rd_ret_t),
+      .READ_LAT(LAT)
   ) u_ret (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -220,6 +257,16 @@ module bw_tbl_bank #(
   endproperty
   a_quiet_in_init :
   assert property (p_quiet_in_init);
+
+  // Every read returns a known word in its read cycle, LAT cycles after its
+  // access. The macro models return unknown data in any other cycle.
+  property p_read_known;
+    @(posedge clk) disable iff (!rst_n) rd_q |-> !$isunknown(
+        {sbe_raw, dbe_raw}
+    );
+  endproperty
+  a_read_known :
+  assert property (p_read_known);
 
   property p_row_range;
     @(posedge clk) disable iff (!rst_n) mnt_go_i |-> (int'(op.addr) >> CB) < DEPTH;

@@ -7,6 +7,7 @@ module bw_bank_ret #(
     parameter  int  ENTRIES  = 1,
     parameter  int  DATA_W   = 32,
     parameter  type rd_ret_t = bw_pkg::bw_rd_ret_t,
+    parameter  int  READ_LAT = 1,
     localparam int  SEL_W    = (ENTRIES > 1) ? $clog2(ENTRIES) : 1
 ) (
     input  logic                                     clk,
@@ -16,12 +17,12 @@ module bw_bank_ret #(
     input  logic    [               1:0]             kind_i,
     input  logic    [bw_pkg::ADDR_W-1:0]             addr_i,
     input  logic    [         SEL_W-1:0]             sel_i,
-    // read cycle
+    // read cycle, READ_LAT cycles after the access
     input  logic    [       ENTRIES-1:0][DATA_W-1:0] rdata_i,
     input  logic    [       ENTRIES-1:0]             sbe_i,
     input  logic    [       ENTRIES-1:0]             dbe_i,
     input  logic    [bw_pkg::ADDR_W-1:0]             base_i,
-    // two cycles after the access
+    // cycle after the read cycle
     output rd_ret_t                                  rd_ret_o,
     output logic                                     err_sbe_o,
     output logic                                     err_dbe_o,
@@ -31,27 +32,44 @@ module bw_bank_ret #(
   import bw_pkg::*;
 
   // ===========================================================================
-  // Access cycle registers
+  // Access cycle registers, delayed to the read cycle
   // ===========================================================================
 
-  logic              mnt_rd_q;
-  logic [       1:0] mnt_kind_q;
-  logic [ADDR_W-1:0] mnt_addr_q;
-  logic [ SEL_W-1:0] mnt_sel_q;
+  logic [READ_LAT-1:0]             mnt_rd_line;
+  logic [READ_LAT-1:0][       1:0] mnt_kind_line;
+  logic [READ_LAT-1:0][ADDR_W-1:0] mnt_addr_line;
+  logic [READ_LAT-1:0][ SEL_W-1:0] mnt_sel_line;
+  logic                            mnt_rd_q;
+  logic [         1:0]             mnt_kind_q;
+  logic [  ADDR_W-1:0]             mnt_addr_q;
+  logic [   SEL_W-1:0]             mnt_sel_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mnt_rd_q <= 1'b0;
+      mnt_rd_line <= '0;
     end else begin
-      mnt_rd_q <= mnt_go_i && (kind_i != MOP_WRITE);
+      mnt_rd_line[0] <= mnt_go_i && (kind_i != MOP_WRITE);
+      for (int s = 1; s < READ_LAT; s++) begin
+        mnt_rd_line[s] <= mnt_rd_line[s-1];
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    mnt_kind_q <= kind_i;
-    mnt_addr_q <= addr_i;
-    mnt_sel_q  <= sel_i;
+    mnt_kind_line[0] <= kind_i;
+    mnt_addr_line[0] <= addr_i;
+    mnt_sel_line[0]  <= sel_i;
+    for (int s = 1; s < READ_LAT; s++) begin
+      mnt_kind_line[s] <= mnt_kind_line[s-1];
+      mnt_addr_line[s] <= mnt_addr_line[s-1];
+      mnt_sel_line[s]  <= mnt_sel_line[s-1];
+    end
   end
+
+  assign mnt_rd_q   = mnt_rd_line[READ_LAT-1];
+  assign mnt_kind_q = mnt_kind_line[READ_LAT-1];
+  assign mnt_addr_q = mnt_addr_line[READ_LAT-1];
+  assign mnt_sel_q  = mnt_sel_line[READ_LAT-1];
 
   // ===========================================================================
   // Named entry, uncorrectable first

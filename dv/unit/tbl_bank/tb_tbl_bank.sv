@@ -16,12 +16,18 @@ module tb_tbl_bank;
   localparam int DATA_W = 40;
 `endif
 
+`ifdef TB_BANK
+  localparam int BANK = `TB_BANK;
+`else
   localparam int BANK = 21;
+`endif
   localparam int AW = $clog2(DEPTH);
   localparam int CB = (COLS > 1) ? $clog2(COLS) : 0;
   localparam int CODE_W = secded_w(DATA_W);
   localparam int WORDS = DEPTH * COLS;
   localparam int WATCHDOG = 400000;
+  localparam bw_stages_t ST = tbl_stages(BANK, DEPTH, DATA_W, COLS);
+  localparam int LAT = tbl_lat(BANK, DEPTH, DATA_W, COLS);
 
   // ===========================================================================
   // Device under test
@@ -93,17 +99,23 @@ module tb_tbl_bank;
   int                sbe_seen;
   int                dbe_seen;
 
-  // expectations for the cycle after an access and the cycle after that
-  bit                look_pending;
-  int                look_row;
-  bit                read_pending;
-  op_t               read_op;
-  bit                ret_due;
-  op_t               ret_op;
-  bit                err_due;
-  bit                err_due_sbe;
-  bit                err_due_dbe;
-  int                err_due_addr;
+  // Expectations by the cycle in which they fall due
+  typedef struct {
+    logic [COLS-1:0][DATA_W-1:0] data;
+    int                          damage[COLS];
+    int                          row;
+  } look_t;
+
+  typedef struct {
+    bit sbe;
+    bit dbe;
+    int addr;
+  } err_t;
+
+  look_t             look_at      [int];
+  op_t               ret_at       [int];
+  err_t              err_at       [int];
+  int                hot_rows;
 
   always @(negedge clk) cycle <= cycle + 1;
 
@@ -133,35 +145,41 @@ module tb_tbl_bank;
     lk_addr = '0;
   endtask
 
-  // Checks outputs for the accesses of earlier cycles, then drives this one
-  task automatic step(input int push_pct, input int go_pct, input int look_pct, input int read_pct,
-                      input int other_pct);
-    op_t go_op;
+  // Outputs due in this cycle, for the accesses of earlier cycles
+  task automatic check_cycle();
+    bit   ret_due;
+    op_t  ret_op;
+    err_t err;
 
     @(negedge clk);
     #1;
 
-    // read data of last cycle's access
-    if (look_pending) begin
+    if (look_at.exists(cycle)) begin
+      look_t look;
+      look = look_at[cycle];
+      look_at.delete(cycle);
       for (int c = 0; c < COLS; c++) begin
-        int w;
-        w = word_of(look_row, c);
-        if (damage[w] == 2) begin
-          if (!dbe[c]) fail($sformatf("row %0d col %0d: uncorrectable word not flagged", look_row, c));
+        if (look.damage[c] == 2) begin
+          if (!dbe[c]) fail($sformatf("row %0d col %0d: uncorrectable word not flagged", look.row, c));
         end else begin
-          if (rdata[c] !== model[w])
-            fail($sformatf("row %0d col %0d read %h, want %h", look_row, c, rdata[c], model[w]));
-          if (sbe[c] !== (damage[w] == 1)) fail($sformatf("row %0d col %0d sbe %b", look_row, c, sbe[c]));
-          if (dbe[c]) fail($sformatf("row %0d col %0d: false uncorrectable", look_row, c));
+          if (rdata[c] !== look.data[c])
+            fail($sformatf("row %0d col %0d read %h, want %h", look.row, c, rdata[c], look.data[c]));
+          if (sbe[c] !== (look.damage[c] == 1)) fail($sformatf("row %0d col %0d sbe %b", look.row, c, sbe[c]));
+          if (dbe[c]) fail($sformatf("row %0d col %0d: false uncorrectable", look.row, c));
         end
       end
+    end else if (sbe !== '0 || dbe !== '0) begin
+      fail($sformatf("error flags %b %b without a read", sbe, dbe));
     end
 
-    // read return and error event, two cycles after their access
+    // read return and error event, the cycle after the read data
+    ret_due = ret_at.exists(cycle);
+    if (ret_due) begin
+      ret_op = ret_at[cycle];
+      ret_at.delete(cycle);
+    end
     if (rd_ret.valid !== ret_due) fail($sformatf("read return valid %b, want %b", rd_ret.valid, ret_due));
     if (ret_due && rd_ret.valid) begin
-      int w;
-      w = ret_op.addr;
       if (int'(rd_ret.bank) != BANK || int'(rd_ret.addr) != ret_op.addr || int'(rd_ret.kind) != ret_op.kind) begin
         fail("read return names the wrong operation");
       end
@@ -169,56 +187,110 @@ module tb_tbl_bank;
         fail("read return flags wrong");
       end
       if (ret_op.seen_damage != 2 && rd_ret.data[DATA_W-1:0] !== ret_op.seen_data) begin
-        fail($sformatf("read return of word %0d: %h, want %h", w, rd_ret.data[DATA_W-1:0], ret_op.seen_data));
+        fail($sformatf("read return of word %0d: %h, want %h", ret_op.addr, rd_ret.data[DATA_W-1:0],
+                       ret_op.seen_data));
       end
-    end
-    if (err_sbe !== (err_due && err_due_sbe) || err_dbe !== (err_due && err_due_dbe)) begin
-      fail($sformatf("error event %b%b, want %b%b", err_sbe, err_dbe, err_due && err_due_sbe, err_due && err_due_dbe));
-    end
-    if (err_due && (err_due_sbe || err_due_dbe) && int'(err_addr) != err_due_addr) begin
-      fail($sformatf("error address %0d, want %0d", err_addr, err_due_addr));
     end
 
-    // shift the expectations
-    ret_due     = read_pending;
-    ret_op      = read_op;
-    err_due     = look_pending || read_pending;
-    err_due_sbe = 1'b0;
-    err_due_dbe = 1'b0;
-    if (read_pending) begin
-      err_due_sbe  = (read_op.seen_damage == 1);
-      err_due_dbe  = (read_op.seen_damage == 2);
-      err_due_addr = read_op.addr;
-    end else if (look_pending) begin
-      for (int c = COLS - 1; c >= 0; c--) begin
-        int w;
-        w = word_of(look_row, c);
-        if (damage[w] == 1) err_due_sbe = 1'b1;
-        if (damage[w] == 2) err_due_dbe = 1'b1;
-      end
-      // lowest uncorrectable entry, else lowest correctable one
-      for (int c = COLS - 1; c >= 0; c--) begin
-        if (damage[word_of(look_row, c)] == (err_due_dbe ? 2 : 1)) err_due_addr = (look_row << CB) | c;
-      end
+    err = '{sbe: 1'b0, dbe: 1'b0, addr: 0};
+    if (err_at.exists(cycle)) begin
+      err = err_at[cycle];
+      err_at.delete(cycle);
     end
-    look_pending = 1'b0;
-    read_pending = 1'b0;
+    if (err_sbe !== err.sbe || err_dbe !== err.dbe) begin
+      fail($sformatf("error event %b%b, want %b%b", err_sbe, err_dbe, err.sbe, err.dbe));
+    end
+    if ((err.sbe || err.dbe) && int'(err_addr) != err.addr) begin
+      fail($sformatf("error address %0d, want %0d", err_addr, err.addr));
+    end
+  endtask
+
+  // Read data of row as stored now
+  function automatic look_t row_now(input int row);
+    look_t look;
+    look.row = row;
+    for (int c = 0; c < COLS; c++) begin
+      look.data[c]   = model[word_of(row, c)];
+      look.damage[c] = damage[word_of(row, c)];
+    end
+    return look;
+  endfunction
+
+  // Expectations of a lookup of row accessed in this cycle
+  task automatic drive_lookup(input int row);
+    err_t err;
+    lk_en   = 1'b1;
+    lk_addr = AW'(row);
+    err     = '{sbe: 1'b0, dbe: 1'b0, addr: 0};
+    for (int c = COLS - 1; c >= 0; c--) begin
+      int w;
+      w = word_of(row, c);
+      if (damage[w] == 1) err.sbe = 1'b1;
+      if (damage[w] == 2) err.dbe = 1'b1;
+    end
+    // lowest uncorrectable entry, else lowest correctable one
+    for (int c = COLS - 1; c >= 0; c--) begin
+      if (damage[word_of(row, c)] == (err.dbe ? 2 : 1)) err.addr = (row << CB) | c;
+    end
+    look_at[cycle+LAT]  = row_now(row);
+    err_at[cycle+LAT+1] = err;
+    lookups++;
+  endtask
+
+  // The head operation executes in this cycle
+  task automatic drive_go();
+    op_t go_op;
+    go_op  = queue.pop_front();
+    mnt_go = 1'b1;
+    if (go_op.kind == MOP_WRITE) begin
+      model[go_op.addr]  = go_op.data;
+      damage[go_op.addr] = go_op.poison ? 2 : 0;
+      writes++;
+    end else begin
+      go_op.seen_damage     = damage[go_op.addr];
+      go_op.seen_data       = model[go_op.addr];
+      look_at[cycle+LAT]  = row_now(go_op.addr >> CB);
+      ret_at[cycle+LAT+1] = go_op;
+      err_at[cycle+LAT+1] = '{
+          sbe: go_op.seen_damage == 1,
+          dbe: go_op.seen_damage == 2,
+          addr: go_op.addr
+      };
+      reads++;
+    end
+  endtask
+
+  task automatic drive_push(input int kind, input int addr, input bit poison, input logic [DATA_W-1:0] data);
+    op_t op;
+    op.kind    = kind;
+    op.addr    = addr;
+    op.poison  = poison;
+    op.data    = data;
+    mop.valid  = 1'b1;
+    mop.kind   = 2'(op.kind);
+    mop.bank   = BANK_W'(BANK);
+    mop.addr   = ADDR_W'(op.addr);
+    mop.poison = op.poison;
+    mop.data   = WORD_W'(op.data);
+    queue.push_back(op);
+  endtask
+
+  // a word of the hot rows when they are set, else any word
+  function automatic int random_addr();
+    if (hot_rows > 0) return word_of($urandom_range(hot_rows - 1), $urandom_range(COLS - 1));
+    return $urandom_range(WORDS - 1);
+  endfunction
+
+  // Checks outputs for the accesses of earlier cycles, then drives this one
+  task automatic step(input int push_pct, input int go_pct, input int look_pct, input int read_pct,
+                      input int other_pct);
+    check_cycle();
 
     // drive this cycle
     idle_inputs();
     if (queue.size() < MOP_FIFO_DEPTH && $urandom_range(99) < push_pct) begin
-      op_t op;
-      op.kind    = ($urandom_range(99) < read_pct) ? MOP_READ : MOP_WRITE;
-      op.addr    = $urandom_range(WORDS - 1);
-      op.poison  = ($urandom_range(19) == 0);
-      op.data    = random_word();
-      mop.valid  = 1'b1;
-      mop.kind   = 2'(op.kind);
-      mop.bank   = BANK_W'(BANK);
-      mop.addr   = ADDR_W'(op.addr);
-      mop.poison = op.poison;
-      mop.data   = WORD_W'(op.data);
-      queue.push_back(op);
+      drive_push(($urandom_range(99) < read_pct) ? MOP_READ : MOP_WRITE, random_addr(), $urandom_range(19) == 0,
+                 random_word());
     end else if ($urandom_range(99) < other_pct) begin
       mop.valid = 1'b1;
       mop.kind  = MOP_WRITE;
@@ -228,25 +300,9 @@ module tb_tbl_bank;
     end
 
     if (queue.size() > (mop.valid && mop.bank == BANK_W'(BANK) ? 1 : 0) && $urandom_range(99) < go_pct) begin
-      go_op  = queue.pop_front();
-      mnt_go = 1'b1;
-      if (go_op.kind == MOP_WRITE) begin
-        model[go_op.addr]  = go_op.data;
-        damage[go_op.addr] = go_op.poison ? 2 : 0;
-        writes++;
-      end else begin
-        go_op.seen_damage = damage[go_op.addr];
-        go_op.seen_data   = model[go_op.addr];
-        read_pending      = 1'b1;
-        read_op           = go_op;
-        reads++;
-      end
+      drive_go();
     end else if ($urandom_range(99) < look_pct) begin
-      lk_en        = 1'b1;
-      look_row     = $urandom_range(DEPTH - 1);
-      lk_addr      = AW'(look_row);
-      look_pending = 1'b1;
-      lookups++;
+      drive_lookup(random_addr() / COLS);
     end
   endtask
 
@@ -291,28 +347,24 @@ module tb_tbl_bank;
       init.row = INIT_ROW_W'(row);
       @(negedge clk);
     end
+    #1;
     init = '0;
     foreach (model[w]) begin
       model[w]  = '0;
       damage[w] = 0;
     end
-    // every row reads as a clean zero word
-    for (int r = 0; r < DEPTH; r++) begin
-      @(negedge clk);
-      lk_en   = 1'b1;
-      lk_addr = AW'(r);
-      @(negedge clk);
-      lk_en = 1'b0;
-      #1;
-      for (int c = 0; c < COLS; c++) begin
-        if (rdata[c] !== '0 || sbe[c] || dbe[c]) fail($sformatf("row %0d col %0d not cleared", r, c));
-      end
+    // every row reads as a clean zero word, the first right after the sweep
+    drive_lookup(0);
+    for (int r = 1; r < DEPTH; r++) begin
+      check_cycle();
+      idle_inputs();
+      drive_lookup(r);
     end
   endtask
 
   task automatic drain();
     while (queue.size() > 0) step(0, 100, 0, 0, 0);
-    repeat (3) step(0, 0, 0, 0, 0);
+    repeat (LAT + 2) step(0, 0, 0, 0, 0);
   endtask
 
   task automatic phase_traffic(input int length);
@@ -344,13 +396,42 @@ module tb_tbl_bank;
     drain();
   endtask
 
+  // A write between two accesses of its row in adjacent cycles, the first
+  // of which must see the old word and the second the new one
+  task automatic phase_adjacent(input int rounds);
+    drain();
+    for (int n = 0; n < rounds; n++) begin
+      int w;
+      w = random_addr();
+      check_cycle();
+      idle_inputs();
+      drive_push(MOP_WRITE, w, $urandom_range(9) == 0, random_word());
+      check_cycle();
+      idle_inputs();
+      drive_push(MOP_READ, w, 1'b0, '0);
+      drive_lookup(w / COLS);
+      check_cycle();
+      idle_inputs();
+      drive_go();
+      check_cycle();
+      idle_inputs();
+      if ($urandom_range(1)) drive_go();
+      else drive_lookup(w / COLS);
+      check_cycle();
+      idle_inputs();
+      if (queue.size() > 0) drive_go();
+      else drive_lookup(w / COLS);
+    end
+    drain();
+  endtask
+
   // ===========================================================================
   // Named entry of a multi-entry read
   // ===========================================================================
 
   int order_errors;
 
-  // One lookup of row, then its error event two cycles after the access
+  // One lookup of row, then its error event LAT + 1 cycles after the access
   task automatic order_lookup(input string name, input int row, input bit want_sbe, input bit want_dbe,
                               input int want_addr);
     @(negedge clk);
@@ -359,7 +440,7 @@ module tb_tbl_bank;
     lk_addr = AW'(row);
     @(negedge clk);
     idle_inputs();
-    @(negedge clk);
+    repeat (LAT) @(negedge clk);
     #1;
     if (err_sbe !== want_sbe || err_dbe !== want_dbe || int'(err_addr) != want_addr) begin
       order_errors++;
@@ -394,7 +475,7 @@ module tb_tbl_bank;
     inject(word_of(row, 3), 2);
     order_lookup("uncorrectable entry 3", row, 1'b0, 1'b1, row * COLS + 3);
 
-    repeat (3) step(0, 0, 0, 0, 0);
+    repeat (LAT + 2) @(negedge clk);
     $display("named entry: 4 directed lookups, %0d failed", order_errors);
   endtask
 
@@ -412,19 +493,33 @@ module tb_tbl_bank;
     lookups      = 0;
     reads        = 0;
     writes       = 0;
-    look_pending = 1'b0;
-    read_pending = 1'b0;
-    ret_due      = 1'b0;
-    err_due      = 1'b0;
+    hot_rows     = 0;
     init         = '0;
     idle_inputs();
+
+    begin
+      string want;
+      string have;
+      have = $sformatf("%0d%0d%0d", ST.addr, ST.read, ST.ecc);
+      $display("bank %0d: address stages %0d, read stages %0d, correction stage %0d, latency %0d", BANK,
+               ST.addr, ST.read, ST.ecc, LAT);
+      if ($value$plusargs("stages=%s", want) && want != have) begin
+        $fatal(1, "bank %0d has stages %s, the test is for %s", BANK, have, want);
+      end
+    end
 
     repeat (3) @(negedge clk);
     phase_init();
     if (COLS >= 4) phase_order();
+    phase_adjacent(300);
     phase_traffic(20000);
     phase_errors();
-    phase_traffic(10000);
+
+    // a few hot rows, so that accesses of one word meet in the stages
+    hot_rows = 2;
+    phase_traffic(5000);
+    hot_rows = 0;
+    phase_traffic(5000);
 
     if (errors == 0) begin
       $display("lookups %0d, reads %0d, writes %0d", lookups, reads, writes);
