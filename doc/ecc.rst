@@ -209,3 +209,94 @@ next error at the same word is offered to the log again.
 correctable or uncorrectable event. ``irq_o.scrub_fixed`` pulses two cycles
 after an acknowledged write-back. The register block turns the pulses into
 sticky interrupt causes.
+
+6. Table banks
+==============
+
+6.1 Access
+----------
+
+Every table is held in ``bw_tbl_bank`` instances. A bank stores each word
+with its check bits in a ``bw_sram_1rw`` and takes one access per cycle,
+either a lookup (``lk_en_i``) or the head of its operation FIFO in a
+maintenance slot (``mnt_go_i``). The choice between the two is made before
+any register, so an operation and a lookup take the same path to the RAM and
+execute in the order of their access cycles. A write in access cycle t is
+seen by a lookup accessed in cycle t + 1 and not by one accessed in cycle
+t - 1, whatever the stages of the bank.
+
+6.2 Access stages
+-----------------
+
+A large bank spreads its macros over more than a millimetre, so its address
+cannot reach every macro, and its read data cannot cross the tile read mux
+and the decoder, within one cycle. Each bank therefore has up to three kinds
+of register stage, fixed at elaboration from its geometry by ``tbl_stages``
+in ``bw_pkg``. A bank kept in flops has none. The stages are listed in the
+following table.
+
+=================  ======  ===================================================
+Stage              Count   Position
+=================  ======  ===================================================
+Address            0 to 2  Address, enables, write data and row clear, between
+                           the bank and the RAM array
+Read               0 to 2  Read data, between the RAM array and the decoder
+Correction         0 or 1  Corrected word and flags, after the decoder
+=================  ======  ===================================================
+
+The bank latency LAT is 1 + address + read + correction stages
+(``tbl_lat``). The timing of the bank outputs, counted from the access cycle,
+is listed in the following table.
+
+=============================================  ========
+Output                                         Cycle
+=============================================  ========
+``done_o`` (the FIFO head is popped)           0
+``rdata_o``, ``sbe_o``, ``dbe_o``              LAT
+``rd_ret_o``                                   LAT + 1
+``err_sbe_o``, ``err_dbe_o``, ``err_addr_o``   LAT + 1
+=============================================  ========
+
+The flop build and the macro build have the same latency. The stage counts
+follow the macro count of the bank (``geometry_stages``), and the banks that
+have stages in the shipped builds are listed in the following table. Every
+other bank has LAT = 1.
+
+==============  ==========================  ======  =======  ====  ===
+Build           Banks (ids)                 Macros  Address  Read  LAT
+==============  ==========================  ======  =======  ====  ===
+BW_CFG_MIN      LPM_L0 (2)                  256     1        1     4
+BW_CFG_DEFAULT  LPM_L0 (2)                  256     1        1     4
+BW_CFG_DEFAULT  LPM node 2 and 3 (4, 5)     288     1        1     4
+BW_CFG_MAX      LPM_L0 (2)                  256     1        1     4
+BW_CFG_MAX      LPM node 1 to 3 (3 to 5)    576     2        2     6
+==============  ==========================  ======  =======  ====  ===
+
+Each of these banks also has the correction stage.
+
+6.3 Stage structure
+-------------------
+
+In the macro build the tiles of a bank are cut into groups of
+2^ceil(log2(tiles) / 2) tiles, about the square root of the tile count. Each
+group has its own copy of every address stage, placed near the group and
+driving only its macros. The copies carry ``keep`` on their processes so that
+synthesis does not merge them. The first read stage muxes the tiles of each
+group and registers the result beside the group. The mux across groups
+follows, steered by a one-hot copy of the group read flags for each macro
+column, and a second read stage registers its output. A bank with address
+stages and no read stage reads through the single tile mux of section 3.1 of
+the implementation document. In the flop build the same number of registers
+is placed before and after the flop array.
+
+The row clear of the initialization passes the address stages together with
+the accesses, so the array sees the clears and the first lookups after
+``init_done_o`` in their order at the bank ports. The sweep therefore keeps
+its length (section 3). The backdoor flips of ``bw_sim_pkg`` act on the array
+in the cycle of the request, so a testbench lets the accesses in flight reach
+the array first.
+
+With ``BW_STAGE_TEST`` defined, ``test_stages`` gives chosen small banks one
+or two stages of each kind, and bank 62, which no unit uses, every stage at
+once. This build runs the bank and unit testbenches with stages that the
+shipped geometries do not yet produce.

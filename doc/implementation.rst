@@ -190,8 +190,10 @@ An array of DEPTH rows and WIDTH bits in COLS write columns is cut into
 tiles of the macro's row count. Each column of a tile is covered by macros
 side by side, so no macro spans two columns and a column write enables only
 its own macros. The read data returns through one mux over the tiles, so the
-tile count is the depth of the read mux. The macro is chosen by the
-following rule, applied in order:
+tile count is the depth of the read mux. A bank with read stages splits that
+mux at a register, within tile groups and then across them, and a bank with
+address stages gives each tile group its own address registers (ECC unit,
+section 6.3). The macro is chosen by the following rule, applied in order:
 
 * a macro that gives at most 32 tiles is taken before any that gives more,
   and among those that give more the fewest tiles win,
@@ -223,8 +225,10 @@ flips reach the macro that holds the row and column. The tests
 ``sram_unit_2048x39``, ``sram_unit_256x256``, ``sram_unit_256x128``,
 ``sram_unit_256x64`` and ``sram_unit_256x32`` run ``bw_sram_1rw`` on each
 macro against a reference array, with column writes, clear sweeps and
-backdoor flips. ``top_random_macros`` and ``top_ecc_trie_macros`` run the
-top level at BW_CFG_MIN on the macro mapping.
+backdoor flips. The same testbench runs the wrapper with one and two
+address and read stages on each macro and on a 20-tile array, in both builds
+(verification, section 4.2). ``top_random_macros`` and ``top_ecc_trie_macros``
+run the top level at BW_CFG_MIN on the macro mapping.
 
 3.2 Macros per unit
 -------------------

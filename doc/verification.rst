@@ -636,6 +636,30 @@ tbl_bank_unit_cols4        none     As tbl_bank_unit with four columns of 64
                                     error event must name the lowest
                                     uncorrectable entry, else the lowest
                                     correctable one
+tbl_bank_stages_a1         none     As tbl_bank_unit on a bank with one address
+                                    stage (BW_STAGE_TEST, bank 0), every output
+                                    checked at the cycle given by tbl_lat. Also
+                                    300 directed rounds of a write queued and
+                                    executed between two accesses of its row
+                                    in adjacent cycles, and 5,000 cycles on two
+                                    hot rows. The stages must be those named
+                                    by +stages
+tbl_bank_stages_a2         none     As tbl_bank_stages_a1 with two address
+                                    stages (bank 4)
+tbl_bank_stages_r1_ecc     none     As tbl_bank_stages_a1 with one read stage
+                                    and the correction stage (bank 1)
+tbl_bank_stages_r2         none     As tbl_bank_stages_a1 with two read stages
+                                    (bank 36)
+tbl_bank_stages_a1_r1      none     As tbl_bank_stages_a1 with one address and
+                                    one read stage (bank 2)
+tbl_bank_stages_a1_ecc     none     As tbl_bank_stages_a1 with one address
+                                    stage and the correction stage (bank 18)
+tbl_bank_stages_all        none     As tbl_bank_stages_a1 with two address
+                                    stages, two read stages and the correction
+                                    stage (bank 62, latency 6)
+tbl_bank_stages_all_cols4  none     As tbl_bank_stages_all with the four
+                                    columns of tbl_bank_unit_cols4 and its
+                                    directed lookups
 fifo_unit_flops            none     bw_fifo of 8 words of 32 bits, held in
                                     flops, against a queue. 200,000 cycles with
                                     push and pop rates drawn every 4,000
@@ -659,6 +683,46 @@ sram_unit_flops_2048x39    none     As sram_unit_2048x39 on the flop build of
                                     the wrapper
 sram_unit_flops_256x64     none     As sram_unit_256x64 on the flop build of
                                     the wrapper
+sram_unit_2048x39_a1       none     As sram_unit_2048x39 with one address
+                                    stage. Read data is checked in the cycle
+                                    that the stage counts give (implementation,
+                                    section 3.1), flips wait for the accesses
+                                    in flight, and 1 in 11 operations is a
+                                    read, a column write and a read of one row
+                                    in adjacent cycles
+sram_unit_2048x39_a1_r1    none     As sram_unit_2048x39_a1 with one address
+                                    and one read stage
+sram_unit_2048x39_a2_r2    none     As sram_unit_2048x39_a1 with two address
+                                    and two read stages
+sram_unit_256x256_r2       none     As sram_unit_2048x39_a1 on the 256 x 256
+                                    macro with two read stages
+sram_unit_256x256_a2_r1    none     As sram_unit_2048x39_a1 on the 256 x 256
+                                    macro with two address and one read stage
+sram_unit_256x128_a1_r2    none     As sram_unit_2048x39_a1 on the 256 x 128
+                                    macro with one address and two read stages
+sram_unit_256x128_a2       none     As sram_unit_2048x39_a1 on the 256 x 128
+                                    macro with two address stages
+sram_unit_256x64_r1        none     As sram_unit_2048x39_a1 on the 256 x 64
+                                    macro with one read stage
+sram_unit_256x64_a2_r2     none     As sram_unit_2048x39_a1 on the 256 x 64
+                                    macro with two address and two read stages
+sram_unit_256x32_a1_r1     none     As sram_unit_2048x39_a1 on the 256 x 32
+                                    macro with one address and one read stage
+sram_unit_deep_r1          none     As sram_unit_2048x39_a1 on 40,000 rows of
+                                    the 2048 x 39 macro (20 tiles in three tile
+                                    groups) with one read stage
+sram_unit_deep_a1_r2       none     As sram_unit_deep_r1 with one address and
+                                    two read stages
+sram_unit_deep_a2_r2       none     As sram_unit_deep_r1 with two address and
+                                    two read stages
+sram_flops_2048x39_a2_r2   none     As sram_unit_2048x39_a2_r2 on the flop
+                                    build of the wrapper
+sram_flops_256x256_a2_r1   none     As sram_unit_256x256_a2_r1 on the flop
+                                    build of the wrapper
+sram_flops_256x64_r1       none     As sram_unit_256x64_r1 on the flop build of
+                                    the wrapper
+sram_flops_deep_a1_r2      none     As sram_unit_deep_a1_r2 on the flop build
+                                    of the wrapper
 formal_order_sim_seed1     own      The result-order harness simulated with
                                     random stimulus and its properties in
                                     concurrent form (formal proofs, section 6)

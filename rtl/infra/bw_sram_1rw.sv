@@ -50,6 +50,7 @@ module bw_sram_1rw #(
 `endif
 
   // Elaboration report of the macro map
+`ifdef BW_MACROS
 `ifdef BW_SRAM_REPORT
   if (IN_FLOPS) begin : g_report_flops
     $info(
@@ -61,6 +62,8 @@ module bw_sram_1rw #(
         TILE_DEPTH
     );
   end else begin : g_report_macros
+    localparam int MACRO_BITS = bw_pkg::sram_bits(KIND);
+
     $info(
         "bw_sram_1rw bank %0d rows %0d bits %0d cols %0d macro %0dx%0d tiles %0d macros %0d",
         BD_ID,
@@ -68,15 +71,14 @@ module bw_sram_1rw #(
         WIDTH,
         COLS,
         TILE_DEPTH,
-        bw_pkg::sram_bits(
-            KIND
-        ),
+        MACRO_BITS,
         TILES,
         bw_pkg::sram_macros(
             KIND, DEPTH, WIDTH, COLS
         )
     );
   end
+`endif
 `endif
 
   // ===========================================================================

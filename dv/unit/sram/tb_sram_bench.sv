@@ -6,8 +6,11 @@ module tb_sram_bench #(
     parameter int DEPTH     = 6000,
     parameter int COLS      = 2,
     parameter int COL_W     = 70,
-    parameter int TILE_ROWS = 2048,
-    parameter int MACRO_W   = 39
+    parameter int    TILE_ROWS   = 2048,
+    parameter int    MACRO_W     = 39,
+    parameter string GEOMETRY    = "2048x39",
+    parameter int    ADDR_STAGES = 0,
+    parameter int    READ_STAGES = 0
 );
 
   import bw_pkg::*;
@@ -18,12 +21,14 @@ module tb_sram_bench #(
   localparam int BD_ID = 7;
   localparam int CLEAR_ROWS = 2 ** INIT_ROW_W;
   localparam int WATCHDOG = 2000000;
+  localparam int LAT = 1 + ADDR_STAGES + READ_STAGES;
 
   // ===========================================================================
   // Device under test
   // ===========================================================================
 
   logic                  clk = 1'b0;
+  logic                  rst_n = 1'b0;
   logic                  en;
   logic [      COLS-1:0] we;
   logic [        AW-1:0] addr;
@@ -32,11 +37,14 @@ module tb_sram_bench #(
   logic                  clear;
   logic [INIT_ROW_W-1:0] clear_row;
 
-  // Only the geometry named by +geometry= runs its clock and its test
+  // Only the geometry and stages named by +geometry= and +stages= run their
+  // clock and their test
   function automatic bit selected();
     string name;
+    string stages;
     if (!$value$plusargs("geometry=%s", name)) name = "2048x39";
-    return name == $sformatf("%0dx%0d", TILE_ROWS, MACRO_W);
+    if (!$value$plusargs("stages=%s", stages)) stages = "00";
+    return name == GEOMETRY && stages == $sformatf("%0d%0d", ADDR_STAGES, READ_STAGES);
   endfunction
 
   initial begin
@@ -44,12 +52,15 @@ module tb_sram_bench #(
   end
 
   bw_sram_1rw #(
-      .DEPTH(DEPTH),
-      .WIDTH(WIDTH),
-      .COLS (COLS),
-      .BD_ID(BD_ID)
+      .DEPTH      (DEPTH),
+      .WIDTH      (WIDTH),
+      .COLS       (COLS),
+      .BD_ID      (BD_ID),
+      .ADDR_STAGES(ADDR_STAGES),
+      .READ_STAGES(READ_STAGES)
   ) dut (
       .clk      (clk),
+      .rst_n    (rst_n),
       .en       (en),
       .we       (we),
       .addr     (addr),
@@ -87,6 +98,14 @@ module tb_sram_bench #(
   int               flips;
   int               flip_reads;
 
+  // read data due in a cycle, from the model when the read was accessed
+  typedef struct {
+    int               row;
+    logic [WIDTH-1:0] data;
+  } want_t;
+
+  want_t            want_at    [int];
+
   always @(negedge clk) cycle <= cycle + 1;
 
   task automatic fail(input string msg);
@@ -101,6 +120,26 @@ module tb_sram_bench #(
     wdata     = '0;
     clear     = 1'b0;
     clear_row = '0;
+  endtask
+
+  // Next cycle: read data due now is checked and the inputs go idle
+  task automatic next();
+    @(negedge clk);
+    #1;
+    idle();
+    if (want_at.exists(cycle)) begin
+      want_t want;
+      want = want_at[cycle];
+      want_at.delete(cycle);
+      if (rdata !== want.data) begin
+        fail($sformatf("row %0d read %h, want %h", want.row, rdata, want.data));
+      end
+    end
+  endtask
+
+  // every access in flight reaches the array and returns its data
+  task automatic drain();
+    repeat (LAT + 1) next();
   endtask
 
   function automatic logic [WIDTH-1:0] random_word();
@@ -125,26 +164,22 @@ module tb_sram_bench #(
     return (row < DEPTH) ? row : DEPTH - 1;
   endfunction
 
-  // Read data is sampled on the falling edge after the access
+  // Each access takes one cycle. Its read data is due LAT cycles later, as
+  // the row held when the access was made.
   task automatic read(input int row);
-    en   = 1'b1;
-    we   = '0;
-    addr = AW'(row);
-    @(negedge clk);
-    idle();
+    next();
+    en                = 1'b1;
+    addr              = AW'(row);
+    want_at[cycle+LAT] = '{row: row, data: model[row]};
     reads++;
-    if (rdata !== model[row]) begin
-      fail($sformatf("row %0d read %h, want %h", row, rdata, model[row]));
-    end
   endtask
 
   task automatic write(input int row, input logic [COLS-1:0] mask, input logic [WIDTH-1:0] data);
+    next();
     en    = 1'b1;
     we    = mask;
     addr  = AW'(row);
     wdata = data;
-    @(negedge clk);
-    idle();
     writes++;
     for (int c = 0; c < COLS; c++) begin
       if (mask[c]) model[row][c*COL_W+:COL_W] = data[c*COL_W+:COL_W];
@@ -155,26 +190,28 @@ module tb_sram_bench #(
   // the array alone.
   task automatic sweep(input int first, input int last);
     for (int r = first; r <= last; r++) begin
+      next();
       clear     = 1'b1;
       clear_row = INIT_ROW_W'(r);
-      @(negedge clk);
       if (r < TILE_ROWS) begin
         for (int t = 0; t < TILES; t++) begin
           if (t * TILE_ROWS + r < DEPTH) model[t*TILE_ROWS+r] = '0;
         end
       end
     end
-    idle();
     clears++;
   endtask
 
+  // The backdoor acts on the array at once, so the accesses in flight reach
+  // it first.
   task automatic flip(input int id, input int row, input logic [WIDTH-1:0] mask);
+    repeat (ADDR_STAGES + 1) next();
     bw_sim_pkg::flip_id              = id;
     bw_sim_pkg::flip_row             = row;
     bw_sim_pkg::flip_mask            = '0;
     bw_sim_pkg::flip_mask[WIDTH-1:0] = mask;
     bw_sim_pkg::flip_req             = 1'b1;
-    @(negedge clk);
+    next();
     bw_sim_pkg::flip_req = 1'b0;
     if (id == BD_ID && row < DEPTH) model[row] = model[row] ^ mask;
     flips++;
@@ -194,6 +231,7 @@ module tb_sram_bench #(
 
   task automatic check_all();
     for (int r = 0; r < DEPTH; r++) read(r);
+    drain();
   endtask
 
   task automatic traffic(input int ops);
@@ -201,7 +239,7 @@ module tb_sram_bench #(
     for (int i = 0; i < ops; i++) begin
       row = random_row();
       case ($urandom_range(
-          9
+          10
       ))
         0, 1, 2, 3: read(row);
         4, 5, 6:    write(row, COLS'($urandom_range(2 ** COLS - 1, 1)), random_word());
@@ -216,13 +254,19 @@ module tb_sram_bench #(
           else flip(BD_ID, DEPTH + $urandom_range(100), flip_mask());
           read(row);
         end
+        9: begin
+          // a write between two reads of its row in adjacent cycles
+          read(row);
+          write(row, COLS'($urandom_range(2 ** COLS - 1, 1)), random_word());
+          read(row);
+        end
         default: begin
           if ($urandom_range(199) == 0) sweep($urandom_range(TILE_ROWS - 1), CLEAR_ROWS - 1);
-          else idle();
-          @(negedge clk);
+          else next();
         end
       endcase
     end
+    drain();
   endtask
 
   // ===========================================================================
@@ -243,12 +287,13 @@ module tb_sram_bench #(
     flip_reads = 0;
     idle();
     repeat (3) @(negedge clk);
+    rst_n = 1'b1;
 
-    // whole clear, then every row reads zero
+    // whole clear, then every row reads zero from the cycle after the sweep
     sweep(0, CLEAR_ROWS - 1);
     check_all();
 
-    // every row written in every column, then read back
+    // every row written in every column, then read back at once
     for (int r = 0; r < DEPTH; r++) write(r, '1, random_word());
     check_all();
 
@@ -259,9 +304,10 @@ module tb_sram_bench #(
     check_all();
 
     if (flip_reads == 0 || clears < 3) fail("no flip or clear was exercised");
+    if (want_at.size() != 0) fail($sformatf("%0d reads never checked", want_at.size()));
     if (errors == 0) begin
-      $display("tiles %0d, reads %0d, writes %0d, clears %0d, flips %0d", TILES, reads, writes,
-               clears, flips);
+      $display("tiles %0d, address stages %0d, read stages %0d", TILES, ADDR_STAGES, READ_STAGES);
+      $display("reads %0d, writes %0d, clears %0d, flips %0d", reads, writes, clears, flips);
       $display("TEST PASSED");
     end else begin
       $fatal(1, "%0d errors", errors);
