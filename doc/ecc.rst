@@ -262,25 +262,23 @@ follow the macro count of the bank (``geometry_stages``), and the banks that
 have stages in the shipped builds are listed in the following table. Every
 other bank has LAT = 1.
 
-==============  ==========================  ======  =======  ====  ===
-Build           Banks (ids)                 Macros  Address  Read  LAT
-==============  ==========================  ======  =======  ====  ===
-BW_CFG_MIN      LPM_L0 (2)                  256     1        1     4
-BW_CFG_DEFAULT  LPM_L0 (2)                  256     1        1     4
-BW_CFG_DEFAULT  LPM node 2 and 3 (4, 5)     288     1        1     4
-BW_CFG_MAX      LPM_L0 (2)                  256     1        1     4
-BW_CFG_MAX      LPM node 1 to 3 (3 to 5)    576     2        2     6
-==============  ==========================  ======  =======  ====  ===
-
-Each of these banks also has the correction stage.
+==============  ==========================  ======  =======  ====  ==========  ===
+Build           Banks (ids)                 Macros  Address  Read  Correction  LAT
+==============  ==========================  ======  =======  ====  ==========  ===
+BW_CFG_MIN      LPM_L0 (2)                  256     1        1     1           4
+BW_CFG_DEFAULT  LPM_L0 (2)                  256     1        1     1           4
+BW_CFG_DEFAULT  LPM node 2 and 3 (4, 5)     288     1        1     1           4
+BW_CFG_MAX      LPM_L0 (2)                  256     1        1     1           4
+BW_CFG_MAX      LPM node 1 to 3 (3 to 5)    576     2        2     1           6
+==============  ==========================  ======  =======  ====  ==========  ===
 
 6.3 Stage structure
 -------------------
 
 In the macro build the tiles of a bank are cut into groups of
 2^ceil(log2(tiles) / 2) tiles, about the square root of the tile count. Each
-group has its own copy of every address stage, placed near the group and
-driving only its macros. The copies carry ``keep`` on their processes so that
+group has its own copy of every address stage, which drives only the macros
+of that group and is meant to be placed beside them. The copies carry ``keep`` on their processes so that
 synthesis does not merge them. The first read stage muxes the tiles of each
 group and registers the result beside the group. The mux across groups
 follows, steered by a one-hot copy of the group read flags for each macro
@@ -291,8 +289,9 @@ is placed before and after the flop array.
 
 The row clear of the initialization passes the address stages together with
 the accesses, so the array sees the clears and the first lookups after
-``init_done_o`` in their order at the bank ports. The sweep therefore keeps
-its length (section 3). The backdoor flips of ``bw_sim_pkg`` act on the array
+``init_done_o`` in their order at the bank ports. The sweep keeps its length
+(section 3) and reaches the array of a bank as many cycles late as the bank
+has address stages. The backdoor flips of ``bw_sim_pkg`` act on the array
 in the cycle of the request, so a testbench lets the accesses in flight reach
 the array first.
 
