@@ -684,12 +684,13 @@ sram_unit_flops_2048x39    none     As sram_unit_2048x39 on the flop build of
 sram_unit_flops_256x64     none     As sram_unit_256x64 on the flop build of
                                     the wrapper
 sram_unit_2048x39_a1       none     As sram_unit_2048x39 with one address
-                                    stage. Read data is checked in the cycle
-                                    that the stage counts give (implementation,
-                                    section 3.1), flips wait for the accesses
-                                    in flight, and 1 in 11 operations is a
-                                    read, a column write and a read of one row
-                                    in adjacent cycles
+                                    stage. Read data is checked one cycle after
+                                    the access plus one for each stage, flips
+                                    wait for the accesses in flight, 1 in 11
+                                    operations is a read, a column write and a
+                                    read of one row in adjacent cycles, and
+                                    some clear sweeps start on a row whose
+                                    write and read are still in the stages
 sram_unit_2048x39_a1_r1    none     As sram_unit_2048x39_a1 with one address
                                     and one read stage
 sram_unit_2048x39_a2_r2    none     As sram_unit_2048x39_a1 with two address

@@ -97,6 +97,7 @@ module tb_sram_bench #(
   int               clears;
   int               flips;
   int               flip_reads;
+  int               late_clears;
 
   // read data due in a cycle, from the model when the read was accessed
   typedef struct {
@@ -261,8 +262,17 @@ module tb_sram_bench #(
           read(row);
         end
         default: begin
-          if ($urandom_range(199) == 0) sweep($urandom_range(TILE_ROWS - 1), CLEAR_ROWS - 1);
-          else next();
+          if ($urandom_range(399) == 0) begin
+            sweep($urandom_range(TILE_ROWS - 1), CLEAR_ROWS - 1);
+          end else if ($urandom_range(399) == 0) begin
+            // a write and a read still in the stages when the sweep clears their row
+            write(row, COLS'($urandom_range(2 ** COLS - 1, 1)), random_word());
+            read(row);
+            sweep(row % TILE_ROWS, CLEAR_ROWS - 1);
+            late_clears++;
+          end else begin
+            next();
+          end
         end
       endcase
     end
@@ -285,6 +295,7 @@ module tb_sram_bench #(
     clears     = 0;
     flips      = 0;
     flip_reads = 0;
+    late_clears = 0;
     idle();
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
@@ -303,7 +314,7 @@ module tb_sram_bench #(
     sweep(TILE_ROWS / 2, CLEAR_ROWS - 1);
     check_all();
 
-    if (flip_reads == 0 || clears < 3) fail("no flip or clear was exercised");
+    if (flip_reads == 0 || clears < 3 || late_clears == 0) fail("no flip or clear was exercised");
     if (want_at.size() != 0) fail($sformatf("%0d reads never checked", want_at.size()));
     if (errors == 0) begin
       $display("tiles %0d, address stages %0d, read stages %0d", TILES, ADDR_STAGES, READ_STAGES);
