@@ -18,11 +18,11 @@ chain of registers. IPv4 keys use node stages 1 to 3 (prefixes up to /31)
 and IPv6 keys use stages 1 to 15 (up to /127). Host routes (/32 and /128)
 are held in the EM tables, not in the trie.
 
-The unit accepts one slot every cycle and never stalls. Its latency is
-LAT_LPM = 34 cycles from ``slot_i`` and ``keys_i`` to ``slot_o`` and
-``lpm_o``. Nodes and results are copy-on-write and only level 0 is
-version-addressed, so a commit changes the trie a header sees by switching
-its level-0 rows.
+The unit accepts one slot every cycle and never stalls. Its latency
+LAT_LPM from ``slot_i`` and ``keys_i`` to ``slot_o`` and ``lpm_o`` follows
+the access latencies of its banks and is fixed for each build (section 4).
+Nodes and results are copy-on-write and only level 0 is version-addressed,
+so a commit changes the trie a header sees by switching its level-0 rows.
 
 2. Ports
 ========
@@ -42,7 +42,7 @@ rd_ret_o       out    rd_ret_t             Maintenance read return, zero when id
 ecc_evt_o      out    bw_ecc_evt_t         Corrected and uncorrectable errors of the 17 banks
 slot_i         in     bw_slot_t            Slot entering the unit
 keys_i         in     keys_t               Key bundle, only ``route_key`` is used
-slot_o         out    bw_slot_t            ``slot_i`` delayed by 34 cycles
+slot_o         out    bw_slot_t            ``slot_i`` delayed by LAT_LPM cycles
 lpm_o          out    lpm_out_t            Lookup result of the slot on ``slot_o``
 =============  =====  ===================  ==================================================
 
@@ -70,32 +70,75 @@ Bank    Name       Word                 Address                              Row
 4. Pipeline
 ===========
 
-Cycle 0 is the cycle in which a slot is on ``slot_i``. Every level takes a
-read cycle, in which the bank output is corrected and registered, and a
-decode cycle, in which the next bank address is formed and driven. The
-next bank takes that address at the end of the decode cycle, so the decode
-cycle of one level is the access cycle of the next. The schedule is given
-below.
+4.1 Schedule
+------------
 
-==========  ===================  ====================================================
-Cycle       Bank accessed        Work
-==========  ===================  ====================================================
-0           LPM_L0               Level-0 address from the key and the slot version
-1                                Level-0 read and correction
-2           LPM_N1               Level-0 decode, stage-1 address
-2s + 1                           Stage s read and correction (s = 1 to 15)
-2s + 2      LPM_N(s+1)           Stage s decode, stage s + 1 address
-32          LPM_RES              Stage 15 decode, result address
-33                               Result read and correction, output registers loaded
-34                               ``slot_o`` and ``lpm_o`` valid
-==========  ===================  ====================================================
+Cycle 0 is the cycle in which a slot is on ``slot_i``. Every level of the
+walk accesses its bank, waits for the corrected word and then decodes for
+one cycle. The word of a bank accessed in cycle t is on the bank output in
+cycle t + LAT, where LAT is the access latency of that bank, and is
+registered at the end of that cycle. The slot, the key and the walk state
+travel beside the read through LAT registers. In the decode cycle the next
+bank address is formed and driven, so the decode cycle of one level is the
+access cycle of the next and a level takes LAT + 1 cycles. The schedule of
+a bank b with latency LAT(b) and access cycle A(b) is given below.
+
+===============================  =============  ===================================================
+Cycle                            Bank accessed  Work
+===============================  =============  ===================================================
+A(b)                             b              Address from the key or the previous decode
+A(b) + 1 to A(b) + LAT(b) - 1                   Address and read stages of the bank, if any
+A(b) + LAT(b)                                   Corrected word registered, key selects decoded
+A(b) + LAT(b) + 1                next bank      Decode, next bank address
+A(LPM_RES) + LAT(LPM_RES)                       Result word registered in the output registers
+LAT_LPM                                         ``slot_o`` and ``lpm_o`` valid
+===============================  =============  ===================================================
+
+The walk order is LPM_L0, LPM_N1 to LPM_N15 and LPM_RES, and A(LPM_L0) is 0.
+A(b) is the sum of LAT + 1 over the banks before b, and LAT_LPM is the sum
+of LAT + 1 over all 17 banks. ``lat_lpm`` in ``bw_pkg`` gives this sum from
+the geometry of each bank, and ``bw_lpm`` checks at elaboration that its own
+stages add up to it.
+
+4.2 Latency of each build
+-------------------------
+
+The bank latencies come from ``tbl_lat`` in ``bw_pkg``, which adds the
+address, read and correction stages of a bank to its one-cycle read. The
+stage counts follow the number of RAM macros of the bank. The latencies of
+the current stage counts are given below. When every bank has LAT 1, the
+unit latency is 34 in every build.
+
+=========================  ======  ======  ======  ======  =========  ======  =======
+Build                      LPM_L0  LPM_N1  LPM_N2  LPM_N3  LPM_N4-15  RES     LAT_LPM
+=========================  ======  ======  ======  ======  =========  ======  =======
+BW_CFG_MIN                 4       1       1       1       1          1       37
+BW_CFG_DEFAULT             4       1       4       4       1          1       43
+BW_CFG_MAX                 4       6       6       6       1          1       52
+BW_CFG_MIN, stage test     4       1       3       1       2 (N5)     3       42
+=========================  ======  ======  ======  ======  =========  ======  =======
+
+The stage test build (``+define+BW_STAGE_TEST``) adds stages to small banks
+that have none, so that simulation at BW_CFG_MIN sees banks with extra
+stages. In that build LPM_N5 has LAT 2 and the other deep node banks LAT 1.
+
+4.3 Maintenance
+---------------
 
 A maintenance slot executes its operation for bank b in the access cycle
-of b, which is 0 for LPM_L0, 2s for LPM_Ns and 32 for LPM_RES. ``done_o``
-bit b is set in that cycle, and a maintenance read returns on ``rd_ret_o``
-two cycles later. Only banks whose mask bit is set in the slot execute. A
-header never drives a bank in the cycle a maintenance slot does, because a
-slot is one or the other.
+A(b), in which ``done_o`` bit b is set, and a maintenance read returns on
+``rd_ret_o`` in cycle A(b) + LAT(b) + 1. Only banks whose mask bit is set in
+the slot execute. A header never drives a bank in the cycle a maintenance
+slot does, because a slot is one or the other. A bank selects between
+lookup and operation ahead of its address stages, so lookups and
+operations take effect in the order of their access cycles. A lookup in
+the slot before a write reads the old word and a lookup in the slot after
+it reads the new word.
+
+The read returns of the 17 banks are merged without priority. Banks sit at
+different depths, so reads bound in different slots could return in the
+same cycle. This is avoided because only one maintenance read is in flight
+in the whole block (Table Update, section 5.2).
 
 5. Level 0
 ==========
@@ -174,9 +217,10 @@ must keep every child and result inside the configured depth, because the
 hardware does not check it.
 
 The candidate bits and the child bit depend on the key only, so their
-positions, chunk selects and below-masks are decoded in the read cycle and
-registered beside the node word. In the decode cycle the counts of all
-eight candidates are formed at once and the longest hit selects one of them.
+positions, chunk selects and below-masks are decoded in the cycle the node
+word leaves the bank and registered beside it. In the decode cycle the
+counts of all eight candidates are formed at once and the longest hit
+selects one of them.
 
 7. Result and errors
 ====================
@@ -204,7 +248,7 @@ A slot that is not a header, or a header whose route key is invalid, reads
 no bank and leaves with hit and err.dbe clear.
 
 ``ecc_evt_o`` is registered one cycle after the bank error outputs, which
-follow the access cycle by two cycles. Its bank and address follow the rule
+follow the access cycle by LAT + 1 cycles. Its bank and address follow the rule
 of the ECC section (section 5.1).
 
 8. Table building

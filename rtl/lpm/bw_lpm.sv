@@ -32,6 +32,7 @@ module bw_lpm #(
   localparam int RES_AW = CFG.lpm_res_aw;
   localparam int L0_W = $bits(bw_lpm_l0_t);
   localparam int RESULT_W = $bits(bw_lpm_res_word_t);
+  localparam int NODE_W = $bits(bw_lpm_node_t);
   localparam int LPM_BANKS = LPM_STAGES + 2;
   localparam int RES_BANK = LPM_STAGES + 1;
 
@@ -43,6 +44,28 @@ module bw_lpm #(
       default: return CFG.lpm_deep_aw;
     endcase
   endfunction
+
+  // access latency of each bank, indexed from BK_LPM_L0
+  function automatic int level_lat(input int level);
+    if (level == 0) return tbl_lat(int'(BK_LPM_L0), 1 << L0_AW, L0_W, 1);
+    if (level == RES_BANK) return tbl_lat(int'(BK_LPM_RES), 1 << RES_AW, RESULT_W, 1);
+    return tbl_lat(int'(bk_lpm_node(level)), 1 << node_aw(level), NODE_W, 1);
+  endfunction
+
+  // Every level reads its bank and then decodes for one cycle, so bank k is
+  // accessed at the sum of LAT + 1 over the banks before it.
+  function automatic int access_cycle(input int level);
+    int cycle;
+    cycle = 0;
+    for (int k = 0; k < level; k++) begin
+      cycle += level_lat(k) + 1;
+    end
+    return cycle;
+  endfunction
+
+  localparam int L0_LAT = level_lat(0);
+  localparam int RES_LAT = level_lat(RES_BANK);
+  localparam int UNIT_LAT = access_cycle(LPM_BANKS);
 
   // ===========================================================================
   // Bank events, indexed from BK_LPM_L0
@@ -111,7 +134,20 @@ module bw_lpm #(
       .err_addr_o(bank_addr[0])
   );
 
-  // Level 0 registers
+  // Level 0 read
+  typedef struct packed {
+    bw_slot_t slot;
+    logic     lookup;
+  } l0_ctrl_t;
+
+  typedef struct packed {
+    logic         ipv6;
+    logic [127:0] dst;
+  } l0_carry_t;
+
+  l0_ctrl_t           l0_line       [L0_LAT];
+  l0_carry_t          l0_carry_in;
+  l0_carry_t          l0_carry_rd;
   bw_slot_t           l0_slot_rd;
   logic               l0_lookup_rd;
   logic               l0_ipv6_rd;
@@ -129,14 +165,40 @@ module bw_lpm #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      l0_slot_rd    <= '0;
-      l0_lookup_rd  <= 1'b0;
+      for (int i = 0; i < L0_LAT; i++) begin
+        l0_line[i] <= '0;
+      end
+    end else begin
+      l0_line[0] <= '{slot: slot_i, lookup: l0_lookup};
+      for (int i = 1; i < L0_LAT; i++) begin
+        l0_line[i] <= l0_line[i-1];
+      end
+    end
+  end
+
+  assign l0_carry_in = '{ipv6: keys_i.route_key.ipv6, dst: keys_i.route_key.dst};
+
+  bw_delay #(
+      .data_t(l0_carry_t),
+      .CYCLES(L0_LAT)
+  ) u_l0_carry (
+      .clk (clk),
+      .din (l0_carry_in),
+      .dout(l0_carry_rd)
+  );
+
+  assign l0_slot_rd   = l0_line[L0_LAT-1].slot;
+  assign l0_lookup_rd = l0_line[L0_LAT-1].lookup;
+  assign l0_ipv6_rd   = l0_carry_rd.ipv6;
+  assign l0_dst_rd    = l0_carry_rd.dst;
+
+  // Level 0 decode registers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       l0_slot_dec   <= '0;
       l0_lookup_dec <= 1'b0;
       l0_dbe_dec    <= 1'b0;
     end else begin
-      l0_slot_rd    <= slot_i;
-      l0_lookup_rd  <= l0_lookup;
       l0_slot_dec   <= l0_slot_rd;
       l0_lookup_dec <= l0_lookup_rd;
       l0_dbe_dec    <= l0_dbe[0];
@@ -144,8 +206,6 @@ module bw_lpm #(
   end
 
   always_ff @(posedge clk) begin
-    l0_ipv6_rd  <= keys_i.route_key.ipv6;
-    l0_dst_rd   <= keys_i.route_key.dst;
     l0_ipv6_dec <= l0_ipv6_rd;
     l0_dst_dec  <= l0_dst_rd;
     l0_word_dec <= bw_lpm_l0_t'(l0_rdata[0]);
@@ -266,7 +326,14 @@ module bw_lpm #(
       .err_addr_o(bank_addr[RES_BANK])
   );
 
-  // Result read cycle
+  // Result read
+  typedef struct packed {
+    bw_slot_t slot;
+    logic     lookup;
+    bw_err_t  err;
+  } res_ctrl_t;
+
+  res_ctrl_t res_line      [RES_LAT];
   bw_slot_t  res_slot_rd;
   logic      res_lookup_rd;
   bw_err_t   res_err_rd;
@@ -277,17 +344,22 @@ module bw_lpm #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      res_slot_rd   <= '0;
-      res_lookup_rd <= 1'b0;
-      res_err_rd    <= '0;
+      for (int i = 0; i < RES_LAT; i++) begin
+        res_line[i] <= '0;
+      end
     end else begin
-      res_slot_rd   <= res_slot;
-      res_lookup_rd <= res_lookup;
-      res_err_rd    <= walk_err[LPM_STAGES];
+      res_line[0] <= '{slot: res_slot, lookup: res_lookup, err: walk_err[LPM_STAGES]};
+      for (int i = 1; i < RES_LAT; i++) begin
+        res_line[i] <= res_line[i-1];
+      end
     end
   end
 
-  assign res_hit = res_lookup_rd && !res_dbe[0] && res_word.valid;
+  assign res_slot_rd   = res_line[RES_LAT-1].slot;
+  assign res_lookup_rd = res_line[RES_LAT-1].lookup;
+  assign res_err_rd    = res_line[RES_LAT-1].err;
+
+  assign res_hit       = res_lookup_rd && !res_dbe[0] && res_word.valid;
 
   // ===========================================================================
   // Output registers
@@ -329,6 +401,8 @@ module bw_lpm #(
 
   assign done_o = BANKS'(bank_done) << BK_LPM_L0;
 
+  // The returns are merged without priority. Only one maintenance read is in
+  // flight in the block, so two banks never return in the same cycle.
   always_comb begin
     rd_ret_o = '0;
     for (int k = 0; k < LPM_BANKS; k++) begin
@@ -403,6 +477,8 @@ module bw_lpm #(
   initial begin
     assert (CFG.vrf_bits <= VRF_W)
     else $fatal(1, "bw_lpm: %0d VRF bits exceed the key", CFG.vrf_bits);
+    assert (UNIT_LAT == lat_lpm(CFG))
+    else $fatal(1, "bw_lpm: stages add up to %0d cycles, lat_lpm is %0d", UNIT_LAT, lat_lpm(CFG));
   end
 `endif
 

@@ -51,6 +51,7 @@ module bw_lpm_stage #(
   localparam logic [BANK_W-1:0] BANK = bk_lpm_node(STAGE);
   localparam bit LAST_V4 = (STAGE >= V4_STAGES);
   localparam bit LAST_V6 = (STAGE >= LPM_STAGES);
+  localparam int LAT = tbl_lat(int'(BANK), DEPTH, NODE_W, 1);
 
   localparam int INT_W = CHUNKS * CHUNK - 1;
   localparam int CNT_W = 8;
@@ -127,16 +128,70 @@ module bw_lpm_stage #(
   );
 
   // ===========================================================================
-  // Read cycle and decode cycle registers
+  // Walk state to the read cycle
   // ===========================================================================
 
-  bw_slot_t                 slot_rd;
-  logic                     walk_rd;
-  logic                     best_v_rd;
-  bw_err_t                  err_rd;
-  logic                     ipv6_rd;
-  logic         [    127:0] dst_rd;
-  logic         [PTR_W-1:0] best_rd;
+  typedef struct packed {
+    bw_slot_t slot;
+    logic     walk;
+    logic     best_v;
+    bw_err_t  err;
+  } ctrl_t;
+
+  typedef struct packed {
+    logic             ipv6;
+    logic [127:0]     dst;
+    logic [PTR_W-1:0] best;
+  } carry_t;
+
+  ctrl_t                ctrl_line [LAT];
+  carry_t               carry_in;
+  carry_t               carry_rd;
+
+  bw_slot_t             slot_rd;
+  logic                 walk_rd;
+  logic                 best_v_rd;
+  bw_err_t              err_rd;
+  logic                 ipv6_rd;
+  logic     [    127:0] dst_rd;
+  logic     [PTR_W-1:0] best_rd;
+
+  // slot and key beside the bank read
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < LAT; i++) begin
+        ctrl_line[i] <= '0;
+      end
+    end else begin
+      ctrl_line[0] <= '{slot: slot_i, walk: walk_i, best_v: best_v_i, err: err_i};
+      for (int i = 1; i < LAT; i++) begin
+        ctrl_line[i] <= ctrl_line[i-1];
+      end
+    end
+  end
+
+  assign carry_in = '{ipv6: ipv6_i, dst: dst_i, best: best_i};
+
+  bw_delay #(
+      .data_t(carry_t),
+      .CYCLES(LAT)
+  ) u_carry (
+      .clk (clk),
+      .din (carry_in),
+      .dout(carry_rd)
+  );
+
+  assign slot_rd   = ctrl_line[LAT-1].slot;
+  assign walk_rd   = ctrl_line[LAT-1].walk;
+  assign best_v_rd = ctrl_line[LAT-1].best_v;
+  assign err_rd    = ctrl_line[LAT-1].err;
+  assign ipv6_rd   = carry_rd.ipv6;
+  assign dst_rd    = carry_rd.dst;
+  assign best_rd   = carry_rd.best;
+
+  // ===========================================================================
+  // Decode cycle registers
+  // ===========================================================================
 
   bw_slot_t                 slot_dec;
   logic                     walk_dec;
@@ -150,20 +205,12 @@ module bw_lpm_stage #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slot_rd    <= '0;
-      walk_rd    <= 1'b0;
-      best_v_rd  <= 1'b0;
-      err_rd     <= '0;
       slot_dec   <= '0;
       walk_dec   <= 1'b0;
       dbe_dec    <= 1'b0;
       best_v_dec <= 1'b0;
       err_dec    <= '0;
     end else begin
-      slot_rd    <= slot_i;
-      walk_rd    <= walk_i;
-      best_v_rd  <= best_v_i;
-      err_rd     <= err_i;
       slot_dec   <= slot_rd;
       walk_dec   <= walk_rd;
       dbe_dec    <= rd_dbe[0];
@@ -173,9 +220,6 @@ module bw_lpm_stage #(
   end
 
   always_ff @(posedge clk) begin
-    ipv6_rd  <= ipv6_i;
-    dst_rd   <= dst_i;
-    best_rd  <= best_i;
     ipv6_dec <= ipv6_rd;
     dst_dec  <= dst_rd;
     best_dec <= best_rd;
@@ -334,6 +378,14 @@ module bw_lpm_stage #(
   endproperty
   a_walk_clean :
   assert property (p_walk_clean);
+
+  // a word with an error belongs to the slot beside it
+  property p_read_aligned;
+    @(posedge clk) disable iff (!rst_n)
+        (rd_sbe[0] || rd_dbe[0]) |-> (walk_rd || (slot_rd.maint && slot_rd.mask[BANK]));
+  endproperty
+  a_read_aligned :
+  assert property (p_read_aligned);
 
   property p_v4_depth;
     @(posedge clk) disable iff (!rst_n) (walk_o && !ipv6_dec) |-> (STAGE < V4_STAGES);

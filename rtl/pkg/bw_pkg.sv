@@ -985,7 +985,13 @@ package bw_pkg;
   endfunction
 
   function automatic int lat_lpm(input bw_cfg_t cfg);
-    return 34;
+    int cycles;
+    // each level of the walk reads its bank, then decodes for one cycle
+    cycles = 0;
+    for (int b = int'(BK_LPM_L0); b <= int'(BK_LPM_RES); b++) begin
+      cycles += tbl_lat(b, bank_ram_rows(cfg, b), bank_width(BANK_W'(b)), bank_ram_cols(b)) + 1;
+    end
+    return cycles;
   endfunction
 
   function automatic int lat_ecmp(input bw_cfg_t cfg);

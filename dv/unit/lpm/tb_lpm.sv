@@ -9,15 +9,24 @@ module tb_lpm;
 
   localparam bw_cfg_t CFG = BW_CFG_BUILD;
   localparam int LPM_BANKS = LPM_STAGES + 2;
-  localparam int RING = 64;
+  localparam int RING = 128;
   localparam int OUT_LAG = lat_lpm(CFG) - 1;
   localparam int WATCHDOG = 2000000;
 
-  // Bank access cycle, counted from the cycle the slot enters
+  // cycles from a bank access to its corrected word
+  function automatic int bank_lat(input int bank);
+    return tbl_lat(bank, bank_ram_rows(CFG, bank), bank_width(BANK_W'(bank)), bank_ram_cols(bank));
+  endfunction
+
+  // Bank access cycle, counted from the cycle the slot enters. Every level
+  // reads its bank and then decodes for one cycle.
   function automatic int access_cycle(input int bank);
-    if (bank == int'(BK_LPM_L0)) return 0;
-    if (bank == int'(BK_LPM_RES)) return 2 * LPM_STAGES + 2;
-    return 2 * (bank - int'(BK_LPM_N1) + 1);
+    int at;
+    at = 0;
+    for (int b = int'(BK_LPM_L0); b < bank; b++) begin
+      at += bank_lat(b) + 1;
+    end
+    return at;
   endfunction
 
   function automatic int code_width(input int bank);
@@ -81,11 +90,26 @@ module tb_lpm;
     bit [WORD_W-1:0] data;
   } ret_t;
 
+  // An operation can empty a trie word (CUT_SET) or write it back (CUT_CLEAR),
+  // which the reference follows from the cycle the operation is bound.
+  typedef enum int {
+    CUT_NONE,
+    CUT_SET,
+    CUT_CLEAR
+  } cut_t;
+
   typedef struct {
     bit [1:0]        kind;
     int              addr;
     bit [WORD_W-1:0] data;
+    cut_t            cut;
   } op_t;
+
+  typedef struct {
+    bit            maint;
+    bit            version;
+    bw_route_key_t key;
+  } scripted_t;
 
   int                         cycle;
   int                         errors;
@@ -113,8 +137,9 @@ module tb_lpm;
   bit            [ VRF_W-1:0] vrf_a;
   bit            [ VRF_W-1:0] vrf_b;
 
-  // corrupted words and error events
+  // corrupted and emptied words, error events
   bit                         dbe_word    [string];
+  bit                         cut_word    [string];
   int                         sbe_seen    [    BANKS];
   int                         dbe_seen    [    BANKS];
   int                         dbe_addr    [    BANKS];
@@ -128,6 +153,8 @@ module tb_lpm;
   int                         target_ver  [        $];
   int                         target_keep [        $];
   bw_route_key_t              queued      [        $];
+  scripted_t                  script      [        $];
+  int                         swaps;
 
   task automatic fail(input string msg);
     errors++;
@@ -151,6 +178,7 @@ module tb_lpm;
     expect_t   e;
     int        best;
     int        last;
+    int        limit;
     string     name;
     bw_route_t route;
     lpm_table  routes;
@@ -163,27 +191,28 @@ module tb_lpm;
     if (!slot.hdr || !key.valid) return e;
 
     routes = tables[slot.version];
-    best   = routes.longest(key.vrf, key.ipv6, key.dst);
 
-    // the walk reads level 0, then nodes while they exist, then the result
-    if (dbe_word.exists(
-            word_name(
-                int'(BK_LPM_L0),
-                l0_row(
-                    CFG.vrf_bits, slot.version, key.ipv6, key.vrf, key.dst[127-:8]))
-        )) begin
+    // The walk reads level 0, then nodes while they exist, then the result.
+    // An emptied word ends the walk, so only shorter prefixes count.
+    name = word_name(int'(BK_LPM_L0),
+                     l0_row(CFG.vrf_bits, slot.version, key.ipv6, key.vrf, key.dst[127-:8]));
+    if (dbe_word.exists(name)) begin
       e.err = '{dbe: 1'b1, bank: BK_LPM_L0};
       return e;
     end
-    last = key.ipv6 ? LPM_STAGES : V4_STAGES;
-    for (int s = 1; s <= last; s++) begin
+    limit = cut_word.exists(name) ? 0 : 129;
+    last  = key.ipv6 ? LPM_STAGES : V4_STAGES;
+    for (int s = 1; s <= last && limit > 128; s++) begin
       name = node_name(slot.version, key.vrf, key.ipv6, s, key.dst & top_mask(8 * s));
       if (!builder.node_row.exists(name)) break;
-      if (dbe_word.exists(word_name(int'(bk_lpm_node(s)), builder.node_row[name]))) begin
+      name = word_name(int'(bk_lpm_node(s)), builder.node_row[name]);
+      if (dbe_word.exists(name)) begin
         e.err = '{dbe: 1'b1, bank: bk_lpm_node(s)};
         return e;
       end
+      if (cut_word.exists(name)) limit = 8 * s;
     end
+    best = routes.longest(key.vrf, key.ipv6, key.dst, limit);
     if (best < 0) return e;
     name = prefix_name(slot.version, routes.list[best]);
     if (dbe_word.exists(word_name(int'(BK_LPM_RES), builder.res_row[name]))) begin
@@ -288,14 +317,34 @@ module tb_lpm;
   // One clock
   // ===========================================================================
 
+  // Operations of a maintenance slot entering now, one per bound bank
+  function automatic void bind_ops(input logic [BANKS-1:0] bound);
+    op_t op;
+    int  bank;
+    int  at;
+    for (int k = 0; k < LPM_BANKS; k++) begin
+      if (bound[int'(BK_LPM_L0)+k]) begin
+        op                  = pushed[k].pop_front();
+        bank                = int'(BK_LPM_L0) + k;
+        at                  = (cycle + access_cycle(bank)) % RING;
+        done_ring[at][bank] = 1'b1;
+        if (op.kind == MOP_READ) begin
+          at           = (cycle + access_cycle(bank) + bank_lat(bank) + 1) % RING;
+          ret_ring[at] = '{valid: 1'b1, bank: bank, addr: op.addr, data: op.data};
+        end
+        if (op.cut == CUT_SET) cut_word[word_name(bank, op.addr)] = 1'b1;
+        if (op.cut == CUT_CLEAR) cut_word.delete(word_name(bank, op.addr));
+      end
+    end
+  endfunction
+
   task automatic step();
     bw_slot_t                  slot;
     expect_t                   e;
     expect_t                   want;
     bw_route_key_t             key;
     logic          [BANKS-1:0] bound;
-    int                        bank;
-    int                        at;
+    scripted_t                 next;
 
     @(negedge clk);
 
@@ -306,22 +355,23 @@ module tb_lpm;
       if (pushed[k].size() > 0) bound[int'(BK_LPM_L0)+k] = 1'b1;
     end
     keys = random_keys();
-    if (bound != '0 && $urandom_range(99) < maint_pct) begin
+    if (script.size() > 0) begin
+      next = script.pop_front();
+      if (next.maint) begin
+        if (bound == '0) fail("scripted maintenance slot without an operation");
+        slot.maint = 1'b1;
+        slot.mask  = bound;
+        bind_ops(bound);
+      end else begin
+        slot.hdr       = 1'b1;
+        slot.version   = next.version;
+        keys.route_key = next.key;
+        lookups++;
+      end
+    end else if (bound != '0 && $urandom_range(99) < maint_pct) begin
       slot.maint = 1'b1;
       slot.mask  = bound | (($urandom_range(3) == 0) ? foreign_mask() : '0);
-      for (int k = 0; k < LPM_BANKS; k++) begin
-        if (bound[int'(BK_LPM_L0)+k]) begin
-          op_t op;
-          op                  = pushed[k].pop_front();
-          bank                = int'(BK_LPM_L0) + k;
-          at                  = (cycle + access_cycle(bank)) % RING;
-          done_ring[at][bank] = 1'b1;
-          if (op.kind == MOP_READ) begin
-            at           = (cycle + access_cycle(bank) + 2) % RING;
-            ret_ring[at] = '{valid: 1'b1, bank: bank, addr: op.addr, data: op.data};
-          end
-        end
-      end
+      bind_ops(bound);
     end else if ($urandom_range(99) < hdr_pct) begin
       slot.hdr       = 1'b1;
       slot.version   = 1'(pick_version());
@@ -543,6 +593,7 @@ module tb_lpm;
       op.kind = MOP_WRITE;
       op.addr = w.addr;
       op.data = w.data;
+      op.cut  = CUT_NONE;
       pending[w.bank-int'(BK_LPM_L0)].push_back(op);
       shadow[word_name(w.bank, w.addr)] = w.data;
     end
@@ -596,6 +647,7 @@ module tb_lpm;
       op.kind = MOP_READ;
       op.addr = addr;
       op.data = '0;
+      op.cut  = CUT_NONE;
       pending[bank-int'(BK_LPM_L0)].push_back(op);
     end
     maint_pct = 50;
@@ -770,6 +822,108 @@ module tb_lpm;
   endtask
 
   // ===========================================================================
+  // Writes between lookups
+  // ===========================================================================
+
+  // The trie word a key reads on a level, or an empty name when the walk
+  // does not reach that level
+  function automatic string walk_word(input int version, input bw_route_key_t key, input int bank);
+    string name;
+    int    stage;
+    if (bank == int'(BK_LPM_L0)) begin
+      return word_name(bank, l0_row(CFG.vrf_bits, version, key.ipv6, key.vrf, key.dst[127-:8]));
+    end
+    stage = bank - int'(BK_LPM_N1) + 1;
+    name  = node_name(version, key.vrf, key.ipv6, stage, key.dst & top_mask(8 * stage));
+    if (!builder.node_row.exists(name)) return "";
+    return word_name(bank, builder.node_row[name]);
+  endfunction
+
+  // One write between two lookups of the written word in adjacent slots. The
+  // lookup of the first slot reaches the bank before the write and sees the
+  // old word, the one of the third slot sees the new word.
+  task automatic write_between(input int version, input bw_route_key_t key, input int bank,
+                               input int row, input bit [WORD_W-1:0] data, input cut_t cut);
+    op_t op;
+    int  k;
+    k       = bank - int'(BK_LPM_L0);
+    op.kind = MOP_WRITE;
+    op.addr = row;
+    op.data = data;
+    op.cut  = cut;
+    pending[k].push_back(op);
+    shadow[word_name(bank, row)] = data;
+    while (pending[k].size() > 0) @(posedge clk);
+    script.push_back('{maint: 1'b0, version: 1'(version), key: key});
+    script.push_back('{maint: 1'b1, version: 1'b0, key: '0});
+    script.push_back('{maint: 1'b0, version: 1'(version), key: key});
+    while (script.size() > 0) @(posedge clk);
+    drain();
+  endtask
+
+  // A word on a lookup path is emptied and written back, each time between
+  // two lookups of it, on every trie bank with access stages
+  task automatic phase_swap();
+    int banks    [$];
+    int saved_pct;
+    for (int b = int'(BK_LPM_L0); b < int'(BK_LPM_RES); b++) begin
+      if (bank_lat(b) > 1) banks.push_back(b);
+    end
+    if (banks.size() == 0) banks.push_back(int'(bk_lpm_node(2)));
+    saved_pct = maint_pct;
+    maint_pct = 0;
+    drain();
+    foreach (banks[i]) begin
+      bw_route_key_t     key;
+      bw_slot_t          slot;
+      prefix_t           p;
+      expect_t           old_want;
+      expect_t           new_want;
+      string             name;
+      int                row;
+      int                bank;
+      int                version;
+      bit                found;
+      bit   [WORD_W-1:0] old;
+      bank  = banks[i];
+      found = 1'b0;
+      repeat (2000) begin
+        version   = pick_version();
+        p         = tables[version].list[$urandom_range(tables[version].list.size()-1)];
+        key.valid = 1'b1;
+        key.vrf   = p.vrf;
+        key.ipv6  = p.ipv6;
+        key.dst   = p.value | (random128() & ~top_mask(p.len));
+        if (!key.ipv6) key.dst[95:0] = '0;
+        name = walk_word(version, key, bank);
+        if (name == "") continue;
+        slot         = '0;
+        slot.hdr     = 1'b1;
+        slot.version = 1'(version);
+        old_want       = model(slot, key);
+        cut_word[name] = 1'b1;
+        new_want = model(slot, key);
+        cut_word.delete(name);
+        if (old_want.hit != new_want.hit || old_want.route != new_want.route) begin
+          found = 1'b1;
+          break;
+        end
+      end
+      if (!found) begin
+        fail($sformatf("no lookup whose result changes with a word of bank %0d", bank));
+        continue;
+      end
+      void'($sscanf(name, "%d/%d", bank, row));
+      old = shadow[name];
+      write_between(version, key, bank, row, '0, CUT_SET);
+      write_between(version, key, bank, row, old, CUT_CLEAR);
+      swaps++;
+      $display("write between lookups: bank %0d row %0d, latency %0d", bank, row, bank_lat(bank));
+    end
+    maint_pct = saved_pct;
+  endtask
+
+  // ===========================================================================
   // Sizing at BW_CFG_MAX
   // ===========================================================================
 
@@ -924,6 +1078,7 @@ module tb_lpm;
     hits        = 0;
     err_lookups = 0;
     ops_done    = 0;
+    swaps       = 0;
     rr_bank     = 0;
     read_busy   = 1'b0;
     running     = 1'b0;
@@ -960,13 +1115,14 @@ module tb_lpm;
       phase_load(1, 60);
       hdr_pct = 90;
       run(length);
+      phase_swap();
       phase_sbe(8);
       for (int i = 0; i < 6; i++) phase_dbe(i % 3);
       hdr_pct = 90;
       run(length / 4);
       drain();
-      $display("lookups %0d hits %0d errors reported %0d operations %0d", lookups, hits,
-               err_lookups, ops_done);
+      $display("lookups %0d hits %0d errors reported %0d operations %0d writes between lookups %0d",
+               lookups, hits, err_lookups, ops_done, swaps);
       if (hits < lookups / 4) fail("too few hits for a meaningful test");
     end
 

@@ -87,7 +87,10 @@ package tb_lpm_pkg;
       end
     endfunction
 
-    function int longest(input bit [VRF_W-1:0] vrf, input bit ipv6, input bit [127:0] dst);
+    // The search can leave out lengths from limit up, as a walk does that
+    // stops at an empty node.
+    function int longest(input bit [VRF_W-1:0] vrf, input bit ipv6, input bit [127:0] dst,
+                         input int limit = 129);
       int best;
       int best_len;
       int group;
@@ -100,7 +103,7 @@ package tb_lpm_pkg;
       index = members[group];
       foreach (index[k]) begin
         i = index[k];
-        if (lens[i] > best_len && ((dst ^ values[i]) & masks[i]) == '0) begin
+        if (lens[i] > best_len && lens[i] < limit && ((dst ^ values[i]) & masks[i]) == '0) begin
           best     = i;
           best_len = lens[i];
         end
