@@ -318,8 +318,8 @@ The unit testbench ``dv/unit/lpm/tb_lpm.sv`` builds trie images with its
 own builder (``tb_lpm_pkg.sv``), writes them through ``mop_i`` in
 maintenance slots, and checks every output against a linear longest-prefix
 search of the prefix list. It honors MOP_FIFO_DEPTH per bank and checks
-``done_o`` and ``rd_ret_o`` against the access cycles of section 4. The
-tests are listed below.
+``done_o`` and ``rd_ret_o`` against the access cycles of section 4.3, which
+it forms from the bank latencies of the build. The tests are listed below.
 
 ========================  ==============  ==========================================
 Test                      Configuration   Content
@@ -330,6 +330,9 @@ lpm_walk_default          BW_CFG_DEFAULT  As above at the default depths
 lpm_decode_edges_min      BW_CFG_MIN      Directed nodes for the stage decode
 lpm_decode_edges_default  BW_CFG_DEFAULT  As above at the default depths
 lpm_decode_edges_max      BW_CFG_MAX      As above at the largest depths
+lpm_walk_max              BW_CFG_MAX      Walk test at the largest depths
+lpm_walk_stage_min        BW_CFG_MIN      Walk test with the stage test banks
+lpm_decode_edges_stage    BW_CFG_MIN      Decode edges with the stage test banks
 lpm_sizing_max            (builder only)  Section 9
 ========================  ==============  ==========================================
 
@@ -340,6 +343,14 @@ single-bit errors on lookup paths, and injects a double-bit error into a
 level-0 row, a node and a result word on a lookup path through the
 ``bw_sim_pkg`` backdoor. Invalid keys, non-header slots and keys of other
 VRFs are mixed in throughout.
+
+On every trie bank with a latency above 1 (LPM_N2 when there is none), a
+walk test also clears a word on the path of a key and later writes it back.
+Each write is bound in a maintenance slot between two lookups of that key
+in the adjacent slots. The reference gives the first lookup the result of
+the old word and the second that of the new word, where a cleared word ends
+the walk and only the shorter prefixes before it count. The key is chosen
+so that the two results differ.
 
 The decode edge tests look up every stride value in nodes that make each
 int_bmp bit the longest match, in nodes with all 256 children, none, or

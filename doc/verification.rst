@@ -511,6 +511,15 @@ lpm_decode_edges_default   DEFAULT  As lpm_decode_edges_min at the default
                                     depths
 lpm_decode_edges_max       MAX      As lpm_decode_edges_min at the largest
                                     depths
+lpm_walk_max               MAX      As lpm_walk_min at the largest depths,
+                                    where level 0 and node stages 1 to 3 have
+                                    their access stages
+lpm_walk_stage_min         MIN      As lpm_walk_min with the stage test banks
+                                    (BW_STAGE_TEST), with a write between two
+                                    lookups of the written word on every trie
+                                    bank with stages (LPM unit, section 10)
+lpm_decode_edges_stage     MIN      As lpm_decode_edges_min with the stage
+                                    test banks
 lpm_sizing_max             none     The testbench trie builder alone, sizing
                                     the BW_CFG_MAX table of the LPM unit,
                                     section 9

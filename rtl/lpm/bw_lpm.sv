@@ -52,8 +52,7 @@ module bw_lpm #(
     return tbl_lat(int'(bk_lpm_node(level)), 1 << node_aw(level), NODE_W, 1);
   endfunction
 
-  // Every level reads its bank and then decodes for one cycle, so bank k is
-  // accessed at the sum of LAT + 1 over the banks before it.
+  // access cycle of each level, one decode cycle after each bank read
   function automatic int access_cycle(input int level);
     int cycle;
     cycle = 0;
