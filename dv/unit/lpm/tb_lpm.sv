@@ -210,7 +210,8 @@ module tb_lpm;
         e.err = '{dbe: 1'b1, bank: bk_lpm_node(s)};
         return e;
       end
-      if (cut_word.exists(name)) limit = 8 * s;
+      // a /8 is held in level 0, not in its stage-1 node
+      if (cut_word.exists(name)) limit = (s == 1) ? STRIDE + 1 : STRIDE * s;
     end
     best = routes.longest(key.vrf, key.ipv6, key.dst, limit);
     if (best < 0) return e;
