@@ -901,9 +901,9 @@ module tb_lpm;
         slot         = '0;
         slot.hdr     = 1'b1;
         slot.version = 1'(version);
-        old_want       = model(slot, key);
+        old_want     = model(slot, key);
         cut_word[name] = 1'b1;
-        new_want = model(slot, key);
+        new_want     = model(slot, key);
         cut_word.delete(name);
         if (old_want.hit != new_want.hit || old_want.route != new_want.route) begin
           found = 1'b1;
