@@ -31,7 +31,13 @@ module bw_em #(
   localparam int SRC_C1 = 1;
   localparam int SRC_STASH = 2;
   localparam int EM_BANKS = 6;
-  localparam int TABLE_LAT = 4;
+  localparam int HOST_LAT = tbl_lat(
+      int'(BK_EM_H0), 2 ** CFG.em_host_aw, $bits(bw_em_host_t), EM_WAYS
+  );
+  localparam int FLOW_LAT = tbl_lat(
+      int'(BK_EM_F0), 2 ** CFG.em_flow_aw, $bits(bw_em_flow_t), EM_WAYS
+  );
+  localparam int TABLE_LAT = 3 + ((HOST_LAT > FLOW_LAT) ? HOST_LAT : FLOW_LAT);
   localparam int TAIL_CYCLES = lat_lpm(CFG) - TABLE_LAT;
 
   // table sources, and the six banks in id order
@@ -98,7 +104,8 @@ module bw_em #(
       .BANK_C1   (int'(BK_EM_H1)),
       .BANK_STASH(int'(BK_EM_HSTASH)),
       .mop_t     (mop_t),
-      .rd_ret_t  (rd_ret_t)
+      .rd_ret_t  (rd_ret_t),
+      .LAT       (TABLE_LAT)
   ) u_host (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -127,7 +134,8 @@ module bw_em #(
       .BANK_C1   (int'(BK_EM_F1)),
       .BANK_STASH(int'(BK_EM_FSTASH)),
       .mop_t     (mop_t),
-      .rd_ret_t  (rd_ret_t)
+      .rd_ret_t  (rd_ret_t),
+      .LAT       (TABLE_LAT)
   ) u_flow (
       .clk       (clk),
       .rst_n     (rst_n),

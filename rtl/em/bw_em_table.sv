@@ -11,6 +11,7 @@ module bw_em_table #(
     parameter  int  BANK_STASH = int'(bw_pkg::BK_EM_HSTASH),
     parameter  type mop_t      = bw_pkg::bw_mop_t,
     parameter  type rd_ret_t   = bw_pkg::bw_rd_ret_t,
+    parameter  int  LAT        = 4,
     localparam int  ENTRY_W    = $bits(entry_t),
     localparam int  ROUTE_W    = $bits(bw_pkg::bw_route_t),
     localparam int  LIVE_W     = 2,
@@ -44,6 +45,9 @@ module bw_em_table #(
   localparam int CANDIDATES = 2 * EM_WAYS + STASH;
   localparam int KEY_LO_W = KEY_W / 2;
   localparam int KEY_HI_W = KEY_W - KEY_LO_W;
+  localparam int BANK_LAT = tbl_lat(BANK_C0, 2 ** AW, ENTRY_W, EM_WAYS);
+  localparam int MATCH_CYCLES = 3;
+  localparam int WAIT_CYCLES = LAT - MATCH_CYCLES;  // access to the read register
 
   // ===========================================================================
   // Access stage
@@ -164,12 +168,85 @@ module bw_em_table #(
   end
 
   // ===========================================================================
+  // Wait for the choice banks
+  // ===========================================================================
+
+  // The stash answers in the cycle after the access. It and the lookup's own
+  // fields wait here for the choice banks, and for the other table's banks
+  // when those are slower.
+  typedef struct packed {
+    logic [STASH-1:0][ENTRY_W-1:0] data;
+    logic [STASH-1:0]              dbe;
+  } stash_word_t;
+
+  typedef struct packed {
+    logic             version;
+    logic [KEY_W-1:0] key;
+  } lookup_t;
+
+  logic        [WAIT_CYCLES-1:0]              lk_line;
+  stash_word_t                                stash_now;
+  stash_word_t                                stash_read;
+  lookup_t                                    lookup_now;
+  lookup_t                                    lookup_read;
+  logic        [    EM_WAYS-1:0][ENTRY_W-1:0] c0_read;
+  logic        [    EM_WAYS-1:0][ENTRY_W-1:0] c1_read;
+  logic        [    EM_WAYS-1:0]              c0_dbe_read;
+  logic        [    EM_WAYS-1:0]              c1_dbe_read;
+
+  assign stash_now.data     = stash_data;
+  assign stash_now.dbe      = stash_dbe;
+  assign lookup_now.version = slot_i.version;
+  assign lookup_now.key     = key_i;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lk_line <= '0;
+    end else begin
+      lk_line <= WAIT_CYCLES'({lk_line, lk_en});
+    end
+  end
+
+  bw_delay #(
+      .data_t(lookup_t),
+      .CYCLES(WAIT_CYCLES)
+  ) u_lookup_wait (
+      .clk (clk),
+      .din (lookup_now),
+      .dout(lookup_read)
+  );
+
+  bw_delay #(
+      .data_t(stash_word_t),
+      .CYCLES(WAIT_CYCLES - 1)
+  ) u_stash_wait (
+      .clk (clk),
+      .din (stash_now),
+      .dout(stash_read)
+  );
+
+  bw_delay #(
+      .data_t(logic [2*EM_WAYS-1:0][ENTRY_W-1:0]),
+      .CYCLES(WAIT_CYCLES - BANK_LAT)
+  ) u_choice_wait (
+      .clk (clk),
+      .din ({c1_data, c0_data}),
+      .dout({c1_read, c0_read})
+  );
+
+  bw_delay #(
+      .data_t(logic [2*EM_WAYS-1:0]),
+      .CYCLES(WAIT_CYCLES - BANK_LAT)
+  ) u_choice_dbe_wait (
+      .clk (clk),
+      .din ({c1_dbe, c0_dbe}),
+      .dout({c1_dbe_read, c0_dbe_read})
+  );
+
+  // ===========================================================================
   // Read stage
   // ===========================================================================
 
-  logic                    lk_read;
-  logic                    version_read;
-  logic   [     KEY_W-1:0] key_read;
   logic                    lk_match;
   logic                    version_match;
   logic   [     KEY_W-1:0] key_match;
@@ -178,27 +255,23 @@ module bw_em_table #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lk_read  <= 1'b0;
       lk_match <= 1'b0;
     end else begin
-      lk_read  <= lk_en;
-      lk_match <= lk_read;
+      lk_match <= lk_line[WAIT_CYCLES-1];
     end
   end
 
   always_ff @(posedge clk) begin
-    version_read  <= slot_i.version;
-    key_read      <= key_i;
-    version_match <= version_read;
-    key_match     <= key_read;
+    version_match <= lookup_read.version;
+    key_match     <= lookup_read.key;
     for (int w = 0; w < EM_WAYS; w++) begin
-      word_match[w]         <= entry_t'(c0_data[w]);
-      word_match[EM_WAYS+w] <= entry_t'(c1_data[w]);
+      word_match[w]         <= entry_t'(c0_read[w]);
+      word_match[EM_WAYS+w] <= entry_t'(c1_read[w]);
     end
     for (int s = 0; s < STASH; s++) begin
-      word_match[2*EM_WAYS+s] <= entry_t'(stash_data[s]);
+      word_match[2*EM_WAYS+s] <= entry_t'(stash_read.data[s]);
     end
-    dbe_match <= {stash_dbe, c1_dbe, c0_dbe};
+    dbe_match <= {stash_read.dbe, c1_dbe_read, c0_dbe_read};
   end
 
   // ===========================================================================
@@ -283,7 +356,7 @@ module bw_em_table #(
 
   property p_hit_needs_lookup;
     @(posedge clk) disable iff (!rst_n) hit_o |-> $past(
-        lk_en, 4
+        lk_en, LAT
     );
   endproperty
   a_hit_needs_lookup :
@@ -296,6 +369,13 @@ module bw_em_table #(
   endproperty
   a_one_return :
   assert property (p_one_return);
+
+  initial begin
+    assert (tbl_lat(BANK_C1, 2 ** AW, ENTRY_W, EM_WAYS) == BANK_LAT)
+    else $fatal(1, "bw_em_table: choice banks of different latency");
+    assert (WAIT_CYCLES >= BANK_LAT)
+    else $fatal(1, "bw_em_table: LAT %0d below the bank latency %0d", LAT, BANK_LAT);
+  end
 `endif
 
 endmodule

@@ -14,7 +14,10 @@ module bw_delay #(
 );
 
   if (CYCLES == 0) begin : g_wire
-    assign dout = din;
+    logic unused_clk;
+
+    assign unused_clk = clk;
+    assign dout       = din;
   end else begin : g_regs
     data_t [CYCLES-1:0] stage;
 
