@@ -520,6 +520,9 @@ em_min_seed1               MIN      The cases of the exact-match unit, section  
                                     invalid keys, ECC and named errors)
 em_min_seed2               MIN      As em_min_seed1 on seed 2
 em_default_seed3           DEFAULT  As em_min_seed1 at BW_CFG_DEFAULT            7
+em_min_stages              MIN      As em_min_seed1 with the stage test build,
+                                    one and two extra stages on the choice
+                                    banks
 acl_unit_rules512          DEFAULT  512 random rules against the linear
                                     first-priority search, with traffic aimed
                                     at rule boundaries, double and single flips

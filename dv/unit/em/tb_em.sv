@@ -100,6 +100,13 @@ module tb_em;
     endcase
   endfunction
 
+  // cycles from an access to the corrected word, the stash answering in one
+  function automatic int bank_lat(int t, int src);
+    if (src == 2) return 1;
+    if (t == HOST) return tbl_lat(int'(bank_of(t, src)), HOST_NB, $bits(bw_em_host_t), EM_WAYS);
+    return tbl_lat(int'(bank_of(t, src)), FLOW_NB, $bits(bw_em_flow_t), EM_WAYS);
+  endfunction
+
   function automatic int flip_key(int t, int src, int row, int col);
     return (((t * 3 + src) * 65536 + row) * 4) + col;
   endfunction
@@ -336,7 +343,7 @@ module tb_em;
       src = order[i][1];
       k   = (t == HOST) ? host : flow;
       if (!r[t].sbe[src] && !r[t].dbe[src]) continue;
-      add_event(at + 3, bank_of(t, src), r[t].sbe[src], r[t].dbe[src], (src == 2) ? r[t].named_col[src] : bucket_of(
+      add_event(at + bank_lat(t, src) + 2, bank_of(t, src), r[t].sbe[src], r[t].dbe[src], (src == 2) ? r[t].named_col[src] : bucket_of(
                 t, k, src) * 4 + r[t].named_col[src]);
     end
   endfunction
@@ -445,8 +452,8 @@ module tb_em;
         w       = (r.t == HOST) ? $bits(bw_em_host_t) : $bits(bw_em_flow_t);
         er.data = er.data ^ (WORD_W'(flips[flip_key(r.t, r.src, r.row, r.col)].mask) & ((WORD_W'(1) << w) - 1));
       end
-      exp_ret[cycle+2] = er;
-      add_event(cycle + 3, bank_of(r.t, r.src), st == 1, st == 2, addr);
+      exp_ret[cycle+bank_lat(r.t, r.src)+1] = er;
+      add_event(cycle + bank_lat(r.t, r.src) + 2, bank_of(r.t, r.src), st == 1, st == 2, addr);
     end
   endfunction
 
@@ -479,7 +486,13 @@ module tb_em;
       mop     = r.mop;
       if (r.lookup) begin
         expect_lookup(cycle, r.host, r.host_v, r.flow, r.flow_v, r.slot.version);
-        if (r.check_named) exp_named[cycle+3] = r.named;
+        if (r.check_named) begin
+          exp_named[cycle+bank_lat(
+              (r.named.bank == BK_EM_F0 || r.named.bank == BK_EM_F1 || r.named.bank == BK_EM_FSTASH) ?
+              FLOW : HOST,
+              (r.named.bank == BK_EM_HSTASH || r.named.bank == BK_EM_FSTASH) ? 2 :
+              (r.named.bank == BK_EM_H1 || r.named.bank == BK_EM_F1) ? 1 : 0)+2] = r.named;
+        end
         lookups++;
       end
       if (r.effect) apply_effect(r);
@@ -837,6 +850,9 @@ module tb_em;
       p0 = p0 % (FLIP_W - base);
       p1 = (p0 + 1) % (FLIP_W - base);
     end
+    // The backdoor acts on the array at once, behind the bank's address
+    // stages, so writes still in those stages land first.
+    repeat (bank_lat(t, src)) reqs.push_back(blank());
     r               = blank();
     r.flip          = 1'b1;
     r.t             = t;
