@@ -13,7 +13,7 @@ The exact-match unit holds the host table and the flow table. Each is a
 two-choice cuckoo table with four-way buckets and a stash, and every header
 looks up its host key in the host table and its flow key in the flow table in
 parallel. The unit is a fixed pipeline that accepts one slot per cycle and
-never stalls. Its result ``em_o`` is valid ``LAT_LPM`` = 34 cycles after
+never stalls. Its result ``em_o`` is valid ``lat_lpm(CFG)`` cycles after
 ``keys_i``, beside the LPM result of the same header, so the unit has no
 ``slot_o``.
 
@@ -59,7 +59,7 @@ Port             Dir    Type                  Description
 ``ecc_evt_o``    out    ``bw_ecc_evt_t``      Corrected and uncorrectable bank reads
 ``slot_i``       in     ``bw_slot_t``         Slot entering the unit (at ``T_LOOKUP``)
 ``keys_i``       in     ``bw_keys_t``         Host and flow keys and their bucket hashes
-``em_o``         out    ``bw_em_out_t``       Host and flow results, 34 cycles later
+``em_o``         out    ``bw_em_out_t``       Host and flow results, lat_lpm cycles later
 ===============  =====  ====================  ==========================================
 
 3. Entries and keys
@@ -104,25 +104,34 @@ below is returned:
 3. stash, entries 0 to em_stash - 1.
 
 The cycles of the pipeline are counted from the cycle in which ``keys_i`` is
-valid. The work of each cycle is listed below.
+valid. A choice bank returns its corrected bucket L cycles after its access,
+where L is its bank latency (``tbl_lat``, one cycle for a bank without access
+stages). Both tables wait for the slower of the two, W = max(L host, L
+flow), so the host and flow results of a header leave together. The work of
+each cycle is listed below.
 
-=========  ================================================================
-Cycle      Work
-=========  ================================================================
-0          Both choice banks accessed, or the maintenance operations bound
-           to the slot execute
-1          SECDED correction of eight bucket entries and every stash entry
-2          Key compare, low and high halves of the key in separate flops,
-           live bit of the header's version
-3          Halves joined, priority select, per-source error flags
-4 to 33    Result delay line
-34         ``em_o`` valid
-=========  ================================================================
+===========  ==============================================================
+Cycle        Work
+===========  ==============================================================
+0            Both choice banks accessed, or the maintenance operations
+             bound to the slot execute. Stash words read
+1 to W       Bank address and read stages. SECDED correction of eight
+             bucket entries in cycle L, of every stash entry in cycle 1.
+             Stash words, key and version wait until cycle W
+W + 1        Key compare, low and high halves of the key in separate flops,
+             live bit of the header's version
+W + 2        Halves joined, priority select, per-source error flags
+W + 3 to     Result delay line
+lat_lpm - 1
+lat_lpm      ``em_o`` valid
+===========  ==============================================================
 
 The key compare is split in two because the flow key is over 300 bits wide.
 The stash is decoded straight from its flops in cycle 1. A header and a
 maintenance write are never in the same slot, so the stash words seen in
-cycle 1 are those of cycle 0.
+cycle 1 are those of cycle 0. A write bound to a later slot passes the bank's
+address stages behind the header, so it is never seen by the header, in the
+banks as in the stash.
 
 5. Errors and maintenance
 =========================
@@ -131,13 +140,16 @@ A maintenance slot with a bank's bit set in ``slot.mask`` executes that
 bank's queued operation in cycle 0, and ``done_o`` has the bank's bit set in
 the same cycle. The stash takes operations like a bank. A write replaces one
 entry (one column of a bucket row, or one stash entry). A read, scrub read or
-move read returns the corrected entry on ``rd_ret_o`` two cycles later.
+move read returns the corrected entry on ``rd_ret_o`` L + 1 cycles later (two
+for the stash).
 
 An uncorrectable error in any of the four entries of a bucket that a header
 read, or in any stash entry of a table it searched, sets ``em_o.err.dbe``.
 ``em_o.err.bank`` names the lowest such bank. An entry with an uncorrectable
 error never hits. A correctable error is corrected and only reported on
-``ecc_evt_o``, which is valid three cycles after the access. The event's bank
+``ecc_evt_o``, which is valid L + 2 cycles after the access (three for the
+stash). Events of different lookups can then meet in one cycle, each bank
+keeping its own bit, and the event names one bank by the same rule. The event's bank
 and address follow the rule of the ECC section (section 5.1), so a bucket
 read with a correctable way 0 and an uncorrectable way 2 names way 2.
 
