@@ -13,8 +13,9 @@ The ECMP unit turns the route chosen by route resolution into a next hop. A
 route that names a next hop passes through. A route that names an ECMP group
 reads the group's member entries and selects one of them by highest-random-
 weight hashing of the header's Toeplitz hash. The unit is a fixed pipeline of
-``LAT_ECMP`` = 9 register stages that accepts one slot per cycle and never
-stalls. ``slot_o`` is ``slot_i`` delayed by exactly 9 cycles.
+``lat_ecmp(CFG)`` register stages that accepts one slot per cycle and never
+stalls. ``slot_o`` is ``slot_i`` delayed by exactly ``lat_ecmp(CFG)`` cycles,
+which section 5 gives for each build.
 
 A group holds up to 32 member entries (``bw_member_t``), eight to a member
 bank word (``bw_member_word_t``). Stage k of a group lives in bank ECMP0 + k
@@ -46,7 +47,7 @@ Port             Dir    Type                  Description
 ``slot_i``       in     ``bw_slot_t``         Slot entering the unit (at ``T_ECMP``)
 ``route_i``      in     ``bw_route_sel_t``    Route, route source and header error
 ``hash_i``       in     logic [31:0]          Toeplitz hash of the header
-``slot_o``       out    ``bw_slot_t``         ``slot_i`` 9 cycles later
+``slot_o``       out    ``bw_slot_t``         ``slot_i`` ``lat_ecmp(CFG)`` cycles later
 ``ecmp_o``       out    ``bw_ecmp_out_t``     Result, valid with ``slot_o.hdr``
 ===============  =====  ====================  ==========================================
 
@@ -123,31 +124,52 @@ err          Merged header error (section 6)            ``route_i.err``
 5. Pipeline
 ===========
 
-The cycles are counted from the cycle in which ``slot_i`` is valid. The work
-of each cycle is listed below.
+The cycles are counted from the cycle in which ``slot_i`` is valid. L is the
+latency of the member banks, from an access to its corrected word, and is
+the largest ``tbl_lat`` of the built member banks. The banks have one
+geometry, so their latencies are equal, and elaboration stops when they are
+not. T is the number of cycles of the maximum tree. The work of each cycle
+is listed below.
 
-=======  =====================================================================
-Cycle    Work
-=======  =====================================================================
-0        Member banks accessed at {version, group}, or the maintenance
-         operation bound to the slot executes
-1        SECDED correction and member valid bits
-2        Score rounds 0 to 3
-3        Score rounds 4 to 7, ranked as {score, ~{nh, r}}
-4 to 7   Four pairwise maximum levels, 32 to 2 members
-8        Last maximum level, result fields and header error
-9        ``ecmp_o`` and ``slot_o`` valid
-=======  =====================================================================
+====================  ========================================================
+Cycle                 Work
+====================  ========================================================
+0                     All member banks accessed at {version, group}, or the
+                      maintenance operations bound to the slot execute
+1 to L - 1            Bank access stages, when L is above 1
+L                     SECDED correction and member valid bits
+L + 1                 Score rounds 0 to 3
+L + 2                 Score rounds 4 to 7, ranked as {score, ~{nh, r}}
+L + 3 to L + 1 + T    Two pairwise maximum levels a cycle, when T is above 1
+L + 2 + T             Last one or two maximum levels, result fields and header
+                      error
+L + 3 + T             ``ecmp_o`` and ``slot_o`` valid
+====================  ========================================================
 
-A round is one XOR and one S-box, because its key rotation, constant and
-bit permutation are wiring. Four rounds therefore take far less than one
-cycle, and the maximum tree compares one pair of ranks a cycle.
+``lat_ecmp(CFG)`` is therefore L + 3 + T. A round is one XOR and one S-box,
+because its key rotation, constant and bit permutation are wiring, so four
+rounds fit in one cycle. A pairwise level is one 56-bit comparison of ranks
+and a select, and the tree is cut into cycles of two levels. The tree never
+shares a cycle with the bank read or with the score rounds.
 
-The tree always has 32 leaves. Leaves of stages that the configuration does
-not build are constant and removed by synthesis, so the latency does not
-depend on the member count. At every level the left input holds the lower
-member indices and keeps a full tie, which gives the index rule of section 3
-without a separate comparison.
+The tree has one leaf for each member slot of the built banks, S times
+min(8, members), rounded up to a power of two of at least 2. Its depth is
+the base-2 logarithm of the leaf count, and T is half the depth rounded up.
+Leaves past the built slots are constant and removed by synthesis. At every
+level the left input holds the lower member indices and keeps a full tie,
+which gives the index rule of section 3 without a separate comparison.
+
+The latency of each shipped build is listed below. The stage test build
+(``+define+BW_STAGE_TEST``) adds one address stage to every member bank.
+
+======================  =======  ======  =====  ===  ===  =================
+Build                   Members  Leaves  Depth  T    L    ``lat_ecmp(CFG)``
+======================  =======  ======  =====  ===  ===  =================
+BW_CFG_MIN              4        4       2      1    1    5
+BW_CFG_DEFAULT          16       16      4      2    1    6
+BW_CFG_MAX              32       32      5      3    1    7
+BW_CFG_MIN, stage test  4        4       2      1    2    6
+======================  =======  ======  =====  ===  ===  =================
 
 6. Errors and maintenance
 =========================
@@ -155,14 +177,20 @@ without a separate comparison.
 The member banks are ``bw_tbl_bank`` instances with one 200-bit word a row.
 A maintenance slot with a bank's bit set in ``slot.mask`` executes that bank's
 queued operation in cycle 0, and ``done_o`` has the bank's bit set in the
-same cycle. A maintenance read returns on ``rd_ret_o`` two cycles later.
+same cycle. Every member bank with its bit set executes in that one cycle,
+so each bank executes operations and lookups in the order of their slots.
+A maintenance read returns on ``rd_ret_o`` L + 1 cycles after the access.
+The update unit keeps one maintenance read in flight in the whole block, so
+at most one member bank returns a read in a cycle, and the returns are
+merged by OR.
 
 An uncorrectable error in a member word read for a group route removes the
 eight members of that word from the selection and is reported in
 ``ecmp_o.err``. When ``route_i.err`` already holds an error, the lower of the
 two bank numbers is reported. A correctable error is corrected and only
-reported on ``ecc_evt_o``, which is valid three cycles after the access and
-names a bank and its row by the rule of the ECC section (section 5.1).
+reported on ``ecc_evt_o``, which is valid L + 2 cycles after the access and
+names a bank and its row by the rule of the ECC section (section 5.1). The
+banks read by one lookup report in the same cycle, in one event.
 
 7. Verification
 ===============
@@ -170,7 +198,9 @@ names a bank and its row by the rule of the ECC section (section 5.1).
 The unit testbench ``dv/unit/ecmp/tb_ecmp.sv`` is built once per
 configuration with ``+define+BW_CONFIG`` and compares every result, bank error
 event and read return against a model that computes the score of section 3
-directly. Its cases are listed below.
+directly. It expects results ``lat_ecmp(CFG)`` cycles after their slot, and
+read returns and error events at the cycles of section 6, with L taken from
+``tbl_lat`` of the member banks. Its cases are listed below.
 
 ==================  ========================================================
 Case                Content

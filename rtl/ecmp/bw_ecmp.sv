@@ -30,20 +30,45 @@ module bw_ecmp #(
   localparam int GROUP_AW = $clog2(CFG.ecmp_groups);
   localparam int ROW_W = GROUP_AW + 1;
   localparam int WORD_BITS = $bits(bw_member_word_t);
-  localparam int LEAVES = ECMP_STAGES * ECMP_PER_STAGE;
-  localparam int LEVELS = $clog2(LEAVES);
+  localparam int DEPTH = 2 * CFG.ecmp_groups;
+  localparam int BUILT = STAGES * SLOTS;
+  localparam int LEVELS = (BUILT > 2) ? $clog2(BUILT) : 1;
+  localparam int LEAVES = 1 << LEVELS;
+  localparam int TREE_CYCLES = (LEVELS + 1) / 2;
+
+  // slowest member bank, which sets the read cycle of all of them
+  function automatic int member_bank_lat();
+    int slowest;
+    int lat;
+    slowest = 0;
+    for (int k = 0; k < STAGES; k++) begin
+      lat     = tbl_lat(int'(bk_ecmp(k)), DEPTH, WORD_BITS, 1);
+      slowest = (lat > slowest) ? lat : slowest;
+    end
+    return slowest;
+  endfunction
+
   localparam int TIE_W = NH_W + 8;
   localparam int SCORE_W = 32;
   localparam int RANK_W = SCORE_W + TIE_W;
-  localparam int ROUTE_DELAY = lat_ecmp(CFG) - 1;
   localparam int NIBBLES = SCORE_W / 4;
   localparam int ROUNDS = 8;
   localparam int ROUNDS_PER_CYCLE = ROUNDS / 2;
+  localparam int SCORE_CYCLES = ROUNDS / ROUNDS_PER_CYCLE;
+  localparam int BANK_LAT = member_bank_lat();
+  localparam int PIPE_LAT = BANK_LAT + 1 + SCORE_CYCLES + TREE_CYCLES;
+  localparam int ROUTE_DELAY = lat_ecmp(CFG) - 1;
 
   typedef struct packed {
     logic [RANK_W-1:0]   rank;   // {score, inverted {nh, replica}}
     logic [MEMBER_W-1:0] index;
   } candidate_t;
+
+  // lookup flag and read error that travel beside the candidates
+  typedef struct packed {
+    logic    lk;
+    bw_err_t dbe;
+  } tag_t;
 
   // ===========================================================================
   // Score network
@@ -114,6 +139,7 @@ module bw_ecmp #(
   logic    [STAGES-1:0]                bank_dbe;
   logic    [STAGES-1:0]                bank_done;
   rd_ret_t [STAGES-1:0]                bank_ret;
+  logic    [STAGES-1:0]                bank_ret_valid;
   logic    [STAGES-1:0]                bank_err_sbe;
   logic    [STAGES-1:0]                bank_err_dbe;
   logic    [STAGES-1:0][   ADDR_W-1:0] bank_err_addr;
@@ -125,10 +151,12 @@ module bw_ecmp #(
   // corrected silently, reported through the bank error events
   assign unused_bank = ^bank_sbe;
 
+  // One address selects a row in every member bank, so a lookup or a
+  // maintenance slot accesses all of them in the same cycle.
   for (genvar k = 0; k < STAGES; k++) begin : g_bank
     bw_tbl_bank #(
         .BANK    (int'(bk_ecmp(k))),
-        .DEPTH   (2 * CFG.ecmp_groups),
+        .DEPTH   (DEPTH),
         .DATA_W  (WORD_BITS),
         .COLS    (1),
         .mop_t   (mop_t),
@@ -150,6 +178,8 @@ module bw_ecmp #(
         .err_dbe_o (bank_err_dbe[k]),
         .err_addr_o(bank_err_addr[k])
     );
+
+    assign bank_ret_valid[k] = bank_ret[k].valid;
   end
 
   // A bank holds the fields of its last read while valid is low, so only a
@@ -169,25 +199,38 @@ module bw_ecmp #(
   // Read stage
   // ===========================================================================
 
-  logic                    lk_read;
-  logic       [      31:0] hash_read;
-  bw_member_t [LEAVES-1:0] member_mix;
-  logic       [LEAVES-1:0] valid_mix;
-  logic       [      31:0] hash_mix;
-  bw_err_t                 dbe_read;
-  bw_err_t                 dbe_mix;
+  logic       [BANK_LAT-1:0] lk_line;
+  logic                      lk_read;
+  logic       [        31:0] hash_read;
+  bw_member_t [  LEAVES-1:0] member_mix;
+  logic       [  LEAVES-1:0] valid_mix;
+  logic                      lk_mix;
+  logic       [        31:0] hash_mix;
+  bw_err_t                   dbe_read;
+  bw_err_t                   dbe_mix;
 
+  // lookup flag and hash follow the bank access stages
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lk_read <= 1'b0;
+      lk_line <= '0;
     end else begin
-      lk_read <= group_lk;
+      lk_line[0] <= group_lk;
+      for (int i = 1; i < BANK_LAT; i++) begin
+        lk_line[i] <= lk_line[i-1];
+      end
     end
   end
 
-  always_ff @(posedge clk) begin
-    hash_read <= hash_i;
-  end
+  assign lk_read = lk_line[BANK_LAT-1];
+
+  bw_delay #(
+      .data_t(logic [HASH_W-1:0]),
+      .CYCLES(BANK_LAT)
+  ) u_hash_delay (
+      .clk (clk),
+      .din (hash_i),
+      .dout(hash_read)
+  );
 
   bw_member_word_t [STAGES-1:0] words;
 
@@ -208,6 +251,7 @@ module bw_ecmp #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_mix <= '0;
+      lk_mix    <= 1'b0;
       dbe_mix   <= '0;
     end else begin
       valid_mix <= '0;
@@ -216,6 +260,7 @@ module bw_ecmp #(
           valid_mix[k*ECMP_PER_STAGE+s] <= lk_read && !bank_dbe[k] && words[k][s].valid;
         end
       end
+      lk_mix  <= lk_read;
       dbe_mix <= dbe_read;
     end
   end
@@ -239,6 +284,7 @@ module bw_ecmp #(
   logic    [LEAVES-1:0]              valid_half;
   logic    [LEAVES-1:0][SCORE_W-1:0] state_half;
   logic    [LEAVES-1:0][  TIE_W-1:0] key_half;
+  logic                              lk_half;
   bw_err_t                           dbe_half;
 
   for (genvar c = 0; c < LEAVES; c++) begin : g_first_half
@@ -255,9 +301,11 @@ module bw_ecmp #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_half <= '0;
+      lk_half    <= 1'b0;
       dbe_half   <= '0;
     end else begin
       valid_half <= valid_mix;
+      lk_half    <= lk_mix;
       dbe_half   <= dbe_mix;
     end
   end
@@ -274,7 +322,7 @@ module bw_ecmp #(
   logic       [LEAVES-1:0][SCORE_W-1:0] state_second;
   logic       [LEAVES-1:0]              scored_valid;
   candidate_t [LEAVES-1:0]              scored;
-  bw_err_t                              dbe_scored;
+  tag_t                                 scored_tag;
 
   for (genvar c = 0; c < LEAVES; c++) begin : g_second_half
     logic [ROUNDS_PER_CYCLE:0][SCORE_W-1:0] state;
@@ -289,10 +337,11 @@ module bw_ecmp #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       scored_valid <= '0;
-      dbe_scored   <= '0;
+      scored_tag   <= '0;
     end else begin
-      scored_valid <= valid_half;
-      dbe_scored   <= dbe_half;
+      scored_valid   <= valid_half;
+      scored_tag.lk  <= lk_half;
+      scored_tag.dbe <= dbe_half;
     end
   end
 
@@ -307,59 +356,73 @@ module bw_ecmp #(
   // Maximum tree
   // ===========================================================================
 
-  // One pairwise level a cycle, the last one in the output stage. The left
-  // input always holds the lower member indices, so it keeps full ties.
-  for (genvar l = 0; l < LEVELS - 1; l++) begin : g_level
+  // Two pairwise levels a cycle, with the last one or two in the output
+  // cycle. The left input always holds the lower member indices, so it keeps
+  // full ties.
+  for (genvar l = 0; l < LEVELS; l++) begin : g_level
     localparam int NODES = LEAVES >> (l + 1);
 
     logic       [2*NODES-1:0] valid_in;
     candidate_t [2*NODES-1:0] level_in;
+    tag_t                     tag_in;
+    logic       [  NODES-1:0] valid_pick;
+    candidate_t [  NODES-1:0] pick;
     logic       [  NODES-1:0] valid_out;
     candidate_t [  NODES-1:0] level_out;
+    tag_t                     tag_out;
 
     if (l == 0) begin : g_first
       assign valid_in = scored_valid;
       assign level_in = scored;
+      assign tag_in   = scored_tag;
     end else begin : g_next
       assign valid_in = g_level[l-1].valid_out;
       assign level_in = g_level[l-1].level_out;
+      assign tag_in   = g_level[l-1].tag_out;
     end
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        valid_out <= '0;
-      end else begin
-        for (int n = 0; n < NODES; n++) begin
-          valid_out[n] <= valid_in[2*n] || valid_in[2*n+1];
-        end
-      end
-    end
-
-    always_ff @(posedge clk) begin
+    always_comb begin
       for (int n = 0; n < NODES; n++) begin
+        valid_pick[n] = valid_in[2*n] || valid_in[2*n+1];
         if (valid_in[2*n+1] && (!valid_in[2*n] || level_in[2*n+1].rank > level_in[2*n].rank)) begin
-          level_out[n] <= level_in[2*n+1];
+          pick[n] = level_in[2*n+1];
         end else begin
-          level_out[n] <= level_in[2*n];
+          pick[n] = level_in[2*n];
         end
       end
+    end
+
+    if (l % 2 == 1 && l < LEVELS - 1) begin : g_cut
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          valid_out <= '0;
+          tag_out   <= '0;
+        end else begin
+          valid_out <= valid_pick;
+          tag_out   <= tag_in;
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        level_out <= pick;
+      end
+    end else begin : g_pass
+      assign valid_out = valid_pick;
+      assign level_out = pick;
+      assign tag_out   = tag_in;
     end
   end
 
   // ===========================================================================
-  // Route and error alignment
+  // Route alignment
   // ===========================================================================
 
-  localparam int DBE_TAIL = LEVELS - 1;
-
-  route_sel_t             route_late;
-  bw_pkg::bw_slot_t       slot_late;
-  bw_err_t                dbe_line       [DBE_TAIL];
-  bw_err_t                dbe_late;
-  logic             [1:0] finalist_valid;
-  candidate_t       [1:0] finalists;
-  logic                   winner_valid;
-  candidate_t             winner;
+  route_sel_t       route_late;
+  bw_pkg::bw_slot_t slot_late;
+  tag_t             tag_late;
+  bw_err_t          dbe_late;
+  logic             winner_valid;
+  candidate_t       winner;
 
   bw_delay #(
       .data_t(route_sel_t),
@@ -379,30 +442,10 @@ module bw_ecmp #(
       .dout (slot_late)
   );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int i = 0; i < DBE_TAIL; i++) begin
-        dbe_line[i] <= '0;
-      end
-    end else begin
-      dbe_line[0] <= dbe_scored;
-      for (int i = 1; i < DBE_TAIL; i++) begin
-        dbe_line[i] <= dbe_line[i-1];
-      end
-    end
-  end
-
-  assign dbe_late       = dbe_line[DBE_TAIL-1];
-  assign finalist_valid = g_level[LEVELS-2].valid_out;
-  assign finalists      = g_level[LEVELS-2].level_out;
-  assign winner_valid   = |finalist_valid;
-
-  always_comb begin
-    winner = finalists[0];
-    if (finalist_valid[1] && (!finalist_valid[0] || finalists[1].rank > finalists[0].rank)) begin
-      winner = finalists[1];
-    end
-  end
+  assign tag_late     = g_level[LEVELS-1].tag_out;
+  assign dbe_late     = tag_late.dbe;
+  assign winner_valid = g_level[LEVELS-1].valid_out[0];
+  assign winner       = g_level[LEVELS-1].level_out[0];
 
   // ===========================================================================
   // Output
@@ -507,9 +550,44 @@ module bw_ecmp #(
   a_no_valid_past_slots :
   assert property (p_no_valid_past_slots);
 
+  // The OR of the bank returns needs the one read in flight in the block.
+  property p_one_return;
+    @(posedge clk) disable iff (!rst_n) $onehot0(
+        bank_ret_valid
+    );
+  endproperty
+  a_one_return :
+  assert property (p_one_return);
+
+  // A lookup reaches the output stage exactly when its partners do.
+  logic [ROUTE_DELAY-1:0] lk_expect;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lk_expect <= '0;
+    end else begin
+      lk_expect[0] <= group_lk;
+      for (int i = 1; i < ROUTE_DELAY; i++) begin
+        lk_expect[i] <= lk_expect[i-1];
+      end
+    end
+  end
+
+  property p_lookup_latency;
+    @(posedge clk) disable iff (!rst_n) tag_late.lk == lk_expect[ROUTE_DELAY-1];
+  endproperty
+  a_lookup_latency :
+  assert property (p_lookup_latency);
+
   initial begin
-    assert (CFG.ecmp_members >= 1 && CFG.ecmp_members <= LEAVES)
+    assert (CFG.ecmp_members >= 1 && CFG.ecmp_members <= ECMP_STAGES * ECMP_PER_STAGE)
     else $fatal(1, "bw_ecmp: %0d members per group not supported", CFG.ecmp_members);
+    assert (PIPE_LAT == lat_ecmp(CFG))
+    else $fatal(1, "bw_ecmp: pipeline of %0d cycles, lat_ecmp gives %0d", PIPE_LAT, lat_ecmp(CFG));
+    for (int k = 0; k < STAGES; k++) begin
+      assert (tbl_lat(int'(bk_ecmp(k)), DEPTH, WORD_BITS, 1) == BANK_LAT)
+      else $fatal(1, "bw_ecmp: member bank %0d does not share the latency of the others", k);
+    end
   end
 `endif
 

@@ -989,7 +989,22 @@ package bw_pkg;
   endfunction
 
   function automatic int lat_ecmp(input bw_cfg_t cfg);
-    return 9;
+    int stages;
+    int leaves;
+    int levels;
+    int bank;
+    int slowest;
+    stages  = (int'(cfg.ecmp_members) + ECMP_PER_STAGE - 1) / ECMP_PER_STAGE;
+    leaves  = (stages > 1) ? stages * ECMP_PER_STAGE : int'(cfg.ecmp_members);
+    levels  = (leaves > 2) ? $clog2(leaves) : 1;
+    slowest = 0;
+    for (int k = 0; k < stages; k++) begin
+      bank    = tbl_lat(int'(bk_ecmp(k)), 2 * int'(cfg.ecmp_groups), $bits(bw_member_word_t), 1);
+      slowest = (bank > slowest) ? bank : slowest;
+    end
+    // member banks, correction register, two score cycles, then the maximum
+    // tree at two levels a cycle
+    return slowest + 1 + 2 + (levels + 1) / 2;
   endfunction
 
   function automatic int lat_acl_walk(input bw_cfg_t cfg);

@@ -13,7 +13,21 @@ module tb_ecmp;
   localparam int GROUP_AW = $clog2(GROUPS);
   localparam int WORD_BITS = $bits(bw_member_word_t);
   localparam int CODE_W = secded_w(WORD_BITS);
+  localparam int BANK_LAT = member_bank_lat();
   localparam int WATCHDOG = 400000;
+
+  // Read return and error event of a member bank access, in cycles after the
+  // access, from the bank contract. The banks share the largest latency.
+  function automatic int member_bank_lat();
+    int slowest;
+    slowest = 0;
+    for (int k = 0; k < STAGES; k++) begin
+      if (tbl_lat(int'(bk_ecmp(k)), 2 * GROUPS, WORD_BITS, 1) > slowest) begin
+        slowest = tbl_lat(int'(bk_ecmp(k)), 2 * GROUPS, WORD_BITS, 1);
+      end
+    end
+    return slowest;
+  endfunction
 
   // ===========================================================================
   // Device under test
@@ -205,7 +219,7 @@ module tb_ecmp;
     exp_ret.delete(cycle);
   endfunction
 
-  // error event seen three cycles after a header read of stage k
+  // error event, registered once after the bank's own event
   function automatic void expect_events(int at, bit version, int g, bit [STAGES-1:0] banks);
     bw_ecc_evt_t ee;
     ee = exp_evt.exists(at) ? exp_evt[at] : '0;
@@ -239,7 +253,7 @@ module tb_ecmp;
       exp_out[cycle+lat_ecmp(CFG)] = expect_out(r, h, s.version);
       lookups++;
       if (r.route.valid && r.route.is_group) begin
-        expect_events(cycle + 3, s.version, int'(r.route.id[GROUP_AW-1:0]), '1);
+        expect_events(cycle + BANK_LAT + 2, s.version, int'(r.route.id[GROUP_AW-1:0]), '1);
       end
     end
     #1;
@@ -297,8 +311,8 @@ module tb_ecmp;
       er.dbe   = corrupt[k][version][g] == 2;
       er.data  = WORD_W'(mem[k][version][g]);
       if (corrupt[k][version][g] == 2) er.data = WORD_W'(WORD_BITS'(flip_data(k, version, g)));
-      exp_ret[cycle+2] = er;
-      expect_events(cycle + 3, version, g, STAGES'(1) << k);
+      exp_ret[cycle+BANK_LAT+1] = er;
+      expect_events(cycle + BANK_LAT + 2, version, g, STAGES'(1) << k);
     end
   endtask
 
