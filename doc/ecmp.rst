@@ -169,6 +169,7 @@ BW_CFG_MIN              4        4       2      1    1    5
 BW_CFG_DEFAULT          16       16      4      2    1    6
 BW_CFG_MAX              32       32      5      3    1    7
 BW_CFG_MIN, stage test  4        4       2      1    2    6
+BW_CFG_MAX, stage test  32       32      5      3    2    8
 ======================  =======  ======  =====  ===  ===  =================
 
 6. Errors and maintenance
@@ -200,7 +201,8 @@ configuration with ``+define+BW_CONFIG`` and compares every result, bank error
 event and read return against a model that computes the score of section 3
 directly. It expects results ``lat_ecmp(CFG)`` cycles after their slot, and
 read returns and error events at the cycles of section 6, with L taken from
-``tbl_lat`` of the member banks. Its cases are listed below.
+``tbl_lat`` of the member banks. The stage test build runs it at BW_CFG_MIN
+and BW_CFG_MAX with L = 2. Its cases are listed below.
 
 ==================  ========================================================
 Case                Content

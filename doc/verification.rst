@@ -548,6 +548,12 @@ ecmp_members32_seed3       MAX      As ecmp_members4_seed1 with 32 members      
 ecmp_members32_seed14      MAX      As ecmp_members32_seed3 on seed 14, whose
                                     random groups include one with 31 valid
                                     members
+ecmp_stages4_seed21        MIN      As ecmp_members4_seed1 on seed 21 in the
+                                    stage test build (BW_STAGE_TEST), with one
+                                    address stage in every member bank (ECMP
+                                    Member Selection, section 5)
+ecmp_stages32_seed22       MAX      As ecmp_stages4_seed21 with 32 members on
+                                    seed 22
 resolve_tables             DEFAULT  bw_route_sel and bw_resolve against models
                                     written from route selection and final
                                     resolution, sections 3 to 5. Every row of
