@@ -137,7 +137,7 @@ Cycle                 Work
 0                     All member banks accessed at {version, group}, or the
                       maintenance operations bound to the slot execute
 1 to L - 1            Bank access stages, when L is above 1
-L                     SECDED correction and member valid bits
+L                     Corrected words from the banks, member valid bits
 L + 1                 Score rounds 0 to 3
 L + 2                 Score rounds 4 to 7, ranked as {score, ~{nh, r}}
 L + 3 to L + 1 + T    Two pairwise maximum levels a cycle, when T is above 1
