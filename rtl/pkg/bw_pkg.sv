@@ -1004,7 +1004,7 @@ package bw_pkg;
       bank    = tbl_lat(int'(bk_ecmp(k)), 2 * int'(cfg.ecmp_groups), $bits(bw_member_word_t), 1);
       slowest = (bank > slowest) ? bank : slowest;
     end
-    // member banks, correction register, two score cycles, then the maximum
+    // member banks, read register, two score cycles, then the maximum
     // tree at two levels a cycle
     return slowest + 1 + 2 + (levels + 1) / 2;
   endfunction
