@@ -178,3 +178,48 @@ is a line of ``dv/tests.list``.
        share.
      - ecmp_members4_seed1, ecmp_members16_seed2, ecmp_members32_seed3,
        top_ecmp_weighted
+   * - 18
+     - Banks deep enough to need address, read or SECDED stages lengthen
+       the lookups that read them, and a build could exceed 64 cycles from
+       acceptance to ``m_res_tvalid``.
+     - High
+     - The stages of each bank are fixed at elaboration by its geometry and
+       the unit latencies follow from them, so each build is one
+       fixed-latency pipeline with its own latency.
+     - top_latency, top_latency_default, top_latency_max, and the placed
+       level-0 bank and LPM stage (``make lpm-stage``)
+   * - 19
+     - Holding every write after a commit until the previous version has
+       drained keeps it behind the old headers in the deeper banks, but
+       lowers the write rate below one per 16 cycles when commits are
+       frequent.
+     - High
+     - Only a further commit waits for a drain. A write bound after a
+       commit is placed in a slot behind every header of the previous
+       version, which is enough in every bank.
+     - top_throughput_commit_writes
+   * - 20
+     - Maintenance reads of banks with different access latencies could
+       return in one cycle, or a read of a shallow bank could overtake an
+       earlier read of a deep one.
+     - High
+     - Only one maintenance read is in flight in the whole block, so its
+       return never meets another, whatever the latency of its bank.
+     - top_readback_mixed_max
+   * - 21
+     - A maintenance write that passes fewer stages than the lookups of its
+       bank reaches the RAM ahead of a header admitted before it, and that
+       header reads the new word.
+     - High
+     - A maintenance operation passes the same address stages as the
+       lookup of its slot, so every bank executes operations and lookups in
+       admission order.
+     - top_stage_write_between_lookups, top_random_stages,
+       top_ecc_trie_stages
+   * - 22
+     - Under full header load with an empty command queue no maintenance
+       slot is issued, so the scrubber stops.
+     - Medium
+     - The scrubber requests its own maintenance slots, and admission
+       grants a requested slot within 16 cycles at any load.
+     - top_scrub_full_load

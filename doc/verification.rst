@@ -62,6 +62,12 @@ with the model evaluated on the tables of that epoch. Tests that change
 every route, QoS and ACL decision between epochs therefore detect a lookup
 that mixes versions.
 
+A directed test can also write a word of the current version. The model
+then needs the maintenance slot of the write, which is the only cycle in
+which admission refuses a waiting header while no other operation is
+queued. The scoreboard keeps the tables that the write leaves with the
+cycle of that slot, and a header admitted after it is compared with them.
+
 2.2 Result fields
 -----------------
 
@@ -269,8 +275,26 @@ top_random_max                         MAX      MAX) with gaps, backpressure, fa
                                                 and two commits under traffic
 top_random_macros                      MIN      As top_random_min and top_ecc_trie, on
 top_ecc_trie_macros                    MIN      the RAM macro models (``BW_MACROS``)
-top_latency                            MIN      Acceptance to ``m_res_tvalid`` at most 64
-                                                cycles, isolated and back to back
+top_random_stages                      MIN      As top_random_min and top_ecc_trie, with     21
+top_ecc_trie_stages                    MIN      extra access stages on chosen small banks
+                                                (``BW_STAGE_TEST``)
+top_stage_write_between_lookups        MIN      With ``BW_STAGE_TEST``, a write to a         21
+                                                level-0 word, an EM host entry and an ACL
+                                                leaf rule, each in the only maintenance
+                                                slot between two headers admitted back
+                                                to back. The header before the slot sees
+                                                the old word and the header after it the
+                                                new one
+top_readback_mixed_max                 MAX      Reads of 14 banks with one, four and six     20
+                                                access cycles, queued back to back and
+                                                alternating, under traffic. Records come
+                                                back in command order with the words
+                                                written
+top_latency                            MIN      Acceptance to ``m_res_tvalid`` at most 64    18
+top_latency_default                    DEFAULT  cycles, isolated and back to back, the
+top_latency_max                        MAX      same for every header and equal to the
+                                                build's latency given in
+                                                ``+expect_latency``
 top_throughput                         MIN      20,000 headers offered every cycle, one      5, 6
 top_throughput_max                     MAX      table write offered per 16 cycles with
 top_throughput_commits                 MIN      commits in between and the scrubber on,
@@ -280,6 +304,16 @@ top_throughput_commits                 MIN      commits in between and the scrub
                                                 and longest stay against the bound of
                                                 section 5 (``_commits``: no trie change,
                                                 a commit every 15 writes)
+top_throughput_commit_writes           MIN      As top_throughput, with every version        19
+                                                changing EM entries, VRF defaults,
+                                                profiles and members, and some level-0
+                                                and ACL root words, and those writes
+                                                sent first after each commit
+top_scrub_full_load                    MIN      Headers offered every cycle, no commands     22
+                                                and the scrubber on. The walk covers at
+                                                least one word per 96 cycles less one,
+                                                no word holds it longer than 96 cycles,
+                                                and every word read takes a slot
 top_commit_traffic                     MIN      Four commits that change every decision,
                                                 under traffic, no mixed lookup
 top_acl_commit_stall                   MIN      ACL commit with ``m_res_tready`` low and

@@ -437,6 +437,13 @@ class bw_scoreboard;
   bit [63:0]     ecc_dbe_stages[$];
   bit            ecc_dbe_read[longint];
 
+  // Writes to words of the current version, by the cycle of their
+  // maintenance slot. A header admitted after the slot uses the tables
+  // that the write leaves.
+  bw_tables      edit_tables[$];
+  longint        edit_cycle[$];
+  int            edit_epoch[$];
+
   function new(bw_builder builder);
     this.builder = builder;
     model = new();
@@ -459,7 +466,24 @@ class bw_scoreboard;
     flip_ever.delete();
     flip_cycles.delete();
     view_cache.delete();
+    edit_tables.delete();
+    edit_cycle.delete();
+    edit_epoch.delete();
     ecc_clear();
+  endfunction
+
+  function void edit(int epoch, longint slot_cycle, bw_tables after);
+    edit_tables.push_back(after);
+    edit_cycle.push_back(slot_cycle);
+    edit_epoch.push_back(epoch);
+  endfunction
+
+  // tables of a version as a header admitted in this cycle sees them
+  function bw_tables tables_at(int epoch, longint cycle);
+    bw_tables t;
+    t = versions[epoch];
+    foreach (edit_cycle[i]) if (edit_epoch[i] == epoch && edit_cycle[i] < cycle) t = edit_tables[i];
+    return t;
   endfunction
 
   function void ecc_clear();
@@ -681,11 +705,11 @@ class bw_scoreboard;
       foreach (late.state[k]) if (!early.state.exists(k) || early.state[k] != late.state[k]) differ = 1;
     end
 
-    bw_ecc_paths::reads(builder, epoch[0], versions[epoch], e, late, list_late, unknown_late,
+    bw_ecc_paths::reads(builder, epoch[0], tables_at(epoch, a.cycle), e, late, list_late, unknown_late,
                         upstream_late);
     ecc_tally(list_late, late, ev_late);
     if (differ) begin
-      bw_ecc_paths::reads(builder, epoch[0], versions[epoch], e, early, list_early, unknown_early,
+      bw_ecc_paths::reads(builder, epoch[0], tables_at(epoch, a.cycle), e, early, list_early, unknown_early,
                           upstream_early);
       ecc_tally(list_early, early, ev_early);
       if (ev_early != ev_late) ecc_either++;
@@ -715,7 +739,7 @@ class bw_scoreboard;
 
     alt = null;
     if (differ) begin
-      alt = model.predict(a.item, versions[epoch]);
+      alt = model.predict(a.item, tables_at(epoch, a.cycle));
       bank = bw_ecc_paths::dbe_bank(list_early, early);
       if (bank >= 0) bw_ref_model::apply_ecc(alt, bank);
     end
@@ -732,6 +756,7 @@ class bw_scoreboard;
     bw_result_t  diff;
     longint      latency;
     bw_expect    alt;
+    bw_tables    seen;
 
     if (pending.size() == 0) begin
       errors++;
@@ -758,12 +783,13 @@ class bw_scoreboard;
     last_epoch = epoch;
     epoch_seen[epoch] = 1;
 
-    e = model.predict(a.item, versions[epoch]);
+    seen = tables_at(epoch, a.cycle);
+    e = model.predict(a.item, seen);
     alt = null;
     if (flip_at.size() != 0) begin
       alt = ecc_expect(a, epoch, e);
     end else begin
-      bank = ecc_bank(e, versions[epoch], epoch[0], versions[epoch].profile[a.item.parse.port]);
+      bank = ecc_bank(e, seen, epoch[0], seen.profile[a.item.parse.port]);
       if (bank >= 0) bw_ref_model::apply_ecc(e, bank);
     end
 
@@ -777,7 +803,7 @@ class bw_scoreboard;
     actions[int'(e.result.action)]++;
     sources[int'(e.result.route_src)]++;
     if (e.result.rule_v) rule_hits++;
-    if (diff == 0) bw_coverage::get().result(e, versions[epoch].profile[a.item.parse.port]);
+    if (diff == 0) bw_coverage::get().result(e, seen.profile[a.item.parse.port]);
     if (diff != 0) begin
       errors++;
       if (shown++ < show_limit) begin

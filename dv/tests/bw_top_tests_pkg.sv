@@ -43,6 +43,10 @@ package bw_top_tests_pkg;
   typedef class bw_test_ecc_all;
   typedef class bw_test_ecc_order;
   typedef class bw_test_toeplitz_key;
+  typedef class bw_test_stage_write;
+  typedef class bw_test_readback_mixed;
+  typedef class bw_test_commit_writes;
+  typedef class bw_test_scrub_load;
 
   // Register offsets of the registers section
   localparam bit [11:0] R_CTRL = 12'h020;
@@ -110,6 +114,10 @@ package bw_top_tests_pkg;
         "ecc_all_banks":     begin bw_test_ecc_all     t = new(name, env); test = t; end
         "ecc_log_order":     begin bw_test_ecc_order   t = new(name, env); test = t; end
         "toeplitz_key":      begin bw_test_toeplitz_key t = new(name, env); test = t; end
+        "stage_write":       begin bw_test_stage_write t = new(name, env); test = t; end
+        "readback_mixed":    begin bw_test_readback_mixed t = new(name, env); test = t; end
+        "commit_writes":     begin bw_test_commit_writes t = new(name, env); test = t; end
+        "scrub_load":        begin bw_test_scrub_load  t = new(name, env); test = t; end
         default:             test = null;
       endcase
       return test;
@@ -308,8 +316,36 @@ package bw_top_tests_pkg;
       super.new(name, env);
     endfunction
 
+    // The latency of the build is the fixed latency that the specification
+    // gives for it, passed in +expect_latency. The limit holds in every build.
+    task check_fixed(string when, int expected);
+      $display("latency: %s, acceptance to m_res_tvalid %0d to %0d cycles, build figure %0d, limit 64",
+               when, env.sb.lat_min, env.sb.lat_max, expected);
+      if (env.sb.lat_count == 0) begin
+        env.readback_errors++;
+        $display("ERROR: no result measured %s", when);
+        return;
+      end
+      if (env.sb.lat_max > 64) begin
+        env.readback_errors++;
+        $display("ERROR: latency %0d cycles exceeds 64 %s", env.sb.lat_max, when);
+      end
+      if (env.sb.lat_min != env.sb.lat_max) begin
+        env.readback_errors++;
+        $display("ERROR: latency varies from %0d to %0d cycles %s without backpressure",
+                 env.sb.lat_min, env.sb.lat_max, when);
+      end
+      if (expected > 0 && (env.sb.lat_min != expected || env.sb.lat_max != expected)) begin
+        env.readback_errors++;
+        $display("ERROR: latency %0d to %0d cycles %s, the build's figure is %0d", env.sb.lat_min,
+                 env.sb.lat_max, when, expected);
+      end
+    endtask
+
     virtual task body();
       bw_tables t;
+      int       expected;
+      if (!$value$plusargs("expect_latency=%d", expected)) expected = 0;
       t = small_tables();
       env.load(t);
       traffic.t = t;
@@ -320,19 +356,14 @@ package bw_top_tests_pkg;
         env.offer(traffic.next());
         env.drain_results();
       end
-      $display("latency: acceptance to m_res_tvalid %0d cycles (min %0d), target 64",
-               env.sb.lat_max, env.sb.lat_min);
-      if (env.sb.lat_max > 64 || env.sb.lat_count == 0) begin
-        env.readback_errors++;
-        $display("ERROR: latency %0d cycles exceeds 64", env.sb.lat_max);
-      end
+      check_fixed("isolated", expected);
       // back to back
       for (int i = 0; i < 300; i++) env.offer(traffic.next());
       env.drain_results();
-      $display("latency: back-to-back max %0d cycles", env.sb.lat_max);
-      if (env.sb.lat_max > 64) begin
+      check_fixed("back to back", expected);
+      if (expected == 0) begin
         env.readback_errors++;
-        $display("ERROR: latency %0d cycles exceeds 64 without backpressure", env.sb.lat_max);
+        $display("ERROR: no +expect_latency given, the build's latency is not checked");
       end
     endtask
   endclass
@@ -433,7 +464,7 @@ package bw_top_tests_pkg;
     // Every route_every-th version also changes the route of one prefix and
     // so rebuilds a trie in copy-on-write rows. The others change only EM
     // entries, group members and profiles, which all wait for a drain.
-    function bw_tables next_version(bw_tables base, int serial);
+    virtual function bw_tables next_version(bw_tables base, int serial);
       bw_tables next;
       int       index;
       next = tgen.mutate(base, 4);
@@ -567,6 +598,10 @@ package bw_top_tests_pkg;
       return words;
     endfunction
 
+    // the commands of one version in the order they are sent
+    virtual function void order_commands();
+    endfunction
+
     // -------------------------------------------------------------------------
     // Measurement
     // -------------------------------------------------------------------------
@@ -663,6 +698,7 @@ package bw_top_tests_pkg;
           epoch = env.builder.build(next);
           if (env.builder.build_fail != 0) $fatal(1, "table builder failed on epoch %0d", epoch);
           env.sb.versions[epoch] = next;
+          order_commands();
           env.send_commands();
           t = next;
           built++;
@@ -4862,6 +4898,585 @@ package bw_top_tests_pkg;
       check_key("after the second reset");
       env.load(t);
       phase("reset key again", headers / 4);
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Bank access stages
+  // ===========================================================================
+
+  // access cycles of a bank in this build, from its RAM geometry
+  function automatic int bank_access(int bank);
+    int rows;
+    rows = bank_ram_rows(BW_CFG_BUILD, bank);
+    if (rows == 0) return 1;
+    return tbl_lat(bank, rows, bank_width(BANK_W'(bank)), bank_ram_cols(bank));
+  endfunction
+
+  class bw_test_stage_write extends bw_top_test;
+    function new(string name, bw_env env);
+      super.new(name, env);
+    endfunction
+
+    // Headers that all read one word are offered back to back while a write
+    // to that word passes through its maintenance slot. With the scrubber
+    // off and no other command queued, the slot is the only cycle in which
+    // a waiting header is not accepted, so the headers on either side of it
+    // are the last to see the old word and the first to see the new one.
+    task write_between(string label, int bank, int addr, bit [WORD_W-1:0] word, bw_tables after,
+                       bw_hdr_spec spec);
+      bw_hdr_item items[$];
+      bw_hdr_item item;
+      longint     accepts[$];
+      longint     gaps[$];
+      bit         watching;
+      bit [31:0]  slots[2];
+      int         epoch;
+      int         index;
+      longint     slot;
+      bw_tables   earlier;
+      bw_expect   expect_a;
+      bw_expect   expect_b;
+      bw_expect   unchanged_b;
+      bw_result_t got_a;
+      bw_result_t got_b;
+
+      epoch = env.builder.epoch;
+      env.axi.wait_idle();
+      reg_read(12'h110, slots[0]);
+
+      // admissions and refused cycles of the stream
+      watching = 1;
+      fork
+        while (watching) begin
+          @(posedge env.vif.clk);
+          if (env.vif.rst_n && env.vif.s_hdr_tvalid) begin
+            if (env.vif.s_hdr_tready) begin
+              accepts.push_back(longint'(env.vif.cycle));
+            end else begin
+              gaps.push_back(longint'(env.vif.cycle));
+              if (gaps.size() == 1) env.sb.edit(epoch, longint'(env.vif.cycle), after);
+            end
+          end
+        end
+      join_none
+      for (int i = 0; i < 200; i++) begin
+        item = env.gen.make(spec);
+        item.serial = env.serial++;
+        items.push_back(item);
+        env.hdr.queue.push_back(item);
+      end
+
+      // the write goes in while headers keep arriving
+      while (accepts.size() < 40) @(posedge env.vif.clk);
+      env.builder.write(bank, addr, word, 1);
+      env.send_commands();
+      env.axi.wait_idle();
+      env.drain_results();
+      watching = 0;
+      reg_read(12'h110, slots[1]);
+
+      $display("stage_write: %s, bank %0d row %0d (%0d access cycles), %0d headers, refused cycles %p, %0d slots",
+               label, bank, addr, bank_access(bank), accepts.size(), gaps, slots[1] - slots[0]);
+      if (gaps.size() != 1 || slots[1] - slots[0] != 1) begin
+        env.readback_errors++;
+        $display("ERROR: %s: %0d refused cycles and %0d maintenance slots for one write", label,
+                 gaps.size(), slots[1] - slots[0]);
+        return;
+      end
+      slot = gaps[0];
+      index = 0;
+      while (index < accepts.size() && accepts[index] < slot) index++;
+      if (index == 0 || index >= accepts.size() || accepts[index - 1] != slot - 1 ||
+          accepts[index] != slot + 1 || accepts.size() != items.size()) begin
+        env.readback_errors++;
+        $display("ERROR: %s: the slot at cycle %0d is not between two adjacent admissions", label,
+                 slot);
+        return;
+      end
+
+      // header A before the slot, header B after it
+      earlier = env.sb.tables_at(epoch, slot);
+      expect_a = env.sb.model.predict(items[index - 1], earlier);
+      expect_b = env.sb.model.predict(items[index], after);
+      unchanged_b = env.sb.model.predict(items[index], earlier);
+      if (((expect_b.result ^ unchanged_b.result) & expect_b.care) == 0) begin
+        env.readback_errors++;
+        $display("ERROR: %s: the write does not change the result of the lookup", label);
+      end
+      if (!env.sb.kept.exists(items[index - 1].serial) || !env.sb.kept.exists(items[index].serial)) begin
+        env.readback_errors++;
+        $display("ERROR: %s: no result kept for the headers around the slot", label);
+        return;
+      end
+      got_a = env.sb.kept[items[index - 1].serial];
+      got_b = env.sb.kept[items[index].serial];
+      bw_scoreboard::show_result($sformatf("stage_write: %s, A admitted %0d", label, slot - 1), got_a);
+      bw_scoreboard::show_result($sformatf("stage_write: %s, B admitted %0d", label, slot + 1), got_b);
+      if (((got_a ^ expect_a.result) & expect_a.care) != 0) begin
+        env.readback_errors++;
+        $display("ERROR: %s: header A, admitted before the slot, does not see the old word", label);
+      end
+      if (((got_b ^ expect_b.result) & expect_b.care) != 0) begin
+        env.readback_errors++;
+        $display("ERROR: %s: header B, admitted after the slot, does not see the new word", label);
+      end
+    endtask
+
+    virtual task body();
+      bw_tables        t;
+      bw_tables        after;
+      bw_prefix_t      p;
+      bw_em_host_t     h;
+      bw_em_host_t     entry;
+      bw_acl_rule_t    r;
+      bw_acl_rule_t    leaf;
+      bw_lpm_l0_t      l0;
+      bit [WORD_W-1:0] word;
+      int              epoch;
+      int              bank;
+      int              addr;
+      int              found;
+
+      env.sb.keep_results = 1;
+      env.hdr.gap_pct = 0;
+      env.mon.stall_pct = 0;
+
+      // one /8 prefix, one host route and one ACL rule on dport 4000
+      t = vrf3_tables();
+      for (int port = 0; port < 64; port++) begin
+        t.profile[port].acl_en = 1'b1;
+        t.profile[port].acl_table = '0;
+      end
+      p.vrf = 3;
+      p.ipv6 = 1'b0;
+      p.len = 8;
+      p.value = 128'h0A << 120;
+      p.route = '0;
+      p.route.valid = 1'b1;
+      p.route.id = 16'd100;
+      t.prefixes.push_back(p);
+      h = '0;
+      h.vrf = 3;
+      h.ipv6 = 1'b0;
+      h.dst = 128'hC0A8_0707 << 96;
+      h.route.valid = 1'b1;
+      h.route.id = 16'd200;
+      t.hosts.push_back(h);
+      r = '0;
+      r.valid = 1'b1;
+      r.rule = RULE_W'(7);
+      r.action = ACT_DENY;
+      r.qos = 3'd2;
+      r.dport.care = 1'b1;
+      r.dport.lo = 16'd4000;
+      r.dport.hi = 16'd4000;
+      t.acl[0].push_back(r);
+      env.load(t);
+      epoch = env.builder.epoch;
+
+      // level 0: the word of 10/8 cleared, so the VRF default applies
+      addr = bw_builder::l0_addr(epoch[0], 1'b0, VRF_W'(3), 8'h0A);
+      l0 = bw_lpm_l0_t'(env.builder.stored(BK_LPM_L0, addr));
+      if (!l0.best_v || l0.child_v) begin
+        env.readback_errors++;
+        $display("ERROR: the level-0 word of 10.0.0.0/8 holds no result of its own");
+      end
+      after = t.copy();
+      after.prefixes.delete(0);
+      write_between("level 0", BK_LPM_L0, addr, '0, after,
+                    plain(5, 1'b0, 128'h0B00_0001 << 96, 128'h0A01_0203 << 96, 17, 1000, 80));
+      t = after;
+
+      // EM host: the live entry rewritten with another route
+      found = 0;
+      foreach (env.builder.shadow[k]) begin
+        if (int'(k >> 32) != BK_EM_H0 && int'(k >> 32) != BK_EM_H1 &&
+            int'(k >> 32) != BK_EM_HSTASH) continue;
+        entry = bw_em_host_t'(env.builder.shadow[k][$bits(bw_em_host_t)-1:0]);
+        if (!entry.live[epoch[0]] || entry.vrf != h.vrf || entry.ipv6 != h.ipv6 || entry.dst != h.dst)
+          continue;
+        found++;
+        bank = int'(k >> 32);
+        addr = int'(k & 32'hFFFF_FFFF);
+        word = env.builder.shadow[k];
+      end
+      if (found != 1 || bank == BK_EM_HSTASH) begin
+        env.readback_errors++;
+        $display("ERROR: the host entry is in %0d places, last in bank %0d", found, bank);
+      end else begin
+        entry = bw_em_host_t'(word[$bits(bw_em_host_t)-1:0]);
+        entry.route.id = 16'd201;
+        word[$bits(bw_em_host_t)-1:0] = entry;
+        after = t.copy();
+        after.hosts[0].route.id = 16'd201;
+        write_between("EM host", bank, addr, word, after,
+                      plain(9, 1'b0, 128'h0B00_0002 << 96, h.dst, 17, 1000, 80));
+        t = after;
+      end
+
+      // ACL leaf: the rule's only slot rewritten with another action
+      found = 0;
+      for (int s = 0; s < ACL_SLOTS; s++) begin
+        foreach (env.builder.shadow[k]) begin
+          if (int'(k >> 32) != int'(bk_acl_leaf(s))) continue;
+          leaf = bw_acl_rule_t'(env.builder.shadow[k][$bits(bw_acl_rule_t)-1:0]);
+          if (!leaf.valid || leaf.rule != r.rule) continue;
+          found++;
+          bank = int'(k >> 32);
+          addr = int'(k & 32'hFFFF_FFFF);
+          word = env.builder.shadow[k];
+        end
+      end
+      if (found != 1) begin
+        env.readback_errors++;
+        $display("ERROR: rule %0d is in %0d leaf words", r.rule, found);
+      end else begin
+        leaf = bw_acl_rule_t'(word[$bits(bw_acl_rule_t)-1:0]);
+        leaf.action = ACT_PERMIT;
+        leaf.qos = 3'd5;
+        word[$bits(bw_acl_rule_t)-1:0] = leaf;
+        after = t.copy();
+        after.acl[0][0].action = ACT_PERMIT;
+        after.acl[0][0].qos = 3'd5;
+        write_between("ACL leaf", bank, addr, word, after,
+                      plain(12, 1'b0, 128'h0B00_0003 << 96, 128'h0A01_0203 << 96, 6, 1000, 4000));
+      end
+    endtask
+  endclass
+
+  class bw_test_readback_mixed extends bw_top_test;
+    function new(string name, bw_env env);
+      super.new(name, env);
+    endfunction
+
+    // Reads of banks with different access cycles, queued back to back and
+    // alternating between the banks, while headers are admitted. Records must
+    // come back in command order with the words that were written.
+    virtual task body();
+      bw_tables        t;
+      int              banks[$];
+      int              rows[int][$];
+      int              order_bank[$];
+      int              order_row[$];
+      int              latencies[int];
+      bit [127:0]      head;
+      bit [127:0]      data[$];
+      bit              ok;
+      bit [WORD_W-1:0] want;
+      bit [WORD_W-1:0] got;
+      int              bank;
+      int              row;
+      int              mismatches;
+      int              per_bank;
+      bit              reading;
+
+      if (!$value$plusargs("reads_per_bank=%d", per_bank)) per_bank = 16;
+      t = sized_tables();
+      env.load(t);
+      traffic.t = t;
+      env.hdr.gap_pct = 30;
+      env.mon.stall_pct = 10;
+
+      banks = '{BK_LPM_L0, int'(bk_lpm_node(1)), BK_EM_H0, BK_PROFILE, int'(bk_ecmp(0)), BK_VRF,
+                int'(bk_lpm_node(2)), BK_EM_F1, BK_LPM_RES, BK_ACL_ROOT, int'(bk_acl_leaf(0)),
+                int'(bk_lpm_node(4)), BK_EM_H1, int'(bk_acl_node(1))};
+      foreach (env.builder.shadow[k]) rows[int'(k >> 32)].push_back(int'(k & 32'hFFFF_FFFF));
+      foreach (banks[i]) begin
+        latencies[bank_access(banks[i])] = 1;
+        $display("readback_mixed: bank %0d, %0d access cycles, %0d words written", banks[i],
+                 bank_access(banks[i]), rows.exists(banks[i]) ? rows[banks[i]].size() : 0);
+      end
+      if (latencies.size() < 2) begin
+        env.readback_errors++;
+        $display("ERROR: every bank read has the same access cycles in this build");
+      end
+
+      // round robin over the banks, written words in random order
+      foreach (banks[i]) if (rows.exists(banks[i])) rows[banks[i]].shuffle();
+      for (int n = 0; n < per_bank; n++) begin
+        foreach (banks[i]) begin
+          if (!rows.exists(banks[i]) || rows[banks[i]].size() <= n) continue;
+          order_bank.push_back(banks[i]);
+          order_row.push_back(rows[banks[i]][n]);
+        end
+      end
+      foreach (order_bank[i]) env.builder.read(order_bank[i], order_row[i]);
+
+      reading = 1;
+      fork
+        while (reading) begin
+          if (env.hdr.queue.size() < 16) env.offer(traffic.next());
+          @(posedge env.vif.clk);
+        end
+      join_none
+      env.send_commands();
+      mismatches = 0;
+      foreach (order_bank[i]) begin
+        env.read_record(head, data, ok);
+        if (!ok) begin
+          env.readback_errors++;
+          $display("ERROR: read-back record %0d of %0d never came", i, order_bank.size());
+          break;
+        end
+        bank = int'(head[119:114]);
+        row = int'(head[111:92]);
+        if (bank != order_bank[i] || row != order_row[i]) begin
+          mismatches++;
+          env.readback_errors++;
+          if (mismatches <= 8)
+            $display("ERROR: record %0d is bank %0d row %0d, expected bank %0d row %0d", i, bank, row,
+                     order_bank[i], order_row[i]);
+          continue;
+        end
+        if (head[126] || head[125] || data.size() != bank_beats(BANK_W'(bank))) begin
+          mismatches++;
+          env.readback_errors++;
+          if (mismatches <= 8)
+            $display("ERROR: record %0d of bank %0d row %0d: sbe %0d dbe %0d, %0d data words", i,
+                     bank, row, head[126], head[125], data.size());
+          continue;
+        end
+        want = env.builder.stored(bank, row);
+        got = '0;
+        foreach (data[w]) got[128*w+:128] = data[w];
+        for (int b = bank_width(BANK_W'(bank)); b < WORD_W; b++) got[b] = 1'b0;
+        if (got != want) begin
+          mismatches++;
+          env.readback_errors++;
+          if (mismatches <= 8)
+            $display("ERROR: read-back bank %0d row %0d\n  expected %h\n  observed %h", bank, row,
+                     want, got);
+        end
+      end
+      reading = 0;
+      env.drain_results();
+      $display("readback_mixed: %0d reads over %0d banks with %0d access latencies, %0d wrong",
+               order_bank.size(), banks.size(), latencies.size(), mismatches);
+    endtask
+  endclass
+
+  // Every version changes EM entries and version-addressed words, and those
+  // writes are sent first after the previous commit, ahead of any trie or
+  // ACL graph rows. The rate of the throughput test must hold.
+  class bw_test_commit_writes extends bw_test_throughput;
+    function new(string name, bw_env env);
+      super.new(name, env);
+    endfunction
+
+    static function bit first_group(int bank);
+      if (bank == BK_PROFILE || bank == BK_VRF || bank == BK_LPM_L0 || bank == BK_ACL_ROOT) return 1;
+      if (bank >= BK_EM_H0 && bank <= BK_EM_FSTASH) return 1;
+      return bank >= BK_ECMP0 && bank < BK_ECMP0 + ECMP_STAGES;
+    endfunction
+
+    virtual function bw_tables next_version(bw_tables base, int serial);
+      bw_tables next;
+      int       index;
+      int       vrf;
+      int       table_id;
+      next = tgen.mutate(base, 4);
+      vrf = tgen.vrfs[serial % tgen.vrfs.size()];
+      next.vrf_word[vrf].v4_default = tgen.random_route();
+      if (serial % 2 == 1 && next.prefixes.size() != 0) begin
+        index = env.rng.range(0, next.prefixes.size() - 1);
+        next.prefixes[index].route = tgen.random_route();
+      end
+      table_id = serial % 3;
+      if (serial % 4 == 3 && next.acl[table_id].size() != 0) begin
+        index = env.rng.range(0, next.acl[table_id].size() - 1);
+        next.acl[table_id][index].qos = next.acl[table_id][index].qos + 3'd1;
+      end
+      return next;
+    endfunction
+
+    // EM and version-addressed commands first, then the other rows, then the
+    // commit, each group in the builder's order
+    virtual function void order_commands();
+      bw_cmd first[$];
+      bw_cmd rows[$];
+      bw_cmd last[$];
+      foreach (env.builder.out[i]) begin
+        if (env.builder.out[i].opcode == OP_WRITE || env.builder.out[i].opcode == OP_MOVE) begin
+          if (first_group(env.builder.out[i].bank)) first.push_back(env.builder.out[i]);
+          else rows.push_back(env.builder.out[i]);
+        end else begin
+          last.push_back(env.builder.out[i]);
+        end
+      end
+      env.builder.out = {first, rows, last};
+    endfunction
+
+    virtual task body();
+      int  after_commit;
+      int  commits;
+      int  kinds[string];
+      bit  open;
+      super.body();
+
+      // writes that the command port took right after each commit
+      after_commit = 0;
+      commits = 0;
+      open = 0;
+      foreach (env.axi.seen[i]) begin
+        if (env.axi.seen[i].opcode == OP_COMMIT) begin
+          commits++;
+          open = 1;
+        end else if (open && env.axi.seen[i].opcode == OP_WRITE && first_group(env.axi.seen[i].bank)) begin
+          after_commit++;
+          if (env.axi.seen[i].bank >= BK_EM_H0 && env.axi.seen[i].bank <= BK_EM_FSTASH) kinds["EM"]++;
+          else if (env.axi.seen[i].bank >= BK_ECMP0) kinds["ECMP"]++;
+          else if (env.axi.seen[i].bank == BK_LPM_L0) kinds["level 0"]++;
+          else if (env.axi.seen[i].bank == BK_ACL_ROOT) kinds["ACL root"]++;
+          else if (env.axi.seen[i].bank == BK_VRF) kinds["VRF"]++;
+          else kinds["profile"]++;
+        end else if (env.axi.seen[i].opcode == OP_WRITE) begin
+          open = 0;
+        end
+      end
+      $display("commit_writes: %0d commits, %0d writes to EM and version-addressed words right after them %p",
+               commits, after_commit, kinds);
+      if (commits < 2 || after_commit < commits || !kinds.exists("EM") || !kinds.exists("VRF")) begin
+        env.readback_errors++;
+        $display("ERROR: the writes after the commits do not cover EM and version-addressed words");
+      end
+    endtask
+  endclass
+
+  // The scrubber alone, under headers offered every cycle
+  class bw_test_scrub_load extends bw_top_test;
+    // A requested slot comes within 16 cycles at full load and a read returns
+    // within 64, and one more slot interval covers the return to the
+    // scrubber and its next request, so a clean word takes at most WORD.
+    localparam int SLOT = 16;
+    localparam int WORD = SLOT + 64 + SLOT;
+
+    int starts[NUM_BANKS + 1];
+
+    function new(string name, bw_env env);
+      super.new(name, env);
+      starts[0] = 0;
+      for (int b = 0; b < NUM_BANKS; b++) starts[b + 1] = starts[b] + bank_rows(b);
+    endfunction
+
+    // SCRUB_POS with the pass count read on either side, retried across a wrap
+    task sample(output bw_scrub_sample s, output int passes);
+      bit [31:0] passes_first;
+      bit [31:0] passes_again;
+      bit [31:0] data;
+      int        bank;
+      int        addr;
+      s = new();
+      do begin
+        reg_read(12'h214, passes_first);
+        s.issued = longint'(env.vif.cycle);
+        reg_read(12'h218, data);
+        s.answered = longint'(env.vif.cycle);
+        reg_read(12'h214, passes_again);
+      end while (passes_first != passes_again);
+      passes = int'(passes_again);
+      bank = int'(data[29:24]);
+      addr = int'(data[19:0]);
+      if (bank >= NUM_BANKS || addr >= bank_rows(bank)) begin
+        env.readback_errors++;
+        $display("ERROR: SCRUB_POS bank %0d address %0d outside the banks", bank, addr);
+        s.word = 0;
+      end else begin
+        s.word = starts[bank] + addr;
+      end
+    endtask
+
+    virtual task body();
+      bw_tables       t;
+      bw_scrub_sample chain[$];
+      int             pass_of[$];
+      bw_scrub_sample s;
+      int             passes;
+      int             count;
+      bit [31:0]      slots[2];
+      longint         window;
+      longint         span;
+      longint         hold;
+      longint         longest;
+      int             walked;
+      int             needed;
+      int             run;
+      int             over;
+
+      if (!$value$plusargs("headers=%d", count)) count = 20000;
+      t = tgen.make(100, 60, 40, 40, 16);
+      env.load(t);
+      traffic.t = t;
+      traffic.fault_pct = 2;
+      env.hdr.gap_pct = 0;
+      env.mon.stall_pct = 0;
+      env.axi.wait_idle();
+
+      reg_write(12'h020, 32'h3);
+      for (int i = 0; i < count; i++) env.offer(traffic.next());
+      while (env.hdr.accepted < 64) @(posedge env.vif.clk);
+
+      // position samples while headers are still waiting
+      reg_read(12'h110, slots[0]);
+      while (env.hdr.queue.size() > 64) begin
+        sample(s, passes);
+        chain.push_back(s);
+        pass_of.push_back(passes);
+        env.wait_cycles(24);
+      end
+      reg_read(12'h110, slots[1]);
+      env.drain_results();
+
+      span = env.hdr.last_accept - env.hdr.first_accept + 1;
+      window = chain[chain.size() - 1].issued - chain[0].answered;
+      walked = (pass_of[pass_of.size() - 1] - pass_of[0]) * starts[NUM_BANKS] +
+               chain[chain.size() - 1].word - chain[0].word;
+      needed = int'(window / WORD) - 1;
+
+      // longest stay on one word, between the outer samples of the stay
+      longest = 0;
+      over = 0;
+      run = 0;
+      for (int i = 1; i <= chain.size(); i++) begin
+        if (i < chain.size() && chain[i].word == chain[run].word && pass_of[i] == pass_of[run]) continue;
+        hold = chain[i - 1].issued - chain[run].answered;
+        if (hold > longest) longest = hold;
+        if (hold > WORD) begin
+          over++;
+          if (over <= 5)
+            $display("ERROR: scrub position stayed on word %0d for %0d cycles from cycle %0d, limit %0d",
+                     chain[run].word, hold, chain[run].answered, WORD);
+        end
+        run = i;
+      end
+
+      $display("scrub_load: %0d headers admitted in %0d cycles, %0d maintenance slots while sampled",
+               env.hdr.accepted, span, slots[1] - slots[0]);
+      $display("scrub_load: walked %0d words (word %0d to %0d, %0d passes) in a %0d-cycle window, at least %0d needed",
+               walked, chain[0].word, chain[chain.size() - 1].word, pass_of[pass_of.size() - 1] - pass_of[0],
+               window, needed);
+      $display("scrub_load: %0d position samples, longest stay %0d cycles (limit %0d)", chain.size(),
+               longest, WORD);
+      if (needed < 1 || walked < needed) begin
+        env.readback_errors++;
+        $display("ERROR: scrub walked %0d words in a %0d-cycle window, at least %0d needed", walked,
+                 window, needed);
+      end
+      if (over != 0) begin
+        env.readback_errors++;
+        $display("ERROR: scrub position stayed too long %0d times", over);
+      end
+      // every word read takes a slot, and a span of n cycles holds at most
+      // ceil(n / 16) of them
+      if (int'(slots[1] - slots[0]) < walked - 1) begin
+        env.readback_errors++;
+        $display("ERROR: %0d words walked in %0d maintenance slots", walked, slots[1] - slots[0]);
+      end
+      if (env.hdr.accepted < span - (span + 15) / 16) begin
+        env.readback_errors++;
+        $display("ERROR: %0d headers admitted in %0d cycles, at least %0d needed", env.hdr.accepted,
+                 span, span - (span + 15) / 16);
+      end
     endtask
   endclass
 
