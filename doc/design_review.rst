@@ -186,8 +186,8 @@ is a line of ``dv/tests.list``.
      - The stages of each bank are fixed at elaboration by its geometry and
        the unit latencies follow from them, so each build is one
        fixed-latency pipeline with its own latency.
-     - top_latency, top_latency_default, top_latency_max, and the placed
-       level-0 bank and LPM stage (``make lpm-stage``)
+     - top_latency, top_latency_default, top_latency_max, make lpm-stage
+       (placed level-0 bank and LPM stage)
    * - 19
      - Holding every write after a commit until the previous version has
        drained keeps it behind the old headers in the deeper banks, but
