@@ -4914,6 +4914,11 @@ package bw_top_tests_pkg;
   endfunction
 
   class bw_test_stage_write extends bw_top_test;
+    // shared with the stream watcher, which a forked process runs
+    longint accepts[$];
+    longint gaps[$];
+    bit     watching;
+
     function new(string name, bw_env env);
       super.new(name, env);
     endfunction
@@ -4927,9 +4932,6 @@ package bw_top_tests_pkg;
                        bw_hdr_spec spec);
       bw_hdr_item items[$];
       bw_hdr_item item;
-      longint     accepts[$];
-      longint     gaps[$];
-      bit         watching;
       bit [31:0]  slots[2];
       int         epoch;
       int         index;
@@ -4946,6 +4948,8 @@ package bw_top_tests_pkg;
       reg_read(12'h110, slots[0]);
 
       // admissions and refused cycles of the stream
+      accepts.delete();
+      gaps.delete();
       watching = 1;
       fork
         while (watching) begin
@@ -5146,6 +5150,8 @@ package bw_top_tests_pkg;
   endclass
 
   class bw_test_readback_mixed extends bw_top_test;
+    bit reading;
+
     function new(string name, bw_env env);
       super.new(name, env);
     endfunction
@@ -5169,7 +5175,6 @@ package bw_top_tests_pkg;
       int              row;
       int              mismatches;
       int              per_bank;
-      bit              reading;
 
       if (!$value$plusargs("reads_per_bank=%d", per_bank)) per_bank = 16;
       t = sized_tables();
