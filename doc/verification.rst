@@ -705,7 +705,7 @@ formal_version_sim_seed2   own      As formal_version_sim_seed1 on seed 2
 ===================
 
 The figures below were measured with the MIN build and the seeds of
-``dv/tests.list``. Latency is counted from the accepting clock edge of a
+``dv/tests.list``, except where a test of another build is named. Latency is counted from the accepting clock edge of a
 header to the first cycle in which its result is valid. The reset figure
 counts the rising clock edges from the release of ``rst_n`` to the first
 edge after which ``s_hdr_tready`` is high.
@@ -717,6 +717,8 @@ Figure                                   Target      Measured         Test
 =======================================  ==========  ===============  =====================
 Latency, isolated headers                <= 64       60               top_latency
 Latency, back to back, no backpressure   <= 64       60               top_latency
+Latency at DEFAULT and MAX, both kinds   <= 64       60               top_latency_default,
+                                                                      top_latency_max
 Reset release to ``s_hdr_tready``        <= 2,050    2,050            top_reset
 Admission ratio at full offered load     >= 15/16    0.9375           top_throughput
 Headers admitted / cycles                none        20,000 / 21,333  top_throughput
@@ -729,6 +731,8 @@ Scrub words walked, same run             >= 169      582              top_throug
 Longest scrub stay, same run (cycles)    <= 112      23               top_throughput_commits
 Scrub words walked                       >= 43       166              top_throughput
 Longest scrub stay (cycles)              <= 4,208    4,073            top_throughput
+Writes executed, versioned words first   >= 1,332    1,334 / 21,336   top_throughput_commit_writes
+Scrub words walked, no commands          >= 217      1,118 / 20,961   top_scrub_full_load
 =======================================  ==========  ===============  =====================
 
 In ``top_throughput`` the cycles are counted from the first admission to the
