@@ -62,6 +62,12 @@ with the model evaluated on the tables of that epoch. Tests that change
 every route, QoS and ACL decision between epochs therefore detect a lookup
 that mixes versions.
 
+A directed test can also write a word of the current version. The model
+then needs the maintenance slot of the write, which is the only cycle in
+which admission refuses a waiting header while no other operation is
+queued. The scoreboard keeps the tables that the write leaves with the
+cycle of that slot, and a header admitted after it is compared with them.
+
 2.2 Result fields
 -----------------
 
@@ -271,8 +277,26 @@ top_random_max                         MAX      MAX) with gaps, backpressure, fa
                                                 and two commits under traffic
 top_random_macros                      MIN      As top_random_min and top_ecc_trie, on
 top_ecc_trie_macros                    MIN      the RAM macro models (``BW_MACROS``)
-top_latency                            MIN      Acceptance to ``m_res_tvalid`` at most 64
-                                                cycles, isolated and back to back
+top_random_stages                      MIN      As top_random_min and top_ecc_trie, with     21
+top_ecc_trie_stages                    MIN      extra access stages on chosen small banks
+                                                (``BW_STAGE_TEST``)
+top_stage_write_between_lookups        MIN      With ``BW_STAGE_TEST``, a write to a         21
+                                                level-0 word, an EM host entry and an ACL
+                                                leaf rule, each in the only maintenance
+                                                slot between two headers admitted back
+                                                to back. The header before the slot sees
+                                                the old word and the header after it the
+                                                new one
+top_readback_mixed_max                 MAX      Reads of 14 banks with one, four and six     20
+                                                access cycles, queued back to back and
+                                                alternating, under traffic. Records come
+                                                back in command order with the words
+                                                written
+top_latency                            MIN      Acceptance to ``m_res_tvalid`` at most 64    18
+top_latency_default                    DEFAULT  cycles, isolated and back to back, the
+top_latency_max                        MAX      same for every header and equal to the
+                                                build's latency given in
+                                                ``+expect_latency``
 top_throughput                         MIN      20,000 headers offered every cycle, one      5, 6
 top_throughput_max                     MAX      table write offered per 16 cycles with
 top_throughput_commits                 MIN      commits in between and the scrubber on,
@@ -282,6 +306,16 @@ top_throughput_commits                 MIN      commits in between and the scrub
                                                 and longest stay against the bound of
                                                 section 5 (``_commits``: no trie change,
                                                 a commit every 15 writes)
+top_throughput_commit_writes           MIN      As top_throughput, with every version        19
+                                                changing EM entries, VRF defaults,
+                                                profiles and members, and some level-0
+                                                and ACL root words, and those writes
+                                                sent first after each commit
+top_scrub_full_load                    MIN      Headers offered every cycle, no commands     22
+                                                and the scrubber on. The walk covers at
+                                                least one word per 96 cycles less one,
+                                                no word holds it longer than 96 cycles,
+                                                and every word read takes a slot
 top_commit_traffic                     MIN      Four commits that change every decision,
                                                 under traffic, no mixed lookup
 top_acl_commit_stall                   MIN      ACL commit with ``m_res_tready`` low and
@@ -761,7 +795,7 @@ formal_version_sim_seed2   own      As formal_version_sim_seed1 on seed 2
 ===================
 
 The figures below were measured with the MIN build and the seeds of
-``dv/tests.list``. Latency is counted from the accepting clock edge of a
+``dv/tests.list``, except where a test of another build is named. Latency is counted from the accepting clock edge of a
 header to the first cycle in which its result is valid. The reset figure
 counts the rising clock edges from the release of ``rst_n`` to the first
 edge after which ``s_hdr_tready`` is high.
@@ -773,6 +807,8 @@ Figure                                   Target      Measured         Test
 =======================================  ==========  ===============  =====================
 Latency, isolated headers                <= 64       60               top_latency
 Latency, back to back, no backpressure   <= 64       60               top_latency
+Latency at DEFAULT and MAX, both kinds   <= 64       60               top_latency_default,
+                                                                      top_latency_max
 Reset release to ``s_hdr_tready``        <= 2,050    2,050            top_reset
 Admission ratio at full offered load     >= 15/16    0.9375           top_throughput
 Headers admitted / cycles                none        20,000 / 21,333  top_throughput
@@ -785,6 +821,8 @@ Scrub words walked, same run             >= 169      582              top_throug
 Longest scrub stay, same run (cycles)    <= 112      23               top_throughput_commits
 Scrub words walked                       >= 43       166              top_throughput
 Longest scrub stay (cycles)              <= 4,208    4,073            top_throughput
+Writes executed, versioned words first   >= 1,332    1,334 / 21,336   top_throughput_commit_writes
+Scrub words walked, no commands          >= 217      1,118 / 20,961   top_scrub_full_load
 =======================================  ==========  ===============  =====================
 
 In ``top_throughput`` the cycles are counted from the first admission to the
