@@ -12,7 +12,10 @@ module bw_slot_delay #(
 );
 
   if (CYCLES == 0) begin : g_wire
-    assign dout = din;
+    logic unused_clk;
+
+    assign unused_clk = clk ^ rst_n;
+    assign dout       = din;
   end else begin : g_regs
     bw_pkg::bw_slot_t stage[CYCLES];
 

@@ -1043,8 +1043,11 @@ package bw_pkg;
     return t_route(cfg) + LAT_ROUTE;
   endfunction
 
+  // final resolution waits for the later of the ECMP and ACL branches
   function automatic int t_final(input bw_cfg_t cfg);
-    return t_ecmp(cfg) + lat_ecmp(cfg);
+    int acl_done;
+    acl_done = t_lookup(cfg) + lat_acl_walk(cfg) + lat_acl_bucket(cfg);
+    return (t_ecmp(cfg) + lat_ecmp(cfg) > acl_done) ? t_ecmp(cfg) + lat_ecmp(cfg) : acl_done;
   endfunction
 
   function automatic int t_bucket(input bw_cfg_t cfg);

@@ -246,6 +246,8 @@ module bw_top #(
   logic          [HASH_W-1:0] route_hash;
   bw_slot_t                   ecmp_slot;
   bw_ecmp_out_t               ecmp_out;
+  bw_slot_t                   ecmp_slot_early;
+  bw_ecmp_out_t               ecmp_out_early;
   bw_meta_t                   final_meta;
 
   bw_lpm #(
@@ -338,13 +340,32 @@ module bw_top #(
       .slot_i   (route_slot),
       .route_i  (route_sel),
       .hash_i   (route_hash),
-      .slot_o   (ecmp_slot),
-      .ecmp_o   (ecmp_out)
+      .slot_o   (ecmp_slot_early),
+      .ecmp_o   (ecmp_out_early)
+  );
+
+  // The ECMP result waits when the ACL branch ends later
+  bw_slot_delay #(
+      .CYCLES(t_final(CFG) - t_ecmp(CFG) - lat_ecmp(CFG))
+  ) u_ecmp_slot_align (
+      .clk  (clk),
+      .rst_n(rst_sync_n),
+      .din  (ecmp_slot_early),
+      .dout (ecmp_slot)
+  );
+
+  bw_delay #(
+      .data_t(bw_ecmp_out_t),
+      .CYCLES(t_final(CFG) - t_ecmp(CFG) - lat_ecmp(CFG))
+  ) u_ecmp_align (
+      .clk (clk),
+      .din (ecmp_out_early),
+      .dout(ecmp_out)
   );
 
   bw_delay #(
       .data_t(bw_meta_t),
-      .CYCLES(LAT_ROUTE + lat_ecmp(CFG))
+      .CYCLES(t_final(CFG) - t_route(CFG))
   ) u_meta_final (
       .clk (clk),
       .din (route_meta),
