@@ -25,6 +25,10 @@ module bw_acl_bucket #(
 
   localparam int LEAF_AW = CFG.acl_leaf_aw;
   localparam int RULE_BITS = $bits(bw_acl_rule_t);
+  localparam int LEAF_LAT = tbl_lat(int'(bk_acl_leaf(0)), 2 ** LEAF_AW, RULE_BITS, 1);
+
+  // rule read, compares, three select rounds into the output register
+  localparam int BUCKET_CYCLES = LEAF_LAT + 5;
 
   // ===========================================================================
   // Priority
@@ -85,27 +89,45 @@ module bw_acl_bucket #(
   // Rule read with ECC
   // ===========================================================================
 
-  logic        hdr_r;
-  logic        leaf_rd_r;
-  bw_err_t     err_r;
-  bw_acl_key_t key_r;
-  bw_err_t     leaf_err;
+  typedef struct packed {
+    logic    hdr;
+    logic    rd;
+    bw_err_t err;
+  } leaf_side_t;
 
+  leaf_side_t  [LEAF_LAT-1:0] leaf_side;
+  logic                       hdr_r;
+  logic                       leaf_rd_r;
+  bw_err_t                    err_r;
+  bw_acl_key_t                key_r;
+  bw_err_t                    leaf_err;
+
+  // lookup state beside the leaf bank access
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hdr_r     <= 1'b0;
-      leaf_rd_r <= 1'b0;
-      err_r     <= '0;
+      leaf_side <= '0;
     end else begin
-      hdr_r     <= slot_i.hdr;
-      leaf_rd_r <= leaf_rd;
-      err_r     <= slot_i.hdr ? walk_i.err : '0;
+      leaf_side[0].hdr <= slot_i.hdr;
+      leaf_side[0].rd  <= leaf_rd;
+      leaf_side[0].err <= slot_i.hdr ? walk_i.err : '0;
+      for (int i = 1; i < LEAF_LAT; i++) begin
+        leaf_side[i] <= leaf_side[i-1];
+      end
     end
   end
 
-  always_ff @(posedge clk) begin
-    key_r <= walk_i.key;
-  end
+  bw_delay #(
+      .data_t(bw_acl_key_t),
+      .CYCLES(LEAF_LAT)
+  ) u_leaf_key (
+      .clk (clk),
+      .din (walk_i.key),
+      .dout(key_r)
+  );
+
+  assign hdr_r     = leaf_side[LEAF_LAT-1].hdr;
+  assign leaf_rd_r = leaf_side[LEAF_LAT-1].rd;
+  assign err_r     = leaf_side[LEAF_LAT-1].err;
 
   // Walk banks are numbered below the leaf banks, so a walk error stands.
   always_comb begin
@@ -293,6 +315,24 @@ module bw_acl_bucket #(
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  // The eight slot banks are read in one cycle, so their words must return in one cycle.
+  initial begin
+    for (int j = 0; j < ACL_SLOTS; j++) begin
+      assert (tbl_lat(int'(bk_acl_leaf(j)), 2 ** LEAF_AW, RULE_BITS, 1) == LEAF_LAT)
+      else $fatal(1, "bw_acl_bucket: leaf bank %0d has its own latency", j);
+    end
+    assert (BUCKET_CYCLES == lat_acl_bucket(CFG))
+    else
+      $fatal(
+          1,
+          "bw_acl_bucket: %0d cycles against lat_acl_bucket %0d",
+          BUCKET_CYCLES,
+          lat_acl_bucket(
+              CFG
+          )
+      );
+  end
+
   property p_slot_kind;
     @(posedge clk) disable iff (!rst_n) !(slot_i.hdr && slot_i.maint);
   endproperty
@@ -311,6 +351,14 @@ module bw_acl_bucket #(
   endproperty
   a_walk_err_no_leaf :
   assert property (p_walk_err_no_leaf);
+
+  property p_header_delay;
+    @(posedge clk) disable iff (!rst_n) ##(BUCKET_CYCLES-1) hdr_2 == $past(
+        slot_i.hdr, BUCKET_CYCLES - 1
+    );
+  endproperty
+  a_header_delay :
+  assert property (p_header_delay);
 
   property p_hit_needs_header;
     @(posedge clk) disable iff (!rst_n) acl_o.hit |-> $past(

@@ -3,7 +3,7 @@
 // =============================================================================
 
 // ptr_i arrives combinationally in the node access cycle and ptr_o leaves
-// combinationally four cycles later, because the child select of one level
+// combinationally PERIOD cycles later, because the child select of one level
 // is the node address of the next. Every other input and output is a register.
 module bw_acl_level #(
     parameter bw_pkg::bw_cfg_t CFG      = bw_pkg::BW_CFG_DEFAULT,
@@ -44,7 +44,9 @@ module bw_acl_level #(
   localparam int CRC_W = 32;
   localparam logic [BANK_W-1:0] NODE_BANK = bk_acl_node(LEVEL);
   localparam logic [BANK_W-1:0] HASH_BANK = bk_acl_hash(LEVEL);
-  localparam int PERIOD = 4;
+  localparam int NODE_LAT = tbl_lat(int'(NODE_BANK), 2 ** NODE_AW, NODE_BITS, 1);
+  localparam int HASH_LAT = tbl_lat(int'(HASH_BANK), 2 ** HASH_AW, ENTRY_BITS, 1);
+  localparam int PERIOD = NODE_LAT + HASH_LAT + 2;
 
   typedef logic [CRC_W-1:0][VALUE_W-1:0] data_matrix_t;
   typedef logic [CRC_W-1:0][CRC_W-1:0] seed_matrix_t;
@@ -242,30 +244,49 @@ module bw_acl_level #(
   // Node read with ECC
   // ===========================================================================
 
-  bw_slot_t    slot_n;
-  bw_acl_key_t key_n;
-  bw_err_t     err_n;
-  bw_acl_ptr_t ptr_n;
-  logic        walk_n;
-  logic        node_bad;
+  typedef struct packed {
+    bw_slot_t    slot;
+    bw_err_t     err;
+    bw_acl_ptr_t ptr;
+    logic        walk;
+  } node_side_t;
 
+  node_side_t  [NODE_LAT-1:0] node_side;
+  bw_slot_t                   slot_n;
+  bw_acl_key_t                key_n;
+  bw_err_t                    err_n;
+  bw_acl_ptr_t                ptr_n;
+  logic                       walk_n;
+  logic                       node_bad;
+
+  // lookup state beside the node bank access
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slot_n <= '0;
-      err_n  <= '0;
-      ptr_n  <= '0;
-      walk_n <= 1'b0;
+      node_side <= '0;
     end else begin
-      slot_n <= slot_i;
-      err_n  <= slot_i.hdr ? err_i : '0;
-      ptr_n  <= slot_i.hdr ? ptr_i : '0;
-      walk_n <= node_rd;
+      node_side[0].slot <= slot_i;
+      node_side[0].err  <= slot_i.hdr ? err_i : '0;
+      node_side[0].ptr  <= slot_i.hdr ? ptr_i : '0;
+      node_side[0].walk <= node_rd;
+      for (int i = 1; i < NODE_LAT; i++) begin
+        node_side[i] <= node_side[i-1];
+      end
     end
   end
 
-  always_ff @(posedge clk) begin
-    key_n <= key_i;
-  end
+  bw_delay #(
+      .data_t(bw_acl_key_t),
+      .CYCLES(NODE_LAT)
+  ) u_node_key (
+      .clk (clk),
+      .din (key_i),
+      .dout(key_n)
+  );
+
+  assign slot_n   = node_side[NODE_LAT-1].slot;
+  assign err_n    = node_side[NODE_LAT-1].err;
+  assign ptr_n    = node_side[NODE_LAT-1].ptr;
+  assign walk_n   = node_side[NODE_LAT-1].walk;
 
   // a damaged node ends the walk, so its children are never followed
   assign node_bad = walk_n && node_dbe;
@@ -368,42 +389,82 @@ module bw_acl_level #(
   // Hash read with ECC
   // ===========================================================================
 
-  bw_slot_t                  slot_d;
-  bw_acl_key_t               key_d;
-  bw_err_t                   err_d;
-  bw_acl_ptr_t               ptr_d;
-  logic                      walk_d;
-  logic        [        1:0] kind_d;
-  bw_acl_ptr_t [        3:0] child_d;
-  logic                      pred0_d;
-  logic                      pred1_d;
-  logic                      hash_rd_d;
-  logic        [VALUE_W-1:0] value_d;
+  typedef struct packed {
+    bw_slot_t    slot;
+    bw_err_t     err;
+    bw_acl_ptr_t ptr;
+    logic        walk;
+    logic        hash_rd;
+  } hash_side_t;
 
+  typedef struct packed {
+    bw_acl_key_t        key;
+    logic [1:0]         kind;
+    bw_acl_ptr_t [3:0]  child;
+    logic               pred0;
+    logic               pred1;
+    logic [VALUE_W-1:0] value;
+  } hash_data_t;
+
+  hash_side_t  [HASH_LAT-1:0] hash_side;
+  hash_data_t                 hash_data_p;
+  hash_data_t                 hash_data_d;
+  bw_slot_t                   slot_d;
+  bw_acl_key_t                key_d;
+  bw_err_t                    err_d;
+  bw_acl_ptr_t                ptr_d;
+  logic                       walk_d;
+  logic        [         1:0] kind_d;
+  bw_acl_ptr_t [         3:0] child_d;
+  logic                       pred0_d;
+  logic                       pred1_d;
+  logic                       hash_rd_d;
+  logic        [ VALUE_W-1:0] value_d;
+
+  // lookup state beside the hash bank access
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slot_d    <= '0;
-      err_d     <= '0;
-      ptr_d     <= '0;
-      walk_d    <= 1'b0;
-      hash_rd_d <= 1'b0;
+      hash_side <= '0;
     end else begin
-      slot_d    <= slot_p;
-      err_d     <= err_p;
-      ptr_d     <= ptr_p;
-      walk_d    <= walk_p;
-      hash_rd_d <= hash_rd;
+      hash_side[0].slot    <= slot_p;
+      hash_side[0].err     <= err_p;
+      hash_side[0].ptr     <= ptr_p;
+      hash_side[0].walk    <= walk_p;
+      hash_side[0].hash_rd <= hash_rd;
+      for (int i = 1; i < HASH_LAT; i++) begin
+        hash_side[i] <= hash_side[i-1];
+      end
     end
   end
 
-  always_ff @(posedge clk) begin
-    key_d   <= key_p;
-    kind_d  <= node_p.kind;
-    child_d <= node_p.child;
-    pred0_d <= pred0_true;
-    pred1_d <= pred1_true;
-    value_d <= hash_value;
-  end
+  assign slot_d            = hash_side[HASH_LAT-1].slot;
+  assign err_d             = hash_side[HASH_LAT-1].err;
+  assign ptr_d             = hash_side[HASH_LAT-1].ptr;
+  assign walk_d            = hash_side[HASH_LAT-1].walk;
+  assign hash_rd_d         = hash_side[HASH_LAT-1].hash_rd;
+
+  assign hash_data_p.key   = key_p;
+  assign hash_data_p.kind  = node_p.kind;
+  assign hash_data_p.child = node_p.child;
+  assign hash_data_p.pred0 = pred0_true;
+  assign hash_data_p.pred1 = pred1_true;
+  assign hash_data_p.value = hash_value;
+
+  bw_delay #(
+      .data_t(hash_data_t),
+      .CYCLES(HASH_LAT)
+  ) u_hash_data (
+      .clk (clk),
+      .din (hash_data_p),
+      .dout(hash_data_d)
+  );
+
+  assign key_d   = hash_data_d.key;
+  assign kind_d  = hash_data_d.kind;
+  assign child_d = hash_data_d.child;
+  assign pred0_d = hash_data_d.pred0;
+  assign pred1_d = hash_data_d.pred1;
+  assign value_d = hash_data_d.value;
 
   logic entry_bad;
 

@@ -28,8 +28,23 @@ module bw_acl_walk #(
   localparam int ROOT_ROWS = 2 * CFG.acl_tables;
   localparam int PTR_BITS = $bits(bw_acl_ptr_t);
 
-  // root read, correction and pointer register, then four cycles per level
-  localparam int WALK_CYCLES = 3 + 4 * ACL_LEVELS;
+  localparam int ROOT_LAT = tbl_lat(int'(BK_ACL_ROOT), ROOT_ROWS, PTR_BITS, 1);
+
+  // Root read and pointer register, then per level the node read, the
+  // predicate cycle, the hash read and the child select, as in bw_acl_level,
+  // then the output register.
+  function automatic int walk_cycles();
+    int cycles;
+    cycles = ROOT_LAT + 2;
+    for (int k = 0; k < ACL_LEVELS; k++) begin
+      cycles += tbl_lat(int'(bk_acl_node(k)), 2 ** CFG.acl_node_aw, $bits(bw_acl_node_t), 1);
+      cycles += tbl_lat(int'(bk_acl_hash(k)), 2 ** CFG.acl_hash_aw, $bits(bw_acl_hash_t), 1);
+      cycles += 2;
+    end
+    return cycles;
+  endfunction
+
+  localparam int WALK_CYCLES = walk_cycles();
 
   // ===========================================================================
   // Root bank
@@ -78,26 +93,43 @@ module bw_acl_walk #(
   // Root read with ECC
   // ===========================================================================
 
-  bw_slot_t    slot_r;
-  bw_acl_key_t key_r;
-  logic        root_rd_r;
-  logic        root_bad;
+  typedef struct packed {
+    bw_slot_t slot;
+    logic     rd;
+  } root_side_t;
 
+  root_side_t  [ROOT_LAT-1:0] root_side;
+  bw_slot_t                   slot_r;
+  bw_acl_key_t                key_r;
+  logic                       root_rd_r;
+  logic                       root_bad;
+
+  // lookup state beside the root bank access
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slot_r    <= '0;
-      root_rd_r <= 1'b0;
+      root_side <= '0;
     end else begin
-      slot_r    <= slot_i;
-      root_rd_r <= root_rd;
+      root_side[0].slot <= slot_i;
+      root_side[0].rd   <= root_rd;
+      for (int i = 1; i < ROOT_LAT; i++) begin
+        root_side[i] <= root_side[i-1];
+      end
     end
   end
 
-  always_ff @(posedge clk) begin
-    key_r <= keys_i.acl_key;
-  end
+  bw_delay #(
+      .data_t(bw_acl_key_t),
+      .CYCLES(ROOT_LAT)
+  ) u_root_key (
+      .clk (clk),
+      .din (keys_i.acl_key),
+      .dout(key_r)
+  );
 
-  assign root_bad = root_rd_r && root_dbe;
+  assign slot_r    = root_side[ROOT_LAT-1].slot;
+  assign root_rd_r = root_side[ROOT_LAT-1].rd;
+
+  assign root_bad  = root_rd_r && root_dbe;
 
   // ===========================================================================
   // Root pointer register

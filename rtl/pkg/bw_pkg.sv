@@ -992,12 +992,42 @@ package bw_pkg;
     return 9;
   endfunction
 
+  // Root read and pointer register, then per level the node read, the
+  // predicate cycle, the hash read and the child select, then the output
+  // register.
   function automatic int lat_acl_walk(input bw_cfg_t cfg);
-    return 35;
+    int cycles;
+    int bank;
+    bank = int'(BK_ACL_ROOT);
+    cycles = 2 +
+        tbl_lat(bank, bank_ram_rows(cfg, bank), bank_width(BANK_W'(bank)), bank_ram_cols(bank));
+    for (int k = 0; k < ACL_LEVELS; k++) begin
+      bank = int'(bk_acl_node(k));
+      cycles += 2 + tbl_lat(
+          bank, bank_ram_rows(cfg, bank), bank_width(BANK_W'(bank)), bank_ram_cols(bank)
+      );
+      bank = int'(bk_acl_hash(k));
+      cycles += tbl_lat(
+          bank, bank_ram_rows(cfg, bank), bank_width(BANK_W'(bank)), bank_ram_cols(bank)
+      );
+    end
+    return cycles;
   endfunction
 
+  // The slot banks of a leaf are read in one cycle and share the largest
+  // latency of the group. Compares and three select rounds follow.
   function automatic int lat_acl_bucket(input bw_cfg_t cfg);
-    return 6;
+    int lat;
+    int slot_lat;
+    int bank;
+    lat = 1;
+    for (int j = 0; j < ACL_SLOTS; j++) begin
+      bank = int'(bk_acl_leaf(j));
+      slot_lat =
+          tbl_lat(bank, bank_ram_rows(cfg, bank), bank_width(BANK_W'(bank)), bank_ram_cols(bank));
+      if (slot_lat > lat) lat = slot_lat;
+    end
+    return lat + 5;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
