@@ -11,11 +11,13 @@ module tb_acl;
   `include "acl_rules.svh"
   `include "acl_graph.svh"
 
-  localparam bw_cfg_t CFG       = BW_CFG_BUILD;
-  localparam int      LATENCY   = lat_acl_walk(CFG) + lat_acl_bucket(CFG);
-  localparam int      TABLE_AW  = $clog2(CFG.acl_tables);
-  localparam int      WATCHDOG  = 400000;
-  localparam int      HASH_GROUP = 16;
+  localparam bw_cfg_t CFG              = BW_CFG_BUILD;
+  localparam int      LATENCY          = lat_acl_walk(CFG) + lat_acl_bucket(CFG);
+  localparam int      TABLE_AW         = $clog2(CFG.acl_tables);
+  localparam int      WATCHDOG         = 400000;
+  localparam int      HASH_GROUP       = 16;
+  localparam int      WRITE_HASH_LEVEL = 2;
+  localparam int      WRITE_HASH_BITS  = 4;
 
   // ===========================================================================
   // Device under test
@@ -218,15 +220,23 @@ module tb_acl;
   // Cycle driver
   // ===========================================================================
 
+  // A header with want_set carries a result that the model gave before the
+  // write of a neighbouring slot, and a tag records its issue cycle.
   typedef struct {
     bit          version;
     int          table_id;
     bit          acl_valid;
     bw_acl_key_t key;
+    bit          want_set;
+    bw_acl_out_t want;
+    int          tag;
   } hdr_req_t;
 
-  hdr_req_t req_q[$];
-  bit       running;
+  hdr_req_t         req_q[$];
+  bit               running;
+  int               issued_at[int];
+  logic [BANKS-1:0] maint_at[int];
+  bit               log_slots;
 
   // an event names the lowest uncorrectable bank of its cycle, else the
   // lowest correctable one, and that bank's address
@@ -283,10 +293,13 @@ module tb_acl;
       kb.acl_valid = r.acl_valid;
       kb.acl_table = ACL_TBL_W'(r.table_id);
       kb.acl_key   = r.key;
-      exp_acl[cycle+LATENCY] = expect_acl(r.version, r.table_id, r.acl_valid, r.key);
+      if (r.want_set) exp_acl[cycle+LATENCY] = r.want;
+      else exp_acl[cycle+LATENCY] = expect_acl(r.version, r.table_id, r.acl_valid, r.key);
+      if (r.tag != 0) issued_at[r.tag] = cycle;
       lookups++;
       if (exp_acl[cycle+LATENCY].hit) hits++;
     end
+    if (log_slots && s.maint) maint_at[cycle] = s.mask;
     mask_next    = foreign_mask;
     foreign_mask = '0;
 
@@ -337,6 +350,9 @@ module tb_acl;
     r.table_id  = table_id;
     r.acl_valid = acl_valid;
     r.key       = k;
+    r.want_set  = 1'b0;
+    r.want      = '0;
+    r.tag       = 0;
     req_q.push_back(r);
     while (req_q.size() > 4) @(negedge clk);
   endtask
@@ -849,6 +865,162 @@ module tb_acl;
              through, entry_hits);
   endtask
 
+  // A leaf of eight rules that match every key, numbered from base, so that
+  // slot 0 wins.
+  function automatic int wildcard_leaf(int base);
+    bw_acl_rule_t r;
+    int           idx;
+    idx = graph.leaf_next++;
+    for (int j = 0; j < ACL_SLOTS; j++) begin
+      r           = gen.random_rule(base + j);
+      r.src       = '0;
+      r.dst       = '0;
+      r.sport     = '0;
+      r.dport     = '0;
+      r.proto     = '0;
+      r.dscp      = '0;
+      r.tcp_flags = '0;
+      r.inport    = '0;
+      r.flags     = '0;
+      r.rule      = RULE_W'(base + j);
+      graph.leaf_mem[j][idx] = r;
+      graph.emit(int'(bk_acl_leaf(j)), idx, WORD_W'(r), 1'b0);
+    end
+    return idx;
+  endfunction
+
+  // binary node whose children are one pointer
+  function automatic bw_acl_node_t pass_node(bw_acl_ptr_t next);
+    bw_acl_node_t n;
+    n          = '0;
+    n.kind     = NODE_BIN;
+    n.child[0] = next;
+    n.child[1] = next;
+    return n;
+  endfunction
+
+  // Sends two lookups of k in the slots just before and just after the
+  // maintenance slot of the operation queued last. Their results were taken
+  // from the model before and after the model took the write.
+  task automatic bracket_write(int table_id, bw_acl_key_t k, bw_acl_out_t before,
+                               bw_acl_out_t after, int bank, string what);
+    hdr_req_t r;
+    int       first;
+    if (before == after) fail($sformatf("%s write leaves the result unchanged", what));
+    r.version   = 1'b0;
+    r.table_id  = table_id;
+    r.acl_valid = 1'b1;
+    r.key       = k;
+    r.want_set  = 1'b1;
+    issued_at.delete();
+    maint_at.delete();
+    log_slots = 1'b1;
+    r.want    = before;
+    r.tag     = 1;
+    req_q.push_back(r);
+    r.want = after;
+    r.tag  = 2;
+    req_q.push_back(r);
+    idle(LATENCY + 4);
+    log_slots = 1'b0;
+
+    first = issued_at.exists(1) ? issued_at[1] : -10;
+    if (!issued_at.exists(2) || issued_at[2] != first + 2 || !maint_at.exists(first + 1) ||
+        !maint_at[first+1][bank]) begin
+      fail($sformatf("%s write was not issued between two adjacent lookups", what));
+    end
+    $display("tb_acl: %s write between lookups in cycles %0d and %0d, rule %0d then rule %0d",
+             what, first, first + 2, before.rule, after.rule);
+  endtask
+
+  // Root, level-0 node, level-1 node, a hash node on level 2 keyed on the
+  // destination port, and leaves. A leaf word, the hash entry, the level-1
+  // node and the root are then written in turn, each between two lookups of
+  // one key, and the lookup before the write must see the old word.
+  task automatic write_between(int table_id);
+    int           leaf_first;
+    int           leaf_second;
+    int           leaf_miss;
+    int           node0;
+    int           node1;
+    int           node2;
+    int           row;
+    bw_acl_node_t n;
+    bw_acl_hash_t entry;
+    bw_acl_rule_t r;
+    bw_acl_key_t  k;
+    bw_acl_out_t  before;
+    bw_acl_out_t  after;
+
+    leaf_first  = wildcard_leaf(100);
+    leaf_second = wildcard_leaf(200);
+    leaf_miss   = wildcard_leaf(300);
+    node0       = graph.node_next[0]++;
+    node1       = graph.node_next[1]++;
+    node2       = graph.node_next[WRITE_HASH_LEVEL]++;
+
+    k = gen.key_for(graph.leaf_mem[0][leaf_first], 1'b0);
+    k.v[AF_DPORT] = 1'b1;
+
+    n             = '0;
+    n.kind        = NODE_HASH;
+    n.pred0.field = 4'(AF_DPORT);
+    n.child[0]    = graph.leaf_ptr(leaf_miss);
+    n.hash_base   = PTR_W'(graph.hash_next[WRITE_HASH_LEVEL]);
+    n.hash_bits   = 5'(WRITE_HASH_BITS);
+    n.hash_seed   = rng.next32();
+    graph.hash_next[WRITE_HASH_LEVEL] += 1 << WRITE_HASH_BITS;
+    graph.write_node(WRITE_HASH_LEVEL, node2, n);
+
+    row         = acl_hash_row(n, 128'(k.dport), graph.hash_rows);
+    entry       = '0;
+    entry.valid = 1'b1;
+    entry.owner = PTR_W'(node2);
+    entry.value = 128'(k.dport);
+    entry.child = graph.leaf_ptr(leaf_first);
+    graph.hash_mem[WRITE_HASH_LEVEL][row] = entry;
+    graph.emit(int'(bk_acl_hash(WRITE_HASH_LEVEL)), row, WORD_W'(entry), 1'b0);
+
+    graph.write_node(1, node1, pass_node(graph.node_ptr(node2)));
+    graph.write_node(0, node0, pass_node(graph.node_ptr(node1)));
+    graph.set_root(1'b0, table_id, graph.node_ptr(node0));
+    leaf_checked[root_row(1'b0, table_id)] = 1'b1;
+    load();
+
+    // rule 7 in slot 4 of the leaf
+    idle(LATENCY + 2);
+    before = expect_acl(1'b0, table_id, 1'b1, k);
+    r      = graph.leaf_mem[4][leaf_first];
+    r.rule = RULE_W'(7);
+    graph.leaf_mem[4][leaf_first] = r;
+    graph.emit(int'(bk_acl_leaf(4)), leaf_first, WORD_W'(r), 1'b0);
+    after = expect_acl(1'b0, table_id, 1'b1, k);
+    bracket_write(table_id, k, before, after, int'(bk_acl_leaf(4)), "leaf");
+
+    // hash entry to the second leaf
+    idle(LATENCY + 2);
+    before      = expect_acl(1'b0, table_id, 1'b1, k);
+    entry.child = graph.leaf_ptr(leaf_second);
+    graph.hash_mem[WRITE_HASH_LEVEL][row] = entry;
+    graph.emit(int'(bk_acl_hash(WRITE_HASH_LEVEL)), row, WORD_W'(entry), 1'b0);
+    after = expect_acl(1'b0, table_id, 1'b1, k);
+    bracket_write(table_id, k, before, after, int'(bk_acl_hash(WRITE_HASH_LEVEL)), "hash entry");
+
+    // level-1 node straight to the miss leaf
+    idle(LATENCY + 2);
+    before = expect_acl(1'b0, table_id, 1'b1, k);
+    graph.write_node(1, node1, pass_node(graph.leaf_ptr(leaf_miss)));
+    after = expect_acl(1'b0, table_id, 1'b1, k);
+    bracket_write(table_id, k, before, after, int'(bk_acl_node(1)), "level-1 node");
+
+    // root straight to the first leaf
+    idle(LATENCY + 2);
+    before = expect_acl(1'b0, table_id, 1'b1, k);
+    graph.set_root(1'b0, table_id, graph.leaf_ptr(leaf_first));
+    after = expect_acl(1'b0, table_id, 1'b1, k);
+    bracket_write(table_id, k, before, after, int'(BK_ACL_ROOT), "root");
+  endtask
+
   // Writes and reads for the ECMP banks, past the FIFO depth, and slots
   // naming those banks. The ACL units own none of them, so they must stay
   // quiet: no done, no read return.
@@ -939,6 +1111,7 @@ module tb_acl;
       port_table(4, 300);
       for (int level = 4; level < ACL_LEVELS; level++) deep_hash(level + 1, level);
       for (int level = 1; level < 4; level++) deep_hash(level + 8, level);
+      write_between(12);
     end else begin
       random_rules(rule_count, lookup_count);
     end
