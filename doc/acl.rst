@@ -16,8 +16,8 @@ the decision-graph classifier of the dissertation "A Network Processor
 Architecture with Application-Optimized Reconfigurable Processing Paths
 (FlexPath NP)" (section 4.2,
 the Heterogeneous Decision Graph Algorithm, with its survey of multi-field
-classification in section 2.3). The hardware walks one graph level per four
-cycles (``bw_acl_walk``) and then compares the eight rules of the leaf in
+classification in section 2.3). The hardware walks the graph one level after
+the other (``bw_acl_walk``) and then compares the eight rules of the leaf in
 parallel (``bw_acl_bucket``). Software is free to build any graph. The
 hardware result is correct whenever every rule stored in a leaf belongs to
 the table and, for every key that reaches the leaf, the lowest-numbered rule
@@ -185,64 +185,111 @@ loaded. The growth from 8,192 rows costs 30.80 Mb of leaf storage
 3. Pipeline
 ===========
 
-3.1 Walk
+3.1 Bank latencies
+------------------
+
+Every bank has an access latency L fixed at elaboration by its geometry
+(``tbl_lat`` in ``bw_pkg``). A lookup or maintenance operation that accesses
+the bank in cycle t has its corrected word in cycle t + L. L is 1 for a bank
+without address, read or correction stages. The latencies used below are
+L_R of the root bank, L_N(k) and L_H(k) of the node and hash banks of level
+k, and L_L of the leaf banks. The eight leaf banks are read in one cycle and
+have the same geometry, so they share one latency. The bucket checks this when
+simulation starts.
+
+Only the cycles between an access and its corrected word grow with L. The
+lookup state that travels beside an access (slot, key, pointer, error and
+the read flags) is delayed by exactly L cycles, and every other stage keeps
+its cycle. The unit latencies are therefore
+
+::
+
+    LAT_ACL_WALK   = L_R + 2 + sum over k = 0..7 of (L_N(k) + L_H(k) + 2)
+    LAT_ACL_BUCKET = L_L + 5
+
+which ``lat_acl_walk`` and ``lat_acl_bucket`` compute from the bank
+geometry. ``bw_acl_walk`` and ``bw_acl_bucket`` stop when simulation starts if
+their own stage counts differ from these functions.
+
+The latencies of each build are given below. The stage test build
+(``+define+BW_STAGE_TEST``) gives the root bank one address stage (L_R = 2),
+the level-1 node bank one address and one read stage (L_N(1) = 3), the
+level-2 hash bank two read stages (L_H(2) = 3) and every leaf bank one read
+stage and the correction register (L_L = 3). The other ACL banks of that
+build have L = 1.
+
+==========================  ============  ==============
+Build                       LAT_ACL_WALK  LAT_ACL_BUCKET
+==========================  ============  ==============
+MIN, DEFAULT, MAX           35            6
+MIN with BW_STAGE_TEST      40            8
+==========================  ============  ==============
+
+The geometry stages of the shipped builds leave every ACL bank at L = 1,
+because no ACL bank reaches the macro count that adds a stage.
+
+3.2 Walk
 --------
 
-``bw_acl_walk`` has a latency of 35 cycles (LAT_ACL_WALK). The root takes
-three cycles and every level takes four. The cycles are given below relative
-to the cycle t in which slot_i and keys_i are valid, with a = t + 2 + 4k for
-level k (k = 0 to 7).
+The cycles of ``bw_acl_walk`` are given below relative to the cycle t in
+which slot_i and keys_i are valid. Level k starts its node read in cycle a(k)
+and its hash read in cycle h(k), with a(0) = t + L_R + 1,
+h(k) = a(k) + L_N(k) + 1 and a(k + 1) = h(k) + L_H(k) + 1. With every L
+equal to 1, a level takes four cycles.
 
-=============  ===============================================================
-Cycle          Work
-=============  ===============================================================
-t              Root read at {version, acl_table} when acl_valid
-t+1            Root word corrected and registered
-a              Level k node read at its idx
-a+1            Node word corrected and registered. Key-field CRC terms formed
-a+2            Predicates evaluated, hash row computed, hash bank read
-a+3            Hash entry corrected and registered
-a+4            Entry compare and child select. Level k+1 node read
-t+34           Level 7 child select into the output register
-t+35           walk_o and slot_o valid
-=============  ===============================================================
+==================  ============================================================
+Cycle               Work
+==================  ============================================================
+t                   Root read at {version, acl_table} when acl_valid
+t+L_R               Root word corrected and registered
+a(k)                Level k node read at its idx
+a(k)+L_N(k)         Node word corrected and registered. Key-field CRC terms
+                    formed
+h(k)                Predicates evaluated, hash row computed, hash bank read
+h(k)+L_H(k)         Hash entry corrected and registered
+a(k+1)              Entry compare and child select. Level k+1 node read
+a(8)                Level 7 child select into the output register
+a(8)+1              walk_o and slot_o valid, t + LAT_ACL_WALK
+==================  ============================================================
 
 A level reads its node bank only for a header whose pointer is valid and not
 a leaf, and its hash bank only for a hash node on a valid field. Leaf and
 invalid pointers pass through the remaining levels unchanged.
 
-The node and hash banks of level k are accessed at fixed cycles, so a
-maintenance slot executes its operation in bank b in the cycle listed below.
+A maintenance slot travels with the lookups, so it executes its operation in
+bank b in the cycle of that bank's lookup access, listed below. A header
+whose slot is ahead of the maintenance slot therefore reads the old word in
+every bank, and a header behind it reads the new word.
 
 =================  ============================================================
 Bank               Access cycle
 =================  ============================================================
 ACL_ROOT           t
-ACL_NODEk          t+2+4k
-ACL_HASHk          t+4+4k
-ACL_LEAFj          t+35 (cycle 0 of the bucket)
+ACL_NODEk          a(k)
+ACL_HASHk          h(k)
+ACL_LEAFj          t + LAT_ACL_WALK (cycle u of the bucket)
 =================  ============================================================
 
 The ACL result is needed only at final resolution, so the top delays
-``acl_o`` by T_FINAL - T_ACL_DONE = 3 cycles.
+``acl_o`` by T_FINAL - T_ACL_DONE cycles.
 
-3.2 Bucket
+3.3 Bucket
 ----------
 
-``bw_acl_bucket`` has a latency of 6 cycles (LAT_ACL_BUCKET). Its stages are
-given below relative to the cycle u in which walk_i is valid.
+The stages of ``bw_acl_bucket`` are given below relative to the cycle u in
+which walk_i is valid.
 
-=======  =====================================================================
-Cycle    Work
-=======  =====================================================================
-u        Eight leaf banks read at the leaf row when leaf_v
-u+1      Rule words corrected
-u+2      Field compares, nine per slot
-u+3      Slot match and first round of the select (8 to 4)
-u+4      Second round (4 to 2)
-u+5      Final round into the output register
-u+6      acl_o valid
-=======  =====================================================================
+=========  =====================================================================
+Cycle      Work
+=========  =====================================================================
+u          Eight leaf banks read at the leaf row when leaf_v
+u+L_L      Rule words corrected
+u+L_L+1    Field compares, nine per slot
+u+L_L+2    Slot match and first round of the select (8 to 4)
+u+L_L+3    Second round (4 to 2)
+u+L_L+4    Final round into the output register
+u+L_L+5    acl_o valid, u + LAT_ACL_BUCKET
+=========  =====================================================================
 
 The rule register, the field compares and the slot match of one slot form a
 module of their own (``bw_acl_match``), the same for all eight slots. The key
@@ -261,9 +308,17 @@ lowest leaf bank that returned a damaged word. Because the walk banks are
 numbered below the leaf banks, a walk error is never replaced. The header is
 punted whatever the select found.
 
-A single-bit error is corrected and reported only through ecc_evt_o. Every
-bank event is reported on ecc_evt_o two cycles after the access, with the
-bank and address given by the rule of the ECC section (section 5.1).
+A single-bit error is corrected and reported only through ecc_evt_o. A bank
+raises its event L + 1 cycles after the access, and the unit registers the
+events of its banks into one ecc_evt_o, which names the bank and address given
+by the rule of the ECC section (section 5.1). Banks with different latencies
+can raise events in one cycle. The event carries a bit per bank, so none is
+lost, and only the named bank is chosen among them.
+
+The read returns of the banks are merged by OR into ``rd_ret_o``, L + 1
+cycles after the access. This relies on the rule that only one maintenance
+read is in flight in the whole block (interface section 9.2). Two returns
+therefore never meet in one cycle, even from banks of different latency.
 
 5. Updates
 ==========
@@ -355,7 +410,10 @@ acl_unit_directed          DEFAULT     Eight-level graph, double-bit error in
                                        each rule slot of a leaf and in two at
                                        once, full leaf, tied rule numbers, hash
                                        node with fragments, a hash node on
-                                       each of levels 1 to 7
+                                       each of levels 1 to 7, writes between
+                                       two lookups
+acl_unit_stages_min        MIN         As rules512 in the stage test build
+acl_unit_directed_stages   MIN         As directed in the stage test build
 =========================  ==========  =========================================
 
 Random traffic aims at rule boundaries (block edges, range ends and the
@@ -369,6 +427,15 @@ hash entries are checked by the port table of the directed test. The same
 test places one hash node on each of levels 1 to 7 under a chain of
 destination prefixes that are peeled off one per level, and sends keys that
 hit its entries, miss them, and lack the port.
+
+The directed test then builds a path of a root, a level-0 node, a level-1
+node and a hash node on level 2 that leads to a leaf. A leaf word, the hash
+entry, the level-1 node and the root are written in turn, each in the
+maintenance slot between two headers of one key in adjacent slots. The
+header ahead of the slot must get the result of the old word and the header
+behind it the result of the new word, both taken from the model, and the two
+results must differ. In the stage test build every one of these banks has
+stages (section 3.1).
 
 7.2 Build statistics
 --------------------

@@ -532,11 +532,22 @@ acl_unit_rules4096_seed2   MAX      As acl_unit_rules4096 on seed 2
 acl_unit_rules4096_seed3   MAX      As acl_unit_rules4096 on seed 3
 acl_unit_rules4096_seed4   MAX      As acl_unit_rules4096 on seed 4
 acl_unit_rules512_min      MIN      As acl_unit_rules512 at BW_CFG_MIN
+acl_unit_stages_min        MIN      As acl_unit_rules512 on seed 5 with
+                                    BW_STAGE_TEST, in which the root, the
+                                    level-1 node, the level-2 hash and the leaf
+                                    banks have address, read or correction
+                                    stages (ACL unit, section 3.1)
+acl_unit_directed_stages   MIN      As acl_unit_directed on seed 6 with
+                                    BW_STAGE_TEST, so that every bank written
+                                    between two lookups has stages
 acl_unit_directed          DEFAULT  An eight-level graph, a double-bit error in
                                     each rule slot of a leaf and in two at
                                     once, a full leaf, tied rule numbers, a
-                                    hash node with fragments, and a hash node
-                                    on each of levels 1 to 7
+                                    hash node with fragments, a hash node on
+                                    each of levels 1 to 7, and writes of a
+                                    leaf word, a hash entry, a node and the
+                                    root between two lookups of one key in
+                                    adjacent slots (ACL unit, section 7.1)
 acl_unit_directed_seed3    DEFAULT  As acl_unit_directed on seed 3
 acl_unit_directed_seed4    DEFAULT  As acl_unit_directed on seed 4
 ecmp_members4_seed1        MIN      The cases of ECMP member selection, section  17

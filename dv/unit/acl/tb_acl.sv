@@ -902,11 +902,11 @@ module tb_acl;
   // Sends two lookups of k in the slots just before and just after the
   // maintenance slot of the operation queued last. Their results were taken
   // from the model before and after the model took the write.
-  task automatic bracket_write(int table_id, bw_acl_key_t k, bw_acl_out_t before,
-                               bw_acl_out_t after, int bank, string what);
+  task automatic bracket_write(int table_id, bw_acl_key_t k, bw_acl_out_t old_result,
+                               bw_acl_out_t new_result, int bank, string what);
     hdr_req_t r;
     int       first;
-    if (before == after) fail($sformatf("%s write leaves the result unchanged", what));
+    if (old_result == new_result) fail($sformatf("%s write leaves the result unchanged", what));
     r.version   = 1'b0;
     r.table_id  = table_id;
     r.acl_valid = 1'b1;
@@ -915,10 +915,10 @@ module tb_acl;
     issued_at.delete();
     maint_at.delete();
     log_slots = 1'b1;
-    r.want    = before;
+    r.want    = old_result;
     r.tag     = 1;
     req_q.push_back(r);
-    r.want = after;
+    r.want = new_result;
     r.tag  = 2;
     req_q.push_back(r);
     idle(LATENCY + 4);
@@ -930,7 +930,7 @@ module tb_acl;
       fail($sformatf("%s write was not issued between two adjacent lookups", what));
     end
     $display("tb_acl: %s write between lookups in cycles %0d and %0d, rule %0d then rule %0d",
-             what, first, first + 2, before.rule, after.rule);
+             what, first, first + 2, old_result.rule, new_result.rule);
   endtask
 
   // Root, level-0 node, level-1 node, a hash node on level 2 keyed on the
@@ -949,8 +949,8 @@ module tb_acl;
     bw_acl_hash_t entry;
     bw_acl_rule_t r;
     bw_acl_key_t  k;
-    bw_acl_out_t  before;
-    bw_acl_out_t  after;
+    bw_acl_out_t  old_result;
+    bw_acl_out_t  new_result;
 
     leaf_first  = wildcard_leaf(100);
     leaf_second = wildcard_leaf(200);
@@ -989,36 +989,37 @@ module tb_acl;
 
     // rule 7 in slot 4 of the leaf
     idle(LATENCY + 2);
-    before = expect_acl(1'b0, table_id, 1'b1, k);
+    old_result = expect_acl(1'b0, table_id, 1'b1, k);
     r      = graph.leaf_mem[4][leaf_first];
     r.rule = RULE_W'(7);
     graph.leaf_mem[4][leaf_first] = r;
     graph.emit(int'(bk_acl_leaf(4)), leaf_first, WORD_W'(r), 1'b0);
-    after = expect_acl(1'b0, table_id, 1'b1, k);
-    bracket_write(table_id, k, before, after, int'(bk_acl_leaf(4)), "leaf");
+    new_result = expect_acl(1'b0, table_id, 1'b1, k);
+    bracket_write(table_id, k, old_result, new_result, int'(bk_acl_leaf(4)), "leaf");
 
     // hash entry to the second leaf
     idle(LATENCY + 2);
-    before      = expect_acl(1'b0, table_id, 1'b1, k);
+    old_result  = expect_acl(1'b0, table_id, 1'b1, k);
     entry.child = graph.leaf_ptr(leaf_second);
     graph.hash_mem[WRITE_HASH_LEVEL][row] = entry;
     graph.emit(int'(bk_acl_hash(WRITE_HASH_LEVEL)), row, WORD_W'(entry), 1'b0);
-    after = expect_acl(1'b0, table_id, 1'b1, k);
-    bracket_write(table_id, k, before, after, int'(bk_acl_hash(WRITE_HASH_LEVEL)), "hash entry");
+    new_result = expect_acl(1'b0, table_id, 1'b1, k);
+    bracket_write(table_id, k, old_result, new_result, int'(bk_acl_hash(WRITE_HASH_LEVEL)),
+                  "hash entry");
 
     // level-1 node straight to the miss leaf
     idle(LATENCY + 2);
-    before = expect_acl(1'b0, table_id, 1'b1, k);
+    old_result = expect_acl(1'b0, table_id, 1'b1, k);
     graph.write_node(1, node1, pass_node(graph.leaf_ptr(leaf_miss)));
-    after = expect_acl(1'b0, table_id, 1'b1, k);
-    bracket_write(table_id, k, before, after, int'(bk_acl_node(1)), "level-1 node");
+    new_result = expect_acl(1'b0, table_id, 1'b1, k);
+    bracket_write(table_id, k, old_result, new_result, int'(bk_acl_node(1)), "level-1 node");
 
     // root straight to the first leaf
     idle(LATENCY + 2);
-    before = expect_acl(1'b0, table_id, 1'b1, k);
+    old_result = expect_acl(1'b0, table_id, 1'b1, k);
     graph.set_root(1'b0, table_id, graph.leaf_ptr(leaf_first));
-    after = expect_acl(1'b0, table_id, 1'b1, k);
-    bracket_write(table_id, k, before, after, int'(BK_ACL_ROOT), "root");
+    new_result = expect_acl(1'b0, table_id, 1'b1, k);
+    bracket_write(table_id, k, old_result, new_result, int'(BK_ACL_ROOT), "root");
   endtask
 
   // Writes and reads for the ECMP banks, past the FIFO depth, and slots
