@@ -915,17 +915,27 @@ package bw_pkg;
 
   localparam bw_stages_t NO_STAGES = '{addr: 2'd0, read: 2'd0, ecc: 1'b0};
 
-  // Stage counts by macro count, from the placed figures of each bank size
-  // (implementation section 6.1). A bank kept in flops has none.
+  // Stage counts from the placed figures of each bank size at BW_CFG_MAX
+  // (implementation section 6.1.4). The address and write data need a stage
+  // once a bank of at least 48 macros is two or more macros wide, the read
+  // once it has 96 macros or 64 tiles, and correction its own cycle from 256
+  // macros. The 576-macro banks fail by about twice the period, so they take
+  // two of each. A bank kept in flops has none.
   function automatic bw_stages_t geometry_stages(input int depth, input int width, input int cols);
-    int kind;
-    int macros;
+    int         kind;
+    int         macros;
+    int         tiles;
+    bw_stages_t st;
     kind   = sram_kind(depth, width, cols);
     macros = sram_macros(kind, depth, width, cols);
-    if (depth * width <= SRAM_FLOP_BITS) return NO_STAGES;
+    tiles  = sram_tiles(kind, depth);
+    st     = NO_STAGES;
+    if (depth * width <= SRAM_FLOP_BITS) return st;
     if (macros >= 512) return '{addr: 2'd2, read: 2'd2, ecc: 1'b1};
-    if (macros >= 256) return '{addr: 2'd1, read: 2'd1, ecc: 1'b1};
-    return NO_STAGES;
+    if (macros >= 48 && macros >= 2 * tiles) st.addr = 2'd1;
+    if (macros >= 96 || tiles >= 64) st.read = 2'd1;
+    if (macros >= 256) st.ecc = 1'b1;
+    return st;
   endfunction
 
   // Chosen small banks of the stage test build (+define+BW_STAGE_TEST), so
