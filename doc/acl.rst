@@ -221,12 +221,15 @@ build have L = 1.
 ==========================  ============  ==============
 Build                       LAT_ACL_WALK  LAT_ACL_BUCKET
 ==========================  ============  ==============
-MIN, DEFAULT, MAX           35            6
+MIN, DEFAULT                35            6
+MAX                         43            8
 MIN with BW_STAGE_TEST      40            8
 ==========================  ============  ==============
 
-The geometry stages of the shipped builds leave every ACL bank at L = 1,
-because no ACL bank reaches the macro count that adds a stage.
+At BW_CFG_MIN and BW_CFG_DEFAULT every ACL bank has L = 1. At BW_CFG_MAX the
+node banks (48 macros) take one address stage (L_N = 2) and the leaf banks
+(104 macros) one address and one read stage (L_L = 3), by the stage rule of
+section 6.1.4 of the implementation document.
 
 3.2 Walk
 --------

@@ -267,10 +267,18 @@ Build           Banks (ids)                 Macros  Address  Read  Correction  L
 ==============  ==========================  ======  =======  ====  ==========  ===
 BW_CFG_MIN      LPM_L0 (2)                  256     1        1     1           4
 BW_CFG_DEFAULT  LPM_L0 (2)                  256     1        1     1           4
+BW_CFG_DEFAULT  LPM node 1 (3)              144     1        1     0           3
 BW_CFG_DEFAULT  LPM node 2 and 3 (4, 5)     288     1        1     1           4
 BW_CFG_MAX      LPM_L0 (2)                  256     1        1     1           4
 BW_CFG_MAX      LPM node 1 to 3 (3 to 5)    576     2        2     1           6
+BW_CFG_MAX      LPM node 4 to 15 (6 to 17)  144     1        1     0           3
+BW_CFG_MAX      LPM_RES (18)                64      0        1     0           2
+BW_CFG_MAX      ACL node banks (26 to 33)   48      1        0     0           2
+BW_CFG_MAX      ACL leaf banks (42 to 49)   104     1        1     0           3
 ==============  ==========================  ======  =======  ====  ==========  ===
+
+The rule and the placed figures it rests on are given in section 6.1.4 of
+the implementation document.
 
 6.3 Stage structure
 -------------------

@@ -1017,6 +1017,61 @@ index register, so its result kind is always empty. A single bank in
 another build is run with, for example, ``make bank-place
 BANK_PLACE_CONFIG=BW_CFG_MIN BANK_PLACE_BANKS=acl_hash2:36``.
 
+6.1.4 Placed figures of each bank size and the stage rule
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Five of the seven banks were placed with ``make bank-place`` at BW_CFG_MAX,
+one bank a run on four threads (``BANK_PLACE_BANKS`` naming one entry), on
+the RAM wrapper without access stages. The level-0 bank and the 576-macro
+node bank are the runs of section 6.1.2, whose paths into and out of the
+macros are the same kinds. The worst slack of each kind after timing
+repair is listed in the following table, in picoseconds at the slow corner
+with placement parasitics. Write data is the worst path into a macro in
+every bank that fails there, because the operation FIFO's head passes the
+SECDED encoder on its way to the macros. The read path ends in the error
+flag registers of the read return after the tile read mux and SECDED.
+
+==============  ======  =====  ========  ==========  =========  =========  ==========
+Bank            Macros  Tiles  Address   Write data  Read       Run time   Peak
+==============  ======  =====  ========  ==========  =========  =========  ==========
+``em_flow0``    36      1      +552      +96         +1         10.7 min   0.6 GB
+``acl_node0``   48      4      -926      -2,052      +44        12.2 min   0.6 GB
+``lpm_result``  64      64     +949      +726        -472       5.2 min    0.5 GB
+``acl_leaf0``   104     8      -100      -1,411      -653       11.0 min   0.9 GB
+``lpm_node4``   144     8      -811      -1,675      -1,549     11.7 min   0.9 GB
+``lpm_level0``  256     128    -147      -243        -1,973     8.6 min    1.1 GB
+``lpm_node1``   576     32     -3,939    -3,597      -4,987     32.4 min   2.6 GB
+==============  ======  =====  ========  ==========  =========  =========  ==========
+
+The level-0 read figure is that of the tile select path, and the node-1
+figures are before repair, which was not run on that bank. The address
+path fails once a bank of 48 or more macros is several macros wide, so
+that one address and write data net reaches macros spread across the
+die, while the narrow result bank with 64 macros in one column meets it.
+The read path fails once the tile read mux spans 64 tiles or the bank
+holds about a hundred macros. ``geometry_stages`` in ``bw_pkg`` follows
+these figures: one address stage for a bank of at least 48 macros and two
+macros a tile, one read stage from 96 macros or 64 tiles, SECDED in a
+cycle of its own from 256 macros, and two address and two read stages at
+512 macros and above, where the paths fail by more than the period. The
+placed figures of the banks with their stages were not yet measured, so
+whether one stage suffices at 104 to 288 macros, and two at 576, is not
+shown by a run. The banks that get stages and their access latency in each
+build are listed in the following table.
+
+==============================  =====================  =====================  =====================
+Bank                            BW_CFG_MIN             BW_CFG_DEFAULT         BW_CFG_MAX
+==============================  =====================  =====================  =====================
+LPM level 0 (256 macros)        4 (A1 R1 E1)           4 (A1 R1 E1)           4 (A1 R1 E1)
+LPM node stage 1                1                      3 (144, A1 R1)         6 (576, A2 R2 E1)
+LPM node stages 2 and 3         1                      4 (288, A1 R1 E1)      6 (576, A2 R2 E1)
+LPM node stages 4 to 15         1                      1                      3 (144, A1 R1)
+LPM result                      1                      1                      2 (64 tiles, R1)
+ACL node banks                  1                      1                      2 (48, A1)
+ACL leaf banks                  1                      1                      3 (104, A1 R1)
+Every other bank                1                      1                      1
+==============================  =====================  =====================  =====================
+
 6.2 Units laid out as submodules
 --------------------------------
 

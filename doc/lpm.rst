@@ -113,8 +113,8 @@ unit latency is 34 in every build.
 Build                      LPM_L0  LPM_N1  LPM_N2  LPM_N3  LPM_N4-15  RES     LAT_LPM
 =========================  ======  ======  ======  ======  =========  ======  =======
 BW_CFG_MIN                 4       1       1       1       1          1       37
-BW_CFG_DEFAULT             4       1       4       4       1          1       43
-BW_CFG_MAX                 4       6       6       6       1          1       52
+BW_CFG_DEFAULT             4       3       4       4       1          1       45
+BW_CFG_MAX                 4       6       6       6       3          2       77
 BW_CFG_MIN, stage test     4       1       3       1       2 (N5)     3       42
 =========================  ======  ======  ======  ======  =========  ======  =======
 
