@@ -10,7 +10,7 @@ PYTHON     ?= python3
 export TMPDIR ?= /tmp
 
 .PHONY: all setup lint lint-verilator lint-slang lint-format lint-docs test elab formal mutants model corpus capacity sweep em-seeds clean
-.PHONY: flow-check synth pnr pnr-retime lpm-stage netlist-check netlist-reset netlist-reset-units netlist-unit netlist-cells sram-map
+.PHONY: flow-check synth pnr pnr-retime lpm-stage bank-place netlist-check netlist-reset netlist-reset-units netlist-unit netlist-cells sram-map
 
 all: lint test elab
 
@@ -151,24 +151,21 @@ PNR_CONFIG  ?= BW_CFG_MIN
 PNR_UNITS   ?= bw_resolve bw_result_fifo bw_admit bw_route_sel bw_ecc bw_ecmp bw_key_build
 # The units above 40,000 cells at BW_CFG_MIN are laid out as these designs
 # (doc/implementation.rst section 6.2), smallest first by estimated cells and
-# the level-0 bank with its 256 macros last:
+# the level-0 bank with its 256 macros last. An entry design:index lays out
+# the instance of a wrapper given by its index parameter, in a folder and
+# under a report name of its own (bw_lpm_pnr_node:4 in bw_lpm_pnr_node_4).
+# Instances that differ only in a bank number or a bit select are laid out
+# once, so not every instance has an entry.
 # make pnr PNR_UNITS='$(PNR_SUBMODULES)'
 PNR_SUBMODULES := bw_lpm_pnr_result_bank bw_update_pnr_glue bw_em_pnr_glue bw_acl_bucket_pnr_match \
-                  bw_hdr_parse_pnr_glue bw_update_cmd bw_hdr_parse_pnr_step8 bw_acl_bucket_pnr_glue \
-                  bw_hdr_parse_pnr_step7 bw_acl_walk_pnr_glue bw_hdr_parse_pnr_step6 \
-                  bw_hdr_parse_pnr_step5 bw_update_axi bw_hdr_parse_pnr_step4 bw_em_pnr_flow_glue \
-                  bw_acl_bucket_pnr_bank0 bw_acl_bucket_pnr_bank1 bw_acl_bucket_pnr_bank2 \
-                  bw_acl_bucket_pnr_bank3 bw_acl_bucket_pnr_bank4 bw_acl_bucket_pnr_bank5 \
-                  bw_acl_bucket_pnr_bank6 bw_acl_bucket_pnr_bank7 bw_hdr_parse_pnr_step3 \
-                  bw_em_pnr_flow_stash bw_em_pnr_flow_choice0 bw_em_pnr_flow_choice1 \
-                  bw_hdr_parse_pnr_step2 bw_update_exec bw_hdr_parse_pnr_step1 bw_lpm_pnr_stage1 \
-                  bw_lpm_pnr_stage2 bw_lpm_pnr_stage3 bw_lpm_pnr_stage15 bw_lpm_pnr_stage4 \
-                  bw_lpm_pnr_stage5 bw_lpm_pnr_stage6 bw_lpm_pnr_stage7 bw_lpm_pnr_stage8 \
-                  bw_lpm_pnr_stage9 bw_lpm_pnr_stage10 bw_lpm_pnr_stage11 bw_lpm_pnr_stage12 \
-                  bw_lpm_pnr_stage13 bw_lpm_pnr_stage14 bw_acl_walk_pnr_level0 \
-                  bw_acl_walk_pnr_level1 bw_acl_walk_pnr_level2 bw_acl_walk_pnr_level3 \
-                  bw_acl_walk_pnr_level4 bw_acl_walk_pnr_level5 bw_acl_walk_pnr_level6 \
-                  bw_acl_walk_pnr_level7 bw_lpm_pnr_glue bw_em_pnr_host bw_lpm_pnr_l0_bank
+                  bw_hdr_parse_pnr_glue bw_update_cmd bw_hdr_parse_pnr_step:8 bw_acl_bucket_pnr_glue \
+                  bw_hdr_parse_pnr_step:7 bw_acl_walk_pnr_glue bw_hdr_parse_pnr_step:6 \
+                  bw_hdr_parse_pnr_step:5 bw_update_axi bw_hdr_parse_pnr_step:4 bw_em_pnr_flow_glue \
+                  bw_acl_bucket_pnr_bank:0 bw_hdr_parse_pnr_step:3 bw_em_pnr_flow_stash \
+                  bw_em_pnr_flow_choice:0 bw_hdr_parse_pnr_step:2 bw_update_exec bw_hdr_parse_pnr_step:1 \
+                  bw_lpm_pnr_node:1 bw_lpm_pnr_node:2 bw_lpm_pnr_node:3 bw_lpm_pnr_node:15 \
+                  bw_lpm_pnr_node:4 bw_acl_walk_pnr_level:0 bw_lpm_pnr_glue bw_em_pnr_host \
+                  bw_lpm_pnr_l0_bank
 PNR_WORK    := $(CURDIR)/$(BUILD)/pnr
 PNR_CORES   ?= 8
 # The detailed router peaks lower with jemalloc than with the C library's
@@ -201,30 +198,40 @@ synth: flow-check
 	  > $(SYNTH_WORK)/synth.txt || status=1; \
 	cat $(SYNTH_WORK)/synth.txt; exit $$status
 
+# Shell lines that split an entry of PNR_UNITS into its design, the flow
+# arguments and the run name
+PNR_ENTRY = case $$entry in \
+	      *:*) design=$${entry%%:*}; index=$${entry\#*:}; run=$${design}_$$index; \
+	           design_args="DESIGN_NAME=$$design BW_INDEX=$$index" ;; \
+	      *) design=$$entry; run=$$entry; design_args="DESIGN_NAME=$$entry" ;; \
+	    esac
+
 pnr: flow-check
-	@status=0; for unit in $(PNR_UNITS); do \
-	  work=$(PNR_WORK)/$$unit; \
+	@status=0; for entry in $(PNR_UNITS); do \
+	  $(PNR_ENTRY); \
+	  work=$(PNR_WORK)/$$run; \
 	  $(if $(PNR_MALLOC),LD_PRELOAD=$(PNR_MALLOC)) $(FLOW) WORK_HOME=$$work BW_CONFIG=$(PNR_CONFIG) \
-	    DESIGN_NAME=$$unit NUM_CORES=$(PNR_CORES) finish \
-	  && BW_LAYOUT_REPORT=$$work/reports/asap7/$$unit/base/bw_layout.rpt \
-	    $(FLOW) WORK_HOME=$$work BW_CONFIG=$(PNR_CONFIG) DESIGN_NAME=$$unit \
+	    $$design_args NUM_CORES=$(PNR_CORES) finish \
+	  && BW_LAYOUT_REPORT=$$work/reports/asap7/$$run/base/bw_layout.rpt \
+	    $(FLOW) WORK_HOME=$$work BW_CONFIG=$(PNR_CONFIG) $$design_args \
 	    RUN_SCRIPT=$(CURDIR)/syn/layout_report.tcl RUN_LOG_NAME_STEM=bw_layout run; \
-	  $(PYTHON) syn/report.py layout $$work --design $$unit --config $(PNR_CONFIG) || status=1; \
+	  $(PYTHON) syn/report.py layout $$work --design $$run --config $(PNR_CONFIG) || status=1; \
 	done; exit $$status
 
 
 # A finished layout timed again with the current syn/bw_top.sdc, for layouts
 # made before a change of the constraints (doc/implementation.rst section 2).
 pnr-retime: flow-check
-	@status=0; for unit in $(PNR_UNITS); do \
-	  work=$(PNR_WORK)/$$unit; \
-	  results=$$work/results/asap7/$$unit/base; \
-	  if [ ! -f $$results/6_final.odb ]; then echo "$$unit: no finished layout"; status=1; continue; fi; \
+	@status=0; for entry in $(PNR_UNITS); do \
+	  $(PNR_ENTRY); \
+	  work=$(PNR_WORK)/$$run; \
+	  results=$$work/results/asap7/$$run/base; \
+	  if [ ! -f $$results/6_final.odb ]; then echo "$$run: no finished layout"; status=1; continue; fi; \
 	  cp syn/bw_top.sdc $$results/bw_retime.sdc \
-	  && BW_LAYOUT_SDC=bw_retime.sdc BW_LAYOUT_REPORT=$$work/reports/asap7/$$unit/base/bw_retime.rpt \
-	    $(FLOW) WORK_HOME=$$work BW_CONFIG=$(PNR_CONFIG) DESIGN_NAME=$$unit \
+	  && BW_LAYOUT_SDC=bw_retime.sdc BW_LAYOUT_REPORT=$$work/reports/asap7/$$run/base/bw_retime.rpt \
+	    $(FLOW) WORK_HOME=$$work BW_CONFIG=$(PNR_CONFIG) $$design_args \
 	    RUN_SCRIPT=$(CURDIR)/syn/layout_report.tcl RUN_LOG_NAME_STEM=bw_retime run \
-	  && $(PYTHON) syn/report.py layout $$work --design $$unit --config $(PNR_CONFIG) \
+	  && $(PYTHON) syn/report.py layout $$work --design $$run --config $(PNR_CONFIG) \
 	    --report bw_retime.rpt || status=1; \
 	done; exit $$status
 
@@ -265,6 +272,48 @@ lpm-stage: flow-check
 	  cat $$work/lpm_stage.txt; \
 	done; exit $$status
 
+# Table banks placed alone in bw_bank_pnr, each at BANK_PLACE_CONFIG with its
+# own floorplan from syn/bank_floorplan.py, through the same steps and checks
+# as lpm-stage. BANK_PLACE_BANKS lists folder:bank pairs, the bank an index of
+# bw_pkg::bw_bank_e (doc/implementation.rst section 6.1.3).
+BANK_PLACE_CONFIG      ?= BW_CFG_MAX
+BANK_PLACE_BANKS       ?= em_flow0:21 acl_node0:26 lpm_result:18 acl_leaf0:42 lpm_node4:6 \
+                          lpm_level0:2 lpm_node1:3
+BANK_PLACE_CORES       ?= 4
+BANK_PLACE_REPAIR      ?= 1
+BANK_PLACE_REPAIR_ARGS ?= -max_passes 10 -max_iterations 500 -repair_tns 1
+BANK_PLACE_WORK        := $(CURDIR)/$(BUILD)/bank_place/$(shell echo $(BANK_PLACE_CONFIG:BW_CFG_%=%) | tr A-Z a-z)
+
+bank-place: flow-check
+	@case "$(BANK_PLACE_REPAIR)" in 0|1) ;; *) echo "BANK_PLACE_REPAIR must be 0 or 1"; exit 1 ;; esac
+	@for entry in $(BANK_PLACE_BANKS); do \
+	  case $$entry in [a-z]*:[0-9]*) ;; *) echo "bank-place: $$entry is not folder:bank"; exit 1 ;; esac; \
+	done
+	@status=0; design=bw_bank_pnr; for entry in $(BANK_PLACE_BANKS); do \
+	  name=$${entry%%:*}; bank=$${entry#*:}; \
+	  work=$(BANK_PLACE_WORK)/$$name; \
+	  logs=$$work/logs/asap7/$$design/base; \
+	  flow="$(FLOW) WORK_HOME=$$work BW_CONFIG=$(BANK_PLACE_CONFIG) DESIGN_NAME=$$design BW_BANK=$$bank NUM_CORES=$(BANK_PLACE_CORES)"; \
+	  mkdir -p $$work; \
+	  rm -f $$work/bank_place.txt $$logs/bw_placed_time.log $$work/reports/asap7/$$design/base/bw_placed.rpt*; \
+	  set -- $$($$flow print-BW_MACRO_CHANNEL print-BW_MACRO_GAP print-MACRO_PLACE_HALO | sed 's/^[^:]*: //'); \
+	  $(PYTHON) syn/bank_floorplan.py --config $(BANK_PLACE_CONFIG) --bank $$bank \
+	    --lef-dir $(FLOW_HOME)/platforms/asap7/lef --channel "$$1" --gap "$$2" --halo "$$4" \
+	    > $$work/bank_floorplan.txt \
+	  && $$flow $$work/results/asap7/$$design/base/3_4_place_resized.odb \
+	  && $(SYNTH_TIME) -o $$logs/bw_placed_time.log \
+	    env BW_STAGE_ODB=3_4_place_resized.odb BW_STAGE_SDC=2_floorplan.sdc \
+	    BW_PLACED_REPORT=$$work/reports/asap7/$$design/base/bw_placed.rpt \
+	    BW_PLACED_REPAIR=$(BANK_PLACE_REPAIR) BW_REPAIR_ARGS="$(BANK_PLACE_REPAIR_ARGS)" \
+	    $$flow RUN_SCRIPT=$(CURDIR)/syn/placed_timing.tcl RUN_LOG_NAME_STEM=bw_placed run \
+	  || status=1; \
+	  $(PYTHON) syn/report.py placed $$work --design $$design --config $(BANK_PLACE_CONFIG) \
+	    --title "$$design $$name (bank $$bank)" \
+	    $(if $(filter 1,$(BANK_PLACE_REPAIR)),--repair) --optional-kinds result \
+	    > $$work/bank_place.txt || status=1; \
+	  cat $$work/bank_floorplan.txt $$work/bank_place.txt; \
+	done; exit $$status
+
 # The reset check runs the bw_top netlist at BW_CFG_MIN in Icarus. The unit
 # check runs top_smoke with one laid-out unit replaced by its synthesized
 # netlist (NETLIST_FILE=6_final.v takes the routed one).
@@ -299,26 +348,31 @@ netlist-reset: flow-check
 # by their netlists. Icarus cannot read the RTL, so Yosys elaborates the rest
 # into plain Verilog with its hierarchy kept. A flat file of the whole block
 # did not compile in Icarus within 20 minutes. The netlists drop the
-# parameters of their units, whose overrides slang is told to ignore.
+# parameters of their units, whose overrides slang is told to ignore. The
+# entries are those of PNR_UNITS (bw_ecmp, bw_lpm_pnr_node:4).
+# dv/netlist/unit_netlists.py renames the netlist of an indexed layout after
+# its run, because every instance of a wrapper is written under the
+# wrapper's module name, and retypes only the instances that it was laid
+# out for.
 NETLIST_UNITS ?=
 RESET_WORK     = $(NETLIST_WORK)/reset_units
-RESET_NETLISTS = $(foreach unit,$(NETLIST_UNITS),$(PNR_WORK)/$(unit)/results/asap7/$(unit)/base/$(NETLIST_FILE))
 MACRO_LIBS     = $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/fake*.lib)
 
 netlist-reset-units: flow-check
 	@test -n "$(NETLIST_UNITS)" || { echo "NETLIST_UNITS must name laid-out units"; exit 1; }
-	@for file in $(RESET_NETLISTS); do test -f $$file || { echo "no netlist $$file, run make pnr"; exit 1; }; done
 	@rm -rf $(RESET_WORK)
 	@mkdir -p $(RESET_WORK)
-	@grep -v $(foreach unit,$(NETLIST_UNITS),-e "/$(unit).sv$$") $(FLIST) > $(RESET_WORK)/files.f
+	$(PYTHON) dv/netlist/unit_netlists.py --work $(PNR_WORK) --netlist $(NETLIST_FILE) --flist $(FLIST) \
+	  --out $(RESET_WORK) $(NETLIST_UNITS)
 	yosys -q -l $(RESET_WORK)/yosys.log -p "read_liberty -lib $(MACRO_LIBS); \
-	  $(foreach file,$(RESET_NETLISTS),read_verilog -lib $(file);) \
+	  script $(RESET_WORK)/read.ys; \
 	  read_slang -DSYNTHESIS -DBW_MACROS -DBW_CONFIG=BW_CFG_MIN -f $(RESET_WORK)/files.f --top bw_top \
 	    --keep-hierarchy -Wno-undefined-param-override -Werror=port-width-trunc -Werror=port-width-expand; \
+	  script $(RESET_WORK)/substitute.ys; \
 	  hierarchy -top bw_top; proc; opt_clean -purge; bmuxmap; demuxmap; bwmuxmap; \
 	  write_verilog -noattr $(RESET_WORK)/bw_top_rtl.v"
 	iverilog -g2012 -s tb_netlist_reset -o $(RESET_WORK)/reset.vvp dv/netlist/tb_netlist_reset.sv \
-	  $(RESET_WORK)/bw_top_rtl.v $(RESET_NETLISTS) dv/macros/*.sv $(CELL_MODELS)
+	  $(RESET_WORK)/bw_top_rtl.v $$(cat $(RESET_WORK)/netlists.f) dv/macros/*.sv $(CELL_MODELS)
 	vvp -n $(RESET_WORK)/reset.vvp > $(RESET_WORK)/reset.log
 	@cat $(RESET_WORK)/reset.log
 	@grep -q "TEST PASSED" $(RESET_WORK)/reset.log
@@ -326,7 +380,10 @@ netlist-reset-units: flow-check
 netlist-cells: flow-check
 	$(PYTHON) dv/netlist/check_cells.py --cells $(CELL_DIR)
 
+# Only a design with a file of its own in the file list can be replaced here.
 netlist-unit: flow-check netlist-cells
+	@grep -q "/$(NETLIST_UNIT).sv$$" $(FLIST) || { echo "$(NETLIST_UNIT) is no module of $(FLIST)," \
+	  "make netlist-reset-units takes submodule layouts"; exit 1; }
 	@test -f $(UNIT_NETLIST) || { echo "no netlist of $(NETLIST_UNIT), run make pnr"; exit 1; }
 	@mkdir -p $(NETLIST_WORK)
 	@{ grep -v "/$(NETLIST_UNIT).sv$$" $(FLIST); echo $(UNIT_NETLIST); \
