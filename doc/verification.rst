@@ -503,6 +503,13 @@ key_build_random_seed1     MIN      20,000 random slots with headers of both    
 key_build_random_seed2     MIN      As key_build_random_seed1 on seed 2
 key_build_random_key       MIN      As key_build_random_seed1 on seed 3, with a
                                     random Toeplitz key
+key_build_random_stage     MIN      As key_build_random_seed1 on seed 4 with
+                                    the stage test banks (BW_STAGE_TEST), so
+                                    the profile read takes 2 cycles and the
+                                    VRF read 3. The keys and the early route
+                                    key leave at their fixed offsets from
+                                    admission
+key_build_ecc_stage        MIN      As key_build_ecc with the stage test banks
 lpm_walk_min               MIN      Two versions, two VRFs and both families
                                     against a linear longest-prefix search,
                                     version 1 loaded under lookups of version

@@ -17,9 +17,13 @@ module bw_key_build #(
     output rd_ret_t                                   rd_ret_o,
     output bw_pkg::bw_ecc_evt_t                       ecc_evt_o,
     input  logic                [ bw_pkg::TKEY_W-1:0] tkey_i,
+    input  bw_pkg::bw_slot_t                          adm_slot_i,
+    input  logic                [ bw_pkg::PORT_W-1:0] adm_port_i,
     input  logic                [bw_pkg::EPOCH_W-1:0] epoch_i,
     input  bw_pkg::bw_slot_t                          slot_i,
     input  parse_t                                    parse_i,
+    output bw_pkg::bw_slot_t                          lpm_slot_o,
+    output keys_t                                     lpm_keys_o,
     output bw_pkg::bw_slot_t                          slot_o,
     output keys_t                                     keys_o
 );
@@ -27,9 +31,14 @@ module bw_key_build #(
   import bw_pkg::*;
 
   localparam int PORT_AW = $clog2(CFG.ports);
-  localparam int PROFILE_ROWS = 2 * CFG.ports;
+  localparam int PROFILE_ROWS = bank_ram_rows(CFG, int'(BK_PROFILE));
+  localparam int PROFILE_WORD_W = bank_width(BK_PROFILE);
+  localparam int PROFILE_LAT = tbl_lat(int'(BK_PROFILE), PROFILE_ROWS, PROFILE_WORD_W, 1);
   localparam int VRF_AW = CFG.vrf_bits;
-  localparam int VRF_ROWS = 2 << CFG.vrf_bits;
+  localparam int VRF_ROWS = bank_ram_rows(CFG, int'(BK_VRF));
+  localparam int VRF_WORD_W = bank_width(BK_VRF);
+  localparam int VRF_LAT = tbl_lat(int'(BK_VRF), VRF_ROWS, VRF_WORD_W, 1);
+  localparam int TABLE_HOLD = LAT_PARSE - PROFILE_LAT - VRF_LAT - 1;
   localparam int CHUNK = 64;
   localparam int HOST_BITS = 137;
 
@@ -101,76 +110,37 @@ module bw_key_build #(
   endfunction
 
   // ===========================================================================
-  // Stage 0: profile access, direction compare
+  // Profile bank, read at admission
   // ===========================================================================
 
   logic             profile_go;
   logic             profile_lk;
   logic [PORT_AW:0] profile_addr;
-  logic             unused_parse;
+  logic             unused_port;
 
-  // the parser's walk count, length and VXLAN VNI are not keyed on
-  assign unused_parse = ^{parse_i.vni, parse_i.steps, parse_i.pkt_len};
+  // the profile row needs only the low port bits
+  assign unused_port  = ^adm_port_i;
 
-  assign profile_go   = slot_i.maint && slot_i.mask[BK_PROFILE];
-  assign profile_lk   = slot_i.hdr;
-  assign profile_addr = {slot_i.version, parse_i.port[PORT_AW-1:0]};
+  assign profile_go   = adm_slot_i.maint && adm_slot_i.mask[BK_PROFILE];
+  assign profile_lk   = adm_slot_i.hdr;
+  assign profile_addr = {adm_slot_i.version, adm_port_i[PORT_AW-1:0]};
 
-  bw_slot_t               s1_slot;
-  layer_t                 s1_outer;
-  layer_t                 s1_inner;
-  logic                   s1_vxlan;
-  logic     [  EXC_W-1:0] s1_outer_exc;
-  logic     [  EXC_W-1:0] s1_inner_exc;
-  logic     [ PORT_W-1:0] s1_port;
-  logic     [EPOCH_W-1:0] s1_epoch;
-  logic                   s1_swap_outer;
-  logic                   s1_swap_inner;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s1_slot <= '0;
-    end else begin
-      s1_slot <= slot_i;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    s1_outer <= layer_of(parse_i.outer);
-    s1_inner <= layer_of(parse_i.inner);
-    s1_vxlan <= parse_i.vxlan_v;
-    s1_outer_exc <= parse_i.outer_exc;
-    s1_inner_exc <= parse_i.inner_exc;
-    s1_port <= parse_i.port;
-    s1_epoch <= epoch_i;
-    s1_swap_outer <= reversed(
-        parse_i.outer.src, parse_i.outer.dst, parse_i.outer.sport, parse_i.outer.dport
-    );
-    s1_swap_inner <= reversed(
-        parse_i.inner.src, parse_i.inner.dst, parse_i.inner.sport, parse_i.inner.dport
-    );
-  end
-
-  // ===========================================================================
-  // Profile bank
-  // ===========================================================================
-
-  logic    [       0:0][$bits(bw_profile_t)-1:0] profile_rdata;
-  logic    [       0:0]                          profile_sbe;
-  logic    [       0:0]                          profile_dbe;
-  logic                                          profile_done;
-  rd_ret_t                                       profile_ret;
-  logic                                          profile_err_sbe;
-  logic                                          profile_err_dbe;
-  logic    [ADDR_W-1:0]                          profile_err_addr;
-  logic                                          unused_profile_sbe;
+  logic    [       0:0][PROFILE_WORD_W-1:0] profile_rdata;
+  logic    [       0:0]                     profile_sbe;
+  logic    [       0:0]                     profile_dbe;
+  logic                                     profile_done;
+  rd_ret_t                                  profile_ret;
+  logic                                     profile_err_sbe;
+  logic                                     profile_err_dbe;
+  logic    [ADDR_W-1:0]                     profile_err_addr;
+  logic                                     unused_profile_sbe;
 
   assign unused_profile_sbe = profile_sbe[0];
 
   bw_tbl_bank #(
       .BANK    (int'(BK_PROFILE)),
       .DEPTH   (PROFILE_ROWS),
-      .DATA_W  ($bits(bw_profile_t)),
+      .DATA_W  (PROFILE_WORD_W),
       .mop_t   (mop_t),
       .rd_ret_t(rd_ret_t)
   ) u_profile (
@@ -192,51 +162,215 @@ module bw_key_build #(
   );
 
   // ===========================================================================
-  // Stage 1: layer select, exception, keys, VRF access
+  // Profile word register
   // ===========================================================================
 
-  bw_profile_t             profile;
-  logic                    inner;
-  layer_t                  sel;
-  logic        [EXC_W-1:0] exc;
-  logic                    exc_inner;
-  logic                    has_ip;
-  logic                    key_ok;
-  logic                    swap;
-  keys_t                   keys_d;
+  typedef struct packed {
+    bw_profile_t  profile;
+    logic         profile_dbe;
+    bw_vrf_word_t vrf_word;
+    logic         vrf_dbe;
+  } table_t;
 
-  assign profile = bw_profile_t'(profile_rdata[0]);
-  assign inner   = profile.inner_key && s1_vxlan;
-  assign sel     = inner ? s1_inner : s1_outer;
-  assign has_ip  = sel.ipv4 || sel.ipv6;
-  assign swap    = profile.sym_hash && (inner ? s1_swap_inner : s1_swap_outer);
+  bw_slot_t    profile_slot;
+  bw_slot_t    vrf_slot;
+  bw_profile_t profile_q;
+  logic        profile_dbe_q;
+
+  bw_slot_delay #(
+      .CYCLES(PROFILE_LAT)
+  ) u_profile_slot (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .din  (adm_slot_i),
+      .dout (profile_slot)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vrf_slot      <= '0;
+      profile_dbe_q <= 1'b0;
+    end else begin
+      vrf_slot      <= profile_slot;
+      profile_dbe_q <= profile_slot.hdr && profile_dbe[0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    profile_q <= bw_profile_t'(profile_rdata[0]);
+  end
+
+  // ===========================================================================
+  // VRF bank, read after the profile
+  // ===========================================================================
+
+  logic            vrf_go;
+  logic            vrf_lk;
+  logic [VRF_AW:0] vrf_addr;
+
+  assign vrf_go   = vrf_slot.maint && vrf_slot.mask[BK_VRF];
+  assign vrf_lk   = vrf_slot.hdr;
+  assign vrf_addr = {vrf_slot.version, profile_q.vrf[VRF_AW-1:0]};
+
+  logic    [       0:0][VRF_WORD_W-1:0] vrf_rdata;
+  logic    [       0:0]                 vrf_sbe;
+  logic    [       0:0]                 vrf_dbe;
+  logic                                 vrf_done;
+  rd_ret_t                              vrf_ret;
+  logic                                 vrf_err_sbe;
+  logic                                 vrf_err_dbe;
+  logic    [ADDR_W-1:0]                 vrf_err_addr;
+  logic                                 unused_vrf_sbe;
+
+  assign unused_vrf_sbe = vrf_sbe[0];
+
+  bw_tbl_bank #(
+      .BANK    (int'(BK_VRF)),
+      .DEPTH   (VRF_ROWS),
+      .DATA_W  (VRF_WORD_W),
+      .mop_t   (mop_t),
+      .rd_ret_t(rd_ret_t)
+  ) u_vrf (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .init_i    (init_i),
+      .mop_i     (mop_i),
+      .mnt_go_i  (vrf_go),
+      .lk_en_i   (vrf_lk),
+      .lk_addr_i (vrf_addr),
+      .rdata_o   (vrf_rdata),
+      .sbe_o     (vrf_sbe),
+      .dbe_o     (vrf_dbe),
+      .done_o    (vrf_done),
+      .rd_ret_o  (vrf_ret),
+      .err_sbe_o (vrf_err_sbe),
+      .err_dbe_o (vrf_err_dbe),
+      .err_addr_o(vrf_err_addr)
+  );
+
+  // ===========================================================================
+  // Table words held for the parse result
+  // ===========================================================================
+
+  logic        [VRF_LAT-1:0] vrf_hdr_line;
+  bw_profile_t               profile_at_vrf;
+  logic                      profile_dbe_at_vrf;
+  table_t                    table_d;
+  table_t                    table_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vrf_hdr_line <= '0;
+    end else begin
+      vrf_hdr_line[0] <= vrf_slot.hdr;
+      for (int s = 1; s < VRF_LAT; s++) begin
+        vrf_hdr_line[s] <= vrf_hdr_line[s-1];
+      end
+    end
+  end
+
+  bw_delay #(
+      .data_t(logic [PROFILE_WORD_W:0]),
+      .CYCLES(VRF_LAT)
+  ) u_profile_hold (
+      .clk (clk),
+      .din ({profile_q, profile_dbe_q}),
+      .dout({profile_at_vrf, profile_dbe_at_vrf})
+  );
+
+  assign table_d.profile     = profile_at_vrf;
+  assign table_d.profile_dbe = profile_dbe_at_vrf;
+  assign table_d.vrf_word    = bw_vrf_word_t'(vrf_rdata[0]);
+  assign table_d.vrf_dbe     = vrf_hdr_line[VRF_LAT-1] && vrf_dbe[0];
+
+  bw_delay #(
+      .data_t(table_t),
+      .CYCLES(TABLE_HOLD)
+  ) u_table_hold (
+      .clk (clk),
+      .din (table_d),
+      .dout(table_q)
+  );
+
+  // ===========================================================================
+  // Stage 0: layer select, exception, keys, default route
+  // ===========================================================================
+
+  bw_profile_t              profile;
+  bw_vrf_word_t             vrf_word;
+  layer_t                   outer;
+  layer_t                   inner_fields;
+  logic                     inner;
+  layer_t                   sel;
+  logic         [EXC_W-1:0] exc;
+  logic                     exc_inner;
+  logic                     has_ip;
+  logic                     key_ok;
+  logic                     default_ok;
+  logic                     swap_outer;
+  logic                     swap_inner;
+  logic                     swap;
+  logic                     unused_parse;
+  keys_t                    keys_d;
+
+  // the parser's walk count, length and VXLAN VNI are not keyed on
+  assign unused_parse = ^{parse_i.vni, parse_i.steps, parse_i.pkt_len};
+
+  assign profile = table_q.profile;
+  assign vrf_word = table_q.vrf_word;
+  assign outer = layer_of(parse_i.outer);
+  assign inner_fields = layer_of(parse_i.inner);
+  assign inner = profile.inner_key && parse_i.vxlan_v;
+  assign sel = inner ? inner_fields : outer;
+  assign has_ip = sel.ipv4 || sel.ipv6;
+
+  // Compare both field sets and select afterwards. The 128-bit comparison is
+  // the longest path of the stage, so it must not wait for the select.
+  assign swap_outer = reversed(outer.src, outer.dst, outer.sport, outer.dport);
+  assign swap_inner = reversed(
+      inner_fields.src, inner_fields.dst, inner_fields.sport, inner_fields.dport
+  );
+  assign swap = profile.sym_hash && (inner ? swap_inner : swap_outer);
 
   // applied exception
   always_comb begin
     exc       = '0;
     exc_inner = 1'b0;
-    if (s1_outer_exc != '0) begin
-      exc = s1_outer_exc;
-    end else if (inner && (s1_inner_exc != '0)) begin
-      exc       = s1_inner_exc;
+    if (parse_i.outer_exc != '0) begin
+      exc = parse_i.outer_exc;
+    end else if (inner && (parse_i.inner_exc != '0)) begin
+      exc       = parse_i.inner_exc;
       exc_inner = 1'b1;
     end
   end
 
-  assign key_ok = s1_slot.hdr && (exc == '0);
+  assign key_ok     = slot_i.hdr && (exc == '0);
+  assign default_ok = key_ok && has_ip;
 
   // key bundle
   always_comb begin
-    keys_d = '0;
+    keys_d                 = '0;
 
-    keys_d.meta.port = s1_port;
-    keys_d.meta.epoch = s1_epoch;
-    keys_d.meta.exc = exc;
-    keys_d.meta.exc_inner = exc_inner;
+    keys_d.meta.port       = parse_i.port;
+    keys_d.meta.epoch      = epoch_i;
+    keys_d.meta.exc        = exc;
+    keys_d.meta.exc_inner  = exc_inner;
     keys_d.meta.exc_action = profile.exc_action;
     keys_d.meta.def_action = profile.def_action;
-    keys_d.meta.def_qos = profile.def_qos;
-    keys_d.meta.def_nh = profile.def_nh;
+    keys_d.meta.def_qos    = profile.def_qos;
+    keys_d.meta.def_nh     = profile.def_nh;
+
+    if (default_ok) begin
+      keys_d.meta.vrf_default = sel.ipv6 ? vrf_word.v6_default : vrf_word.v4_default;
+    end
+
+    // the profile bank is named first when both words are uncorrectable
+    keys_d.meta.kb_dbe = slot_i.hdr && (table_q.profile_dbe || table_q.vrf_dbe);
+    if (table_q.profile_dbe) begin
+      keys_d.meta.kb_dbe_bank = BK_PROFILE;
+    end else if (table_q.vrf_dbe) begin
+      keys_d.meta.kb_dbe_bank = BK_VRF;
+    end
 
     keys_d.route_key.valid = key_ok && sel.dst_v && has_ip;
     keys_d.route_key.ipv6 = sel.ipv6;
@@ -279,21 +413,10 @@ module bw_key_build #(
     keys_d.acl_key.v[AF_TCPFLAGS] = sel.tcp_flags_v;
     keys_d.acl_key.tcp_flags      = sel.tcp_flags;
     keys_d.acl_key.v[AF_INPORT]   = 1'b1;
-    keys_d.acl_key.inport         = s1_port;
+    keys_d.acl_key.inport         = parse_i.port;
     keys_d.acl_key.v[AF_FLAGS]    = has_ip;
     keys_d.acl_key.flags          = {sel.ipv6, sel.is_frag};
   end
-
-  // VRF access
-  logic            vrf_go;
-  logic            vrf_lk;
-  logic [VRF_AW:0] vrf_addr;
-  logic            default_ok;
-
-  assign vrf_go     = s1_slot.maint && s1_slot.mask[BK_VRF];
-  assign vrf_lk     = s1_slot.hdr;
-  assign default_ok = key_ok && has_ip;
-  assign vrf_addr   = {s1_slot.version, profile.vrf[VRF_AW-1:0]};
 
   // ===========================================================================
   // Hash inputs
@@ -342,7 +465,7 @@ module bw_key_build #(
   });
 
   // ===========================================================================
-  // Hash networks, stage 1 partial sums, stage 2 fold and bucket mix
+  // Hash networks, stage 0 partial sums, stage 1 fold and bucket mix
   // ===========================================================================
 
   logic [   HASH_W-1:0] rss_hash;
@@ -415,117 +538,58 @@ module bw_key_build #(
   );
 
   // ===========================================================================
-  // Stage 1 registers
+  // Stage 1 registers, route key for the LPM
+  // ===========================================================================
+
+  bw_slot_t s1_slot;
+  keys_t    s1_keys;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_slot <= '0;
+    end else begin
+      s1_slot <= slot_i;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s1_keys <= keys_d;
+  end
+
+  // The LPM reads only the route key, so it starts a cycle before the hashes
+  // are done. The other fields stay zero and are removed in synthesis.
+  always_comb begin
+    lpm_keys_o           = '0;
+    lpm_keys_o.route_key = s1_keys.route_key;
+  end
+
+  assign lpm_slot_o = s1_slot;
+
+  // ===========================================================================
+  // Stage 1: fold and mix, output registers
   // ===========================================================================
 
   bw_slot_t s2_slot;
-  keys_t    s2_keys;
-  logic     s2_profile_dbe;
-  logic     s2_vrf_lk;
-  logic     s2_default_ok;
-  logic     s2_ipv6;
+  keys_t    keys_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s2_slot        <= '0;
-      s2_profile_dbe <= 1'b0;
-      s2_vrf_lk      <= 1'b0;
-      s2_default_ok  <= 1'b0;
+      s2_slot <= '0;
     end else begin
-      s2_slot        <= s1_slot;
-      s2_profile_dbe <= s1_slot.hdr && profile_dbe[0];
-      s2_vrf_lk      <= vrf_lk;
-      s2_default_ok  <= default_ok;
+      s2_slot <= s1_slot;
     end
   end
 
   always_ff @(posedge clk) begin
-    s2_keys <= keys_d;
-    s2_ipv6 <= sel.ipv6;
-  end
-
-  // ===========================================================================
-  // VRF bank
-  // ===========================================================================
-
-  logic    [       0:0][$bits(bw_vrf_word_t)-1:0] vrf_rdata;
-  logic    [       0:0]                           vrf_sbe;
-  logic    [       0:0]                           vrf_dbe;
-  logic                                           vrf_done;
-  rd_ret_t                                        vrf_ret;
-  logic                                           vrf_err_sbe;
-  logic                                           vrf_err_dbe;
-  logic    [ADDR_W-1:0]                           vrf_err_addr;
-  logic                                           unused_vrf_sbe;
-
-  assign unused_vrf_sbe = vrf_sbe[0];
-
-  bw_tbl_bank #(
-      .BANK    (int'(BK_VRF)),
-      .DEPTH   (VRF_ROWS),
-      .DATA_W  ($bits(bw_vrf_word_t)),
-      .mop_t   (mop_t),
-      .rd_ret_t(rd_ret_t)
-  ) u_vrf (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .init_i    (init_i),
-      .mop_i     (mop_i),
-      .mnt_go_i  (vrf_go),
-      .lk_en_i   (vrf_lk),
-      .lk_addr_i (vrf_addr),
-      .rdata_o   (vrf_rdata),
-      .sbe_o     (vrf_sbe),
-      .dbe_o     (vrf_dbe),
-      .done_o    (vrf_done),
-      .rd_ret_o  (vrf_ret),
-      .err_sbe_o (vrf_err_sbe),
-      .err_dbe_o (vrf_err_dbe),
-      .err_addr_o(vrf_err_addr)
-  );
-
-  // ===========================================================================
-  // Stage 2: default route, error merge, output registers
-  // ===========================================================================
-
-  bw_vrf_word_t vrf_word;
-  logic         vrf_word_dbe;
-  keys_t        keys_q;
-  bw_slot_t     s3_slot;
-
-  assign vrf_word     = bw_vrf_word_t'(vrf_rdata[0]);
-  assign vrf_word_dbe = s2_vrf_lk && vrf_dbe[0];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s3_slot <= '0;
-    end else begin
-      s3_slot <= s2_slot;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    keys_q           <= s2_keys;
+    keys_q           <= s1_keys;
     keys_q.host_h0   <= host_h0;
     keys_q.host_h1   <= host_h1;
     keys_q.flow_h0   <= flow_h0;
     keys_q.flow_h1   <= flow_h1;
-
     keys_q.meta.hash <= rss_hash;
-
-    if (!s2_default_ok) begin
-      keys_q.meta.vrf_default <= '0;
-    end else if (s2_ipv6) begin
-      keys_q.meta.vrf_default <= vrf_word.v6_default;
-    end else begin
-      keys_q.meta.vrf_default <= vrf_word.v4_default;
-    end
-
-    keys_q.meta.kb_dbe      <= s2_profile_dbe || vrf_word_dbe;
-    keys_q.meta.kb_dbe_bank <= s2_profile_dbe ? BK_PROFILE : (vrf_word_dbe ? BK_VRF : '0);
   end
 
-  assign slot_o = s3_slot;
+  assign slot_o = s2_slot;
   assign keys_o = keys_q;
 
   // ===========================================================================
@@ -582,13 +646,60 @@ module bw_key_build #(
   initial begin
     assert ((1 << PORT_AW) == CFG.ports)
     else $fatal(1, "bw_key_build: port count %0d is not a power of two", CFG.ports);
+    assert (TABLE_HOLD >= 1)
+    else
+      $fatal(
+          1,
+          "bw_key_build: profile %0d and VRF %0d cycles do not fit the parse",
+          PROFILE_LAT,
+          VRF_LAT
+      );
+    assert (PROFILE_WORD_W == $bits(bw_profile_t) && VRF_WORD_W == $bits(bw_vrf_word_t))
+    else $fatal(1, "bw_key_build: bank widths differ from the table words");
+    assert (lat_key(CFG) == 2 && t_lpm(CFG) == t_key(CFG) + 1)
+    else
+      $fatal(
+          1, "bw_key_build: lat_key %0d or t_lpm %0d against the pipeline", lat_key(CFG), t_lpm(CFG)
+      );
   end
 
   property p_slot_kind;
-    @(posedge clk) disable iff (!rst_n) !(slot_i.hdr && slot_i.maint);
+    @(posedge clk) disable iff (!rst_n) !(adm_slot_i.hdr && adm_slot_i.maint);
   endproperty
   a_slot_kind :
   assert property (p_slot_kind);
+
+  // The parse result must belong to the slot whose tables were read. The
+  // check keeps its own reset copy of the admitted slots, because $past
+  // would reach back before reset.
+  bw_slot_t adm_line[LAT_PARSE];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < LAT_PARSE; i++) begin
+        adm_line[i] <= '0;
+      end
+    end else begin
+      adm_line[0] <= adm_slot_i;
+      for (int i = 1; i < LAT_PARSE; i++) begin
+        adm_line[i] <= adm_line[i-1];
+      end
+    end
+  end
+
+  property p_slot_follows;
+    @(posedge clk) disable iff (!rst_n) slot_i == adm_line[LAT_PARSE-1];
+  endproperty
+  a_slot_follows :
+  assert property (p_slot_follows);
+
+  property p_route_key_early;
+    @(posedge clk) disable iff (!rst_n) slot_o.hdr |-> keys_o.route_key == $past(
+        lpm_keys_o.route_key
+    );
+  endproperty
+  a_route_key_early :
+  assert property (p_route_key_early);
 
   property p_exception_kills_keys;
     @(posedge clk) disable iff (!rst_n)

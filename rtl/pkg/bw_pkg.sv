@@ -980,8 +980,10 @@ package bw_pkg;
   // ===========================================================================
 
   /* verilator lint_off UNUSEDSIGNAL */
+  // Field select and hash partial sums, then fold and mix. The profile and VRF
+  // words are read during the parse and take no key build cycle.
   function automatic int lat_key(input bw_cfg_t cfg);
-    return 3;
+    return 2;
   endfunction
 
   function automatic int lat_lpm(input bw_cfg_t cfg);
@@ -1008,12 +1010,23 @@ package bw_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // route key, registered once after the parse result
+  function automatic int t_lpm(input bw_cfg_t cfg);
+    return t_key(cfg) + 1;
+  endfunction
+
   function automatic int t_lookup(input bw_cfg_t cfg);
     return t_key(cfg) + lat_key(cfg);
   endfunction
 
+  // bw_em returns its result lat_lpm cycles after its own key, so route
+  // resolution waits for the later of the two results
   function automatic int t_route(input bw_cfg_t cfg);
-    return t_lookup(cfg) + lat_lpm(cfg);
+    int lpm_done;
+    int em_done;
+    lpm_done = t_lpm(cfg) + lat_lpm(cfg);
+    em_done  = t_lookup(cfg) + lat_lpm(cfg);
+    return (lpm_done > em_done) ? lpm_done : em_done;
   endfunction
 
   function automatic int t_ecmp(input bw_cfg_t cfg);

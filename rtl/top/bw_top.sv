@@ -186,6 +186,8 @@ module bw_top #(
   bw_slot_t                parse_slot;
   bw_parse_t               parse;
   logic      [EPOCH_W-1:0] parse_epoch;
+  bw_slot_t                lpm_key_slot;
+  bw_keys_t                lpm_keys;
   bw_slot_t                key_slot;
   bw_keys_t                keys;
 
@@ -204,7 +206,7 @@ module bw_top #(
 
   bw_delay #(
       .data_t(logic [EPOCH_W-1:0]),
-      .CYCLES(LAT_PARSE)
+      .CYCLES(t_key(CFG) - LAT_ADMIT)
   ) u_epoch_delay (
       .clk (clk),
       .din (adm_epoch),
@@ -218,19 +220,23 @@ module bw_top #(
       .mop_t   (bw_mop_t),
       .rd_ret_t(bw_rd_ret_t)
   ) u_key_build (
-      .clk      (clk),
-      .rst_n    (rst_sync_n),
-      .init_i   (init),
-      .mop_i    (mop),
-      .done_o   (done_kb),
-      .rd_ret_o (ret_kb),
-      .ecc_evt_o(ecc_evt[0]),
-      .tkey_i   (tkey),
-      .epoch_i  (parse_epoch),
-      .slot_i   (parse_slot),
-      .parse_i  (parse),
-      .slot_o   (key_slot),
-      .keys_o   (keys)
+      .clk       (clk),
+      .rst_n     (rst_sync_n),
+      .init_i    (init),
+      .mop_i     (mop),
+      .done_o    (done_kb),
+      .rd_ret_o  (ret_kb),
+      .ecc_evt_o (ecc_evt[0]),
+      .tkey_i    (tkey),
+      .adm_slot_i(adm_slot),
+      .adm_port_i(adm_beat.user.port),
+      .epoch_i   (parse_epoch),
+      .slot_i    (parse_slot),
+      .parse_i   (parse),
+      .lpm_slot_o(lpm_key_slot),
+      .lpm_keys_o(lpm_keys),
+      .slot_o    (key_slot),
+      .keys_o    (keys)
   );
 
   // ===========================================================================
@@ -239,7 +245,10 @@ module bw_top #(
 
   bw_slot_t                   lpm_slot;
   bw_lpm_out_t                lpm_out;
+  bw_slot_t                   lpm_route_slot;
+  bw_lpm_out_t                lpm_route;
   bw_em_out_t                 em_out;
+  bw_em_out_t                 em_route;
   bw_meta_t                   route_meta;
   bw_slot_t                   route_slot;
   bw_route_sel_t              route_sel;
@@ -262,8 +271,8 @@ module bw_top #(
       .done_o   (done_lpm),
       .rd_ret_o (ret_lpm),
       .ecc_evt_o(ecc_evt[1]),
-      .slot_i   (key_slot),
-      .keys_i   (keys),
+      .slot_i   (lpm_key_slot),
+      .keys_i   (lpm_keys),
       .slot_o   (lpm_slot),
       .lpm_o    (lpm_out)
   );
@@ -287,9 +296,49 @@ module bw_top #(
       .em_o     (em_out)
   );
 
+  // LPM and EM results aligned for route resolution
+  localparam int LPM_WAIT = t_route(CFG) - t_lpm(CFG) - lat_lpm(CFG);
+  localparam int EM_WAIT = t_route(CFG) - t_lookup(CFG) - lat_lpm(CFG);
+
+  if (LPM_WAIT > 0) begin : g_lpm_wait
+    bw_slot_delay #(
+        .CYCLES(LPM_WAIT)
+    ) u_lpm_slot_wait (
+        .clk  (clk),
+        .rst_n(rst_sync_n),
+        .din  (lpm_slot),
+        .dout (lpm_route_slot)
+    );
+
+    bw_delay #(
+        .data_t(bw_lpm_out_t),
+        .CYCLES(LPM_WAIT)
+    ) u_lpm_wait (
+        .clk (clk),
+        .din (lpm_out),
+        .dout(lpm_route)
+    );
+  end else begin : g_lpm_now
+    assign lpm_route_slot = lpm_slot;
+    assign lpm_route      = lpm_out;
+  end
+
+  if (EM_WAIT > 0) begin : g_em_wait
+    bw_delay #(
+        .data_t(bw_em_out_t),
+        .CYCLES(EM_WAIT)
+    ) u_em_wait (
+        .clk (clk),
+        .din (em_out),
+        .dout(em_route)
+    );
+  end else begin : g_em_now
+    assign em_route = em_out;
+  end
+
   bw_delay #(
       .data_t(bw_meta_t),
-      .CYCLES(lat_lpm(CFG))
+      .CYCLES(t_route(CFG) - t_lookup(CFG))
   ) u_meta_route (
       .clk (clk),
       .din (keys.meta),
@@ -304,17 +353,17 @@ module bw_top #(
   ) u_route_sel (
       .clk    (clk),
       .rst_n  (rst_sync_n),
-      .slot_i (lpm_slot),
+      .slot_i (lpm_route_slot),
       .meta_i (route_meta),
-      .lpm_i  (lpm_out),
-      .em_i   (em_out),
+      .lpm_i  (lpm_route),
+      .em_i   (em_route),
       .slot_o (route_slot),
       .route_o(route_sel)
   );
 
   bw_delay #(
       .data_t(logic [HASH_W-1:0]),
-      .CYCLES(LAT_ROUTE)
+      .CYCLES(t_ecmp(CFG) - t_route(CFG))
   ) u_hash_delay (
       .clk (clk),
       .din (route_meta.hash),
@@ -344,7 +393,7 @@ module bw_top #(
 
   bw_delay #(
       .data_t(bw_meta_t),
-      .CYCLES(LAT_ROUTE + lat_ecmp(CFG))
+      .CYCLES(t_final(CFG) - t_route(CFG))
   ) u_meta_final (
       .clk (clk),
       .din (route_meta),
@@ -612,6 +661,35 @@ module bw_top #(
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  initial begin
+    assert (t_acl_done(CFG) <= t_final(CFG))
+    else
+      $fatal(
+          1,
+          "bw_top: ACL result at cycle %0d, after final resolution at %0d",
+          t_acl_done(
+              CFG
+          ),
+          t_final(
+              CFG
+          )
+      );
+    assert (t_lpm(
+        CFG
+    ) + lat_lpm(
+        CFG
+    ) <= t_route(
+        CFG
+    ) && t_lookup(
+        CFG
+    ) + lat_lpm(
+        CFG
+    ) <= t_route(
+        CFG
+    ))
+    else $fatal(1, "bw_top: a route lookup ends after route resolution at %0d", t_route(CFG));
+  end
+
   property p_res_stable;
     @(posedge clk) disable iff (!rst_sync_n)
       m_res_tvalid && !m_res_tready |=> m_res_tvalid && $stable(

@@ -7,8 +7,10 @@ module tb_key_build;
   import bw_pkg::*;
 
   localparam bw_cfg_t CFG = BW_CFG_MIN;
-  localparam int PROFILE_ROWS = 2 * CFG.ports;
-  localparam int VRF_ROWS = 2 << CFG.vrf_bits;
+  localparam int PROFILE_ROWS = bank_ram_rows(CFG, int'(BK_PROFILE));
+  localparam int VRF_ROWS = bank_ram_rows(CFG, int'(BK_VRF));
+  localparam int KEY_CYCLES = LAT_PARSE + lat_key(CFG);
+  localparam int LPM_CYCLES = LAT_PARSE + t_lpm(CFG) - t_key(CFG);
   localparam int PORT_AW = $clog2(CFG.ports);
   localparam int WATCHDOG = 400000;
   localparam int PROFILE_CODE = secded_w($bits(bw_profile_t));
@@ -30,12 +32,43 @@ module tb_key_build;
   bw_ecc_evt_t               ecc_evt;
   logic        [ TKEY_W-1:0] tkey;
   logic        [EPOCH_W-1:0] epoch;
+  bw_slot_t                  adm_slot;
+  bw_parse_t                 adm_parse;
+  logic        [EPOCH_W-1:0] adm_epoch;
   bw_slot_t                  slot_in;
   bw_parse_t                 parse;
+  bw_slot_t                  lpm_slot_out;
+  bw_keys_t                  lpm_keys;
   bw_slot_t                  slot_out;
   bw_keys_t                  keys;
+  int                        cycle = 0;
 
   always #5 clk = ~clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // The parser's place: the slot reaches the unit twice, at admission with
+  // its port and LAT_PARSE cycles later with the parse result.
+  typedef struct packed {
+    bw_slot_t            slot;
+    bw_parse_t           parse;
+    logic [EPOCH_W-1:0]  epoch;
+  } parse_stage_t;
+
+  parse_stage_t parse_line[LAT_PARSE];
+
+  initial begin
+    foreach (parse_line[i]) parse_line[i] = '0;
+  end
+
+  always @(posedge clk) begin
+    for (int i = LAT_PARSE - 1; i > 0; i--) parse_line[i] <= parse_line[i-1];
+    parse_line[0] <= '{slot: adm_slot, parse: adm_parse, epoch: adm_epoch};
+  end
+
+  assign slot_in = parse_line[LAT_PARSE-1].slot;
+  assign parse   = parse_line[LAT_PARSE-1].parse;
+  assign epoch   = parse_line[LAT_PARSE-1].epoch;
 
   bw_key_build #(
       .CFG     (CFG),
@@ -51,12 +84,16 @@ module tb_key_build;
       .done_o   (done),
       .rd_ret_o (rd_ret),
       .ecc_evt_o(ecc_evt),
-      .tkey_i   (tkey),
-      .epoch_i  (epoch),
-      .slot_i   (slot_in),
-      .parse_i  (parse),
-      .slot_o   (slot_out),
-      .keys_o   (keys)
+      .tkey_i    (tkey),
+      .adm_slot_i(adm_slot),
+      .adm_port_i(adm_parse.port),
+      .epoch_i   (epoch),
+      .slot_i    (slot_in),
+      .parse_i   (parse),
+      .lpm_slot_o(lpm_slot_out),
+      .lpm_keys_o(lpm_keys),
+      .slot_o    (slot_out),
+      .keys_o    (keys)
   );
 
   // ===========================================================================
@@ -73,6 +110,7 @@ module tb_key_build;
     bw_keys_t keys;
     check_e   check;
     int       tag;
+    int       cycle;
   } expect_t;
 
   typedef struct {
@@ -84,6 +122,7 @@ module tb_key_build;
   op_t        profile_ops       [$];
   op_t        vrf_ops           [$];
   expect_t    expect_q          [$];
+  expect_t    route_q           [$];
   bw_rd_ret_t ret_q             [$];
   int         errors;
   int         checked;
@@ -91,6 +130,8 @@ module tb_key_build;
   int         vrf_exec;
   int         profile_done_seen;
   int         vrf_done_seen;
+  int         profile_pushed;
+  int         vrf_pushed;
   int         tag_count;
   bit         read_busy;
 
@@ -427,10 +468,10 @@ module tb_key_build;
                       input bw_mop_t m, input check_e check = CHECK_ALL);
     expect_t x;
     op_t     op;
-    slot_in = s;
-    parse   = p;
-    epoch   = e;
-    mop     = m;
+    adm_slot  = s;
+    adm_parse = p;
+    adm_epoch = e;
+    mop       = m;
     if (s.maint && s.mask[BK_PROFILE]) begin
       op = profile_ops.pop_front();
       profile_exec++;
@@ -457,13 +498,17 @@ module tb_key_build;
       x.keys  = model.keys_model(p, e, s.version);
       x.check = check;
       x.tag   = tag_count++;
+      x.cycle = cycle;
       expect_q.push_back(x);
+      route_q.push_back(x);
     end
     if (m.valid && m.bank == BK_PROFILE) begin
       profile_ops.push_back('{kind: m.kind, addr: m.addr, data: m.data});
+      profile_pushed++;
     end
     if (m.valid && m.bank == BK_VRF) begin
       vrf_ops.push_back('{kind: m.kind, addr: m.addr, data: m.data});
+      vrf_pushed++;
     end
     @(posedge clk);
     #1;
@@ -597,9 +642,32 @@ module tb_key_build;
           errors++;
           $error("header out with nothing expected");
         end else begin
+          if (cycle != expect_q[0].cycle + KEY_CYCLES) begin
+            errors++;
+            $error("header %0d: keys after %0d cycles, want %0d", expect_q[0].tag,
+                   cycle - expect_q[0].cycle, KEY_CYCLES);
+          end
           errors += compare(keys, expect_q.pop_front());
           last_keys = keys;
           checked++;
+        end
+      end
+      if (lpm_slot_out.hdr) begin
+        if (route_q.size() == 0) begin
+          errors++;
+          $error("LPM key out with nothing expected");
+        end else begin
+          if (cycle != route_q[0].cycle + LPM_CYCLES) begin
+            errors++;
+            $error("header %0d: route key after %0d cycles, want %0d", route_q[0].tag,
+                   cycle - route_q[0].cycle, LPM_CYCLES);
+          end
+          if (route_q[0].check != CHECK_DBE_ONLY
+              && lpm_keys.route_key != route_q[0].keys.route_key) begin
+            errors += report("early route_key", route_q[0].tag, lpm_keys.route_key,
+                             route_q[0].keys.route_key);
+          end
+          void'(route_q.pop_front());
         end
       end
       if (rd_ret.valid) begin
@@ -978,8 +1046,12 @@ module tb_key_build;
           m.kind    = $urandom_range(1) ? MOP_READ : MOP_SCRUB;
           read_busy = 1'b1;
         end
+        // A bank executes an operation some cycles after its slot, so the
+        // operation FIFO is limited by the done pulses, not by the model.
         if ((m.bank == BK_PROFILE && profile_ops.size() >= 3)
             || (m.bank == BK_VRF && vrf_ops.size() >= 3)
+            || (m.bank == BK_PROFILE && profile_pushed - profile_done_seen >= MOP_FIFO_DEPTH)
+            || (m.bank == BK_VRF && vrf_pushed - vrf_done_seen >= MOP_FIFO_DEPTH)
             || (m.kind != MOP_WRITE && (profile_ops.size() + vrf_ops.size() != 0))) begin
           if (m.kind != MOP_WRITE) read_busy = 1'b0;
           m = '0;
@@ -1104,11 +1176,13 @@ module tb_key_build;
     checked   = 0;
     tag_count = 0;
     read_busy = 1'b0;
+    profile_pushed = 0;
+    vrf_pushed = 0;
     init      = '0;
     mop       = '0;
-    slot_in   = '0;
-    parse     = '0;
-    epoch     = '0;
+    adm_slot  = '0;
+    adm_parse = '0;
+    adm_epoch = '0;
     tkey      = '0;
     for (int i = 0; i < TKEY_BYTES; i++) begin
       tkey[8*i+:8] = MS_KEY_BYTES[TKEY_W-1-8*i-:8];
@@ -1144,9 +1218,10 @@ module tb_key_build;
     endcase
     drain();
 
-    if (expect_q.size() != 0 || ret_q.size() != 0) begin
+    if (expect_q.size() != 0 || route_q.size() != 0 || ret_q.size() != 0) begin
       errors++;
-      $error("%0d headers and %0d read returns missing", expect_q.size(), ret_q.size());
+      $error("%0d headers, %0d route keys and %0d read returns missing", expect_q.size(),
+             route_q.size(), ret_q.size());
     end
     if (profile_done_seen != profile_exec || vrf_done_seen != vrf_exec) begin
       errors++;
