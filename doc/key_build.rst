@@ -11,15 +11,22 @@ Key Build (key_build)
 
 Key build turns the parse result of every header into the lookup keys of the
 LPM, EM and ACL units, the Toeplitz hash and the metadata that travels beside
-the lookups to final resolution. It is a fixed pipeline of ``LAT_KEY`` = 3
-register stages that accepts one slot per cycle and never stalls.
-``slot_o`` is ``slot_i`` delayed by exactly 3 cycles.
+the lookups to final resolution. It is a fixed pipeline that accepts one slot
+per cycle and never stalls. ``lat_key`` is 2 in every build, so ``slot_o`` is
+``slot_i`` delayed by exactly 2 cycles.
 
 Two tables are held in the unit. The port profile (``bw_profile_t``, bank
-PROFILE) is read at row {version, port} in cycle 0. Its corrected vrf field
-addresses the VRF word (``bw_vrf_word_t``, bank VRF) at row {version, vrf} in
-cycle 1. Both banks hold two rows per entry, one per version, so a header
-reads only words of its own version.
+PROFILE) is read at row {version, port}, and its corrected vrf field then
+addresses the VRF word (``bw_vrf_word_t``, bank VRF) at row {version, vrf}.
+Both banks hold two rows per entry, one per version, so a header reads only
+words of its own version. The profile depends only on the ingress port, and
+the port and version are known at admission. Both reads are therefore made
+while the header is parsed, from the admitted slot on ``adm_slot_i``, and
+the two words wait in a delay line for the parse result.
+
+The LPM reads only the route key, which needs no hash. It is given out on
+``lpm_keys_o`` one cycle after the parse result, a cycle before the full keys
+on ``keys_o``.
 
 The profile decides whether the keys use the outer or the VXLAN inner fields.
 The inner fields are selected when the profile's inner_key bit is set and the
@@ -42,39 +49,59 @@ Port             Dir    Type                  Description
 ``rd_ret_o``     out    ``bw_rd_ret_t``       Maintenance read return, zero when idle
 ``ecc_evt_o``    out    ``bw_ecc_evt_t``      Corrected and uncorrectable bank reads
 ``tkey_i``       in     logic [319:0]         Toeplitz key, key byte k in bits 8k+7:8k
+``adm_slot_i``   in     ``bw_slot_t``         Slot leaving admission
+``adm_port_i``   in     logic [5:0]           Ingress port, with ``adm_slot_i``
 ``epoch_i``      in     logic [15:0]          Epoch stamped at admission, with ``slot_i``
-``slot_i``       in     ``bw_slot_t``         Slot entering the unit (at ``T_KEY``)
+``slot_i``       in     ``bw_slot_t``         ``adm_slot_i`` ``LAT_PARSE`` cycles later
 ``parse_i``      in     ``bw_parse_t``        Parse result, with ``slot_i``
-``slot_o``       out    ``bw_slot_t``         ``slot_i`` 3 cycles later
+``lpm_slot_o``   out    ``bw_slot_t``         ``slot_i`` 1 cycle later (at ``t_lpm``)
+``lpm_keys_o``   out    ``bw_keys_t``         Route key only, valid with ``lpm_slot_o.hdr``
+``slot_o``       out    ``bw_slot_t``         ``slot_i`` 2 cycles later (at ``t_lookup``)
 ``keys_o``       out    ``bw_keys_t``         Keys and metadata, valid with ``slot_o.hdr``
 ===============  =====  ====================  ==========================================
 
-Every valid bit of ``keys_o`` is low beside a slot that is not a header.
+Every valid bit of ``keys_o`` and ``lpm_keys_o`` is low beside a slot that is
+not a header. All fields of ``lpm_keys_o`` other than the route key are zero.
 
 3. Pipeline
 ===========
 
-The cycles are counted from the cycle in which ``slot_i`` is valid. The work
-of each cycle is listed below.
+The table reads are timed from admission. Cycle A is the cycle in which
+``adm_slot_i`` is valid, and the bank latencies P and V are ``tbl_lat`` of the
+PROFILE and VRF banks with their geometry. The events are listed below.
+
+=============  ==============================================================
+Cycle          Event
+=============  ==============================================================
+A              Profile bank accessed, or its maintenance operation executes
+A + P          Profile word corrected and registered
+A + P + 1      VRF bank accessed, or its maintenance operation executes
+A + P + 1 + V  VRF word corrected, then both words held until the parse
+               result
+=============  ==============================================================
+
+P and V are 1 in the shipped builds. With ``BW_STAGE_TEST`` they are 2 and 3,
+which the 10 parse cycles still cover. Elaboration stops if P + V + 2 exceeds
+``LAT_PARSE``.
+
+The key cycles are counted from the cycle in which ``slot_i`` is valid. The
+work of each cycle is listed below.
 
 =====  =====================================================================
 Cycle  Work
 =====  =====================================================================
-0      Profile bank accessed, or its maintenance operation executes.
-       Source and destination compared for the symmetric hash, for both
-       field sets
-1      Profile corrected. Field set and applied exception selected, keys
-       formed. VRF bank accessed, or its maintenance operation executes.
+0      Field set and applied exception selected, keys and default route
+       formed. Source and destination compared for the symmetric hash.
        Hash inputs formed and reduced to partial sums over 64-bit chunks
-2      VRF word corrected and the default route selected. Partial sums
-       folded into the CRCs and the bucket mix applied. Errors merged
-3      ``keys_o`` and ``slot_o`` valid
+1      ``lpm_keys_o`` and ``lpm_slot_o`` valid. Partial sums folded into
+       the CRCs and the bucket mix applied
+2      ``keys_o`` and ``slot_o`` valid
 =====  =====================================================================
 
-The path from the profile macro through SECDED correction to the VRF bank
-address is the longest in the unit. The 128-bit comparisons of the symmetric
-hash are done in cycle 0 for both field sets, so that only a 2:1 select
-remains after the profile arrives.
+The longest path in the unit runs in cycle 0 from the parse result through
+the 128-bit comparison of the symmetric hash and the field select into the
+Toeplitz partial sums. Both field sets are compared in parallel, so only a
+2:1 select follows the comparison.
 
 4. Applied exception
 ====================
@@ -173,8 +200,8 @@ dport before hashing when src is greater than dst as unsigned 128-bit values,
 or when they are equal and sport is greater than dport. Both directions of a
 flow then hash alike.
 
-The hash is a 288-input, 32-output AND-XOR network. Cycle 1 reduces each
-64-bit chunk of the input to a partial sum, and cycle 2 folds the five
+The hash is a 288-input, 32-output AND-XOR network. Cycle 0 reduces each
+64-bit chunk of the input to a partial sum, and cycle 1 folds the five
 partial sums.
 
 7.2 EM bucket hashes
@@ -228,7 +255,7 @@ flow_h1    H1          3
 Each CRC output bit is a fixed XOR of input bits plus a constant from the
 preset. The unit computes the XOR masks at elaboration by running the shift
 register on bit masks, and reduces them in the same two cycles as the
-Toeplitz hash. The mix follows the fold in cycle 2. Its round-key XOR
+Toeplitz hash. The mix follows the fold in cycle 1. Its round-key XOR
 reduces to inverters and its bit move to wiring, which leaves four layers of
 4-input S-box functions, about sixteen gate levels after the three XOR
 levels that fold the five flow partial sums.
@@ -236,27 +263,31 @@ levels that fold the five flow partial sums.
 8. Errors and maintenance
 =========================
 
-A maintenance slot with the PROFILE bit set in ``slot.mask`` executes the
-profile bank's queued operation in cycle 0. One with the VRF bit set executes
-the VRF bank's operation in cycle 1. ``done_o`` has the bank's bit set in the
-cycle of execution. A maintenance read returns on ``rd_ret_o`` two cycles
-after its access. A bank drives its return fields while its return is not
+Maintenance slots travel with the headers, so each bank executes its
+operations and lookups in admission order. A slot with the PROFILE bit set in
+``slot.mask`` executes the profile bank's queued operation in cycle A, where
+the headers read the profile. One with the VRF bit set executes the VRF
+bank's operation in cycle A + P + 1. ``done_o`` has the bank's bit set in the
+cycle of execution. A maintenance read returns on ``rd_ret_o`` the bank
+latency plus one cycle after its access. A bank drives its return fields while its return is not
 valid, so the unit forwards only the valid return.
 
 An uncorrectable profile word sets ``meta.kb_dbe`` with bank 0, and the rest
 of the keys are then undefined. An uncorrectable VRF word sets it with bank 1,
 even for a header whose default route is not used. Final resolution punts
 both. A correctable
-error is corrected and only reported on ``ecc_evt_o``, which is valid three
-cycles after the access and names a bank and its row by the rule of the ECC
+error is corrected and only reported on ``ecc_evt_o``, which is valid the
+bank latency plus two cycles after the access and names a bank and its row by the rule of the ECC
 section (section 5.1).
 
 9. Verification
 ===============
 
 The unit testbench ``dv/unit/key_build/tb_key_build.sv`` writes both tables
-through ``mop_i`` and maintenance slots and compares every ``keys_o`` with a
-model that computes the Toeplitz hash byte by byte, the CRCs bit by bit and
+through ``mop_i`` and maintenance slots. It presents every slot at admission
+and again, with its parse result, ``LAT_PARSE`` cycles later. It checks that
+``lpm_keys_o`` and ``keys_o`` leave at their fixed offsets and compares them
+with a model that computes the Toeplitz hash byte by byte, the CRCs bit by bit and
 the bucket mix round by round. Its cases are listed below.
 
 ==============  ==========================================================
@@ -272,6 +303,8 @@ random          Random parse results of both versions between random
                 maintenance writes and reads of both banks, with inner and
                 outer selection, exceptions, ICMP and equal addresses
 random_key      As random, with a random Toeplitz key
+random_stage    As random with ``BW_STAGE_TEST``, so the profile and VRF
+                reads take 2 and 3 cycles
 ecc             Single and double flips through the SRAM backdoor in the
                 profile and VRF words, including headers with an
                 exception or no IP layer

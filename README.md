@@ -39,7 +39,7 @@ versions, epoch commit and drain. Every table word carries SECDED.
 ```
 
 Numbers are pipeline cycles. The latency from header acceptance to result is
-60 cycles without backpressure.
+59 cycles without backpressure.
 
 ## Features
 
@@ -216,7 +216,7 @@ says otherwise.
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
-| Latency, acceptance to result, no backpressure | at most 64 cycles | 60 cycles | `make test` (top_latency) |
+| Latency, acceptance to result, no backpressure | at most 64 cycles | 59 cycles | `make test` (top_latency) |
 | Admission ratio, 20,000 headers offered every cycle, writes offered at one per 16 cycles with commits, scrubber on (cycles counted from the first to the last admission) | at least 15/16 (0.9375) | 0.9375 (20,000 headers in 21,333 cycles), 9 commits, at BW_CFG_MAX 0.9375 with 11 commits | `make test` (top_throughput, top_throughput_max) |
 | Table writes executed during that run | at least one per 16 cycles of the window, less one | 1,333 in 21,336 cycles (1,332 needed), at BW_CFG_MAX 1,333, with a commit every 15 writes 1,333 and 141 commits | `make test` (top_throughput, top_throughput_max, top_throughput_commits) |
 | Scrubber walk during that run, read from SCRUB_POS | at least the window less an allowance for the commands of the window, at 112 cycles per word, less one word, and no position held longer than 112 cycles plus the allowance of the commands around it (doc/verification.rst section 5) | 582 words in 21,328 cycles (169 needed) and a longest stay of 23 cycles (limit 112) with a commit every 15 writes, 166 words (43 needed) and 4,073 cycles (limit 4,208) with trie rebuilds, at BW_CFG_MAX 162 words (41 needed) and 4,073 cycles (limit 4,208) | `make test` (top_throughput_commits, top_throughput, top_throughput_max) |
@@ -354,6 +354,16 @@ says otherwise.
   own read waits for the scrub read to return), so top_scrub_race meets the
   race with rewrites of an EM entry and a free trie node, and its move sweep
   checks only that the moved entry survives at every offset.
+- key_build_random_stage and key_build_ecc_stage fail and are listed in
+  `dv/known_failures.list`. Key build times its profile and VRF reads by
+  `tbl_lat`, which gives 2 and 3 cycles with `BW_STAGE_TEST`, but
+  `bw_tbl_bank` in this tree has no access stages and returns every read
+  after one cycle. Both tests pass once the bank has its stages.
+- The LPM gets its route key one cycle before the EM and ACL keys, but
+  `bw_em` returns its result `lat_lpm` cycles after its own key, a cycle
+  after the LPM result. `bw_top` therefore holds the LPM result for that
+  cycle, and `t_route` is the EM's end. The cycle is recovered once the EM
+  tail is timed from `t_route` instead.
 - The rated EM entries are not always placed at BW_CFG_MIN when the keys
   are clustered or spread (groups of 256 keys equal but for 8 bits) and one
   table takes 80 or 90 percent of them. top_em_capacity_min_spread_host80
