@@ -25,7 +25,7 @@ while the header is parsed, from the admitted slot on ``adm_slot_i``, and
 the two words wait in a delay line for the parse result.
 
 The LPM reads only the route key, which needs no hash. It is given out on
-``lpm_keys_o`` one cycle after the parse result, a cycle before the full keys
+``lpm_key_o`` one cycle after the parse result, a cycle before the full keys
 on ``keys_o``.
 
 The profile decides whether the keys use the outer or the VXLAN inner fields.
@@ -55,13 +55,13 @@ Port             Dir    Type                  Description
 ``slot_i``       in     ``bw_slot_t``         ``adm_slot_i`` ``LAT_PARSE`` cycles later
 ``parse_i``      in     ``bw_parse_t``        Parse result, with ``slot_i``
 ``lpm_slot_o``   out    ``bw_slot_t``         ``slot_i`` 1 cycle later (at ``t_lpm``)
-``lpm_keys_o``   out    ``bw_keys_t``         Route key only, valid with ``lpm_slot_o.hdr``
+``lpm_key_o``    out    ``bw_route_key_t``    Route key, valid with ``lpm_slot_o.hdr``
 ``slot_o``       out    ``bw_slot_t``         ``slot_i`` 2 cycles later (at ``t_lookup``)
 ``keys_o``       out    ``bw_keys_t``         Keys and metadata, valid with ``slot_o.hdr``
 ===============  =====  ====================  ==========================================
 
-Every valid bit of ``keys_o`` and ``lpm_keys_o`` is low beside a slot that is
-not a header. All fields of ``lpm_keys_o`` other than the route key are zero.
+Every valid bit of ``keys_o`` and ``lpm_key_o`` is low beside a slot that is
+not a header.
 
 3. Pipeline
 ===========
@@ -93,7 +93,7 @@ Cycle  Work
 0      Field set and applied exception selected, keys and default route
        formed. Source and destination compared for the symmetric hash.
        Hash inputs formed and reduced to partial sums over 64-bit chunks
-1      ``lpm_keys_o`` and ``lpm_slot_o`` valid. Partial sums folded into
+1      ``lpm_key_o`` and ``lpm_slot_o`` valid. Partial sums folded into
        the CRCs and the bucket mix applied
 2      ``keys_o`` and ``slot_o`` valid
 =====  =====================================================================
@@ -286,7 +286,7 @@ section (section 5.1).
 The unit testbench ``dv/unit/key_build/tb_key_build.sv`` writes both tables
 through ``mop_i`` and maintenance slots. It presents every slot at admission
 and again, with its parse result, ``LAT_PARSE`` cycles later. It checks that
-``lpm_keys_o`` and ``keys_o`` leave at their fixed offsets and compares them
+``lpm_key_o`` and ``keys_o`` leave at their fixed offsets and compares them
 with a model that computes the Toeplitz hash byte by byte, the CRCs bit by bit and
 the bucket mix round by round. Its cases are listed below.
 

@@ -3,11 +3,12 @@
 // =============================================================================
 
 module bw_key_build #(
-    parameter bw_pkg::bw_cfg_t CFG      = bw_pkg::BW_CFG_DEFAULT,
-    parameter type             parse_t  = bw_pkg::bw_parse_t,
-    parameter type             keys_t   = bw_pkg::bw_keys_t,
-    parameter type             mop_t    = bw_pkg::bw_mop_t,
-    parameter type             rd_ret_t = bw_pkg::bw_rd_ret_t
+    parameter bw_pkg::bw_cfg_t CFG         = bw_pkg::BW_CFG_DEFAULT,
+    parameter type             parse_t     = bw_pkg::bw_parse_t,
+    parameter type             keys_t      = bw_pkg::bw_keys_t,
+    parameter type             route_key_t = bw_pkg::bw_route_key_t,
+    parameter type             mop_t       = bw_pkg::bw_mop_t,
+    parameter type             rd_ret_t    = bw_pkg::bw_rd_ret_t
 ) (
     input  logic                                      clk,
     input  logic                                      rst_n,
@@ -23,7 +24,7 @@ module bw_key_build #(
     input  bw_pkg::bw_slot_t                          slot_i,
     input  parse_t                                    parse_i,
     output bw_pkg::bw_slot_t                          lpm_slot_o,
-    output keys_t                                     lpm_keys_o,
+    output route_key_t                                lpm_key_o,
     output bw_pkg::bw_slot_t                          slot_o,
     output keys_t                                     keys_o
 );
@@ -556,14 +557,9 @@ module bw_key_build #(
     s1_keys <= keys_d;
   end
 
-  // The LPM reads only the route key, so it starts a cycle before the hashes
-  // are done. The other fields stay zero and are removed in synthesis.
-  always_comb begin
-    lpm_keys_o           = '0;
-    lpm_keys_o.route_key = s1_keys.route_key;
-  end
-
+  // the LPM needs no hash, so it starts a cycle early
   assign lpm_slot_o = s1_slot;
+  assign lpm_key_o  = s1_keys.route_key;
 
   // ===========================================================================
   // Stage 1: fold and mix, output registers
@@ -695,7 +691,7 @@ module bw_key_build #(
 
   property p_route_key_early;
     @(posedge clk) disable iff (!rst_n) slot_o.hdr |-> keys_o.route_key == $past(
-        lpm_keys_o.route_key
+        lpm_key_o
     );
   endproperty
   a_route_key_early :

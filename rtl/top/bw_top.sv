@@ -183,13 +183,14 @@ module bw_top #(
   // Parse and key build
   // ===========================================================================
 
-  bw_slot_t                parse_slot;
-  bw_parse_t               parse;
-  logic      [EPOCH_W-1:0] parse_epoch;
-  bw_slot_t                lpm_key_slot;
-  bw_keys_t                lpm_keys;
-  bw_slot_t                key_slot;
-  bw_keys_t                keys;
+  bw_slot_t                    parse_slot;
+  bw_parse_t                   parse;
+  logic          [EPOCH_W-1:0] parse_epoch;
+  bw_slot_t                    lpm_key_slot;
+  bw_route_key_t               lpm_key;
+  bw_keys_t                    lpm_keys;
+  bw_slot_t                    key_slot;
+  bw_keys_t                    keys;
 
   bw_hdr_parse #(
       .CFG    (CFG),
@@ -214,11 +215,12 @@ module bw_top #(
   );
 
   bw_key_build #(
-      .CFG     (CFG),
-      .parse_t (bw_parse_t),
-      .keys_t  (bw_keys_t),
-      .mop_t   (bw_mop_t),
-      .rd_ret_t(bw_rd_ret_t)
+      .CFG        (CFG),
+      .parse_t    (bw_parse_t),
+      .keys_t     (bw_keys_t),
+      .route_key_t(bw_route_key_t),
+      .mop_t      (bw_mop_t),
+      .rd_ret_t   (bw_rd_ret_t)
   ) u_key_build (
       .clk       (clk),
       .rst_n     (rst_sync_n),
@@ -234,10 +236,16 @@ module bw_top #(
       .slot_i    (parse_slot),
       .parse_i   (parse),
       .lpm_slot_o(lpm_key_slot),
-      .lpm_keys_o(lpm_keys),
+      .lpm_key_o (lpm_key),
       .slot_o    (key_slot),
       .keys_o    (keys)
   );
+
+  // the LPM reads only the route key of its bundle
+  always_comb begin
+    lpm_keys           = '0;
+    lpm_keys.route_key = lpm_key;
+  end
 
   // ===========================================================================
   // Route branch

@@ -38,7 +38,7 @@ module tb_key_build;
   bw_slot_t                  slot_in;
   bw_parse_t                 parse;
   bw_slot_t                  lpm_slot_out;
-  bw_keys_t                  lpm_keys;
+  bw_route_key_t             lpm_key;
   bw_slot_t                  slot_out;
   bw_keys_t                  keys;
   int                        cycle = 0;
@@ -73,9 +73,10 @@ module tb_key_build;
   bw_key_build #(
       .CFG     (CFG),
       .parse_t (bw_parse_t),
-      .keys_t  (bw_keys_t),
-      .mop_t   (bw_mop_t),
-      .rd_ret_t(bw_rd_ret_t)
+      .keys_t     (bw_keys_t),
+      .route_key_t(bw_route_key_t),
+      .mop_t      (bw_mop_t),
+      .rd_ret_t   (bw_rd_ret_t)
   ) dut (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -91,7 +92,7 @@ module tb_key_build;
       .slot_i    (slot_in),
       .parse_i   (parse),
       .lpm_slot_o(lpm_slot_out),
-      .lpm_keys_o(lpm_keys),
+      .lpm_key_o (lpm_key),
       .slot_o    (slot_out),
       .keys_o    (keys)
   );
@@ -663,8 +664,8 @@ module tb_key_build;
                    cycle - route_q[0].cycle, LPM_CYCLES);
           end
           if (route_q[0].check != CHECK_DBE_ONLY
-              && lpm_keys.route_key != route_q[0].keys.route_key) begin
-            errors += report("early route_key", route_q[0].tag, lpm_keys.route_key,
+              && lpm_key != route_q[0].keys.route_key) begin
+            errors += report("early route_key", route_q[0].tag, lpm_key,
                              route_q[0].keys.route_key);
           end
           void'(route_q.pop_front());
