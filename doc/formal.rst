@@ -205,7 +205,7 @@ kept, and no make target or mutant row repeats it.
 =========
 
 The proofs hold for the sizes in sections 2.1 and 3.1 only. The pipeline
-is 3 cycles long instead of 59, and the lookup units, the table banks and
+is 3 cycles long instead of 57 or more, and the lookup units, the table banks and
 their operation FIFOs are replaced by the shortened slot pipeline. At a
 FIFO depth of 8, abc pdr did not finish in 10 minutes and bounded model
 checking reached only step 24 in 10 minutes, so that size is not run. The

@@ -6,8 +6,6 @@
 Bilgewater-ACL Interface Specification
 ==========================================
 
-:Release: 1.0
-
 1. Design
 =========
 
@@ -110,11 +108,20 @@ A maintenance slot takes any cycle in which no header is accepted. It takes a
 cycle from a waiting header only if no maintenance slot was issued in the
 previous 15 cycles, so headers lose at most one cycle in 16.
 
-The latency from the accepting handshake to ``m_res_tvalid`` is 59 cycles in
-every build when the result FIFO is empty and ``m_res_tready`` is high. It is
-``t_final`` + 2 for the pipeline points of ``bw_pkg``. The value is measured by
-top_latency at BW_CFG_MIN and follows from those points at BW_CFG_DEFAULT and
-BW_CFG_MAX. The requirement is at most 64 cycles.
+The latency from the accepting handshake to ``m_res_tvalid``, with the result
+FIFO empty and ``m_res_tready`` high, is fixed for each build and listed in
+the following table. It is ``t_final`` + 2 for the pipeline points of
+``bw_pkg``, which follow from the access latency of every table bank. The
+requirement is at most 64 cycles, which the two larger builds exceed (see the
+known issues of the README).
+
+==============  =======
+Build           Latency
+==============  =======
+BW_CFG_MIN      57
+BW_CFG_DEFAULT  66
+BW_CFG_MAX      99
+==============  =======
 
 5. Result
 =========

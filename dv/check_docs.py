@@ -23,8 +23,8 @@ Section 4 of doc/verification.rst has a row for every test of both lists,
 and the README's known issues name every test of dv/known_failures.list.
 
 The release named under the titles of the README and the interface
-specification must equal the VERSION reset value of the RTL, the register
-map and the register header.
+specification, where one is named, must equal the VERSION reset value of
+the RTL, the register map and the register header.
 """
 
 import re
@@ -286,6 +286,9 @@ def results_errors(names, makefile):
 # -----------------------------------------------------------------------------
 
 # release as text (major.minor) or as the VERSION value (major and minor halves)
+# The README and the interface specification name a release only once it is
+# made, so a missing line is allowed there.
+RELEASE_OPTIONAL = {"README.md", "doc/interface.rst"}
 RELEASE_SOURCES = [
     ("README.md", r"^Release (\d+)\.(\d+)$", 10),
     ("doc/interface.rst", r"^:Release: (\d+)\.(\d+)$", 10),
@@ -300,6 +303,8 @@ def release_errors():
     errors = []
     for path, pattern, base in RELEASE_SOURCES:
         found = re.findall(pattern, (ROOT / path).read_text(), re.M)
+        if not found and path in RELEASE_OPTIONAL:
+            continue
         if len(found) != 1:
             errors.append(f"{path}: {len(found)} release lines, expected one")
             continue
