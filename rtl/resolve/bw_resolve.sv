@@ -127,9 +127,11 @@ module bw_resolve #(
     end
   end
 
+  // The ACL delay line holds unreset data for its length after reset, so a
+  // hit counts only beside a header.
   always_ff @(posedge clk) begin
     res_q      <= res_d;
-    rule_hit_q <= rule_hit;
+    rule_hit_q <= rule_hit && slot_i.hdr;
   end
 
   assign res_valid_o     = valid_q;
