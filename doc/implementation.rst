@@ -623,6 +623,29 @@ Unit                  Cells    Macros  Setup     Hold      Outcome
 ``bw_key_build``      36,356   3       +560      +19       pass
 ====================  =======  ======  ========  ========  ==========
 
+The update unit and two of the parser steps were laid out as their
+submodule designs (section 6.2), each on four threads (``PNR_CORES=4``)
+while another layout or simulations shared the machine, so their run times
+are longer than the flow alone would take. Their figures are listed in the
+following table, with the peak memory of the whole ``make pnr`` run and
+its wall time.
+
+===============================  =======  ======  ======  =====  ===========  ========
+Design                           Cells    Macros  Setup   Hold   Peak memory  Run time
+===============================  =======  ======  ======  =====  ===========  ========
+``bw_update_pnr_glue``           1,296    0       +1,348  +42    1.5 GB       5 min
+``bw_update_cmd``                3,664    0       +482    +41    2.4 GB       11 min
+``bw_update_exec``               18,700   0       +257    +30    8.9 GB       86 min
+``bw_update_axi``                23,553   2       +1,008  +1     7.6 GB       86 min
+``bw_hdr_parse_pnr_step:8``      9,150    0       +333    +50    4.3 GB       24 min
+``bw_hdr_parse_pnr_step:6``      14,803   0       +269    +50    6.2 GB       55 min
+===============================  =======  ======  ======  =====  ===========  ========
+
+Each passes with every net routed and no router violation. The layouts of
+``bw_key_build`` and ``bw_ecmp`` above are of their RTL before the EM
+bucket mix, the profile reads during the parse and the ECMP ranking tree,
+and are to be run again.
+
 The first run of ``bw_route_sel`` used ``NUM_CORES=4``
 and the C library's allocator.
 The later runs used eight threads (``PNR_CORES``) and jemalloc
