@@ -1082,8 +1082,6 @@ package bw_pkg;
     return t_key(cfg) + lat_key(cfg);
   endfunction
 
-  // bw_em returns its result lat_lpm cycles after its own key, so route
-  // resolution waits for the later of the two results
   // The EM branch, keyed a cycle later, times its tail to end here
   function automatic int t_route(input bw_cfg_t cfg);
     return t_lpm(cfg) + lat_lpm(cfg);
