@@ -287,6 +287,15 @@ says otherwise.
   with one less (the figures of the banks with their stages are not yet
   measured), a trie with fewer levels at the larger builds, and overlapping
   the decode of one level with the address stages of the next.
+- top_ecc_all_banks_max fails and is listed in `dv/known_failures.list`.
+  In its random phase at BW_CFG_MAX a few headers are punted with an
+  uncorrectable error named in the LPM result bank (bank 18), which has a
+  read stage at that build, where the reference model expects no error
+  (seed 53, first at header 12,924, admitted in cycle 72,982). The same
+  build passes top_random_max and top_readback_mixed_max, and the LPM unit
+  tests never ran the result bank with a read stage. The cause, in the
+  bank, the LPM's error timing or the test's flip and repair timing, was
+  not found.
 - The access stages rest on placed figures of each bank size without
   stages. The banks with their stages were not placed again, so whether
   one address and one read stage close the 104- to 288-macro banks, and two
