@@ -1,0 +1,10 @@
+rtl/pkg/bw_pkg.sv
+rtl/infra/bw_sim_pkg.sv
+rtl/infra/bw_fifo.sv
+rtl/ecc/bw_secded_enc.sv
+rtl/ecc/bw_secded_dec.sv
+rtl/infra/bw_sram_1rw.sv
+rtl/infra/bw_bank_ret.sv
+rtl/ecc/bw_tbl_bank.sv
+dv/formal/bw_fv_bank.sv
+dv/formal/tb_fv_bank.sv
