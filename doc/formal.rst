@@ -1,5 +1,5 @@
 .. ============================================================================
-.. formal.rst : formal proofs of result order and table versions
+.. formal.rst : formal proofs of result order, table versions and banks
 .. ============================================================================
 
 ===============================================
@@ -9,12 +9,14 @@ Bilgewater-ACL Formal Proofs
 1. Design
 =========
 
-Two invariants of the block are proved with SymbiYosys on small
+Three invariants of the block are proved with SymbiYosys on small
 configurations. Every accepted header must produce exactly one result, in
-acceptance order, and no lookup may mix two table versions. Each invariant
-has its own harness in ``dv/formal/``, a module that instantiates the real
-RTL units, adds a shortened slot pipeline in place of the lookup units, and
-keeps reference counters of its own.
+acceptance order, no lookup may mix two table versions, and every table
+bank must execute its operations and lookups in access order whatever its
+access stages. Each invariant has its own harness in ``dv/formal/``, a
+module that instantiates the real RTL units and keeps reference state of
+its own. The first two add a shortened slot pipeline in place of the lookup
+units, and the third drives table banks directly.
 
 Yosys reads the RTL through ``read_slang`` with ``SYNTHESIS`` and ``FORMAL``
 defined, so the concurrent assertions inside the units are not part of the
@@ -36,6 +38,10 @@ Harness                Units under proof     Proof file             Simulation
                        ``bw_slot_delay``,                           ``version.f``
                        ``bw_update`` (with
                        its AXI front end)
+``bw_fv_bank``         ``bw_tbl_bank`` (4    ``bank.sby``           ``tb_fv_bank``,
+                       instances, with                              ``bank.f``
+                       ``bw_sram_1rw`` and
+                       ``bw_bank_ret``)
 =====================  ====================  =====================  ===========================
 
 2. Result order
@@ -172,7 +178,129 @@ Helper                          Statement
 ``a_stamp_matches_stage``       version recorded by the harness
 ==============================  =============================================
 
-4. Results
+4. Table bank access order
+==========================
+
+4.1 Harness
+-----------
+
+The harness instantiates four ``bw_tbl_bank`` units in the flop build, each
+with a different set of access stages, and is read with ``BW_STAGE_TEST``
+defined so that ``test_stages`` of ``bw_pkg`` gives the small banks their
+stages. A build without the define stops at elaboration. The units are
+listed below. LAT is ``tbl_lat`` of the bank, the cycles from an access to
+its corrected word on ``rdata_o``.
+
+====  =========  ========================  ===
+Unit  Bank ID    Stages                    LAT
+====  =========  ========================  ===
+0     3          None                      1
+1     0          One address stage         2
+2     4          Two address stages        3
+3     1          One read stage and the    3
+                 correction stage
+====  =========  ========================  ===
+
+The harness runs the initialization sweep of ``bw_ecc`` from reset over a
+few rows past the bank depth. It keeps for each unit a reference queue of
+the operations pushed from ``mop_i`` and a shadow memory that is written in
+the access cycle, by the sweep and by the maintenance writes at the head of
+the queue. Every lookup and maintenance read records the shadow word of its
+row in a line of expected results, one entry per cycle since its access.
+The array and the address stages start from arbitrary contents.
+
+The environment is described below.
+
+* Operations on ``mop_i`` are free, with any kind, bank ID, poison bit and
+  data, and an address below the depth. An operation for another bank ID is
+  pushed nowhere. A push into a full queue is excluded.
+* Each unit has its own lookup enable, lookup row and maintenance start.
+  A maintenance start needs a queued operation and never meets a lookup of
+  its bank. No bank is accessed before the sweep has ended.
+* The one-read-in-flight rule of ``bw_update`` is not assumed, so
+  maintenance reads and lookups may follow each other in every cycle.
+* The backdoor flips of ``bw_sim_pkg`` are outside the proof, because the
+  harness is read with ``SYNTHESIS`` defined.
+* Reset is asserted in the first cycle only.
+
+The configuration of the proof is listed below.
+
+======================  =====  ==============================================
+Parameter               Value  Note
+======================  =====  ==============================================
+``DEPTH``               4      Rows of each bank
+``DATA_W``              8      Data bits, 13 with the check bits
+``COLS``                1      One word per row
+``FIFO_DEPTH``          2      Operation FIFO entries of each bank
+``SWEEP_ROWS``          6      Rows of the initialization sweep
+Build                   Flops  No ``BW_MACROS``
+======================  =====  ==============================================
+
+4.2 Properties
+--------------
+
+The proved properties are listed below. Each holds for every unit. An
+access in cycle t sees the writes accessed before t and none accessed from
+t on, which is the order that the contract of ``bw_tbl_bank`` requires.
+
+==========================  =================================================
+Property                    Statement
+==========================  =================================================
+``a_lookup_order``          A lookup or maintenance read accessed in cycle t
+                            gives the shadow word of its row as of cycle t
+                            on ``rdata_o`` in cycle t + LAT
+``a_read_flags``            ``sbe_o`` is never set, and ``dbe_o`` is set
+                            exactly in the read cycle of a row last written
+                            with poison
+``a_read_return``           ``rd_ret_o`` is valid exactly LAT + 1 cycles
+                            after a maintenance read, with its kind, bank,
+                            address and shadow word, no ``sbe`` and ``dbe``
+                            equal to the poison bit
+``a_error_events``          ``err_sbe_o`` is never set, and ``err_dbe_o``
+                            follows a read of a poisoned row by LAT + 1
+                            cycles, with its address on ``err_addr_o``
+``a_done_at_access``        ``done_o`` is set in the access cycle
+``a_sweep_clears``          When the sweep ends, it has written every row
+``a_swept_row_zero``        A read of a row not written since the sweep
+                            returns zero without flags
+==========================  =================================================
+
+The helper assertions below make the properties inductive. They are proved
+with them. The expected code of a row is formed by a ``bw_secded_enc`` of
+the harness from its shadow word.
+
+==============================  =============================================
+Helper                          Statement
+==============================  =============================================
+``a_queue_matches_fifo``        The count, write pointer and queued
+                                operations of the bank FIFO equal the
+                                reference queue
+``a_sweep_state``               During the sweep exactly the rows below the
+                                sweep row are written, and a row not written
+                                since the sweep is zero in the shadow
+``a_array_matches_shadow``      Every swept row holds the code of its shadow
+                                word, unless a write or clear of the row is
+                                in the address stages, in which case the
+                                youngest of them carries that code
+==============================  =============================================
+
+The covers below are reached for every unit.
+
+=============================  ==============================================
+Cover                          Event
+=============================  ==============================================
+``c_write_between_lookups``    Two lookups of a row in cycles t and t + 2
+                               with a write of a new word to it in t + 1,
+                               the first returning the old word and the
+                               second the new one
+``c_read_after_write``         A maintenance read returns right after a
+                               write to its row
+``c_poison_return``            A maintenance read returns with ``dbe``
+``c_full_queue_go``            A maintenance operation starts from a full
+                               FIFO
+=============================  ==============================================
+
+5. Results
 ==========
 
 The results are listed below. Every proof is unbounded. The times are wall
@@ -201,24 +329,36 @@ drain completion gave a bounded counterexample of ``a_settled_clean``
 (step 10), and the simulations failed on the same copy. That copy is not
 kept, and no make target or mutant row repeats it.
 
-5. Limits
+6. Limits
 =========
 
-The proofs hold for the sizes in sections 2.1 and 3.1 only. The pipeline
-is 3 cycles long instead of 60, and the lookup units, the table banks and
-their operation FIFOs are replaced by the shortened slot pipeline. At a
+The proofs hold for the sizes in sections 2.1, 3.1 and 4.1 only. In the
+order and version proofs the pipeline is 3 cycles long instead of 60, and
+the lookup units, the table banks and their operation FIFOs are replaced by
+the shortened slot pipeline. At a
 FIFO depth of 8, abc pdr did not finish in 10 minutes and bounded model
 checking reached only step 24 in 10 minutes, so that size is not run. The
 version proof does not cover the scrubber write-back, and it does not
 check the addresses that software writes, which must name the version
 that is not current.
 
+The bank proof covers the flop build with one word per row. The macro
+build, whose address stages are copied per tile group and whose read
+stages pass a two-level read mux, is not part of it, and neither are
+column writes (``COLS`` above 1), two read stages and the stages of the
+largest banks (two address and two read stages with correction). The
+sweep covers 6 rows instead of the tile depth, and the FIFO holds 2
+operations instead of 4. The bank ID of an operation is free, but the
+lookups and maintenance starts that ``bw_top`` derives from the slot
+pipeline are free inputs here, so the proof says nothing about when a
+unit accesses its banks.
+
 Counterexample traces from abc pdr cannot be converted by
 ``yosys-witness`` for these designs, so a failing ``order prove`` reports
 an error without a trace. Running the harness as a bounded check with
 smtbmc gives the trace.
 
-6. Running
+7. Running
 ==========
 
 ``dv/formal/run_formal.sh`` runs every task, prints one PASS or FAIL line
@@ -228,10 +368,16 @@ time-out fails it. The work folders are placed in ``build/formal/``, and
 ``FORMAL_TIME_LIMIT`` sets the time-out of one task (300 s by default).
 
 The simulations run from ``dv/tests.list`` as ``formal_order_sim_seed1``,
-``formal_order_sim_seed2``, ``formal_version_sim_seed1`` and
-``formal_version_sim_seed2``. The order testbench checks that every accepted
+``formal_order_sim_seed2``, ``formal_version_sim_seed1``,
+``formal_version_sim_seed2``, ``formal_bank_sim_seed1`` and
+``formal_bank_sim_seed2``. The order testbench checks that every accepted
 header is returned once the sink drains, before and after a reset in
 mid-traffic.
 The version testbench sends 20,000 random commands, a quarter of them
 commits, and checks that the epoch and the drain count equal the commits
 sent and that at least one command waited on a drain.
+The bank testbench is built with ``BW_STAGE_TEST`` and runs 200,000 cycles
+of random lookups and operations on four rows, with a reset in mid-traffic.
+It checks that every maintenance read returned, and that at least 2,000
+maintenance reads and 100 writes between two lookups of their row took
+place.

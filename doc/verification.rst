@@ -725,10 +725,15 @@ sram_flops_deep_a1_r2      none     As sram_unit_deep_a1_r2 on the flop build
                                     of the wrapper
 formal_order_sim_seed1     own      The result-order harness simulated with
                                     random stimulus and its properties in
-                                    concurrent form (formal proofs, section 6)
+                                    concurrent form (formal proofs, section 7)
 formal_order_sim_seed2     own      As formal_order_sim_seed1 on seed 2
 formal_version_sim_seed1   own      The version harness simulated the same way
 formal_version_sim_seed2   own      As formal_version_sim_seed1 on seed 2
+formal_bank_sim_seed1      own      The bank harness simulated the same way in
+                                    the stage test build, with a reset in
+                                    mid-traffic and a check that every
+                                    maintenance read returned
+formal_bank_sim_seed2      own      As formal_bank_sim_seed1 on seed 2
 =========================  =======  ===========================================  ========
 
 5. Measured figures

@@ -17,6 +17,8 @@ PROOFS=(
   "order.sby cover"
   "version.sby prove"
   "version.sby cover"
+  "bank.sby prove"
+  "bank.sby cover"
 )
 
 mkdir -p "$BUILD"

@@ -401,7 +401,7 @@ says otherwise.
 - The proofs of `make formal` hold for a result FIFO of depth 4 and a slot
   pipeline of 3 cycles in place of the lookup units. Depth 8 is not run,
   because abc pdr did not finish in 10 minutes there and bounded model
-  checking reached only step 24 (doc/formal.rst section 5).
+  checking reached only step 24 (doc/formal.rst section 6).
 - The mutant table holds 30 rows. 27 are killed, M32 and M18 are proved
   equivalent and M27 is waived. M21 left the
   table when its line changed with the uncorrectable-first error event, M09
