@@ -18,7 +18,8 @@ PROOFS=(
   "version.sby prove"
   "version.sby cover"
   "bank.sby prove"
-  "bank.sby cover"
+  "bank.sby cover_short"
+  "bank.sby cover_long"
 )
 
 mkdir -p "$BUILD"
