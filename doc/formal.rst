@@ -304,30 +304,45 @@ Cover                          Event
 ==========
 
 The results are listed below. Every proof is unbounded. The times are wall
-times of one ``run_formal.sh`` run on the 8-core development machine.
+times of one ``run_formal.sh`` run on the 8-core development machine while
+other jobs shared it.
 
-===================  ==============  =========================  ==========
-Task                 Engine          Result                     Time
-===================  ==============  =========================  ==========
-``order prove``      abc pdr         Proved, unbounded          27 s
-``order cover``      smtbmc yices    3 covers reached by        1 s
-                                     step 16
-``version prove``    smtbmc yices    Proved by k-induction      3 s
-                                     at depth 4
-``version cover``    smtbmc yices    3 covers reached by        6 s
-                                     step 11
-===================  ==============  =========================  ==========
+======================  ==============  =========================  ==========
+Task                    Engine          Result                     Time
+======================  ==============  =========================  ==========
+``order prove``         abc pdr         Proved, unbounded          56 s
+``order cover``         smtbmc yices    3 covers reached by        2 s
+                                        step 16
+``version prove``       smtbmc yices    Proved by k-induction      4 s
+                                        at depth 4
+``version cover``       smtbmc yices    3 covers reached by        11 s
+                                        step 11
+``bank prove``          smtbmc yices    Proved by k-induction      141 s
+                                        at depth 6
+``bank cover_short``    smtbmc yices    8 covers of units 0 and    33 s
+                                        1 reached by step 12
+``bank cover_long``     smtbmc yices    8 covers of units 2 and    60 s
+                                        3 reached by step 13
+======================  ==============  =========================  ==========
 
 The covers show that the proofs are not vacuous. The order covers reach a
 full FIFO with a pop, a pop after a stall and a pop at the progress bound.
 The version covers reach a commit with headers of the previous version in
 flight, a command waiting on a drain with old headers in flight, and a
-shared write after a commit.
+shared write after a commit. The bank covers are those of section 4.2. They
+are split into two tasks of two units each, because all sixteen in one task
+took 205 s.
 
 In a one-off run, a copy of the RTL without the in-flight condition of
 drain completion gave a bounded counterexample of ``a_settled_clean``
 (step 10), and the simulations failed on the same copy. That copy is not
 kept, and no make target or mutant row repeats it.
+
+In the same way, a copy of ``bw_sram_1rw`` that wrote each word into the
+array one cycle after it arrived gave a bounded counterexample of
+``a_array_matches_shadow`` (step 9), and of ``a_lookup_order`` (step 10)
+when the helper assertions were removed. The bank simulation failed on the
+same copy. That copy is not kept either.
 
 6. Limits
 =========
@@ -357,6 +372,10 @@ Counterexample traces from abc pdr cannot be converted by
 ``yosys-witness`` for these designs, so a failing ``order prove`` reports
 an error without a trace. Running the harness as a bounded check with
 smtbmc gives the trace.
+
+The base case of ``bank prove`` ends before the initialization sweep does,
+so a bank fault fails the induction step and gives no trace of real
+traffic. A bounded check of ``bank.sby`` at depth 14 gives one.
 
 7. Running
 ==========
