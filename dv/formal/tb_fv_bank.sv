@@ -87,10 +87,10 @@ module tb_fv_bank;
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (rst_n) begin
+      total_seen <= total_seen + $countones(write_seen);
       for (int u = 0; u < UNITS; u++) begin
-        if (mnt_reads[u]) reads_sent[u]++;
-        if (rd_ret_valid[u]) reads_back[u]++;
-        if (write_seen[u]) total_seen++;
+        reads_sent[u] <= reads_sent[u] + int'(mnt_reads[u]);
+        reads_back[u] <= reads_back[u] + int'(rd_ret_valid[u]);
       end
     end
   end
