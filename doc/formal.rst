@@ -217,8 +217,9 @@ The environment is described below.
 * Each unit has its own lookup enable, lookup row and maintenance start.
   A maintenance start needs a queued operation and never meets a lookup of
   its bank. No bank is accessed before the sweep has ended.
-* The one-read-in-flight rule of ``bw_update`` is not assumed, so
-  maintenance reads and lookups may follow each other in every cycle.
+* The rule of one maintenance read in flight (update section, 5.2) is not
+  assumed, so maintenance reads and lookups may follow each other in every
+  cycle.
 * The backdoor flips of ``bw_sim_pkg`` are outside the proof, because the
   harness is read with ``SYNTHESIS`` defined.
 * Reset is asserted in the first cycle only.
@@ -375,7 +376,9 @@ smtbmc gives the trace.
 
 The base case of ``bank prove`` ends before the initialization sweep does,
 so a bank fault fails the induction step and gives no trace of real
-traffic. A bounded check of ``bank.sby`` at depth 14 gives one.
+traffic. The task ``bmc`` of ``bank.sby`` checks 14 steps from reset and
+gives one. It took about 6 minutes in one run and is not part of
+``run_formal.sh``.
 
 7. Running
 ==========

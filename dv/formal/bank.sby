@@ -1,16 +1,20 @@
 [tasks]
 prove
+bmc
 cover_short cover
 cover_long cover
 
 [options]
 prove: mode prove
 prove: depth 6
+bmc: mode bmc
+bmc: depth 14
 cover: mode cover
 cover: depth 24
 
 [engines]
 prove: smtbmc yices
+bmc: smtbmc yices
 cover: smtbmc yices
 
 [script]
