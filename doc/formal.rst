@@ -364,7 +364,8 @@ stages pass a two-level read mux, is not part of it, and neither are
 column writes (``COLS`` above 1), two read stages and the stages of the
 largest banks (two address and two read stages with correction). The
 sweep covers 6 rows instead of the tile depth, and the FIFO holds 2
-operations instead of 4. The bank ID of an operation is free, but the
+operations instead of 4. With 8 rows per bank the induction did not finish
+in 10 minutes, so that size is not run. The bank ID of an operation is free, but the
 lookups and maintenance starts that ``bw_top`` derives from the slot
 pipeline are free inputs here, so the proof says nothing about when a
 unit accesses its banks.
