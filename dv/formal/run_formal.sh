@@ -17,6 +17,9 @@ PROOFS=(
   "order.sby cover"
   "version.sby prove"
   "version.sby cover"
+  "bank.sby prove"
+  "bank.sby cover_short"
+  "bank.sby cover_long"
 )
 
 mkdir -p "$BUILD"
