@@ -84,7 +84,7 @@ each of lint, elab, formal, mutants and coverage counts as one check:
 ```
 make lint    # Verilator -Wall, slang and the Verible format on the three builds, test names and release of the docs
 make elab    # Yosys structural checks on the whole design, BW_CFG_DEFAULT build
-make formal  # SymbiYosys proofs of result order and version isolation
+make formal  # SymbiYosys proofs of result order, version isolation and bank access order
 make test    # unit and top-level tests with coverage, closing with "N passed, N failed"
 make mutants # the deliberate test bugs of dv/mutants/mutants.tsv, each on a copy
 make coverage # line, branch and covergroup coverage of rtl/ from the make test data
@@ -250,6 +250,7 @@ says otherwise.
 | Branch coverage of rtl/ (both arms of every if and ?:) | at least 90 percent | 98.58 percent (692 of 702 arms) | `make coverage` |
 | Covergroup bins of the test plan | every bin hit or excluded with its reason | 185 of 186 hit, 1 excluded (see doc/verification.rst section 7) | `make coverage` |
 | Result order and version isolation | proved | proved at small sizes, unbounded | `make formal` |
+| Access order of table banks with 0, 1 and 2 extra access stages (lookups see exactly the writes accessed before them, read returns at the bank latency plus one, no false flags, the initialization sweep) | proved | proved by k-induction on four 4-row banks of the stage test build, covers reached (doc/formal.rst section 4) | `make formal` (bank.sby) |
 | Update protocol models | no error | both models as designed without error (message model 6,432,068 states, pipeline model 739,293). Each of 9 copies with one switch off prints the exact report of the property that switch protects, and 2 copies pass as expected with their covers hit (lookups without the drain wait, copy-on-write reuse right after the retiring commit). 14 min at a peak of 0.64 GB | `make model` |
 | Single and double bit flips in every bank kind under random traffic, results, error counts, log and interrupt checked | corrected lookups unchanged, uncorrectable ones punted with the table's code | 37,791 results at BW_CFG_MAX without a mismatch, flips in all 14 bank kinds, both builds pass, every uncorrectable profile word logged while one is damaged at a time | `make test` (top_ecc_all_banks, top_ecc_all_banks_max) |
 | Seed sweep, 20 top-level random and stress tests over seeds 1001 to 1020 (18 at BW_CFG_MIN, top_random_default, top_random_max) | every run passes | 400 passed, 0 failed, 29.3 CPU min of runs. An earlier sweep of 541 runs made by hand found two testbench faults (a reference parser check on TCP options past the beat, a result watchdog that counted the test's own stall) and no design fault | `make sweep` |
