@@ -210,6 +210,20 @@ specification).
 The builds are selected with `+define+BW_CONFIG=BW_CFG_MIN`,
 `BW_CFG_DEFAULT` (the default) or `BW_CFG_MAX`.
 
+The run on the tree with the bank access stages, the EM bucket mix and the
+profile reads during the parse (`bash .ci/run` on a fresh clone as root with
+an empty HOME and `CI=true`, `/usr/bin/time -v` around it, while one layout
+ran beside it for its first minutes) took 26.1 minutes and 177 CPU minutes
+(10,115 s user, 503 s system, peak 2.1 GB) and ended "168 passed, 2
+failed". `make test` took 20.1 minutes of wall time and 151.1 CPU minutes
+for 48 builds (136.1) and 167 runs (15.0). The two failures were
+top_ecc_all_banks_max, listed as a known failure after that run, and
+`make coverage` failing on it. `make mutants` killed 27 rows, proved 2
+and waived 1. The bank proof of `make formal` was merged after that run
+and ran alone (bank_prove 130 s, its two cover tasks not timed there). The
+run is over both targets, 25 minutes and 150 CPU minutes (see the known
+issues).
+
 ## Measured results
 
 Each figure names the make target and, where there is one, the test that
@@ -288,6 +302,12 @@ says otherwise.
   with one less (the figures of the banks with their stages are not yet
   measured), a trie with fewer levels at the larger builds, and overlapping
   the decode of one level with the address stages of the next.
+- `bash .ci/run` took 26.1 minutes and 177 CPU minutes on 8 cores, over
+  the targets of 25 minutes and 150 CPU minutes. The new builds of the
+  stage test (RAM wrapper, bank, LPM, EM, ACL, ECMP, key build and top) and
+  the latency tests at three builds added about 60 CPU minutes of
+  compiles. Merging builds that differ only in a define, or moving the
+  stage builds to a target outside CI, was not done.
 - top_ecc_all_banks_max fails and is listed in `dv/known_failures.list`.
   In its random phase at BW_CFG_MAX a few headers are punted with an
   uncorrectable error named in the LPM result bank (bank 18), which has a
