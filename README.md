@@ -220,7 +220,8 @@ for 48 builds (136.1) and 167 runs (15.0). The two failures were
 top_ecc_all_banks_max, listed as a known failure after that run, and
 `make coverage` failing on it. `make mutants` killed 27 rows, proved 2
 and waived 1. The bank proof of `make formal` was merged after that run
-and ran alone (bank_prove 130 s, its two cover tasks not timed there). The
+and ran alone, all seven proofs passing (bank_prove 130 s, the two bank
+cover tasks 35 and 54 s). The
 run is over both targets, 25 minutes and 150 CPU minutes (see the known
 issues).
 
