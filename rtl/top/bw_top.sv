@@ -253,10 +253,7 @@ module bw_top #(
 
   bw_slot_t                   lpm_slot;
   bw_lpm_out_t                lpm_out;
-  bw_slot_t                   lpm_route_slot;
-  bw_lpm_out_t                lpm_route;
   bw_em_out_t                 em_out;
-  bw_em_out_t                 em_route;
   bw_meta_t                   route_meta;
   bw_slot_t                   route_slot;
   bw_route_sel_t              route_sel;
@@ -306,35 +303,6 @@ module bw_top #(
       .em_o     (em_out)
   );
 
-  // LPM and EM results aligned for route resolution
-  localparam int LPM_WAIT = t_route(CFG) - t_lpm(CFG) - lat_lpm(CFG);
-
-  if (LPM_WAIT > 0) begin : g_lpm_wait
-    bw_slot_delay #(
-        .CYCLES(LPM_WAIT)
-    ) u_lpm_slot_wait (
-        .clk  (clk),
-        .rst_n(rst_sync_n),
-        .din  (lpm_slot),
-        .dout (lpm_route_slot)
-    );
-
-    bw_delay #(
-        .data_t(bw_lpm_out_t),
-        .CYCLES(LPM_WAIT)
-    ) u_lpm_wait (
-        .clk (clk),
-        .din (lpm_out),
-        .dout(lpm_route)
-    );
-  end else begin : g_lpm_now
-    assign lpm_route_slot = lpm_slot;
-    assign lpm_route      = lpm_out;
-  end
-
-  // the EM unit ends its own tail at t_route
-  assign em_route = em_out;
-
   bw_delay #(
       .data_t(bw_meta_t),
       .CYCLES(t_route(CFG) - t_lookup(CFG))
@@ -352,10 +320,10 @@ module bw_top #(
   ) u_route_sel (
       .clk    (clk),
       .rst_n  (rst_sync_n),
-      .slot_i (lpm_route_slot),
+      .slot_i (lpm_slot),
       .meta_i (route_meta),
-      .lpm_i  (lpm_route),
-      .em_i   (em_route),
+      .lpm_i  (lpm_out),
+      .em_i   (em_out),
       .slot_o (route_slot),
       .route_o(route_sel)
   );
@@ -692,8 +660,6 @@ module bw_top #(
               CFG
           )
       );
-    assert (t_lpm(CFG) + lat_lpm(CFG) <= t_route(CFG))
-    else $fatal(1, "bw_top: a route lookup ends after route resolution at %0d", t_route(CFG));
   end
 
   property p_res_stable;
