@@ -623,7 +623,7 @@ Unit                  Cells    Macros  Setup     Hold      Outcome
 ``bw_key_build``      36,356   3       +560      +19       pass
 ====================  =======  ======  ========  ========  ==========
 
-The update unit and two of the parser steps were laid out as their
+The update unit and three of the parser steps were laid out as their
 submodule designs (section 6.2), each on four threads (``PNR_CORES=4``)
 while another layout or simulations shared the machine, so their run times
 are longer than the flow alone would take. Their figures are listed in the
@@ -639,6 +639,7 @@ Design                           Cells    Macros  Setup   Hold   Peak memory  Ru
 ``bw_update_axi``                23,553   2       +1,008  +1     7.6 GB       86 min
 ``bw_hdr_parse_pnr_step:8``      9,150    0       +333    +50    4.3 GB       24 min
 ``bw_hdr_parse_pnr_step:6``      14,803   0       +269    +50    6.2 GB       55 min
+``bw_hdr_parse_pnr_step:7``      12,066   0       +348    +50    5.3 GB       44 min
 ===============================  =======  ======  ======  =====  ===========  ========
 
 Each passes with every net routed and no router violation. The layouts of
