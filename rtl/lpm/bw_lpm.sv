@@ -52,17 +52,25 @@ module bw_lpm #(
     return tbl_lat(int'(bk_lpm_node(level)), 1 << node_aw(level), NODE_W, 1);
   endfunction
 
-  // access cycle of each level, one decode cycle after each bank read
+  // cycles from the access of a level to that of the next, the result
+  // array ending in the output registers
+  function automatic int level_cycles(input int level);
+    if (level == 0) return lpm_level_lat(int'(BK_LPM_L0), 1 << L0_AW, L0_W);
+    if (level == RES_BANK) return level_lat(RES_BANK) + 1;
+    return lpm_level_lat(int'(bk_lpm_node(level)), 1 << node_aw(level), NODE_W);
+  endfunction
+
   function automatic int access_cycle(input int level);
     int cycle;
     cycle = 0;
     for (int k = 0; k < level; k++) begin
-      cycle += level_lat(k) + 1;
+      cycle += level_cycles(k);
     end
     return cycle;
   endfunction
 
   localparam int L0_LAT = level_lat(0);
+  localparam int L0_LINE = level_cycles(0);
   localparam int RES_LAT = level_lat(RES_BANK);
   localparam int UNIT_LAT = access_cycle(LPM_BANKS);
 
@@ -144,13 +152,9 @@ module bw_lpm #(
     logic [127:0] dst;
   } l0_carry_t;
 
-  l0_ctrl_t           l0_line       [L0_LAT];
+  l0_ctrl_t           l0_line       [L0_LINE];
   l0_carry_t          l0_carry_in;
-  l0_carry_t          l0_carry_rd;
-  bw_slot_t           l0_slot_rd;
-  logic               l0_lookup_rd;
-  logic               l0_ipv6_rd;
-  logic       [127:0] l0_dst_rd;
+  l0_carry_t          l0_carry_dec;
   bw_slot_t           l0_slot_dec;
   logic               l0_lookup_dec;
   logic               l0_dbe_dec;
@@ -162,14 +166,15 @@ module bw_lpm #(
 
   assign unused_l0_sbe = l0_sbe[0];
 
+  // slot and key beside the bank read, up to the decode cycle
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int i = 0; i < L0_LAT; i++) begin
+      for (int i = 0; i < L0_LINE; i++) begin
         l0_line[i] <= '0;
       end
     end else begin
       l0_line[0] <= '{slot: slot_i, lookup: l0_lookup};
-      for (int i = 1; i < L0_LAT; i++) begin
+      for (int i = 1; i < L0_LINE; i++) begin
         l0_line[i] <= l0_line[i-1];
       end
     end
@@ -179,35 +184,34 @@ module bw_lpm #(
 
   bw_delay #(
       .data_t(l0_carry_t),
-      .CYCLES(L0_LAT)
+      .CYCLES(L0_LINE)
   ) u_l0_carry (
       .clk (clk),
       .din (l0_carry_in),
-      .dout(l0_carry_rd)
+      .dout(l0_carry_dec)
   );
 
-  assign l0_slot_rd   = l0_line[L0_LAT-1].slot;
-  assign l0_lookup_rd = l0_line[L0_LAT-1].lookup;
-  assign l0_ipv6_rd   = l0_carry_rd.ipv6;
-  assign l0_dst_rd    = l0_carry_rd.dst;
+  assign l0_slot_dec   = l0_line[L0_LINE-1].slot;
+  assign l0_lookup_dec = l0_line[L0_LINE-1].lookup;
+  assign l0_ipv6_dec   = l0_carry_dec.ipv6;
+  assign l0_dst_dec    = l0_carry_dec.dst;
 
-  // Level 0 decode registers
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      l0_slot_dec   <= '0;
-      l0_lookup_dec <= 1'b0;
-      l0_dbe_dec    <= 1'b0;
-    end else begin
-      l0_slot_dec   <= l0_slot_rd;
-      l0_lookup_dec <= l0_lookup_rd;
-      l0_dbe_dec    <= l0_dbe[0];
+  // Level 0 word, from the correction register where the bank has one
+  if (L0_LINE == L0_LAT) begin : g_l0_corrected
+    assign l0_dbe_dec  = l0_dbe[0];
+    assign l0_word_dec = bw_lpm_l0_t'(l0_rdata[0]);
+  end else begin : g_l0_register
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        l0_dbe_dec <= 1'b0;
+      end else begin
+        l0_dbe_dec <= l0_dbe[0];
+      end
     end
-  end
 
-  always_ff @(posedge clk) begin
-    l0_ipv6_dec <= l0_ipv6_rd;
-    l0_dst_dec  <= l0_dst_rd;
-    l0_word_dec <= bw_lpm_l0_t'(l0_rdata[0]);
+    always_ff @(posedge clk) begin
+      l0_word_dec <= bw_lpm_l0_t'(l0_rdata[0]);
+    end
   end
 
   // Level 0 decode

@@ -52,6 +52,8 @@ module bw_lpm_stage #(
   localparam bit LAST_V4 = (STAGE >= V4_STAGES);
   localparam bit LAST_V6 = (STAGE >= LPM_STAGES);
   localparam int LAT = tbl_lat(int'(BANK), DEPTH, NODE_W, 1);
+  localparam bw_stages_t ST = tbl_stages(int'(BANK), DEPTH, NODE_W, 1);
+  localparam int LEVEL_LAT = lpm_level_lat(int'(BANK), DEPTH, NODE_W);
 
   localparam int INT_W = CHUNKS * CHUNK - 1;
   localparam int CNT_W = 8;
@@ -128,7 +130,7 @@ module bw_lpm_stage #(
   );
 
   // ===========================================================================
-  // Walk state to the read cycle
+  // Walk state to the decode cycle
   // ===========================================================================
 
   typedef struct packed {
@@ -144,27 +146,19 @@ module bw_lpm_stage #(
     logic [PTR_W-1:0] best;
   } carry_t;
 
-  ctrl_t                ctrl_line [LAT];
-  carry_t               carry_in;
-  carry_t               carry_rd;
+  ctrl_t  ctrl_line [LEVEL_LAT];
+  carry_t carry_in;
+  carry_t carry_pre;
 
-  bw_slot_t             slot_rd;
-  logic                 walk_rd;
-  logic                 best_v_rd;
-  bw_err_t              err_rd;
-  logic                 ipv6_rd;
-  logic     [    127:0] dst_rd;
-  logic     [PTR_W-1:0] best_rd;
-
-  // slot and key beside the bank read
+  // slot and key beside the bank read, up to the decode cycle
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int i = 0; i < LAT; i++) begin
+      for (int i = 0; i < LEVEL_LAT; i++) begin
         ctrl_line[i] <= '0;
       end
     end else begin
       ctrl_line[0] <= '{slot: slot_i, walk: walk_i, best_v: best_v_i, err: err_i};
-      for (int i = 1; i < LAT; i++) begin
+      for (int i = 1; i < LEVEL_LAT; i++) begin
         ctrl_line[i] <= ctrl_line[i-1];
       end
     end
@@ -174,20 +168,12 @@ module bw_lpm_stage #(
 
   bw_delay #(
       .data_t(carry_t),
-      .CYCLES(LAT)
+      .CYCLES(LEVEL_LAT - 1)
   ) u_carry (
       .clk (clk),
       .din (carry_in),
-      .dout(carry_rd)
+      .dout(carry_pre)
   );
-
-  assign slot_rd   = ctrl_line[LAT-1].slot;
-  assign walk_rd   = ctrl_line[LAT-1].walk;
-  assign best_v_rd = ctrl_line[LAT-1].best_v;
-  assign err_rd    = ctrl_line[LAT-1].err;
-  assign ipv6_rd   = carry_rd.ipv6;
-  assign dst_rd    = carry_rd.dst;
-  assign best_rd   = carry_rd.best;
 
   // ===========================================================================
   // Decode cycle registers
@@ -203,37 +189,44 @@ module bw_lpm_stage #(
   logic         [PTR_W-1:0] best_dec;
   bw_lpm_node_t             node_dec;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      slot_dec   <= '0;
-      walk_dec   <= 1'b0;
-      dbe_dec    <= 1'b0;
-      best_v_dec <= 1'b0;
-      err_dec    <= '0;
-    end else begin
-      slot_dec   <= slot_rd;
-      walk_dec   <= walk_rd;
-      dbe_dec    <= rd_dbe[0];
-      best_v_dec <= best_v_rd;
-      err_dec    <= err_rd;
+  assign slot_dec   = ctrl_line[LEVEL_LAT-1].slot;
+  assign walk_dec   = ctrl_line[LEVEL_LAT-1].walk;
+  assign best_v_dec = ctrl_line[LEVEL_LAT-1].best_v;
+  assign err_dec    = ctrl_line[LEVEL_LAT-1].err;
+
+  always_ff @(posedge clk) begin
+    ipv6_dec <= carry_pre.ipv6;
+    dst_dec  <= carry_pre.dst;
+    best_dec <= carry_pre.best;
+  end
+
+  // A bank with a correction stage holds the word in that register, which
+  // serves as the node register of the decode cycle.
+  if (ST.ecc) begin : g_node_corrected
+    assign dbe_dec  = rd_dbe[0];
+    assign node_dec = bw_lpm_node_t'(rdata[0]);
+  end else begin : g_node_register
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        dbe_dec <= 1'b0;
+      end else begin
+        dbe_dec <= rd_dbe[0];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      node_dec <= bw_lpm_node_t'(rdata[0]);
     end
   end
 
-  always_ff @(posedge clk) begin
-    ipv6_dec <= ipv6_rd;
-    dst_dec  <= dst_rd;
-    best_dec <= best_rd;
-    node_dec <= bw_lpm_node_t'(rdata[0]);
-  end
-
   // ===========================================================================
-  // Key selects, read cycle
+  // Key selects, cycle before the decode
   // ===========================================================================
 
-  // The selects depend on the key only, so they are decoded while the node is
-  // read and registered beside it. The decode cycle then starts from the node
-  // bits and these one-hot selects and masks.
-  logic [      STRIDE-1:0] stride_rd;
+  // The selects depend on the key only, so they are decoded a cycle ahead and
+  // registered beside the node word. The decode cycle then starts from the
+  // node bits and these one-hot selects and masks.
+  logic [      STRIDE-1:0] stride_pre;
   logic [      STRIDE-1:0] prefix_index  [STRIDE];
   logic [       INT_W-1:0] cand_pos;
   logic [      CHUNKS-1:0] cand_chunk    [STRIDE];
@@ -249,12 +242,12 @@ module bw_lpm_stage #(
   logic [      CHUNKS-1:0] ext_chunk_dec;
   logic [       CHUNK-1:0] ext_below_dec;
 
-  assign stride_rd = dst_rd[127-STRIDE*STAGE-:STRIDE];
+  assign stride_pre = carry_pre.dst[127-STRIDE*STAGE-:STRIDE];
 
   // Prefix candidates, one per relative length
   always_comb begin
     for (int l = 0; l < STRIDE; l++) begin
-      prefix_index[l] = STRIDE'((1 << l) - 1) + STRIDE'(int'(stride_rd) >> (STRIDE - l));
+      prefix_index[l] = STRIDE'((1 << l) - 1) + STRIDE'(int'(stride_pre) >> (STRIDE - l));
     end
   end
 
@@ -269,9 +262,9 @@ module bw_lpm_stage #(
   end
 
   // Child position, chunk and below-mask
-  assign ext_pos   = (CHUNKS * CHUNK)'(1) << stride_rd;
-  assign ext_chunk = CHUNKS'(1) << stride_rd[STRIDE-1:CHUNK_AW];
-  assign ext_below = below_mask(stride_rd[CHUNK_AW-1:0]);
+  assign ext_pos   = (CHUNKS * CHUNK)'(1) << stride_pre;
+  assign ext_chunk = CHUNKS'(1) << stride_pre[STRIDE-1:CHUNK_AW];
+  assign ext_below = below_mask(stride_pre[CHUNK_AW-1:0]);
 
   always_ff @(posedge clk) begin
     cand_pos_dec   <= cand_pos;
@@ -380,9 +373,14 @@ module bw_lpm_stage #(
   assert property (p_walk_clean);
 
   // a word with an error belongs to the slot beside it
+  logic mnt_rd;
+  logic walk_rd;
+
+  assign mnt_rd  = ctrl_line[LAT-1].slot.maint && ctrl_line[LAT-1].slot.mask[BANK];
+  assign walk_rd = ctrl_line[LAT-1].walk;
+
   property p_read_aligned;
-    @(posedge clk) disable iff (!rst_n)
-        (rd_sbe[0] || rd_dbe[0]) |-> (walk_rd || (slot_rd.maint && slot_rd.mask[BANK]));
+    @(posedge clk) disable iff (!rst_n) (rd_sbe[0] || rd_dbe[0]) |-> (walk_rd || mnt_rd);
   endproperty
   a_read_aligned :
   assert property (p_read_aligned);

@@ -992,6 +992,15 @@ package bw_pkg;
   // ===========================================================================
 
   /* verilator lint_off UNUSEDSIGNAL */
+  // A trie level reads its bank and decodes the word for one cycle. A bank
+  // with a correction stage is decoded straight from that register, which
+  // holds the word for the whole cycle, so the level adds no register.
+  function automatic int lpm_level_lat(input int bank, input int depth, input int data_w);
+    bw_stages_t st;
+    st = tbl_stages(bank, depth, data_w, 1);
+    return tbl_lat(bank, depth, data_w, 1) + (st.ecc ? 0 : 1);
+  endfunction
+
   // Field select and hash partial sums, then fold and mix. The profile and VRF
   // words are read during the parse and take no key build cycle.
   function automatic int lat_key(input bw_cfg_t cfg);
@@ -1000,11 +1009,14 @@ package bw_pkg;
 
   function automatic int lat_lpm(input bw_cfg_t cfg);
     int cycles;
-    // each level of the walk reads its bank, then decodes for one cycle
+    // trie levels, then the result read and the output register
     cycles = 0;
-    for (int b = int'(BK_LPM_L0); b <= int'(BK_LPM_RES); b++) begin
-      cycles += tbl_lat(b, bank_ram_rows(cfg, b), bank_width(BANK_W'(b)), bank_ram_cols(b)) + 1;
+    for (int b = int'(BK_LPM_L0); b < int'(BK_LPM_RES); b++) begin
+      cycles += lpm_level_lat(b, bank_ram_rows(cfg, b), bank_width(BANK_W'(b)));
     end
+    cycles += tbl_lat(
+        int'(BK_LPM_RES), bank_ram_rows(cfg, int'(BK_LPM_RES)), bank_width(BK_LPM_RES), 1
+    ) + 1;
     return cycles;
   endfunction
 

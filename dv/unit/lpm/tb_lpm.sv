@@ -19,12 +19,15 @@ module tb_lpm;
   endfunction
 
   // Bank access cycle, counted from the cycle the slot enters. Every level
-  // reads its bank and then decodes for one cycle.
+  // reads its bank and then decodes for one cycle, which on a bank with a
+  // correction stage is the cycle the corrected word is out.
   function automatic int access_cycle(input int bank);
-    int at;
+    bw_stages_t st;
+    int         at;
     at = 0;
     for (int b = int'(BK_LPM_L0); b < bank; b++) begin
-      at += bank_lat(b) + 1;
+      st = tbl_stages(b, bank_ram_rows(CFG, b), bank_width(BANK_W'(b)), 1);
+      at += bank_lat(b) + (st.ecc ? 0 : 1);
     end
     return at;
   endfunction
