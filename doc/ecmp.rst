@@ -31,8 +31,11 @@ numbers gives it a proportionally larger share of the flows.
 2. Ports
 ========
 
-The ports are listed below. Every input is a registered output of the
-previous unit, and every output is registered.
+The ports are listed below. Every output is registered. Every input is a
+registered output of the previous unit except ``route_i``, which route
+selection forms from its registers and the LPM output registers by a
+two-input select in the access cycle (Route Selection and Final Resolution,
+section 3).
 
 ===============  =====  ====================  ==========================================
 Port             Dir    Type                  Description

@@ -13,10 +13,11 @@ The exact-match unit holds the host table and the flow table. Each is a
 two-choice cuckoo table with four-way buckets and a stash, and every header
 looks up its host key in the host table and its flow key in the flow table in
 parallel. The unit is a fixed pipeline that accepts one slot per cycle and
-never stalls. Its result ``em_o`` is valid ``t_route(CFG) - t_lookup(CFG)``
-cycles after ``keys_i``, when route resolution takes the LPM result of the
-same header, so the unit has no ``slot_o``. The LPM is keyed one cycle
-before the EM (key build section 3), so this is ``lat_lpm(CFG) - 1``.
+never stalls. Its result ``em_o`` is valid ``t_em(CFG) - t_lookup(CFG)``
+cycles after ``keys_i``, one cycle before route selection takes the LPM
+result of the same header, so the unit has no ``slot_o``. The LPM is keyed
+one cycle before the EM (key build section 3), so this is
+``lat_lpm(CFG) - 2``.
 
 Each table (``bw_em_table``) is built from three storage blocks that are read
 in the same cycle:

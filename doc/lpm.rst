@@ -76,46 +76,56 @@ Bank    Name       Word                 Address                              Row
 Cycle 0 is the cycle in which a slot is on ``slot_i``. Every level of the
 walk accesses its bank, waits for the corrected word and then decodes for
 one cycle. The word of a bank accessed in cycle t is on the bank output in
-cycle t + LAT, where LAT is the access latency of that bank, and is
-registered at the end of that cycle. The slot, the key and the walk state
-travel beside the read through LAT registers. In the decode cycle the next
+cycle t + LAT, where LAT is the access latency of that bank. The slot, the
+key and the walk state travel beside the read. In the decode cycle the next
 bank address is formed and driven, so the decode cycle of one level is the
-access cycle of the next and a level takes LAT + 1 cycles. The schedule of
-a bank b with latency LAT(b) and access cycle A(b) is given below.
+access cycle of the next.
+
+A bank without a correction stage gives its corrected word from the SECDED
+decoder, so the word is registered at the end of cycle t + LAT and decoded
+in the following cycle. Such a level takes LAT + 1 cycles. A bank with a
+correction stage holds the corrected word in that stage's register for the
+whole of cycle t + LAT, and the level decodes it in that cycle, so the level
+takes LAT cycles. The key selects are decoded in the cycle before the decode
+cycle and registered. The level latency D(b) is therefore LAT(b) + 1, or
+LAT(b) for a bank with a correction stage (``lpm_level_lat`` in ``bw_pkg``).
+The schedule of a bank b with access cycle A(b) is given below.
 
 ===============================  =============  ===================================================
 Cycle                            Bank accessed  Work
 ===============================  =============  ===================================================
 A(b)                             b              Address from the key or the previous decode
-A(b) + 1 to A(b) + LAT(b) - 1                   Address and read stages of the bank, if any
-A(b) + LAT(b)                                   Corrected word registered, key selects decoded
-A(b) + LAT(b) + 1                next bank      Decode, next bank address
+A(b) + 1 to A(b) + LAT(b) - 1                   Address, read and correction stages, if any
+A(b) + D(b) - 1                                 Key selects decoded, word registered if needed
+A(b) + D(b)                      next bank      Decode, next bank address
 A(LPM_RES) + LAT(LPM_RES)                       Result word registered in the output registers
 LAT_LPM                                         ``slot_o`` and ``lpm_o`` valid
 ===============================  =============  ===================================================
 
 The walk order is LPM_L0, LPM_N1 to LPM_N15 and LPM_RES, and A(LPM_L0) is 0.
-A(b) is the sum of LAT + 1 over the banks before b, and LAT_LPM is the sum
-of LAT + 1 over all 17 banks. ``lat_lpm`` in ``bw_pkg`` gives this sum from
-the geometry of each bank, and ``bw_lpm`` checks at elaboration that its own
-stages add up to it.
+A(b) is the sum of D over the banks before b. The result array always
+registers its word in the output registers, so LAT_LPM is the sum of D over
+the 16 trie banks plus LAT(LPM_RES) + 1. ``lat_lpm`` in ``bw_pkg`` gives
+this sum from the geometry of each bank, and ``bw_lpm`` checks at
+elaboration that its own stages add up to it.
 
 4.2 Latency of each build
 -------------------------
 
 The bank latencies come from ``tbl_lat`` in ``bw_pkg``, which adds the
 address, read and correction stages of a bank to its one-cycle read. The
-stage counts follow the number of RAM macros of the bank. The latencies of
-the current stage counts are given below. When every bank has LAT 1, the
-unit latency is 34 in every build.
+stage counts follow the number of RAM macros of the bank. The bank
+latencies of the current stage counts and the resulting unit latency are
+given below, with the banks that have a correction stage marked E. When
+every bank has LAT 1, the unit latency is 34 in every build.
 
 =========================  ======  ======  ======  ======  =========  ======  =======
 Build                      LPM_L0  LPM_N1  LPM_N2  LPM_N3  LPM_N4-15  RES     LAT_LPM
 =========================  ======  ======  ======  ======  =========  ======  =======
-BW_CFG_MIN                 4       1       1       1       1          1       37
-BW_CFG_DEFAULT             4       3       4       4       1          1       45
-BW_CFG_MAX                 4       6       6       6       3          2       77
-BW_CFG_MIN, stage test     4       1       3       1       2 (N5)     3       42
+BW_CFG_MIN                 4 E     1       1       1       1          1       36
+BW_CFG_DEFAULT             4 E     3       4 E     4 E     1          1       42
+BW_CFG_MAX                 4 E     6 E     6 E     6 E     3          2       73
+BW_CFG_MIN, stage test     4 E     1       3       1       2 (N5)     3 E     41
 =========================  ======  ======  ======  ======  =========  ======  =======
 
 The stage test build (``+define+BW_STAGE_TEST``) adds stages to small banks

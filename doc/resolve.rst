@@ -9,12 +9,19 @@ Route Selection and Final Resolution
 1. Design
 =========
 
-Two single-stage units close the lookups. Route selection (``bw_route_sel``)
-sits at ``T_ROUTE`` behind the LPM and the EM tables and chooses the route
-that ECMP expands. Final resolution (``bw_resolve``) sits at ``T_FINAL``
-behind ECMP and the delayed ACL result, applies the ACL action and any
-exception or table error, and writes the result. Each has a latency of one
-cycle (``LAT_ROUTE``, ``LAT_FINAL``), holds no table and never stalls.
+Two units close the lookups. Route selection (``bw_route_sel``) sits behind
+the LPM and the EM tables and chooses the route that ECMP expands. Final
+resolution (``bw_resolve``) sits at ``T_FINAL`` behind ECMP and the delayed
+ACL result, applies the ACL action and any exception or table error, and
+writes the result. Neither holds a table or stalls.
+
+Route selection adds no cycle to the route path. The EM result and the
+metadata arrive one cycle before the LPM result (``t_em``), and every row of
+the priority that does not depend on the LPM hit is settled and registered
+in that cycle. In the cycle of the LPM result (``t_route``, which is also
+``T_ECMP``) a two-input select takes the LPM route or the registered one,
+and ECMP addresses its member banks from the outcome in the same cycle.
+Final resolution has a latency of one cycle (``LAT_FINAL``).
 
 Both units receive the key-build metadata (``bw_meta_t``) delayed to their
 stage by the top level.
@@ -24,18 +31,18 @@ stage by the top level.
 
 The ports of route selection are listed below.
 
-===============  =====  ====================  ==========================================
+===============  =====  ====================  =====================================================
 Port             Dir    Type                  Description
-===============  =====  ====================  ==========================================
+===============  =====  ====================  =====================================================
 ``clk``          in     logic                 Clock
 ``rst_n``        in     logic                 Asynchronous reset, active low
+``meta_i``       in     ``bw_meta_t``         Key-build metadata, one cycle ahead of ``slot_i``
+``em_i``         in     ``bw_em_out_t``       Host and flow hits, routes and error, with ``meta_i``
 ``slot_i``       in     ``bw_slot_t``         Slot leaving the LPM
-``meta_i``       in     ``bw_meta_t``         Key-build metadata
 ``lpm_i``        in     ``bw_lpm_out_t``      LPM hit, route and error
-``em_i``         in     ``bw_em_out_t``       Host and flow hits, routes and error
-``slot_o``       out    ``bw_slot_t``         ``slot_i`` 1 cycle later
-``route_o``      out    ``bw_route_sel_t``    Route, source and header error
-===============  =====  ====================  ==========================================
+``slot_o``       out    ``bw_slot_t``         ``slot_i``, same cycle
+``route_o``      out    ``bw_route_sel_t``    Route, source and header error, same cycle
+===============  =====  ====================  =====================================================
 
 The ports of final resolution are listed below.
 
@@ -58,7 +65,8 @@ Port               Dir    Type                  Description
 ==================
 
 The first row of the table below that applies gives the route and its
-source.
+source. ``meta_i`` and ``em_i`` are those of the header, taken one cycle
+before its ``slot_i`` and ``lpm_i``.
 
 =====================================  ===============  =====================
 Condition                              route            src

@@ -38,7 +38,7 @@ module bw_em #(
       int'(BK_EM_F0), 2 ** CFG.em_flow_aw, $bits(bw_em_flow_t), EM_WAYS
   );
   localparam int TABLE_LAT = 3 + ((HOST_LAT > FLOW_LAT) ? HOST_LAT : FLOW_LAT);
-  localparam int TAIL_CYCLES = t_route(CFG) - t_lookup(CFG) - TABLE_LAT;
+  localparam int TAIL_CYCLES = t_em(CFG) - t_lookup(CFG) - TABLE_LAT;
 
   // table sources, and the six banks in id order
   localparam logic [EM_BANKS-1:0][BANK_W-1:0] EM_BANK_ID = {

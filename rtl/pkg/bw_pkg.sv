@@ -157,7 +157,6 @@ package bw_pkg;
   // verilog_format: off
   localparam int LAT_ADMIT = 1;
   localparam int LAT_PARSE = 10;
-  localparam int LAT_ROUTE = 1;
   localparam int LAT_FINAL = 1;
   // verilog_format: on
 
@@ -1094,13 +1093,20 @@ package bw_pkg;
     return t_key(cfg) + lat_key(cfg);
   endfunction
 
-  // The EM branch, keyed a cycle later, times its tail to end here
+  // LPM result
   function automatic int t_route(input bw_cfg_t cfg);
     return t_lpm(cfg) + lat_lpm(cfg);
   endfunction
 
+  // The EM branch, keyed a cycle later, times its tail to end here, a cycle
+  // ahead of the LPM, so that route selection can settle all but the LPM hit
+  function automatic int t_em(input bw_cfg_t cfg);
+    return t_route(cfg) - 1;
+  endfunction
+
+  // ECMP reads its member banks in the cycle of the LPM result
   function automatic int t_ecmp(input bw_cfg_t cfg);
-    return t_route(cfg) + LAT_ROUTE;
+    return t_route(cfg);
   endfunction
 
   // final resolution waits for the later of the ECMP and ACL branches

@@ -10,10 +10,12 @@ module bw_route_sel #(
 ) (
     input  logic             clk,
     input  logic             rst_n,
-    input  bw_pkg::bw_slot_t slot_i,
+    // a cycle ahead of the LPM result
     input  bw_pkg::bw_meta_t meta_i,
-    input  lpm_out_t         lpm_i,
     input  em_out_t          em_i,
+    // LPM result, and the route in the same cycle
+    input  bw_pkg::bw_slot_t slot_i,
+    input  lpm_out_t         lpm_i,
     output bw_pkg::bw_slot_t slot_o,
     output route_sel_t       route_o
 );
@@ -28,68 +30,93 @@ module bw_route_sel #(
                            meta_i.def_qos, meta_i.def_nh, meta_i.hash};
 
   // ===========================================================================
-  // Route priority
+  // Selection without the LPM, a cycle ahead
   // ===========================================================================
 
-  route_sel_t route_d;
+  // The exception and both EM hits outrank the LPM, and the VRF default only
+  // stands in for an LPM miss. All of them are known a cycle before the LPM
+  // result, so they are resolved and registered first.
+  route_sel_t early_d;
+  logic       early_final_d;
+  route_sel_t early_q;
+  logic       early_final_q;
+  bw_err_t    em_err_q;
 
   always_comb begin
-    route_d = '0;
-
+    early_d       = '0;
+    early_final_d = 1'b1;
     if (meta_i.exc != '0) begin
-      route_d.src = SRC_NONE;
+      early_d.src = SRC_NONE;
     end else if (em_i.flow_hit) begin
-      route_d.route = em_i.flow_route;
-      route_d.src   = SRC_FLOW;
+      early_d.route = em_i.flow_route;
+      early_d.src   = SRC_FLOW;
     end else if (em_i.host_hit) begin
-      route_d.route = em_i.host_route;
-      route_d.src   = SRC_HOST;
-    end else if (lpm_i.hit) begin
-      route_d.route = lpm_i.route;
-      route_d.src   = SRC_LPM;
-    end else if (meta_i.vrf_default.valid) begin
-      route_d.route = meta_i.vrf_default;
-      route_d.src   = SRC_DEFAULT;
-    end
-
-    // lower bank of the two lookup errors
-    if (lpm_i.err.dbe && (!em_i.err.dbe || (lpm_i.err.bank <= em_i.err.bank))) begin
-      route_d.err = lpm_i.err;
-    end else if (em_i.err.dbe) begin
-      route_d.err = em_i.err;
+      early_d.route = em_i.host_route;
+      early_d.src   = SRC_HOST;
+    end else begin
+      early_final_d = 1'b0;
+      if (meta_i.vrf_default.valid) begin
+        early_d.route = meta_i.vrf_default;
+        early_d.src   = SRC_DEFAULT;
+      end
     end
   end
 
-  // ===========================================================================
-  // Output registers
-  // ===========================================================================
-
-  bw_slot_t   slot_q;
-  route_sel_t route_q;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slot_q <= '0;
+      early_final_q <= 1'b0;
     end else begin
-      slot_q <= slot_i;
+      early_final_q <= early_final_d;
     end
   end
 
   always_ff @(posedge clk) begin
-    route_q <= route_d;
+    early_q  <= early_d;
+    em_err_q <= em_i.err;
   end
 
-  assign slot_o  = slot_q;
-  assign route_o = route_q;
+  // ===========================================================================
+  // LPM route, in the ECMP access cycle
+  // ===========================================================================
+
+  // Only a two-input select lies between the LPM output registers and the
+  // member bank address, because ECMP reads its banks in this cycle.
+  always_comb begin
+    route_o = early_q;
+    if (!early_final_q && lpm_i.hit) begin
+      route_o.route = lpm_i.route;
+      route_o.src   = SRC_LPM;
+    end
+
+    // lower bank of the two lookup errors
+    route_o.err = '0;
+    if (lpm_i.err.dbe && (!em_err_q.dbe || (lpm_i.err.bank <= em_err_q.bank))) begin
+      route_o.err = lpm_i.err;
+    end else if (em_err_q.dbe) begin
+      route_o.err = em_err_q;
+    end
+  end
+
+  assign slot_o = slot_i;
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  logic exc_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      exc_q <= 1'b0;
+    end else begin
+      exc_q <= meta_i.exc != '0;
+    end
+  end
+
   property p_exception_no_route;
     @(posedge clk) disable iff (!rst_n)
-      slot_i.hdr && (meta_i.exc != '0) |=> !route_o.route.valid && (route_o.src == SRC_NONE);
+      slot_i.hdr && exc_q |-> !route_o.route.valid && (route_o.src == SRC_NONE);
   endproperty
   a_exception_no_route :
   assert property (p_exception_no_route);

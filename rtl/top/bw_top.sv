@@ -305,7 +305,7 @@ module bw_top #(
 
   bw_delay #(
       .data_t(bw_meta_t),
-      .CYCLES(t_route(CFG) - t_lookup(CFG))
+      .CYCLES(t_em(CFG) - t_lookup(CFG))
   ) u_meta_route (
       .clk (clk),
       .din (keys.meta),
@@ -320,17 +320,17 @@ module bw_top #(
   ) u_route_sel (
       .clk    (clk),
       .rst_n  (rst_sync_n),
-      .slot_i (lpm_slot),
       .meta_i (route_meta),
-      .lpm_i  (lpm_out),
       .em_i   (em_out),
+      .slot_i (lpm_slot),
+      .lpm_i  (lpm_out),
       .slot_o (route_slot),
       .route_o(route_sel)
   );
 
   bw_delay #(
       .data_t(logic [HASH_W-1:0]),
-      .CYCLES(t_ecmp(CFG) - t_route(CFG))
+      .CYCLES(t_ecmp(CFG) - t_em(CFG))
   ) u_hash_delay (
       .clk (clk),
       .din (route_meta.hash),
@@ -379,7 +379,7 @@ module bw_top #(
 
   bw_delay #(
       .data_t(bw_meta_t),
-      .CYCLES(t_final(CFG) - t_route(CFG))
+      .CYCLES(t_final(CFG) - t_em(CFG))
   ) u_meta_final (
       .clk (clk),
       .din (route_meta),

@@ -332,7 +332,7 @@ module tb_em;
       end
     end
     if (eo.err.dbe) dbe_seen++;
-    exp_out[at+t_route(CFG)-t_lookup(CFG)] = eo;
+    exp_out[at+t_em(CFG)-t_lookup(CFG)] = eo;
 
     // bank error events
     for (int i = 5; i >= 0; i--) begin

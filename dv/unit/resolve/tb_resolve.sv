@@ -16,6 +16,8 @@ module tb_resolve;
   logic          clk = 1'b0;
   logic          rst_n = 1'b0;
 
+  bw_slot_t      rs_slot_next;
+  bw_lpm_out_t   rs_lpm_next;
   bw_slot_t      rs_slot_in;
   bw_meta_t      rs_meta;
   bw_lpm_out_t   rs_lpm;
@@ -42,10 +44,10 @@ module tb_resolve;
   ) u_route_sel (
       .clk    (clk),
       .rst_n  (rst_n),
-      .slot_i (rs_slot_in),
       .meta_i (rs_meta),
-      .lpm_i  (rs_lpm),
       .em_i   (rs_em),
+      .slot_i (rs_slot_in),
+      .lpm_i  (rs_lpm),
       .slot_o (rs_slot_out),
       .route_o(rs_route)
   );
@@ -224,12 +226,14 @@ module tb_resolve;
   int         final_checked;
   int         row_hits      [string];
 
+  // The slot and the LPM result reach route selection a cycle after the
+  // metadata and the EM result, and the route is out in that same cycle.
   task automatic drive_route(input bw_slot_t s, input bw_meta_t meta, input bw_lpm_out_t lpm,
                              input bw_em_out_t em);
-    rs_slot_in = s;
-    rs_meta    = meta;
-    rs_lpm     = lpm;
-    rs_em      = em;
+    rs_slot_next = s;
+    rs_meta      = meta;
+    rs_lpm_next  = lpm;
+    rs_em        = em;
     route_q.push_back('{slot: s, route: route_model(meta, lpm, em)});
   endtask
 
@@ -245,6 +249,11 @@ module tb_resolve;
     x.res      = final_model(meta, ecmp, acl, x.rule_hit);
     final_q.push_back(x);
   endtask
+
+  always @(posedge clk) begin
+    rs_slot_in <= rs_slot_next;
+    rs_lpm     <= rs_lpm_next;
+  end
 
   // outputs of the previous cycle's inputs, sampled before the edge moves them
   always @(posedge clk) begin
@@ -409,9 +418,9 @@ module tb_resolve;
     errors        = 0;
     route_checked = 0;
     final_checked = 0;
-    rs_slot_in    = '0;
+    rs_slot_next  = '0;
     rs_meta       = '0;
-    rs_lpm        = '0;
+    rs_lpm_next   = '0;
     rs_em         = '0;
     fn_slot_in    = '0;
     fn_meta       = '0;
