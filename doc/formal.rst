@@ -349,7 +349,7 @@ same copy. That copy is not kept either.
 =========
 
 The proofs hold for the sizes in sections 2.1, 3.1 and 4.1 only. In the
-order and version proofs the pipeline is 3 cycles long instead of 57 or
+order and version proofs the pipeline is 3 cycles long instead of 56 or
 more, and the lookup units, the table banks and their operation FIFOs are
 replaced by the shortened slot pipeline. At a
 FIFO depth of 8, abc pdr did not finish in 10 minutes and bounded model

@@ -1095,6 +1095,34 @@ ACL leaf banks                  1                      1                      3 
 Every other bank                1                      1                      1
 ==============================  =====================  =====================  =====================
 
+6.1.5 Cycles merged on the route path
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Two cycles of the route path were removed without new logic in any timed
+path, so the stage rule above and the placed figures still apply.
+
+A trie level whose bank has a correction stage decodes the word straight
+from that stage's register. The register that used to follow it had no
+logic in front of it, so the decode cycle keeps the popcount, the
+additions and the next bank's address mux of section 6.1.1, and starts
+from the correction register instead of a copy of it. The key selects
+move one cycle earlier with the key. This applies to level 0 in every
+build, where the decode is two AND gates in front of the node-1 bank, and
+to node banks 2 and 3 at BW_CFG_DEFAULT and 1 to 3 at BW_CFG_MAX.
+
+Route selection settles the exception, both EM hits and the VRF default a
+cycle ahead, when the EM result and the metadata arrive, and registers the
+outcome. In the cycle of the LPM result only an AND gate and a two-input
+select lie between the LPM output registers and the ECMP member bank
+address. Every member bank is six 2048x39 macros in one tile with no
+access stage in every build. The ``bw_ecmp`` layout at BW_CFG_MIN, whose
+member bank address starts at the route input, has a worst setup slack of
++452 ps, and the whole priority of ``bw_route_sel`` has +1,384 ps (section
+2). The unit layouts already time every input as arriving a quarter period
+after the clock insertion delay (``syn/bw_top.sdc``), which leaves room for
+the select and the wire from the LPM. Both layouts are of the RTL before
+this change.
+
 6.2 Units laid out as submodules
 --------------------------------
 

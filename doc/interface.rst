@@ -112,15 +112,15 @@ The latency from the accepting handshake to ``m_res_tvalid``, with the result
 FIFO empty and ``m_res_tready`` high, is fixed for each build and listed in
 the following table. It is ``t_final`` + 2 for the pipeline points of
 ``bw_pkg``, which follow from the access latency of every table bank. The
-requirement is at most 64 cycles, which the two larger builds exceed (see the
-known issues of the README).
+requirement is at most 64 cycles, which BW_CFG_MAX exceeds (see the known
+issues of the README).
 
 ==============  =======
 Build           Latency
 ==============  =======
-BW_CFG_MIN      57
-BW_CFG_DEFAULT  66
-BW_CFG_MAX      99
+BW_CFG_MIN      56
+BW_CFG_DEFAULT  62
+BW_CFG_MAX      94
 ==============  =======
 
 5. Result

@@ -40,8 +40,8 @@ Numbers are pipeline cycles at BW_CFG_MIN. The profile and VRF are read
 during the parse, and the LPM is keyed one cycle before the EM and ACL
 branches. A large table bank adds access stages, so the LPM, ACL and ECMP
 take more cycles in the larger builds. The latency from header acceptance to
-result without backpressure is 57 cycles at BW_CFG_MIN, 66 at
-BW_CFG_DEFAULT and 99 at BW_CFG_MAX.
+result without backpressure is 56 cycles at BW_CFG_MIN, 62 at
+BW_CFG_DEFAULT and 94 at BW_CFG_MAX.
 
 ## Features
 
@@ -233,7 +233,7 @@ says otherwise.
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
-| Latency, acceptance to result, no backpressure | at most 64 cycles at every build | LATENCY_FIGURES | `make test` (top_latency, top_latency_default, top_latency_max) |
+| Latency, acceptance to result, no backpressure | at most 64 cycles at every build | 56 at BW_CFG_MIN, 62 at BW_CFG_DEFAULT, 94 at BW_CFG_MAX (missed, see the known issues) | `make test` (top_latency, top_latency_default, top_latency_max) |
 | Admission ratio, 20,000 headers offered every cycle, writes offered at one per 16 cycles with commits, scrubber on (cycles counted from the first to the last admission) | at least 15/16 (0.9375) | 0.9375 (20,000 headers in 21,333 cycles), 9 commits, at BW_CFG_MAX 0.9375 with 11 commits | `make test` (top_throughput, top_throughput_max) |
 | Table writes executed during that run | at least one per 16 cycles of the window, less one | 1,333 in 21,336 cycles (1,332 needed), at BW_CFG_MAX 1,333, with a commit every 15 writes 1,333 and 141 commits | `make test` (top_throughput, top_throughput_max, top_throughput_commits) |
 | Scrubber walk during that run, read from SCRUB_POS | at least the window less an allowance for the commands of the window, at 112 cycles per word, less one word, and no position held longer than 112 cycles plus the allowance of the commands around it (doc/verification.rst section 5) | 582 words in 21,328 cycles (169 needed) and a longest stay of 23 cycles (limit 112) with a commit every 15 writes, 166 words (43 needed) and 4,073 cycles (limit 4,208) with trie rebuilds, at BW_CFG_MAX 162 words (41 needed) and 4,073 cycles (limit 4,208) | `make test` (top_throughput_commits, top_throughput, top_throughput_max) |
@@ -256,7 +256,7 @@ says otherwise.
 | LPM level-0 bank placed alone (256 macros, 128 tiles, the same in every build), fed from key registers, same conditions | no negative slack | fails: -2,285 ps from a tile select register through the read mux and SECDED, -496 ps from a macro, -231 ps and -438 ps from the operation FIFO into an address and the write data; after timing repair -1,973, -238, -147 and -243 ps; 1,090 x 1,400 um, 35,107 cells, 8.6 min at 1.1 GB | `make lpm-stage LPM_STAGE_DESIGNS=bw_lpm_pnr_l0` (bw_lpm_pnr_l0) |
 | Table banks of every large size placed alone at BW_CFG_MAX before access stages, slow corner, placement parasitics, after timing repair (doc/implementation.rst section 6.1.4) | no negative slack, else access stages | address / write data / read: EM flow choice (36 macros) +552 / +96 / +1 ps; ACL node (48) -926 / -2,052 / +44 ps; LPM result (64 macros, 64 tiles) +949 / +726 / -472 ps; ACL leaf (104) -100 / -1,411 / -653 ps; LPM deep node (144) -811 / -1,675 / -1,549 ps; 5 to 12 min each at 0.5 to 0.9 GB. With the level-0 and 576-macro runs above they set the stage rule of `bw_pkg` | `make bank-place`, one run for each of the five banks |
 | Cells at BW_CFG_MIN, unit by unit, and slack after buffering before placement | | admit 4,134 (+702 ps), hdr_parse 127,129 (the BW_CFG_MAX run, the parser does not depend on the build), key_build 35,157 (3 macros), lpm 497,150 (494 macros, -6,735 ps as synthesized on unbuffered macro nets, +833 after buffering), em 107,920 (24 macros, +871), acl_walk 270,044 (96 macros, +936), acl_bucket 179,688 (64 macros, +974), route_sel 296, ecmp 17,166 (6 macros, +867), resolve 443, update 42,716 (2 macros, +425), ecc 17,427, csr_stats 27,369 (32 macros, +811), result_fifo 2,248 (2 macros), bw_top glue 23,918 | `make synth SYNTH_CONFIG=BW_CFG_MIN` |
-| Layout at BW_CFG_MIN, 360 MHz, slow and fast corners: every net routed, no router DRC violation, no negative setup or hold slack, a minimum and a maximum delay on every port | pass | pass for route_sel (622 cells, +1,301 / +153 ps), resolve (746 cells, +1,212 / +159 ps), result_fifo (2,590 cells, 2 macros, +808 / +15 ps), admit (6,665 cells, +527 / +46 ps, 25 min at 4.4 GB), ecc (21,865 cells, +922 / +30 ps, 52 min at a peak of 10.1 GB), ecmp (20,414 cells, 6 macros, +563 / +11 ps, 59 min at 14.7 GB), csr_stats (36,858 cells, 32 macros, +517 / +22 ps, 137 min at 15.7 GB) and key_build (36,356 cells, 3 macros, +560 / +19 ps, 62 min at 12.0 GB), and the update unit as its four designs, bw_update_cmd (3,664 cells, +482 / +41 ps, 11 min at 2.4 GB), bw_update_axi (23,553 cells, 2 macros, +1,008 / +1 ps, 86 min at 7.6 GB), bw_update_exec (18,700 cells, +257 / +30 ps, 86 min at 8.9 GB) and bw_update_pnr_glue (1,296 cells, +1,348 / +42 ps, 5 min at 1.5 GB), and parser steps 8 (bw_hdr_parse_pnr_step:8, 9,150 cells, +333 / +50 ps, 24 min at 4.3 GB) and 6 (14,803 cells, +269 / +50 ps, 55 min at 6.2 GB), each run on four threads beside another layout. The key_build and ecmp layouts are of their RTL before the bucket mix, the reads during the parse and the one-read ECMP tree, and are not yet laid out again. Key_build, resolve, result_fifo and admit ran with pins on M4 to M7 and the 473 ps insertion estimate. Timed again with the current 473 ps insertion estimate: ecc +827 / +30 ps, ecmp +452 / +11 ps, csr_stats +406 / +22 ps, route_sel (a later run) +1,384 / +153 ps. The other units are listed in doc/implementation.rst sections 6 and 7 | `make pnr PNR_UNITS="bw_route_sel bw_resolve bw_result_fifo bw_admit"`, `make pnr PNR_UNITS="bw_ecc bw_ecmp"`, `make pnr PNR_UNITS=bw_csr_stats`, `make pnr PNR_UNITS=bw_key_build`, `make pnr PNR_UNITS="bw_resolve bw_result_fifo bw_admit"`, `make pnr PNR_UNITS="bw_update_cmd bw_update_exec bw_update_pnr_glue bw_update_axi" PNR_CORES=4`, `make pnr PNR_UNITS=bw_hdr_parse_pnr_step:8 PNR_CORES=4`, `make pnr PNR_UNITS=bw_hdr_parse_pnr_step:6 PNR_CORES=4`, `make pnr-retime PNR_UNITS="bw_ecc bw_ecmp bw_csr_stats bw_route_sel"` |
+| Layout at BW_CFG_MIN, 360 MHz, slow and fast corners: every net routed, no router DRC violation, no negative setup or hold slack, a minimum and a maximum delay on every port | pass | pass for route_sel (622 cells, +1,301 / +153 ps), resolve (746 cells, +1,212 / +159 ps), result_fifo (2,590 cells, 2 macros, +808 / +15 ps), admit (6,665 cells, +527 / +46 ps, 25 min at 4.4 GB), ecc (21,865 cells, +922 / +30 ps, 52 min at a peak of 10.1 GB), ecmp (20,414 cells, 6 macros, +563 / +11 ps, 59 min at 14.7 GB), csr_stats (36,858 cells, 32 macros, +517 / +22 ps, 137 min at 15.7 GB) and key_build (36,356 cells, 3 macros, +560 / +19 ps, 62 min at 12.0 GB), and the update unit as its four designs, bw_update_cmd (3,664 cells, +482 / +41 ps, 11 min at 2.4 GB), bw_update_axi (23,553 cells, 2 macros, +1,008 / +1 ps, 86 min at 7.6 GB), bw_update_exec (18,700 cells, +257 / +30 ps, 86 min at 8.9 GB) and bw_update_pnr_glue (1,296 cells, +1,348 / +42 ps, 5 min at 1.5 GB), and parser steps 8 (bw_hdr_parse_pnr_step:8, 9,150 cells, +333 / +50 ps, 24 min at 4.3 GB) and 6 (14,803 cells, +269 / +50 ps, 55 min at 6.2 GB), each run on four threads beside another layout. The key_build and ecmp layouts are of their RTL before the bucket mix, the reads during the parse and the one-read ECMP tree, and are not yet laid out again. The route_sel layout is of its RTL before route selection was split around the LPM result, and the ecmp layout before ECMP took its route in the cycle of the LPM result. Key_build, resolve, result_fifo and admit ran with pins on M4 to M7 and the 473 ps insertion estimate. Timed again with the current 473 ps insertion estimate: ecc +827 / +30 ps, ecmp +452 / +11 ps, csr_stats +406 / +22 ps, route_sel (a later run) +1,384 / +153 ps. The other units are listed in doc/implementation.rst sections 6 and 7 | `make pnr PNR_UNITS="bw_route_sel bw_resolve bw_result_fifo bw_admit"`, `make pnr PNR_UNITS="bw_ecc bw_ecmp"`, `make pnr PNR_UNITS=bw_csr_stats`, `make pnr PNR_UNITS=bw_key_build`, `make pnr PNR_UNITS="bw_resolve bw_result_fifo bw_admit"`, `make pnr PNR_UNITS="bw_update_cmd bw_update_exec bw_update_pnr_glue bw_update_axi" PNR_CORES=4`, `make pnr PNR_UNITS=bw_hdr_parse_pnr_step:8 PNR_CORES=4`, `make pnr PNR_UNITS=bw_hdr_parse_pnr_step:6 PNR_CORES=4`, `make pnr-retime PNR_UNITS="bw_ecc bw_ecmp bw_csr_stats bw_route_sel"` |
 | top_smoke with bw_ecmp replaced by its synthesized ASAP7 netlist, BW_CFG_MIN | results equal to the reference model | 200 results, 0 errors | `make netlist-unit` (top_smoke_netlist_bw_ecmp) |
 | top_smoke with one laid-out unit replaced by its routed ASAP7 netlist, BW_CFG_MIN | results equal to the reference model | route_sel, resolve, result_fifo, admit, ecc, ecmp, csr_stats and key_build: 200 results, 0 errors each (admit on its earlier layout, resolve and result_fifo on both of theirs) | `make netlist-unit NETLIST_FILE=6_final.v NETLIST_UNIT=<unit>`, one run per unit (top_smoke_netlist_bw_route_sel, top_smoke_netlist_bw_resolve, top_smoke_netlist_bw_result_fifo, top_smoke_netlist_bw_admit, top_smoke_netlist_bw_ecc, top_smoke_netlist_bw_ecmp, top_smoke_netlist_bw_csr_stats, top_smoke_netlist_bw_key_build) |
 | bw_top netlist at BW_CFG_MIN from unknown registers and memories in Icarus | every control output known after reset | not run: the hierarchical bw_top synthesis at BW_CFG_MIN did not reach the end of technology mapping (see known issues) | `make netlist-reset` |
@@ -288,21 +288,27 @@ says otherwise.
   each slot carries one of those writes and the scrubber waits. In
   top_throughput a trie rebuild held it on one level-0 word for 4,073
   cycles, within the allowance of the test for those writes.
-- Missed target: the 64-cycle latency at BW_CFG_DEFAULT (66 cycles) and
-  BW_CFG_MAX (99 cycles), measured by top_latency_default and
-  top_latency_max, which fail and are listed in `dv/known_failures.list`.
-  BW_CFG_MIN meets it at 57 cycles. Large banks now have access stages by
-  the rule of doc/implementation.rst section 6.1.4, and the trie walk is
-  serial, so each stage of a node bank adds to the LPM: at BW_CFG_DEFAULT
-  the level-0 bank and node banks 1 to 3 add 11 cycles, at BW_CFG_MAX the
-  fifteen node banks, level 0 and the result bank add 43. The cycles
-  recovered so far are the profile and VRF reads during the parse (key
-  build 3 to 2 cycles), the LPM keyed one cycle before the other branches,
-  and the ECMP maximum tree at two levels a cycle (9 to 5, 6 or 7 cycles).
-  This is the first attempt. Not tried: fewer stages where a bank passes
-  with one less (the figures of the banks with their stages are not yet
-  measured), a trie with fewer levels at the larger builds, and overlapping
-  the decode of one level with the address stages of the next.
+- Missed target: the 64-cycle latency at BW_CFG_MAX, 94 cycles, measured
+  by top_latency_max, which fails and is listed in
+  `dv/known_failures.list`. BW_CFG_MIN (56 cycles) and BW_CFG_DEFAULT (62)
+  meet it. Large banks have access stages by the rule of
+  doc/implementation.rst section 6.1.4, and the trie walk is serial, so at
+  BW_CFG_MAX the stages of the 17 trie banks make the LPM 73 cycles
+  instead of 34. The ACL branch alone would give 66 cycles at that build.
+  The cycles recovered are the profile and VRF reads during the parse, the
+  LPM keyed one cycle before the other branches, the ECMP maximum tree at
+  two levels a cycle, the decode of a trie level straight from the
+  correction register of its bank (level 0 in every build, node banks 2
+  and 3 at BW_CFG_DEFAULT and 1 to 3 at BW_CFG_MAX), and route selection
+  settled a cycle ahead except for the LPM hit, so that ECMP reads its
+  member banks in the cycle of the LPM result. After this second attempt
+  the remaining options change the timing closure or the trie: reading
+  level 0 from the key select of the key build (one cycle, left out
+  because the select would then share a cycle with the address
+  distribution to the tile groups of a 256-macro bank, which no placed run
+  covers), fewer stages where a bank passes with one less (the figures of
+  the banks with their stages are not yet measured), and a trie with fewer
+  levels at the larger builds.
 - `bash .ci/run` took 26.1 minutes and 177 CPU minutes on 8 cores, over
   the targets of 25 minutes and 150 CPU minutes. The new builds of the
   stage test (RAM wrapper, bank, LPM, EM, ACL, ECMP, key build and top) and
