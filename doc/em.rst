@@ -61,7 +61,7 @@ Port             Dir    Type                  Description
 ``ecc_evt_o``    out    ``bw_ecc_evt_t``      Corrected and uncorrectable bank reads
 ``slot_i``       in     ``bw_slot_t``         Slot entering the unit (at ``T_LOOKUP``)
 ``keys_i``       in     ``bw_keys_t``         Host and flow keys and their bucket hashes
-``em_o``         out    ``bw_em_out_t``       Host and flow results, lat_lpm - 1 later
+``em_o``         out    ``bw_em_out_t``       Host and flow results, lat_lpm - 2 later
 ===============  =====  ====================  ==========================================
 
 3. Entries and keys
@@ -126,8 +126,8 @@ W + 1        Key compare, low and high halves of the key in separate flops,
              live bit of the header's version
 W + 2        Halves joined, priority select, per-source error flags
 W + 3 to     Result delay line
-lat_lpm - 2
-lat_lpm - 1  ``em_o`` valid
+lat_lpm - 3
+lat_lpm - 2  ``em_o`` valid
 ===========  ==============================================================
 
 The key compare is split in two because the flow key is over 300 bits wide.
