@@ -13,10 +13,11 @@ The exact-match unit holds the host table and the flow table. Each is a
 two-choice cuckoo table with four-way buckets and a stash, and every header
 looks up its host key in the host table and its flow key in the flow table in
 parallel. The unit is a fixed pipeline that accepts one slot per cycle and
-never stalls. Its result ``em_o`` is valid ``t_route(CFG) - t_lookup(CFG)``
-cycles after ``keys_i``, when route resolution takes the LPM result of the
-same header, so the unit has no ``slot_o``. The LPM is keyed one cycle
-before the EM (key build section 3), so this is ``lat_lpm(CFG) - 1``.
+never stalls. Its result ``em_o`` is valid ``t_em(CFG) - t_lookup(CFG)``
+cycles after ``keys_i``, one cycle before route selection takes the LPM
+result of the same header, so the unit has no ``slot_o``. The LPM is keyed
+one cycle before the EM (key build section 3), so this is
+``lat_lpm(CFG) - 2``.
 
 Each table (``bw_em_table``) is built from three storage blocks that are read
 in the same cycle:
@@ -60,7 +61,7 @@ Port             Dir    Type                  Description
 ``ecc_evt_o``    out    ``bw_ecc_evt_t``      Corrected and uncorrectable bank reads
 ``slot_i``       in     ``bw_slot_t``         Slot entering the unit (at ``T_LOOKUP``)
 ``keys_i``       in     ``bw_keys_t``         Host and flow keys and their bucket hashes
-``em_o``         out    ``bw_em_out_t``       Host and flow results, lat_lpm - 1 later
+``em_o``         out    ``bw_em_out_t``       Host and flow results, lat_lpm - 2 later
 ===============  =====  ====================  ==========================================
 
 3. Entries and keys
@@ -125,8 +126,8 @@ W + 1        Key compare, low and high halves of the key in separate flops,
              live bit of the header's version
 W + 2        Halves joined, priority select, per-source error flags
 W + 3 to     Result delay line
-lat_lpm - 2
-lat_lpm - 1  ``em_o`` valid
+lat_lpm - 3
+lat_lpm - 2  ``em_o`` valid
 ===========  ==============================================================
 
 The key compare is split in two because the flow key is over 300 bits wide.

@@ -157,7 +157,6 @@ package bw_pkg;
   // verilog_format: off
   localparam int LAT_ADMIT = 1;
   localparam int LAT_PARSE = 10;
-  localparam int LAT_ROUTE = 1;
   localparam int LAT_FINAL = 1;
   // verilog_format: on
 
@@ -992,6 +991,15 @@ package bw_pkg;
   // ===========================================================================
 
   /* verilator lint_off UNUSEDSIGNAL */
+  // A trie level reads its bank and decodes the word for one cycle. A bank
+  // with a correction stage is decoded straight from that register, which
+  // holds the word for the whole cycle, so the level adds no register.
+  function automatic int lpm_level_lat(input int bank, input int depth, input int data_w);
+    bw_stages_t st;
+    st = tbl_stages(bank, depth, data_w, 1);
+    return tbl_lat(bank, depth, data_w, 1) + (st.ecc ? 0 : 1);
+  endfunction
+
   // Field select and hash partial sums, then fold and mix. The profile and VRF
   // words are read during the parse and take no key build cycle.
   function automatic int lat_key(input bw_cfg_t cfg);
@@ -1000,11 +1008,14 @@ package bw_pkg;
 
   function automatic int lat_lpm(input bw_cfg_t cfg);
     int cycles;
-    // each level of the walk reads its bank, then decodes for one cycle
+    // trie levels, then the result read and the output register
     cycles = 0;
-    for (int b = int'(BK_LPM_L0); b <= int'(BK_LPM_RES); b++) begin
-      cycles += tbl_lat(b, bank_ram_rows(cfg, b), bank_width(BANK_W'(b)), bank_ram_cols(b)) + 1;
+    for (int b = int'(BK_LPM_L0); b < int'(BK_LPM_RES); b++) begin
+      cycles += lpm_level_lat(b, bank_ram_rows(cfg, b), bank_width(BANK_W'(b)));
     end
+    cycles += tbl_lat(
+        int'(BK_LPM_RES), bank_ram_rows(cfg, int'(BK_LPM_RES)), bank_width(BK_LPM_RES), 1
+    ) + 1;
     return cycles;
   endfunction
 
@@ -1082,13 +1093,20 @@ package bw_pkg;
     return t_key(cfg) + lat_key(cfg);
   endfunction
 
-  // The EM branch, keyed a cycle later, times its tail to end here
+  // LPM result
   function automatic int t_route(input bw_cfg_t cfg);
     return t_lpm(cfg) + lat_lpm(cfg);
   endfunction
 
+  // The EM branch, keyed a cycle later, times its tail to end here, a cycle
+  // ahead of the LPM, so that route selection can settle all but the LPM hit
+  function automatic int t_em(input bw_cfg_t cfg);
+    return t_route(cfg) - 1;
+  endfunction
+
+  // ECMP reads its member banks in the cycle of the LPM result
   function automatic int t_ecmp(input bw_cfg_t cfg);
-    return t_route(cfg) + LAT_ROUTE;
+    return t_route(cfg);
   endfunction
 
   // final resolution waits for the later of the ECMP and ACL branches
