@@ -10,7 +10,7 @@ PYTHON     ?= python3
 export TMPDIR ?= /tmp
 
 .PHONY: all setup lint lint-verilator lint-slang lint-format lint-docs test elab formal mutants model corpus capacity sweep em-seeds clean
-.PHONY: flow-check synth pnr pnr-retime lpm-stage bank-place netlist-check netlist-reset netlist-reset-units netlist-unit netlist-cells sram-map
+.PHONY: flow-check synth pnr pnr-retime lpm-stage bank-place netlist-check netlist-reset netlist-reset-units netlist-unit netlist-parts netlist-cells sram-map
 
 all: lint test elab
 
@@ -363,6 +363,7 @@ netlist-reset-units: flow-check
 	@rm -rf $(RESET_WORK)
 	@mkdir -p $(RESET_WORK)
 	$(PYTHON) dv/netlist/unit_netlists.py --work $(PNR_WORK) --netlist $(NETLIST_FILE) --flist $(FLIST) \
+	  --macro-libs $(MACRO_LIBS) \
 	  --out $(RESET_WORK) $(NETLIST_UNITS)
 	yosys -q -l $(RESET_WORK)/yosys.log -p "read_liberty -lib $(MACRO_LIBS); \
 	  script $(RESET_WORK)/read.ys; \
@@ -392,6 +393,27 @@ netlist-unit: flow-check netlist-cells
 	@echo "top_smoke_netlist_$(NETLIST_UNIT) tb_top $(NETLIST_WORK)/files_$(NETLIST_UNIT).f" \
 	  "+define+BW_CONFIG=BW_CFG_MIN +define+BW_MACROS +test=smoke +seed=1" > $(NETLIST_WORK)/tests.list
 	$(PYTHON) dv/run_tests.py --list $(NETLIST_WORK)/tests.list --jobs 1 --timeout 3600
+
+# top_smoke with a unit laid out in parts rebuilt from the netlists of
+# NETLIST_PARTS, layouts of PNR_SUBMODULES that belong to one unit
+# (bw_hdr_parse_pnr_step:6, or bw_update_pnr_glue bw_update_cmd ...). The
+# instances without a netlist stay RTL, and so does the unit's own logic
+# unless its glue design is named (dv/netlist/unit_parts.py).
+NETLIST_PARTS ?=
+empty        :=
+space        := $(empty) $(empty)
+PARTS_WORK    = $(NETLIST_WORK)/parts/$(subst $(space),-,$(subst :,_,$(strip $(NETLIST_PARTS))))
+
+netlist-parts: flow-check netlist-cells
+	@test -n "$(NETLIST_PARTS)" || { echo "NETLIST_PARTS must name layouts of one unit"; exit 1; }
+	@rm -rf $(PARTS_WORK)
+	$(PYTHON) dv/netlist/unit_parts.py --work $(PNR_WORK) --netlist $(NETLIST_FILE) --flist $(FLIST) \
+	  --macro-libs $(MACRO_LIBS) --out $(PARTS_WORK) $(NETLIST_PARTS)
+	@{ cat $(PARTS_WORK)/files.f; for model in $(CELL_MODELS_VLT); do echo $$model; done; echo "-y dv/macros"; \
+	  grep -v "^-f $(FLIST)" dv/tb/files.f; echo "-Wno-PINNOTFOUND"; } > $(PARTS_WORK)/files_tb.f
+	@echo "top_smoke_netlist_$$(cat $(PARTS_WORK)/run_name) tb_top $(PARTS_WORK)/files_tb.f" \
+	  "+define+BW_CONFIG=BW_CFG_MIN +define+BW_MACROS +test=smoke +seed=1" > $(PARTS_WORK)/tests.list
+	$(PYTHON) dv/run_tests.py --list $(PARTS_WORK)/tests.list --jobs 1 --timeout 3600
 
 clean:
 	rm -rf $(BUILD)

@@ -9,6 +9,11 @@ design and an index (bw_lpm_pnr_node:4). A design with a file of its own in
 rtl/bw_top.f replaces that module everywhere. A wrapper of syn/sub/
 replaces the instances that it was laid out for, and only those.
 
+A glue design (bw_update_pnr_glue) takes the place of its unit's own
+logic. The unit is then rebuilt by unit_parts.py from the glue netlist and
+the other entries of the same unit, with its instances that have no entry
+left RTL, and the rebuilt unit replaces the unit's module.
+
 The flow writes a wrapper's netlist under the wrapper's module name, so two
 instances of one wrapper give two modules of the same name. Every module of
 an indexed netlist is therefore renamed after its run (bw_lpm_pnr_node
@@ -87,6 +92,19 @@ def renamed(text, design, run):
     return text
 
 
+def owner(design, cuts):
+    """The unit whose glue design cuts out the layout design, if any."""
+    if design in cuts:
+        return design[: -len("_pnr_glue")]
+    if design in WRAPPERS:
+        parent = WRAPPERS[design][0]
+        return parent if f"{parent}_pnr_glue" in cuts else None
+    for glue, modules in cuts.items():
+        if design in modules:
+            return glue[: -len("_pnr_glue")]
+    return None
+
+
 # -----------------------------------------------------------------------------
 # Main
 # -----------------------------------------------------------------------------
@@ -97,6 +115,7 @@ def main():
     parser.add_argument("--work", required=True, help="the layout folder of make pnr")
     parser.add_argument("--netlist", required=True, help="netlist file name (1_2_yosys.v, 6_final.v)")
     parser.add_argument("--flist", default=os.path.join(ROOT, "rtl", "bw_top.f"))
+    parser.add_argument("--macro-libs", nargs="*", default=[], help="Liberty files of the RAM macros")
     parser.add_argument("--out", required=True, help="output folder")
     parser.add_argument("entries", nargs="+", help="design or design:index")
     opts = parser.parse_args()
@@ -109,7 +128,22 @@ def main():
     read = []
     substitute = []
     netlists = []
-    for entry in opts.entries:
+
+    # A unit whose glue design is named is rebuilt from all of its entries
+    import unit_parts
+
+    cuts = unit_parts.cut_modules()
+    rebuilt = {entry[: -len("_pnr_glue")] for entry in opts.entries if entry in cuts}
+    for unit in sorted(rebuilt):
+        entries = [entry for entry in opts.entries if owner(entry.partition(":")[0], cuts) == unit]
+        _, _, files, simulated = unit_parts.assemble(opts.work, opts.netlist, opts.flist, opts.macro_libs,
+                                                     os.path.join(opts.out, unit), entries)
+        dropped.update(files)
+        read.append(f"read_verilog -lib {simulated[0]}")
+        netlists.extend(simulated)
+    remaining = [entry for entry in opts.entries if owner(entry.partition(":")[0], cuts) not in rebuilt]
+
+    for entry in remaining:
         design, _, index = entry.partition(":")
         run = f"{design}_{index}" if index else design
         files = [line for line in flist if line.endswith(f"/{design}.sv")]
