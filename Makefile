@@ -402,7 +402,9 @@ netlist-unit: flow-check netlist-cells
 NETLIST_PARTS ?=
 empty        :=
 space        := $(empty) $(empty)
-PARTS_WORK    = $(NETLIST_WORK)/parts/$(subst $(space),-,$(subst :,_,$(strip $(NETLIST_PARTS))))
+PARTS_GLUE    = $(filter %_pnr_glue,$(NETLIST_PARTS))
+PARTS_RUN     = $(or $(PARTS_GLUE:_pnr_glue=),$(subst $(space),_,$(subst :,_,$(strip $(NETLIST_PARTS)))))
+PARTS_WORK    = $(NETLIST_WORK)/parts/$(PARTS_RUN)
 
 netlist-parts: flow-check netlist-cells
 	@test -n "$(NETLIST_PARTS)" || { echo "NETLIST_PARTS must name layouts of one unit"; exit 1; }
@@ -411,7 +413,7 @@ netlist-parts: flow-check netlist-cells
 	  --macro-libs $(MACRO_LIBS) --out $(PARTS_WORK) $(NETLIST_PARTS)
 	@{ cat $(PARTS_WORK)/files.f; for model in $(CELL_MODELS_VLT); do echo $$model; done; echo "-y dv/macros"; \
 	  grep -v "^-f $(FLIST)" dv/tb/files.f; echo "-Wno-PINNOTFOUND"; } > $(PARTS_WORK)/files_tb.f
-	@echo "top_smoke_netlist_$$(cat $(PARTS_WORK)/run_name) tb_top $(PARTS_WORK)/files_tb.f" \
+	@echo "top_smoke_netlist_$(PARTS_RUN) tb_top $(PARTS_WORK)/files_tb.f" \
 	  "+define+BW_CONFIG=BW_CFG_MIN +define+BW_MACROS +test=smoke +seed=1" > $(PARTS_WORK)/tests.list
 	$(PYTHON) dv/run_tests.py --list $(PARTS_WORK)/tests.list --jobs 1 --timeout 3600
 

@@ -136,7 +136,7 @@ def main():
     rebuilt = {entry[: -len("_pnr_glue")] for entry in opts.entries if entry in cuts}
     for unit in sorted(rebuilt):
         entries = [entry for entry in opts.entries if owner(entry.partition(":")[0], cuts) == unit]
-        _, _, files, simulated = unit_parts.assemble(opts.work, opts.netlist, opts.flist, opts.macro_libs,
+        _, files, simulated = unit_parts.assemble(opts.work, opts.netlist, opts.flist, opts.macro_libs,
                                                      os.path.join(opts.out, unit), entries)
         dropped.update(files)
         read.append(f"read_verilog -lib {simulated[0]}")

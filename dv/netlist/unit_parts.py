@@ -25,7 +25,6 @@ Written to the output folder:
   unit.ys      the Yosys script
   unit.v       the unit and its RTL submodules
   files.f      rtl/bw_top.f less the replaced files, with unit.v and the netlists
-  run_name     the name of the run (top_smoke_netlist_<name>)
 """
 
 import argparse
@@ -249,8 +248,8 @@ def glue_unit(modules, unit, glue_path, glue, kept):
 
 def assemble(work, netlist, flist_path, macro_libs, out, entries):
     """Write out/unit.v, the unit of the entries, and return the unit's name,
-    the name of the run, the files of rtl/bw_top.f that it replaces and the
-    files to simulate in their place, unit.v first."""
+    the files of rtl/bw_top.f that it replaces and the files to simulate in
+    their place, unit.v first."""
     with open(flist_path) as handle:
         flist = handle.read().splitlines()
     cuts = cut_modules()
@@ -261,13 +260,11 @@ def assemble(work, netlist, flist_path, macro_libs, out, entries):
     retype = []
     dropped = set()
     netlists = []
-    runs = []
     for entry in entries:
         design, _, index = entry.partition(":")
         run = f"{design}_{index}" if index else design
         unit, glue = unit_of(design, cuts, flist)
         units.add((unit, glue))
-        runs.append(run)
         path = os.path.join(work, run, "results", "asap7", run, "base", netlist)
         if not os.path.isfile(path):
             fail(f"no netlist {path}, run make pnr")
@@ -320,8 +317,7 @@ def assemble(work, netlist, flist_path, macro_libs, out, entries):
     unit_file = os.path.join(out, "unit.v")
     with open(unit_file, "w") as handle:
         handle.write(text)
-    name = unit if glue_path else "_".join(runs)
-    return unit, name, dropped, [unit_file] + netlists
+    return unit, dropped, [unit_file] + netlists
 
 
 # -----------------------------------------------------------------------------
@@ -339,15 +335,13 @@ def main():
     parser.add_argument("entries", nargs="+", help="design or design:index of one unit")
     opts = parser.parse_args()
 
-    _, name, dropped, files = assemble(opts.work, opts.netlist, opts.flist, opts.macro_libs, opts.out,
+    _, dropped, files = assemble(opts.work, opts.netlist, opts.flist, opts.macro_libs, opts.out,
                                        opts.entries)
     with open(opts.flist) as handle:
         flist = handle.read().splitlines()
     with open(os.path.join(opts.out, "files.f"), "w") as handle:
         handle.writelines(line + "\n" for line in flist if line not in dropped)
         handle.writelines(path + "\n" for path in files)
-    with open(os.path.join(opts.out, "run_name"), "w") as handle:
-        handle.write(name + "\n")
     return 0
 
 
