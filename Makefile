@@ -398,7 +398,9 @@ netlist-unit: flow-check netlist-cells
 # NETLIST_PARTS, layouts of PNR_SUBMODULES that belong to one unit
 # (bw_hdr_parse_pnr_step:6, or bw_update_pnr_glue bw_update_cmd ...). The
 # instances without a netlist stay RTL, and so does the unit's own logic
-# unless its glue design is named (dv/netlist/unit_parts.py).
+# unless its glue design is named (dv/netlist/unit_parts.py). Like the other
+# netlist targets it reads the layouts under PNR_WORK, which can name the
+# layout folder of another tree.
 NETLIST_PARTS ?=
 empty        :=
 space        := $(empty) $(empty)

@@ -16,8 +16,9 @@ name must be a test of the lists or one that the Makefile generates. A word
 looks like a test name when it begins with top_, contains _unit or a _seed
 number, or shares its first two parts with a listed test, unless it is the
 name of a unit. The Makefile generates top_smoke_netlist_<design> for the
-designs that make netlist-unit can take, the units of bw_top and the names of
-SYNTH_UNITS, PNR_UNITS and PNR_SUBMODULES.
+designs that make netlist-unit and make netlist-parts can take, the units of
+bw_top and the names of SYNTH_UNITS, PNR_UNITS and PNR_SUBMODULES, an indexed
+entry under its run name (bw_lpm_pnr_node_4).
 
 Section 4 of doc/verification.rst has a row for every test of both lists,
 and the README's known issues name every test of dv/known_failures.list.
@@ -101,7 +102,7 @@ class TestNames:
         self.capacity = list_names("dv/capacity.list")
         self.tests = self.make_test | self.capacity
         self.families = {"_".join(name.split("_")[:2]) for name in self.tests}
-        self.netlist_designs = makefile.values(*NETLIST_VARIABLES) | top_units()
+        self.netlist_designs = {name.replace(":", "_") for name in makefile.values(*NETLIST_VARIABLES)} | top_units()
         self.generators = makefile.generators
         self.units = {name[3:] for name in self.netlist_designs | makefile.designs() if name.startswith("bw_")}
 
