@@ -1441,12 +1441,18 @@ Target                        Simulator   Check
                                           ``bw_top`` with the layouts of
                                           ``NETLIST_UNITS`` in place of the
                                           instances that they were made for
+``make netlist-parts``        Verilator   ``top_smoke`` at BW_CFG_MIN with
+                                          ``BW_MACROS``, a unit laid out in
+                                          parts rebuilt from the netlists of
+                                          ``NETLIST_PARTS``
 ``make netlist-cells``        Both        Cell models against the PDK models
 ============================  ==========  ======================================
 
 ``NETLIST_FILE=6_final.v`` selects the routed netlist of the unit instead of
-the synthesized one. ``make netlist-unit`` runs ``make netlist-cells``
-first.
+the synthesized one. The netlists are read from the layout folder
+``PNR_WORK`` (``build/pnr`` by default), which can name the layout folder
+of another tree. ``make netlist-unit`` and ``make netlist-parts`` run
+``make netlist-cells`` first.
 
 Icarus cannot read the RTL, so ``make netlist-reset-units`` has Yosys
 elaborate ``bw_top`` without the replaced units into plain Verilog with its
@@ -1459,10 +1465,28 @@ that it stands for in layout has other bank numbers in its logic.
 with its module renamed after the run (``bw_lpm_pnr_node`` becomes
 ``bw_lpm_pnr_node_4``), so that two instances of one wrapper can be
 loaded together, and Yosys retypes the instance in its unit to that module
-before the elaboration is written out. An instance that is not found, a
-glue design or a port that the netlist lacks stops the check. ``make
-netlist-unit`` replaces a module of ``rtl/bw_top.f`` only, that is a unit
-or an update part.
+before the elaboration is written out. An instance that is not found or a
+port that the netlist lacks stops the check. A glue design rebuilds its
+unit from the entries of that unit as ``make netlist-parts`` does, and the
+rebuilt unit replaces the unit's module. ``make netlist-unit`` replaces a
+module of ``rtl/bw_top.f`` only, that is a unit or an update part.
+
+``make netlist-parts`` takes layouts of one unit of section 6.2, for
+example ``NETLIST_PARTS="bw_update_pnr_glue bw_update_cmd bw_update_exec
+bw_update_axi"`` or ``NETLIST_PARTS=bw_hdr_parse_pnr_step:6``, and runs as
+``top_smoke_netlist_bw_update`` or ``top_smoke_netlist_bw_hdr_parse_pnr_step_6``.
+``dv/netlist/unit_parts.py`` has Yosys elaborate the unit's glue wrapper
+at BW_CFG_MIN with the modules of ``BW_CUT_MODULES`` kept whole, as
+``syn/cut.tcl`` does, and retypes every laid-out instance to its netlist.
+The instances without a netlist stay RTL as Yosys elaborates it, and so
+does the unit's own logic unless the glue design is named. With the glue
+design, the unit is written again from the elaborated connections. Every
+port bit of the glue netlist is joined to the unit port or instance pin
+that ``syn/cut.tcl`` named it after, and a pin without a glue port is
+wired to its driver in the RTL, because the cut removed the glue ports of
+the nets that only pass through it. A glue port that names no pin, a pin
+that the RTL drives from glue logic with no glue port for it, and a
+netlist port that differs from the RTL in name or width stop the check.
 Every register of the RTL starts unknown as well. A port whose width differs
 between a netlist and the RTL stops the elaboration. A flat file of the
 elaborated block did not compile in Icarus within 20 minutes, while the
