@@ -1520,6 +1520,39 @@ The
 check of the whole block from unit netlists (``make netlist-reset``) has not
 run (section 7).
 
+The ``bw_key_build`` and ``bw_ecmp`` rows were measured on layouts of their
+RTL before the bucket mix, the reads during the parse and the one-read ECMP
+tree. Those netlists do not match the current RTL, so the two rows are no
+pass for it. The routed netlists of the units laid out whole were not at
+hand for the checks of the submodule layouts below, so no row of the table
+above was measured again on the current RTL.
+
+The results with the routed netlists of the submodule layouts of section 6.2
+are listed in the following table. Each netlist was first compared with
+the current RTL. The elaboration at BW_CFG_MIN (the flow's ``read_slang``,
+then ``proc``, ``flatten`` and ``opt``) of the update unit and of each of
+the three parser steps writes the same Verilog from the tree that was laid
+out as from the current tree. The times are those of the whole make run on
+a shared machine, most of it the C++ compile on one job.
+
+=============================================  ======================  ================
+Netlists in place                              ``top_smoke``           Time, peak
+                                                                       memory
+=============================================  ======================  ================
+``bw_update``, its four designs together       200 results, 0 errors   29 min, 1.4 GB
+``bw_hdr_parse_pnr_step:6``                    200 results, 0 errors   24 min, 1.1 GB
+``bw_hdr_parse_pnr_step:7``                    200 results, 0 errors   23 min, 1.3 GB
+``bw_hdr_parse_pnr_step:8``                    200 results, 0 errors   23 min, 1.3 GB
+=============================================  ======================  ================
+
+The update unit runs with all four of its designs in place
+(``NETLIST_PARTS="bw_update_pnr_glue bw_update_cmd bw_update_exec
+bw_update_axi"``), its own logic taken from the glue netlist. A parser step runs with the rest of the parser
+as RTL, because the parser glue and steps 1 to 5 have no routed netlist
+yet. The reset check passes with the four update designs in place (2
+minutes, 1.6 GB), and with those four and parser steps 6, 7 and 8 together
+(3 minutes, 1.9 GB).
+
 Verilator takes the sequential cells from ``dv/netlist/asap7_seq_cells.sv``.
 The PDK builds them from UDP tables, whose outputs Verilator 5.052 updates at
 once rather than at the end of the time step, so a value can pass through

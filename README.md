@@ -201,8 +201,11 @@ synthesized netlist of the unit `NETLIST_UNIT` in Verilator
 reset check of the bw_top netlist from unknown state in Icarus
 (`NETLIST_HIER=0` for a flat synthesis), `make netlist-reset-units` the same
 check on the bw_top RTL with the layouts of `NETLIST_UNITS` (units or
-submodule instances, as in `PNR_UNITS`) in place, and `make netlist-cells` compares the cell models of these
-simulations with the PDK's.
+submodule instances, as in `PNR_UNITS`) in place, `make netlist-parts`
+top_smoke with a unit laid out in parts rebuilt from the netlists of the
+designs in `NETLIST_PARTS`, and `make netlist-cells` compares the cell models of these
+simulations with the PDK's. The netlist targets read the layouts under
+`PNR_WORK` (`build/pnr` by default).
 The flow settings are in `syn/config.mk` and `syn/bw_top.sdc`, and
 `syn/report.py` prints their figures (section Implementation of the
 specification).
