@@ -1547,7 +1547,10 @@ Netlists in place                              ``top_smoke``           Time, pea
 
 The update unit runs with all four of its designs in place
 (``NETLIST_PARTS="bw_update_pnr_glue bw_update_cmd bw_update_exec
-bw_update_axi"``), its own logic taken from the glue netlist. A parser step runs with the rest of the parser
+bw_update_axi"``), its own logic taken from the glue netlist. With two bits
+of the glue netlist's ``epoch_o`` exchanged by hand in the rebuilt unit,
+``top_smoke`` reports 400 errors on its 200 results (every result carries
+epoch 2 instead of 1), so the run does depend on the glue connections. A parser step runs with the rest of the parser
 as RTL, because the parser glue and steps 1 to 5 have no routed netlist
 yet. The reset check passes with the four update designs in place (2
 minutes, 1.6 GB), and with those four and parser steps 6, 7 and 8 together
