@@ -1543,6 +1543,7 @@ Netlists in place                              ``top_smoke``           Time, pea
 ``bw_hdr_parse_pnr_step:6``                    200 results, 0 errors   24 min, 1.1 GB
 ``bw_hdr_parse_pnr_step:7``                    200 results, 0 errors   23 min, 1.3 GB
 ``bw_hdr_parse_pnr_step:8``                    200 results, 0 errors   23 min, 1.3 GB
+Parser steps 6, 7 and 8 together               200 results, 0 errors   47 min, 1.3 GB
 =============================================  ======================  ================
 
 The update unit runs with all four of its designs in place
@@ -1552,7 +1553,8 @@ of the glue netlist's ``epoch_o`` exchanged by hand in the rebuilt unit,
 ``top_smoke`` reports 400 errors on its 200 results (every result carries
 epoch 2 instead of 1), so the run does depend on the glue connections. A parser step runs with the rest of the parser
 as RTL, because the parser glue and steps 1 to 5 have no routed netlist
-yet. The reset check passes with the four update designs in place (2
+yet. The three steps together ran while the machine was busier, which
+accounts for most of their longer time. The reset check passes with the four update designs in place (2
 minutes, 1.6 GB), and with those four and parser steps 6, 7 and 8 together
 (3 minutes, 1.9 GB).
 

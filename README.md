@@ -262,7 +262,7 @@ says otherwise.
 | Layout at BW_CFG_MIN, 360 MHz, slow and fast corners: every net routed, no router DRC violation, no negative setup or hold slack, a minimum and a maximum delay on every port | pass | pass for route_sel (622 cells, +1,301 / +153 ps), resolve (746 cells, +1,212 / +159 ps), result_fifo (2,590 cells, 2 macros, +808 / +15 ps), admit (6,665 cells, +527 / +46 ps, 25 min at 4.4 GB), ecc (21,865 cells, +922 / +30 ps, 52 min at a peak of 10.1 GB), ecmp (20,414 cells, 6 macros, +563 / +11 ps, 59 min at 14.7 GB), csr_stats (36,858 cells, 32 macros, +517 / +22 ps, 137 min at 15.7 GB) and key_build (36,356 cells, 3 macros, +560 / +19 ps, 62 min at 12.0 GB), and the update unit as its four designs, bw_update_cmd (3,664 cells, +482 / +41 ps, 11 min at 2.4 GB), bw_update_axi (23,553 cells, 2 macros, +1,008 / +1 ps, 86 min at 7.6 GB), bw_update_exec (18,700 cells, +257 / +30 ps, 86 min at 8.9 GB) and bw_update_pnr_glue (1,296 cells, +1,348 / +42 ps, 5 min at 1.5 GB), and parser steps 8 (bw_hdr_parse_pnr_step:8, 9,150 cells, +333 / +50 ps, 24 min at 4.3 GB) and 6 (14,803 cells, +269 / +50 ps, 55 min at 6.2 GB), each run on four threads beside another layout. The key_build and ecmp layouts are of their RTL before the bucket mix, the reads during the parse and the one-read ECMP tree, and are not yet laid out again. Key_build, resolve, result_fifo and admit ran with pins on M4 to M7 and the 473 ps insertion estimate. Timed again with the current 473 ps insertion estimate: ecc +827 / +30 ps, ecmp +452 / +11 ps, csr_stats +406 / +22 ps, route_sel (a later run) +1,384 / +153 ps. The other units are listed in doc/implementation.rst sections 6 and 7 | `make pnr PNR_UNITS="bw_route_sel bw_resolve bw_result_fifo bw_admit"`, `make pnr PNR_UNITS="bw_ecc bw_ecmp"`, `make pnr PNR_UNITS=bw_csr_stats`, `make pnr PNR_UNITS=bw_key_build`, `make pnr PNR_UNITS="bw_resolve bw_result_fifo bw_admit"`, `make pnr PNR_UNITS="bw_update_cmd bw_update_exec bw_update_pnr_glue bw_update_axi" PNR_CORES=4`, `make pnr PNR_UNITS=bw_hdr_parse_pnr_step:8 PNR_CORES=4`, `make pnr PNR_UNITS=bw_hdr_parse_pnr_step:6 PNR_CORES=4`, `make pnr-retime PNR_UNITS="bw_ecc bw_ecmp bw_csr_stats bw_route_sel"` |
 | top_smoke with bw_ecmp replaced by its synthesized ASAP7 netlist, BW_CFG_MIN | results equal to the reference model | 200 results, 0 errors | `make netlist-unit` (top_smoke_netlist_bw_ecmp) |
 | top_smoke with one laid-out unit replaced by its routed ASAP7 netlist, BW_CFG_MIN | results equal to the reference model | route_sel, resolve, result_fifo, admit, ecc, ecmp, csr_stats and key_build: 200 results, 0 errors each (admit on its earlier layout, resolve and result_fifo on both of theirs). The key_build and ecmp netlists are of their RTL before the bucket mix, the reads during the parse and the one-read ECMP tree, so those two runs are no pass for the current RTL, and none of these runs was repeated on the current RTL | `make netlist-unit NETLIST_FILE=6_final.v NETLIST_UNIT=<unit>`, one run per unit (top_smoke_netlist_bw_route_sel, top_smoke_netlist_bw_resolve, top_smoke_netlist_bw_result_fifo, top_smoke_netlist_bw_admit, top_smoke_netlist_bw_ecc, top_smoke_netlist_bw_ecmp, top_smoke_netlist_bw_csr_stats, top_smoke_netlist_bw_key_build) |
-| top_smoke with a unit laid out in parts rebuilt from the routed ASAP7 netlists of its designs, BW_CFG_MIN | results equal to the reference model | update unit from its four netlists (glue, command, execution, AXI): 200 results, 0 errors, 29 min at 1.4 GB; parser with step 6, 7 or 8 from its netlist and the rest RTL: 200 results, 0 errors each, 23 to 24 min at 1.1 to 1.3 GB. Each of these layouts elaborates at BW_CFG_MIN to the same Verilog as the current RTL | `make netlist-parts NETLIST_FILE=6_final.v PNR_WORK=<layout folder> NETLIST_PARTS="bw_update_pnr_glue bw_update_cmd bw_update_exec bw_update_axi"`, and `NETLIST_PARTS=bw_hdr_parse_pnr_step:6`, `:7` and `:8` (top_smoke_netlist_bw_update, top_smoke_netlist_bw_hdr_parse_pnr_step_6, top_smoke_netlist_bw_hdr_parse_pnr_step_7, top_smoke_netlist_bw_hdr_parse_pnr_step_8) |
+| top_smoke with a unit laid out in parts rebuilt from the routed ASAP7 netlists of its designs, BW_CFG_MIN | results equal to the reference model | update unit from its four netlists (glue, command, execution, AXI): 200 results, 0 errors, 29 min at 1.4 GB; parser with step 6, 7 or 8 from its netlist and the rest RTL: 200 results, 0 errors each, 23 to 24 min at 1.1 to 1.3 GB, and with the three together: 200 results, 0 errors, 47 min at 1.3 GB. Each of these layouts elaborates at BW_CFG_MIN to the same Verilog as the current RTL | `make netlist-parts NETLIST_FILE=6_final.v PNR_WORK=<layout folder> NETLIST_PARTS="bw_update_pnr_glue bw_update_cmd bw_update_exec bw_update_axi"`, and `NETLIST_PARTS=bw_hdr_parse_pnr_step:6`, `:7`, `:8` and `"bw_hdr_parse_pnr_step:6 bw_hdr_parse_pnr_step:7 bw_hdr_parse_pnr_step:8"` (top_smoke_netlist_bw_update, top_smoke_netlist_bw_hdr_parse_pnr_step_6, top_smoke_netlist_bw_hdr_parse_pnr_step_7, top_smoke_netlist_bw_hdr_parse_pnr_step_8) |
 | bw_top netlist at BW_CFG_MIN from unknown registers and memories in Icarus | every control output known after reset | not run: the hierarchical bw_top synthesis at BW_CFG_MIN did not reach the end of technology mapping (see known issues) | `make netlist-reset` |
 | bw_top RTL at BW_CFG_MIN with laid-out units replaced by their routed netlists, from unknown registers and memories in Icarus | every control output known after reset | pass with route_sel, resolve, result_fifo and admit, each alone and the four together, with ecc and route_sel together, with ecmp, ecc and route_sel together, with csr_stats, ecmp, ecc and route_sel together, and with key_build added to those four; pass with the update unit rebuilt from its four netlists (105 s, 1.6 GB), and with those and parser steps 6, 7 and 8 together (155 s, 1.9 GB) | `make netlist-reset-units NETLIST_FILE=6_final.v NETLIST_UNITS="bw_route_sel bw_resolve bw_result_fifo bw_admit"`, each unit alone, `NETLIST_UNITS="bw_ecc bw_route_sel"` `NETLIST_UNITS="bw_ecmp bw_ecc bw_route_sel"` `NETLIST_UNITS="bw_csr_stats bw_ecmp bw_ecc bw_route_sel"` and `NETLIST_UNITS="bw_key_build bw_csr_stats bw_ecmp bw_ecc bw_route_sel"`, `NETLIST_UNITS="bw_update_pnr_glue bw_update_cmd bw_update_exec bw_update_axi"` and the same with `bw_hdr_parse_pnr_step:6 bw_hdr_parse_pnr_step:7 bw_hdr_parse_pnr_step:8` added, with `PNR_WORK=<layout folder>` |
 | Line coverage of rtl/ over the 122 unit and top-level tests that pass | at least 90 percent | 98.84 percent (2,294 of 2,321 lines) | `make coverage` |
