@@ -1470,12 +1470,18 @@ Target                        Simulator   Check
                                           ``bw_top`` with the layouts of
                                           ``NETLIST_UNITS`` in place of the
                                           instances that they were made for
+``make netlist-parts``        Verilator   ``top_smoke`` at BW_CFG_MIN with
+                                          ``BW_MACROS``, a unit laid out in
+                                          parts rebuilt from the netlists of
+                                          ``NETLIST_PARTS``
 ``make netlist-cells``        Both        Cell models against the PDK models
 ============================  ==========  ======================================
 
 ``NETLIST_FILE=6_final.v`` selects the routed netlist of the unit instead of
-the synthesized one. ``make netlist-unit`` runs ``make netlist-cells``
-first.
+the synthesized one. The netlists are read from the layout folder
+``PNR_WORK`` (``build/pnr`` by default), which can name the layout folder
+of another tree. ``make netlist-unit`` and ``make netlist-parts`` run
+``make netlist-cells`` first.
 
 Icarus cannot read the RTL, so ``make netlist-reset-units`` has Yosys
 elaborate ``bw_top`` without the replaced units into plain Verilog with its
@@ -1488,10 +1494,28 @@ that it stands for in layout has other bank numbers in its logic.
 with its module renamed after the run (``bw_lpm_pnr_node`` becomes
 ``bw_lpm_pnr_node_4``), so that two instances of one wrapper can be
 loaded together, and Yosys retypes the instance in its unit to that module
-before the elaboration is written out. An instance that is not found, a
-glue design or a port that the netlist lacks stops the check. ``make
-netlist-unit`` replaces a module of ``rtl/bw_top.f`` only, that is a unit
-or an update part.
+before the elaboration is written out. An instance that is not found or a
+port that the netlist lacks stops the check. A glue design rebuilds its
+unit from the entries of that unit as ``make netlist-parts`` does, and the
+rebuilt unit replaces the unit's module. ``make netlist-unit`` replaces a
+module of ``rtl/bw_top.f`` only, that is a unit or an update part.
+
+``make netlist-parts`` takes layouts of one unit of section 6.2, for
+example ``NETLIST_PARTS="bw_update_pnr_glue bw_update_cmd bw_update_exec
+bw_update_axi"`` or ``NETLIST_PARTS=bw_hdr_parse_pnr_step:6``, and runs as
+``top_smoke_netlist_bw_update`` or ``top_smoke_netlist_bw_hdr_parse_pnr_step_6``.
+``dv/netlist/unit_parts.py`` has Yosys elaborate the unit's glue wrapper
+at BW_CFG_MIN with the modules of ``BW_CUT_MODULES`` kept whole, as
+``syn/cut.tcl`` does, and retypes every laid-out instance to its netlist.
+The instances without a netlist stay RTL as Yosys elaborates it, and so
+does the unit's own logic unless the glue design is named. With the glue
+design, the unit is written again from the elaborated connections. Every
+port bit of the glue netlist is joined to the unit port or instance pin
+that ``syn/cut.tcl`` named it after, and a pin without a glue port is
+wired to its driver in the RTL, because the cut removed the glue ports of
+the nets that only pass through it. A glue port that names no pin, a pin
+that the RTL drives from glue logic with no glue port for it, and a
+netlist port that differs from the RTL in name or width stop the check.
 Every register of the RTL starts unknown as well. A port whose width differs
 between a netlist and the RTL stops the elaboration. A flat file of the
 elaborated block did not compile in Icarus within 20 minutes, while the
@@ -1524,6 +1548,44 @@ and the ``bw_key_build`` netlist together with those four.
 The
 check of the whole block from unit netlists (``make netlist-reset``) has not
 run (section 7).
+
+The ``bw_key_build`` and ``bw_ecmp`` rows were measured on layouts of their
+RTL before the bucket mix, the reads during the parse and the one-read ECMP
+tree. Those netlists do not match the current RTL, so the two rows are no
+pass for it. The routed netlists of the units laid out whole were not at
+hand for the checks of the submodule layouts below, so no row of the table
+above was measured again on the current RTL.
+
+The results with the routed netlists of the submodule layouts of section 6.2
+are listed in the following table. Each netlist was first compared with
+the current RTL. The elaboration at BW_CFG_MIN (the flow's ``read_slang``,
+then ``proc``, ``flatten`` and ``opt``) of the update unit and of each of
+the three parser steps writes the same Verilog from the tree that was laid
+out as from the current tree. The times are those of the whole make run on
+a shared machine, most of it the C++ compile on one job.
+
+=============================================  ======================  ================
+Netlists in place                              ``top_smoke``           Time, peak
+                                                                       memory
+=============================================  ======================  ================
+``bw_update``, its four designs together       200 results, 0 errors   29 min, 1.4 GB
+``bw_hdr_parse_pnr_step:6``                    200 results, 0 errors   24 min, 1.1 GB
+``bw_hdr_parse_pnr_step:7``                    200 results, 0 errors   23 min, 1.3 GB
+``bw_hdr_parse_pnr_step:8``                    200 results, 0 errors   23 min, 1.3 GB
+Parser steps 6, 7 and 8 together               200 results, 0 errors   47 min, 1.3 GB
+=============================================  ======================  ================
+
+The update unit runs with all four of its designs in place
+(``NETLIST_PARTS="bw_update_pnr_glue bw_update_cmd bw_update_exec
+bw_update_axi"``), its own logic taken from the glue netlist. With two bits
+of the glue netlist's ``epoch_o`` exchanged by hand in the rebuilt unit,
+``top_smoke`` reports 400 errors on its 200 results (every result carries
+epoch 2 instead of 1), so the run does depend on the glue connections. A parser step runs with the rest of the parser
+as RTL, because the parser glue and steps 1 to 5 have no routed netlist
+yet. The three steps together ran while the machine was busier, which
+accounts for most of their longer time. The reset check passes with the four update designs in place (2
+minutes, 1.6 GB), and with those four and parser steps 6, 7 and 8 together
+(3 minutes, 1.9 GB).
 
 Verilator takes the sequential cells from ``dv/netlist/asap7_seq_cells.sv``.
 The PDK builds them from UDP tables, whose outputs Verilator 5.052 updates at
