@@ -623,7 +623,7 @@ Unit                  Cells    Macros  Setup     Hold      Outcome
 ``bw_key_build``      36,356   3       +560      +19       pass
 ====================  =======  ======  ========  ========  ==========
 
-The update unit and three of the parser steps were laid out as their
+The update unit and four of the parser steps were laid out as their
 submodule designs (section 6.2), each on four threads (``PNR_CORES=4``)
 while another layout or simulations shared the machine, so their run times
 are longer than the flow alone would take. Their figures are listed in the
@@ -640,6 +640,7 @@ Design                           Cells    Macros  Setup   Hold   Peak memory  Ru
 ``bw_hdr_parse_pnr_step:8``      9,150    0       +333    +50    4.3 GB       24 min
 ``bw_hdr_parse_pnr_step:6``      14,803   0       +269    +50    6.2 GB       55 min
 ``bw_hdr_parse_pnr_step:7``      12,066   0       +348    +50    5.3 GB       44 min
+``bw_hdr_parse_pnr_step:5``      15,154   0       +336    +50    6.4 GB       58 min
 ===============================  =======  ======  ======  =====  ===========  ========
 
 Each passes with every net routed and no router violation. The layouts of
@@ -1317,8 +1318,8 @@ read data that a bank returns to its glue. Each design times its part of
 such a path against the port delays of section 2, which leave 0.75 of the
 period to the driving design and 0.58 to the receiving one, 1.33 periods
 together. A design that passes alone therefore does not prove the path.
-These paths must be timed again on the assembled unit. None of the designs
-of this section has been laid out.
+These paths must be timed again on the assembled unit. The designs laid
+out so far are listed in section 6 with their figures.
 
 7. Open issues
 ==============
@@ -1367,11 +1368,21 @@ minutes, twice as long as in the stopped run, because simulations shared
 the machine and the router held only an equal share of the cores until
 its scheduling priority was raised.
 
-The units without a finished layout are ``bw_update``, ``bw_hdr_parse``, ``bw_lpm``, ``bw_em``, ``bw_acl_walk``
-and ``bw_acl_bucket``, for lack of machine time. Of these, the parser, LPM,
-EM, ACL walk, ACL bucket and update units exceed 40,000 cells at BW_CFG_MIN
-(section 5.3) and are to be laid out as the designs of section 6.2, none
-of which has been laid out.
+The units without a finished layout are ``bw_hdr_parse``, ``bw_lpm``,
+``bw_em``, ``bw_acl_walk`` and ``bw_acl_bucket``. They exceed 40,000 cells
+at BW_CFG_MIN (section 5.3) and are laid out as the designs of section 6.2.
+The update unit passes as its four designs, and the parser steps 5 to 8 as
+theirs. The LPM, EM, ACL walk and ACL bucket designs have not been run, for
+lack of machine time.
+
+The parser glue (``bw_hdr_parse_pnr_glue``, 19,959 instances, 16,429 nets
+and 5,650 ports on a die of 245 by 245 um at 3 percent utilization) has not
+finished detailed routing on this machine. Its router was stopped in the
+first pass four times, each by the memory limit of its run: at 9.1 GB and
+at 13.3 GB on four threads beside another layout, at 16.8 GB on four threads
+with no other layout beside it, and at 14.9 GB on two threads at 20 percent of the pass, when the
+machine's 23 GB were in use with simulations beside it. Its global routing
+and every step before it pass.
 
 Clock tree synthesis needs the insertion delay estimate of section 2. With
 input delays counted from the ideal edge, hold repair of ``bw_ecmp`` reached

@@ -259,7 +259,7 @@ says otherwise.
 | LPM level-0 bank placed alone (256 macros, 128 tiles, the same in every build), fed from key registers, same conditions | no negative slack | fails: -2,285 ps from a tile select register through the read mux and SECDED, -496 ps from a macro, -231 ps and -438 ps from the operation FIFO into an address and the write data; after timing repair -1,973, -238, -147 and -243 ps; 1,090 x 1,400 um, 35,107 cells, 8.6 min at 1.1 GB | `make lpm-stage LPM_STAGE_DESIGNS=bw_lpm_pnr_l0` (bw_lpm_pnr_l0) |
 | Table banks of every large size placed alone at BW_CFG_MAX before access stages, slow corner, placement parasitics, after timing repair (doc/implementation.rst section 6.1.4) | no negative slack, else access stages | address / write data / read: EM flow choice (36 macros) +552 / +96 / +1 ps; ACL node (48) -926 / -2,052 / +44 ps; LPM result (64 macros, 64 tiles) +949 / +726 / -472 ps; ACL leaf (104) -100 / -1,411 / -653 ps; LPM deep node (144) -811 / -1,675 / -1,549 ps; 5 to 12 min each at 0.5 to 0.9 GB. With the level-0 and 576-macro runs above they set the stage rule of `bw_pkg` | `make bank-place`, one run for each of the five banks |
 | Cells at BW_CFG_MIN, unit by unit, and slack after buffering before placement | | admit 4,134 (+702 ps), hdr_parse 127,129 (the BW_CFG_MAX run, the parser does not depend on the build), key_build 35,157 (3 macros), lpm 497,150 (494 macros, -6,735 ps as synthesized on unbuffered macro nets, +833 after buffering), em 107,920 (24 macros, +871), acl_walk 270,044 (96 macros, +936), acl_bucket 179,688 (64 macros, +974), route_sel 296, ecmp 17,166 (6 macros, +867), resolve 443, update 42,716 (2 macros, +425), ecc 17,427, csr_stats 27,369 (32 macros, +811), result_fifo 2,248 (2 macros), bw_top glue 23,918 | `make synth SYNTH_CONFIG=BW_CFG_MIN` |
-| Layout at BW_CFG_MIN, 360 MHz, slow and fast corners: every net routed, no router DRC violation, no negative setup or hold slack, a minimum and a maximum delay on every port | pass | pass for route_sel (622 cells, +1,301 / +153 ps), resolve (746 cells, +1,212 / +159 ps), result_fifo (2,590 cells, 2 macros, +808 / +15 ps), admit (6,665 cells, +527 / +46 ps, 25 min at 4.4 GB), ecc (21,865 cells, +922 / +30 ps, 52 min at a peak of 10.1 GB), ecmp (20,414 cells, 6 macros, +563 / +11 ps, 59 min at 14.7 GB), csr_stats (36,858 cells, 32 macros, +517 / +22 ps, 137 min at 15.7 GB) and key_build (36,356 cells, 3 macros, +560 / +19 ps, 62 min at 12.0 GB), and the update unit as its four designs, bw_update_cmd (3,664 cells, +482 / +41 ps, 11 min at 2.4 GB), bw_update_axi (23,553 cells, 2 macros, +1,008 / +1 ps, 86 min at 7.6 GB), bw_update_exec (18,700 cells, +257 / +30 ps, 86 min at 8.9 GB) and bw_update_pnr_glue (1,296 cells, +1,348 / +42 ps, 5 min at 1.5 GB), and parser steps 8 (bw_hdr_parse_pnr_step:8, 9,150 cells, +333 / +50 ps, 24 min at 4.3 GB), 7 (12,066 cells, +348 / +50 ps, 44 min at 5.3 GB) and 6 (14,803 cells, +269 / +50 ps, 55 min at 6.2 GB), each run on four threads beside another layout. The key_build and ecmp layouts are of their RTL before the bucket mix, the reads during the parse and the one-read ECMP tree, and are not yet laid out again. The route_sel layout is of its RTL before route selection was split around the LPM result, and the ecmp layout before ECMP took its route in the cycle of the LPM result. Key_build, resolve, result_fifo and admit ran with pins on M4 to M7 and the 473 ps insertion estimate. Timed again with the current 473 ps insertion estimate: ecc +827 / +30 ps, ecmp +452 / +11 ps, csr_stats +406 / +22 ps, route_sel (a later run) +1,384 / +153 ps. The other units are listed in doc/implementation.rst sections 6 and 7 | `make pnr PNR_UNITS="bw_route_sel bw_resolve bw_result_fifo bw_admit"`, `make pnr PNR_UNITS="bw_ecc bw_ecmp"`, `make pnr PNR_UNITS=bw_csr_stats`, `make pnr PNR_UNITS=bw_key_build`, `make pnr PNR_UNITS="bw_resolve bw_result_fifo bw_admit"`, `make pnr PNR_UNITS="bw_update_cmd bw_update_exec bw_update_pnr_glue bw_update_axi" PNR_CORES=4`, `make pnr PNR_UNITS=bw_hdr_parse_pnr_step:8 PNR_CORES=4`, `make pnr PNR_UNITS=bw_hdr_parse_pnr_step:6 PNR_CORES=4`, `make pnr PNR_UNITS=bw_hdr_parse_pnr_step:7 PNR_CORES=4`, `make pnr-retime PNR_UNITS="bw_ecc bw_ecmp bw_csr_stats bw_route_sel"` |
+| Layout at BW_CFG_MIN, 360 MHz, slow and fast corners: every net routed, no router DRC violation, no negative setup or hold slack, a minimum and a maximum delay on every port | pass | pass for route_sel (622 cells, +1,301 / +153 ps), resolve (746 cells, +1,212 / +159 ps), result_fifo (2,590 cells, 2 macros, +808 / +15 ps), admit (6,665 cells, +527 / +46 ps, 25 min at 4.4 GB), ecc (21,865 cells, +922 / +30 ps, 52 min at a peak of 10.1 GB), ecmp (20,414 cells, 6 macros, +563 / +11 ps, 59 min at 14.7 GB), csr_stats (36,858 cells, 32 macros, +517 / +22 ps, 137 min at 15.7 GB) and key_build (36,356 cells, 3 macros, +560 / +19 ps, 62 min at 12.0 GB), and the update unit as its four designs, bw_update_cmd (3,664 cells, +482 / +41 ps, 11 min at 2.4 GB), bw_update_axi (23,553 cells, 2 macros, +1,008 / +1 ps, 86 min at 7.6 GB), bw_update_exec (18,700 cells, +257 / +30 ps, 86 min at 8.9 GB) and bw_update_pnr_glue (1,296 cells, +1,348 / +42 ps, 5 min at 1.5 GB), and parser steps 8 (bw_hdr_parse_pnr_step:8, 9,150 cells, +333 / +50 ps, 24 min at 4.3 GB), 7 (12,066 cells, +348 / +50 ps, 44 min at 5.3 GB), 6 (14,803 cells, +269 / +50 ps, 55 min at 6.2 GB) and 5 (15,154 cells, +336 / +50 ps, 58 min at 6.4 GB), each run on four threads beside another layout. The key_build and ecmp layouts are of their RTL before the bucket mix, the reads during the parse and the one-read ECMP tree, and are not yet laid out again. The route_sel layout is of its RTL before route selection was split around the LPM result, and the ecmp layout before ECMP took its route in the cycle of the LPM result. Key_build, resolve, result_fifo and admit ran with pins on M4 to M7 and the 473 ps insertion estimate. Timed again with the current 473 ps insertion estimate: ecc +827 / +30 ps, ecmp +452 / +11 ps, csr_stats +406 / +22 ps, route_sel (a later run) +1,384 / +153 ps. The other units are listed in doc/implementation.rst sections 6 and 7 | `make pnr PNR_UNITS="bw_route_sel bw_resolve bw_result_fifo bw_admit"`, `make pnr PNR_UNITS="bw_ecc bw_ecmp"`, `make pnr PNR_UNITS=bw_csr_stats`, `make pnr PNR_UNITS=bw_key_build`, `make pnr PNR_UNITS="bw_resolve bw_result_fifo bw_admit"`, `make pnr PNR_UNITS="bw_update_cmd bw_update_exec bw_update_pnr_glue bw_update_axi" PNR_CORES=4`, `make pnr PNR_UNITS=bw_hdr_parse_pnr_step:8 PNR_CORES=4`, `make pnr PNR_UNITS=bw_hdr_parse_pnr_step:6 PNR_CORES=4`, `make pnr PNR_UNITS=bw_hdr_parse_pnr_step:7 PNR_CORES=4`, `make pnr PNR_UNITS=bw_hdr_parse_pnr_step:5 PNR_CORES=4`, `make pnr-retime PNR_UNITS="bw_ecc bw_ecmp bw_csr_stats bw_route_sel"` |
 | top_smoke with bw_ecmp replaced by its synthesized ASAP7 netlist, BW_CFG_MIN | results equal to the reference model | 200 results, 0 errors | `make netlist-unit` (top_smoke_netlist_bw_ecmp) |
 | top_smoke with one laid-out unit replaced by its routed ASAP7 netlist, BW_CFG_MIN | results equal to the reference model | route_sel, resolve, result_fifo, admit, ecc, ecmp, csr_stats and key_build: 200 results, 0 errors each (admit on its earlier layout, resolve and result_fifo on both of theirs). The key_build and ecmp netlists are of their RTL before the bucket mix, the reads during the parse and the one-read ECMP tree, so those two runs are no pass for the current RTL, and none of these runs was repeated on the current RTL | `make netlist-unit NETLIST_FILE=6_final.v NETLIST_UNIT=<unit>`, one run per unit (top_smoke_netlist_bw_route_sel, top_smoke_netlist_bw_resolve, top_smoke_netlist_bw_result_fifo, top_smoke_netlist_bw_admit, top_smoke_netlist_bw_ecc, top_smoke_netlist_bw_ecmp, top_smoke_netlist_bw_csr_stats, top_smoke_netlist_bw_key_build) |
 | top_smoke with a unit laid out in parts rebuilt from the routed ASAP7 netlists of its designs, BW_CFG_MIN | results equal to the reference model | update unit from its four netlists (glue, command, execution, AXI): 200 results, 0 errors, 29 min at 1.4 GB; parser with step 6, 7 or 8 from its netlist and the rest RTL: 200 results, 0 errors each, 23 to 24 min at 1.1 to 1.3 GB, and with the three together: 200 results, 0 errors, 47 min at 1.3 GB. Each of these layouts elaborates at BW_CFG_MIN to the same Verilog as the current RTL | `make netlist-parts NETLIST_FILE=6_final.v PNR_WORK=<layout folder> NETLIST_PARTS="bw_update_pnr_glue bw_update_cmd bw_update_exec bw_update_axi"`, and `NETLIST_PARTS=bw_hdr_parse_pnr_step:6`, `:7`, `:8` and `"bw_hdr_parse_pnr_step:6 bw_hdr_parse_pnr_step:7 bw_hdr_parse_pnr_step:8"` (top_smoke_netlist_bw_update, top_smoke_netlist_bw_hdr_parse_pnr_step_6, top_smoke_netlist_bw_hdr_parse_pnr_step_7, top_smoke_netlist_bw_hdr_parse_pnr_step_8) |
@@ -336,12 +336,15 @@ says otherwise.
   of the macro build were elaborated by slang and simulated, not
   synthesized.
 - Layout (`make pnr`) is still missing for the parser (its glue and
-  steps 1 to 5), LPM, EM, ACL walk and ACL bucket units. The parser
-  glue's first run was stopped at 9.1 GB, the memory limit it was given
-  while another layout ran. The key_build and ecmp layouts are of their earlier RTL, and the
+  steps 1 to 4), LPM, EM, ACL walk and ACL bucket units. The parser glue
+  (`bw_hdr_parse_pnr_glue`, 19,959 instances on a 245 um die) has not
+  finished detailed routing on this machine: four runs were stopped in the
+  router's first pass by their memory limits, the highest at 16.8 GB on
+  four threads with no other layout beside it, and one on two threads at
+  14.9 GB when the machine's memory was full (doc/implementation.rst
+  section 7). The key_build and ecmp layouts are of their earlier RTL, and the
   key build's new cycle 0 (symmetric compare, field select and hash partial
-  sums after the profile arrives early) has not been timed. No netlist
-  check was run on the update designs.
+  sums after the profile arrives early) has not been timed.
 - Every unit was synthesized at BW_CFG_MAX, and only the LPM unit fails
   after buffering before placement. These runs were made before the RAM
   wrapper held one tile select register per macro column, and the units
