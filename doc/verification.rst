@@ -104,9 +104,12 @@ ECMP              For a group route, the member word of every stage
 A double-bit flip in any of these words turns the expected result into a
 punt with exception 16 and the lowest such bank, also when the lookup does
 not use the word (a way without the key, a stash entry, an empty rule slot,
-a member word without the selected member). A header admitted less than 70
-cycles before a flip may read the word in either state, so its result is
-accepted against both.
+a member word without the selected member). A header admitted before a flip
+by less than the latency of its build (interface specification, section 4)
+may read the word in either state, so its result is accepted against both.
+Only the states before and after are modelled, so random flips under
+traffic are spaced by at least that latency plus 10 cycles, and never by
+less than 80.
 
 Each header adds at most one event per bank to the expected error counts,
 correctable when an access returned a single-bit word and uncorrectable when

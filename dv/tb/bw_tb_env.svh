@@ -390,6 +390,9 @@ class bw_admission;
 endclass
 
 class bw_scoreboard;
+  // admission to result without backpressure (interface section 4)
+  localparam int FLIGHT = t_final(BW_CFG_BUILD) + 2;
+
   bw_ref_model   model;
   bw_builder     builder;
   bw_tables      versions[int];
@@ -697,8 +700,10 @@ class bw_scoreboard;
     bw_expect   alt;
     int         bank;
 
+    // The last bank reads of a header come late in its flight (past 80
+    // cycles at BW_CFG_MAX), so the late view is taken at its result cycle.
     early = ecc_view(a.cycle - 3);
-    late = ecc_view(a.cycle + 70);
+    late = ecc_view(a.cycle + FLIGHT);
     differ = 0;
     if (early != late) begin
       differ = early.state.size() != late.state.size();

@@ -4001,6 +4001,7 @@ package bw_top_tests_pkg;
       bit        flipping;
       bit        popping;
       bit [31:0] status;
+      int        gap;
 
       env.sb.ecc_either = 0;
       env.sb.ecc_named.delete();
@@ -4022,6 +4023,9 @@ package bw_top_tests_pkg;
         else offer_item(env.rng.range(0, pool.size() - 1));
       end
 
+      // The model gives a header the words before and after its flight, so
+      // flips lie further apart than a flight and a header sees at most one.
+      gap = (bw_scoreboard::FLIGHT + 10 > 80) ? bw_scoreboard::FLIGHT + 10 : 80;
       total_entries = 0;
       flipping = 1;
       popping = 1;
@@ -4029,7 +4033,7 @@ package bw_top_tests_pkg;
         begin
           for (int f = 0; f < flips && env.hdr.queue.size() > 50; f++) begin
             if (tail && f == flips / 2) popping = 0;
-            env.wait_cycles(env.rng.range(80, 300));
+            env.wait_cycles(env.rng.range(gap, gap + 220));
 
             // on a lookup path of one kind, or anywhere in the banks
             kind = '{kinds[env.rng.range(0, kinds.size() - 1)]};

@@ -267,7 +267,7 @@ says otherwise.
 | Result order and version isolation | proved | proved at small sizes, unbounded | `make formal` |
 | Access order of table banks with 0, 1 and 2 extra access stages (lookups see exactly the writes accessed before them, read returns at the bank latency plus one, no false flags, the initialization sweep) | proved | proved by k-induction on four 4-row banks of the stage test build, covers reached (doc/formal.rst section 4) | `make formal` (bank.sby) |
 | Update protocol models | no error | both models as designed without error (message model 6,432,068 states, pipeline model 739,293). Each of 9 copies with one switch off prints the exact report of the property that switch protects, and 2 copies pass as expected with their covers hit (lookups without the drain wait, copy-on-write reuse right after the retiring commit). 14 min at a peak of 0.64 GB | `make model` |
-| Single and double bit flips in every bank kind under random traffic, results, error counts, log and interrupt checked | corrected lookups unchanged, uncorrectable ones punted with the table's code | 37,791 results at BW_CFG_MAX without a mismatch, flips in all 14 bank kinds, both builds pass, every uncorrectable profile word logged while one is damaged at a time | `make test` (top_ecc_all_banks, top_ecc_all_banks_max) |
+| Single and double bit flips in every bank kind under random traffic, results, error counts, log and interrupt checked | corrected lookups unchanged, uncorrectable ones punted with the table's code | 37,606 results at BW_CFG_MAX without a mismatch, flips in all 14 bank kinds, both builds pass, every uncorrectable profile word logged while one is damaged at a time | `make test` (top_ecc_all_banks, top_ecc_all_banks_max) |
 | Seed sweep, 20 top-level random and stress tests over seeds 1001 to 1020 (18 at BW_CFG_MIN, top_random_default, top_random_max) | every run passes | 400 passed, 0 failed, 29.3 CPU min of runs. An earlier sweep of 541 runs made by hand found two testbench faults (a reference parser check on TCP options past the beat, a result watchdog that counted the test's own stall) and no design fault | `make sweep` |
 | Mutants, one-line faults across the units | 30 rows, each killed or proved equivalent, at most two waived | 27 of 30 rows killed, M32 proved equivalent by `python3 dv/mutants/equiv.py M32 --top bw_hdr_step --param STEP=8`, M18 proved equivalent at all three builds with a proved invariant of the scrub walk, M27 waived with its reason (not proved by `dv/mutants/equiv.py`) | `make mutants` |
 
@@ -309,15 +309,6 @@ says otherwise.
   the latency tests at three builds added about 60 CPU minutes of
   compiles. Merging builds that differ only in a define, or moving the
   stage builds to a target outside CI, was not done.
-- top_ecc_all_banks_max fails and is listed in `dv/known_failures.list`.
-  In its random phase at BW_CFG_MAX a few headers are punted with an
-  uncorrectable error named in the LPM result bank (bank 18), which has a
-  read stage at that build, where the reference model expects no error
-  (seed 53, first at header 12,924, admitted in cycle 72,982). The same
-  build passes top_random_max and top_readback_mixed_max, and the LPM unit
-  tests never ran the result bank with a read stage. The cause, in the
-  bank, the LPM's error timing or the test's flip and repair timing, was
-  not found.
 - The access stages rest on placed figures of each bank size without
   stages. The banks with their stages were not placed again, so whether
   one address and one read stage close the 104- to 288-macro banks, and two
