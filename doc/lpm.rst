@@ -333,6 +333,8 @@ lpm_decode_edges_max      BW_CFG_MAX      As above at the largest depths
 lpm_walk_max              BW_CFG_MAX      Walk test at the largest depths
 lpm_walk_stage_min        BW_CFG_MIN      Walk test with the stage test banks
 lpm_decode_edges_stage    BW_CFG_MIN      Decode edges with the stage test banks
+lpm_flight_max            BW_CFG_MAX      Flips between lookups in flight
+lpm_flight_stage          BW_CFG_MIN      As above with the stage test banks
 lpm_sizing_max            (builder only)  Section 9
 ========================  ==============  ==========================================
 
@@ -351,6 +353,13 @@ in the adjacent slots. The reference gives the first lookup the result of
 the old word and the second that of the new word, where a cleared word ends
 the walk and only the shorter prefixes before it count. The key is chosen
 so that the two results differ.
+
+The flight tests damage a word on the path of one key with a double-bit
+flip and repair it 3 cycles later, while lookups of that key enter in
+every cycle, on every bank with a latency above 1 and on the result bank.
+A flip acts on the array at the end of its cycle, and a lookup reads the
+array at the end of cycle A(b) plus the address stages of the bank, so
+exactly 3 lookups must report the bank, each with its error event.
 
 The decode edge tests look up every stride value in nodes that make each
 int_bmp bit the longest match, in nodes with all 256 children, none, or

@@ -571,6 +571,16 @@ lpm_walk_stage_min         MIN      As lpm_walk_min with the stage test banks
                                     bank with stages (LPM unit, section 10)
 lpm_decode_edges_stage     MIN      As lpm_decode_edges_min with the stage
                                     test banks
+lpm_flight_max             MAX      A double-bit flip on a lookup path, made
+                                    and repaired 3 cycles apart while lookups
+                                    of the key enter every cycle, on every
+                                    bank with a latency above 1 and the result
+                                    bank. Exactly the 3 lookups whose array
+                                    access lies between the two flips report
+                                    the bank and its events (LPM unit, section
+                                    10)
+lpm_flight_stage           MIN      As lpm_flight_max with the stage test
+                                    banks
 lpm_sizing_max             none     The testbench trie builder alone, sizing
                                     the BW_CFG_MAX table of the LPM unit,
                                     section 9

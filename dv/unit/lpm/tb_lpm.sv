@@ -29,6 +29,13 @@ module tb_lpm;
     return at;
   endfunction
 
+  // Cycle whose closing edge accesses the array, counted like access_cycle
+  function automatic int array_cycle(input int bank);
+    bw_stages_t st;
+    st = tbl_stages(bank, bank_ram_rows(CFG, bank), bank_width(BANK_W'(bank)), bank_ram_cols(bank));
+    return access_cycle(bank) + int'(st.addr);
+  endfunction
+
   function automatic int code_width(input int bank);
     return secded_w(bank_width(BANK_W'(bank)));
   endfunction
@@ -111,6 +118,13 @@ module tb_lpm;
     bw_route_key_t key;
   } scripted_t;
 
+  typedef struct {
+    int          at;
+    int          bank;
+    int          row;
+    bit [1023:0] mask;
+  } planned_t;
+
   int                         cycle;
   int                         errors;
   int                         lookups;
@@ -139,6 +153,10 @@ module tb_lpm;
 
   // corrupted and emptied words, error events
   bit                         dbe_word    [string];
+  int                         dbe_on      [string];
+  int                         dbe_off     [string];
+  planned_t                   flip_plan   [     $];
+  bit                         plan_req;
   bit                         cut_word    [string];
   int                         sbe_seen    [    BANKS];
   int                         dbe_seen    [    BANKS];
@@ -174,11 +192,24 @@ module tb_lpm;
   // Reference: linear search, and the words a lookup reads
   // ===========================================================================
 
+  // A word with planned flips is uncorrectable for a slot entering now when
+  // its array access comes after the damaging edge and not after the repair.
+  function automatic bit damaged(input int bank, input int row);
+    string name;
+    int    edge_cycle;
+    name = word_name(bank, row);
+    if (!dbe_word.exists(name)) return 1'b0;
+    if (!dbe_on.exists(name)) return 1'b1;
+    edge_cycle = cycle + array_cycle(bank);
+    return dbe_on[name] < edge_cycle && dbe_off[name] >= edge_cycle;
+  endfunction
+
   function automatic expect_t model(input bw_slot_t slot, input bw_route_key_t key);
     expect_t   e;
     int        best;
     int        last;
     int        limit;
+    int        row;
     string     name;
     bw_route_t route;
     lpm_table  routes;
@@ -194,9 +225,9 @@ module tb_lpm;
 
     // The walk reads level 0, then nodes while they exist, then the result.
     // An emptied word ends the walk, so only shorter prefixes count.
-    name = word_name(int'(BK_LPM_L0),
-                     l0_row(CFG.vrf_bits, slot.version, key.ipv6, key.vrf, key.dst[127-:8]));
-    if (dbe_word.exists(name)) begin
+    row  = l0_row(CFG.vrf_bits, slot.version, key.ipv6, key.vrf, key.dst[127-:8]);
+    name = word_name(int'(BK_LPM_L0), row);
+    if (damaged(int'(BK_LPM_L0), row)) begin
       e.err = '{dbe: 1'b1, bank: BK_LPM_L0};
       return e;
     end
@@ -205,8 +236,9 @@ module tb_lpm;
     for (int s = 1; s <= last && limit > 128; s++) begin
       name = node_name(slot.version, key.vrf, key.ipv6, s, key.dst & top_mask(8 * s));
       if (!builder.node_row.exists(name)) break;
-      name = word_name(int'(bk_lpm_node(s)), builder.node_row[name]);
-      if (dbe_word.exists(name)) begin
+      row  = builder.node_row[name];
+      name = word_name(int'(bk_lpm_node(s)), row);
+      if (damaged(int'(bk_lpm_node(s)), row)) begin
         e.err = '{dbe: 1'b1, bank: bk_lpm_node(s)};
         return e;
       end
@@ -216,7 +248,7 @@ module tb_lpm;
     best = routes.longest(key.vrf, key.ipv6, key.dst, limit);
     if (best < 0) return e;
     name = prefix_name(slot.version, routes.list[best]);
-    if (dbe_word.exists(word_name(int'(BK_LPM_RES), builder.res_row[name]))) begin
+    if (damaged(int'(BK_LPM_RES), builder.res_row[name])) begin
       e.err = '{dbe: 1'b1, bank: BK_LPM_RES};
       return e;
     end
@@ -348,6 +380,20 @@ module tb_lpm;
     scripted_t                 next;
 
     @(negedge clk);
+
+    // Planned backdoor flip, acting on the array at the end of this cycle
+    if (plan_req) begin
+      bw_sim_pkg::flip_req = 1'b0;
+      plan_req             = 1'b0;
+    end
+    if (flip_plan.size() > 0 && flip_plan[0].at == cycle) begin
+      bw_sim_pkg::flip_id   = flip_plan[0].bank;
+      bw_sim_pkg::flip_row  = flip_plan[0].row;
+      bw_sim_pkg::flip_mask = flip_plan[0].mask;
+      bw_sim_pkg::flip_req  = 1'b1;
+      plan_req              = 1'b1;
+      void'(flip_plan.pop_front());
+    end
 
     // Slot: bound one operation per bank that has one in its FIFO
     slot  = '0;
@@ -925,6 +971,109 @@ module tb_lpm;
   endtask
 
   // ===========================================================================
+  // Flips between lookups in flight
+  // ===========================================================================
+
+  localparam int WINDOW = 3;
+
+  // The word of a bank that a lookup of the key reads, or an empty name
+  function automatic string flight_word(input int version, input bw_route_key_t key,
+                                        input int bank);
+    int best;
+    if (bank != int'(BK_LPM_RES)) return walk_word(version, key, bank);
+    best = tables[version].longest(key.vrf, key.ipv6, key.dst);
+    if (best < 0) return "";
+    return word_name(bank, builder.res_row[prefix_name(version, tables[version].list[best])]);
+  endfunction
+
+  // A double-bit flip damages a word on the path of one key while lookups of
+  // that key enter every cycle, and a second flip repairs it WINDOW cycles
+  // later. Exactly the lookups whose array access lies after the first edge
+  // and not after the second report the bank. Every bank with a latency above
+  // 1 is covered, and the result bank always.
+  task automatic phase_flight();
+    int banks[$];
+    int saved_maint;
+    int saved_hdr;
+    for (int b = int'(BK_LPM_L0); b <= int'(BK_LPM_RES); b++) begin
+      if (bank_lat(b) > 1 || b == int'(BK_LPM_RES)) banks.push_back(b);
+    end
+    saved_maint = maint_pct;
+    saved_hdr   = hdr_pct;
+    maint_pct   = 0;
+    hdr_pct     = 0;
+    drain();
+    foreach (banks[i]) begin
+      bw_route_key_t          key;
+      prefix_t                p;
+      string                  name;
+      bit            [1023:0] mask;
+      int                     bank;
+      int                     row;
+      int                     version;
+      int                     flip_on;
+      int                     flip_off;
+      int                     damaged_before;
+      bit                     found;
+      bank  = banks[i];
+      found = 1'b0;
+      repeat (2000) begin
+        version   = pick_version();
+        p         = tables[version].list[$urandom_range(tables[version].list.size()-1)];
+        key.valid = 1'b1;
+        key.vrf   = p.vrf;
+        key.ipv6  = p.ipv6;
+        key.dst   = p.value | (random128() & ~top_mask(p.len));
+        if (!key.ipv6) key.dst[95:0] = '0;
+        name = flight_word(version, key, bank);
+        if (name != "") begin
+          found = 1'b1;
+          break;
+        end
+      end
+      if (!found) begin
+        fail($sformatf("no lookup reads a word of bank %0d", bank));
+        continue;
+      end
+      void'($sscanf(name, "%d/%d", bank, row));
+
+      // lookups entering from the next cycle on, the first damaged one 8 cycles ahead
+      flip_on  = cycle + 7 + array_cycle(bank);
+      flip_off = flip_on + WINDOW;
+      mask     = bit_mask(bank, 2);
+      dbe_word[name] = 1'b1;
+      dbe_on[name]   = flip_on;
+      dbe_off[name]  = flip_off;
+      flip_plan.push_back('{at: flip_on, bank: bank, row: row, mask: mask});
+      flip_plan.push_back('{at: flip_off, bank: bank, row: row, mask: mask});
+      damaged_before = err_lookups;
+      clear_events();
+      repeat (2 * WINDOW + 16) script.push_back('{maint: 1'b0, version: 1'(version), key: key});
+      while (script.size() > 0 || flip_plan.size() > 0) @(posedge clk);
+      drain();
+
+      if (err_lookups - damaged_before != WINDOW) begin
+        fail($sformatf("bank %0d: the reference damaged %0d lookups, expected %0d", bank,
+                       err_lookups - damaged_before, WINDOW));
+      end
+      if (dbe_seen[bank] != WINDOW || dbe_addr[bank] != row) begin
+        fail($sformatf("bank %0d row %0d: %0d dbe events at row %0d, expected %0d", bank, row,
+                       dbe_seen[bank], dbe_addr[bank], WINDOW));
+      end
+      for (int b = 0; b < BANKS; b++) begin
+        if (b != bank && dbe_seen[b] != 0) fail($sformatf("dbe event from bank %0d", b));
+      end
+      dbe_word.delete(name);
+      dbe_on.delete(name);
+      dbe_off.delete(name);
+      $display("flips in flight: bank %0d row %0d, array access %0d cycles after entry", bank, row,
+               array_cycle(bank));
+    end
+    maint_pct = saved_maint;
+    hdr_pct   = saved_hdr;
+  endtask
+
+  // ===========================================================================
   // Sizing at BW_CFG_MAX
   // ===========================================================================
 
@@ -1093,6 +1242,7 @@ module tb_lpm;
     foreach (done_ring[i]) done_ring[i] = '0;
     foreach (ret_ring[i]) ret_ring[i] = '{valid: 1'b0, bank: 0, addr: 0, data: '0};
     foreach (fifo_level[k]) fifo_level[k] = 0;
+    plan_req    = 1'b0;
     clear_events();
 
     if (!$value$plusargs("mode=%s", mode)) mode = "walk";
@@ -1103,6 +1253,19 @@ module tb_lpm;
       phase_edges();
       $display("lookups %0d hits %0d operations %0d cycles %0d", lookups, hits, ops_done, cycle);
       if (hits < lookups * 9 / 10) fail("too few hits for a meaningful test");
+    end else if (mode == "flight") begin
+      vrf_a = VRF_W'($urandom());
+      vrf_b = vrf_a + VRF_W'($urandom_range(1, (1 << VRF_W) - 1));
+      make_tables();
+      builder = new(CFG, 1'b1);
+
+      phase_reset_init();
+      running = 1'b1;
+      phase_load(0, 0);
+      phase_load(1, 60);
+      phase_flight();
+      $display("lookups %0d hits %0d errors reported %0d operations %0d", lookups, hits,
+               err_lookups, ops_done);
     end else begin
       vrf_a = VRF_W'($urandom());
       vrf_b = vrf_a + VRF_W'($urandom_range(1, (1 << VRF_W) - 1));
