@@ -453,7 +453,10 @@ says otherwise.
   complete, but it excuses a missed word when every header that named it had
   a neighbour within 64 cycles with an uncorrectable read at another access
   stage, and it skips the completeness check of a segment in which the log
-  overflowed. The random PROFILE segment of top_ecc_all_banks overflows,
+  overflowed. At BW_CFG_MAX the bank reads of one header span about 90
+  cycles, so two events can meet in one cycle for headers further apart
+  than 64 cycles. Such a meeting would be reported as a missed word, not
+  excused, and none was seen. The random PROFILE segment of top_ecc_all_banks overflows,
   because more than eight damaged profile words are read in turn by headers
   arriving about every cycle, so the eight remembered entries forget each
   word before its next read, and the register pops stop halfway. That
@@ -463,7 +466,7 @@ says otherwise.
   logged unless its entry is among the last eight. Completeness for profile
   words comes from a phase before it, in which profile words are damaged,
   read and repaired one at a time. There the log must not overflow and every
-  word named uncorrectable must be logged (13 words at BW_CFG_MIN and 13 at
+  word named uncorrectable must be logged (13 words at BW_CFG_MIN and 10 at
   BW_CFG_MAX in the runs of top_ecc_all_banks and top_ecc_all_banks_max in
   `make test`).
 - `.ci/run` was not run on a 2-core machine. Its CPU time on 8 cores (97
