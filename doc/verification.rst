@@ -104,9 +104,12 @@ ECMP              For a group route, the member word of every stage
 A double-bit flip in any of these words turns the expected result into a
 punt with exception 16 and the lowest such bank, also when the lookup does
 not use the word (a way without the key, a stash entry, an empty rule slot,
-a member word without the selected member). A header admitted less than 70
-cycles before a flip may read the word in either state, so its result is
-accepted against both.
+a member word without the selected member). A header admitted before a flip
+by less than the latency of its build (interface specification, section 4)
+may read the word in either state, so its result is accepted against both.
+Only the states before and after are modelled, so random flips under
+traffic are spaced by at least that latency plus 10 cycles, and never by
+less than 80.
 
 Each header adds at most one event per bank to the expected error counts,
 correctable when an access returned a single-bit word and uncorrectable when
@@ -568,6 +571,16 @@ lpm_walk_stage_min         MIN      As lpm_walk_min with the stage test banks
                                     bank with stages (LPM unit, section 10)
 lpm_decode_edges_stage     MIN      As lpm_decode_edges_min with the stage
                                     test banks
+lpm_flight_max             MAX      A double-bit flip on a lookup path, made
+                                    and repaired 3 cycles apart while lookups
+                                    of the key enter every cycle, on every
+                                    bank with a latency above 1 and the result
+                                    bank. Exactly the 3 lookups whose array
+                                    access lies between the two flips report
+                                    the bank and its events (LPM unit, section
+                                    10)
+lpm_flight_stage           MIN      As lpm_flight_max with the stage test
+                                    banks
 lpm_sizing_max             none     The testbench trie builder alone, sizing
                                     the BW_CFG_MAX table of the LPM unit,
                                     section 9
