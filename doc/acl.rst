@@ -211,6 +211,16 @@ which ``lat_acl_walk`` and ``lat_acl_bucket`` compute from the bank
 geometry. ``bw_acl_walk`` and ``bw_acl_bucket`` stop when simulation starts if
 their own stage counts differ from these functions.
 
+The walk starts at T_KEY (cycle 11), beside the parse result, because the
+root read needs only the profile word. The keys follow at T_LOOKUP and join
+at the level-0 node read (section 3.2). The ACL result is therefore ready at
+
+::
+
+    T_ACL_DONE = T_KEY + LAT_ACL_WALK + LAT_ACL_BUCKET
+
+and the ACL part of the block latency is T_ACL_DONE + 2.
+
 The latencies of each build are given below. The stage test build
 (``+define+BW_STAGE_TEST``) gives the root bank one address stage (L_R = 2),
 the level-1 node bank one address and one read stage (L_N(1) = 3), the
@@ -218,13 +228,13 @@ level-2 hash bank two read stages (L_H(2) = 3) and every leaf bank one read
 stage and the correction register (L_L = 3). The other ACL banks of that
 build have L = 1.
 
-==========================  ============  ==============
-Build                       LAT_ACL_WALK  LAT_ACL_BUCKET
-==========================  ============  ==============
-MIN, DEFAULT                35            6
-MAX                         43            8
-MIN with BW_STAGE_TEST      40            8
-==========================  ============  ==============
+==========================  ============  ==============  ==========
+Build                       LAT_ACL_WALK  LAT_ACL_BUCKET  T_ACL_DONE
+==========================  ============  ==============  ==========
+MIN, DEFAULT                35            6               52
+MAX                         43            8               62
+MIN with BW_STAGE_TEST      40            8               59
+==========================  ============  ==============  ==========
 
 At BW_CFG_MIN and BW_CFG_DEFAULT every ACL bank has L = 1. At BW_CFG_MAX the
 node banks (48 macros) take one address stage (L_N = 2) and the leaf banks
@@ -235,16 +245,21 @@ section 6.1.4 of the implementation document.
 --------
 
 The cycles of ``bw_acl_walk`` are given below relative to the cycle t in
-which slot_i and keys_i are valid. Level k starts its node read in cycle a(k)
-and its hash read in cycle h(k), with a(0) = t + L_R + 1,
-h(k) = a(k) + L_N(k) + 1 and a(k + 1) = h(k) + L_H(k) + 1. With every L
-equal to 1, a level takes four cycles.
+which slot_i and profile_i are valid (T_KEY). keys_i is valid in cycle
+t + 2 (T_LOOKUP), after the exception check of the key build. Level k starts
+its node read in cycle a(k) and its hash read in cycle h(k), with
+a(0) = t + L_R + 1, h(k) = a(k) + L_N(k) + 1 and
+a(k + 1) = h(k) + L_H(k) + 1. With every L equal to 1, a level takes four
+cycles.
 
 ==================  ============================================================
 Cycle               Work
 ==================  ============================================================
-t                   Root read at {version, acl_table} when acl_valid
+t                   Root read at {version, acl_table} of profile_i when
+                    the slot is a header and acl_en is set
 t+L_R               Root word corrected and registered
+a(0)                acl_valid and the key join, delayed L_R - 1 cycles
+                    from keys_i. Level 0 node read
 a(k)                Level k node read at its idx
 a(k)+L_N(k)         Node word corrected and registered. Key-field CRC terms
                     formed
@@ -254,6 +269,12 @@ a(k+1)              Entry compare and child select. Level k+1 node read
 a(8)                Level 7 child select into the output register
 a(8)+1              walk_o and slot_o valid, t + LAT_ACL_WALK
 ==================  ============================================================
+
+The root is read before the key build has checked the parse exceptions, so a
+header with acl_en set and acl_valid clear reads its root word. At a(0) such
+a header gets an invalid pointer and no error, and the root bank events of
+its read are dropped, so it reads no further word and reports nothing. A
+maintenance read of the root always reports its events.
 
 A level reads its node bank only for a header whose pointer is valid and not
 a leaf, and its hash bank only for a hash node on a valid field. Leaf and
@@ -341,7 +362,10 @@ MOP_FIFO_DEPTH operations may wait in the FIFO of one bank.
 No corrected bank word drives a bank address in the same cycle. The root
 word is corrected and registered before its idx addresses the level-0 node
 bank, and every later node address comes from the child select of the level
-above, whose inputs are registers.
+above, whose inputs are registers. acl_valid comes from the output register
+of the key build and clears only the valid bit of the level-0 pointer, so
+it meets the node read enable through one AND gate and the level-0 address
+is still taken from the pointer register.
 
 In the hash index cycle the key-field CRC terms come from registers, so the
 path is the 32-input parity of the seed term, a 9-way select, the mask and a
@@ -419,12 +443,15 @@ acl_unit_stages_min        MIN         As rules512 in the stage test build
 acl_unit_directed_stages   MIN         As directed in the stage test build
 =========================  ==========  =========================================
 
-Random traffic aims at rule boundaries (block edges, range ends and the
-values just outside) and includes non-first fragments, invalid fields,
-headers without an ACL lookup and headers on an empty table. Double-bit
-errors are injected through the ``bw_sim_pkg`` backdoor into a root, node,
-hash and leaf word on a lookup path, and single-bit errors into a node and a
-leaf word. The second version replaces about 4 % of the rules and is loaded
+The testbench drives keys_i two cycles after slot_i and profile_i, as the
+key build does. Random traffic aims at rule boundaries (block edges, range
+ends and the values just outside) and includes non-first fragments, invalid
+fields, headers without an ACL lookup (half of them with acl_en set) and
+headers on an empty table. Double-bit errors are injected through the
+``bw_sim_pkg`` backdoor into a root, node, hash and leaf word on a lookup
+path, and single-bit errors into a node and a leaf word. Two lookups with
+acl_en set and acl_valid clear are first sent through each damaged word,
+and they must raise no event. The second version replaces about 4 % of the rules and is loaded
 while version-0 traffic runs. Random graphs rarely contain hash nodes, so
 hash entries are checked by the port table of the directed test. The same
 test places one hash node on each of levels 1 to 7 under a chain of

@@ -26,7 +26,9 @@ the two words wait in a delay line for the parse result.
 
 The LPM reads only the route key, which needs no hash. It is given out on
 ``lpm_key_o`` one cycle after the parse result, a cycle before the full keys
-on ``keys_o``.
+on ``keys_o``. The ACL walk reads its root word with the table of the
+profile, so the profile word is given out on ``profile_o`` beside the parse
+result, two cycles before the keys.
 
 The profile decides whether the keys use the outer or the VXLAN inner fields.
 The inner fields are selected when the profile's inner_key bit is set and the
@@ -54,6 +56,7 @@ Port             Dir    Type                  Description
 ``epoch_i``      in     logic [15:0]          Epoch stamped at admission, with ``slot_i``
 ``slot_i``       in     ``bw_slot_t``         ``adm_slot_i`` ``LAT_PARSE`` cycles later
 ``parse_i``      in     ``bw_parse_t``        Parse result, with ``slot_i``
+``profile_o``    out    ``bw_profile_t``      Profile word, with ``slot_i``
 ``lpm_slot_o``   out    ``bw_slot_t``         ``slot_i`` 1 cycle later (at ``t_lpm``)
 ``lpm_key_o``    out    ``bw_route_key_t``    Route key, valid with ``lpm_slot_o.hdr``
 ``slot_o``       out    ``bw_slot_t``         ``slot_i`` 2 cycles later (at ``t_lookup``)

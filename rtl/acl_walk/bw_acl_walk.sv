@@ -17,6 +17,7 @@ module bw_acl_walk #(
     output rd_ret_t                                 rd_ret_o,
     output bw_pkg::bw_ecc_evt_t                     ecc_evt_o,
     input  bw_pkg::bw_slot_t                        slot_i,
+    input  bw_pkg::bw_profile_t                     profile_i,
     input  keys_t                                   keys_i,
     output bw_pkg::bw_slot_t                        slot_o,
     output walk_out_t                               walk_o
@@ -29,6 +30,10 @@ module bw_acl_walk #(
   localparam int PTR_BITS = $bits(bw_acl_ptr_t);
 
   localparam int ROOT_LAT = tbl_lat(int'(BK_ACL_ROOT), ROOT_ROWS, PTR_BITS, 1);
+
+  // keys_i follows slot_i by the key build cycles and joins at level 0
+  localparam int KEY_LAG = t_lookup(CFG) - t_key(CFG);
+  localparam int KEY_WAIT = ROOT_LAT + 1 - KEY_LAG;
 
   // Root read and pointer register, then per level the node read, the
   // predicate cycle, the hash read and the child select, as in bw_acl_level,
@@ -50,6 +55,10 @@ module bw_acl_walk #(
   // Root bank
   // ===========================================================================
 
+  // The root is read beside the parse result, before the exception check of
+  // the key build is known, so a header on an ACL-enabled profile reads it
+  // even if its lookup is later dropped. acl_valid joins at level 0 and
+  // removes the pointer, the error and the bank events of such a header.
   logic                   root_rd;
   logic    [  TABLE_AW:0] root_row;
   logic    [PTR_BITS-1:0] root_data;
@@ -61,8 +70,8 @@ module bw_acl_walk #(
   logic                   root_err_dbe;
   logic    [  ADDR_W-1:0] root_err_addr;
 
-  assign root_rd  = slot_i.hdr && keys_i.acl_valid && !init_i.active;
-  assign root_row = {slot_i.version, keys_i.acl_table[TABLE_AW-1:0]};
+  assign root_rd  = slot_i.hdr && profile_i.acl_en && !init_i.active;
+  assign root_row = {slot_i.version, profile_i.acl_table[TABLE_AW-1:0]};
 
   bw_tbl_bank #(
       .BANK    (int'(BK_ACL_ROOT)),
@@ -98,11 +107,10 @@ module bw_acl_walk #(
     logic     rd;
   } root_side_t;
 
-  root_side_t  [ROOT_LAT-1:0] root_side;
-  bw_slot_t                   slot_r;
-  bw_acl_key_t                key_r;
-  logic                       root_rd_r;
-  logic                       root_bad;
+  root_side_t [ROOT_LAT-1:0] root_side;
+  bw_slot_t                  slot_r;
+  logic                      root_rd_r;
+  logic                      root_bad;
 
   // lookup state beside the root bank access
   always_ff @(posedge clk or negedge rst_n) begin
@@ -117,15 +125,6 @@ module bw_acl_walk #(
     end
   end
 
-  bw_delay #(
-      .data_t(bw_acl_key_t),
-      .CYCLES(ROOT_LAT)
-  ) u_root_key (
-      .clk (clk),
-      .din (keys_i.acl_key),
-      .dout(key_r)
-  );
-
   assign slot_r    = root_side[ROOT_LAT-1].slot;
   assign root_rd_r = root_side[ROOT_LAT-1].rd;
 
@@ -138,25 +137,66 @@ module bw_acl_walk #(
   // The corrected root word is registered before it addresses the level-0
   // node bank, so the root decoder and the node address are timed apart.
   bw_slot_t    root_slot_q;
-  bw_acl_key_t root_key_q;
+  logic        root_rd_q;
   bw_err_t     root_err_q;
   bw_acl_ptr_t root_ptr_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       root_slot_q <= '0;
+      root_rd_q   <= 1'b0;
       root_err_q  <= '0;
       root_ptr_q  <= '0;
     end else begin
       root_slot_q     <= slot_r;
+      root_rd_q       <= root_rd_r;
       root_err_q.dbe  <= root_bad;
       root_err_q.bank <= root_bad ? BK_ACL_ROOT : '0;
       root_ptr_q      <= (root_rd_r && !root_bad) ? bw_acl_ptr_t'(root_data) : '0;
     end
   end
 
-  always_ff @(posedge clk) begin
-    root_key_q <= key_r;
+  // ===========================================================================
+  // Key join
+  // ===========================================================================
+
+  logic        [KEY_WAIT:0] valid_line;
+  logic                     acl_valid_j;
+  bw_acl_key_t              key_j;
+  bw_acl_ptr_t              root_ptr_j;
+  bw_err_t                  root_err_j;
+
+  assign valid_line[0] = keys_i.acl_valid;
+
+  if (KEY_WAIT > 0) begin : g_valid_wait
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        valid_line[KEY_WAIT:1] <= '0;
+      end else begin
+        for (int i = 1; i <= KEY_WAIT; i++) begin
+          valid_line[i] <= valid_line[i-1];
+        end
+      end
+    end
+  end
+
+  bw_delay #(
+      .data_t(bw_acl_key_t),
+      .CYCLES(KEY_WAIT)
+  ) u_key_wait (
+      .clk (clk),
+      .din (keys_i.acl_key),
+      .dout(key_j)
+  );
+
+  assign acl_valid_j = valid_line[KEY_WAIT];
+  assign root_err_j  = acl_valid_j ? root_err_q : '0;
+
+  // Only the valid bit is gated, so the level-0 node address still comes
+  // straight from the pointer register.
+  always_comb begin
+    root_ptr_j       = root_ptr_q;
+    root_ptr_j.valid = root_ptr_q.valid && acl_valid_j;
   end
 
   // ===========================================================================
@@ -179,9 +219,9 @@ module bw_acl_walk #(
   logic        [ACL_LEVELS-1:0][ADDR_W-1:0] hash_err_addr;
 
   assign level_slot[0] = root_slot_q;
-  assign level_key[0]  = root_key_q;
-  assign level_err[0]  = root_err_q;
-  assign level_ptr[0]  = root_ptr_q;
+  assign level_key[0]  = key_j;
+  assign level_err[0]  = root_err_j;
+  assign level_ptr[0]  = root_ptr_j;
 
   for (genvar k = 0; k < ACL_LEVELS; k++) begin : g_level
     bw_acl_level #(
@@ -270,22 +310,31 @@ module bw_acl_walk #(
   end
 
   bw_ecc_evt_t                  evt;
+  logic                         root_evt_kept;
+  logic                         root_evt_sbe;
+  logic                         root_evt_dbe;
   logic                         evt_any_dbe;
   logic                         root_named;
   logic        [ACL_LEVELS-1:0] node_named;
   logic        [ACL_LEVELS-1:0] hash_named;
 
+  // A root event arrives with the pointer register, so a lookup dropped at
+  // the key join reports nothing. Maintenance reads always report.
+  assign root_evt_kept = !root_rd_q || acl_valid_j;
+  assign root_evt_sbe  = root_err_sbe && root_evt_kept;
+  assign root_evt_dbe  = root_err_dbe && root_evt_kept;
+
   // uncorrectable banks first
-  assign evt_any_dbe = root_err_dbe || (|node_err_dbe) || (|hash_err_dbe);
-  assign root_named  = evt_any_dbe ? root_err_dbe : root_err_sbe;
-  assign node_named  = evt_any_dbe ? node_err_dbe : node_err_sbe;
-  assign hash_named  = evt_any_dbe ? hash_err_dbe : hash_err_sbe;
+  assign evt_any_dbe   = root_evt_dbe || (|node_err_dbe) || (|hash_err_dbe);
+  assign root_named    = evt_any_dbe ? root_evt_dbe : root_evt_sbe;
+  assign node_named    = evt_any_dbe ? node_err_dbe : node_err_sbe;
+  assign hash_named    = evt_any_dbe ? hash_err_dbe : hash_err_sbe;
 
   // root, then node banks, then hash banks is ascending bank order
   always_comb begin
     evt                  = '0;
-    evt.sbe[BK_ACL_ROOT] = root_err_sbe;
-    evt.dbe[BK_ACL_ROOT] = root_err_dbe;
+    evt.sbe[BK_ACL_ROOT] = root_evt_sbe;
+    evt.dbe[BK_ACL_ROOT] = root_evt_dbe;
     for (int k = 0; k < ACL_LEVELS; k++) begin
       evt.sbe[bk_acl_node(k)] = node_err_sbe[k];
       evt.dbe[bk_acl_node(k)] = node_err_dbe[k];
@@ -326,6 +375,9 @@ module bw_acl_walk #(
   logic unused_keys;
   assign unused_keys = ^keys_i;
 
+  logic unused_profile;
+  assign unused_profile = ^profile_i;
+
   // ===========================================================================
   // Assertions
   // ===========================================================================
@@ -335,6 +387,8 @@ module bw_acl_walk #(
     assert (WALK_CYCLES == lat_acl_walk(CFG))
     else
       $fatal(1, "bw_acl_walk: %0d cycles against lat_acl_walk %0d", WALK_CYCLES, lat_acl_walk(CFG));
+    assert (KEY_WAIT >= 0)
+    else $fatal(1, "bw_acl_walk: keys arrive %0d cycles after the level-0 node read", -KEY_WAIT);
     assert (ROOT_ROWS == 2 ** (TABLE_AW + 1))
     else $fatal(1, "bw_acl_walk: acl_tables %0d is not a power of two", CFG.acl_tables);
   end
@@ -352,10 +406,17 @@ module bw_acl_walk #(
   assert property (p_leaf_needs_header);
 
   property p_root_on_table;
-    @(posedge clk) disable iff (!rst_n) root_rd |-> int'(keys_i.acl_table) < CFG.acl_tables;
+    @(posedge clk) disable iff (!rst_n) root_rd |-> int'(profile_i.acl_table) < CFG.acl_tables;
   endproperty
   a_root_on_table :
   assert property (p_root_on_table);
+
+  // a lookup that joins at level 0 must have read its root
+  property p_valid_read_root;
+    @(posedge clk) disable iff (!rst_n) acl_valid_j |-> root_rd_q && root_slot_q.hdr;
+  endproperty
+  a_valid_read_root :
+  assert property (p_valid_read_root);
 `endif
 
 endmodule

@@ -23,6 +23,7 @@ module bw_key_build #(
     input  logic                [bw_pkg::EPOCH_W-1:0] epoch_i,
     input  bw_pkg::bw_slot_t                          slot_i,
     input  parse_t                                    parse_i,
+    output bw_pkg::bw_profile_t                       profile_o,
     output bw_pkg::bw_slot_t                          lpm_slot_o,
     output route_key_t                                lpm_key_o,
     output bw_pkg::bw_slot_t                          slot_o,
@@ -292,6 +293,10 @@ module bw_key_build #(
       .din (table_d),
       .dout(table_q)
   );
+
+  // The ACL root needs only the table of the profile, so the ACL walk reads
+  // it beside the parse result, ahead of the keys.
+  assign profile_o = table_q.profile;
 
   // ===========================================================================
   // Stage 0: layer select, exception, keys, default route
@@ -712,6 +717,16 @@ module bw_key_build #(
   endproperty
   a_keys_need_header :
   assert property (p_keys_need_header);
+
+  property p_acl_profile_early;
+    @(posedge clk) disable iff (!rst_n) keys_o.acl_valid |-> $past(
+        profile_o.acl_en, 2
+    ) && $past(
+        profile_o.acl_table, 2
+    ) == keys_o.acl_table;
+  endproperty
+  a_acl_profile_early :
+  assert property (p_acl_profile_early);
 
   property p_dbe_bank;
     @(posedge clk) disable iff (!rst_n)

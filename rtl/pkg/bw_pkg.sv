@@ -1029,7 +1029,8 @@ package bw_pkg;
 
   // Root read and pointer register, then per level the node read, the
   // predicate cycle, the hash read and the child select, then the output
-  // register.
+  // register. The root is read beside the parse result at t_key, and the
+  // keys join at the level-0 node read.
   function automatic int lat_acl_walk(input bw_cfg_t cfg);
     int cycles;
     int bank;
@@ -1094,12 +1095,12 @@ package bw_pkg;
   // final resolution waits for the later of the ECMP and ACL branches
   function automatic int t_final(input bw_cfg_t cfg);
     int acl_done;
-    acl_done = t_lookup(cfg) + lat_acl_walk(cfg) + lat_acl_bucket(cfg);
+    acl_done = t_key(cfg) + lat_acl_walk(cfg) + lat_acl_bucket(cfg);
     return (t_ecmp(cfg) + lat_ecmp(cfg) > acl_done) ? t_ecmp(cfg) + lat_ecmp(cfg) : acl_done;
   endfunction
 
   function automatic int t_bucket(input bw_cfg_t cfg);
-    return t_lookup(cfg) + lat_acl_walk(cfg);
+    return t_key(cfg) + lat_acl_walk(cfg);
   endfunction
 
   function automatic int t_acl_done(input bw_cfg_t cfg);

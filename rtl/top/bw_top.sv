@@ -191,6 +191,7 @@ module bw_top #(
   bw_keys_t                    lpm_keys;
   bw_slot_t                    key_slot;
   bw_keys_t                    keys;
+  bw_profile_t                 key_profile;
 
   bw_hdr_parse #(
       .CFG    (CFG),
@@ -235,6 +236,7 @@ module bw_top #(
       .epoch_i   (parse_epoch),
       .slot_i    (parse_slot),
       .parse_i   (parse),
+      .profile_o (key_profile),
       .lpm_slot_o(lpm_key_slot),
       .lpm_key_o (lpm_key),
       .slot_o    (key_slot),
@@ -409,7 +411,8 @@ module bw_top #(
       .done_o   (done_walk),
       .rd_ret_o (ret_walk),
       .ecc_evt_o(ecc_evt[3]),
-      .slot_i   (key_slot),
+      .slot_i   (parse_slot),
+      .profile_i(key_profile),
       .keys_i   (keys),
       .slot_o   (walk_slot),
       .walk_o   (walk_out)

@@ -13,6 +13,7 @@ module bw_acl_walk_pnr_glue #(
     output bw_pkg::bw_rd_ret_t                       rd_ret_o,
     output bw_pkg::bw_ecc_evt_t                      ecc_evt_o,
     input  bw_pkg::bw_slot_t                         slot_i,
+    input  bw_pkg::bw_profile_t                      profile_i,
     input  bw_pkg::bw_keys_t                         keys_i,
     output bw_pkg::bw_slot_t                         slot_o,
     output bw_pkg::bw_walk_out_t                     walk_o
@@ -33,6 +34,7 @@ module bw_acl_walk_pnr_glue #(
       .rd_ret_o (rd_ret_o),
       .ecc_evt_o(ecc_evt_o),
       .slot_i   (slot_i),
+      .profile_i(profile_i),
       .keys_i   (keys_i),
       .slot_o   (slot_o),
       .walk_o   (walk_o)

@@ -13,6 +13,7 @@ module tb_acl;
 
   localparam bw_cfg_t CFG              = BW_CFG_BUILD;
   localparam int      LATENCY          = lat_acl_walk(CFG) + lat_acl_bucket(CFG);
+  localparam int      KEY_LAG          = t_lookup(CFG) - t_key(CFG);
   localparam int      TABLE_AW         = $clog2(CFG.acl_tables);
   localparam int      WATCHDOG         = 400000;
   localparam int      HASH_GROUP       = 16;
@@ -34,6 +35,7 @@ module tb_acl;
   bw_ecc_evt_t      walk_evt;
   bw_ecc_evt_t      bucket_evt;
   bw_slot_t         slot_in;
+  bw_profile_t      profile_in;
   bw_keys_t         keys_in;
   bw_slot_t         walk_slot;
   bw_walk_out_t     walk_out;
@@ -56,6 +58,7 @@ module tb_acl;
     .rd_ret_o (walk_ret),
     .ecc_evt_o(walk_evt),
     .slot_i   (slot_in),
+    .profile_i(profile_in),
     .keys_i   (keys_in),
     .slot_o   (walk_slot),
     .walk_o   (walk_out)
@@ -225,6 +228,7 @@ module tb_acl;
   typedef struct {
     bit          version;
     int          table_id;
+    bit          acl_en;
     bit          acl_valid;
     bw_acl_key_t key;
     bit          want_set;
@@ -233,6 +237,7 @@ module tb_acl;
   } hdr_req_t;
 
   hdr_req_t         req_q[$];
+  bw_keys_t         key_line[$];
   bit               running;
   int               issued_at[int];
   logic [BANKS-1:0] maint_at[int];
@@ -273,15 +278,17 @@ module tb_acl;
   // maintenance slot. One operation is pushed when its bank has room, every
   // cycle without headers waiting and every other cycle with them.
   function automatic void drive_cycle();
-    bw_slot_t s;
-    bw_keys_t kb;
-    bw_mop_t  m;
+    bw_slot_t    s;
+    bw_profile_t prof;
+    bw_keys_t    kb;
+    bw_mop_t     m;
     cycle++;
     check_outputs();
 
-    s  = '0;
-    kb = '0;
-    m  = '0;
+    s    = '0;
+    prof = '0;
+    kb   = '0;
+    m    = '0;
     if (mask_next != '0) begin
       s.maint = 1'b1;
       s.mask  = mask_next;
@@ -290,6 +297,8 @@ module tb_acl;
       r            = req_q.pop_front();
       s.hdr        = 1'b1;
       s.version    = r.version;
+      prof.acl_en  = r.acl_en;
+      prof.acl_table = ACL_TBL_W'(r.table_id);
       kb.acl_valid = r.acl_valid;
       kb.acl_table = ACL_TBL_W'(r.table_id);
       kb.acl_key   = r.key;
@@ -330,9 +339,12 @@ module tb_acl;
       if (pending[b] < 0) fail($sformatf("bank %0d executed an operation it was not given", b));
     end
 
-    slot_in = s;
-    keys_in = kb;
-    mop     = m;
+    // the keys follow the slot and profile by the key build cycles
+    key_line.push_back(kb);
+    slot_in    = s;
+    profile_in = prof;
+    keys_in    = (key_line.size() > KEY_LAG) ? key_line.pop_front() : '0;
+    mop        = m;
     exp_slot[cycle+lat_acl_walk(CFG)] = s;
   endfunction
 
@@ -344,10 +356,14 @@ module tb_acl;
     end
   end
 
-  task automatic send(bit version, int table_id, bit acl_valid, bw_acl_key_t k);
+  // A header with acl_en and without acl_valid stands for one whose exception
+  // the key build found after the root read.
+  task automatic send(bit version, int table_id, bit acl_valid, bw_acl_key_t k,
+                      bit acl_en = 1'b1);
     hdr_req_t r;
     r.version   = version;
     r.table_id  = table_id;
+    r.acl_en    = acl_en || acl_valid;
     r.acl_valid = acl_valid;
     r.key       = k;
     r.want_set  = 1'b0;
@@ -394,7 +410,7 @@ module tb_acl;
       t     = rng.chance(4) ? (table_id + 1) % CFG.acl_tables : table_id;
       valid = !rng.chance(3);
       if (mixed_versions) rules = row_rules[root_row(v, table_id)];
-      send(v, t, valid, traffic_key(rules));
+      send(v, t, valid, traffic_key(rules), i % 2 == 0);
       if (rng.chance(10)) idle(rng.range(1, 3));
     end
   endtask
@@ -492,6 +508,15 @@ module tb_acl;
     seen_dbe = '0;
     event_addr.delete();
     flip(target, count);
+
+    // dropped lookups on the damaged path must stay silent
+    send(version, table_id, 1'b0, k, 1'b1);
+    send(version, table_id, 1'b0, k, 1'b1);
+    idle(LATENCY + 4);
+    if (seen_sbe[target.bank] || seen_dbe[target.bank]) begin
+      fail($sformatf("event from bank %0d for a lookup without acl_valid", target.bank));
+    end
+
     send(version, table_id, 1'b1, k);
     for (int i = 1; i < keys; i++) send(version, table_id, 1'b1, traffic_key(rules));
     idle(LATENCY + 4);
@@ -909,6 +934,7 @@ module tb_acl;
     if (old_result == new_result) fail($sformatf("%s write leaves the result unchanged", what));
     r.version   = 1'b0;
     r.table_id  = table_id;
+    r.acl_en    = 1'b1;
     r.acl_valid = 1'b1;
     r.key       = k;
     r.want_set  = 1'b1;
@@ -1084,6 +1110,7 @@ module tb_acl;
     init     = '0;
     mop      = '0;
     slot_in  = '0;
+    profile_in = '0;
     keys_in  = '0;
     cycle    = 0;
     errors   = 0;

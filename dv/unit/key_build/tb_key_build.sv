@@ -38,6 +38,7 @@ module tb_key_build;
   bw_slot_t                  slot_in;
   bw_parse_t                 parse;
   bw_slot_t                  lpm_slot_out;
+  bw_profile_t               profile_out;
   bw_route_key_t             lpm_key;
   bw_slot_t                  slot_out;
   bw_keys_t                  keys;
@@ -91,6 +92,7 @@ module tb_key_build;
       .epoch_i   (epoch),
       .slot_i    (slot_in),
       .parse_i   (parse),
+      .profile_o (profile_out),
       .lpm_slot_o(lpm_slot_out),
       .lpm_key_o (lpm_key),
       .slot_o    (slot_out),
@@ -108,8 +110,9 @@ module tb_key_build;
   } check_e;
 
   typedef struct {
-    bw_keys_t keys;
-    check_e   check;
+    bw_keys_t    keys;
+    bw_profile_t profile;
+    check_e      check;
     int       tag;
     int       cycle;
   } expect_t;
@@ -124,6 +127,7 @@ module tb_key_build;
   op_t        vrf_ops           [$];
   expect_t    expect_q          [$];
   expect_t    route_q           [$];
+  expect_t    profile_q         [$];
   bw_rd_ret_t ret_q             [$];
   int         errors;
   int         checked;
@@ -496,12 +500,14 @@ module tb_key_build;
       end
     end
     if (s.hdr) begin
-      x.keys  = model.keys_model(p, e, s.version);
-      x.check = check;
-      x.tag   = tag_count++;
-      x.cycle = cycle;
+      x.keys    = model.keys_model(p, e, s.version);
+      x.profile = model.profile_mem[profile_row(s.version, p.port)];
+      x.check   = check;
+      x.tag     = tag_count++;
+      x.cycle   = cycle;
       expect_q.push_back(x);
       route_q.push_back(x);
+      profile_q.push_back(x);
     end
     if (m.valid && m.bank == BK_PROFILE) begin
       profile_ops.push_back('{kind: m.kind, addr: m.addr, data: m.data});
@@ -651,6 +657,19 @@ module tb_key_build;
           errors += compare(keys, expect_q.pop_front());
           last_keys = keys;
           checked++;
+        end
+      end
+      // the profile word leaves beside the parse result for the ACL root read
+      if (slot_in.hdr) begin
+        if (profile_q.size() == 0) begin
+          errors++;
+          $error("parse result with no header expected");
+        end else begin
+          if (!(profile_q[0].keys.meta.kb_dbe && profile_q[0].keys.meta.kb_dbe_bank == BK_PROFILE)
+              && profile_out != profile_q[0].profile) begin
+            errors += report("profile", profile_q[0].tag, profile_out, profile_q[0].profile);
+          end
+          void'(profile_q.pop_front());
         end
       end
       if (lpm_slot_out.hdr) begin
