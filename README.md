@@ -38,8 +38,9 @@ versions, epoch commit and drain. Every table word carries SECDED.
 
 Numbers are pipeline cycles at BW_CFG_MIN. The profile and VRF are read
 during the parse, and the LPM is keyed one cycle before the EM and ACL
-branches. A large table bank adds access stages, so the LPM, ACL and ECMP
-take more cycles in the larger builds. The latency from header acceptance to
+branches. The ACL walk reads its root word beside the parse result, so its
+35 cycles overlap the 2 of the key build. A large table bank adds access
+stages, so the LPM, ACL and ECMP take more cycles in the larger builds. The latency from header acceptance to
 result without backpressure is 57 cycles at BW_CFG_MIN, 66 at
 BW_CFG_DEFAULT and 99 at BW_CFG_MAX.
 
@@ -291,7 +292,9 @@ says otherwise.
 - Missed target: the 64-cycle latency at BW_CFG_DEFAULT (66 cycles) and
   BW_CFG_MAX (99 cycles), measured by top_latency_default and
   top_latency_max, which fail and are listed in `dv/known_failures.list`.
-  BW_CFG_MIN meets it at 57 cycles. Large banks now have access stages by
+  BW_CFG_MIN meets it at 57 cycles. The ACL branch alone would give 54,
+  54 and 64 cycles (doc/acl.rst section 3.1), so the excess is in the route
+  branch. Large banks now have access stages by
   the rule of doc/implementation.rst section 6.1.4, and the trie walk is
   serial, so each stage of a node bank adds to the LPM: at BW_CFG_DEFAULT
   the level-0 bank and node banks 1 to 3 add 11 cycles, at BW_CFG_MAX the
