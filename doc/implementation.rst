@@ -1097,11 +1097,12 @@ ACL leaf banks                  1                      1                      3 
 Every other bank                1                      1                      1
 ==============================  =====================  =====================  =====================
 
-6.1.5 Cycles merged on the route path
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+6.1.5 Cycles merged on the route and ACL paths
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Two cycles of the route path were removed without new logic in any timed
-path, so the stage rule above and the placed figures still apply.
+Two cycles of the route path and two of the ACL branch were removed
+without new logic in any timed path, so the stage rule above and the
+placed figures still apply.
 
 A trie level whose bank has a correction stage decodes the word straight
 from that stage's register. The register that used to follow it had no
@@ -1124,6 +1125,14 @@ member bank address starts at the route input, has a worst setup slack of
 after the clock insertion delay (``syn/bw_top.sdc``), which leaves room for
 the select and the wire from the LPM. Both layouts are of the RTL before
 this change.
+
+The ACL walk reads its root word beside the parse result, two cycles before
+the keys, with the version from the parse slot and the table from the
+profile register of the key build. The keys join the walk at the level-0
+node read, whose enable gains one AND with the key build's valid register.
+The read enable and address of the root bank come from registers, as
+before. This moves the end of the ACL branch two cycles earlier in every
+build (doc/acl.rst section 3.1).
 
 6.2 Units laid out as submodules
 --------------------------------

@@ -118,7 +118,7 @@ issues of the README).
 ==============  =======
 Build           Latency
 ==============  =======
-BW_CFG_MIN      56
+BW_CFG_MIN      55
 BW_CFG_DEFAULT  62
 BW_CFG_MAX      94
 ==============  =======

@@ -841,8 +841,8 @@ The measured figures are listed in the following table.
 =======================================  ==========  ===============  =====================
 Figure                                   Target      Measured         Test
 =======================================  ==========  ===============  =====================
-Latency, isolated headers                <= 64       56               top_latency
-Latency, back to back, no backpressure   <= 64       56               top_latency
+Latency, isolated headers                <= 64       55               top_latency
+Latency, back to back, no backpressure   <= 64       55               top_latency
 Latency at DEFAULT, both kinds           <= 64       62               top_latency_default
 Latency at MAX, both kinds               <= 64       94, fails        top_latency_max
 Reset release to ``s_hdr_tready``        <= 2,050    2,050            top_reset

@@ -38,10 +38,11 @@ versions, epoch commit and drain. Every table word carries SECDED.
 
 Numbers are pipeline cycles at BW_CFG_MIN. The profile and VRF are read
 during the parse, and the LPM is keyed one cycle before the EM and ACL
-branches. A large table bank adds access stages, so the LPM, ACL and ECMP
-take more cycles in the larger builds. The latency from header acceptance to
-result without backpressure is 56 cycles at BW_CFG_MIN, 62 at
-BW_CFG_DEFAULT and 94 at BW_CFG_MAX.
+branches. The ACL walk reads its root word beside the parse result, so its
+first cycles overlap the 2 of the key build. A large table bank adds access
+stages, so the LPM, ACL and ECMP take more cycles in the larger builds. The
+latency from header acceptance to result without backpressure is 55 cycles
+at BW_CFG_MIN, 62 at BW_CFG_DEFAULT and 94 at BW_CFG_MAX.
 
 ## Features
 
@@ -236,7 +237,7 @@ says otherwise.
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
-| Latency, acceptance to result, no backpressure | at most 64 cycles at every build | 56 at BW_CFG_MIN, 62 at BW_CFG_DEFAULT, 94 at BW_CFG_MAX (missed, see the known issues) | `make test` (top_latency, top_latency_default, top_latency_max) |
+| Latency, acceptance to result, no backpressure | at most 64 cycles at every build | 55 at BW_CFG_MIN, 62 at BW_CFG_DEFAULT, 94 at BW_CFG_MAX (missed, see the known issues) | `make test` (top_latency, top_latency_default, top_latency_max) |
 | Admission ratio, 20,000 headers offered every cycle, writes offered at one per 16 cycles with commits, scrubber on (cycles counted from the first to the last admission) | at least 15/16 (0.9375) | 0.9375 (20,000 headers in 21,333 cycles), 9 commits, at BW_CFG_MAX 0.9375 with 11 commits | `make test` (top_throughput, top_throughput_max) |
 | Table writes executed during that run | at least one per 16 cycles of the window, less one | 1,333 in 21,336 cycles (1,332 needed), at BW_CFG_MAX 1,333, with a commit every 15 writes 1,333 and 141 commits | `make test` (top_throughput, top_throughput_max, top_throughput_commits) |
 | Scrubber walk during that run, read from SCRUB_POS | at least the window less an allowance for the commands of the window, at 112 cycles per word, less one word, and no position held longer than 112 cycles plus the allowance of the commands around it (doc/verification.rst section 5) | 582 words in 21,328 cycles (169 needed) and a longest stay of 23 cycles (limit 112) with a commit every 15 writes, 166 words (43 needed) and 4,073 cycles (limit 4,208) with trie rebuilds, at BW_CFG_MAX 162 words (41 needed) and 4,073 cycles (limit 4,208) | `make test` (top_throughput_commits, top_throughput, top_throughput_max) |
@@ -294,18 +295,20 @@ says otherwise.
   cycles, within the allowance of the test for those writes.
 - Missed target: the 64-cycle latency at BW_CFG_MAX, 94 cycles, measured
   by top_latency_max, which fails and is listed in
-  `dv/known_failures.list`. BW_CFG_MIN (56 cycles) and BW_CFG_DEFAULT (62)
+  `dv/known_failures.list`. BW_CFG_MIN (55 cycles) and BW_CFG_DEFAULT (62)
   meet it. Large banks have access stages by the rule of
   doc/implementation.rst section 6.1.4, and the trie walk is serial, so at
   BW_CFG_MAX the stages of the 17 trie banks make the LPM 73 cycles
-  instead of 34. The ACL branch alone would give 66 cycles at that build.
+  instead of 34. The ACL branch alone gives 54, 54 and 64 cycles
+  (doc/acl.rst section 3.1).
   The cycles recovered are the profile and VRF reads during the parse, the
   LPM keyed one cycle before the other branches, the ECMP maximum tree at
   two levels a cycle, the decode of a trie level straight from the
   correction register of its bank (level 0 in every build, node banks 2
   and 3 at BW_CFG_DEFAULT and 1 to 3 at BW_CFG_MAX), and route selection
   settled a cycle ahead except for the LPM hit, so that ECMP reads its
-  member banks in the cycle of the LPM result. After this second attempt
+  member banks in the cycle of the LPM result. On the ACL branch the
+  root word is read beside the parse result, two cycles before the keys. After this second attempt
   the remaining options change the timing closure or the trie: reading
   level 0 from the key select of the key build (one cycle, left out
   because the select would then share a cycle with the address
