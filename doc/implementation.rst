@@ -1098,7 +1098,7 @@ Every other bank                1                      1                      1
 ==============================  =====================  =====================  =====================
 
 6.1.5 Cycles merged on the route and ACL paths
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Two cycles of the route path and two of the ACL branch were removed
 without new logic in any timed path, so the stage rule above and the
