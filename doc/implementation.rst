@@ -735,8 +735,14 @@ clock, and reports the die, the cells without tap and end cells, the worst
 path of each kind, and the worst and total negative slack. The kinds are
 every path, register to register, into a macro address, chip enable, write
 enable or write data pin, out of a macro read data pin, and into the result
-index register of the stage. The full worst path into and out of the
-macros is written beside the report. Detailed placement, clock tree
+index register of the stage. A design whose banks have access stages
+(section 6.1.4) has three more kinds, found by the register names of
+``bw_sram_1rw`` and ``bw_tbl_bank``: into the address stage copies of the
+tile groups, out of the read stage registers (through the mux across
+groups and, without a correction stage, SECDED), and out of the correction
+stage. The report counts the registers of each stage kind, and a kind
+whose registers exist must have a worst path. The full worst path into and
+out of the macros is written beside the report. Detailed placement, clock tree
 synthesis and routing are not run.
 
 With ``LPM_STAGE_REPAIR=1`` the same script then runs setup repair

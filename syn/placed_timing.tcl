@@ -38,6 +38,39 @@ proc macro_pins {port} {
 }
 
 # -----------------------------------------------------------------------------
+# Access stage registers
+# -----------------------------------------------------------------------------
+
+# Registers of the access stages of bw_sram_1rw and bw_tbl_bank, by the names
+# that synthesis gives them. A bank without a stage of a kind has none.
+set register_names [dict create]
+foreach cell [all_registers -cells] {
+  dict set register_names [get_full_name $cell] 1
+}
+proc stage_registers {patterns} {
+  set cells {}
+  foreach pattern $patterns {
+    foreach cell [get_cells -quiet $pattern] {
+      if {[dict exists $::register_names [get_full_name $cell]]} {
+        lappend cells $cell
+      }
+    }
+  }
+  return $cells
+}
+set stage_lists [dict create \
+  addr [stage_registers {*u_sram.g_macros.g_group*.op* *u_sram.g_macros.g_group*.access* \
+    *u_sram.g_macros.g_group*.hit*}] \
+  read [stage_registers {*u_sram.g_macros.g_staged.group_rdata_q* \
+    *u_sram.g_macros.g_staged.g_cross_col*.group_sel_q* *u_sram.g_macros.g_staged.cross_rdata_q*}] \
+  ecc [stage_registers {*g_ecc_stage.* *.rdata_o* *.u_ret.rdata_i* *.sbe_raw* *.dbe_raw*}]]
+proc stage_cells {kind} {
+  return [dict get $::stage_lists $kind]
+}
+puts $out [format "stage registers addr %d read %d ecc %d" [llength [stage_cells addr]] \
+  [llength [stage_cells read]] [llength [stage_cells ecc]]]
+
+# -----------------------------------------------------------------------------
 # Figures of one section
 # -----------------------------------------------------------------------------
 
@@ -88,7 +121,10 @@ proc report_section {out section} {
     we [list -to [macro_pins we_in]] \
     wdata [list -to [macro_pins wd_in]] \
     rdata [list -through [macro_pins rd_out]] \
-    result [list -to [get_cells -quiet best_o*]]]
+    result [list -to [get_cells -quiet best_o*]] \
+    stage-in [list -to [stage_cells addr]] \
+    read-out [list -from [stage_cells read]] \
+    ecc-out [list -from [stage_cells ecc]]]
   foreach {kind args} $kinds {
     puts $out "path $kind [worst {*}$args]"
   }

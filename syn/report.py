@@ -349,6 +349,10 @@ def layout_report(opts):
 # -----------------------------------------------------------------------------
 
 PLACED_KINDS = ("all", "reg", "addr", "ce", "we", "wdata", "rdata", "result")
+# Kinds of the access stages, each present when the design has its registers:
+# into the address stage copies, out of the read stage registers and out of
+# the SECDED correction stage.
+STAGE_KINDS = {"stage-in": "addr", "read-out": "read", "ecc-out": "ecc"}
 PLACED_STEPS = ("1_1_yosys_canonicalize", "1_2_yosys", "1_synth", "2_1_floorplan",
                 "2_2_floorplan_macro", "2_3_floorplan_tapcell", "2_4_floorplan_pdn",
                 "3_1_place_gp_skip_io", "3_2_place_iop", "3_3_place_gp", "3_4_place_resized")
@@ -359,11 +363,14 @@ KIND_LINE = re.compile(r"path (\S+) (-?[0-9.]+) (\S+) (\S+)$")
 KIND_NONE_LINE = re.compile(r"path (\S+) none$")
 SLACK_LINE = re.compile(r"wns (-?[0-9.]+) tns (-?[0-9.]+)$")
 REPAIR_LINE = re.compile(r"repair seconds ([0-9.]+) args (.*)$")
+STAGE_LINE = re.compile(r"stage registers addr (\d+) read (\d+) ecc (\d+)$")
 
 
 def parse_placed(path):
-    """Die, and per section its cells, worst paths, slack and repair line."""
+    """Die, stage registers, and per section its cells, worst paths, slack and
+    repair line."""
     die = None
+    stages = {kind: 0 for kind in STAGE_KINDS.values()}
     sections = {}
     section = None
     for number, line in enumerate(read(path).splitlines(), 1):
@@ -372,6 +379,9 @@ def parse_placed(path):
         words = line.split()
         if section is None and DIE_LINE.match(line):
             die = tuple(float(x) for x in DIE_LINE.match(line).groups())
+        elif section is None and STAGE_LINE.match(line):
+            stages = dict(zip(("addr", "read", "ecc"),
+                              (int(x) for x in STAGE_LINE.match(line).groups())))
         elif section is None and len(words) == 2 and words[0] == "section":
             if words[1] not in PLACED_TITLES or words[1] in sections:
                 fail(f"{where}: unexpected section '{words[1]}'")
@@ -398,10 +408,10 @@ def parse_placed(path):
         fail(f"{path}: section '{section}' not closed")
     if die is None:
         fail(f"{path}: no die line")
-    return die, sections
+    return die, stages, sections
 
 
-def check_placed_section(path, name, figures, optional):
+def check_placed_section(path, name, figures, optional, stages):
     for key in ("cells", "slack"):
         if key not in figures:
             fail(f"{path}: no {key} line in section {name}")
@@ -415,7 +425,11 @@ def check_placed_section(path, name, figures, optional):
             fail(f"{path}: no '{kind}' path in section {name}")
         if figures["paths"][kind] is None and kind not in optional:
             fail(f"{path}: no worst path of kind '{kind}' in section {name}")
-    unknown = set(figures["paths"]) - set(PLACED_KINDS)
+    for kind, registers in STAGE_KINDS.items():
+        if stages[registers] and figures["paths"].get(kind) is None:
+            fail(f"{path}: {stages[registers]} {registers} stage registers but no '{kind}' path "
+                 f"in section {name}")
+    unknown = set(figures["paths"]) - set(PLACED_KINDS) - set(STAGE_KINDS)
     if unknown:
         fail(f"{path}: unknown path kinds {' '.join(sorted(unknown))} in section {name}")
 
@@ -423,13 +437,13 @@ def check_placed_section(path, name, figures, optional):
 def placed_report(opts):
     dirs = run_dirs(opts.work, opts.design)
     path = os.path.join(dirs["reports"], "bw_placed.rpt")
-    die, sections = parse_placed(path)
+    die, stages, sections = parse_placed(path)
     expected = ["placed", "repaired"] if opts.repair else ["placed"]
     if sorted(sections) != sorted(expected):
         fail(f"{path}: sections {' '.join(sections) or 'none'}, expected {' '.join(expected)}")
     optional = set(opts.optional_kinds)
     for name in expected:
-        check_placed_section(path, name, sections[name], optional)
+        check_placed_section(path, name, sections[name], optional, stages)
         for kind in ("to-macro", "from-macro"):
             parsed = parse_paths(f"{path}.{name}.{kind}")
             if not parsed:
@@ -441,6 +455,9 @@ def placed_report(opts):
 
     print(f"Placed timing of {opts.title or opts.design}, {opts.config}, slack in ps")
     print(f"  die {die[0]:.1f} x {die[1]:.1f} um")
+    if any(stages.values()):
+        print(f"  stage registers: address {stages['addr']}, read {stages['read']}, "
+              f"correction {stages['ecc']}")
     for name in expected:
         figures = sections[name]
         cells, area, macros = figures["cells"]
@@ -458,6 +475,10 @@ def placed_report(opts):
                 print(f"  {kind:<7} {'none':>9}")
             else:
                 print(f"  {kind:<7} {entry['slack']:>9.1f}  {entry['start']}  ->  {entry['end']}")
+        for kind in STAGE_KINDS:
+            entry = figures["paths"].get(kind)
+            if entry is not None:
+                print(f"  {kind:<8} {entry['slack']:>8.1f}  {entry['start']}  ->  {entry['end']}")
 
     print()
     print(f"  {'Step':<24} {'Wall min':>8} {'Peak MB':>8}")
