@@ -130,11 +130,14 @@ proc report_section {out section} {
   }
   puts $out [format "wns %.1f tns %.1f" [worst_slack -max] [total_negative_slack -max]]
 
-  # full reports of the worst path into and out of the macros
+  # full reports of the worst path into and out of the macros and stages
   set to_macro [concat [macro_pins addr_in] [macro_pins ce_in] [macro_pins we_in] \
     [macro_pins wd_in]]
   foreach {kind args} [list to-macro [list -to $to_macro] \
-      from-macro [list -through [macro_pins rd_out]]] {
+      from-macro [list -through [macro_pins rd_out]] \
+      stage-in [list -to [stage_cells addr]] \
+      read-out [list -from [stage_cells read]] \
+      ecc-out [list -from [stage_cells ecc]]] {
     if {[llength [lindex $args 1]] == 0} {
       continue
     }

@@ -444,7 +444,9 @@ def placed_report(opts):
     optional = set(opts.optional_kinds)
     for name in expected:
         check_placed_section(path, name, sections[name], optional, stages)
-        for kind in ("to-macro", "from-macro"):
+        full = ["to-macro", "from-macro"]
+        full += [kind for kind, registers in STAGE_KINDS.items() if stages[registers]]
+        for kind in full:
             parsed = parse_paths(f"{path}.{name}.{kind}")
             if not parsed:
                 fail(f"{path}.{name}.{kind}: no path")
