@@ -1083,10 +1083,8 @@ these figures: one address stage for a bank of at least 48 macros and two
 macros a tile, one read stage from 96 macros or 64 tiles, SECDED in a
 cycle of its own from 256 macros, and two address and two read stages at
 512 macros and above, where the paths fail by more than the period. The
-placed figures of the banks with their stages were not yet measured, so
-whether one stage suffices at 104 to 288 macros, and two at 576, is not
-shown by a run. The banks that get stages and their access latency in each
-build are listed in the following table.
+banks that get stages and their access latency in each build are listed
+in the following table.
 
 ==============================  =====================  =====================  =====================
 Bank                            BW_CFG_MIN             BW_CFG_DEFAULT         BW_CFG_MAX
@@ -1100,6 +1098,87 @@ ACL node banks                  1                      1                      2 
 ACL leaf banks                  1                      1                      3 (104, A1 R1)
 Every other bank                1                      1                      1
 ==============================  =====================  =====================  =====================
+
+Six of the seven banks were then placed again at BW_CFG_MAX with their
+access stages, each in one run of ``make bank-place BANK_PLACE_BANKS=<entry>
+BANK_PLACE_CORES=2`` with the entry of the first column below, on two
+threads beside two other layout runs. The 576-macro node-1 bank was not
+placed with its stages. Every bank keeps the die and
+macro blocks of section 6.1.3, and the EM flow choice, which has no stage,
+is a second run of the same design. The runs are listed in the following
+table with the stages of each bank (A address, R read, E correction), the
+address, read and correction stage registers found by the timing script,
+the cells after buffering, the worst slack after buffering and after
+repair, and the wall time and peak memory of the whole target.
+
+=================  ========  =================  ======  ========  ========  ========  ======
+Entry              Stages    Stage registers    Cells   Buffered  Repaired  Run time  Peak
+=================  ========  =================  ======  ========  ========  ========  ======
+``em_flow0:21``    none      0 / 0 / 0          33,389  +131      +131      8.5 min   0.6 GB
+``acl_node0:26``   A1        930 / 0 / 0        25,585  -1,631    -1,414    9.8 min   0.6 GB
+``lpm_result:18``  R1        0 / 200 / 0        9,946   +766      +766      6.5 min   0.5 GB
+``acl_leaf0:42``   A1 R1     974 / 966 / 0      34,759  -1,507    -1,100    13.7 min  0.8 GB
+``lpm_node4:6``    A1 R1     1,414 / 1,416 / 0  52,096  -1,996    -1,464    17.5 min  0.9 GB
+``lpm_level0:2``   A1 R1 E1  560 / 408 / 44     32,244  +168      +168      9.9 min   1.1 GB
+=================  ========  =================  ======  ========  ========  ========  ======
+
+The worst slack of each path kind after repair is listed in the following table, in picoseconds at the slow
+corner with placement parasitics. Into stage is the path from the input
+registers and the operation FIFO into the address stage copies. Into
+macro is the worst of the address, chip enable, write enable and write
+data pins, and out of macro ends at the read stage register where the
+bank has one, else in the error flags after the tile read mux and SECDED.
+Out of read stage starts at the group registers and the copies of the
+group select and passes the mux across groups and SECDED. Out of
+correction starts at the correction stage.
+
+=================  ==========  ==========  ============  =================  =================
+Entry              Into stage  Into macro  Out of macro  Out of read stage  Out of correction
+=================  ==========  ==========  ============  =================  =================
+``em_flow0:21``    none        +131        +236          none               none
+``acl_node0:26``   -1,414      +1,525      -426          none               none
+``lpm_result:18``  none        +766        +1,913        +926               none
+``acl_leaf0:42``   -1,100      +1,275      +2,188        -584               none
+``lpm_node4:6``    -1,464      +1,039      +2,117        -905               none
+``lpm_level0:2``   +603        +1,047      +1,408        +347               +2,441
+=================  ==========  ==========  ============  =================  =================
+
+Every path into or out of a macro now meets the period except in the ACL
+node bank, whose read from a macro through the tile read mux and SECDED
+fails by 426 ps where it met the period by 44 ps without stages. The
+level-0 and result banks meet it on every path, and so does the EM flow
+choice. The ACL node, ACL leaf and deep LPM node banks still fail, by
+1,100 to 1,464 ps into the address stage copies (1,507 to 1,996 ps before
+repair) and, in the two with a read stage, by 584 and 905 ps out of it.
+
+The failing path into the stage copies is the same in the three banks. The
+read pointer of the operation FIFO selects the head among its four
+entries, the SECDED encoder forms the check bits over 439 to 679 data
+bits, and the word reaches the copy of each tile group. Of the 72 cells on
+the worst such path of the leaf bank, 46 are repeaters. The address stage
+takes the wires to the macros out of the cycle but leaves the FIFO and the
+encoder in front of its first register, so a second address stage would
+not shorten the path. The level-0 bank with 42 data bits meets it by
+603 ps. Encoding each word as it enters the FIFO, or registering the head,
+would take the encoder out of this cycle.
+
+The failing path out of the read stage starts at a copy of the group
+select and passes the mux across groups, the syndrome and the SECDED flag
+logic into the error flag registers of the read return. A second read
+stage, registered after the mux across groups, would split it at one more
+cycle for every read of such a bank (one cycle of ``lat_acl_bucket`` for
+the leaf banks and twelve of ``lat_lpm`` for the deep node banks at
+BW_CFG_MAX). The correction stage alone would not, because its register
+follows SECDED. The ACL node bank would need a read stage as well, at one
+cycle of ``lat_acl_walk`` for each of its eight levels.
+
+At BW_CFG_DEFAULT the result bank has 32 macros in 32 tiles and no stage.
+Placed with ``make bank-place BANK_PLACE_CONFIG=BW_CFG_DEFAULT
+BANK_PLACE_BANKS=lpm_result:18 BANK_PLACE_CORES=2`` on a die of 550 by
+380 um with 5,956 cells, it meets the period by 230 ps on the path from a
+tile select register through the read mux of 32 tiles and SECDED, in
+7.0 min at a peak of 0.4 GB. The banks with 288 macros at that build (LPM node stages 2
+and 3, ``lpm_node2:4`` and ``lpm_node3:5``, A1 R1 E1) were not placed.
 
 6.2 Units laid out as submodules
 --------------------------------
