@@ -734,16 +734,16 @@ placement parasitics (``estimate_parasitics -placement``) with an ideal
 clock, and reports the die, the cells without tap and end cells, the worst
 path of each kind, and the worst and total negative slack. The kinds are
 every path, register to register, into a macro address, chip enable, write
-enable or write data pin, out of a macro read data pin, and into the result
-index register of the stage. A design whose banks have access stages
-(section 6.1.4) has three more kinds, found by the register names of
-``bw_sram_1rw`` and ``bw_tbl_bank``: into the address stage copies of the
-tile groups, out of the read stage registers (through the mux across
+enable or write data pin, out of a macro read data pin, and into the
+result index register of the stage. A design whose banks have access
+stages (section 6.1.4) has three more kinds, found by the register names
+of ``bw_sram_1rw`` and ``bw_tbl_bank``: into the address stage copies of
+the tile groups, out of the read stage registers (through the mux across
 groups and, without a correction stage, SECDED), and out of the correction
 stage. The report counts the registers of each stage kind, and a kind
 whose registers exist must have a worst path. The full worst path into and
-out of the macros is written beside the report. Detailed placement, clock tree
-synthesis and routing are not run.
+out of the macros is written beside the report. Detailed placement, clock
+tree synthesis and routing are not run.
 
 With ``LPM_STAGE_REPAIR=1`` the same script then runs setup repair
 (``repair_timing -setup``) on the buffered design with the same placement
@@ -1100,10 +1100,10 @@ Every other bank                1                      1                      1
 ==============================  =====================  =====================  =====================
 
 Six of the seven banks were then placed again at BW_CFG_MAX with their
-access stages, each in one run of ``make bank-place BANK_PLACE_BANKS=<entry>
-BANK_PLACE_CORES=2`` with the entry of the first column below, on two
-threads beside two other layout runs. The 576-macro node-1 bank was not
-placed with its stages. Every bank keeps the die and
+access stages, each in one run of ``make bank-place
+BANK_PLACE_BANKS=<entry> BANK_PLACE_CORES=2`` with the entry of the first
+column below, on two threads beside two other layout runs. The 576-macro
+node-1 bank was not placed with its stages. Every bank keeps the die and
 macro blocks of section 6.1.3, and the EM flow choice, which has no stage,
 is a second run of the same design. The runs are listed in the following
 table with the stages of each bank (A address, R read, E correction), the
@@ -1122,15 +1122,15 @@ Entry              Stages    Stage registers    Cells   Buffered  Repaired  Run 
 ``lpm_level0:2``   A1 R1 E1  560 / 408 / 44     32,244  +168      +168      9.9 min   1.1 GB
 =================  ========  =================  ======  ========  ========  ========  ======
 
-The worst slack of each path kind after repair is listed in the following table, in picoseconds at the slow
-corner with placement parasitics. Into stage is the path from the input
-registers and the operation FIFO into the address stage copies. Into
-macro is the worst of the address, chip enable, write enable and write
-data pins, and out of macro ends at the read stage register where the
-bank has one, else in the error flags after the tile read mux and SECDED.
-Out of read stage starts at the group registers and the copies of the
-group select and passes the mux across groups and SECDED. Out of
-correction starts at the correction stage.
+The worst slack of each path kind after repair is listed in the following
+table, in picoseconds at the slow corner with placement parasitics. Into
+stage is the path from the input registers and the operation FIFO into the
+address stage copies. Into macro is the worst of the address, chip enable,
+write enable and write data pins, and out of macro ends at the read stage
+register where the bank has one, else in the error flags after the tile
+read mux and SECDED. Out of read stage starts at the group registers and
+the copies of the group select and passes the mux across groups and
+SECDED. Out of correction starts at the correction stage.
 
 =================  ==========  ==========  ============  =================  =================
 Entry              Into stage  Into macro  Out of macro  Out of read stage  Out of correction
