@@ -1160,7 +1160,16 @@ takes the wires to the macros out of the cycle but leaves the FIFO and the
 encoder in front of its first register, so a second address stage would
 not shorten the path. The level-0 bank with 42 data bits meets it by
 603 ps. Encoding each word as it enters the FIFO, or registering the head,
-would take the encoder out of this cycle.
+would take the encoder out of this cycle. With ``bw_tbl_bank`` encoding
+the word on its way into the FIFO, so that each entry holds the code word,
+the ACL node bank was placed once more (``make bank-place
+BUILD=build/encode BANK_PLACE_BANKS=acl_node0:26 BANK_PLACE_CORES=2``,
+26,389 cells, 9.2 min at a peak of 0.6 GB) and met the period after
+buffering, by 195 ps into the stage copies and by 157 ps out of a macro,
+with a worst slack of +29 ps from a tile select register into the read
+return. The change adds no cycle. It moves the encoder into the cycle in
+which the operation arrives from the update unit, which the harness
+starts at a register and which was not timed in a unit.
 
 The failing path out of the read stage starts at a copy of the group
 select and passes the mux across groups, the syndrome and the SECDED flag

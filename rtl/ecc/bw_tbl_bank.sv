@@ -40,8 +40,7 @@ module bw_tbl_bank #(
   typedef struct packed {
     logic [1:0]        kind;
     logic [ADDR_W-1:0] addr;
-    logic              poison;
-    logic [DATA_W-1:0] data;
+    logic [CODE_W-1:0] code;
   } op_t;
 
   // ===========================================================================
@@ -56,13 +55,21 @@ module bw_tbl_bank #(
   logic [$clog2(FIFO_DEPTH + 1)-1:0] fifo_count;
   logic                              unused_count;
 
-  assign unused_count   = ^fifo_count;
+  assign unused_count = ^fifo_count;
 
-  assign fifo_push      = mop_i.valid && (mop_i.bank == BANK_W'(BANK));
-  assign push_op.kind   = mop_i.kind;
-  assign push_op.addr   = mop_i.addr;
-  assign push_op.poison = mop_i.poison;
-  assign push_op.data   = mop_i.data[DATA_W-1:0];
+  // Words are encoded on their way into the FIFO, so that the head reaches
+  // the address stage copies through no more than the FIFO's read mux.
+  assign fifo_push    = mop_i.valid && (mop_i.bank == BANK_W'(BANK));
+  assign push_op.kind = mop_i.kind;
+  assign push_op.addr = mop_i.addr;
+
+  bw_secded_enc #(
+      .K(DATA_W)
+  ) u_enc (
+      .data  (mop_i.data[DATA_W-1:0]),
+      .poison(mop_i.poison),
+      .code  (push_op.code)
+  );
 
   bw_fifo #(
       .data_t(op_t),
@@ -90,7 +97,6 @@ module bw_tbl_bank #(
   logic                   mnt_write;
   logic                   en;
   logic [       COLS-1:0] we;
-  logic [     CODE_W-1:0] code;
   logic [COLS*CODE_W-1:0] wdata;
   logic [COLS*CODE_W-1:0] rcode;
 
@@ -106,15 +112,7 @@ module bw_tbl_bank #(
     end
   end
 
-  bw_secded_enc #(
-      .K(DATA_W)
-  ) u_enc (
-      .data  (op.data),
-      .poison(op.poison),
-      .code  (code)
-  );
-
-  assign wdata = {COLS{code}};
+  assign wdata = {COLS{op.code}};
 
   bw_sram_1rw #(
       .DEPTH      (DEPTH),
