@@ -7,4 +7,5 @@ rtl/ecc/bw_secded_enc.sv
 rtl/ecc/bw_secded_dec.sv
 rtl/infra/bw_bank_ret.sv
 rtl/ecc/bw_tbl_bank.sv
+dv/unit/tbl_bank/tb_tbl_bank_bench.sv
 dv/unit/tbl_bank/tb_tbl_bank.sv
