@@ -1039,7 +1039,7 @@ data file. The data files are merged by ``dv/coverage/run_coverage.py``,
 which also writes annotated sources (``build/coverage/annotated``) and an
 lcov file for browsing.
 
-The instrumented models compile the code of each cycle with ``-O1`` and
+The instrumented models compile the code of each cycle with ``-Og`` and
 their constructors without optimization, the uninstrumented ones everything
 with ``-O1``, and no test is run uninstrumented in CI. The
 BW_CFG_DEFAULT, BW_CFG_MAX and BW_MACROS builds of the whole testbench are
