@@ -118,12 +118,19 @@ and `dv/mutants/run.py` print that every build compiles in full, and
 `.ci/run` stops with a failure. Each build line gives the compiles taken from
 the cache, and both runners close with the totals.
 
-The instrumented models compile the code of each cycle with `-O1` instead of
-the `-Os` of Verilator's makefile, and their constructors without
-optimization. Verilator concatenates the small C++ files of a build into four
-groups of each kind, so the precompiled header is loaded fewer times. The
-seven RAM wrapper tests share two builds, one on the macros and one on flops,
-and `+geometry=` selects the wrapper under test.
+The builds take most of the CPU time of `make test`, so the instrumented
+models compile the code of each cycle with `-Og` instead of the `-Os` of
+Verilator's makefile, and their constructors without optimization. Against
+`-O1`, `-Og` took about 40 percent less CPU time for the ECMP unit testbench
+and 7 to 20 percent less for the whole-block testbench, and a top_throughput
+run took 1.5 times as long (13.4 s against 9.0 s of user time). Without
+optimization the same run took 13 times as long, so that was not taken.
+Verilator concatenates the small C++ files of a build into four groups of
+each kind, so the precompiled header is loaded fewer times. The RAM wrapper
+tests share two builds, one on the macros and one on flops, and `+geometry=`
+selects the wrapper under test. The table bank tests also share two builds,
+one with BW_STAGE_TEST and one without, and `+bank=` and `+cols=` select
+the bench.
 
 `bash .ci/run` was timed twice, each on a fresh clone as root with an
 empty HOME and `CI=true`, on the idle 8-core build machine, with
@@ -304,11 +311,23 @@ says otherwise.
   measured), a trie with fewer levels at the larger builds, and overlapping
   the decode of one level with the address stages of the next.
 - `bash .ci/run` took 26.1 minutes and 177 CPU minutes on 8 cores, over
-  the targets of 25 minutes and 150 CPU minutes. The new builds of the
-  stage test (RAM wrapper, bank, LPM, EM, ACL, ECMP, key build and top) and
-  the latency tests at three builds added about 60 CPU minutes of
-  compiles. Merging builds that differ only in a define, or moving the
-  stage builds to a target outside CI, was not done.
+  the targets of 25 minutes and 150 CPU minutes, on the tree before the
+  `-Og` coverage builds and the shared table bank builds. The stage builds
+  (RAM wrapper, bank, LPM, EM, ACL, ECMP, key build and top) and the
+  latency tests at three builds had added about 60 CPU minutes of
+  compiles. With both changes `make test` makes 41 builds instead of 49.
+  A full `.ci/run` of this tree was started on a clean clone, on a shared
+  machine with two layout runs and other compiles (load 15 to 25 on 8
+  cores), and was stopped after 49 minutes, when `make test` had done 30
+  of its 41 builds (102 CPU minutes) and few runs. `make lint`, `make elab`
+  and `make formal` had passed beside it. The target of 20 minutes and 120
+  CPU minutes is therefore not shown to be met, and CPU time under that
+  load is higher than on an idle machine. On the same machine the
+  BW_CFG_MIN whole-block build took 432 CPU seconds with `-Og` against 463
+  with `-O1`, and the table bank stage build 132 against 208. The builds
+  that differ only in BW_CONFIG or BW_STAGE_TEST (whole-block, LPM, EM,
+  ACL and ECMP testbenches) still build once each, because both defines
+  select the package configuration of the RTL.
 - top_ecc_all_banks_max fails and is listed in `dv/known_failures.list`.
   In its random phase at BW_CFG_MAX a few headers are punted with an
   uncorrectable error named in the LPM result bank (bank 18), which has a
