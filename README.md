@@ -321,9 +321,9 @@ says otherwise.
   level 0 from the key select of the key build (one cycle, left out
   because the select would then share a cycle with the address
   distribution to the tile groups of a 256-macro bank, which no placed run
-  covers), fewer stages where a bank passes with one less (the figures of
-  the banks with their stages are not yet measured), and a trie with fewer
-  levels at the larger builds.
+  covers) and a trie with fewer levels at the larger builds. Fewer stages
+  are not open either: the banks placed with their stages still fail on
+  three sizes (the next entry). The miss is listed after two attempts.
 - `bash .ci/run` took 26.1 minutes and 177 CPU minutes on 8 cores, over
   the targets of 25 minutes and 150 CPU minutes, on the tree before the
   `-Og` coverage builds and the shared table bank builds. The stage builds
@@ -342,13 +342,8 @@ says otherwise.
   that differ only in BW_CONFIG or BW_STAGE_TEST (whole-block, LPM, EM,
   ACL and ECMP testbenches) still build once each, because both defines
   select the package configuration of the RTL.
-- The access stages rest on placed figures of each bank size without
-  stages. The banks with their stages were not placed again, so whether
-  one address and one read stage close the 104- to 288-macro banks, and two
-  the 576-macro banks, is not shown by a run, nor is the 32-tile result
-  bank of BW_CFG_DEFAULT. The per-group address copies and read registers
-  of the macro build were elaborated by slang and simulated, not
-  synthesized.
+- The per-group address copies and read registers of the macro build
+  were elaborated by slang and simulated, not synthesized.
 - The banks placed with their access stages at BW_CFG_MAX still fail in
   the ACL node, ACL leaf and deep LPM node banks, by 1,100 to 1,464 ps
   into the address stage copies and by 584 and 905 ps out of the read
@@ -389,18 +384,18 @@ says otherwise.
 - At BW_CFG_MIN key_build, em, acl_bucket and ecmp were synthesized before
   the tile select change of the RAM wrapper, and were not run again.
 - `make pnr` passes for route_sel, resolve, result_fifo, admit, ecc, ecmp,
-  csr_stats and key_build. The update, parser, LPM, EM and ACL units have
-  no finished layout (doc/implementation.rst section 7), for lack of
-  machine time. Detailed routing takes most of each layout's time and far
+  csr_stats and key_build, for the update unit as its four designs and for
+  parser steps 5 to 8. The rest of the parser and the LPM, EM and ACL units
+  have no finished layout (doc/implementation.rst section 7). Detailed routing takes most of each layout's time and far
   more memory than the cell counts suggest (ecc 10.1 GB, ecmp 14.7 GB,
   csr_stats 15.7 GB), because both follow the area that holds cells or
   wires. The layouts up to csr_stats placed their pins on M4 and M5 and
   ran port-bound units at 5 to 20 percent utilization. Later layouts place
   pins on M4 to M7, which gives a port-bound core about a third of the
   area. Key_build, the first of them, ran at 40 percent utilization on a
-  134 um die (216 um before) in 62 minutes at a router peak of 12.0 GB. The submodule designs of the units above 40,000 cells
-  (doc/implementation.rst section 6.2) are prepared and none has been laid
-  out. Most of them have thousands of port bits and are laid out at 1.8 to
+  134 um die (216 um before) in 62 minutes at a router peak of 12.0 GB. Of the submodule designs of the units above 40,000 cells
+  (doc/implementation.rst section 6.2), those of the update unit and parser
+  steps 5 to 8 are laid out. Most of them have thousands of port bits and are laid out at 1.8 to
   21 percent utilization, and a pass of a design does not time the paths
   that cross its boundary unregistered (the LPM next-stage address, the
   ACL pointer between levels, bank read data into the glue). The ACL
