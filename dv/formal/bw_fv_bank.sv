@@ -305,10 +305,22 @@ module bw_fv_bank #(
     localparam int ADDR_STAGES = int'(unit_stages(u).addr);
     localparam int CODE_W = secded_w(DATA_W);
 
-    logic             queue_ok;
-    logic             sweep_ok;
-    logic [DEPTH-1:0] row_ok;
-    int               slot;
+    logic                              queue_ok;
+    logic                              sweep_ok;
+    logic [     DEPTH-1:0]             row_ok;
+    logic [FIFO_DEPTH-1:0][CODE_W-1:0] queue_code;
+    int                                slot;
+
+    // the FIFO holds each word as its code
+    for (genvar i = 0; i < FIFO_DEPTH; i++) begin : g_queue
+      bw_secded_enc #(
+          .K(DATA_W)
+      ) u_enc (
+          .data  (queue[i].data),
+          .poison(queue[i].poison),
+          .code  (queue_code[i])
+      );
+    end
 
     always_comb begin
       queue_ok = (32'(u_bank.fifo_count) == 32'(level[u])) && (int'(level[u]) <= FIFO_DEPTH) &&
@@ -318,8 +330,7 @@ module bw_fv_bank #(
         if (i < int'(level[u])) begin
           queue_ok = queue_ok && (u_bank.u_fifo.g_flops.store[slot].kind == queue[i].kind) &&
               (u_bank.u_fifo.g_flops.store[slot].addr == ADDR_W'(queue[i].row)) &&
-              (u_bank.u_fifo.g_flops.store[slot].poison == queue[i].poison) &&
-              (u_bank.u_fifo.g_flops.store[slot].data == queue[i].data);
+              (u_bank.u_fifo.g_flops.store[slot].code == queue_code[i]);
         end
       end
     end
