@@ -1105,7 +1105,7 @@ Six of the seven banks were then placed again at BW_CFG_MAX with their
 access stages, each in one run of ``make bank-place
 BANK_PLACE_BANKS=<entry> BANK_PLACE_CORES=2`` with the entry of the first
 column below, on two threads beside two other layout runs. The 576-macro
-node-1 bank was not placed with its stages. Every bank keeps the die and
+node-1 bank was placed later (below). Every bank keeps the die and
 macro blocks of section 6.1.3, and the EM flow choice, which has no stage,
 is a second run of the same design. The runs are listed in the following
 table with the stages of each bank (A address, R read, E correction), the
@@ -1172,6 +1172,29 @@ with a worst slack of +29 ps from a tile select register into the read
 return. The change adds no cycle. It moves the encoder into the cycle in
 which the operation arrives from the update unit, which the harness
 starts at a register and which was not timed in a unit.
+
+The encoding is now part of ``bw_tbl_bank``, and two more banks were placed
+with it, each on four or two threads at the lowest scheduling priority
+beside the other work of the machine. The ACL leaf bank (``make bank-place
+BUILD=build_enc BANK_PLACE_BANKS=acl_leaf0:42 BANK_PLACE_CORES=2``, 34,631
+cells, 22 min at a peak of 0.8 GB) meets the period into the stage copies
+(+148 ps after repair, a reset recovery path, against -1,100 ps without
+the change) and still fails out of the read stage by 187 ps (-584 ps
+before). The harness's reset input to the FIFO registers fails by 227 ps,
+a path of the harness that a unit drives from its own reset tree. The
+576-macro node-1 bank with two address stages, two read stages and its
+correction stage (``make bank-place BANK_PLACE_BANKS=lpm_node1:3
+BANK_PLACE_CORES=4``, 1,690 by 2,120 um, 118,880 cells, 38 min at a peak of
+2.3 GB) meets the period into and out of every macro (address +87 ps, chip
+enable +358 ps, write enable +276 ps, write data +2,249 ps, read +1,748 ps)
+and out of the read stages (+1,414 ps) and the correction stage
+(+2,158 ps). It fails by 1,707 ps after repair (2,071 ps before) from the
+last read register through the SECDED syndrome of its 681-bit code word
+into the correction stage, and by 937 ps from the harness's
+initialization registers into the address stage copies. A correction
+stage that holds the raw word and computes the syndrome in its own cycle
+would split the first path at one more cycle per node-1 to node-3 level,
+and was not built.
 
 The failing path out of the read stage starts at a copy of the group
 select and passes the mux across groups, the syndrome and the SECDED flag
