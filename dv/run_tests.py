@@ -232,7 +232,7 @@ def execute(cmd, log, env=None, pass_fds=(), timeout=None):
     start = time.time()
     with open(log, "w") as handle:
         proc = subprocess.Popen(cmd, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT,
-                                env=env, pass_fds=pass_fds, start_new_session=True)
+                                env=env, pass_fds=pass_fds, process_group=0)
         expired = []
 
         def expire():
