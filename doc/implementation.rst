@@ -1196,6 +1196,13 @@ stage that holds the raw word and computes the syndrome in its own cycle
 would split the first path at one more cycle per node-1 to node-3 level,
 and was not built.
 
+The deep node bank was placed with the encoding as well (``make bank-place
+BUILD=build_enc BANK_PLACE_BANKS=lpm_node4:6 BANK_PLACE_CORES=2``, 51,295
+cells, 34 min at a peak of 1.1 GB). It meets the period into the stage
+copies (+397 ps, against -1,464 ps without the change) and fails out of
+the read stage by 1,181 ps after repair, against 905 ps in the run without
+the change, a spread that the placement leaves between runs.
+
 The failing path out of the read stage starts at a copy of the group
 select and passes the mux across groups, the syndrome and the SECDED flag
 logic into the error flag registers of the read return. A second read

@@ -221,20 +221,21 @@ specification).
 The builds are selected with `+define+BW_CONFIG=BW_CFG_MIN`,
 `BW_CFG_DEFAULT` (the default) or `BW_CFG_MAX`.
 
-The run on the tree with the bank access stages, the EM bucket mix and the
-profile reads during the parse (`bash .ci/run` on a fresh clone as root with
-an empty HOME and `CI=true`, `/usr/bin/time -v` around it, while one layout
-ran beside it for its first minutes) took 26.1 minutes and 177 CPU minutes
-(10,115 s user, 503 s system, peak 2.1 GB) and ended "168 passed, 2
-failed". `make test` took 20.1 minutes of wall time and 151.1 CPU minutes
-for 48 builds (136.1) and 167 runs (15.0). The two failures were
-top_ecc_all_banks_max, listed as a known failure after that run, and
-`make coverage` failing on it. `make mutants` killed 27 rows, proved 2
-and waived 1. The bank proof of `make formal` was merged after that run
-and ran alone, all seven proofs passing (bank_prove 130 s, the two bank
-cover tasks 35 and 54 s). The
-run is over both targets, 25 minutes and 150 CPU minutes (see the known
-issues).
+The last run, on this tree before the text of its own figures and of the
+last bank placement (`bash .ci/run` on a fresh clone as root with an empty HOME and `CI=true`, `/usr/bin/time -v`
+around it, with two bank placements of `make bank-place` beside it at the
+lowest scheduling priority) took 21.6 minutes and 143.6 CPU minutes
+(8,176 s user, 443 s system, peak 2.1 GB) and ended "175 passed, 0
+failed", within the targets of 25 minutes and 150 CPU minutes. `make test`
+made 41 builds and 171 runs, top_latency_max failing as its listed known
+failure. `make formal` passed its seven proofs beside it (bank_prove 230 s
+of its 300 s limit), and `make mutants` killed 27 rows, proved 2 and
+waived 1. `make test` runs at a lower priority than the single-threaded
+lint, elab and formal targets beside it, and the runner keeps its builds in
+the session of the run. In the run before that change every build had a
+session of its own, which the kernel scheduled as a group of its own, and
+`make formal` got 17 s of CPU time in 752 s, so two proofs reached their
+wall-clock limit.
 
 ## Measured results
 
@@ -266,7 +267,7 @@ says otherwise.
 | LPM node stage at BW_CFG_MAX placed alone, its 576-macro bank addressed by a stage's decode, slow corner, placement parasitics, ideal clock | no negative slack into or out of the macros | fails. After the decode and tile select changes: -3,939 ps from the decode into a macro address (-3,416 ps into a chip enable), -3,380 ps from a macro through the tile read mux and SECDED, -4,987 ps from a tile select register, -3,597 ps into the write data, -991 ps into the result index register, on a 1,690 x 2,120 um die with 178,202 cells after buffering, 32.4 min at a peak of 2.6 GB. Before the changes -4,549, -4,042, -3,413, -6,370, -3,461 and -2,251 ps | `make lpm-stage LPM_STAGE_DESIGNS=bw_lpm_pnr_stage LPM_STAGE_REPAIR=0` (bw_lpm_pnr_stage) |
 | LPM level-0 bank placed alone (256 macros, 128 tiles, the same in every build), fed from key registers, same conditions | no negative slack | fails: -2,285 ps from a tile select register through the read mux and SECDED, -496 ps from a macro, -231 ps and -438 ps from the operation FIFO into an address and the write data; after timing repair -1,973, -238, -147 and -243 ps; 1,090 x 1,400 um, 35,107 cells, 8.6 min at 1.1 GB | `make lpm-stage LPM_STAGE_DESIGNS=bw_lpm_pnr_l0` (bw_lpm_pnr_l0) |
 | Table banks of every large size placed alone at BW_CFG_MAX before access stages, slow corner, placement parasitics, after timing repair (doc/implementation.rst section 6.1.4) | no negative slack, else access stages | address / write data / read: EM flow choice (36 macros) +552 / +96 / +1 ps; ACL node (48) -926 / -2,052 / +44 ps; LPM result (64 macros, 64 tiles) +949 / +726 / -472 ps; ACL leaf (104) -100 / -1,411 / -653 ps; LPM deep node (144) -811 / -1,675 / -1,549 ps; 5 to 12 min each at 0.5 to 0.9 GB. With the level-0 and 576-macro runs above they set the stage rule of `bw_pkg` | `make bank-place`, one run for each of the five banks |
-| Table banks of every large size placed alone at BW_CFG_MAX with their access stages, slow corner, placement parasitics, after timing repair (doc/implementation.rst section 6.1.4) | no negative slack | fails in three banks, each into the address stage copies, where the operation FIFO's head and the SECDED encoder still precede the first stage register, and out of the read stage: ACL node (48 macros, A1) -1,414 ps, and -426 ps from a macro through SECDED without a read stage; ACL leaf (104, A1 R1) -1,100 and -584 ps; LPM deep node (144, A1 R1) -1,464 and -905 ps. Met: EM flow choice (36, no stage) +131 ps, LPM result (64 tiles, R1) +766 ps, LPM level 0 (256, A1 R1 E1) +168 ps. 6.5 to 17.5 min each on two threads at 0.5 to 1.1 GB. With the write data encoded on its way into the operation FIFO (now in the RTL): ACL node +29 ps worst (met), ACL leaf +148 ps into the copies and -187 ps out of the read stage; LPM node 1 (576 macros, A2 R2 E1) meets every path into and out of the macros and the read stages and fails by 1,707 ps from the last read register through the SECDED syndrome of its 681-bit word into the correction stage (38 min at 2.3 GB). At BW_CFG_DEFAULT the 32-tile result bank, which has no stage, meets the period by 230 ps, and the 288-macro node banks were not placed. | `make bank-place BANK_PLACE_CORES=2`, one run for each bank, BW_CFG_DEFAULT with `BANK_PLACE_CONFIG=BW_CFG_DEFAULT` |
+| Table banks of every large size placed alone at BW_CFG_MAX with their access stages, slow corner, placement parasitics, after timing repair (doc/implementation.rst section 6.1.4) | no negative slack | fails in three banks, each into the address stage copies, where the operation FIFO's head and the SECDED encoder still precede the first stage register, and out of the read stage: ACL node (48 macros, A1) -1,414 ps, and -426 ps from a macro through SECDED without a read stage; ACL leaf (104, A1 R1) -1,100 and -584 ps; LPM deep node (144, A1 R1) -1,464 and -905 ps. Met: EM flow choice (36, no stage) +131 ps, LPM result (64 tiles, R1) +766 ps, LPM level 0 (256, A1 R1 E1) +168 ps. 6.5 to 17.5 min each on two threads at 0.5 to 1.1 GB. With the write data encoded on its way into the operation FIFO (now in the RTL): ACL node +29 ps worst (met), ACL leaf +148 ps into the copies and -187 ps out of the read stage; LPM deep node +397 ps into the copies and -1,181 ps out of the read stage; LPM node 1 (576 macros, A2 R2 E1) meets every path into and out of the macros and the read stages and fails by 1,707 ps from the last read register through the SECDED syndrome of its 681-bit word into the correction stage (38 min at 2.3 GB). At BW_CFG_DEFAULT the 32-tile result bank, which has no stage, meets the period by 230 ps, and the 288-macro node banks were not placed. | `make bank-place BANK_PLACE_CORES=2`, one run for each bank, BW_CFG_DEFAULT with `BANK_PLACE_CONFIG=BW_CFG_DEFAULT` |
 | Cells at BW_CFG_MIN, unit by unit, and slack after buffering before placement | | admit 4,134 (+702 ps), hdr_parse 127,129 (the BW_CFG_MAX run, the parser does not depend on the build), key_build 35,157 (3 macros), lpm 497,150 (494 macros, -6,735 ps as synthesized on unbuffered macro nets, +833 after buffering), em 107,920 (24 macros, +871), acl_walk 270,044 (96 macros, +936), acl_bucket 179,688 (64 macros, +974), route_sel 296, ecmp 17,166 (6 macros, +867), resolve 443, update 42,716 (2 macros, +425), ecc 17,427, csr_stats 27,369 (32 macros, +811), result_fifo 2,248 (2 macros), bw_top glue 23,918 | `make synth SYNTH_CONFIG=BW_CFG_MIN` |
 | Layout at BW_CFG_MIN, 360 MHz, slow and fast corners: every net routed, no router DRC violation, no negative setup or hold slack, a minimum and a maximum delay on every port | pass | pass for route_sel (622 cells, +1,301 / +153 ps), resolve (746 cells, +1,212 / +159 ps), result_fifo (2,590 cells, 2 macros, +808 / +15 ps), admit (6,665 cells, +527 / +46 ps, 25 min at 4.4 GB), ecc (21,865 cells, +922 / +30 ps, 52 min at a peak of 10.1 GB), ecmp (20,414 cells, 6 macros, +563 / +11 ps, 59 min at 14.7 GB), csr_stats (36,858 cells, 32 macros, +517 / +22 ps, 137 min at 15.7 GB) and key_build (36,356 cells, 3 macros, +560 / +19 ps, 62 min at 12.0 GB), and the update unit as its four designs, bw_update_cmd (3,664 cells, +482 / +41 ps, 11 min at 2.4 GB), bw_update_axi (23,553 cells, 2 macros, +1,008 / +1 ps, 86 min at 7.6 GB), bw_update_exec (18,700 cells, +257 / +30 ps, 86 min at 8.9 GB) and bw_update_pnr_glue (1,296 cells, +1,348 / +42 ps, 5 min at 1.5 GB), and parser steps 8 (bw_hdr_parse_pnr_step:8, 9,150 cells, +333 / +50 ps, 24 min at 4.3 GB), 7 (12,066 cells, +348 / +50 ps, 44 min at 5.3 GB), 6 (14,803 cells, +269 / +50 ps, 55 min at 6.2 GB) and 5 (15,154 cells, +336 / +50 ps, 58 min at 6.4 GB), each run on four threads beside another layout. The key_build and ecmp layouts are of their RTL before the bucket mix, the reads during the parse and the one-read ECMP tree, and are not yet laid out again. The route_sel layout is of its RTL before route selection was split around the LPM result, and the ecmp layout before ECMP took its route in the cycle of the LPM result. Key_build, resolve, result_fifo and admit ran with pins on M4 to M7 and the 473 ps insertion estimate. Timed again with the current 473 ps insertion estimate: ecc +827 / +30 ps, ecmp +452 / +11 ps, csr_stats +406 / +22 ps, route_sel (a later run) +1,384 / +153 ps. The other units are listed in doc/implementation.rst sections 6 and 7 | `make pnr PNR_UNITS="bw_route_sel bw_resolve bw_result_fifo bw_admit"`, `make pnr PNR_UNITS="bw_ecc bw_ecmp"`, `make pnr PNR_UNITS=bw_csr_stats`, `make pnr PNR_UNITS=bw_key_build`, `make pnr PNR_UNITS="bw_resolve bw_result_fifo bw_admit"`, `make pnr PNR_UNITS="bw_update_cmd bw_update_exec bw_update_pnr_glue bw_update_axi" PNR_CORES=4`, `make pnr PNR_UNITS=bw_hdr_parse_pnr_step:8 PNR_CORES=4`, `make pnr PNR_UNITS=bw_hdr_parse_pnr_step:6 PNR_CORES=4`, `make pnr PNR_UNITS=bw_hdr_parse_pnr_step:7 PNR_CORES=4`, `make pnr PNR_UNITS=bw_hdr_parse_pnr_step:5 PNR_CORES=4`, `make pnr-retime PNR_UNITS="bw_ecc bw_ecmp bw_csr_stats bw_route_sel"` |
 | top_smoke with bw_ecmp replaced by its synthesized ASAP7 netlist, BW_CFG_MIN | results equal to the reference model | 200 results, 0 errors | `make netlist-unit` (top_smoke_netlist_bw_ecmp) |
@@ -324,24 +325,14 @@ says otherwise.
   covers) and a trie with fewer levels at the larger builds. Fewer stages
   are not open either: the banks placed with their stages still fail on
   three sizes (the next entry). The miss is listed after two attempts.
-- `bash .ci/run` took 26.1 minutes and 177 CPU minutes on 8 cores, over
-  the targets of 25 minutes and 150 CPU minutes, on the tree before the
-  `-Og` coverage builds and the shared table bank builds. The stage builds
-  (RAM wrapper, bank, LPM, EM, ACL, ECMP, key build and top) and the
-  latency tests at three builds had added about 60 CPU minutes of
-  compiles. With both changes `make test` makes 41 builds instead of 49.
-  A full `.ci/run` of this tree was started on a clean clone, on a shared
-  machine with two layout runs and other compiles (load 15 to 25 on 8
-  cores), and was stopped after 49 minutes, when `make test` had done 30
-  of its 41 builds (102 CPU minutes) and few runs. `make lint`, `make elab`
-  and `make formal` had passed beside it. The target of 20 minutes and 120
-  CPU minutes is therefore not shown to be met, and CPU time under that
-  load is higher than on an idle machine. On the same machine the
-  BW_CFG_MIN whole-block build took 432 CPU seconds with `-Og` against 463
-  with `-O1`, and the table bank stage build 132 against 208. The builds
-  that differ only in BW_CONFIG or BW_STAGE_TEST (whole-block, LPM, EM,
-  ACL and ECMP testbenches) still build once each, because both defines
-  select the package configuration of the RTL.
+- `bash .ci/run` meets its budget with little margin: 21.6 minutes and
+  143.6 CPU minutes on 8 cores against 25 and 150, measured beside two
+  low-priority bank placements. bank_prove of `make formal` took 230 s of
+  its 300 s wall-clock limit beside `make test`, and 197 s alone beside a
+  placement, so a slower machine can reach the limit. The builds that
+  differ only in BW_CONFIG or BW_STAGE_TEST (whole-block, LPM, EM, ACL and
+  ECMP testbenches) still build once each, because both defines select the
+  package configuration of the RTL. A 2-core run was not made.
 - The per-group address copies and read registers of the macro build
   were elaborated by slang and simulated, not synthesized.
 - Missed target after two attempts: banks placed with their access stages
@@ -354,8 +345,8 @@ says otherwise.
   leaf bank fails by 187 ps out of its read stage, and the 576-macro
   node-1 bank fails by 1,707 ps from its last read register through the
   syndrome of its 681-bit word into the correction stage. The deep node
-  bank placed with the encoding is listed in section 6.1.4 where its run
-  finished. The encoder moved into the cycle in which an operation arrives
+  bank with the encoding meets the period into the copies (+397 ps) and
+  fails by 1,181 ps out of its read stage. The encoder moved into the cycle in which an operation arrives
   from the update unit, which no unit layout has timed. A second read stage
   would close the path out of the read stage at one more cycle per read,
   twelve more cycles of the LPM at BW_CFG_MAX, and was not built, nor was
