@@ -295,9 +295,22 @@ module tb_lpm;
   // Stimulus
   // ===========================================================================
 
-  function automatic bw_route_key_t pick_key(input int version);
+  // a valid key inside a random prefix of the version's table
+  function automatic bw_route_key_t prefix_key(input int version);
     bw_route_key_t key;
     prefix_t       p;
+
+    p         = tables[version].list[$urandom_range(tables[version].list.size()-1)];
+    key.valid = 1'b1;
+    key.vrf   = p.vrf;
+    key.ipv6  = p.ipv6;
+    key.dst   = p.value | (random128() & ~top_mask(p.len));
+    if (!key.ipv6) key.dst[95:0] = '0;
+    return key;
+  endfunction
+
+  function automatic bw_route_key_t pick_key(input int version);
+    bw_route_key_t key;
     int            roll;
     int            pick;
 
@@ -309,10 +322,7 @@ module tb_lpm;
       key.dst = (key.dst & top_mask(target_keep[pick])) |
           (random128() & ~top_mask(target_keep[pick]));
     end else if (roll < 75 && tables[version].list.size() > 0) begin
-      p        = tables[version].list[$urandom_range(tables[version].list.size()-1)];
-      key.vrf  = p.vrf;
-      key.ipv6 = p.ipv6;
-      key.dst  = p.value | (random128() & ~top_mask(p.len));
+      key = prefix_key(version);
     end else if (roll < 90) begin
       key.vrf  = $urandom_range(1) ? vrf_a : vrf_b;
       key.ipv6 = 1'($urandom());
@@ -926,7 +936,6 @@ module tb_lpm;
     foreach (banks[i]) begin
       bw_route_key_t     key;
       bw_slot_t          slot;
-      prefix_t           p;
       expect_t           old_want;
       expect_t           new_want;
       string             name;
@@ -938,13 +947,8 @@ module tb_lpm;
       bank  = banks[i];
       found = 1'b0;
       repeat (2000) begin
-        version   = pick_version();
-        p         = tables[version].list[$urandom_range(tables[version].list.size()-1)];
-        key.valid = 1'b1;
-        key.vrf   = p.vrf;
-        key.ipv6  = p.ipv6;
-        key.dst   = p.value | (random128() & ~top_mask(p.len));
-        if (!key.ipv6) key.dst[95:0] = '0;
+        version = pick_version();
+        key     = prefix_key(version);
         name = walk_word(version, key, bank);
         if (name == "") continue;
         slot         = '0;
@@ -1008,7 +1012,6 @@ module tb_lpm;
     drain();
     foreach (banks[i]) begin
       bw_route_key_t          key;
-      prefix_t                p;
       string                  name;
       bit            [1023:0] mask;
       int                     bank;
@@ -1021,13 +1024,8 @@ module tb_lpm;
       bank  = banks[i];
       found = 1'b0;
       repeat (2000) begin
-        version   = pick_version();
-        p         = tables[version].list[$urandom_range(tables[version].list.size()-1)];
-        key.valid = 1'b1;
-        key.vrf   = p.vrf;
-        key.ipv6  = p.ipv6;
-        key.dst   = p.value | (random128() & ~top_mask(p.len));
-        if (!key.ipv6) key.dst[95:0] = '0;
+        version = pick_version();
+        key     = prefix_key(version);
         name = flight_word(version, key, bank);
         if (name != "") begin
           found = 1'b1;
