@@ -3911,9 +3911,9 @@ package bw_top_tests_pkg;
     // Every word that a header named while it was uncorrectable must be in the
     // log as uncorrectable, or remembered from before the segment. A missed
     // word is excused only when every header that named it had a neighbour
-    // within 64 cycles with an uncorrectable read at another stage, because
-    // the two events may then have met in one cycle, where the log takes one
-    // entry.
+    // with an uncorrectable read at another stage and admitted at most one
+    // flight time apart, because the two events may then have met in one
+    // cycle, where the log takes one entry.
     task check_complete(string label, int first, longint recent[$], bit lost);
       int     required;
       int     excused;
@@ -3941,7 +3941,7 @@ package bw_top_tests_pkg;
             gap = env.sb.ecc_dbe_cycles[j] - env.sb.ecc_named[k][i];
             others = env.sb.ecc_dbe_stages[j];
             others[bw_scoreboard::ecc_stage(int'(k >> 32))] = 1'b0;
-            if (gap != 0 && gap >= -64 && gap <= 64 && others != 0) nearby = 1;
+            if (gap != 0 && gap >= -bw_scoreboard::FLIGHT && gap <= bw_scoreboard::FLIGHT && others != 0) nearby = 1;
           end
           if (!nearby) alone = 1;
         end
