@@ -139,7 +139,8 @@ views agree on it. Each such word must be logged as uncorrectable by the
 end of the segment, or be one of the eight remembered entries at its start.
 The check is skipped for a segment in which the overflow flag was seen. A
 missed word is excused, and printed, when every header that named it had a
-neighbour within 64 cycles with an uncorrectable read at another access
+neighbour admitted at most one flight time (the build's latency and two
+cycles) before or after it with an uncorrectable read at another access
 stage, because their events may have met in one cycle. The log is popped
 every other cycle while the flips run, so that it does not fill.
 

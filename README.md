@@ -489,12 +489,11 @@ says otherwise.
 - The ECC test accepts a range for the error counts of headers in flight
   while a word is flipped. Under random flips it checks that the log is
   complete, but it excuses a missed word when every header that named it had
-  a neighbour within 64 cycles with an uncorrectable read at another access
-  stage, and it skips the completeness check of a segment in which the log
-  overflowed. At BW_CFG_MAX the bank reads of one header span about 90
-  cycles, so two events can meet in one cycle for headers further apart
-  than 64 cycles. Such a meeting would be reported as a missed word, not
-  excused, and none was seen. The random PROFILE segment of top_ecc_all_banks overflows,
+  a neighbour admitted at most one flight time (the build's latency and two
+  cycles) apart with an uncorrectable read at another access stage, and it
+  skips the completeness check of a segment in which the log overflowed.
+  The window is wider than the exact meeting cycles of two stages, so it can
+  excuse a word that was missed without a meeting. The random PROFILE segment of top_ecc_all_banks overflows,
   because more than eight damaged profile words are read in turn by headers
   arriving about every cycle, so the eight remembered entries forget each
   word before its next read, and the register pops stop halfway. That
