@@ -315,10 +315,22 @@ bank-place: flow-check
 	done; exit $$status
 
 # The reset check runs the bw_top netlist at BW_CFG_MIN in Icarus. The unit
-# check runs top_smoke with one laid-out unit replaced by its synthesized
+# check runs a test with one laid-out unit replaced by its synthesized
 # netlist (NETLIST_FILE=6_final.v takes the routed one).
 NETLIST_UNIT ?= bw_ecmp
 NETLIST_WORK := $(BUILD)/netlist
+
+# The netlist runs take the test, seed and plusargs of the tb_top entry of
+# dv/tests.list named by NETLIST_TEST, which must run at BW_CFG_MIN.
+# NETLIST_ARGS goes first, so that its plusargs (+headers=60) take precedence.
+NETLIST_TEST    ?= top_smoke
+NETLIST_ARGS    ?=
+NETLIST_ENTRY    = $(shell awk '$$1 == "$(NETLIST_TEST)"' dv/tests.list)
+NETLIST_DEFINES  = $(filter-out +define+BW_CONFIG=% +define+BW_MACROS,$(filter +define+%,$(NETLIST_ENTRY)))
+NETLIST_PLUSARGS = $(NETLIST_ARGS) $(filter-out +define+%,$(wordlist 4,$(words $(NETLIST_ENTRY)),$(NETLIST_ENTRY)))
+NETLIST_RUN_ARGS = +define+BW_CONFIG=BW_CFG_MIN +define+BW_MACROS $(NETLIST_DEFINES) $(NETLIST_PLUSARGS)
+NETLIST_CHECK    = test "$(word 2,$(NETLIST_ENTRY))" = tb_top -a -n "$(filter +define+BW_CONFIG=BW_CFG_MIN,$(NETLIST_ENTRY))" \
+                   || { echo "$(NETLIST_TEST) is no tb_top test of dv/tests.list at BW_CFG_MIN"; exit 1; }
 CELL_DIR      = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 CELL_MODELS   = $(wildcard $(CELL_DIR)/*RVT*.v) $(CELL_DIR)/empty.v
 
@@ -383,6 +395,7 @@ netlist-cells: flow-check
 
 # Only a design with a file of its own in the file list can be replaced here.
 netlist-unit: flow-check netlist-cells
+	@$(NETLIST_CHECK)
 	@grep -q "/$(NETLIST_UNIT).sv$$" $(FLIST) || { echo "$(NETLIST_UNIT) is no module of $(FLIST)," \
 	  "make netlist-reset-units takes submodule layouts"; exit 1; }
 	@test -f $(UNIT_NETLIST) || { echo "no netlist of $(NETLIST_UNIT), run make pnr"; exit 1; }
@@ -390,11 +403,11 @@ netlist-unit: flow-check netlist-cells
 	@{ grep -v "/$(NETLIST_UNIT).sv$$" $(FLIST); echo $(UNIT_NETLIST); \
 	  for model in $(CELL_MODELS_VLT); do echo $$model; done; echo "-y dv/macros"; \
 	  grep -v "^-f $(FLIST)" dv/tb/files.f; echo "-Wno-PINNOTFOUND"; } > $(NETLIST_WORK)/files_$(NETLIST_UNIT).f
-	@echo "top_smoke_netlist_$(NETLIST_UNIT) tb_top $(NETLIST_WORK)/files_$(NETLIST_UNIT).f" \
-	  "+define+BW_CONFIG=BW_CFG_MIN +define+BW_MACROS +test=smoke +seed=1" > $(NETLIST_WORK)/tests.list
+	@echo "$(NETLIST_TEST)_netlist_$(NETLIST_UNIT) tb_top $(NETLIST_WORK)/files_$(NETLIST_UNIT).f" \
+	  "$(NETLIST_RUN_ARGS)" > $(NETLIST_WORK)/tests.list
 	$(PYTHON) dv/run_tests.py --list $(NETLIST_WORK)/tests.list --jobs 1 --timeout 3600
 
-# top_smoke with a unit laid out in parts rebuilt from the netlists of
+# The same test with a unit laid out in parts rebuilt from the netlists of
 # NETLIST_PARTS, layouts of PNR_SUBMODULES that belong to one unit
 # (bw_hdr_parse_pnr_step:6, or bw_update_pnr_glue bw_update_cmd ...). The
 # instances without a netlist stay RTL, and so does the unit's own logic
@@ -406,17 +419,18 @@ empty        :=
 space        := $(empty) $(empty)
 PARTS_GLUE    = $(filter %_pnr_glue,$(NETLIST_PARTS))
 PARTS_RUN     = $(or $(PARTS_GLUE:_pnr_glue=),$(subst $(space),_,$(subst :,_,$(strip $(NETLIST_PARTS)))))
-PARTS_WORK    = $(NETLIST_WORK)/parts/$(PARTS_RUN)
+PARTS_WORK    = $(NETLIST_WORK)/parts/$(NETLIST_TEST)/$(PARTS_RUN)
 
 netlist-parts: flow-check netlist-cells
 	@test -n "$(NETLIST_PARTS)" || { echo "NETLIST_PARTS must name layouts of one unit"; exit 1; }
+	@$(NETLIST_CHECK)
 	@rm -rf $(PARTS_WORK)
 	$(PYTHON) dv/netlist/unit_parts.py --work $(PNR_WORK) --netlist $(NETLIST_FILE) --flist $(FLIST) \
 	  --macro-libs $(MACRO_LIBS) --out $(PARTS_WORK) $(NETLIST_PARTS)
 	@{ cat $(PARTS_WORK)/files.f; for model in $(CELL_MODELS_VLT); do echo $$model; done; echo "-y dv/macros"; \
 	  grep -v "^-f $(FLIST)" dv/tb/files.f; echo "-Wno-PINNOTFOUND"; } > $(PARTS_WORK)/files_tb.f
-	@echo "top_smoke_netlist_$(PARTS_RUN) tb_top $(PARTS_WORK)/files_tb.f" \
-	  "+define+BW_CONFIG=BW_CFG_MIN +define+BW_MACROS +test=smoke +seed=1" > $(PARTS_WORK)/tests.list
+	@echo "$(NETLIST_TEST)_netlist_$(PARTS_RUN) tb_top $(PARTS_WORK)/files_tb.f" \
+	  "$(NETLIST_RUN_ARGS)" > $(PARTS_WORK)/tests.list
 	$(PYTHON) dv/run_tests.py --list $(PARTS_WORK)/tests.list --jobs 1 --timeout 3600
 
 clean:

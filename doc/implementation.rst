@@ -1644,6 +1644,16 @@ unit from the entries of that unit as ``make netlist-parts`` does, and the
 rebuilt unit replaces the unit's module. ``make netlist-unit`` replaces a
 module of ``rtl/bw_top.f`` only, that is a unit or an update part.
 
+Both Verilator targets run ``top_smoke`` by default. ``NETLIST_TEST``
+names another ``tb_top`` test of ``dv/tests.list`` at BW_CFG_MIN, whose seed
+and plusargs are taken from its row, and ``NETLIST_ARGS`` adds plusargs
+ahead of them (``+headers=60``). The run is named after the test
+(``top_deep_walk_netlist_bw_hdr_parse_pnr_step_6``). ``top_smoke`` walks
+36 of its 200 headers past step 4 and none to step 8, so the parser
+steps are checked with ``top_deep_walk``, whose headers reach step 8. The
+scoreboard prints the number of checked headers by the step count of the
+reference walk.
+
 ``make netlist-parts`` takes layouts of one unit of section 6.2, for
 example ``NETLIST_PARTS="bw_update_pnr_glue bw_update_cmd bw_update_exec
 bw_update_axi"`` or ``NETLIST_PARTS=bw_hdr_parse_pnr_step:6``, and runs as

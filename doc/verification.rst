@@ -336,6 +336,12 @@ top_vxlan_inner_exc                    MIN      The same bad-inner VXLAN header 
                                                 outer-key and inner-key ports
 top_long_chains                        MIN      QinQ, IPv6, four extension headers, TCP,     8
                                                 and QinQ, VXLAN over IPv4, inner TCP
+top_deep_walk                          MIN      240 headers, 203 of them walked to parser
+                                                step 8 (VXLAN with inner IPv6 extension
+                                                headers, IPv6 extension before VXLAN)
+                                                and the rest to step 7. Fails when fewer
+                                                than half reach step 8. Used by the
+                                                netlist runs of the parser steps
 top_em_family                          MIN      IPv6 ::a00:1 against the IPv4 host route     11
                                                 10.0.0.1 of the same VRF
 top_ecmp_remove                        MIN      Removing one next hop moves only its

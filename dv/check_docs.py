@@ -15,10 +15,11 @@ Everywhere else in the README and in doc/*.rst, a word that looks like a test
 name must be a test of the lists or one that the Makefile generates. A word
 looks like a test name when it begins with top_, contains _unit or a _seed
 number, or shares its first two parts with a listed test, unless it is the
-name of a unit. The Makefile generates top_smoke_netlist_<design> for the
-designs that make netlist-unit and make netlist-parts can take, the units of
-bw_top and the names of SYNTH_UNITS, PNR_UNITS and PNR_SUBMODULES, an indexed
-entry under its run name (bw_lpm_pnr_node_4).
+name of a unit. The Makefile generates <test>_netlist_<design> for a test of
+dv/tests.list (top_smoke_netlist_bw_ecmp) and the designs that make
+netlist-unit and make netlist-parts can take, the units of bw_top and the
+names of SYNTH_UNITS, PNR_UNITS and PNR_SUBMODULES, an indexed entry under
+its run name (bw_lpm_pnr_node_4).
 
 Section 4 of doc/verification.rst has a row for every test of both lists,
 and the README's known issues name every test of dv/known_failures.list.
@@ -36,7 +37,7 @@ from run_tests import read_known, read_list
 
 ROOT = Path(__file__).resolve().parent.parent
 
-# Designs that top_smoke_netlist_<design> may name
+# Designs that <test>_netlist_<design> may name
 NETLIST_VARIABLES = ("SYNTH_UNITS", "PNR_UNITS", "PNR_SUBMODULES")
 
 # A lower-case word with underscores, not part of a path or a file name
@@ -70,8 +71,10 @@ class Makefile:
             name: value.split()
             for name, value in re.findall(r"^([A-Z][A-Z0-9_]*)\s*[:?+]?=(.*)$", self.text, re.M)
         }
-        # tests written into a list by a recipe, as prefix and variable
-        self.generators = re.findall(r'echo "([a-z][a-z0-9_]*_)\$\(([A-Z][A-Z0-9_]*)\) ', self.text)
+        # tests written into a list by a recipe, as prefix and variable; a
+        # prefix may begin with a variable that names a test of dv/tests.list
+        self.generators = re.findall(
+            r'echo "((?:\$\([A-Z][A-Z0-9_]*\))?[a-z0-9_]*_)\$\(([A-Z][A-Z0-9_]*)\) ', self.text)
 
     def values(self, *names):
         return {word for name in names for word in self.variables.get(name, [])}
@@ -82,6 +85,11 @@ class Makefile:
 
     def words(self):
         return self.targets | set(self.variables) | self.designs()
+
+
+def top_tests():
+    """Tests of dv/tests.list that run the bw_top testbench."""
+    return {entry["name"] for entry in read_list(ROOT / "dv/tests.list") if entry["top"] == "tb_top"}
 
 
 def top_units():
@@ -103,7 +111,11 @@ class TestNames:
         self.tests = self.make_test | self.capacity
         self.families = {"_".join(name.split("_")[:2]) for name in self.tests}
         self.netlist_designs = {name.replace(":", "_") for name in makefile.values(*NETLIST_VARIABLES)} | top_units()
-        self.generators = makefile.generators
+        self.generators = [
+            (re.sub(r"^\$\([A-Z][A-Z0-9_]*\)", name, prefix), variable)
+            for prefix, variable in makefile.generators
+            for name in (sorted(top_tests()) if prefix.startswith("$(") else [""])
+        ]
         self.units = {name[3:] for name in self.netlist_designs | makefile.designs() if name.startswith("bw_")}
 
     def looks_like_test(self, word):

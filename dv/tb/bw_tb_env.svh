@@ -409,6 +409,7 @@ class bw_scoreboard;
   longint        lat_sum;
   int            lat_count;
   int            exceptions[int];
+  int            walk_steps[int];    // reference walk step count
   int            actions[int];
   int            sources[int];
   int            rule_hits;
@@ -805,6 +806,7 @@ class bw_scoreboard;
       diff = '0;
     end
     exceptions[int'(e.result.exc)]++;
+    walk_steps[int'(a.item.parse.steps)]++;
     actions[int'(e.result.action)]++;
     sources[int'(e.result.route_src)]++;
     if (e.result.rule_v) rule_hits++;
@@ -854,12 +856,16 @@ class bw_scoreboard;
   endfunction
 
   function void summary();
+    string steps_text;
     $display("scoreboard: %0d results checked, %0d errors, %0d still pending", checked, errors,
              pending.size());
     if (lat_count != 0)
       $display("scoreboard: latency min %0d max %0d mean %0.1f cycles", lat_min, lat_max,
                real'(lat_sum) / lat_count);
     $display("scoreboard: exceptions %p", exceptions);
+    steps_text = "";
+    foreach (walk_steps[steps]) steps_text = {steps_text, $sformatf(" %0d:%0d", steps, walk_steps[steps])};
+    $display("scoreboard: headers by parser steps%s", steps_text);
     $display("scoreboard: actions %p route sources %p rule hits %0d", actions, sources, rule_hits);
   endfunction
 endclass

@@ -26,6 +26,7 @@ package bw_top_tests_pkg;
   typedef class bw_test_long_chain;
   typedef class bw_test_bad_inner;
   typedef class bw_test_stacked;
+  typedef class bw_test_deep_walk;
   typedef class bw_test_v4_v6;
   typedef class bw_test_ecmp_remove;
   typedef class bw_test_weighted;
@@ -99,6 +100,7 @@ package bw_top_tests_pkg;
         "ipv6_long_chain":   begin bw_test_long_chain  t = new(name, env); test = t; end
         "vxlan_bad_inner":   begin bw_test_bad_inner   t = new(name, env); test = t; end
         "stacked":           begin bw_test_stacked     t = new(name, env); test = t; end
+        "deep_walk":         begin bw_test_deep_walk   t = new(name, env); test = t; end
         "v4_v6_host":        begin bw_test_v4_v6       t = new(name, env); test = t; end
         "ecmp_remove":       begin bw_test_ecmp_remove t = new(name, env); test = t; end
         "ecmp_weighted":     begin bw_test_weighted    t = new(name, env); test = t; end
@@ -1216,6 +1218,103 @@ package bw_top_tests_pkg;
         env.offer(s);
       end
       env.drain_results();
+    endtask
+  endclass
+
+  // Headers whose walk reaches step 8 with a header of every kind there, and
+  // seven-step chains beside them.
+  class bw_test_deep_walk extends bw_top_test;
+    function new(string name, bw_env env);
+      super.new(name, env);
+    endfunction
+
+    function bw_hdr_spec tunnel(int port, bit outer_ipv6, bit inner_ipv6, int inner_ext);
+      bw_hdr_spec s;
+      bw_hdr_spec inner;
+      int         pick;
+      inner = new();
+      traffic.fill(inner, -1);
+      inner.ipv6 = inner_ipv6;
+      inner.src = tgen.random_addr(inner_ipv6);
+      if (inner_ipv6 && inner.dst[95:0] == 0) inner.dst = tgen.random_addr(1'b1);
+      if (!inner_ipv6) inner.dst[95:0] = '0;
+      pick = env.rng.range(0, 99);
+      inner.proto = pick < 40 ? 8'd17 : pick < 75 ? 8'd6 : inner_ipv6 ? 8'd58 : 8'd1;
+      if (inner.proto == 8'd17 && inner.dport == 16'd4789) inner.dport = 16'd4790;
+      inner.tags = env.rng.chance(80) ? 0 : 1;
+      inner.payload = env.rng.range(0, 24);
+      inner.port = port;
+      if (inner.proto == 8'd17 && env.rng.chance(15)) inner.fault = F_UDP_LEN;
+      if (inner.proto == 8'd6 && env.rng.chance(15)) inner.fault = F_TCP_DOFF;
+      for (int k = 0; k < inner_ext; k++) begin
+        inner.ext.push_back(k == 0 && env.rng.chance(40) ? 0 : (env.rng.chance(50) ? 60 : 43));
+        inner.ext_len.push_back(0);
+      end
+
+      s = plain(port, outer_ipv6, tgen.random_addr(outer_ipv6), tgen.random_addr(outer_ipv6), 17,
+                env.rng.range(1024, 65535), 4789);
+      s.tags = env.rng.range(0, 2);
+      s.vxlan = 1'b1;
+      s.vni = 24'(env.rng.next32());
+      s.inner = inner;
+      if (outer_ipv6) begin
+        s.ext.push_back(env.rng.chance(50) ? 0 : 60);
+        s.ext_len.push_back(0);
+      end
+      return s;
+    endfunction
+
+    virtual task body();
+      bw_tables   t;
+      bw_hdr_spec s;
+      int         count;
+      int         deep;
+      if (!$value$plusargs("headers=%d", count)) count = 240;
+      t = tgen.make(60, 30, 20, 30, 4);
+      for (int p = 0; p < 64; p++) t.profile[p].inner_key = p % 2;
+      env.load(t);
+      traffic.t = t;
+      env.hdr.gap_pct = 20;
+      env.mon.stall_pct = 10;
+      for (int i = 0; i < count; i++) begin
+        case (i % 4)
+          // IPv4 VXLAN, inner IPv6 and one extension header, inner L4 at step 8
+          0: s = tunnel(env.rng.range(0, 63), 1'b0, 1'b1, 1);
+          // the second inner extension header at step 8, its L4 left for a ninth
+          1: s = tunnel(env.rng.range(0, 63), 1'b0, 1'b1, 2);
+          // IPv6 and one extension header before VXLAN, inner IPv4 L4 at step 8
+          2: s = tunnel(env.rng.range(0, 63), 1'b1, 1'b0, 0);
+          // QinQ, IPv6, four extension headers, L4 at step 7
+          default: begin
+            s = traffic.next(env.rng.range(0, 63));
+            s.vxlan = 1'b0;
+            s.inner = null;
+            s.fault = F_NONE;
+            s.tags = 2;
+            s.ipv6 = 1'b1;
+            s.src = tgen.random_addr(1'b1);
+            if (s.dst[95:0] == 0) s.dst = tgen.random_addr(1'b1);
+            if (s.proto == 8'd1) s.proto = 8'd58;
+            s.frag_off = 0;
+            s.frag_mf = 0;
+            s.long_len = 0;
+            s.ext.delete();
+            s.ext_len.delete();
+            s.ext = '{0, 60, 43, 60};
+            s.ext_len = '{0, 0, 0, 0};
+          end
+        endcase
+        env.offer(s);
+      end
+      env.drain_results();
+
+      // A generator change must not let the walks fall short of step 8 unseen.
+      deep = env.sb.walk_steps.exists(8) ? env.sb.walk_steps[8] : 0;
+      if (deep < count / 2) begin
+        env.readback_errors++;
+        $display("ERROR: %0d of %0d headers reached parser step 8, expected at least half", deep,
+                 count);
+      end
     endtask
   endclass
 
