@@ -623,8 +623,8 @@ Unit                  Cells    Macros  Setup     Hold      Outcome
 ``bw_key_build``      36,356   3       +560      +19       pass
 ====================  =======  ======  ========  ========  ==========
 
-The update unit and four of the parser steps were laid out as their
-submodule designs (section 6.2), each on four threads (``PNR_CORES=4``)
+The update unit, five of the parser steps and three other designs were
+laid out as submodule designs (section 6.2), each on four threads (``PNR_CORES=4``)
 while another layout or simulations shared the machine, so their run times
 are longer than the flow alone would take. Their figures are listed in the
 following table, with the peak memory of the whole ``make pnr`` run and
@@ -641,7 +641,19 @@ Design                           Cells    Macros  Setup   Hold   Peak memory  Ru
 ``bw_hdr_parse_pnr_step:6``      14,803   0       +269    +50    6.2 GB       55 min
 ``bw_hdr_parse_pnr_step:7``      12,066   0       +348    +50    5.3 GB       44 min
 ``bw_hdr_parse_pnr_step:5``      15,154   0       +336    +50    6.4 GB       58 min
+``bw_hdr_parse_pnr_step:4``      18,085   0       +347    +49    7.9 GB       86 min
+``bw_lpm_pnr_result_bank``       2,641    4       +796    +7     4.9 GB       37 min
+``bw_acl_bucket_pnr_match``      2,358    0       +1,343  +31    1.8 GB       11 min
+``bw_em_pnr_glue``               5,781    0       +755    +24    5.4 GB       27 min
 ===============================  =======  ======  ======  =====  ===========  ========
+
+The last four rows are layouts of tree 06d6112, whose RTL, constraints and
+flow settings for these designs are those of the current tree. Their
+figures were read from the layout reports (``bw_layout.rpt``) on the
+machine that ran them, and their databases and netlists were not kept.
+Step 4 ran at 20.0 percent utilization on an 11,214 um2 core with 3,583
+port bits, the result bank at 40.1 percent with 1,668, the slot compare at
+49.6 percent with 825 and the EM glue at 8.6 percent with 2,970.
 
 Each passes with every net routed and no router violation. The layouts of
 ``bw_key_build`` and ``bw_ecmp`` above are of their RTL before the EM
