@@ -275,6 +275,16 @@ ifeq ($(DESIGN_NAME),bw_lpm_pnr_glue)
 export CORE_UTILIZATION = 3
 endif
 
+# The stock macro placer clustered the eight 256x256 macros of the ACL
+# bucket bank, and three wire buffers that repair put over the cluster after
+# global routing found no legal site. The submodule designs with macro
+# banks therefore take the rows of bw_ecmp, with a 12 um channel beside
+# every macro and between the rows.
+ifneq ($(filter $(DESIGN_NAME),bw_lpm_pnr_node bw_em_pnr_host bw_em_pnr_flow_choice bw_acl_walk_pnr_level bw_acl_bucket_pnr_bank),)
+export MACRO_PLACEMENT_TCL = $(BW_ROOT)/syn/macro_row.tcl
+export BW_MACRO_CHANNEL    = 12
+endif
+
 # -----------------------------------------------------------------------------
 # LPM banks placed alone (make lpm-stage)
 # -----------------------------------------------------------------------------
