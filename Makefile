@@ -10,7 +10,7 @@ PYTHON     ?= python3
 export TMPDIR ?= /tmp
 
 .PHONY: all setup lint lint-verilator lint-slang lint-format lint-docs test elab formal mutants model corpus capacity sweep em-seeds clean
-.PHONY: flow-check synth pnr pnr-retime lpm-stage bank-place netlist-check netlist-reset netlist-reset-units netlist-unit netlist-parts netlist-cells sram-map
+.PHONY: flow-check synth pnr pnr-retime boundary boundary-delays lpm-stage bank-place netlist-check netlist-reset netlist-reset-units netlist-unit netlist-parts netlist-cells sram-map
 
 all: lint test elab
 
@@ -234,6 +234,27 @@ pnr-retime: flow-check
 	  && $(PYTHON) syn/report.py layout $$work --design $$run --config $(PNR_CONFIG) \
 	    --report bw_retime.rpt || status=1; \
 	done; exit $$status
+
+# Port bits and crossings of the designs of PNR_SUBMODULES at PNR_CONFIG
+# (doc/implementation.rst section 6.2): each design and each unit with its
+# laid-out instances as boxes is elaborated by Yosys, two at a time, each
+# below 2.5 GB. The report is build/boundary/boundary.txt, the crossings
+# for boundary-delays build/boundary/crossings.json.
+BOUNDARY_WORK   := $(CURDIR)/$(BUILD)/boundary
+# Output port arrivals of syn/layout_report.tcl in each layout's report
+# folder (bw_retime_ports.rpt after make pnr-retime)
+BOUNDARY_REPORT ?= bw_layout_ports.rpt
+
+boundary: flow-check
+	nice -n 10 $(PYTHON) syn/boundary.py --config $(PNR_CONFIG) --work $(BOUNDARY_WORK) --jobs 2
+
+# Port delays of the untimed crossings of make boundary from the finished
+# layouts of their driving designs under PNR_WORK, written to
+# syn/port_delays/$(PNR_CONFIG)/, one file per design, which syn/bw_top.sdc
+# sources. A design whose driving layouts are not finished keeps the port
+# delays of syn/bw_top.sdc.
+boundary-delays:
+	$(PYTHON) syn/boundary.py --delays --work $(BOUNDARY_WORK) --pnr-work $(PNR_WORK) --report $(BOUNDARY_REPORT)
 
 # The LPM node stage and the level-0 bank, each synthesized at
 # LPM_STAGE_CONFIG, placed alone and buffered by the flow, then timed with

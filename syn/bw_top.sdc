@@ -32,6 +32,18 @@ set_input_delay  -min $in_delay_min  -clock clk $data_inputs
 set_output_delay -max $out_delay_max -clock clk [all_outputs]
 set_output_delay -min $out_delay_min -clock clk [all_outputs]
 
+# A path that crosses from one submodule layout into another without a
+# register is timed on both sides from the layout of its driving design:
+# syn/boundary.py --delays writes, from the latest and earliest arrival at
+# the driving output ports, the output delays of the driving design and the
+# input delays of the receiving one into a file per design, which replaces
+# the delays above on those ports (doc/implementation.rst section 6.2).
+# syn/config.mk names the file of the design; a design without one keeps
+# the delays above.
+if {[info exists ::env(BW_PORT_DELAYS)] && [file exists $::env(BW_PORT_DELAYS)]} {
+  source $::env(BW_PORT_DELAYS)
+}
+
 # -----------------------------------------------------------------------------
 # Exceptions
 # -----------------------------------------------------------------------------

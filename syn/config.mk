@@ -16,6 +16,9 @@ export DESIGN_NICKNAME ?= $(DESIGN_NAME)
 export VERILOG_FILES    = $(addprefix $(BW_ROOT)/,$(filter rtl/%.sv,$(shell cat $(BW_ROOT)/rtl/bw_top.f)))
 export VERILOG_DEFINES  = -DBW_CONFIG=$(BW_CONFIG) -DBW_MACROS -DSYNTHESIS
 export SDC_FILE         = $(BW_ROOT)/syn/bw_top.sdc
+# port delays of the untimed crossings of a submodule layout, sourced by
+# syn/bw_top.sdc where the file exists (make boundary-delays)
+export BW_PORT_DELAYS   = $(BW_ROOT)/syn/port_delays/$(BW_CONFIG)/$(DESIGN_NICKNAME).tcl
 
 # a unit laid out alone takes the build's sizes, not its own default
 export VERILOG_TOP_PARAMS = $(if $(filter bw_top,$(DESIGN_NAME)),,CFG bw_pkg::$(BW_CONFIG))

@@ -136,3 +136,32 @@ puts $out [format "design_area %.1f core_area %.1f utilization %.1f" $area $core
   [expr {100.0 * $area / $core}]]
 close $out
 file rename -force $::env(BW_LAYOUT_REPORT).tmp $::env(BW_LAYOUT_REPORT)
+
+# -----------------------------------------------------------------------------
+# Arrival at the output ports
+# -----------------------------------------------------------------------------
+
+# The latest arrival over the corners (the slow one) and the earliest (the
+# fast one) at every output port, with the propagated clock, in a report of
+# their own beside this one (bw_layout_ports.rpt). syn/boundary.py --delays
+# takes from them the port delays of the paths that cross into another
+# design without a register (doc/implementation.rst section 6.2).
+set ports_report [file rootname $::env(BW_LAYOUT_REPORT)]_ports.rpt
+file delete -force $ports_report
+set out [open $ports_report.tmp w]
+set outputs [all_outputs]
+foreach delay {max min} {
+  foreach path_end [find_timing_paths -path_delay $delay -to $outputs -group_path_count [llength $outputs] \
+      -endpoint_path_count 1 -unique_paths_to_endpoint] {
+    set arrival($delay,[get_property [$path_end pin] full_name]) \
+      [sta::time_sta_ui [$path_end data_arrival_time]]
+  }
+}
+foreach port $outputs {
+  set name [get_property $port full_name]
+  if {[info exists arrival(max,$name)] && [info exists arrival(min,$name)]} {
+    puts $out [format "arrival %s max %.3f min %.3f" $name $arrival(max,$name) $arrival(min,$name)]
+  }
+}
+close $out
+file rename -force $ports_report.tmp $ports_report

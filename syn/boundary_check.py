@@ -1,0 +1,146 @@
+#!/usr/bin/env python3
+# =============================================================================
+# boundary_check.py : port delays of an untimed crossing on a small case
+# =============================================================================
+"""Check the port delays of syn/boundary.py --delays on two small netlists.
+
+The driver has output y[0] from a flop through two inverters and a buffer,
+and y[1] straight from a flop. The receiver has inputs x[1:0], each through
+an inverter into a flop. y[0] to x[0] is an untimed crossing, y[1] to x[1] a
+registered one. OpenSTA times the driver with syn/bw_top.sdc and the arrival
+section of syn/layout_report.tcl, syn/boundary.py --delays writes the files
+of both designs, and OpenSTA reads syn/bw_top.sdc again with each file. The
+expected values are worked out by hand from the ASAP7 Liberty delays:
+
+  y[0] at the slow corner: 65.49 (flop) + 16.27 + 11.54 + 31.32 = 124.62 ps,
+  rounded up to 124.7: input delay -max of x[0], output delay -max of y[0]
+  2780 - 124.7 = 2655.3, so that y[0] passes by 0.08 ps. The earliest
+  arrival in group y is y[1] at the fast corner, 36.51 ps, rounded down to
+  36.5: input delay -min of x[0]. x[1] and y[1] keep the delays of
+  syn/bw_top.sdc (1,167.6 and 611.6 ps in, 695 ps out).
+
+Run it with FLOW_HOME set: python3 syn/boundary_check.py (work files in
+build/boundary/check)."""
+
+import json
+import os
+import re
+import shutil
+import subprocess
+import sys
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+
+DRIVER = """module drv (clk, a, y);
+  input clk;
+  input [1:0] a;
+  output [1:0] y;
+  wire q0, n0, n1;
+  DFFHQNx1_ASAP7_75t_R f0 (.CLK(clk), .D(a[0]), .QN(q0));
+  DFFHQNx1_ASAP7_75t_R f1 (.CLK(clk), .D(a[1]), .QN(y[1]));
+  INVx1_ASAP7_75t_R u1 (.A(q0), .Y(n0));
+  INVx1_ASAP7_75t_R u2 (.A(n0), .Y(n1));
+  BUFx2_ASAP7_75t_R u3 (.A(n1), .Y(y[0]));
+endmodule
+"""
+
+RECEIVER = """module rcv (clk, x, q);
+  input clk;
+  input [1:0] x;
+  output [1:0] q;
+  wire n0, n1;
+  INVx1_ASAP7_75t_R u1 (.A(x[0]), .Y(n0));
+  INVx1_ASAP7_75t_R u2 (.A(x[1]), .Y(n1));
+  DFFHQNx1_ASAP7_75t_R f0 (.CLK(clk), .D(n0), .QN(q[0]));
+  DFFHQNx1_ASAP7_75t_R f1 (.CLK(clk), .D(n1), .QN(q[1]));
+endmodule
+"""
+
+CROSSINGS = [("y[0]", "logic", "x[0]", "logic", True), ("y[1]", "flop", "x[1]", "logic", False)]
+
+EXPECTED = {
+    "drv.tcl": ["set_output_delay -max [expr {$clk_period - 124.7}] -clock clk [get_ports {y[0]}]"],
+    "rcv.tcl": ["set_input_delay -max 124.7 -clock clk [get_ports {x[0]}]",
+                "set_input_delay -min 36.5 -clock clk [get_ports {x[0]}]"],
+    "drv.sdc": ["set_output_delay 2655.3000 -clock [get_clocks {clk}] -max -add_delay [get_ports {y[0]}]",
+                "set_output_delay 695.0000 -clock [get_clocks {clk}] -max -add_delay [get_ports {y[1]}]"],
+    "rcv.sdc": ["set_input_delay 124.7000 -clock [get_clocks {clk}] -max -add_delay [get_ports {x[0]}]",
+                "set_input_delay 36.5000 -clock [get_clocks {clk}] -min -add_delay [get_ports {x[0]}]",
+                "set_input_delay 1167.6000 -clock [get_clocks {clk}] -max -add_delay [get_ports {x[1]}]",
+                "set_input_delay 611.6000 -clock [get_clocks {clk}] -min -add_delay [get_ports {x[1]}]"],
+}
+
+
+def sta(work, design, script, env):
+    lib = os.path.join(os.environ["FLOW_HOME"], "platforms", "asap7", "lib", "NLDM")
+    lines = ["define_corners WC BC"]
+    for corner, kind in (("WC", "SS"), ("BC", "FF")):
+        lines.append(f"read_liberty -corner {corner} {lib}/asap7sc7p5t_SEQ_RVT_{kind}_nldm_220123.lib")
+        lines.append(f"read_liberty -corner {corner} {lib}/asap7sc7p5t_INVBUF_RVT_{kind}_nldm_220122.lib.gz")
+    lines += [f"read_verilog {work}/{design}.v", f"link_design {design}",
+              f"read_sdc {ROOT}/syn/bw_top.sdc", "set_load 2.0 [all_outputs]"] + script
+    path = os.path.join(work, f"{design}.tcl")
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines) + "\n")
+    result = subprocess.run(["sta", "-no_init", "-no_splash", "-exit", path], capture_output=True, text=True,
+                            env=dict(os.environ, DESIGN_NAME=design, **env))
+    if result.returncode != 0 or "Error" in result.stdout + result.stderr:
+        sys.exit(f"boundary_check: sta failed on {design}\n{result.stdout}{result.stderr}")
+    return result.stdout
+
+
+def main():
+    if "FLOW_HOME" not in os.environ:
+        sys.exit("boundary_check: FLOW_HOME must name the OpenROAD flow scripts")
+    work = os.path.join(ROOT, "build", "boundary", "check")
+    shutil.rmtree(work, ignore_errors=True)
+    os.makedirs(work)
+    for design, text in (("drv", DRIVER), ("rcv", RECEIVER)):
+        with open(os.path.join(work, f"{design}.v"), "w") as handle:
+            handle.write(text)
+
+    # Arrivals at the driver's outputs, as syn/layout_report.tcl reports them
+    with open(os.path.join(ROOT, "syn", "layout_report.tcl")) as handle:
+        section = handle.read().split("# Arrival at the output ports", 1)[1]
+    reports = os.path.join(work, "pnr", "drv", "reports", "asap7", "drv", "base")
+    os.makedirs(reports)
+    with open(os.path.join(work, "arrival.tcl"), "w") as handle:
+        handle.write(section)
+    sta(work, "drv", [f"source {work}/arrival.tcl"],
+        {"BW_LAYOUT_REPORT": os.path.join(reports, "bw_layout.rpt")})
+
+    # Port delays of the untimed crossing
+    crossings = [{"unit": "check", "driver": "drv", "driver_pin": f"u_drv.{out[:1]}", "driver_port": out,
+                  "driver_class": out_class, "receiver": "rcv", "receiver_pin": f"u_rcv.{into[:1]}",
+                  "receiver_port": into, "receiver_class": in_class, "untimed": untimed}
+                 for out, out_class, into, in_class, untimed in CROSSINGS]
+    with open(os.path.join(work, "crossings.json"), "w") as handle:
+        json.dump({"config": "CHECK", "runs": {"drv": "drv", "rcv": "rcv"}, "crossings": crossings}, handle)
+    subprocess.run([sys.executable, os.path.join(ROOT, "syn", "boundary.py"), "--delays", "--work", work,
+                    "--pnr-work", os.path.join(work, "pnr"), "--out", work], check=True)
+
+    # Both designs timed again with their files
+    found = {}
+    for design in ("drv", "rcv"):
+        delays = os.path.join(work, "CHECK", f"{design}.tcl")
+        with open(delays) as handle:
+            found[f"{design}.tcl"] = handle.read()
+        sdc = os.path.join(work, f"{design}.sdc")
+        report = sta(work, design, [f"write_sdc -no_timestamp {sdc}", "report_checks -to [get_ports y[0]]"
+                                    if design == "drv" else ""], {"BW_PORT_DELAYS": delays})
+        with open(sdc) as handle:
+            found[f"{design}.sdc"] = handle.read()
+        if design == "drv":
+            slack = float(re.search(r"(-?[0-9.]+)\s+slack", report).group(1))
+    failures = [f"{name}: no line '{line}'" for name, lines in EXPECTED.items() for line in lines
+                if line not in found[name].splitlines()]
+    if abs(slack - 0.08) > 0.005:
+        failures.append(f"drv: y[0] slack {slack:.2f} ps, expected 0.08")
+    for failure in failures:
+        print(f"boundary_check: {failure}")
+    print(f"boundary_check: {'fail' if failures else 'pass'} ({work})")
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
