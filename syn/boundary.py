@@ -704,9 +704,10 @@ def port_delays(args):
         inputs[bit["receiver"]][bit["receiver_port"]] = (max(held[0], latest), min(held[1], earliest))
 
     out = os.path.join(args.out, data["config"])
-    os.makedirs(out, exist_ok=True)
     for old in glob.glob(os.path.join(out, "*.tcl")):
         os.unlink(old)
+    if outputs or inputs:
+        os.makedirs(out, exist_ok=True)
     written = []
     for entry in sorted(set(outputs) | set(inputs)):
         run = runs[entry]
@@ -724,7 +725,8 @@ def port_delays(args):
         with open(os.path.join(out, f"{run}.tcl"), "w") as handle:
             handle.write("\n".join(lines) + "\n")
         written.append(f"{run}: {len(outputs[entry])} output and {len(inputs[entry])} input port bits")
-    print(f"Port delays of the untimed crossings at {data['config']} in {out}")
+    print(f"Port delays of the untimed crossings at {data['config']} in {out}" if written else
+          f"Port delays of the untimed crossings at {data['config']}: no file written")
     for line in written:
         print(f"  {line}")
     for entry in sorted(missing):
