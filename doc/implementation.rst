@@ -15,30 +15,36 @@ constraint file (``syn/bw_top.sdc``) serve every run. The flow is located
 through the ``FLOW_HOME`` environment variable. Runs are started from the
 repository with the make targets below and write only below ``build/``.
 
-=======================  ===========  ==========================================
-Target                   Build        Work
-=======================  ===========  ==========================================
-``make synth``           BW_CFG_MAX   Synthesis of each unit in ``SYNTH_UNITS``
-                         (or MIN)     and of the ``bw_top`` glue, cells, area,
-                                      macros, slack and worst paths
-``make pnr``             BW_CFG_MIN   Layout of each unit in ``PNR_UNITS``
-                                      to the final routed database, or of
-                                      the submodule designs of the large
-                                      units (section 6.2)
-``make netlist-check``   BW_CFG_MIN   Reset check of the ``bw_top`` netlist in
-                                      Icarus, and ``top_smoke`` with the
-                                      synthesized netlist of one laid-out unit
-                                      in Verilator
-``make sram-map``        every build  Macro, tiles and macro area of every RAM
-                                      bank from the elaborated design
-``make lpm-stage``       BW_CFG_MAX   One LPM node stage and the level-0 bank,
-                         (or MIN)     each placed and buffered alone and timed
-                                      with placement parasitics, before and
-                                      after setup repair (section 6.1)
-``make bank-place``      BW_CFG_MAX   Any table bank placed alone in its own
-                         (or any)     floorplan and timed in the same way
-                                      (section 6.1.3)
-=======================  ===========  ==========================================
+=========================  ===========  ==========================================
+Target                     Build        Work
+=========================  ===========  ==========================================
+``make synth``             BW_CFG_MAX   Synthesis of each unit in ``SYNTH_UNITS``
+                           (or MIN)     and of the ``bw_top`` glue, cells, area,
+                                        macros, slack and worst paths
+``make pnr``               BW_CFG_MIN   Layout of each unit in ``PNR_UNITS``
+                                        to the final routed database, or of
+                                        the submodule designs of the large
+                                        units (section 6.2)
+``make netlist-check``     BW_CFG_MIN   Reset check of the ``bw_top`` netlist in
+                                        Icarus, and ``top_smoke`` with the
+                                        synthesized netlist of one laid-out unit
+                                        in Verilator
+``make sram-map``          every build  Macro, tiles and macro area of every RAM
+                                        bank from the elaborated design
+``make lpm-stage``         BW_CFG_MAX   One LPM node stage and the level-0 bank,
+                           (or MIN)     each placed and buffered alone and timed
+                                        with placement parasitics, before and
+                                        after setup repair (section 6.1)
+``make bank-place``        BW_CFG_MAX   Any table bank placed alone in its own
+                           (or any)     floorplan and timed in the same way
+                                        (section 6.1.3)
+``make boundary``          BW_CFG_MIN   Registered and combinational port bits
+                                        of the submodule designs and the bits
+                                        that cross between them (section 6.2)
+``make boundary-delays``   BW_CFG_MIN   Port delays of the untimed crossings
+                                        from the finished layouts of their
+                                        driving designs (section 6.2)
+=========================  ===========  ==========================================
 
 None of these targets is part of CI. ``syn/report.py`` reads the flow
 reports of a run and prints the figures of sections 5 and 6. It stops
@@ -565,7 +571,9 @@ stock flow, and ``syn/layout_report.tcl`` reads the final database with its
 extracted parasitics. It reports the routed nets, the setup and hold slack
 and the clock insertion delay at both corners, the area and the
 utilization, and whether every port carries a minimum and a maximum delay
-of different values. A layout passes when every net is routed, the router
+of different values. Beside its report it writes the latest and the
+earliest arrival at every output port (``bw_layout_ports.rpt``), from which
+the port delays of section 6.2 are taken. A layout passes when every net is routed, the router
 reports no DRC violation, no setup or hold slack is negative at either
 corner and every port carries both delays. The whole block is not laid
 out, because it exceeds 40,000 cells at BW_CFG_MIN.
@@ -1444,14 +1452,171 @@ of them the read returns of the banks (799 bits from each bank), which the
 unit's own file collects. They are therefore laid out at 1.8 to 3 percent
 utilization.
 
-Many paths cross from one design into the next without a register at the
-boundary, among them the address that a node stage decodes for the next
-stage's bank, the pointer from one ACL level to the next and the corrected
-read data that a bank returns to its glue. Each design times its part of
-such a path against the port delays of section 2, which leave 0.75 of the
-period to the driving design and 0.58 to the receiving one, 1.33 periods
-together. A design that passes alone therefore does not prove the path.
-These paths must be timed again on the assembled unit. The designs laid
+A path that crosses from one design into another without a register at the
+boundary is not proved by the two designs passing alone. Each design times
+its part of the path against the port delays of section 2, which leave 0.75
+of the period to the driving design and 0.58 to the receiving one, 1.33
+periods together. ``make boundary`` (``syn/boundary.py``) finds these paths
+at BW_CFG_MIN. It elaborates each design of ``PNR_SUBMODULES`` as the flow
+reads it (the flow's ``read_slang``, and ``syn/cut.tcl`` for a glue design),
+maps it to generic gates and to flops without enables, and classes every
+port bit by what it meets first: a flop or RAM macro (registered), logic or
+another port (combinational), or nothing (a constant output or an unused
+input). It then elaborates each unit with the laid-out instances kept as
+boxes and lists every net bit that leaves one design and enters another. A
+crossing bit is untimed when its driving port is combinational and its
+receiving port reaches logic before a flop or macro. An instance takes the
+classes of the layout that stands for it. Every glue port bit gets the same
+class inside its unit as alone. The run takes about two minutes, at most
+two Yosys processes at once and at most 726 MB in one, and writes
+``build/boundary/boundary.txt`` with the port bits of each design and the
+crossings by signal. The paths between units, at the unit ports, are not
+part of it.
+
+The crossings are listed in the following table, from ``make boundary`` at
+BW_CFG_MIN, for each pair of designs with the number of instance pairs, the
+crossing bits, the untimed bits and the signals of the untimed bits. A bit
+that is not untimed is registered in the driving or the receiving design,
+or carries no path (a constant or an unused bit).
+
+=================  ================================  ================================  =====  ======  =======  ================================
+Unit               Driving design                    Receiving design                  Pairs  Bits    Untimed  Untimed signals
+=================  ================================  ================================  =====  ======  =======  ================================
+``bw_hdr_parse``   ``bw_hdr_parse_pnr_glue``         ``bw_hdr_parse_pnr_step:1``       1      1,078   0
+``bw_hdr_parse``   ``bw_hdr_parse_pnr_step:1`` to    the next step                     7      12,057  0
+                   ``:7``
+``bw_hdr_parse``   ``bw_hdr_parse_pnr_step:8``       ``bw_hdr_parse_pnr_glue``         1      1,088   0
+``bw_lpm``         ``bw_lpm_pnr_glue``               ``bw_lpm_pnr_node:1``             1      205     1        ``walk_i``
+``bw_lpm``         ``bw_lpm_pnr_glue``               ``bw_lpm_pnr_l0_bank``            1      2       2        ``lk_en_i``, ``mnt_go_i``
+``bw_lpm``         ``bw_lpm_pnr_glue``               ``bw_lpm_pnr_result_bank``        1      2       2        ``lk_en_i``, ``mnt_go_i``
+``bw_lpm``         ``bw_lpm_pnr_l0_bank``            ``bw_lpm_pnr_node:1``             1      31      0
+``bw_lpm``         ``bw_lpm_pnr_l0_bank``            ``bw_lpm_pnr_glue``               1      824     799      ``rd_ret_o`` 798, ``dbe_o`` 1
+``bw_lpm``         ``bw_lpm_pnr_node:1`` to ``:15``  the next stage                    14     3,294   158      ``addr_o`` 144, ``walk_o`` 14
+``bw_lpm``         ``bw_lpm_pnr_node:15``            ``bw_lpm_pnr_result_bank``        1      13      13       ``best_o`` to ``lk_addr_i``
+``bw_lpm``         ``bw_lpm_pnr_node:1`` to ``:15``  ``bw_lpm_pnr_glue``               15     12,390  11,972   ``rd_ret_o`` 11,970,
+                                                                                                               ``best_v_o`` and ``err_o`` of
+                                                                                                               stage 15
+``bw_lpm``         ``bw_lpm_pnr_result_bank``        ``bw_lpm_pnr_glue``               1      840     817      ``rd_ret_o`` 798, ``rdata_o``
+                                                                                                               18, ``dbe_o`` 1
+``bw_em``          ``bw_em_pnr_host``                ``bw_em_pnr_glue``                1      951     802      ``rd_ret_o`` 799, ``done_o`` 3
+``bw_em``          ``bw_em_pnr_glue``                ``bw_em_pnr_host``                1      1       1        ``lk_i``
+``bw_em``          ``bw_em_pnr_glue``                ``bw_em_pnr_flow_glue``           1      1       1        ``lk_i``
+``bw_em``          ``bw_em_pnr_flow_glue``           ``bw_em_pnr_glue``                1      821     799      ``rd_ret_o``
+``bw_em``          ``bw_em_pnr_flow_choice:0``,      ``bw_em_pnr_flow_glue``           3      6,309   2,394    ``rd_ret_o``
+                   ``bw_em_pnr_flow_stash``
+``bw_em``          ``bw_em_pnr_flow_glue``           ``bw_em_pnr_flow_choice:0``,      3      6       6        ``lk_en_i``, ``mnt_go_i``
+                                                     ``bw_em_pnr_flow_stash``
+``bw_em``          ``bw_em_pnr_flow_choice:0``,      ``bw_em_pnr_glue``                3      69      3        ``done_o``
+                   ``bw_em_pnr_flow_stash``
+``bw_acl_walk``    ``bw_acl_walk_pnr_glue``          ``bw_acl_walk_pnr_level:0``       1      94      8        ``err_i`` 7, ``ptr_i`` 1
+``bw_acl_walk``    ``bw_acl_walk_pnr_level:0``       the next level                    7      2,947   140      ``ptr_o`` to ``ptr_i``
+``bw_acl_walk``    ``bw_acl_walk_pnr_level:0``       ``bw_acl_walk_pnr_glue``          8      7,165   6,394    ``rd_ret_o`` 6,392, ``ptr_o`` 2
+``bw_acl_bucket``  ``bw_acl_bucket_pnr_bank:0``      ``bw_acl_bucket_pnr_glue``        8      6,576   6,392    ``rd_ret_o`` 6,384, ``dbe_o`` 8
+``bw_acl_bucket``  ``bw_acl_bucket_pnr_bank:0``      ``bw_acl_bucket_pnr_match``       8      3,688   16       ``dbe_o`` 8, ``rdata_o`` to
+                                                                                                               ``rule_i`` 8
+``bw_acl_bucket``  ``bw_acl_bucket_pnr_glue``        ``bw_acl_bucket_pnr_bank:0``      8      16      16       ``lk_en_i``, ``mnt_go_i``
+``bw_acl_bucket``  ``bw_acl_bucket_pnr_glue``        ``bw_acl_bucket_pnr_match``       8      2,624   0
+``bw_acl_bucket``  ``bw_acl_bucket_pnr_match``       ``bw_acl_bucket_pnr_glue``        8      280     8        ``cand_o``
+``bw_update``      ``bw_update_axi``                 ``bw_update_cmd``                 1      129     1        ``cmd_valid_o``
+``bw_update``      ``bw_update_axi``                 ``bw_update_exec``                1      6       0
+``bw_update``      ``bw_update_axi``                 ``bw_update_pnr_glue``            1      13      0
+``bw_update``      ``bw_update_cmd``                 ``bw_update_axi``                 1      1       1        ``cmd_pop_o``
+``bw_update``      ``bw_update_cmd``                 ``bw_update_exec``                1      900     3        ``dec_beats_o``
+``bw_update``      ``bw_update_cmd``                 ``bw_update_pnr_glue``            1      9       0
+``bw_update``      ``bw_update_exec``                ``bw_update_axi``                 1      129     129      ``rb_word_o`` 128, ``rb_push_o``
+                                                                                                               1
+``bw_update``      ``bw_update_exec``                ``bw_update_cmd``                 1      1       1        ``dec_take_o``
+``bw_update``      ``bw_update_exec``                ``bw_update_pnr_glue``            1      36      4        ``commit_o``, ``write_o``,
+                                                                                                               ``mark_done_o``,
+                                                                                                               ``drain_wait_o``
+``bw_update``      ``bw_update_pnr_glue``            ``bw_update_exec``                1      1       0
+All                                                                                           64,597  30,883
+=================  ================================  ================================  =====  ======  =======  ================================
+
+The parser is cut at registers throughout. Of the 30,883 untimed bits,
+30,334 are the corrected read returns of the table banks, which each unit's
+own file collects for the maintenance read port. The untimed crossings are
+of the kinds in the following table. Every kind is timed in the same way:
+both sides take their port delays from the layout of the driving design.
+
+======================  ======  ====================================================  ======================================
+Kind                    Bits    Driving ports, whose layout gives the figures         Receiving ports
+======================  ======  ====================================================  ======================================
+Bank read return        30,334  ``rd_ret_o`` of every bank design: the LPM node       The cut pins of the unit's glue
+                                stages (``bw_lpm_pnr_node:1``, ``:2``, ``:3``,        design, ``bw_em_pnr_glue`` for the
+                                ``:4``, ``:15``), ``bw_lpm_pnr_l0_bank``,             flow glue
+                                ``bw_lpm_pnr_result_bank``,
+                                ``bw_acl_walk_pnr_level:0``,
+                                ``bw_acl_bucket_pnr_bank:0``, ``bw_em_pnr_host``,
+                                ``bw_em_pnr_flow_choice:0``,
+                                ``bw_em_pnr_flow_stash``, and ``rd_ret_o`` of
+                                ``bw_em_pnr_flow_glue``
+Bank flags              24      ``dbe_o`` of ``bw_lpm_pnr_l0_bank``,                  The glue design, and ``dbe_i`` of
+                                ``bw_lpm_pnr_result_bank`` and                        ``bw_acl_bucket_pnr_match``
+                                ``bw_acl_bucket_pnr_bank:0``, ``done_o`` of
+                                ``bw_em_pnr_host``, ``bw_em_pnr_flow_choice:0`` and
+                                ``bw_em_pnr_flow_stash``
+Next-stage address      311     ``addr_o`` and ``walk_o`` of the LPM node stages,     ``addr_i`` and ``walk_i`` of the next
+                                ``best_o`` of ``bw_lpm_pnr_node:15``, ``ptr_o`` of    node stage, ``lk_addr_i`` of
+                                ``bw_acl_walk_pnr_level:0``                           ``bw_lpm_pnr_result_bank``, ``ptr_i``
+                                                                                      of the next ACL level
+Lookup results          38      ``rdata_o`` of ``bw_lpm_pnr_result_bank`` and         The glue design, and ``rule_i`` of
+                                ``bw_acl_bucket_pnr_bank:0``, ``cand_o`` of           ``bw_acl_bucket_pnr_match``
+                                ``bw_acl_bucket_pnr_match``, ``best_v_o`` and
+                                ``err_o`` of ``bw_lpm_pnr_node:15``, ``ptr_o`` of
+                                the last ACL level
+Controls from the glue  37      ``bw_lpm_pnr_glue``, ``bw_acl_bucket_pnr_glue``,      The banks, the EM tables and the first
+                                ``bw_em_pnr_flow_glue`` (``lk_en_i``, ``mnt_go_i``),  LPM node stage and ACL level
+                                ``bw_em_pnr_glue`` (``lk_i``), ``bw_lpm_pnr_glue``
+                                (``walk_i``), ``bw_acl_walk_pnr_glue`` (``err_i``,
+                                ``ptr_i``)
+Update handshakes       139     ``bw_update_axi`` (``cmd_valid_o``),                  The other update designs and
+                                ``bw_update_cmd`` (``cmd_pop_o``, ``dec_beats_o``),   ``bw_update_pnr_glue``
+                                ``bw_update_exec`` (``rb_word_o``, ``rb_push_o``,
+                                ``dec_take_o``, ``commit_o``, ``write_o``,
+                                ``mark_done_o``, ``drain_wait_o``)
+======================  ======  ====================================================  ======================================
+
+``syn/layout_report.tcl`` writes, beside the report of each finished
+layout, the latest arrival (at the slow corner) and the earliest (at the
+fast corner) at every output port, with the propagated clock
+(``bw_layout_ports.rpt``, or ``bw_retime_ports.rpt`` from ``make
+pnr-retime`` for a layout made before the report existed, with
+``BOUNDARY_REPORT=bw_retime_ports.rpt``). ``make boundary-delays`` reads the
+untimed crossings of ``make boundary`` and, for each driving port group (a
+bus, or the bits of one cut pin of a glue design), takes the latest arrival
+in the driving layout, rounded up to 0.1 ps, as the maximum input delay of
+the receiving port bits and the rest of the period as the maximum output
+delay of the driving port bits, so that the two sides add up to one period.
+The earliest arrival, rounded down, is the minimum input delay of the
+receiving port bits, and the minimum output delay stays at 0.02 of the
+period. A receiving port fed by several instances takes the latest and the
+earliest of their figures, and a layout that stands for several instances
+(listed above) holds the figures of all of them. The delays are
+written to ``syn/port_delays/BW_CFG_MIN/<run>.tcl`` for each design with
+an untimed crossing, and ``syn/bw_top.sdc`` sources the file of the design
+being run (``BW_PORT_DELAYS`` in ``syn/config.mk``) after its own delays,
+so that they replace those on the crossing ports only. Both designs are
+then timed again (``make pnr-retime``) or laid out again, and the path is
+proved when both pass, up to the wire between the two blocks, which
+neither layout holds. A receiving design is timed against the figure of
+its driver, which can be later than the 0.42 of the period that it was laid
+out with. The files are generated and say so, and they are committed only
+with their generator.
+
+No layout of a driving design had finished on this machine when the table
+was measured (those of ``bw_acl_bucket_pnr_bank:0`` and
+``bw_em_pnr_flow_stash`` were running), so ``syn/port_delays/`` holds no
+file yet. Until the driving layouts give their figures, the untimed
+crossings are timed only against the delays of section 2 and are not
+proved. This holds also for the four update designs, which pass alone
+(section 6) with 139 untimed bits between them. The mechanism was checked
+on two small netlists by ``python3 syn/boundary_check.py``: a driving
+output 124.62 ps after the clock at the slow corner (a flop, two inverters
+and a buffer, worked out by hand from the Liberty delays) gives the
+receiving input a maximum delay of 124.7 ps and the driving output a
+maximum delay of 2,655.3 ps, which it meets by 0.08 ps, while the
+registered bit beside it keeps the delays of section 2. The designs laid
 out so far are listed in section 6 with their figures.
 
 7. Open issues

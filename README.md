@@ -201,7 +201,10 @@ timing at BW_CFG_MAX (`SYNTH_CONFIG=BW_CFG_MIN` for the minimum build, `SYNTH_UN
 and `make pnr` the layouts at BW_CFG_MIN (`PNR_UNITS='$(PNR_SUBMODULES)'` for the
 submodule designs of the units above 40,000 cells, `PNR_UNITS=bw_lpm_pnr_node:4`
 for one instance of a submodule wrapper), `make pnr-retime` the
-timing of finished layouts with the current constraints, and `make
+timing of finished layouts with the current constraints, `make boundary`
+the port bits and the crossings of the submodule designs and `make
+boundary-delays` the port delays of their untimed crossings from the
+driving layouts, and `make
 em-seeds` the EM rated load over 20 seeds of each key pattern and host
 share. `make netlist-unit` runs top_smoke with the
 synthesized netlist of the unit `NETLIST_UNIT` in Verilator
@@ -390,8 +393,15 @@ says otherwise.
   (doc/implementation.rst section 6.2), those of the update unit and parser
   steps 5 to 8 are laid out. Most of them have thousands of port bits and are laid out at 1.8 to
   21 percent utilization, and a pass of a design does not time the paths
-  that cross its boundary unregistered (the LPM next-stage address, the
-  ACL pointer between levels, bank read data into the glue). The ACL
+  that cross its boundary unregistered. `make boundary` counts 64,597 bits
+  crossing between the designs at BW_CFG_MIN, 30,883 of them untimed,
+  30,334 of those the bank read returns into the glue, the rest the LPM
+  next-stage address, the ACL pointer between levels, bank flags and
+  controls and the update handshakes (none in the parser). `make
+  boundary-delays` gives both sides of each such path the port delays
+  from the driving layout, but no finished layout of a driving design is
+  on this machine yet, so these paths are not yet proved (doc/implementation.rst
+  section 6.2). The ACL
   bucket's slot compare is a module of its own, prepared as one layout
   design that stands for its eight identical instances. Instances that
   differ only in bank numbers and bit selects are laid out once (16
