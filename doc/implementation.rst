@@ -1535,7 +1535,7 @@ All                                                                             
 
 The parser is cut at registers throughout. Of the 30,883 untimed bits,
 30,334 are the corrected read returns of the table banks, which each unit's
-own file collects for the maintenance read port. The untimed crossings are
+own file collects. The untimed crossings are
 of the kinds in the following table. Every kind is timed in the same way:
 both sides take their port delays from the layout of the driving design.
 
