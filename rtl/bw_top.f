@@ -26,6 +26,7 @@ rtl/em/bw_em_stash.sv
 rtl/em/bw_em_table.sv
 rtl/em/bw_em.sv
 rtl/acl_walk/bw_acl_level.sv
+rtl/acl_walk/bw_acl_walk_ret.sv
 rtl/acl_walk/bw_acl_walk.sv
 rtl/acl_bucket/bw_acl_match.sv
 rtl/acl_bucket/bw_acl_bucket.sv

@@ -186,7 +186,7 @@ ifeq ($(DESIGN_NAME),bw_em_pnr_flow_glue)
 export BW_CUT_MODULES = bw_tbl_bank bw_em_stash
 endif
 ifeq ($(DESIGN_NAME),bw_acl_walk_pnr_glue)
-export BW_CUT_MODULES = bw_acl_level
+export BW_CUT_MODULES = bw_acl_level bw_acl_walk_ret
 endif
 ifeq ($(DESIGN_NAME),bw_acl_bucket_pnr_glue)
 export BW_CUT_MODULES = bw_tbl_bank bw_acl_match
@@ -206,6 +206,10 @@ ifeq ($(DESIGN_NAME),bw_em_pnr_glue)
 # 2,971 ports, about 390 um2 of cells
 export CORE_UTILIZATION = 6
 endif
+ifeq ($(DESIGN_NAME),bw_acl_walk_ret)
+# 2,670 ports, about 440 um2 of cells
+export CORE_UTILIZATION = 8
+endif
 ifeq ($(DESIGN_NAME),bw_acl_bucket_pnr_match)
 # 826 ports, about 720 um2 of cells, few enough for the default
 export CORE_UTILIZATION = 40
@@ -213,6 +217,10 @@ endif
 ifeq ($(DESIGN_NAME),bw_hdr_parse_pnr_glue)
 # 5,648 ports, about 700 um2 of cells
 export CORE_UTILIZATION = 3
+endif
+ifeq ($(DESIGN_NAME),bw_acl_walk_pnr_glue)
+# 2,443 ports, about 760 um2 of cells
+export CORE_UTILIZATION = 17
 endif
 ifeq ($(DESIGN_NAME),bw_update_cmd)
 # 1,043 ports, about 970 um2 of cells
@@ -229,10 +237,6 @@ endif
 ifeq ($(DESIGN_NAME)-$(BW_INDEX),bw_hdr_parse_pnr_step-7)
 # 2,896 ports, about 1,500 um2 of cells
 export CORE_UTILIZATION = 21
-endif
-ifeq ($(DESIGN_NAME),bw_acl_walk_pnr_glue)
-# 9,470 ports, about 2,000 um2 of cells
-export CORE_UTILIZATION = 3
 endif
 ifeq ($(DESIGN_NAME)-$(BW_INDEX),bw_hdr_parse_pnr_step-6)
 # 3,136 ports, about 1,700 um2 of cells

@@ -41,6 +41,13 @@ ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)
 CONFIG = "BW_CFG_MIN"
 UNIT_INSTANCE = "u_unit"
 
+# Parts laid out under their own module name that a unit holds more than
+# once, the same logic in every instance, with the number of instances that
+# one netlist stands for. Every other such part has one instance.
+REPEATED = {
+    "bw_acl_walk_ret": 3,
+}
+
 DECLARATION = re.compile(r"^\s*(input|output|inout)\s+(?:\[(\d+):(\d+)\]\s*)?([^;]+);", re.M)
 CUT_MODULES = re.compile(r"ifeq \(\$\(DESIGN_NAME\),(\w+)\)\s*\nexport BW_CUT_MODULES\s*=\s*([^\n]+)")
 
@@ -281,7 +288,7 @@ def assemble(work, netlist, flist_path, macro_libs, out, entries):
                 fail(f"{entry}: {design} {'needs an' if '{}' in instance else 'takes no'} index")
             cells = pattern(f"{UNIT_INSTANCE}.{instance.format(index)}")
         else:
-            count = 1
+            count = REPEATED.get(design, 1)
             cells = f"t:{design}$*"
         with open(path) as handle:
             text = handle.read()

@@ -51,6 +51,10 @@ module bw_acl_walk #(
 
   localparam int WALK_CYCLES = walk_cycles();
 
+  localparam int RET_W = $bits(rd_ret_t);
+  localparam int RET_PARTS = 3;
+  localparam int RET_PART_W = (RET_W + RET_PARTS - 1) / RET_PARTS;
+
   // ===========================================================================
   // Root bank
   // ===========================================================================
@@ -301,12 +305,45 @@ module bw_acl_walk #(
   always_comb begin
     done_o              = '0;
     done_o[BK_ACL_ROOT] = root_done;
-    rd_ret_o            = root_ret;
     for (int k = 0; k < ACL_LEVELS; k++) begin
       done_o[bk_acl_node(k)] = node_done[k];
       done_o[bk_acl_hash(k)] = hash_done[k];
-      rd_ret_o               = rd_ret_o | level_ret[k];
     end
+  end
+
+  // The returns are merged in RET_PARTS bit slices, each in a module of its
+  // own, so that no layout of the unit takes every bank's full return.
+  logic [            ACL_LEVELS:0][RET_PARTS*RET_PART_W-1:0]                 ret_source;
+  logic [           RET_PARTS-1:0][            ACL_LEVELS:0][RET_PART_W-1:0] ret_slice;
+  logic [RET_PARTS*RET_PART_W-1:0]                                           ret_merged;
+
+  always_comb begin
+    ret_source[0] = (RET_PARTS * RET_PART_W)'(root_ret);
+    for (int k = 0; k < ACL_LEVELS; k++) begin
+      ret_source[k+1] = (RET_PARTS * RET_PART_W)'(level_ret[k]);
+    end
+    for (int p = 0; p < RET_PARTS; p++) begin
+      for (int s = 0; s <= ACL_LEVELS; s++) begin
+        ret_slice[p][s] = ret_source[s][p*RET_PART_W+:RET_PART_W];
+      end
+    end
+  end
+
+  for (genvar p = 0; p < RET_PARTS; p++) begin : g_ret
+    bw_acl_walk_ret #(
+        .rd_ret_t(rd_ret_t),
+        .PARTS   (RET_PARTS)
+    ) u_ret (
+        .ret_i(ret_slice[p]),
+        .ret_o(ret_merged[p*RET_PART_W+:RET_PART_W])
+    );
+  end
+
+  assign rd_ret_o = ret_merged[RET_W-1:0];
+
+  if (RET_PARTS * RET_PART_W > RET_W) begin : g_ret_pad
+    logic unused_ret_pad;
+    assign unused_ret_pad = ^ret_merged[RET_PARTS*RET_PART_W-1:RET_W];
   end
 
   bw_ecc_evt_t                  evt;

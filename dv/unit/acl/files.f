@@ -11,6 +11,7 @@ rtl/ecc/bw_secded_dec.sv
 rtl/infra/bw_bank_ret.sv
 rtl/ecc/bw_tbl_bank.sv
 rtl/acl_walk/bw_acl_level.sv
+rtl/acl_walk/bw_acl_walk_ret.sv
 rtl/acl_walk/bw_acl_walk.sv
 rtl/acl_bucket/bw_acl_match.sv
 rtl/acl_bucket/bw_acl_bucket.sv
