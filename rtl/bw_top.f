@@ -29,6 +29,8 @@ rtl/acl_walk/bw_acl_level.sv
 rtl/acl_walk/bw_acl_walk_ret.sv
 rtl/acl_walk/bw_acl_walk.sv
 rtl/acl_bucket/bw_acl_match.sv
+rtl/acl_bucket/bw_acl_bucket_key.sv
+rtl/acl_bucket/bw_acl_bucket_ret.sv
 rtl/acl_bucket/bw_acl_bucket.sv
 rtl/resolve/bw_route_sel.sv
 rtl/resolve/bw_resolve.sv

@@ -189,7 +189,7 @@ ifeq ($(DESIGN_NAME),bw_acl_walk_pnr_glue)
 export BW_CUT_MODULES = bw_acl_level bw_acl_walk_ret
 endif
 ifeq ($(DESIGN_NAME),bw_acl_bucket_pnr_glue)
-export BW_CUT_MODULES = bw_tbl_bank bw_acl_match
+export BW_CUT_MODULES = bw_tbl_bank bw_acl_match bw_acl_bucket_key bw_acl_bucket_ret
 endif
 ifeq ($(DESIGN_NAME),bw_update_pnr_glue)
 export BW_CUT_MODULES = bw_update_axi bw_update_cmd bw_update_exec
@@ -202,6 +202,14 @@ endif
 # from a Yosys count without ABC, scaled by the unit's synthesized cells and
 # area per cell (doc/implementation.rst section 6.2). Below 2 percent the
 # value is given to a tenth.
+ifeq ($(DESIGN_NAME),bw_acl_bucket_key)
+# 655 ports, about 150 um2 of cells, few enough for the default
+export CORE_UTILIZATION = 40
+endif
+ifeq ($(DESIGN_NAME),bw_acl_bucket_pnr_glue)
+# 777 ports, about 340 um2 of cells, few enough for the default
+export CORE_UTILIZATION = 40
+endif
 ifeq ($(DESIGN_NAME),bw_em_pnr_glue)
 # 2,971 ports, about 390 um2 of cells
 export CORE_UTILIZATION = 6
@@ -209,6 +217,10 @@ endif
 ifeq ($(DESIGN_NAME),bw_acl_walk_ret)
 # 2,670 ports, about 440 um2 of cells
 export CORE_UTILIZATION = 8
+endif
+ifeq ($(DESIGN_NAME),bw_acl_bucket_ret)
+# 2,403 ports, about 440 um2 of cells
+export CORE_UTILIZATION = 10
 endif
 ifeq ($(DESIGN_NAME),bw_acl_bucket_pnr_match)
 # 826 ports, about 720 um2 of cells, few enough for the default
@@ -229,10 +241,6 @@ endif
 ifeq ($(DESIGN_NAME)-$(BW_INDEX),bw_hdr_parse_pnr_step-8)
 # 2,552 ports, about 1,200 um2 of cells
 export CORE_UTILIZATION = 21
-endif
-ifeq ($(DESIGN_NAME),bw_acl_bucket_pnr_glue)
-# 10,895 ports, about 1,800 um2 of cells
-export CORE_UTILIZATION = 1.8
 endif
 ifeq ($(DESIGN_NAME)-$(BW_INDEX),bw_hdr_parse_pnr_step-7)
 # 2,896 ports, about 1,500 um2 of cells

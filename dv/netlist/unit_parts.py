@@ -46,6 +46,7 @@ UNIT_INSTANCE = "u_unit"
 # one netlist stands for. Every other such part has one instance.
 REPEATED = {
     "bw_acl_walk_ret": 3,
+    "bw_acl_bucket_ret": 3,
 }
 
 DECLARATION = re.compile(r"^\s*(input|output|inout)\s+(?:\[(\d+):(\d+)\]\s*)?([^;]+);", re.M)

@@ -30,6 +30,10 @@ module bw_acl_bucket #(
   // rule read, compares, three select rounds into the output register
   localparam int BUCKET_CYCLES = LEAF_LAT + 5;
 
+  localparam int RET_W = $bits(rd_ret_t);
+  localparam int RET_PARTS = 3;
+  localparam int RET_PART_W = (RET_W + RET_PARTS - 1) / RET_PARTS;
+
   // ===========================================================================
   // Priority
   // ===========================================================================
@@ -95,12 +99,11 @@ module bw_acl_bucket #(
     bw_err_t err;
   } leaf_side_t;
 
-  leaf_side_t  [LEAF_LAT-1:0] leaf_side;
-  logic                       hdr_r;
-  logic                       leaf_rd_r;
-  bw_err_t                    err_r;
-  bw_acl_key_t                key_r;
-  bw_err_t                    leaf_err;
+  leaf_side_t [LEAF_LAT-1:0] leaf_side;
+  logic                      hdr_r;
+  logic                      leaf_rd_r;
+  bw_err_t                   err_r;
+  bw_err_t                   leaf_err;
 
   // lookup state beside the leaf bank access
   always_ff @(posedge clk or negedge rst_n) begin
@@ -115,15 +118,6 @@ module bw_acl_bucket #(
       end
     end
   end
-
-  bw_delay #(
-      .data_t(bw_acl_key_t),
-      .CYCLES(LEAF_LAT)
-  ) u_leaf_key (
-      .clk (clk),
-      .din (walk_i.key),
-      .dout(key_r)
-  );
 
   assign hdr_r     = leaf_side[LEAF_LAT-1].hdr;
   assign leaf_rd_r = leaf_side[LEAF_LAT-1].rd;
@@ -156,9 +150,15 @@ module bw_acl_bucket #(
     end
   end
 
-  always_ff @(posedge clk) begin
-    key_c <= key_r;
-  end
+  // The key line is a module of its own, so that the eight compares take
+  // the key from one register outside the unit's own logic.
+  bw_acl_bucket_key #(
+      .CFG(CFG)
+  ) u_key (
+      .clk  (clk),
+      .key_i(walk_i.key),
+      .key_o(key_c)
+  );
 
   // ===========================================================================
   // Field compare
@@ -269,12 +269,44 @@ module bw_acl_bucket #(
   // ===========================================================================
 
   always_comb begin
-    done_o   = '0;
-    rd_ret_o = '0;
+    done_o = '0;
     for (int j = 0; j < ACL_SLOTS; j++) begin
       done_o[bk_acl_leaf(j)] = bank_done[j];
-      rd_ret_o               = rd_ret_o | bank_ret[j];
     end
+  end
+
+  // The returns are merged in RET_PARTS bit slices, each in a module of its
+  // own, so that no layout of the unit takes every bank's full return.
+  logic [           ACL_SLOTS-1:0][RET_PARTS*RET_PART_W-1:0]                 ret_source;
+  logic [           RET_PARTS-1:0][           ACL_SLOTS-1:0][RET_PART_W-1:0] ret_slice;
+  logic [RET_PARTS*RET_PART_W-1:0]                                           ret_merged;
+
+  always_comb begin
+    for (int j = 0; j < ACL_SLOTS; j++) begin
+      ret_source[j] = (RET_PARTS * RET_PART_W)'(bank_ret[j]);
+    end
+    for (int p = 0; p < RET_PARTS; p++) begin
+      for (int j = 0; j < ACL_SLOTS; j++) begin
+        ret_slice[p][j] = ret_source[j][p*RET_PART_W+:RET_PART_W];
+      end
+    end
+  end
+
+  for (genvar p = 0; p < RET_PARTS; p++) begin : g_ret
+    bw_acl_bucket_ret #(
+        .rd_ret_t(rd_ret_t),
+        .PARTS   (RET_PARTS)
+    ) u_ret (
+        .ret_i(ret_slice[p]),
+        .ret_o(ret_merged[p*RET_PART_W+:RET_PART_W])
+    );
+  end
+
+  assign rd_ret_o = ret_merged[RET_W-1:0];
+
+  if (RET_PARTS * RET_PART_W > RET_W) begin : g_ret_pad
+    logic unused_ret_pad;
+    assign unused_ret_pad = ^ret_merged[RET_PARTS*RET_PART_W-1:RET_W];
   end
 
   bw_ecc_evt_t                 evt;

@@ -14,5 +14,7 @@ rtl/acl_walk/bw_acl_level.sv
 rtl/acl_walk/bw_acl_walk_ret.sv
 rtl/acl_walk/bw_acl_walk.sv
 rtl/acl_bucket/bw_acl_match.sv
+rtl/acl_bucket/bw_acl_bucket_key.sv
+rtl/acl_bucket/bw_acl_bucket_ret.sv
 rtl/acl_bucket/bw_acl_bucket.sv
 dv/unit/acl/tb_acl.sv
