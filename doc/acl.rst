@@ -317,7 +317,9 @@ u+L_L+5    acl_o valid, u + LAT_ACL_BUCKET
 
 The rule register, the field compares and the slot match of one slot form a
 module of their own (``bw_acl_match``), the same for all eight slots. The key
-register and the three select rounds remain in the unit.
+delay from u to the compare cycle, with the key register that all eight
+slots share, forms the module ``bw_acl_bucket_key``. The three select rounds
+remain in the unit.
 
 4. Errors
 =========
@@ -343,6 +345,14 @@ The read returns of the banks are merged by OR into ``rd_ret_o``, L + 1
 cycles after the access. This relies on the rule that only one maintenance
 read is in flight in the whole block (interface section 9.2). Two returns
 therefore never meet in one cycle, even from banks of different latency.
+
+The merge is made in three bit slices of 267 bits, the last one padded
+with zeros, and each slice is a module of its own. ``bw_acl_walk_ret`` takes
+the root bank and the eight levels of the walk, and ``bw_acl_bucket_ret``
+the eight leaf banks. The slices hold no register, so ``rd_ret_o`` is valid
+in the same cycle as from a single merge. They are split for the layout,
+where one merge of every bank's full return would give a design more than
+7,000 port bits (implementation section 6.2).
 
 5. Updates
 ==========

@@ -1268,9 +1268,14 @@ exactly the parameters that its unit gives it. Where these are more than
 ``CFG``, a wrapper in ``syn/sub/`` named ``bw_<unit>_pnr_<part>`` sets them
 and passes every port straight through. The parts of ``bw_update`` get
 ``CFG`` and otherwise their own default values and are laid out under their
-own names. The slot compare ``bw_acl_match`` has no parameters, so its
+own names, and so is the key line of the ACL bucket (``bw_acl_bucket_key``).
+The slot compare ``bw_acl_match`` has no parameters, so its
 eight instances are the same module with the same logic, and one design
-(``bw_acl_bucket_pnr_match``) stands for all of them.
+(``bw_acl_bucket_pnr_match``) stands for all of them. The read return
+slices of the ACL walk and bucket (``bw_acl_walk_ret``, ``bw_acl_bucket_ret``)
+take only the type of the read return and the number of slices, both at
+their default values, so the three instances of each are the same logic and
+are laid out once under their own names.
 
 A submodule that its unit repeats has one wrapper, which takes the number
 of the instance as a parameter. The flow passes that parameter beside
@@ -1411,16 +1416,20 @@ Unit               Design                          Instances covered           P
                                                    events
 ``bw_acl_walk``    ``bw_acl_walk_pnr_level:0``     ``g_level[0].u_level`` to   LEVEL 0                    2,499   32,200  12 ``fakeram7_256x256``   40
                                                    ``g_level[7].u_level``
-``bw_acl_walk``    ``bw_acl_walk_pnr_glue``        ``u_root_bank``, root read                             9,470   12,300  none                      3
+``bw_acl_walk``    ``bw_acl_walk_ret``             ``g_ret[0].u_ret`` to                                  2,670   2,600   none                      8
+                                                   ``g_ret[2].u_ret``
+``bw_acl_walk``    ``bw_acl_walk_pnr_glue``        ``u_root_bank``, root read                             2,443   4,600   none                      17
                                                    and pointer registers,
                                                    output, ECC events
 ``bw_acl_bucket``  ``bw_acl_bucket_pnr_bank:0``    ``g_bank[0].u_bank`` to     SLOT 0 (BANK 42),          2,108   16,600  8 ``fakeram7_256x256``    40
                                                    ``g_bank[7].u_bank``        DEPTH 1,024, DATA_W 460
 ``bw_acl_bucket``  ``bw_acl_bucket_pnr_match``     ``g_slot[0].u_match`` to    none                       826     4,500   none                      40
                                                    ``g_slot[7].u_match``
-``bw_acl_bucket``  ``bw_acl_bucket_pnr_glue``      Rule read, key registers,                              10,895  11,400  none                      1.8
-                                                   priority select, read
-                                                   return, ECC events
+``bw_acl_bucket``  ``bw_acl_bucket_key``           ``u_key``                                              655     970     none                      40
+``bw_acl_bucket``  ``bw_acl_bucket_ret``           ``g_ret[0].u_ret`` to                                  2,403   2,800   none                      10
+                                                   ``g_ret[2].u_ret``
+``bw_acl_bucket``  ``bw_acl_bucket_pnr_glue``      Rule read, priority                                    777     2,100   none                      40
+                                                   select, ECC events
 ``bw_update``      ``bw_update_axi``               ``u_axi``                   AXI_ID_W 4, AXI_AW 16      636     16,000  2 ``fakeregfile_64x64``   40
 ``bw_update``      ``bw_update_cmd``               ``u_cmd``                                              1,043   6,500   none                      40
 ``bw_update``      ``bw_update_exec``              ``u_exec``                                             4,426   19,000  none                      18
@@ -1432,23 +1441,61 @@ The designs are synthesized with the settings of section 1. The settings of
 section 4 that name a unit (``-noshare``, the ABC area script and the kept
 modules) do not apply to them. No design is above 40,000 cells, and the
 largest is the EM host table (about 36,500). The glue of ``bw_acl_bucket``
-keeps the key registers, the three select rounds and the collection of the
-read returns and ECC events. As a generic-gate estimate without the ASAP7
-library, Yosys mapped it after the cut to 7,773 gates, 989 of them flops,
-and the slot compare to 2,158 gates, 484 of them flops (the flow's
-``read_slang`` at BW_CFG_MIN, ``syn/cut.tcl`` for the glue, then ``synth
--top <design> -flatten``, at most 87 MB). The select rounds are a small
-part of the glue, so they have no module of their own. The glue designs of
-the LPM, ACL walk and ACL bucket units have 9,470 to 15,626 port bits, most
-of them the read returns of the banks (799 bits from each bank), which the
-unit's own file collects. They are therefore laid out at 1.8 to 3 percent
-utilization.
+keeps the rule read registers, the three select rounds and the collection
+of the ECC events. The select rounds are a small part of it, so they have no
+module of their own. As a generic-gate estimate without the ASAP7 library,
+Yosys mapped the slot compare to 2,158 gates, 484 of them flops (the flow's
+``read_slang`` at BW_CFG_MIN, then ``synth -top <design> -flatten``). The
+glue design of the LPM unit has 15,626 port bits, most of them the read
+returns of the banks (799 bits from each bank), which the unit's own file
+collects, and it is therefore laid out at 3 percent utilization.
+
+The glue designs of the ACL walk and the ACL bucket had 8,817 and 10,895
+port bits (the flow's ``read_slang`` at BW_CFG_MIN, then ``syn/cut.tcl``),
+most of them the read returns of the banks, which the glue merged, and in
+the bucket the key, whose register in the glue drove the key pins of all
+eight slot compares. Each unit now merges its read returns in three bit
+slices of 267 bits, each a module of its own (``bw_acl_walk_ret`` with the
+root and the eight levels as sources, ``bw_acl_bucket_ret`` with the eight
+leaf banks), and the key delay and key register of the bucket form
+``bw_acl_bucket_key``, whose one output drives the eight compares. The port
+bits of the glue designs before and after the change are grouped in the
+following table.
+
+=====================================  ======  ======  =======  =======
+Port group                             Walk    Walk    Bucket   Bucket
+                                       before  after   before   after
+=====================================  ======  ======  =======  =======
+Bank read returns and ``rd_ret_o``     7,191   817     7,191    16
+Key to the slot compares               none    none    2,616    none
+Level 0 inputs and level 7 outputs     515     515     none     none
+Bank error events and addresses        352     352     176      176
+``walk_o``, ``slot_o``, ``acl_o``      420     420     42       42
+``ecc_evt_o``, ``done_o``              202     202     210      210
+Other unit inputs                      137     137     348      21
+Slot compare and bank controls         none    none    312      312
+Total                                  8,817   2,443   10,895   777
+=====================================  ======  ======  =======  =======
+
+The returns that the glue keeps are those of the walk's root bank, which
+stays in the glue, and the padding of the last slice, two zero bits from
+each source, which gives the glue designs 18 and 16 constant port bits. A
+slice design takes 267 bits from every source and gives 267 merged bits
+(2,670 port bits in the walk, 2,403 in the bucket). The cells of the new
+designs are estimated by the rule of this section with the ratios 1.24 and
+1.48 above. A slice is an OR of nine or eight sources per bit (2,136 and
+1,869 generic cells), which ABC is likely to map to fewer cells than the
+unit ratio gives.
 
 Many paths cross from one design into the next without a register at the
 boundary, among them the address that a node stage decodes for the next
 stage's bank, the pointer from one ACL level to the next and the corrected
-read data that a bank returns to its glue. Each design times its part of
-such a path against the port delays of section 2, which leave 0.75 of the
+read data that a bank returns to its glue. The ACL key line has a register
+at both of its boundaries. The ACL read return slices take the return
+registers of the banks through the valid gate of ``bw_bank_ret``, and their
+output leaves the unit without a register, because a register there would
+add a cycle to ``rd_ret_o``. Each design times its part of such a path
+against the port delays of section 2, which leave 0.75 of the
 period to the driving design and 0.58 to the receiving one, 1.33 periods
 together. A design that passes alone therefore does not prove the path.
 These paths must be timed again on the assembled unit. The designs laid
@@ -1630,8 +1677,9 @@ of another tree. ``make netlist-unit`` and ``make netlist-parts`` run
 Icarus cannot read the RTL, so ``make netlist-reset-units`` has Yosys
 elaborate ``bw_top`` without the replaced units into plain Verilog with its
 hierarchy kept, and Icarus simulates that Verilog with the unit netlists.
-``NETLIST_UNITS`` takes the entries of ``PNR_UNITS``. A unit or an update
-part replaces its module. A submodule layout of section 6.2 replaces the
+``NETLIST_UNITS`` takes the entries of ``PNR_UNITS``. A unit, an update
+part or another part laid out under its own name (section 6.2) replaces its
+module, in every instance. A submodule layout of section 6.2 replaces the
 instances that it was laid out for, and no other, because an instance
 that it stands for in layout has other bank numbers in its logic.
 ``dv/netlist/unit_netlists.py`` copies the netlist of an indexed layout
@@ -1642,7 +1690,8 @@ before the elaboration is written out. An instance that is not found or a
 port that the netlist lacks stops the check. A glue design rebuilds its
 unit from the entries of that unit as ``make netlist-parts`` does, and the
 rebuilt unit replaces the unit's module. ``make netlist-unit`` replaces a
-module of ``rtl/bw_top.f`` only, that is a unit or an update part.
+module of ``rtl/bw_top.f`` only, that is a unit or a part laid out under
+its own name.
 
 ``make netlist-parts`` takes layouts of one unit of section 6.2, for
 example ``NETLIST_PARTS="bw_update_pnr_glue bw_update_cmd bw_update_exec
@@ -1651,6 +1700,8 @@ bw_update_axi"`` or ``NETLIST_PARTS=bw_hdr_parse_pnr_step:6``, and runs as
 ``dv/netlist/unit_parts.py`` has Yosys elaborate the unit's glue wrapper
 at BW_CFG_MIN with the modules of ``BW_CUT_MODULES`` kept whole, as
 ``syn/cut.tcl`` does, and retypes every laid-out instance to its netlist.
+A part laid out under its own name replaces each of its instances, three
+for each ACL read return slice (``REPEATED`` in the script).
 The instances without a netlist stay RTL as Yosys elaborates it, and so
 does the unit's own logic unless the glue design is named. With the glue
 design, the unit is written again from the elaborated connections. Every
