@@ -14,7 +14,9 @@ rtl/ecc/bw_ecc_scrub.sv
 rtl/ecc/bw_ecc_log.sv
 rtl/ecc/bw_ecc.sv
 rtl/hdr_parse/bw_hdr_parse_pkg.sv
+rtl/hdr_parse/bw_hdr_entry.sv
 rtl/hdr_parse/bw_hdr_step.sv
+rtl/hdr_parse/bw_hdr_result.sv
 rtl/hdr_parse/bw_hdr_parse.sv
 rtl/key_build/bw_key_mix.sv
 rtl/key_build/bw_key_crc.sv

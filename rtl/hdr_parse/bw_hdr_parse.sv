@@ -21,78 +21,26 @@ module bw_hdr_parse #(
   localparam int ENTRY_STAGES = 1;
   localparam int EXIT_STAGES = 1;
 
-  logic unused_cfg;
-
-  assign unused_cfg = ^CFG;
-
-  // ===========================================================================
-  // Entry checks
-  // ===========================================================================
-
-  logic  [PRESENT_W-1:0] present;
-  logic  [HDR_BYTES-1:0] keep_expect;
-  logic                  keep_bad;
-  logic                  mac_bad;
-  walk_t                 walk_entry;
-  acc_t                  acc_entry;
-
-  assign present = (beat_i.user.pkt_len >= PKT_LEN_W'(HDR_BYTES))
-                   ? PRESENT_W'(HDR_BYTES) : beat_i.user.pkt_len[PRESENT_W-1:0];
-
-  // keep must be the thermometer code of the present count
-  always_comb begin
-    for (int i = 0; i < HDR_BYTES; i++) begin
-      keep_expect[i] = PRESENT_W'(i) < present;
-    end
-  end
-
-  assign keep_bad = beat_i.keep != keep_expect;
-  assign mac_bad  = |beat_i.user.mac_err;
-
-  always_comb begin
-    walk_entry         = '0;
-    walk_entry.hdr     = slot_i.hdr;
-    walk_entry.active  = slot_i.hdr && !mac_bad && !keep_bad;
-    walk_entry.kind    = KIND_L2;
-    walk_entry.lim     = LIM_W'(beat_i.user.pkt_len);
-    walk_entry.present = present;
-    if (slot_i.hdr && mac_bad) begin
-      walk_entry.outer_exc = EXC_MAC;
-    end else if (slot_i.hdr && keep_bad) begin
-      walk_entry.outer_exc = EXC_KEEP;
-    end
-  end
-
-  always_comb begin
-    acc_entry         = '0;
-    acc_entry.port    = beat_i.user.port;
-    acc_entry.pkt_len = beat_i.user.pkt_len;
-  end
+  walk_t             walk_q    [MAX_STEPS+1];
+  acc_t              acc_q     [MAX_STEPS+1];
+  logic  [HDR_W-1:0] win_entry;
 
   // ===========================================================================
-  // Entry registers
+  // Entry checks and registers
   // ===========================================================================
 
-  walk_t             walk_q[MAX_STEPS+1];
-  acc_t              acc_q [MAX_STEPS+1];
-  logic  [HDR_W-1:0] win_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      walk_q[0] <= '0;
-    end else begin
-      walk_q[0] <= walk_entry;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (slot_i.hdr) begin
-      acc_q[0] <= acc_entry;
-    end
-    if (walk_entry.active) begin
-      win_q <= beat_i.data;
-    end
-  end
+  bw_hdr_entry #(
+      .CFG   (CFG),
+      .beat_t(beat_t)
+  ) u_entry (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .hdr_i (slot_i.hdr),
+      .beat_i(beat_i),
+      .walk_o(walk_q[0]),
+      .win_o (win_entry),
+      .acc_o (acc_q[0])
+  );
 
   // ===========================================================================
   // Walk steps
@@ -106,7 +54,7 @@ module bw_hdr_parse #(
     logic [WIN_OUT*8-1:0] win_out;
 
     if (s == 1) begin : g_first
-      assign win_in = win_q;
+      assign win_in = win_entry;
     end else begin : g_next
       assign win_in = g_step[s-1].win_out;
     end
@@ -126,61 +74,25 @@ module bw_hdr_parse #(
   end
 
   logic unused_last_window;
+  logic last_hdr;
 
   assign unused_last_window = ^g_step[MAX_STEPS].win_out;
+  assign last_hdr           = walk_q[MAX_STEPS].hdr;
 
   // ===========================================================================
   // Result register
   // ===========================================================================
 
-  walk_t walk_last;
-  acc_t  acc_last;
-  logic  unused_walk;
-
-  assign walk_last = walk_q[MAX_STEPS];
-  assign acc_last = acc_q[MAX_STEPS];
-  assign unused_walk = ^{walk_last.active, walk_last.inner, walk_last.kind, walk_last.off,
-                         walk_last.lim, walk_last.present, walk_last.first_more,
-                         walk_last.ext_count};
-
-  logic             result_hdr;
-  logic [EXC_W-1:0] result_outer_exc;
-  logic [EXC_W-1:0] result_inner_exc;
-  logic [      3:0] result_steps;
-  acc_t             result_acc;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      result_hdr       <= 1'b0;
-      result_outer_exc <= '0;
-      result_inner_exc <= '0;
-      result_steps     <= '0;
-    end else begin
-      result_hdr       <= walk_last.hdr;
-      result_outer_exc <= walk_last.outer_exc;
-      result_inner_exc <= walk_last.inner_exc;
-      result_steps     <= walk_last.steps;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (walk_last.hdr) begin
-      result_acc <= acc_last;
-    end
-  end
-
-  always_comb begin
-    parse_o           = '0;
-    parse_o.outer     = result_acc.outer;
-    parse_o.vxlan_v   = result_acc.vxlan_v;
-    parse_o.vni       = result_acc.vni;
-    parse_o.inner     = result_acc.inner;
-    parse_o.outer_exc = result_outer_exc;
-    parse_o.inner_exc = result_inner_exc;
-    parse_o.steps     = result_steps;
-    parse_o.port      = result_acc.port;
-    parse_o.pkt_len   = result_acc.pkt_len;
-  end
+  bw_hdr_result #(
+      .CFG    (CFG),
+      .parse_t(parse_t)
+  ) u_result (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .walk_i (walk_q[MAX_STEPS]),
+      .acc_i  (acc_q[MAX_STEPS]),
+      .parse_o(parse_o)
+  );
 
   // ===========================================================================
   // Slot delay
@@ -205,25 +117,7 @@ module bw_hdr_parse #(
 
 `ifndef SYNTHESIS
   a_slot_header :
-  assert property (@(posedge clk) disable iff (!rst_n) result_hdr == slot_o.hdr);
-
-  a_outer_stops_inner :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    slot_o.hdr && parse_o.outer_exc != EXC_NONE |-> parse_o.inner_exc == EXC_NONE
-                                                    && !parse_o.inner.etype_v);
-
-  a_inner_needs_vxlan :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    slot_o.hdr && parse_o.inner.dmac_v |-> parse_o.outer.dport_v
-                                           && parse_o.outer.dport == VXLAN_PORT);
-
-  a_step_budget :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    slot_o.hdr |-> parse_o.steps <= 4'(MAX_STEPS));
-
-  a_l4_needs_ip :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    slot_o.hdr && parse_o.outer.sport_v |-> parse_o.outer.ipv4 || parse_o.outer.ipv6);
+  assert property (@(posedge clk) disable iff (!rst_n) slot_o.hdr == $past(last_hdr));
 `endif
 
 endmodule
