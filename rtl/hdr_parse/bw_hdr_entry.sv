@@ -87,4 +87,27 @@ module bw_hdr_entry #(
     end
   end
 
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  // a walk starts only on a clean header, at the outer L2 before any step
+  a_start_clean :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    walk_o.active |-> walk_o.hdr && walk_o.outer_exc == EXC_NONE);
+
+  a_exc_needs_header :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    walk_o.outer_exc != EXC_NONE |-> walk_o.hdr && !walk_o.active);
+
+  a_start_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    walk_o.hdr |-> walk_o.kind == KIND_L2 && walk_o.off == '0 && walk_o.steps == '0
+                   && walk_o.inner_exc == EXC_NONE && !walk_o.inner);
+
+  a_present_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_o.present <= PRESENT_W'(HDR_BYTES));
+`endif
+
 endmodule
