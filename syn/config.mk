@@ -141,9 +141,10 @@ endif
 # -----------------------------------------------------------------------------
 
 # A unit above 40,000 cells at BW_CFG_MIN is laid out as its submodules. The
-# parts of the update unit get CFG and otherwise their own default values,
-# so they are laid out under their own names. Every other submodule is
-# wrapped in syn/sub/ with exactly the parameters that its unit gives it,
+# parts of the update unit and the entry and result registers of the parser
+# (bw_hdr_entry, bw_hdr_result) get CFG and otherwise their own default
+# values, so they are laid out under their own names. Every other submodule
+# is wrapped in syn/sub/ with exactly the parameters that its unit gives it,
 # and so is each unit for its glue.
 ifneq ($(wildcard $(BW_ROOT)/syn/sub/$(DESIGN_NAME).sv),)
 export VERILOG_FILES += $(BW_ROOT)/syn/sub/$(DESIGN_NAME).sv
@@ -174,7 +175,7 @@ endif
 # The glue designs hold the logic of a unit's own file. syn/cut.tcl removes
 # the submodules named here and turns their pins into ports.
 ifeq ($(DESIGN_NAME),bw_hdr_parse_pnr_glue)
-export BW_CUT_MODULES = bw_hdr_step
+export BW_CUT_MODULES = bw_hdr_entry bw_hdr_step bw_hdr_result
 endif
 ifeq ($(DESIGN_NAME),bw_lpm_pnr_glue)
 export BW_CUT_MODULES = bw_lpm_stage bw_tbl_bank
@@ -202,6 +203,18 @@ endif
 # from a Yosys count without ABC, scaled by the unit's synthesized cells and
 # area per cell (doc/implementation.rst section 6.2). Below 2 percent the
 # value is given to a tenth.
+ifeq ($(DESIGN_NAME),bw_hdr_parse_pnr_glue)
+# 136 ports, about 130 um2 of cells, few enough for the default
+export CORE_UTILIZATION = 40
+endif
+ifeq ($(DESIGN_NAME),bw_hdr_result)
+# 2,224 ports, about 210 um2 of cells
+export CORE_UTILIZATION = 6
+endif
+ifeq ($(DESIGN_NAME),bw_hdr_entry)
+# 3,340 ports, about 360 um2 of cells
+export CORE_UTILIZATION = 4
+endif
 ifeq ($(DESIGN_NAME),bw_em_pnr_glue)
 # 2,971 ports, about 390 um2 of cells
 export CORE_UTILIZATION = 6
@@ -209,10 +222,6 @@ endif
 ifeq ($(DESIGN_NAME),bw_acl_bucket_pnr_match)
 # 826 ports, about 720 um2 of cells, few enough for the default
 export CORE_UTILIZATION = 40
-endif
-ifeq ($(DESIGN_NAME),bw_hdr_parse_pnr_glue)
-# 5,648 ports, about 700 um2 of cells
-export CORE_UTILIZATION = 3
 endif
 ifeq ($(DESIGN_NAME),bw_update_cmd)
 # 1,043 ports, about 970 um2 of cells

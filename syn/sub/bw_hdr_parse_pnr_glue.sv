@@ -1,5 +1,5 @@
 // =============================================================================
-// bw_hdr_parse_pnr_glue.sv : parser glue, header steps cut out
+// bw_hdr_parse_pnr_glue.sv : parser glue, entry, steps and result cut out
 // =============================================================================
 
 module bw_hdr_parse_pnr_glue #(
