@@ -5,8 +5,11 @@
 """Prepare the unit of make netlist-parts.
 
 The entries are layouts of one unit laid out in parts (PNR_SUBMODULES), for
-example bw_update_pnr_glue bw_update_cmd bw_update_exec bw_update_axi, or
-bw_hdr_parse_pnr_step:6 alone. Yosys elaborates the unit's glue wrapper at
+example bw_update_pnr_glue bw_update_cmd bw_update_exec bw_update_axi,
+bw_hdr_parse_pnr_glue bw_hdr_entry bw_hdr_result, or bw_hdr_parse_pnr_step:6
+alone. A part without a wrapper in syn/sub/ (bw_update_cmd, bw_hdr_entry) is
+known by its glue's BW_CUT_MODULES in syn/config.mk, and its one instance is
+found by module name. Yosys elaborates the unit's glue wrapper at
 BW_CFG_MIN with the modules of BW_CUT_MODULES kept whole, as syn/cut.tcl
 does, and retypes the cut instances that were laid out to their netlists.
 The others stay RTL, elaborated by Yosys.
@@ -108,6 +111,10 @@ def elaborate(flist_path, macro_libs, unit, glue, cuts, retype, out):
         write.write(os.path.join(ROOT, "syn", "sub", f"{glue}.sv") + "\n")
     lines = [f"read_liberty -lib {' '.join(macro_libs)}"] if macro_libs else []
     lines += [f"read_verilog -lib {path}" for path in sorted({path for _, _, _, path in retype})]
+    # A netlist that Yosys wrote (1_2_yosys.v) marks its module as the top,
+    # and flatten would then keep that module and delete the glue wrapper.
+    if retype:
+        lines.append("setattr -mod -unset top =A:top")
     lines += [
         f"read_slang -DSYNTHESIS -DBW_MACROS -DBW_CONFIG={CONFIG} -f {files} --top {glue}"
         f" -G CFG=bw_pkg::{CONFIG} --keep-hierarchy -Wno-undefined-param-override",
