@@ -28,10 +28,12 @@ The stages are listed below.
 =======  ==================  =================================================
 Stage    Module              Work
 =======  ==================  =================================================
-0        ``bw_hdr_parse``    MAC error and keep checks, window register
+0        ``bw_hdr_entry``    MAC error and keep checks, window register
 1 to 8   ``bw_hdr_step``     One walk step each (step 1 is always the outer L2)
-9        ``bw_hdr_parse``    Result register
+9        ``bw_hdr_result``   Result register
 =======  ==================  =================================================
+
+``bw_hdr_parse`` connects the stages and holds the slot delay line.
 
 A step can only see headers that start at or beyond the lowest offset its
 step number allows (14 bytes for step 2, 34 for step 3, then 42, 50, 64, 84

@@ -1268,9 +1268,11 @@ exactly the parameters that its unit gives it. Where these are more than
 ``CFG``, a wrapper in ``syn/sub/`` named ``bw_<unit>_pnr_<part>`` sets them
 and passes every port straight through. The parts of ``bw_update`` get
 ``CFG`` and otherwise their own default values and are laid out under their
-own names. The slot compare ``bw_acl_match`` has no parameters, so its
-eight instances are the same module with the same logic, and one design
-(``bw_acl_bucket_pnr_match``) stands for all of them.
+own names, and so are the entry and result registers of the parser
+(``bw_hdr_entry``, ``bw_hdr_result``), whose type parameters default to
+those of ``bw_top``. The slot compare ``bw_acl_match`` has no parameters,
+so its eight instances are the same module with the same logic, and one
+design (``bw_acl_bucket_pnr_match``) stands for all of them.
 
 A submodule that its unit repeats has one wrapper, which takes the number
 of the instance as a parameter. The flow passes that parameter beside
@@ -1347,11 +1349,19 @@ their pins into ports, as ``syn/glue.tcl`` does for ``bw_top_glue``
 another is then removed, so that the nets between two submodules, or
 between a unit port and a submodule, run between the blocks and not
 through the glue. The ports of a glue design are single bits with plain
-names (``slot_i[3]`` becomes ``slot_i_3_``). The EM flow table exceeds
-40,000 cells by itself (about 69,000) and is split again into its two
-choice banks, its stash and its own glue. The host table (about 36,500
-cells) is one design. The ACL root bank (32 rows in flops) stays in the
-walk glue beside the root pointer register that it feeds.
+names (``slot_i[3]`` becomes ``slot_i_3_``). The parser glue is cut
+around its entry and result registers as well as its steps, because with
+them it had 5,648 port bits (1,178 from the beat, 2,159 to step 1, 1,088
+from step 8, 1,087 to the parse result and 134 of the slot), and its
+router did not finish on the build machine (section 7). It keeps only the
+slot delay line. Of the 3,340 port bits of ``bw_hdr_entry``, 1,084 are
+outputs that synthesis ties to a constant, because the walk starts with an
+empty accumulator (1,051 bits) and most walk fields at fixed values (33
+bits). The EM flow table exceeds 40,000 cells by itself (about 69,000)
+and is split again into its two choice banks, its stash and its own glue.
+The host table (about 36,500 cells) is one design. The ACL root bank (32
+rows in flops) stays in the walk glue beside the root pointer register that
+it feeds.
 
 The layouts are listed in the following table, each with the instances
 that it stands for, and the figures are those of one instance. The
@@ -1379,9 +1389,9 @@ Unit               Design                          Instances covered           P
 ``bw_hdr_parse``   ``bw_hdr_parse_pnr_step:6``     ``g_step[6].u_step``        STEP 6                     3,136   13,700  none                      21
 ``bw_hdr_parse``   ``bw_hdr_parse_pnr_step:7``     ``g_step[7].u_step``        STEP 7                     2,896   12,300  none                      21
 ``bw_hdr_parse``   ``bw_hdr_parse_pnr_step:8``     ``g_step[8].u_step``        STEP 8                     2,552   9,500   none                      21
-``bw_hdr_parse``   ``bw_hdr_parse_pnr_glue``       Entry checks and                                       5,648   5,600   none                      3
-                                                   registers, result
-                                                   register, ``u_slot_delay``
+``bw_hdr_parse``   ``bw_hdr_entry``                ``u_entry``                                            3,340   2,900   none                      4
+``bw_hdr_parse``   ``bw_hdr_result``               ``u_result``                                           2,224   1,700   none                      6
+``bw_hdr_parse``   ``bw_hdr_parse_pnr_glue``       ``u_slot_delay``                                       136     1,000   none                      40
 ``bw_lpm``         ``bw_lpm_pnr_node:1``           ``g_stage[1].u_stage``      STAGE 1, DEPTH 2,048       2,115   28,000  18 ``fakeram7_2048x39``   40
 ``bw_lpm``         ``bw_lpm_pnr_node:2``           ``g_stage[2].u_stage``      STAGE 2, DEPTH 4,096       2,116   28,900  36 ``fakeram7_2048x39``   40
 ``bw_lpm``         ``bw_lpm_pnr_node:3``           ``g_stage[3].u_stage``      STAGE 3, DEPTH 4,096       2,116   28,900  36 ``fakeram7_2048x39``   40
@@ -1508,14 +1518,17 @@ The update unit passes as its four designs, and the parser steps 5 to 8 as
 theirs. The LPM, EM, ACL walk and ACL bucket designs have not been run, for
 lack of machine time.
 
-The parser glue (``bw_hdr_parse_pnr_glue``, 19,959 instances, 16,429 nets
+The parser glue as it was before its entry and result registers became
+designs of their own (``bw_hdr_parse_pnr_glue``, 19,959 instances, 16,429 nets
 and 5,650 ports on a die of 245 by 245 um at 3 percent utilization) has not
 finished detailed routing on this machine. Its router was stopped in the
 first pass four times, each by the memory limit of its run: at 9.1 GB and
 at 13.3 GB on four threads beside another layout, at 16.8 GB on four threads
 with no other layout beside it, and at 14.9 GB on two threads at 20 percent of the pass, when the
 machine's 23 GB were in use with simulations beside it. Its global routing
-and every step before it pass.
+and every step before it pass. The parser's own logic is now the three
+designs ``bw_hdr_entry``, ``bw_hdr_result`` and the glue with the slot delay
+line alone (section 6.2), which have not been laid out yet.
 
 Clock tree synthesis needs the insertion delay estimate of section 2. With
 input delays counted from the ideal edge, hold repair of ``bw_ecmp`` reached
@@ -1630,9 +1643,10 @@ of another tree. ``make netlist-unit`` and ``make netlist-parts`` run
 Icarus cannot read the RTL, so ``make netlist-reset-units`` has Yosys
 elaborate ``bw_top`` without the replaced units into plain Verilog with its
 hierarchy kept, and Icarus simulates that Verilog with the unit netlists.
-``NETLIST_UNITS`` takes the entries of ``PNR_UNITS``. A unit or an update
-part replaces its module. A submodule layout of section 6.2 replaces the
-instances that it was laid out for, and no other, because an instance
+``NETLIST_UNITS`` takes the entries of ``PNR_UNITS``. A unit, an update
+part, ``bw_hdr_entry`` or ``bw_hdr_result`` replaces its module. A
+submodule layout of section 6.2 replaces the instances that it was laid
+out for, and no other, because an instance
 that it stands for in layout has other bank numbers in its logic.
 ``dv/netlist/unit_netlists.py`` copies the netlist of an indexed layout
 with its module renamed after the run (``bw_lpm_pnr_node`` becomes
@@ -1642,17 +1656,25 @@ before the elaboration is written out. An instance that is not found or a
 port that the netlist lacks stops the check. A glue design rebuilds its
 unit from the entries of that unit as ``make netlist-parts`` does, and the
 rebuilt unit replaces the unit's module. ``make netlist-unit`` replaces a
-module of ``rtl/bw_top.f`` only, that is a unit or an update part.
+module of ``rtl/bw_top.f`` only, that is a unit, an update part,
+``bw_hdr_entry`` or ``bw_hdr_result``.
 
 ``make netlist-parts`` takes layouts of one unit of section 6.2, for
 example ``NETLIST_PARTS="bw_update_pnr_glue bw_update_cmd bw_update_exec
-bw_update_axi"`` or ``NETLIST_PARTS=bw_hdr_parse_pnr_step:6``, and runs as
-``top_smoke_netlist_bw_update`` or ``top_smoke_netlist_bw_hdr_parse_pnr_step_6``.
+bw_update_axi"``, ``NETLIST_PARTS="bw_hdr_parse_pnr_glue bw_hdr_entry
+bw_hdr_result"`` or ``NETLIST_PARTS=bw_hdr_parse_pnr_step:6``, and runs as
+``top_smoke_netlist_bw_update``, ``top_smoke_netlist_bw_hdr_parse`` or
+``top_smoke_netlist_bw_hdr_parse_pnr_step_6``. A part without a wrapper
+(``bw_update_cmd``, ``bw_hdr_entry``) is known by the ``BW_CUT_MODULES`` of
+its glue, and its one instance by its module name.
 ``dv/netlist/unit_parts.py`` has Yosys elaborate the unit's glue wrapper
 at BW_CFG_MIN with the modules of ``BW_CUT_MODULES`` kept whole, as
 ``syn/cut.tcl`` does, and retypes every laid-out instance to its netlist.
-The instances without a netlist stay RTL as Yosys elaborates it, and so
-does the unit's own logic unless the glue design is named. With the glue
+The ``top`` attribute that Yosys writes into a synthesized netlist
+(``1_2_yosys.v``) is cleared first, because with it ``flatten`` kept the
+netlist module as the top and deleted the glue wrapper. The instances
+without a netlist stay RTL as Yosys elaborates it, and so does the unit's
+own logic unless the glue design is named. With the glue
 design, the unit is written again from the elaborated connections. Every
 port bit of the glue netlist is joined to the unit port or instance pin
 that ``syn/cut.tcl`` named it after, and a pin without a glue port is
@@ -1730,6 +1752,12 @@ yet. The three steps together ran while the machine was busier, which
 accounts for most of their longer time. The reset check passes with the four update designs in place (2
 minutes, 1.6 GB), and with those four and parser steps 6, 7 and 8 together
 (3 minutes, 1.9 GB).
+
+The glue, ``bw_hdr_entry`` and ``bw_hdr_result`` have no layout yet. With
+their synthesized netlists from the flow at BW_CFG_MIN
+(``NETLIST_FILE=1_2_yosys.v``) and the steps as RTL, the rebuilt parser
+gives 200 results and 0 errors in ``top_smoke`` (5 minutes, 1.3 GB), and
+the reset check passes (1 minute, 1.3 GB).
 
 Verilator takes the sequential cells from ``dv/netlist/asap7_seq_cells.sv``.
 The PDK builds them from UDP tables, whose outputs Verilator 5.052 updates at
