@@ -158,8 +158,9 @@ PNR_UNITS   ?= bw_resolve bw_result_fifo bw_admit bw_route_sel bw_ecc bw_ecmp bw
 # once, so not every instance has an entry.
 # make pnr PNR_UNITS='$(PNR_SUBMODULES)'
 PNR_SUBMODULES := bw_acl_bucket_key bw_lpm_pnr_result_bank bw_update_pnr_glue bw_acl_bucket_pnr_glue \
-                  bw_em_pnr_glue bw_acl_walk_ret bw_acl_bucket_ret bw_acl_bucket_pnr_match \
-                  bw_acl_walk_pnr_glue bw_hdr_parse_pnr_glue bw_update_cmd bw_hdr_parse_pnr_step:8 \
+                  bw_em_pnr_glue bw_hdr_result bw_hdr_entry bw_acl_walk_ret bw_acl_bucket_ret \
+                  bw_acl_bucket_pnr_match bw_acl_walk_pnr_glue bw_hdr_parse_pnr_glue bw_update_cmd \
+                  bw_hdr_parse_pnr_step:8 \
                   bw_hdr_parse_pnr_step:7 bw_hdr_parse_pnr_step:6 \
                   bw_hdr_parse_pnr_step:5 bw_update_axi bw_hdr_parse_pnr_step:4 bw_em_pnr_flow_glue \
                   bw_acl_bucket_pnr_bank:0 bw_hdr_parse_pnr_step:3 bw_em_pnr_flow_stash \
