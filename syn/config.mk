@@ -230,13 +230,17 @@ ifeq ($(DESIGN_NAME),bw_em_pnr_glue)
 # 2,971 ports, about 390 um2 of cells
 export CORE_UTILIZATION = 6
 endif
+# The read return slices are wide ORs, which synthesis maps to about 60 um2
+# where the estimate gave 440. At 10 percent the pin placer found room for
+# 1,784 of the 2,403 pins of bw_acl_bucket_ret and asked for 308 um of die
+# edge, so both slices take about twice that edge from the synthesized area.
 ifeq ($(DESIGN_NAME),bw_acl_walk_ret)
-# 2,670 ports, about 440 um2 of cells
-export CORE_UTILIZATION = 8
+# 2,670 ports, about 66 um2 of cells after synthesis (nine sources to eight)
+export CORE_UTILIZATION = 0.3
 endif
 ifeq ($(DESIGN_NAME),bw_acl_bucket_ret)
-# 2,403 ports, about 440 um2 of cells
-export CORE_UTILIZATION = 10
+# 2,403 ports, 58 um2 of cells after synthesis
+export CORE_UTILIZATION = 0.3
 endif
 ifeq ($(DESIGN_NAME),bw_acl_bucket_pnr_match)
 # 826 ports, about 720 um2 of cells, few enough for the default
