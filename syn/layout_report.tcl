@@ -53,8 +53,14 @@ foreach corner $::env(CORNERS) {
 # Clock insertion delay per corner
 # -----------------------------------------------------------------------------
 
-# rise-to-rise latency of the first table, the edge every flop captures on
+# rise-to-rise latency of the first table, the edge every flop captures on.
+# A design without flops or macros (a read return slice) has no clock tree.
+set clock_sinks [llength [all_registers]]
 foreach corner $::env(CORNERS) {
+  if {$clock_sinks == 0} {
+    puts $out "insertion $corner none"
+    continue
+  }
   set latency_file $::env(BW_LAYOUT_REPORT).latency
   report_clock_latency -scenes $corner > $latency_file
   set handle [open $latency_file]

@@ -288,7 +288,7 @@ LAYOUT_KEYS = {
     "hold": re.compile(r"^hold (\S+) wns (-?[0-9.]+) tns (-?[0-9.]+)$"),
     "area": re.compile(r"^design_area ([0-9.]+) core_area ([0-9.]+) utilization ([0-9.]+)$"),
     "cells": re.compile(r"^cells (\d+) macros (\d+)$"),
-    "insertion": re.compile(r"^insertion (\S+) min ([0-9.]+) max ([0-9.]+)$"),
+    "insertion": re.compile(r"^insertion (\S+) (?:min ([0-9.]+) max ([0-9.]+)|none)$"),
     "ports": re.compile(r"^port_delays (\d+) of (\d+)$"),
 }
 
@@ -303,7 +303,8 @@ def layout_report(opts):
             match = pattern.match(line)
             if match:
                 if key in ("setup", "hold", "insertion"):
-                    figures[key][match.group(1)] = (float(match.group(2)), float(match.group(3)))
+                    figures[key][match.group(1)] = tuple(
+                        None if value is None else float(value) for value in match.groups()[1:])
                 else:
                     figures[key] = match.groups()
                 break
@@ -338,7 +339,10 @@ def layout_report(opts):
         print(f"  {corner}: setup WNS {setup[0]:.1f} ps TNS {setup[1]:.1f} ps, "
               f"hold WNS {hold[0]:.1f} ps TNS {hold[1]:.1f} ps")
         low, high = figures["insertion"][corner]
-        print(f"  {corner}: clock insertion delay {low:.1f} to {high:.1f} ps")
+        if low is None:
+            print(f"  {corner}: no clock sinks")
+        else:
+            print(f"  {corner}: clock insertion delay {low:.1f} to {high:.1f} ps")
         passed = passed and setup[0] >= 0 and hold[0] >= 0
     print(f"  result: {'pass' if passed else 'fail'}")
     return passed
