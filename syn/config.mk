@@ -305,12 +305,17 @@ endif
 
 # The stock macro placer clustered the eight 256x256 macros of the ACL
 # bucket bank, and three wire buffers that repair put over the cluster after
-# global routing found no legal site. The submodule designs with macro
-# banks therefore take the rows of bw_ecmp, with a 12 um channel beside
-# every macro and between the rows.
+# global routing found no legal site. In rows with the 12 um channels of
+# bw_ecmp, global routing of that bank then ended with overflow beside the
+# macro pins, because a 256x256 macro has about 530 signal pins on its 84 um
+# edge, where a 2048x39 macro has 92 on 167 um. The LPM node stages, the EM
+# tables, the ACL levels and the ACL bucket banks therefore take rows with
+# 30 um channels, beside every macro and between the rows, at 25 percent
+# utilization so that the rows fit the core.
 ifneq ($(filter $(DESIGN_NAME),bw_lpm_pnr_node bw_em_pnr_host bw_em_pnr_flow_choice bw_acl_walk_pnr_level bw_acl_bucket_pnr_bank),)
 export MACRO_PLACEMENT_TCL = $(BW_ROOT)/syn/macro_row.tcl
-export BW_MACRO_CHANNEL    = 12
+export BW_MACRO_CHANNEL    = 30
+export CORE_UTILIZATION    = 25
 endif
 
 # -----------------------------------------------------------------------------
