@@ -653,6 +653,8 @@ Design                           Cells    Macros  Setup   Hold   Peak memory  Ru
 ``bw_lpm_pnr_result_bank``       2,641    4       +796    +7     4.9 GB       37 min
 ``bw_acl_bucket_pnr_match``      2,358    0       +1,343  +31    1.8 GB       11 min
 ``bw_em_pnr_glue``               5,781    0       +755    +24    5.4 GB       27 min
+``bw_lpm_ret``                   4,753    0       +338    +713   2.6 GB       8 min
+``bw_lpm_pnr_glue``              3,942    0       +816    +23    2.9 GB       6 min
 ===============================  =======  ======  ======  =====  ===========  ========
 
 The last four rows are layouts of tree 06d6112, whose RTL, constraints and
@@ -662,6 +664,17 @@ machine that ran them, and their databases and netlists were not kept.
 Step 4 ran at 20.0 percent utilization on an 11,214 um2 core with 3,583
 port bits, the result bank at 40.1 percent with 1,668, the slot compare at
 49.6 percent with 825 and the EM glue at 8.6 percent with 2,970.
+
+The LPM read return slice and glue after the cut of section 6.2 were laid
+out one after the other while layouts of other trees and simulations shared
+the machine, and their run time and peak memory are the sum and the largest
+over the flow's step logs. The slice placed its 2,897 pins on a die of 92
+by 92 um at 5.5 percent utilization after the buffers of placement (3
+percent by its synthesized area) and routed in four passes, 1,008
+violations after the first. It has no flop or macro, so its slack is that
+of its paths from input to output against the port delays of section 2, and
+it has no clock insertion delay. The glue ran at 49.7 percent with 1,189
+port bits.
 
 Each passes with every net routed and no router violation. The layouts of
 ``bw_key_build`` and ``bw_ecmp`` above are of their RTL before the EM
@@ -1295,9 +1308,10 @@ those of ``bw_top``. The slot compare ``bw_acl_match`` has no parameters,
 so its eight instances are the same module with the same logic, and one
 design (``bw_acl_bucket_pnr_match``) stands for all of them. The read
 return slices of the ACL walk and bucket (``bw_acl_walk_ret``,
-``bw_acl_bucket_ret``) take only the type of the read return and the
-number of slices, both at their default values, so the three instances of
-each are the same logic and are laid out once under their own names.
+``bw_acl_bucket_ret``) take only the type of the read return and the number
+of slices, both at their default values, so the three instances of each are
+the same logic and are laid out once under their own names. So are the five
+read return slices of the LPM unit (``bw_lpm_ret``).
 
 A submodule that its unit repeats has one wrapper, which takes the number
 of the instance as a parameter. The flow passes that parameter beside
@@ -1372,21 +1386,21 @@ flattens it, removes the submodules named by ``BW_CUT_MODULES`` and turns
 their pins into ports, as ``syn/glue.tcl`` does for ``bw_top_glue``
 (section 4). A port bit that would only carry a signal from one port to
 another is then removed, so that the nets between two submodules, or
-between a unit port and a submodule, run between the blocks and not
-through the glue. The ports of a glue design are single bits with plain
-names (``slot_i[3]`` becomes ``slot_i_3_``). The parser glue is cut
-around its entry and result registers as well as its steps, because with
-them it had 5,648 port bits (1,178 from the beat, 2,159 to step 1, 1,088
-from step 8, 1,087 to the parse result and 134 of the slot), and its
-router did not finish on the build machine (section 7). It keeps only the
-slot delay line. Of the 3,340 port bits of ``bw_hdr_entry``, 1,084 are
-outputs that synthesis ties to a constant, because the walk starts with an
-empty accumulator (1,051 bits) and most walk fields at fixed values (33
-bits). The EM flow table exceeds 40,000 cells by itself (about 69,000)
-and is split again into its two choice banks, its stash and its own glue.
-The host table (about 36,500 cells) is one design. The ACL root bank (32
-rows in flops) stays in the walk glue beside the root pointer register that
-it feeds.
+between a unit port and a submodule, run between the blocks and not through
+the glue. The ports of a glue design are single bits with plain names
+(``slot_i[3]`` becomes ``slot_i_3_``). The parser glue is cut around its
+entry and result registers as well as its steps, because with them it had
+5,648 port bits (1,178 from the beat, 2,159 to step 1, 1,088 from step 8,
+1,087 to the parse result and 134 of the slot), and its router did not
+finish on the build machine (section 7). It keeps only the slot delay line.
+Of the 3,340 port bits of ``bw_hdr_entry``, 1,084 are outputs that
+synthesis ties to a constant, because the walk starts with an empty
+accumulator (1,051 bits) and most walk fields at fixed values (33 bits).
+The EM flow table exceeds 40,000 cells by itself (about 69,000) and is
+split again into its two choice banks, its stash and its own glue. The host
+table (about 36,500 cells) is one design. The ACL root bank (32 rows in
+flops) stays in the walk glue beside the root pointer register that it
+feeds.
 
 The layouts are listed in the following table, each with the instances
 that it stands for, and the figures are those of one instance. The
@@ -1427,10 +1441,12 @@ Unit               Design                          Instances covered           P
                                                                                DATA_W 42
 ``bw_lpm``         ``bw_lpm_pnr_result_bank``      ``u_res_bank``              BANK 18, DEPTH 8,192,      1,669   1,100   4 ``fakeram7_2048x39``    40
                                                                                DATA_W 18
-``bw_lpm``         ``bw_lpm_pnr_glue``             Level-0 registers and                                  15,626  33,600  none                      3
+``bw_lpm``         ``bw_lpm_ret``                  ``g_ret[0].u_ret`` to                                  2,897   2,000   none                      3
+                                                   ``g_ret[4].u_ret``
+``bw_lpm``         ``bw_lpm_pnr_glue``             Level-0 registers and                                  1,190   2,400   none                      40
                                                    decode, result read and
-                                                   output registers, read
-                                                   return, ECC events
+                                                   output registers, ECC
+                                                   events
 ``bw_em``          ``bw_em_pnr_host``              ``u_host``                  ``bw_em_host_t``, AW 7,    2,000   36,500  8 ``fakeram7_256x256``    40
                                                                                STASH 4, banks 19, 20, 23
 ``bw_em``          ``bw_em_pnr_flow_choice:0``     ``u_flow.u_choice0``,       CHOICE 0 (BANK 21),        2,951   17,500  8 ``fakeram7_256x256``    40
@@ -1475,10 +1491,44 @@ keeps the rule read registers, the three select rounds and the collection
 of the ECC events. The select rounds are a small part of it, so they have no
 module of their own. As a generic-gate estimate without the ASAP7 library,
 Yosys mapped the slot compare to 2,158 gates, 484 of them flops (the flow's
-``read_slang`` at BW_CFG_MIN, then ``synth -top <design> -flatten``). The
-glue design of the LPM unit has 15,626 port bits, most of them the read
-returns of the banks (799 bits from each bank), which the unit's own file
-collects, and it is therefore laid out at 3 percent utilization.
+``read_slang`` at BW_CFG_MIN, then ``synth -top <design> -flatten``).
+
+The glue design of the LPM unit had 15,555 port bits (the flow's
+``read_slang`` at BW_CFG_MIN, then ``syn/cut.tcl``, where the table above
+had 15,626 from an earlier count), most of them the read returns of the 17
+banks, which it merged. The LPM unit now merges its returns in five bit
+slices of 160 bits, each a module of its own (``bw_lpm_ret``), which also
+takes the valid bits of the 17 returns, so that a return enters a slice
+only while it is valid, as it entered the merge of whole returns. The port
+bits of the glue design before and after the change are grouped in the
+following table.
+
+=====================================  ======  ======
+Port group                             Before  After
+=====================================  ======  ======
+Bank read returns and ``rd_ret_o``     14,382  17
+Bank read words and flags              22      22
+Bank error events and addresses        374     374
+Node stage 1 inputs, stage 15 outputs  280     280
+``slot_o``, ``lpm_o``                  93      93
+``ecc_evt_o``, ``done_o``              201     201
+Other unit inputs                      199     199
+Bank controls                          4       4
+Total                                  15,555  1,190
+=====================================  ======  ======
+
+The returns that the LPM glue keeps are the padding of the last slice, one
+zero bit from each bank, which gives it 17 constant port bits. A slice
+design takes 160 bits and the valid bit of every bank and gives 160 merged
+bits (2,897 port bits). For the slice and the glue, the table gives the
+cells of the flow's synthesis at BW_CFG_MIN, and their utilization follows
+from its area, because the count without ABC is far off for them. A slice
+counts 5,280 generic cells and synthesizes to 2,049 cells of 242 um2,
+mostly ``AO22`` cells for the valid gates. At the 11 percent that the count
+gives a merge of three whole returns (3,196 port bits, 3,994 generic cells,
+synthesized to 1,066 cells of 162 um2), the pin placer found its die too
+small for its pins (PPL-0024). The LPM glue counts 1,479 generic cells and
+synthesizes to 2,359 cells of 484 um2, most of it flops.
 
 The glue designs of the ACL walk and the ACL bucket had 8,817 and 10,895
 port bits (the flow's ``read_slang`` at BW_CFG_MIN, then ``syn/cut.tcl``),
@@ -1688,8 +1738,16 @@ around their read returns and key line. In the ACL units the key line now
 has a register at both of its boundaries, and the read return slices take
 the return registers of the banks through the valid gate of
 ``bw_bank_ret``. Their output leaves the unit without a register, because
-a register there would add a cycle to ``rd_ret_o``. The designs laid
-out so far are listed in section 6 with their figures.
+a register there would add a cycle to ``rd_ret_o``.
+
+Nor does the table have the cut of the LPM unit around its read returns.
+``syn/boundary.py --units bw_lpm`` after it (the whole ``make boundary``
+stops in the parser, whose new parts ``UNITS`` does not list yet) gives the
+same 13,764 untimed bits as the table. The read returns leave the banks
+through the valid gate as before and now enter the slices instead of the
+glue, and the merged return leaves them for the unit's port without a
+register, because a register would add a cycle to ``rd_ret_o``. The designs
+laid out so far are listed in section 6 with their figures.
 
 7. Open issues
 ==============
@@ -1742,8 +1800,9 @@ The units without a finished layout are ``bw_hdr_parse``, ``bw_lpm``,
 ``bw_em``, ``bw_acl_walk`` and ``bw_acl_bucket``. They exceed 40,000 cells
 at BW_CFG_MIN (section 5.3) and are laid out as the designs of section 6.2.
 The update unit passes as its four designs, and the parser steps 5 to 8 as
-theirs. The LPM, EM, ACL walk and ACL bucket designs have not been run, for
-lack of machine time.
+theirs. Of the LPM designs, the read return slice and the glue pass. The
+other LPM, EM, ACL walk and ACL bucket designs have not been run, for lack
+of machine time.
 
 The parser glue as it was before its entry and result registers became
 designs of their own (``bw_hdr_parse_pnr_glue``, 19,959 instances, 16,429 nets
@@ -1909,7 +1968,8 @@ its glue, and its one instance by its module name.
 at BW_CFG_MIN with the modules of ``BW_CUT_MODULES`` kept whole, as
 ``syn/cut.tcl`` does, and retypes every laid-out instance to its netlist.
 A part laid out under its own name replaces each of its instances, three
-for each ACL read return slice (``REPEATED`` in the script). The ``top``
+for each ACL read return slice and five for the LPM slice (``REPEATED`` in
+the script). The ``top``
 attribute that Yosys writes into a synthesized netlist (``1_2_yosys.v``) is
 cleared first, because with it ``flatten`` kept the netlist module as the
 top and deleted the glue wrapper. The instances without a netlist stay RTL

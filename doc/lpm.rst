@@ -148,7 +148,12 @@ it reads the new word.
 The read returns of the 17 banks are merged without priority. Banks sit at
 different depths, so reads bound in different slots could return in the
 same cycle. This is avoided because only one maintenance read is in flight
-in the whole block (Table Update, section 5.2).
+in the whole block (Table Update, section 5.2). A return enters the merge
+only while its valid bit is set. The merge is split in five bit slices of
+160 bits (``bw_lpm_ret``), each of which takes the valid bits of all 17
+returns, so that no layout design of the unit receives every bank's whole
+return (section 6.2 of the implementation document). The slices have no
+register, so a return still leaves in cycle A(b) + LAT(b) + 1.
 
 5. Level 0
 ==========

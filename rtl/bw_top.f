@@ -23,6 +23,7 @@ rtl/key_build/bw_key_crc.sv
 rtl/key_build/bw_key_toeplitz.sv
 rtl/key_build/bw_key_build.sv
 rtl/lpm/bw_lpm_stage.sv
+rtl/lpm/bw_lpm_ret.sv
 rtl/lpm/bw_lpm.sv
 rtl/em/bw_em_stash.sv
 rtl/em/bw_em_table.sv

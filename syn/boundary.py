@@ -55,6 +55,7 @@ UNITS = {
             (r"u_unit\.g_stage\[(\d+)\]\.u_stage", "bw_lpm_pnr_node"),
             (r"u_unit\.u_l0_bank", "bw_lpm_pnr_l0_bank"),
             (r"u_unit\.u_res_bank", "bw_lpm_pnr_result_bank"),
+            (r"u_unit\.g_ret\[\d+\]\.u_ret", "bw_lpm_ret"),
         ],
         "glue": [("u_unit", "bw_lpm_pnr_glue")],
     },

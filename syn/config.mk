@@ -181,7 +181,7 @@ ifeq ($(DESIGN_NAME),bw_hdr_parse_pnr_glue)
 export BW_CUT_MODULES = bw_hdr_entry bw_hdr_step bw_hdr_result
 endif
 ifeq ($(DESIGN_NAME),bw_lpm_pnr_glue)
-export BW_CUT_MODULES = bw_lpm_stage bw_tbl_bank
+export BW_CUT_MODULES = bw_lpm_stage bw_tbl_bank bw_lpm_ret
 endif
 ifeq ($(DESIGN_NAME),bw_em_pnr_glue)
 export BW_CUT_MODULES = bw_em_table
@@ -242,6 +242,18 @@ ifeq ($(DESIGN_NAME),bw_acl_bucket_ret)
 # 2,403 ports, 58 um2 of cells after synthesis
 export CORE_UTILIZATION = 0.3
 endif
+# The LPM slices gate every source with its valid bit, which synthesis maps
+# to AO22 cells. At the pin rule from the synthesized area a slice placed
+# its 2,897 pins and routed on a die of 92 um (doc/implementation.rst
+# section 6).
+ifeq ($(DESIGN_NAME),bw_lpm_ret)
+# 2,897 ports, 242 um2 of cells after synthesis
+export CORE_UTILIZATION = 3
+endif
+ifeq ($(DESIGN_NAME),bw_lpm_pnr_glue)
+# 1,190 ports, 484 um2 of cells after synthesis, few enough for the default
+export CORE_UTILIZATION = 40
+endif
 ifeq ($(DESIGN_NAME),bw_acl_bucket_pnr_match)
 # 826 ports, about 720 um2 of cells, few enough for the default
 export CORE_UTILIZATION = 40
@@ -297,10 +309,6 @@ endif
 ifeq ($(DESIGN_NAME)-$(BW_INDEX),bw_hdr_parse_pnr_step-1)
 # 4,208 ports, about 2,500 um2 of cells
 export CORE_UTILIZATION = 18
-endif
-ifeq ($(DESIGN_NAME),bw_lpm_pnr_glue)
-# 15,626 ports, about 6,000 um2 of cells
-export CORE_UTILIZATION = 3
 endif
 
 # The stock macro placer clustered the eight 256x256 macros of the ACL

@@ -50,6 +50,7 @@ UNIT_INSTANCE = "u_unit"
 REPEATED = {
     "bw_acl_walk_ret": 3,
     "bw_acl_bucket_ret": 3,
+    "bw_lpm_ret": 5,
 }
 
 DECLARATION = re.compile(r"^\s*(input|output|inout)\s+(?:\[(\d+):(\d+)\]\s*)?([^;]+);", re.M)

@@ -35,6 +35,9 @@ module bw_lpm #(
   localparam int NODE_W = $bits(bw_lpm_node_t);
   localparam int LPM_BANKS = LPM_STAGES + 2;
   localparam int RES_BANK = LPM_STAGES + 1;
+  localparam int RET_W = $bits(rd_ret_t);
+  localparam int RET_PARTS = 5;
+  localparam int RET_PART_W = (RET_W + RET_PARTS - 1) / RET_PARTS;
 
   function automatic int node_aw(input int stage);
     case (stage)
@@ -405,14 +408,44 @@ module bw_lpm #(
   assign done_o = BANKS'(bank_done) << BK_LPM_L0;
 
   // The returns are merged without priority. Only one maintenance read is in
-  // flight in the block, so two banks never return in the same cycle.
+  // flight in the block, so two banks never return in the same cycle. The
+  // merge is split in RET_PARTS bit slices, each in a module of its own, so
+  // that no layout of the unit takes every bank's full return. Each slice
+  // takes the valid bits of all returns, so that a return enters it only
+  // while valid, as in the merge of whole returns.
+  logic [           LPM_BANKS-1:0]                                           ret_valid;
+  logic [           LPM_BANKS-1:0][RET_PARTS*RET_PART_W-1:0]                 ret_source;
+  logic [           RET_PARTS-1:0][           LPM_BANKS-1:0][RET_PART_W-1:0] ret_slice;
+  logic [RET_PARTS*RET_PART_W-1:0]                                           ret_merged;
+
   always_comb begin
-    rd_ret_o = '0;
     for (int k = 0; k < LPM_BANKS; k++) begin
-      if (bank_ret[k].valid) begin
-        rd_ret_o = rd_ret_o | bank_ret[k];
+      ret_valid[k]  = bank_ret[k].valid;
+      ret_source[k] = (RET_PARTS * RET_PART_W)'(bank_ret[k]);
+    end
+    for (int p = 0; p < RET_PARTS; p++) begin
+      for (int k = 0; k < LPM_BANKS; k++) begin
+        ret_slice[p][k] = ret_source[k][p*RET_PART_W+:RET_PART_W];
       end
     end
+  end
+
+  for (genvar p = 0; p < RET_PARTS; p++) begin : g_ret
+    bw_lpm_ret #(
+        .rd_ret_t(rd_ret_t),
+        .PARTS   (RET_PARTS)
+    ) u_ret (
+        .valid_i(ret_valid),
+        .ret_i  (ret_slice[p]),
+        .ret_o  (ret_merged[p*RET_PART_W+:RET_PART_W])
+    );
+  end
+
+  assign rd_ret_o = ret_merged[RET_W-1:0];
+
+  if (RET_PARTS * RET_PART_W > RET_W) begin : g_ret_pad
+    logic unused_ret_pad;
+    assign unused_ret_pad = ^ret_merged[RET_PARTS*RET_PART_W-1:RET_W];
   end
 
   // uncorrectable banks first
@@ -443,14 +476,6 @@ module bw_lpm #(
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  logic [LPM_BANKS-1:0] ret_valid;
-
-  always_comb begin
-    for (int k = 0; k < LPM_BANKS; k++) begin
-      ret_valid[k] = bank_ret[k].valid;
-    end
-  end
-
   property p_one_return;
     @(posedge clk) disable iff (!rst_n) $onehot0(
         ret_valid

@@ -13,6 +13,7 @@ rtl/ecc/bw_secded_dec.sv
 rtl/infra/bw_bank_ret.sv
 rtl/ecc/bw_tbl_bank.sv
 rtl/lpm/bw_lpm_stage.sv
+rtl/lpm/bw_lpm_ret.sv
 rtl/lpm/bw_lpm.sv
 dv/unit/lpm/tb_lpm_pkg.sv
 dv/unit/lpm/tb_lpm.sv
