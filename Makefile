@@ -157,13 +157,13 @@ PNR_UNITS   ?= bw_resolve bw_result_fifo bw_admit bw_route_sel bw_ecc bw_ecmp bw
 # Instances that differ only in a bank number or a bit select are laid out
 # once, so not every instance has an entry.
 # make pnr PNR_UNITS='$(PNR_SUBMODULES)'
-PNR_SUBMODULES := bw_acl_bucket_key bw_lpm_pnr_result_bank bw_update_pnr_glue bw_lpm_ret \
-                  bw_acl_bucket_pnr_glue bw_lpm_pnr_glue bw_em_pnr_glue \
-                  bw_hdr_result bw_hdr_entry bw_acl_walk_ret bw_acl_bucket_ret \
+PNR_SUBMODULES := bw_acl_bucket_key bw_lpm_pnr_result_bank bw_em_ret bw_update_pnr_glue \
+                  bw_em_pnr_flow_glue bw_lpm_ret bw_acl_bucket_pnr_glue bw_lpm_pnr_glue bw_em_pnr_glue \
+                  bw_hdr_result bw_hdr_entry bw_em_pnr_flow_match bw_acl_walk_ret bw_acl_bucket_ret \
                   bw_acl_bucket_pnr_match bw_acl_walk_pnr_glue bw_hdr_parse_pnr_glue bw_update_cmd \
                   bw_hdr_parse_pnr_step:8 \
                   bw_hdr_parse_pnr_step:7 bw_hdr_parse_pnr_step:6 \
-                  bw_hdr_parse_pnr_step:5 bw_update_axi bw_hdr_parse_pnr_step:4 bw_em_pnr_flow_glue \
+                  bw_hdr_parse_pnr_step:5 bw_update_axi bw_hdr_parse_pnr_step:4 \
                   bw_acl_bucket_pnr_bank:0 bw_hdr_parse_pnr_step:3 bw_em_pnr_flow_stash \
                   bw_em_pnr_flow_choice:0 bw_hdr_parse_pnr_step:2 bw_update_exec bw_hdr_parse_pnr_step:1 \
                   bw_lpm_pnr_node:1 bw_lpm_pnr_node:2 bw_lpm_pnr_node:3 bw_lpm_pnr_node:15 \

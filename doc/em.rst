@@ -30,6 +30,13 @@ A bucket row holds four entries as four columns of the bank (``COLS`` = 4), so
 one entry is written without a read-modify-write of its neighbours. Every
 entry, the stash entries included, is stored with its own SECDED check bits.
 
+The entries of each block are registered and compared with the key by a
+``bw_em_match`` of their own, the read and match stages of section 4,
+which returns its match registers to the table's select stage. The table
+keeps the key and version registers from which the three compares read,
+the lookup flags and the select stage. The maintenance read returns of the
+three blocks are merged by a ``bw_em_ret``.
+
 The bank and stash sizes are listed below.
 
 =============  ======  ========================  =============================
@@ -131,6 +138,9 @@ lat_lpm - 2  ``em_o`` valid
 ===========  ==============================================================
 
 The key compare is split in two because the flow key is over 300 bits wide.
+The entries enter the read register of their ``bw_em_match`` at the end of
+cycle W, beside the table's key and version registers, and the compare of
+cycle W + 1 is registered in the ``bw_em_match`` as well.
 The stash is decoded straight from its flops in cycle 1. A header and a
 maintenance write are never in the same slot, so the stash words seen in
 cycle 1 are those of cycle 0. A write bound to a later slot passes the bank's

@@ -655,6 +655,9 @@ Design                           Cells    Macros  Setup   Hold   Peak memory  Ru
 ``bw_em_pnr_glue``               5,781    0       +755    +24    5.4 GB       27 min
 ``bw_lpm_ret``                   4,753    0       +338    +713   2.6 GB       8 min
 ``bw_lpm_pnr_glue``              3,942    0       +816    +23    2.9 GB       6 min
+``bw_em_ret``                    4,049    0       +366    +703   2.6 GB       7 min
+``bw_em_pnr_flow_glue``          2,632    0       +800    +16    2.6 GB       4 min
+``bw_em_pnr_flow_match``         4,862    0       +1,306  +30    2.8 GB       6 min
 ===============================  =======  ======  ======  =====  ===========  ========
 
 The last four rows are layouts of tree 06d6112, whose RTL, constraints and
@@ -665,16 +668,19 @@ Step 4 ran at 20.0 percent utilization on an 11,214 um2 core with 3,583
 port bits, the result bank at 40.1 percent with 1,668, the slot compare at
 49.6 percent with 825 and the EM glue at 8.6 percent with 2,970.
 
-The LPM read return slice and glue after the cut of section 6.2 were laid
-out one after the other while layouts of other trees and simulations shared
-the machine, and their run time and peak memory are the sum and the largest
-over the flow's step logs. The slice placed its 2,897 pins on a die of 92
-by 92 um at 5.5 percent utilization after the buffers of placement (3
-percent by its synthesized area) and routed in four passes, 1,008
-violations after the first. It has no flop or macro, so its slack is that
-of its paths from input to output against the port delays of section 2, and
-it has no clock insertion delay. The glue ran at 49.7 percent with 1,189
-port bits.
+The LPM read return slice and glue and the EM flow table's return merge,
+glue and entry compare after the cut of section 6.2 were laid out one after
+the other while layouts of other trees and simulations shared the machine,
+and their run time and peak memory are the sum and the largest over the
+flow's step logs. The slice placed its 2,897 pins on a die of 92 by 92 um
+at 5.5 percent utilization after the buffers of placement (3 percent by its
+synthesized area) and routed in four passes, 1,008 violations after the
+first. It has no flop or macro, so its slack is that of its paths from
+input to output against the port delays of section 2, and it has no clock
+insertion delay. The glue ran at 49.7 percent with 1,189 port bits. The EM
+merge, with no flop either, placed its 3,196 pins on the same die at 4.7
+percent, and the flow glue and the entry compare ran at 20.4 and 42.1
+percent with 1,584 and 1,698 port bits.
 
 Each passes with every net routed and no router violation. The layouts of
 ``bw_key_build`` and ``bw_ecmp`` above are of their RTL before the EM
@@ -1308,10 +1314,16 @@ those of ``bw_top``. The slot compare ``bw_acl_match`` has no parameters,
 so its eight instances are the same module with the same logic, and one
 design (``bw_acl_bucket_pnr_match``) stands for all of them. The read
 return slices of the ACL walk and bucket (``bw_acl_walk_ret``,
-``bw_acl_bucket_ret``) take only the type of the read return and the number
-of slices, both at their default values, so the three instances of each are
-the same logic and are laid out once under their own names. So are the five
-read return slices of the LPM unit (``bw_lpm_ret``).
+``bw_acl_bucket_ret``) take only the type of the read return and the
+number of slices, both at their default values, so the three instances of
+each are the same logic and are laid out once under their own names. So
+are the five read return slices of the LPM unit (``bw_lpm_ret``) and the
+read return merge of the EM flow table (``bw_em_ret``). The EM flow table
+gives each of its two choice banks and its stash an entry compare
+(``bw_em_match``). The three differ only in their entry count, ``EM_WAYS``
+for a bank and ``CFG.em_stash`` for the stash, which are equal in every
+build, so one design (``bw_em_pnr_flow_match``, a wrapper that gives the
+flow entry type) stands for all three.
 
 A submodule that its unit repeats has one wrapper, which takes the number
 of the instance as a parameter. The flow passes that parameter beside
@@ -1386,21 +1398,22 @@ flattens it, removes the submodules named by ``BW_CUT_MODULES`` and turns
 their pins into ports, as ``syn/glue.tcl`` does for ``bw_top_glue``
 (section 4). A port bit that would only carry a signal from one port to
 another is then removed, so that the nets between two submodules, or
-between a unit port and a submodule, run between the blocks and not through
-the glue. The ports of a glue design are single bits with plain names
-(``slot_i[3]`` becomes ``slot_i_3_``). The parser glue is cut around its
-entry and result registers as well as its steps, because with them it had
-5,648 port bits (1,178 from the beat, 2,159 to step 1, 1,088 from step 8,
-1,087 to the parse result and 134 of the slot), and its router did not
-finish on the build machine (section 7). It keeps only the slot delay line.
-Of the 3,340 port bits of ``bw_hdr_entry``, 1,084 are outputs that
-synthesis ties to a constant, because the walk starts with an empty
-accumulator (1,051 bits) and most walk fields at fixed values (33 bits).
-The EM flow table exceeds 40,000 cells by itself (about 69,000) and is
-split again into its two choice banks, its stash and its own glue. The host
-table (about 36,500 cells) is one design. The ACL root bank (32 rows in
-flops) stays in the walk glue beside the root pointer register that it
-feeds.
+between a unit port and a submodule, run between the blocks and not
+through the glue. The ports of a glue design are single bits with plain
+names (``slot_i[3]`` becomes ``slot_i_3_``). The parser glue is cut
+around its entry and result registers as well as its steps, because with
+them it had 5,648 port bits (1,178 from the beat, 2,159 to step 1, 1,088
+from step 8, 1,087 to the parse result and 134 of the slot), and its
+router did not finish on the build machine (section 7). It keeps only the
+slot delay line. Of the 3,340 port bits of ``bw_hdr_entry``, 1,084 are
+outputs that synthesis ties to a constant, because the walk starts with an
+empty accumulator (1,051 bits) and most walk fields at fixed values (33
+bits). The EM flow table exceeds 40,000 cells by itself (about 69,000)
+and is split again into its two choice banks, its stash, their entry
+compares, its read return merge and its own glue.
+The host table (about 36,500 cells) is one design. The ACL root bank (32
+rows in flops) stays in the walk glue beside the root pointer register that
+it feeds.
 
 The layouts are listed in the following table, each with the instances
 that it stands for, and the figures are those of one instance. The
@@ -1454,9 +1467,12 @@ Unit               Design                          Instances covered           P
                                                                                COLS 4
 ``bw_em``          ``bw_em_pnr_flow_stash``        ``u_flow.u_stash``          BANK 24, ENTRIES 4,        2,944   17,500  none                      40
                                                                                DATA_W 325
-``bw_em``          ``bw_em_pnr_flow_glue``         ``u_flow`` read, match and  ``bw_em_flow_t``, AW 7,    7,511   16,500  none                      6
-                                                   select stages, read         STASH 4, banks 21, 22, 24
-                                                   return
+``bw_em``          ``bw_em_pnr_flow_match``        ``u_flow.u_match_c0``,      ``bw_em_flow_t``,          1,699   3,000   none                      34
+                                                   ``u_flow.u_match_c1``,      ENTRIES 4
+                                                   ``u_flow.u_match_stash``
+``bw_em``          ``bw_em_ret``                   ``u_flow.u_ret``                                       3,196   1,100   none                      2
+``bw_em``          ``bw_em_pnr_flow_glue``         ``u_flow`` read stage key   ``bw_em_flow_t``, AW 7,    1,585   1,700   none                      16
+                                                   and flags, select stage     STASH 4, banks 21, 22, 24
 ``bw_em``          ``bw_em_pnr_glue``              Result merge,                                          2,971   2,400   none                      6
                                                    ``u_result_delay``, ECC
                                                    events
@@ -1493,42 +1509,58 @@ module of their own. As a generic-gate estimate without the ASAP7 library,
 Yosys mapped the slot compare to 2,158 gates, 484 of them flops (the flow's
 ``read_slang`` at BW_CFG_MIN, then ``synth -top <design> -flatten``).
 
-The glue design of the LPM unit had 15,555 port bits (the flow's
-``read_slang`` at BW_CFG_MIN, then ``syn/cut.tcl``, where the table above
-had 15,626 from an earlier count), most of them the read returns of the 17
-banks, which it merged. The LPM unit now merges its returns in five bit
-slices of 160 bits, each a module of its own (``bw_lpm_ret``), which also
-takes the valid bits of the 17 returns, so that a return enters a slice
-only while it is valid, as it entered the merge of whole returns. The port
-bits of the glue design before and after the change are grouped in the
-following table.
+The glue designs of the LPM unit and of the EM flow table had 15,555 and
+7,511 port bits (the flow's ``read_slang`` at BW_CFG_MIN, then
+``syn/cut.tcl``, where the table above had 15,626 from an earlier count of
+the LPM glue). The LPM glue merged the read returns of the 17 banks, and the
+flow glue merged the returns of the two choice banks and the stash and
+registered their bucket words for the key compare. The LPM unit now merges
+its returns in five bit slices of 160 bits, each a module of its own
+(``bw_lpm_ret``), which also takes the valid bits of the 17 returns, so that
+a return enters a slice only while it is valid, as it entered the merge of
+whole returns. The flow table merges its three returns in ``bw_em_ret``, and
+the read and match stages of each source, from the read register of its
+entries to their compare registers, form ``bw_em_match``. The key and
+version registers of the read stage, the lookup flags and the select stage
+stay in the flow glue, which drives the key and version of all three
+compares and takes their match registers. The port bits of the glue designs
+before and after the change are grouped in the following table.
 
-=====================================  ======  ======
-Port group                             Before  After
-=====================================  ======  ======
-Bank read returns and ``rd_ret_o``     14,382  17
-Bank read words and flags              22      22
-Bank error events and addresses        374     374
-Node stage 1 inputs, stage 15 outputs  280     280
-``slot_o``, ``lpm_o``                  93      93
-``ecc_evt_o``, ``done_o``              201     201
-Other unit inputs                      199     199
-Bank controls                          4       4
-Total                                  15,555  1,190
-=====================================  ======  ======
+=====================================  ======  ======  ========  ========
+Port group                             LPM     LPM     EM flow   EM flow
+                                       before  after   before    after
+=====================================  ======  ======  ========  ========
+Bank read returns and ``rd_ret_o``     14,382  17      3,196     none
+Bank read words and flags              22      22      3,912     none
+Key and version to the compares        none    none    none      918
+Match registers from the compares      none    none    none      264
+Bank error events and addresses        374     374     none      none
+Node stage 1 inputs, stage 15 outputs  280     280     none      none
+Results (``slot_o``, ``lpm_o``,        93      93      22        22
+``hit_o``, ``route_o``, ``dbe_o``)
+``ecc_evt_o``, ``done_o``              201     201     61        61
+Other unit inputs                      199     199     314       314
+Bank controls                          4       4       6         6
+Total                                  15,555  1,190   7,511     1,585
+=====================================  ======  ======  ========  ========
 
 The returns that the LPM glue keeps are the padding of the last slice, one
 zero bit from each bank, which gives it 17 constant port bits. A slice
 design takes 160 bits and the valid bit of every bank and gives 160 merged
-bits (2,897 port bits). For the slice and the glue, the table gives the
-cells of the flow's synthesis at BW_CFG_MIN, and their utilization follows
-from its area, because the count without ABC is far off for them. A slice
-counts 5,280 generic cells and synthesizes to 2,049 cells of 242 um2,
-mostly ``AO22`` cells for the valid gates. At the 11 percent that the count
-gives a merge of three whole returns (3,196 port bits, 3,994 generic cells,
-synthesized to 1,066 cells of 162 um2), the pin placer found its die too
-small for its pins (PPL-0024). The LPM glue counts 1,479 generic cells and
-synthesizes to 2,359 cells of 484 um2, most of it flops.
+bits (2,897 port bits). The EM merge takes the three whole returns (3,196
+port bits), and an entry compare takes the four entries of its source, the
+key and the version and gives its match registers (1,699 port bits). Every
+boundary of a compare has a register on one side. For these designs and the
+two glues, the table gives the cells of the flow's synthesis at BW_CFG_MIN,
+and their utilization follows from its area, because the count without ABC
+is far off for them. A slice counts 5,280 generic cells and synthesizes to
+2,049 cells of 242 um2, mostly ``AO22`` cells for the valid gates, and the
+EM merge counts 3,994 and synthesizes to 1,066 cells of 162 um2. At the 11
+percent that the count gives the EM merge, the pin placer found its die too
+small for its 3,196 pins (PPL-0024). The LPM glue counts 1,479 generic
+cells and synthesizes to 2,359 cells of 484 um2, most of it flops. The EM
+flow glue and its entry compare count 906 and 3,845 and synthesize to 1,670
+cells of 318 um2 and 3,016 cells of 744 um2.
 
 The glue designs of the ACL walk and the ACL bucket had 8,817 and 10,895
 port bits (the flow's ``read_slang`` at BW_CFG_MIN, then ``syn/cut.tcl``),
@@ -1740,13 +1772,18 @@ the return registers of the banks through the valid gate of
 ``bw_bank_ret``. Their output leaves the unit without a register, because
 a register there would add a cycle to ``rd_ret_o``.
 
-Nor does the table have the cut of the LPM unit around its read returns.
-``syn/boundary.py --units bw_lpm`` after it (the whole ``make boundary``
-stops in the parser, whose new parts ``UNITS`` does not list yet) gives the
-same 13,764 untimed bits as the table. The read returns leave the banks
-through the valid gate as before and now enter the slices instead of the
-glue, and the merged return leaves them for the unit's port without a
-register, because a register would add a cycle to ``rd_ret_o``. The designs
+Nor does the table have the cut of the LPM unit and the EM flow table
+around their read returns and entry compares. ``syn/boundary.py --units
+bw_lpm bw_em`` after it (the whole ``make boundary`` stops in the parser,
+whose new parts ``UNITS`` does not list yet) gives the same untimed bits as
+the table, 13,764 in the LPM unit and 4,006 in the EM unit. The read
+returns leave the banks through the valid gate as before and now enter the
+LPM slices and ``bw_em_ret`` instead of the glue, and the merged return
+leaves them for the unit's port, or for the EM glue, without a register,
+because a register would add a cycle to ``rd_ret_o``. Every bit into and
+out of an EM entry compare is registered on one side: the bucket words and
+error flags at the compare's read register, the key and version at the
+flow glue's registers and the match results at the compare's. The designs
 laid out so far are listed in section 6 with their figures.
 
 7. Open issues
@@ -1800,9 +1837,10 @@ The units without a finished layout are ``bw_hdr_parse``, ``bw_lpm``,
 ``bw_em``, ``bw_acl_walk`` and ``bw_acl_bucket``. They exceed 40,000 cells
 at BW_CFG_MIN (section 5.3) and are laid out as the designs of section 6.2.
 The update unit passes as its four designs, and the parser steps 5 to 8 as
-theirs. Of the LPM designs, the read return slice and the glue pass. The
-other LPM, EM, ACL walk and ACL bucket designs have not been run, for lack
-of machine time.
+theirs. Of the LPM and EM designs, the LPM read return slice and glue and
+the EM flow table's return merge, glue and entry compare pass. The other
+LPM, EM, ACL walk and ACL bucket designs have not been run, for lack of
+machine time.
 
 The parser glue as it was before its entry and result registers became
 designs of their own (``bw_hdr_parse_pnr_glue``, 19,959 instances, 16,429 nets

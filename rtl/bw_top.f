@@ -26,6 +26,8 @@ rtl/lpm/bw_lpm_stage.sv
 rtl/lpm/bw_lpm_ret.sv
 rtl/lpm/bw_lpm.sv
 rtl/em/bw_em_stash.sv
+rtl/em/bw_em_match.sv
+rtl/em/bw_em_ret.sv
 rtl/em/bw_em_table.sv
 rtl/em/bw_em.sv
 rtl/acl_walk/bw_acl_level.sv

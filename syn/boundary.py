@@ -65,6 +65,8 @@ UNITS = {
             (r"u_unit\.u_host", "bw_em_pnr_host"),
             (r"u_unit\.u_flow\.u_choice(\d)", "bw_em_pnr_flow_choice"),
             (r"u_unit\.u_flow\.u_stash", "bw_em_pnr_flow_stash"),
+            (r"u_unit\.u_flow\.u_match_(?:c0|c1|stash)", "bw_em_pnr_flow_match"),
+            (r"u_unit\.u_flow\.u_ret", "bw_em_ret"),
         ],
         "glue": [("u_unit.u_flow", "bw_em_pnr_flow_glue"), ("u_unit", "bw_em_pnr_glue")],
     },

@@ -187,7 +187,7 @@ ifeq ($(DESIGN_NAME),bw_em_pnr_glue)
 export BW_CUT_MODULES = bw_em_table
 endif
 ifeq ($(DESIGN_NAME),bw_em_pnr_flow_glue)
-export BW_CUT_MODULES = bw_tbl_bank bw_em_stash
+export BW_CUT_MODULES = bw_tbl_bank bw_em_stash bw_em_match bw_em_ret
 endif
 ifeq ($(DESIGN_NAME),bw_acl_walk_pnr_glue)
 export BW_CUT_MODULES = bw_acl_level bw_acl_walk_ret
@@ -254,6 +254,20 @@ ifeq ($(DESIGN_NAME),bw_lpm_pnr_glue)
 # 1,190 ports, 484 um2 of cells after synthesis, few enough for the default
 export CORE_UTILIZATION = 40
 endif
+# The EM flow table's merge of its three returns, its entry compare and its
+# glue, also from their synthesized area
+ifeq ($(DESIGN_NAME),bw_em_ret)
+# 3,196 ports, 162 um2 of cells after synthesis
+export CORE_UTILIZATION = 2
+endif
+ifeq ($(DESIGN_NAME),bw_em_pnr_flow_glue)
+# 1,585 ports, 318 um2 of cells after synthesis
+export CORE_UTILIZATION = 16
+endif
+ifeq ($(DESIGN_NAME),bw_em_pnr_flow_match)
+# 1,699 ports, 744 um2 of cells after synthesis
+export CORE_UTILIZATION = 34
+endif
 ifeq ($(DESIGN_NAME),bw_acl_bucket_pnr_match)
 # 826 ports, about 720 um2 of cells, few enough for the default
 export CORE_UTILIZATION = 40
@@ -285,10 +299,6 @@ endif
 ifeq ($(DESIGN_NAME)-$(BW_INDEX),bw_hdr_parse_pnr_step-4)
 # 3,584 ports, about 2,000 um2 of cells
 export CORE_UTILIZATION = 18
-endif
-ifeq ($(DESIGN_NAME),bw_em_pnr_flow_glue)
-# 7,511 ports, about 2,700 um2 of cells
-export CORE_UTILIZATION = 6
 endif
 ifeq ($(DESIGN_NAME)-$(BW_INDEX),bw_hdr_parse_pnr_step-3)
 # 3,712 ports, about 2,100 um2 of cells

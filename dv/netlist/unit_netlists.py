@@ -48,6 +48,7 @@ WRAPPERS = {
     "bw_em_pnr_host": ("bw_em", "u_em", "u_host", 1),
     "bw_em_pnr_flow_choice": ("bw_em_table", "u_em.u_flow", "u_choice{}", 1),
     "bw_em_pnr_flow_stash": ("bw_em_table", "u_em.u_flow", "u_stash", 1),
+    "bw_em_pnr_flow_match": ("bw_em_table", "u_em.u_flow", "u_match_*", 3),
     "bw_acl_walk_pnr_level": ("bw_acl_walk", "u_acl_walk", "g_level[{}].u_level", 1),
     "bw_acl_bucket_pnr_bank": ("bw_acl_bucket", "u_acl_bucket", "g_bank[{}].u_bank", 1),
     "bw_acl_bucket_pnr_match": ("bw_acl_bucket", "u_acl_bucket", "g_slot[*].u_match", 8),

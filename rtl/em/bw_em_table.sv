@@ -43,8 +43,6 @@ module bw_em_table #(
   localparam int SRC_C1 = 1;
   localparam int SRC_STASH = 2;
   localparam int CANDIDATES = 2 * EM_WAYS + STASH;
-  localparam int KEY_LO_W = KEY_W / 2;
-  localparam int KEY_HI_W = KEY_W - KEY_LO_W;
   localparam int BANK_LAT = tbl_lat(BANK_C0, 2 ** AW, ENTRY_W, EM_WAYS);
   localparam int MATCH_CYCLES = 3;
   localparam int WAIT_CYCLES = LAT - MATCH_CYCLES;  // access to the read register
@@ -158,14 +156,12 @@ module bw_em_table #(
 
   // A bank holds the fields of its last read while valid is low, so only a
   // valid return may enter the OR.
-  always_comb begin
-    rd_ret_o = '0;
-    for (int b = 0; b < SOURCES; b++) begin
-      if (bank_ret[b].valid) begin
-        rd_ret_o = rd_ret_o | bank_ret[b];
-      end
-    end
-  end
+  bw_em_ret #(
+      .rd_ret_t(rd_ret_t)
+  ) u_ret (
+      .ret_i(bank_ret),
+      .ret_o(rd_ret_o)
+  );
 
   // ===========================================================================
   // Wait for the choice banks
@@ -244,42 +240,17 @@ module bw_em_table #(
   );
 
   // ===========================================================================
-  // Read stage
+  // Read and match stages
   // ===========================================================================
 
-  logic                    lk_match;
-  logic                    version_match;
-  logic   [     KEY_W-1:0] key_match;
-  entry_t [CANDIDATES-1:0] word_match;
-  logic   [CANDIDATES-1:0] dbe_match;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lk_match <= 1'b0;
-    end else begin
-      lk_match <= lk_line[WAIT_CYCLES-1];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    version_match <= lookup_read.version;
-    key_match     <= lookup_read.key;
-    for (int w = 0; w < EM_WAYS; w++) begin
-      word_match[w]         <= entry_t'(c0_read[w]);
-      word_match[EM_WAYS+w] <= entry_t'(c1_read[w]);
-    end
-    for (int s = 0; s < STASH; s++) begin
-      word_match[2*EM_WAYS+s] <= entry_t'(stash_read.data[s]);
-    end
-    dbe_match <= {stash_read.dbe, c1_dbe_read, c0_dbe_read};
-  end
-
-  // ===========================================================================
-  // Match stage
-  // ===========================================================================
-
-  // The key compare is split in two halves here and joined in the select
+  // The lookup's own fields are registered here for the read stage. The
+  // entries of each source are read and compared by a module of their own
+  // (bw_em_match), which returns the match registers to the select stage.
+  // The key compare is split in two halves there and joined in the select
   // stage to keep the flow key (over 300 bits) out of one cycle.
+  logic                       lk_match;
+  logic                       version_match;
+  logic      [     KEY_W-1:0] key_match;
   logic                       lk_select;
   logic      [CANDIDATES-1:0] eq_lo;
   logic      [CANDIDATES-1:0] eq_hi;
@@ -289,21 +260,66 @@ module bw_em_table #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      lk_match  <= 1'b0;
       lk_select <= 1'b0;
     end else begin
+      lk_match  <= lk_line[WAIT_CYCLES-1];
       lk_select <= lk_match;
     end
   end
 
   always_ff @(posedge clk) begin
-    for (int c = 0; c < CANDIDATES; c++) begin
-      eq_lo[c]        <= word_match[c][ROUTE_W+:KEY_LO_W] == key_match[KEY_LO_W-1:0];
-      eq_hi[c]        <= word_match[c][ROUTE_W+KEY_LO_W+:KEY_HI_W] == key_match[KEY_W-1:KEY_LO_W];
-      usable[c]       <= word_match[c].live[version_match] && !dbe_match[c];
-      route_select[c] <= word_match[c].route;
-    end
-    dbe_select <= dbe_match;
+    version_match <= lookup_read.version;
+    key_match     <= lookup_read.key;
   end
+
+  bw_em_match #(
+      .entry_t(entry_t),
+      .ENTRIES(EM_WAYS)
+  ) u_match_c0 (
+      .clk      (clk),
+      .data_i   (c0_read),
+      .dbe_i    (c0_dbe_read),
+      .version_i(version_match),
+      .key_i    (key_match),
+      .eq_lo_o  (eq_lo[0+:EM_WAYS]),
+      .eq_hi_o  (eq_hi[0+:EM_WAYS]),
+      .usable_o (usable[0+:EM_WAYS]),
+      .route_o  (route_select[0+:EM_WAYS]),
+      .dbe_o    (dbe_select[0+:EM_WAYS])
+  );
+
+  bw_em_match #(
+      .entry_t(entry_t),
+      .ENTRIES(EM_WAYS)
+  ) u_match_c1 (
+      .clk      (clk),
+      .data_i   (c1_read),
+      .dbe_i    (c1_dbe_read),
+      .version_i(version_match),
+      .key_i    (key_match),
+      .eq_lo_o  (eq_lo[EM_WAYS+:EM_WAYS]),
+      .eq_hi_o  (eq_hi[EM_WAYS+:EM_WAYS]),
+      .usable_o (usable[EM_WAYS+:EM_WAYS]),
+      .route_o  (route_select[EM_WAYS+:EM_WAYS]),
+      .dbe_o    (dbe_select[EM_WAYS+:EM_WAYS])
+  );
+
+  bw_em_match #(
+      .entry_t(entry_t),
+      .ENTRIES(STASH)
+  ) u_match_stash (
+      .clk      (clk),
+      .data_i   (stash_read.data),
+      .dbe_i    (stash_read.dbe),
+      .version_i(version_match),
+      .key_i    (key_match),
+      .eq_lo_o  (eq_lo[2*EM_WAYS+:STASH]),
+      .eq_hi_o  (eq_hi[2*EM_WAYS+:STASH]),
+      .usable_o (usable[2*EM_WAYS+:STASH]),
+      .route_o  (route_select[2*EM_WAYS+:STASH]),
+      .dbe_o    (dbe_select[2*EM_WAYS+:STASH])
+  );
 
   // ===========================================================================
   // Select stage
