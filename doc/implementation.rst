@@ -1444,12 +1444,12 @@ Unit               Design                          Instances covered           P
 ``bw_hdr_parse``   ``bw_hdr_entry``                ``u_entry``                                            3,340   2,900   none                      4
 ``bw_hdr_parse``   ``bw_hdr_result``               ``u_result``                                           2,224   1,700   none                      6
 ``bw_hdr_parse``   ``bw_hdr_parse_pnr_glue``       ``u_slot_delay``                                       136     1,000   none                      40
-``bw_lpm``         ``bw_lpm_pnr_node:1``           ``g_stage[1].u_stage``      STAGE 1, DEPTH 2,048       2,115   28,000  18 ``fakeram7_2048x39``   40
-``bw_lpm``         ``bw_lpm_pnr_node:2``           ``g_stage[2].u_stage``      STAGE 2, DEPTH 4,096       2,116   28,900  36 ``fakeram7_2048x39``   40
-``bw_lpm``         ``bw_lpm_pnr_node:3``           ``g_stage[3].u_stage``      STAGE 3, DEPTH 4,096       2,116   28,900  36 ``fakeram7_2048x39``   40
-``bw_lpm``         ``bw_lpm_pnr_node:4``           ``g_stage[4].u_stage`` to   STAGE 4, DEPTH 1,024       2,114   30,600  12 ``fakeram7_256x256``   40
+``bw_lpm``         ``bw_lpm_pnr_node:1``           ``g_stage[1].u_stage``      STAGE 1, DEPTH 2,048       2,115   28,000  18 ``fakeram7_2048x39``   25
+``bw_lpm``         ``bw_lpm_pnr_node:2``           ``g_stage[2].u_stage``      STAGE 2, DEPTH 4,096       2,116   28,900  36 ``fakeram7_2048x39``   25
+``bw_lpm``         ``bw_lpm_pnr_node:3``           ``g_stage[3].u_stage``      STAGE 3, DEPTH 4,096       2,116   28,900  36 ``fakeram7_2048x39``   25
+``bw_lpm``         ``bw_lpm_pnr_node:4``           ``g_stage[4].u_stage`` to   STAGE 4, DEPTH 1,024       2,114   30,600  12 ``fakeram7_256x256``   25
                                                    ``g_stage[14].u_stage``
-``bw_lpm``         ``bw_lpm_pnr_node:15``          ``g_stage[15].u_stage``     STAGE 15, DEPTH 1,024      2,114   29,400  12 ``fakeram7_256x256``   40
+``bw_lpm``         ``bw_lpm_pnr_node:15``          ``g_stage[15].u_stage``     STAGE 15, DEPTH 1,024      2,114   29,400  12 ``fakeram7_256x256``   25
 ``bw_lpm``         ``bw_lpm_pnr_l0_bank``          ``u_l0_bank``               BANK 2, DEPTH 262,144,     1,698   10,200  256 ``fakeram7_2048x39``  40
                                                                                DATA_W 42
 ``bw_lpm``         ``bw_lpm_pnr_result_bank``      ``u_res_bank``              BANK 18, DEPTH 8,192,      1,669   1,100   4 ``fakeram7_2048x39``    40
@@ -1460,9 +1460,9 @@ Unit               Design                          Instances covered           P
                                                    decode, result read and
                                                    output registers, ECC
                                                    events
-``bw_em``          ``bw_em_pnr_host``              ``u_host``                  ``bw_em_host_t``, AW 7,    2,000   36,500  8 ``fakeram7_256x256``    40
+``bw_em``          ``bw_em_pnr_host``              ``u_host``                  ``bw_em_host_t``, AW 7,    2,000   36,500  8 ``fakeram7_256x256``    25
                                                                                STASH 4, banks 19, 20, 23
-``bw_em``          ``bw_em_pnr_flow_choice:0``     ``u_flow.u_choice0``,       CHOICE 0 (BANK 21),        2,951   17,500  8 ``fakeram7_256x256``    40
+``bw_em``          ``bw_em_pnr_flow_choice:0``     ``u_flow.u_choice0``,       CHOICE 0 (BANK 21),        2,951   17,500  8 ``fakeram7_256x256``    25
                                                    ``u_flow.u_choice1``        DEPTH 128, DATA_W 325,
                                                                                COLS 4
 ``bw_em``          ``bw_em_pnr_flow_stash``        ``u_flow.u_stash``          BANK 24, ENTRIES 4,        2,944   17,500  none                      40
@@ -1476,19 +1476,19 @@ Unit               Design                          Instances covered           P
 ``bw_em``          ``bw_em_pnr_glue``              Result merge,                                          2,971   2,400   none                      6
                                                    ``u_result_delay``, ECC
                                                    events
-``bw_acl_walk``    ``bw_acl_walk_pnr_level:0``     ``g_level[0].u_level`` to   LEVEL 0                    2,499   32,200  12 ``fakeram7_256x256``   40
+``bw_acl_walk``    ``bw_acl_walk_pnr_level:0``     ``g_level[0].u_level`` to   LEVEL 0                    2,499   32,200  12 ``fakeram7_256x256``   25
                                                    ``g_level[7].u_level``
-``bw_acl_walk``    ``bw_acl_walk_ret``             ``g_ret[0].u_ret`` to                                  2,670   2,600   none                      8
+``bw_acl_walk``    ``bw_acl_walk_ret``             ``g_ret[0].u_ret`` to                                  2,670   2,600   none                      0.3
                                                    ``g_ret[2].u_ret``
 ``bw_acl_walk``    ``bw_acl_walk_pnr_glue``        ``u_root_bank``, root read                             2,443   4,600   none                      17
                                                    and pointer registers,
                                                    output, ECC events
-``bw_acl_bucket``  ``bw_acl_bucket_pnr_bank:0``    ``g_bank[0].u_bank`` to     SLOT 0 (BANK 42),          2,108   16,600  8 ``fakeram7_256x256``    40
+``bw_acl_bucket``  ``bw_acl_bucket_pnr_bank:0``    ``g_bank[0].u_bank`` to     SLOT 0 (BANK 42),          2,108   16,600  8 ``fakeram7_256x256``    25
                                                    ``g_bank[7].u_bank``        DEPTH 1,024, DATA_W 460
 ``bw_acl_bucket``  ``bw_acl_bucket_pnr_match``     ``g_slot[0].u_match`` to    none                       826     4,500   none                      40
                                                    ``g_slot[7].u_match``
 ``bw_acl_bucket``  ``bw_acl_bucket_key``           ``u_key``                                              655     970     none                      40
-``bw_acl_bucket``  ``bw_acl_bucket_ret``           ``g_ret[0].u_ret`` to                                  2,403   2,800   none                      10
+``bw_acl_bucket``  ``bw_acl_bucket_ret``           ``g_ret[0].u_ret`` to                                  2,403   2,800   none                      0.3
                                                    ``g_ret[2].u_ret``
 ``bw_acl_bucket``  ``bw_acl_bucket_pnr_glue``      Rule read, priority                                    777     2,100   none                      40
                                                    select, ECC events

@@ -46,7 +46,11 @@ ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 UNITS = {
     "bw_hdr_parse": {
         "wrapper": "bw_hdr_parse_pnr_glue",
-        "parts": [(r"u_unit\.g_step\[(\d+)\]\.u_step", "bw_hdr_parse_pnr_step")],
+        "parts": [
+            (r"u_unit\.g_step\[(\d+)\]\.u_step", "bw_hdr_parse_pnr_step"),
+            (r"u_unit\.u_entry", "bw_hdr_entry"),
+            (r"u_unit\.u_result", "bw_hdr_result"),
+        ],
         "glue": [("u_unit", "bw_hdr_parse_pnr_glue")],
     },
     "bw_lpm": {
