@@ -631,10 +631,10 @@ Unit                  Cells    Macros  Setup     Hold      Outcome
 ``bw_key_build``      36,356   3       +560      +19       pass
 ====================  =======  ======  ========  ========  ==========
 
-The update unit, five of the parser steps and three other designs were
-laid out as submodule designs (section 6.2), each on four threads (``PNR_CORES=4``)
-while another layout or simulations shared the machine, so their run times
-are longer than the flow alone would take. Their figures are listed in the
+The update unit, five of the parser steps and the other designs below
+were laid out as submodule designs (section 6.2), each on two or four
+threads (``PNR_CORES``) while other layouts or simulations shared the
+machine, so their run times are longer than the flow alone would take. Their figures are listed in the
 following table, with the peak memory of the whole ``make pnr`` run and
 its wall time.
 
@@ -651,22 +651,49 @@ Design                           Cells    Macros  Setup   Hold   Peak memory  Ru
 ``bw_hdr_parse_pnr_step:5``      15,154   0       +336    +50    6.4 GB       58 min
 ``bw_hdr_parse_pnr_step:4``      18,085   0       +347    +49    7.9 GB       86 min
 ``bw_lpm_pnr_result_bank``       2,641    4       +796    +7     4.9 GB       37 min
-``bw_acl_bucket_pnr_match``      2,358    0       +1,343  +31    1.8 GB       11 min
+``bw_acl_bucket_pnr_match``      2,358    0       +1,343  +31    1.6 GB       6 min
 ``bw_em_pnr_glue``               5,781    0       +755    +24    5.4 GB       27 min
 ``bw_lpm_ret``                   4,753    0       +338    +713   2.6 GB       8 min
 ``bw_lpm_pnr_glue``              3,942    0       +816    +23    2.9 GB       6 min
 ``bw_em_ret``                    4,049    0       +366    +703   2.6 GB       7 min
 ``bw_em_pnr_flow_glue``          2,632    0       +800    +16    2.6 GB       4 min
 ``bw_em_pnr_flow_match``         4,862    0       +1,306  +30    2.8 GB       6 min
+``bw_em_pnr_flow_stash``         25,384   0       +370    +33    8.3 GB       44 min
+``bw_acl_bucket_key``            1,371    0       +1,653  +31    1.3 GB       6 min
+``bw_acl_bucket_pnr_glue``       2,455    0       +762    +27    2.6 GB       9 min
+``bw_acl_bucket_ret``            2,942    0       +568    +700   4.0 GB       9 min
+``bw_acl_walk_pnr_glue``         9,860    0       +701    +22    4.6 GB       20 min
+``bw_acl_walk_ret``              3,542    0       +558    +697   5.2 GB       13 min
+``bw_hdr_parse_pnr_glue``        2,220    0       +1,287  +25    1.5 GB       7 min
+``bw_hdr_result``                5,615    0       +1,102  +51    5.1 GB       18 min
+``bw_hdr_entry``                 7,394    0       +410    +51    7.2 GB       22 min
 ===============================  =======  ======  ======  =====  ===========  ========
 
-The last four rows are layouts of tree 06d6112, whose RTL, constraints and
-flow settings for these designs are those of the current tree. Their
-figures were read from the layout reports (``bw_layout.rpt``) on the
-machine that ran them, and their databases and netlists were not kept.
-Step 4 ran at 20.0 percent utilization on an 11,214 um2 core with 3,583
-port bits, the result bank at 40.1 percent with 1,668, the slot compare at
-49.6 percent with 825 and the EM glue at 8.6 percent with 2,970.
+Parser step 4, the LPM result bank and the EM glue are layouts of tree
+06d6112, whose RTL, constraints and flow settings for these designs are
+those of the current tree. Their figures were read from the layout reports
+(``bw_layout.rpt``) on the machine that ran them, and their databases and
+netlists were not kept. Step 4 ran at 20.0 percent utilization on an
+11,214 um2 core with 3,583 port bits, the result bank at 40.1 percent with
+1,668 and the EM glue at 8.6 percent with 2,970. The slot compare, first
+laid out on that tree, was laid out again on the current one with the same
+cells and slack, at 49.6 percent with 825 port bits.
+
+The EM flow stash was laid out on four threads at 42.1 percent with 2,943
+port bits. The ACL and parser designs after the cuts of section 6.2 were
+laid out on two threads, three or four layouts at a time: the bucket key
+line at 50.8 percent with 654 port bits, the bucket glue at 47.2 with 776,
+the walk glue at 18.8 with 2,442, the parser glue at 48.1 with 135, the
+parser result register at 7.7 with 2,223 and the entry register at 4.8 with
+3,339. The two ACL return slices have no
+flop, so their slack is that of their paths from input to output against
+the port delays of section 2, and they have no clock insertion delay.
+Their first run at the estimated 10 percent (section 6.2) stopped in pin
+placement, which found 1,784 pin positions for the 2,403 pins of the
+bucket slice on a 26 um die, because synthesis maps the slices to about
+60 um2 where the estimate gave 440. At 0.3 percent by the synthesized area
+they placed their pins on dies of 139 and 161 um (1.2 and 1.1 percent after
+the port buffers) and pass.
 
 The LPM read return slice and glue and the EM flow table's return merge,
 glue and entry compare after the cut of section 6.2 were laid out one after
@@ -719,6 +746,11 @@ the 52 minutes of ``bw_ecc``, 38 of the 59 minutes of ``bw_ecmp`` and 39
 of the 62 minutes of ``bw_key_build``. The first pass left 5,121, 2,964
 and 6,854 violations, and the router had cleared them after six, five and
 five passes.
+
+``bw_route_sel`` was laid out again on its current RTL, after route
+selection was split around the LPM result, on two threads: 281 cells,
+setup +622 ps and hold +157 ps, 3 minutes at a peak of 1.0 GB. The figures
+above are of its earlier RTL.
 
 The units not in the table were not laid out in this pass (section 7).
 
@@ -1836,11 +1868,30 @@ its scheduling priority was raised.
 The units without a finished layout are ``bw_hdr_parse``, ``bw_lpm``,
 ``bw_em``, ``bw_acl_walk`` and ``bw_acl_bucket``. They exceed 40,000 cells
 at BW_CFG_MIN (section 5.3) and are laid out as the designs of section 6.2.
-The update unit passes as its four designs, and the parser steps 5 to 8 as
-theirs. Of the LPM and EM designs, the LPM read return slice and glue and
-the EM flow table's return merge, glue and entry compare pass. The other
-LPM, EM, ACL walk and ACL bucket designs have not been run, for lack of
-machine time.
+The update unit passes as its four designs. The designs that pass are
+listed in section 6. Parser steps 1 to 3, the LPM node stages 1 to 4 and
+15, the level-0 bank, the EM host table and flow choice bank have not been
+run, for lack of machine time.
+
+The ACL bucket bank (``bw_acl_bucket_pnr_bank:0``, 8 macros of 256x256)
+did not pass in three attempts. With the flow's macro placer and 2 um
+halos at 40 percent utilization, on a 252 um die, global routing passed
+after extra iterations, and the repair that follows it put 1,198 buffers,
+of which three found no legal site within the legalizer's reach
+(DPL-0036) because they lay over the cluster of macros (33 minutes at a
+peak of 1.4 GB). In rows with 12 um channels (``syn/macro_row.tcl``),
+global routing still had overflow after its 30 extra iterations beside the
+read return nets that leave the macros (GRT-0116, 42 minutes in global
+routing). A 256x256 macro has about 530 signal pins on its 84 um edge,
+against 92 on 167 um for the 2048x39 macro of ``bw_ecmp``, whose rows pass
+with 12 um. With 30 um channels at 25 percent utilization global routing
+passed, but the repair after it left setup slack of -406 ps over 462
+endpoints, the worst into ``sbe_o``, whose path runs from a macro through
+the SECDED decode of the bank word to the port in the cycle of the read.
+BANKTHREE The ACL walk level (``bw_acl_walk_pnr_level:0``, 12 macros of
+256x256, in rows with 12 um channels at 40 percent) passed global routing
+after extra iterations, and its repair had -325 ps left into the write
+data of a hash bank macro. WALKLEVEL
 
 The parser glue as it was before its entry and result registers became
 designs of their own (``bw_hdr_parse_pnr_glue``, 19,959 instances, 16,429 nets
@@ -1852,7 +1903,7 @@ with no other layout beside it, and at 14.9 GB on two threads at 20 percent of t
 machine's 23 GB were in use with simulations beside it. Its global routing
 and every step before it pass. The parser's own logic is now the three
 designs ``bw_hdr_entry``, ``bw_hdr_result`` and the glue with the slot delay
-line alone (section 6.2), which have not been laid out yet.
+line alone (section 6.2), which pass (section 6).
 
 Clock tree synthesis needs the insertion delay estimate of section 2. With
 input delays counted from the ideal edge, hold repair of ``bw_ecmp`` reached
