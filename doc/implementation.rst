@@ -1888,10 +1888,14 @@ with 12 um. With 30 um channels at 25 percent utilization global routing
 passed, but the repair after it left setup slack of -406 ps over 462
 endpoints, the worst into ``sbe_o``, whose path runs from a macro through
 the SECDED decode of the bank word to the port in the cycle of the read.
-BANKTHREE The ACL walk level (``bw_acl_walk_pnr_level:0``, 12 macros of
+That run was stopped in detailed routing, after 65 minutes, to free the
+machine for the final checks, so its routed figures were not taken. The
+ACL walk level (``bw_acl_walk_pnr_level:0``, 12 macros of
 256x256, in rows with 12 um channels at 40 percent) passed global routing
 after extra iterations, and its repair had -325 ps left into the write
-data of a hash bank macro. WALKLEVEL
+data of a hash bank macro when it was stopped for the same reason after
+121 minutes. It is one attempt, made with the 12 um channels with which
+global routing of the ACL bucket bank did not pass.
 
 The parser glue as it was before its entry and result registers became
 designs of their own (``bw_hdr_parse_pnr_glue``, 19,959 instances, 16,429 nets
