@@ -1797,9 +1797,25 @@ receiving input a maximum delay of 124.7 ps and the driving output a
 maximum delay of 2,655.3 ps, which it meets by 0.08 ps, while the
 registered bit beside it keeps the delays of section 2.
 
-The crossing table above was measured before the ACL units were cut
-around their read returns and key line. In the ACL units the key line now
-has a register at both of its boundaries, and the read return slices take
+The crossing table above was measured before the units were cut around
+their read returns, the ACL key line and the parser's entry and result
+registers. After the cuts ``make boundary`` counts 67,791 crossing bits,
+31,681 of them untimed, as listed by unit in the following table. The
+untimed bits are still mostly bank read returns, which now end in the
+return slices instead of the glue.
+
+=================  ==============  =======
+Unit               Crossing bits   Untimed
+=================  ==============  =======
+``bw_hdr_parse``   15,351          0
+``bw_lpm``         17,686          13,764
+``bw_em``          9,340           4,006
+``bw_acl_walk``    11,005          7,340
+``bw_acl_bucket``  13,184          6,432
+``bw_update``      1,225           139
+=================  ==============  =======
+
+In the ACL units the key line now has a register at both of its boundaries, and the read return slices take
 the return registers of the banks through the valid gate of
 ``bw_bank_ret``. Their output leaves the unit without a register, because
 a register there would add a cycle to ``rd_ret_o``.

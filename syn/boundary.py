@@ -76,7 +76,10 @@ UNITS = {
     },
     "bw_acl_walk": {
         "wrapper": "bw_acl_walk_pnr_glue",
-        "parts": [(r"u_unit\.g_level\[(\d+)\]\.u_level", "bw_acl_walk_pnr_level")],
+        "parts": [
+            (r"u_unit\.g_level\[(\d+)\]\.u_level", "bw_acl_walk_pnr_level"),
+            (r"u_unit\.g_ret\[\d+\]\.u_ret", "bw_acl_walk_ret"),
+        ],
         "glue": [("u_unit", "bw_acl_walk_pnr_glue")],
     },
     "bw_acl_bucket": {
@@ -84,6 +87,8 @@ UNITS = {
         "parts": [
             (r"u_unit\.g_bank\[(\d+)\]\.u_bank", "bw_acl_bucket_pnr_bank"),
             (r"u_unit\.g_slot\[(\d+)\]\.u_match", "bw_acl_bucket_pnr_match"),
+            (r"u_unit\.u_key", "bw_acl_bucket_key"),
+            (r"u_unit\.g_ret\[\d+\]\.u_ret", "bw_acl_bucket_ret"),
         ],
         "glue": [("u_unit", "bw_acl_bucket_pnr_glue")],
     },

@@ -421,9 +421,9 @@ says otherwise.
   134 um die (216 um before) in 62 minutes at a router peak of 12.0 GB. Of the submodule designs of the units above 40,000 cells
   (doc/implementation.rst section 6.2), 26 of 39 pass. Many of them have thousands of port bits and are laid out at 0.3 to
   21 percent utilization, and a pass of a design does not time the paths
-  that cross its boundary unregistered. `make boundary` counts 64,597 bits
-  crossing between the designs at BW_CFG_MIN, 30,883 of them untimed,
-  30,334 of those the bank read returns into the glue, the rest the LPM
+  that cross its boundary unregistered. `make boundary` counts 67,791 bits
+  crossing between the designs at BW_CFG_MIN, 31,681 of them untimed,
+  most of those the bank read returns into the return slices, the rest the LPM
   next-stage address, the ACL pointer between levels, bank flags and
   controls and the update handshakes (none in the parser). `make
   boundary-delays` gives both sides of each such path the port delays
