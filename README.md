@@ -194,7 +194,8 @@ machine would need about 50 minutes.
 
 The last run, on tree 687dffe (the cuts of the parser, LPM, EM flow and
 ACL units' own logic into layout designs, and top_deep_walk), which
-differs from the tree of this README in the README only, was made the same
+differs from the tree of this README only in its documents and in
+`syn/boundary.py`, which CI does not run, was made the same
 way beside one netlist simulation. It ended "176 passed, 0 failed" in 10.9
 minutes and 75.9 CPU minutes (4,205 s user, 347 s system, peak 2.1 GB).
 `make test` took 8.9 minutes (67.5 CPU minutes, 41 builds 50.2 and 172
