@@ -291,7 +291,6 @@ module bw_sram_1rw #(
       logic [GROUPS-1:0][WIDTH-1:0] group_rdata;
       logic [GROUPS-1:0][WIDTH-1:0] group_rdata_q;
       logic [ WIDTH-1:0]            cross_rdata;
-      logic                         cross_valid   [READ_STAGES];
       logic [ WIDTH-1:0]            cross_rdata_q [READ_STAGES];
 
       // Mux within each group, then register beside the group
@@ -299,7 +298,7 @@ module bw_sram_1rw #(
         logic mine;
 
         if (GROUPS > 1) begin : g_mine
-          assign mine = group_access[g] && int'(group_op[g].sel >> GROUP_W) == g;
+          assign mine = group_access[g] && int'(group_op[g].sel[SEL_W-1:GROUP_W]) == g;
         end else begin : g_all
           assign mine = group_access[g];
         end
@@ -380,28 +379,34 @@ module bw_sram_1rw #(
       end
 
       // Further read stages after the cross mux
-      always_ff @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          cross_valid[0] <= 1'b0;
-        end else begin
-          cross_valid[0] <= |group_valid_q;
-        end
-      end
-
       assign cross_rdata_q[0] = cross_rdata;
 
-      for (genvar s = 1; s < READ_STAGES; s++) begin : g_read
+      if (READ_STAGES > 1) begin : g_read
+        logic cross_valid[READ_STAGES-1];
+
         always_ff @(posedge clk or negedge rst_n) begin
           if (!rst_n) begin
-            cross_valid[s] <= 1'b0;
+            cross_valid[0] <= 1'b0;
           end else begin
-            cross_valid[s] <= cross_valid[s-1];
+            cross_valid[0] <= |group_valid_q;
           end
         end
 
-        always_ff @(posedge clk) begin
-          if (cross_valid[s-1]) begin
-            cross_rdata_q[s] <= cross_rdata_q[s-1];
+        for (genvar s = 1; s < READ_STAGES - 1; s++) begin : g_valid
+          always_ff @(posedge clk or negedge rst_n) begin
+            if (!rst_n) begin
+              cross_valid[s] <= 1'b0;
+            end else begin
+              cross_valid[s] <= cross_valid[s-1];
+            end
+          end
+        end
+
+        for (genvar s = 1; s < READ_STAGES; s++) begin : g_data
+          always_ff @(posedge clk) begin
+            if (cross_valid[s-1]) begin
+              cross_rdata_q[s] <= cross_rdata_q[s-1];
+            end
           end
         end
       end
