@@ -3,6 +3,8 @@
 # =============================================================================
 
 CONFIGS    := BW_CFG_MIN BW_CFG_DEFAULT BW_CFG_MAX
+MACRO_CFGS := BW_CFG_MIN BW_CFG_MAX
+MACRO_LIB  := dv/macros
 TOP        := bw_top
 FLIST      := rtl/bw_top.f
 BUILD      := build
@@ -23,16 +25,27 @@ setup:
 
 lint: lint-verilator lint-slang lint-format lint-docs
 
+# The macro build is the one synthesis reads, with the macro models of
+# dv/macros standing in for the PDK macros.
 lint-verilator:
 	@set -e; for cfg in $(CONFIGS); do \
 	  echo "verilator -Wall $$cfg"; \
 	  verilator --lint-only -Wall +define+BW_CONFIG=$$cfg rtl/lint.vlt -f $(FLIST) --top-module $(TOP); \
+	done; \
+	for cfg in $(MACRO_CFGS); do \
+	  echo "verilator -Wall $$cfg BW_MACROS"; \
+	  verilator --lint-only -Wall +define+BW_CONFIG=$$cfg +define+BW_MACROS rtl/lint.vlt \
+	    -y $(MACRO_LIB) -f $(FLIST) --top-module $(TOP); \
 	done
 
 lint-slang:
 	@set -e; for cfg in $(CONFIGS); do \
 	  echo "slang $$cfg"; \
 	  slang -DBW_CONFIG=$$cfg -DSYNTHESIS -f $(FLIST) --top $(TOP) -q; \
+	done; \
+	for cfg in $(MACRO_CFGS); do \
+	  echo "slang $$cfg BW_MACROS"; \
+	  slang -DBW_CONFIG=$$cfg -DBW_MACROS -DSYNTHESIS -y $(MACRO_LIB) -f $(FLIST) --top $(TOP) -q; \
 	done
 
 lint-docs:

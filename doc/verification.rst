@@ -1296,3 +1296,77 @@ out of 4 GB at its first step (5.3 million clauses). Merging the logic that
 both designs share made the problem small only by treating flops without
 reset as equal and x bits as free, so it was not used, and the run that
 keeps them was stopped after 15 minutes in ``equiv_induct``.
+
+9. Lint
+=======
+
+9.1 Builds
+----------
+
+``make lint`` runs Verilator (``--lint-only -Wall``) and slang on the whole
+block, checks the Verible format of every file of ``rtl/bw_top.f`` and
+checks the test names and release of the documents. The builds that the two
+linters read are listed below.
+
+=============  ==============================  ======================================
+Build          Configurations                  Sources
+=============  ==============================  ======================================
+Flop           BW_CFG_MIN, BW_CFG_DEFAULT,     ``rtl/bw_top.f``
+               BW_CFG_MAX
+Macro          BW_CFG_MIN, BW_CFG_MAX          ``rtl/bw_top.f`` with ``BW_MACROS``
+                                               defined, and the macro models of
+                                               ``dv/macros/`` (``-y dv/macros``)
+=============  ==============================  ======================================
+
+The macro build is the one that synthesis and layout read
+(``syn/config.mk``). Only in this build do the RAM wrappers elaborate their
+macro instances, the per-group address copies and the read stages of
+section 6.3 of the ECC unit document. The models of ``dv/macros/`` stand in for
+the ASAP7 macros, whose Liberty views synthesis reads instead. A build
+pulls in only the models it instances: ``fakeram7_2048x39``,
+``fakeram_256x64``, ``fakeregfile_128x64`` and ``fakeregfile_64x64`` in
+both configurations, and ``fakeram7_256x256`` at BW_CFG_MIN. The 256x128 and
+256x32 RAM models and the 32x46 register file model are not instanced at
+either configuration, so ``make lint`` does not read them. The first two are
+used only by the RAM wrapper tests, and the third by no test.
+
+slang reads both builds with ``SYNTHESIS`` defined, as synthesis does, and
+fails on an error. Verilator reads them without it, so the assertions and
+the backdoor flip paths are linted as well, and it fails on any warning that
+``rtl/lint.vlt`` does not waive. With ``SYNTHESIS`` defined, Verilator would
+report the signals that only assertions read as unused.
+
+9.2 Waivers
+-----------
+
+The waivers of ``rtl/lint.vlt`` are listed below. The macro build needs no
+further waiver, in the RTL or in the macro models.
+
+================  ===============================  ============================================
+Rule              Scope                            Reason
+================  ===============================  ============================================
+SYNCASYNCNET      every file                       The assertions sample ``rst_n`` in
+                                                   ``disable iff`` while the flops use it as
+                                                   their asynchronous reset.
+UNUSEDPARAM       ``rtl/pkg/bw_pkg.sv``,           A build selects one named configuration,
+                  parameters ``BW_CFG_*``          so the others are unused.
+================  ===============================  ============================================
+
+9.3 Run time
+------------
+
+The lint steps of the macro build took the times below on the 8-core
+build machine, with other jobs beside them (load 1 to 5).
+
+=====================================  ============  ===========
+Step                                   Wall time     Peak memory
+=====================================  ============  ===========
+Verilator, macro build, BW_CFG_MIN     22 to 31 s    0.5 GB
+Verilator, macro build, BW_CFG_MAX     58 to 65 s    1.0 GB
+slang, macro build, BW_CFG_MIN         2 to 3 s      0.2 GB
+slang, macro build, BW_CFG_MAX         3 s           0.4 GB
+=====================================  ============  ===========
+
+Together they add 1.4 to 1.7 minutes of wall and CPU time to ``make
+lint``, which took 2.7 and 3.0 minutes in two runs. The steps are
+single-threaded and run one after another beside ``make test``.

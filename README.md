@@ -83,7 +83,7 @@ runs, in this order, and closes with one "N passed, N failed" line in which
 each of lint, elab, formal, mutants and coverage counts as one check:
 
 ```
-make lint    # Verilator -Wall, slang and the Verible format on the three builds, test names and release of the docs
+make lint    # Verilator -Wall and slang on the three builds and on the macro build at BW_CFG_MIN and BW_CFG_MAX, the Verible format, test names and release of the docs
 make elab    # Yosys structural checks on the whole design, BW_CFG_DEFAULT build
 make formal  # SymbiYosys proofs of result order, version isolation and bank access order
 make test    # unit and top-level tests with coverage, closing with "N passed, N failed"
