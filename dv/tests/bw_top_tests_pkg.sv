@@ -388,6 +388,20 @@ package bw_top_tests_pkg;
     int     word;
   endclass
 
+  // registers read at one end of the admission span
+  class bw_span_end;
+    bit [31:0]      writes;
+    bit [31:0]      status;
+    bit [31:0]      epochs;
+    bit [31:0]      passes;
+    bit [31:0]      drain_wait;
+    int             sent;
+    int             found;
+    longint         issued;
+    longint         answered;
+    bw_scrub_sample scrub;
+  endclass
+
   class bw_test_throughput extends bw_top_test;
     // scrub bound at full header load, in cycles
     localparam int SLOT = 16;
@@ -404,6 +418,13 @@ package bw_top_tests_pkg;
     bit     marked[int];
     bw_scrub_sample samples[$];
     int     starts[NUM_BANKS + 1];
+
+    // State shared with the forked processes of body(). Verilator 5.052 gives
+    // a join_none process its own copy of a local that the process reads only
+    // in a loop condition, so such state is kept out of locals.
+    bw_span_end opening;
+    bw_span_end closing;
+    int         starved;
 
     function new(string name, bw_env env);
       super.new(name, env);
@@ -568,6 +589,23 @@ package bw_top_tests_pkg;
       end
     endtask
 
+    // Registers at one end of the span. The scrub position samples of
+    // poll_drains() run between the two scrub samples taken here.
+    task read_span(output bw_span_end point, input bit opening_end);
+      longint stamp;
+      point = new();
+      reg_read(12'h03C, point.writes, point.issued, point.answered);
+      point.sent = env.axi.writes_sent;
+      reg_read(12'h024, point.status, stamp, stamp);
+      reg_read(12'h028, point.epochs, stamp, stamp);
+      read_markers(point.found);
+      reg_read(12'h214, point.passes, stamp, stamp);
+      if (!opening_end) sampling = 0;
+      sample_scrub(point.scrub);
+      if (opening_end) sampling = 1;
+      reg_read(12'h038, point.drain_wait, stamp, stamp);
+    endtask
+
     // Cycles that one command can take from a walk over words first to last.
     // Only a marker word asks for a write-back, so only a write to one of
     // them can cancel a repair and send the walk back to read it again.
@@ -623,17 +661,7 @@ package bw_top_tests_pkg;
       int        count;
       int        epoch;
       int        built;
-      bit [31:0] writes[2];
-      bit [31:0] epochs[2];
-      int        found[2];
-      bit [31:0] passes[2];
-      bit [31:0] drain_wait[2];
-      bit [31:0] status[2];
-      int        sent[2];
-      int        starved;
       bit [31:0] drains;
-      longint    issued[2];
-      longint    answered[2];
       longint    stamp;
       longint    span;
       longint    window;
@@ -692,15 +720,7 @@ package bw_top_tests_pkg;
       fork
         begin
           while (env.hdr.accepted == 0) @(posedge env.vif.clk);
-          reg_read(12'h03C, writes[0], issued[0], answered[0]);
-          sent[0] = env.axi.writes_sent;
-          reg_read(12'h024, status[0], stamp, stamp);
-          reg_read(12'h028, epochs[0], stamp, stamp);
-          read_markers(found[0]);
-          reg_read(12'h214, passes[0], stamp, stamp);
-          sample_scrub(first);
-          sampling = 1;
-          reg_read(12'h038, drain_wait[0], stamp, stamp);
+          read_span(opening, 1'b1);
         end
       join_none
       while (env.hdr.accepted < count) begin
@@ -718,15 +738,9 @@ package bw_top_tests_pkg;
           @(posedge env.vif.clk);
         end
       end
-      reg_read(12'h03C, writes[1], issued[1], answered[1]);
-      sent[1] = env.axi.writes_sent;
-      reg_read(12'h024, status[1], stamp, stamp);
-      reg_read(12'h028, epochs[1], stamp, stamp);
-      read_markers(found[1]);
-      reg_read(12'h214, passes[1], stamp, stamp);
-      sampling = 0;
-      sample_scrub(last);
-      reg_read(12'h038, drain_wait[1], stamp, stamp);
+      read_span(closing, 1'b0);
+      first = opening.scrub;
+      last = closing.scrub;
 
       // finish the commands and the results
       env.drain_results();
@@ -736,11 +750,11 @@ package bw_top_tests_pkg;
       // The register samples bracket the admission span. The write window is
       // taken from the first issue to the last answer, the longest it can be.
       span = env.hdr.last_accept - env.hdr.first_accept + 1;
-      window = answered[1] - issued[0];
+      window = closing.answered - opening.issued;
       if (window < span) window = span;
       ratio = real'(env.hdr.accepted) / real'(span);
-      scrub_writes = found[1] - found[0];
-      executed = int'(writes[1] - writes[0]) - scrub_writes;
+      scrub_writes = closing.found - opening.found;
+      executed = int'(closing.writes - opening.writes) - scrub_writes;
       needed = int'(window / 16) - 1;
       $display("throughput: cycles counted from the first to the last admission, both included");
       $display("throughput: %0d headers admitted in %0d cycles, ratio %0.4f (target 0.9375)",
@@ -748,15 +762,15 @@ package bw_top_tests_pkg;
       $display("throughput: %0d table writes executed in a %0d-cycle window, 1/%0.2f (target %0d, 1/16)",
                executed, window, executed > 0 ? real'(window) / executed : 0.0, needed);
       $display("throughput: %0d commits executed, %0d versions built, %0d rows held at the end",
-               int'(epochs[1] - epochs[0]), built, env.builder.held_rows());
+               int'(closing.epochs - opening.epochs), built, env.builder.held_rows());
       $display("throughput: scrub %0d write-backs, walk past word %0d to %0d of %0d (first marker %0d), %0d passes",
-               scrub_writes, walk_words(found[0]), walk_words(found[1]), pass_words(),
-               walk_words(1), int'(passes[1] - passes[0]));
+               scrub_writes, walk_words(opening.found), walk_words(closing.found), pass_words(),
+               walk_words(1), int'(closing.passes - opening.passes));
       $display("throughput: %0d table writes offered in %0d versions, head waited %0d cycles on drains",
-               env.builder.total_writes - writes_before, built, drain_wait[1] - drain_wait[0]);
+               env.builder.total_writes - writes_before, built, closing.drain_wait - opening.drain_wait);
       $display("throughput: command port took %0d writes in the window, queue at %0d then %0d words, %0d cycles with no command waiting",
-               sent[1] - sent[0], int'(status[0][15:8]), int'(status[1][15:8]), starved);
-      if (found[1] >= marker_row.size())
+               closing.sent - opening.sent, int'(opening.status[15:8]), int'(closing.status[15:8]), starved);
+      if (closing.found >= marker_row.size())
         $display("throughput: the walk passed every marker, progress is a lower bound");
 
       // Scrub walk. With headers waiting a requested slot comes within 16
@@ -766,10 +780,10 @@ package bw_top_tests_pkg;
       // or one word more (a write to a marker word of the walk). The walk must
       // cover (window - allowance) / WORD - 1 words, and no position may stay
       // longer than WORD plus the allowance of the commands around it.
-      walked = int'(passes[1] - passes[0]) * pass_words() + last.word - first.word;
+      walked = int'(closing.passes - opening.passes) * pass_words() + last.word - first.word;
       low = first.word;
       high = last.word;
-      if (passes[1] != passes[0]) begin
+      if (closing.passes != opening.passes) begin
         low = 0;
         high = pass_words() - 1;
       end
@@ -834,7 +848,7 @@ package bw_top_tests_pkg;
         env.readback_errors++;
         $display("ERROR: %0d table writes executed, at least %0d needed", executed, needed);
       end
-      if (int'(epochs[1] - epochs[0]) == 0) begin
+      if (int'(closing.epochs - opening.epochs) == 0) begin
         env.readback_errors++;
         $display("ERROR: no commit executed in the span");
       end
