@@ -9,7 +9,7 @@ BUILD      := build
 PYTHON     ?= python3
 export TMPDIR ?= /tmp
 
-.PHONY: all setup lint lint-verilator lint-slang lint-format lint-docs test elab formal mutants model corpus capacity sweep em-seeds clean
+.PHONY: all setup lint lint-verilator lint-slang lint-format lint-docs test elab formal mutants check-bugs model corpus capacity sweep em-seeds clean
 .PHONY: flow-check synth pnr pnr-retime boundary boundary-delays lpm-stage bank-place netlist-check netlist-reset netlist-reset-units netlist-unit netlist-parts netlist-cells sram-map
 
 all: lint test elab
@@ -98,6 +98,12 @@ model:
 
 capacity:
 	$(PYTHON) dv/run_tests.py --list dv/capacity.list --jobs 2 --timeout 3600
+
+# deliberate bugs of dv/mutants/check_bugs.tsv, each on a copy, every row to be killed
+CHECK_BUGS_JOBS ?= 2
+
+check-bugs:
+	$(PYTHON) dv/mutants/run.py --table dv/mutants/check_bugs.tsv --jobs $(CHECK_BUGS_JOBS)
 
 # Tests of dv/tests.list repeated over a seed range (1001-1020 or 1001,2001-2004),
 # each run named after its test and seed, without coverage

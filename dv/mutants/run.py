@@ -16,6 +16,13 @@ be applied. The copies build and run at once and share one pool of job slots,
 handed to each copy's dv/run_tests.py as a make jobserver, and the output of
 each copy's run is kept in build/mutants/<id>/mutant.log.
 
+With --table, another table of the same kind is run instead, such as
+dv/mutants/check_bugs.tsv, the deliberate test bugs that show that a check of
+a test can fail. Its columns are named by its last comment line, and a row
+without a line number replaces the one line of its file that equals its old
+text. Such a table has no waivers, each copy goes to build/<table>/<id>/, and
+the run closes with "N passed, N failed", a passed row being a killed one.
+
 Each copy builds as make test does, with coverage, and its C++ compiles share
 the ccache folder of this tree, so a copy compiles only the files that its
 changed line alters. When make test has not built a testbench here, its first
@@ -35,15 +42,40 @@ sys.path.insert(0, os.path.join(ROOT, "dv"))
 import run_tests  # noqa: E402
 
 
+MUTANTS = "dv/mutants/mutants.tsv"
+COLUMNS = ["id", "file", "line", "kind", "old", "new", "test"]
+HEADINGS = {"old text": "old", "new text": "new"}
+
+
 def load(path):
+    """Rows of a table, keyed by the headings of its last comment line that
+    starts with id (old text and new text become old and new)."""
     rows = []
+    columns = COLUMNS
     with open(os.path.join(ROOT, path)) as handle:
         for line in handle:
-            if line.startswith("#") or not line.strip():
+            if line.startswith("#"):
+                headings = line[1:].strip().split("\t")
+                if headings[0] == "id" and len(headings) > 1:
+                    columns = [HEADINGS.get(name, name) for name in headings]
+                continue
+            if not line.strip():
                 continue
             fields = line.rstrip("\n").split("\t")
-            rows.append(dict(zip(["id", "file", "line", "kind", "old", "new", "test"], fields)))
+            if len(fields) != len(columns):
+                sys.exit(f"{path}: {len(fields)} fields where {len(columns)} are named: "
+                         f"{line.strip()}")
+            rows.append(dict(zip(columns, fields)))
     return rows
+
+
+def place(lines, row):
+    """Index of the line that the row replaces, or None."""
+    if row.get("line"):
+        index = int(row["line"]) - 1
+        return index if index < len(lines) and lines[index] == row["old"] else None
+    found = [index for index, line in enumerate(lines) if line == row["old"]]
+    return found[0] if len(found) == 1 else None
 
 
 def load_closures():
@@ -87,18 +119,18 @@ def tests_line(name):
     return None
 
 
-def run_one(row, timeout, server, cache, wait, done):
+def run_one(row, folder, timeout, server, cache, wait, done):
     try:
         if wait:
             wait.wait()
-        return check_one(row, timeout, server, cache)
+        return check_one(row, folder, timeout, server, cache)
     finally:
         if done:
             done.set()
 
 
-def check_one(row, timeout, server, cache):
-    dest = os.path.join(ROOT, "build", "mutants", row["id"])
+def check_one(row, folder, timeout, server, cache):
+    dest = os.path.join(ROOT, "build", folder, row["id"])
     shutil.rmtree(dest, ignore_errors=True)
     files = subprocess.run(["git", "ls-files"], cwd=ROOT, capture_output=True, text=True,
                            check=True).stdout.split()
@@ -109,8 +141,8 @@ def check_one(row, timeout, server, cache):
     path = os.path.join(dest, row["file"])
     with open(path) as handle:
         lines = handle.read().split("\n")
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index] != row["old"]:
+    index = place(lines, row)
+    if index is None:
         return row, "line gone", ""
     lines[index] = row["new"]
     with open(path, "w") as handle:
@@ -156,14 +188,16 @@ def main():
                         help="wall-clock limit per run, 0 for the backstop of dv/run_tests.py")
     opts = parser.parse_args()
 
-    closures = load_closures()
+    mutants = os.path.normpath(opts.table) == os.path.normpath(MUTANTS)
+    folder = os.path.splitext(os.path.basename(opts.table))[0]
+    closures = load_closures() if mutants else {}
     waived = {k for k, (closure, _) in closures.items() if closure == "waived"}
 
     def close(row):
         closure = closures.get(row["id"], ("", ""))
         if closure[0] == "proved":
             return prove(row, closure[1], server)
-        return run_one(row, opts.timeout, server, cache, *order[row["id"]])
+        return run_one(row, folder, opts.timeout, server, cache, *order[row["id"]])
 
     rows = load(opts.table)
     outcome = {}
@@ -215,8 +249,15 @@ def main():
             note = " (waived)"
         elif status != "killed" and status != "proved":
             bad += 1
-        print(f"{row['id']:>4} {status:<10} {row['test']:<28} {row['file']}:{row['line']}{note}")
-    unknown = sorted(set(closures) - {row["id"] for row in load("dv/mutants/mutants.tsv")})
+        where = f"{row['file']}:{row['line']}" if row.get("line") else row["file"]
+        print(f"{row['id']:>4} {status:<10} {row['test']:<28} {where}{note}")
+    if not mutants:
+        if cache:
+            print(f"ccache: {hits} of {compiles} compiles of the copies cached")
+        passed = sum(1 for s in outcome.values() if s == "killed")
+        print(f"{passed} passed, {len(rows) - passed} failed")
+        return 0 if passed == len(rows) and rows else 1
+    unknown = sorted(set(closures) - {row["id"] for row in load(MUTANTS)})
     if unknown:
         print(f"waivers.tsv names rows that are not in dv/mutants/mutants.tsv: {' '.join(unknown)}")
         bad += len(unknown)
