@@ -1296,3 +1296,56 @@ out of 4 GB at its first step (5.3 million clauses). Merging the logic that
 both designs share made the problem small only by treating flops without
 reset as equal and x bits as free, so it was not used, and the run that
 keeps them was stopped after 15 minutes in ``equiv_induct``.
+
+8.3 Check bugs
+--------------
+
+A check of a test is shown to fail with a bug planted in a copy of the
+repository. ``dv/mutants/check_bugs.tsv`` holds one row per bug, with the
+file, the old and new text of the line, the test that must fail and what its
+failure shows. The line replaced is the one line of the file that equals the
+old text. ``make check-bugs``, which CI does not run, applies each row to a
+copy under ``build/check_bugs/`` with ``dv/mutants/run.py --table`` and runs
+the row's test there. A row passes when its test fails, and the run closes
+with "N passed, N failed".
+
+The throughput tests read their registers at the first admission in a
+process forked with ``join_none`` while the test body goes on building
+versions. Verilator 5.052 gives such a process its own copy of an automatic
+local that the process reads only in the condition of a ``while`` or ``for``
+loop, so a later change by the parent is not seen there. This holds for
+``join_any`` as well. A local that the process writes, or reads anywhere
+else, is shared with the parent, and the branches of a ``fork ... join``
+share their locals. These cases were run in small standalone models on
+Verilator 5.052. The stream watcher flag of top_stage_write_between_lookups
+and the traffic flag of top_readback_mixed_max, which are class members, were
+such loop conditions.
+
+Every ``fork`` of the testbenches was searched. Only the top-level tests, the
+environment and the csr_stats unit testbench fork, and no forked process now
+reads a local of its parent in a loop condition. The throughput tests kept
+their first register samples and their count of cycles without a queued
+command in locals that the forked process wrote. These are now members of
+the test (``bw_span_end``), so that a loop condition added later cannot lose
+them. They were shared correctly before the move as well, and the four
+throughput tests print the same figures on both trees.
+
+The rows and their results are listed below, on a clone of the tree before
+the move (9ee8b5f) with the table and runner of the current tree, and on the
+current tree.
+
+=====  ==========================  ======================  ======================  ======  ======
+Row    Planted bug                 Test                    Failure                 Before  After
+=====  ==========================  ======================  ======================  ======  ======
+C01    Table writes offered every  top_throughput_commits  885 writes executed in  killed  killed
+       24 cycles instead of 16                             the window, 1,328
+                                                           needed
+C02    EPOCH register reads 1      top_throughput_commits  No commit executed in   killed  killed
+                                                           the span
+=====  ==========================  ======================  ======================  ======  ======
+
+Both checks take the difference of a register read at the two ends of the
+span, the first read in the forked process. Neither row tells the two trees
+apart, because that read reached the checks before the move too. A lost first
+read would count from zero and let both checks pass, but no copy with such a
+loss was run.

@@ -207,6 +207,9 @@ coverage` 0.2. From this run a 2-core machine would need about 40 minutes.
 
 Outside CI, `make model` runs the Murphi models of the update protocol,
 `make capacity` the full-capacity table loads of `dv/capacity.list`, `make
+check-bugs` the deliberate bugs of `dv/mutants/check_bugs.tsv`, each on a
+copy, which show that checks of the tests can fail (doc/verification.rst
+section 8.3), `make
 sweep` the tests of `SWEEP_TESTS` once per seed of `SWEEP_SEEDS` (by default
 the top-level random and stress tests over seeds 1001 to 1020,
 doc/verification.rst section 4), `make synth` the unit-by-unit synthesis and
