@@ -6,7 +6,7 @@ cover_long cover
 
 [options]
 prove: mode prove
-prove: depth 6
+prove: depth 2
 bmc: mode bmc
 bmc: depth 14
 cover: mode cover

@@ -378,6 +378,111 @@ module bw_fv_bank #(
     a_array_matches_shadow :
     assert property (@(posedge clk) !rst_n || (&row_ok));
 
+    // Helper invariants on the accesses in flight, so that the induction
+    // closes without unrolling the bank latency. Every access in the address
+    // stages, the read registers and the bank's delay lines matches its entry
+    // in the line of expected results.
+    localparam int READ_STAGES = int'(unit_stages(u).read);
+
+    logic                             lines_ok;
+    logic                             stages_ok;
+    logic                             words_ok;
+    logic                             fresh_ok;
+    logic                             quiet_ok;
+    logic [        LAT:1][CODE_W-1:0] line_code;
+    logic [READ_STAGES:0]             valid_ok;
+    logic [   CODE_W-1:0]             pending;
+
+    for (genvar p = 1; p <= LAT; p++) begin : g_line
+      bw_secded_enc #(
+          .K(DATA_W)
+      ) u_enc (
+          .data  (line_data[p]),
+          .poison(line_poison[p]),
+          .code  (line_code[p])
+      );
+    end
+
+    // bank and return delay lines
+    always_comb begin
+      lines_ok = ((line_mnt_read & ~line_read) == '0) && ((line_read & line_write) == '0);
+      fresh_ok = 1'b1;
+      for (int p = 1; p <= LAT; p++) begin
+        if (u_bank.rd_line[p-1] != line_read[p]) lines_ok = 1'b0;
+        if (line_read[p] && (u_bank.row_line[p-1] != line_row[p])) lines_ok = 1'b0;
+        if (u_bank.u_ret.mnt_rd_line[p-1] != line_mnt_read[p]) lines_ok = 1'b0;
+        if (line_mnt_read[p] && ((u_bank.u_ret.mnt_kind_line[p-1] != line_kind[p]) ||
+                                 (u_bank.u_ret.mnt_addr_line[p-1] != ADDR_W'(line_row[p])) ||
+                                 (u_bank.u_ret.mnt_sel_line[p-1] != '0))) begin
+          lines_ok = 1'b0;
+        end
+        if (line_read[p] && line_fresh[p] && ((line_data[p] != '0) || line_poison[p])) begin
+          fresh_ok = 1'b0;
+        end
+      end
+    end
+
+    // address stages, and the word each read in them will find
+    always_comb begin
+      stages_ok = 1'b1;
+      words_ok  = 1'b1;
+      pending   = '0;
+      for (int s = 1; s <= ADDR_STAGES; s++) begin
+        if (u_bank.u_sram.g_flops.access[s] != (line_read[s] || line_write[s])) stages_ok = 1'b0;
+        if (u_bank.u_sram.g_flops.access[s] && u_bank.u_sram.g_flops.hit[s]) stages_ok = 1'b0;
+        if ((line_read[s] || line_write[s]) &&
+            ((u_bank.u_sram.g_flops.op[s].addr != line_row[s]) ||
+             (u_bank.u_sram.g_flops.op[s].we[0] != line_write[s]))) begin
+          stages_ok = 1'b0;
+        end
+
+        // the youngest older operation on the row decides
+        pending = u_bank.u_sram.g_flops.mem[line_row[s]];
+        for (int older = ADDR_STAGES; older > s; older--) begin
+          if (u_bank.u_sram.g_flops.hit[older] &&
+              (int'(u_bank.u_sram.g_flops.op[older].index) == int'(line_row[s]))) begin
+            pending = '0;
+          end else if (u_bank.u_sram.g_flops.access[older] &&
+                       u_bank.u_sram.g_flops.op[older].we[0] &&
+                       (u_bank.u_sram.g_flops.op[older].addr == line_row[s])) begin
+            pending = u_bank.u_sram.g_flops.op[older].wdata;
+          end
+        end
+        if (line_read[s] && (pending != line_code[s])) words_ok = 1'b0;
+      end
+
+      for (int j = 0; j <= READ_STAGES; j++) begin
+        if (line_read[ADDR_STAGES+1+j] &&
+            (u_bank.u_sram.g_flops.read_data[j] != line_code[ADDR_STAGES+1+j])) begin
+          words_ok = 1'b0;
+        end
+      end
+    end
+
+    assign quiet_ok = init_done || ((line_read == '0) && (line_write == '0) && (line_mnt_read == '0));
+
+    // read stage valid flags
+    assign valid_ok[READ_STAGES] = 1'b1;
+    for (genvar j = 0; j < READ_STAGES; j++) begin : g_valid
+      assign valid_ok[j] = (u_bank.u_sram.g_flops.g_read.read_valid[j] ==
+                            (line_read[ADDR_STAGES+1+j] || line_write[ADDR_STAGES+1+j]));
+    end
+
+    a_lines_match_bank :
+    assert property (@(posedge clk) !rst_n || lines_ok);
+
+    a_stages_match_line :
+    assert property (@(posedge clk) !rst_n || (stages_ok && (&valid_ok)));
+
+    a_words_in_flight :
+    assert property (@(posedge clk) !rst_n || words_ok);
+
+    a_sweep_quiet :
+    assert property (@(posedge clk) !rst_n || quiet_ok);
+
+    a_fresh_reads_zero :
+    assert property (@(posedge clk) !rst_n || fresh_ok);
+
     // =========================================================================
     // Environment and covers for the prover
     // =========================================================================
