@@ -191,15 +191,14 @@ stages. A build without the define stops at elaboration. The units are
 listed below. LAT is ``tbl_lat`` of the bank, the cycles from an access to
 its corrected word on ``rdata_o``.
 
-====  =========  ========================  ===
-Unit  Bank ID    Stages                    LAT
-====  =========  ========================  ===
-0     3          None                      1
-1     0          One address stage         2
-2     4          Two address stages        3
-3     1          One read stage and the    3
-                 correction stage
-====  =========  ========================  ===
+====  =======  ==============  ===========  ================  ===
+Unit  Bank ID  Address stages  Read stages  Correction stage  LAT
+====  =======  ==============  ===========  ================  ===
+0     3        0               0            No                1
+1     0        1               0            No                2
+2     4        2               0            No                3
+3     1        0               1            Yes               3
+====  =======  ==============  ===========  ================  ===
 
 The harness runs the initialization sweep of ``bw_ecc`` from reset over a
 few rows past the bank depth. It keeps for each unit a reference queue of
@@ -235,6 +234,8 @@ Parameter               Value  Note
 ``FIFO_DEPTH``          2      Operation FIFO entries of each bank
 ``SWEEP_ROWS``          6      Rows of the initialization sweep
 Build                   Flops  No ``BW_MACROS``
+Induction depth         2      ``depth`` of task ``prove``, also the steps
+                               of its base case from reset
 ======================  =====  ==============================================
 
 4.2 Properties
@@ -268,7 +269,8 @@ Property                    Statement
 
 The helper assertions below make the properties inductive. They are proved
 with them. The expected code of a row is formed by a ``bw_secded_enc`` of
-the harness from its shadow word.
+the harness from its shadow word, and that of an access from the word in
+its line entry.
 
 ==============================  =============================================
 Helper                          Statement
@@ -283,7 +285,28 @@ Helper                          Statement
                                 word, unless a write or clear of the row is
                                 in the address stages, in which case the
                                 youngest of them carries that code
+``a_lines_match_bank``          The read and row delay lines of the bank and
+                                the access lines of ``bw_bank_ret`` equal the
+                                line of expected results, and every
+                                maintenance read in the line is a read and
+                                no write
+``a_stages_match_line``         Each address stage holds the access of its
+                                line entry with its row and write enable and
+                                never together with a clear, and each read
+                                stage is valid exactly for an access
+``a_words_in_flight``           A read in an address stage will find the
+                                code of its expected word, in the youngest
+                                older write or clear of its row or else in
+                                the array, and each read register of a read
+                                holds that code
+``a_sweep_quiet``               The line holds no access during the sweep
+``a_fresh_reads_zero``          A read of a row not written since the sweep
+                                expects zero without poison
 ==============================  =============================================
+
+The last five helpers tie every register between an access and its result
+to the line of expected results. With them the induction closes at depth 2,
+where the first three alone needed depth 6.
 
 The covers below are reached for every unit.
 
@@ -311,18 +334,18 @@ other jobs shared it.
 ======================  ==============  =========================  ==========
 Task                    Engine          Result                     Time
 ======================  ==============  =========================  ==========
-``order prove``         abc pdr         Proved, unbounded          56 s
-``order cover``         smtbmc yices    3 covers reached by        2 s
+``order prove``         abc pdr         Proved, unbounded          15 s
+``order cover``         smtbmc yices    3 covers reached by        1 s
                                         step 16
-``version prove``       smtbmc yices    Proved by k-induction      4 s
+``version prove``       smtbmc yices    Proved by k-induction      2 s
                                         at depth 4
-``version cover``       smtbmc yices    3 covers reached by        11 s
+``version cover``       smtbmc yices    3 covers reached by        4 s
                                         step 11
-``bank prove``          smtbmc yices    Proved by k-induction      141 s
-                                        at depth 6
-``bank cover_short``    smtbmc yices    8 covers of units 0 and    33 s
+``bank prove``          smtbmc yices    Proved by k-induction      13 s
+                                        at depth 2
+``bank cover_short``    smtbmc yices    8 covers of units 0 and    20 s
                                         1 reached by step 12
-``bank cover_long``     smtbmc yices    8 covers of units 2 and    60 s
+``bank cover_long``     smtbmc yices    8 covers of units 2 and    26 s
                                         3 reached by step 13
 ======================  ==============  =========================  ==========
 
@@ -334,6 +357,13 @@ shared write after a commit. The bank covers are those of section 4.2. They
 are split into two tasks of two units each, because all sixteen in one task
 took 205 s.
 
+``bank prove`` took 13 s of wall time and 12 s of CPU time in that run,
+with a load average of 8 to 10 on the machine. Run alone on the same
+machine, it took 13 to 17 s of wall time and 13 to 17 s of CPU time. The
+earlier proof at depth 6, without the last five helpers, took 106 to 120 s
+of wall time and 111 to 127 s of CPU time there, and 230 s of its 300 s
+limit in CI beside ``make test``.
+
 In a one-off run, a copy of the RTL without the in-flight condition of
 drain completion gave a bounded counterexample of ``a_settled_clean``
 (step 10), and the simulations failed on the same copy. That copy is not
@@ -343,7 +373,9 @@ In the same way, a copy of ``bw_sram_1rw`` that wrote each word into the
 array one cycle after it arrived gave a bounded counterexample of
 ``a_array_matches_shadow`` (step 9), and of ``a_lookup_order`` (step 10)
 when the helper assertions were removed. The bank simulation failed on the
-same copy. That copy is not kept either.
+same copy. That copy is not kept either. With the helpers of section 4.2
+the induction of ``bank prove`` failed on such a copy, at
+``a_array_matches_shadow`` and ``a_words_in_flight``.
 
 6. Limits
 =========
@@ -378,8 +410,8 @@ smtbmc gives the trace.
 The base case of ``bank prove`` ends before the initialization sweep does,
 so a bank fault fails the induction step and gives no trace of real
 traffic. The task ``bmc`` of ``bank.sby`` checks 14 steps from reset and
-gives one. It took about 6 minutes in one run and is not part of
-``run_formal.sh``.
+gives one. It took about 10 minutes in one run with the helpers of
+section 4.2 and is not part of ``run_formal.sh``.
 
 7. Running
 ==========

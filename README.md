@@ -245,13 +245,13 @@ lowest scheduling priority) took 21.6 minutes and 143.6 CPU minutes
 failed", within the targets of 25 minutes and 150 CPU minutes. `make test`
 made 41 builds and 171 runs, top_latency_max failing as its listed known
 failure. `make formal` passed its seven proofs beside it (bank_prove 230 s
-of its 300 s limit), and `make mutants` killed 27 rows, proved 2 and
-waived 1. `make test` runs at a lower priority than the single-threaded
-lint, elab and formal targets beside it, and the runner keeps its builds in
-the session of the run. In the run before that change every build had a
-session of its own, which the kernel scheduled as a group of its own, and
-`make formal` got 17 s of CPU time in 752 s, so two proofs reached their
-wall-clock limit.
+of its 300 s limit, at the induction depth of 6 that it had then), and
+`make mutants` killed 27 rows, proved 2 and waived 1. `make test` runs at
+a lower priority than the single-threaded lint, elab and formal targets
+beside it, and the runner keeps its builds in the session of the run. In
+the run before that change every build had a session of its own, which the
+kernel scheduled as a group of its own, and `make formal` got 17 s of CPU
+time in 752 s, so two proofs reached their wall-clock limit.
 
 ## Measured results
 
@@ -296,7 +296,7 @@ says otherwise.
 | Branch coverage of rtl/ (both arms of every if and ?:) | at least 90 percent | 97.97 percent (725 of 740 arms), in the last CI run | `make coverage` |
 | Covergroup bins of the test plan | every bin hit or excluded with its reason | 185 of 186 hit, 1 excluded (see doc/verification.rst section 7) | `make coverage` |
 | Result order and version isolation | proved | proved at small sizes, unbounded | `make formal` |
-| Access order of table banks with 0, 1 and 2 extra access stages (lookups see exactly the writes accessed before them, read returns at the bank latency plus one, no false flags, the initialization sweep) | proved | proved by k-induction on four 4-row banks of the stage test build, covers reached (doc/formal.rst section 4) | `make formal` (bank.sby) |
+| Access order of table banks with 0, 1 and 2 extra access stages (lookups see exactly the writes accessed before them, read returns at the bank latency plus one, no false flags, the initialization sweep) | proved | proved by k-induction at depth 2 on four 4-row banks of the stage test build, covers reached (doc/formal.rst section 4) | `make formal` (bank.sby) |
 | Update protocol models | no error | both models as designed without error (message model 6,432,068 states, pipeline model 739,293). Each of 9 copies with one switch off prints the exact report of the property that switch protects, and 2 copies pass as expected with their covers hit (lookups without the drain wait, copy-on-write reuse right after the retiring commit). 14 min at a peak of 0.64 GB | `make model` |
 | Single and double bit flips in every bank kind under random traffic, results, error counts, log and interrupt checked | corrected lookups unchanged, uncorrectable ones punted with the table's code | 37,606 results at BW_CFG_MAX without a mismatch, flips in all 14 bank kinds, both builds pass, every uncorrectable profile word logged while one is damaged at a time | `make test` (top_ecc_all_banks, top_ecc_all_banks_max) |
 | Seed sweep, 20 top-level random and stress tests over seeds 1001 to 1020 (18 at BW_CFG_MIN, top_random_default, top_random_max) | every run passes | 400 passed, 0 failed, 29.3 CPU min of runs. An earlier sweep of 541 runs made by hand found two testbench faults (a reference parser check on TCP options past the beat, a result watchdog that counted the test's own stall) and no design fault | `make sweep` |
@@ -345,8 +345,12 @@ says otherwise.
 - `bash .ci/run` meets its budget with little margin: 21.6 minutes and
   143.6 CPU minutes on 8 cores against 25 and 150, measured beside two
   low-priority bank placements. bank_prove of `make formal` took 230 s of
-  its 300 s wall-clock limit beside `make test`, and 197 s alone beside a
-  placement, so a slower machine can reach the limit. The builds that
+  its 300 s wall-clock limit beside `make test` in that run. With helper
+  invariants on the accesses in flight its induction now closes at depth 2
+  instead of 6, and it took 13 to 17 s of wall time and of CPU time alone
+  on the shared 8-core machine, against 106 to 120 s before, and 13 s
+  within a `make formal` of 81 s (doc/formal.rst section 5). It has not
+  been timed in CI since. The builds that
   differ only in BW_CONFIG or BW_STAGE_TEST (whole-block, LPM, EM, ACL and
   ECMP testbenches) still build once each, because both defines select the
   package configuration of the RTL. A 2-core run was not made.
