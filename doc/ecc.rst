@@ -143,6 +143,110 @@ BW_CFG_DEFAULT  578,216
 BW_CFG_MAX      1,090,216
 ==============  ================
 
+4.3 Read return and walk cadence
+--------------------------------
+
+Admission issues the maintenance slot of a scrub read in some cycle g. The
+slot reaches bank b in cycle g + A(b), the access cycle of the bank, and the
+bank returns the word LAT(b) + 1 cycles after its access (section 6.2). The
+update unit registers the return once more, so ``scrub_ret_i`` is valid in
+cycle g + R(b), with
+
+::
+
+    R(b) = A(b) + LAT(b) + 2
+
+The access cycles follow from the pipeline points of ``bw_pkg`` and the
+bank latencies of the build. They are counted from the cycle in which the
+slot is issued, as the pipeline points are counted from the cycle in which
+a header is accepted, and are listed in the following table. D(b) is the
+level latency of a trie bank (``lpm_level_lat``, LPM section 4.1), and a(k)
+and h(k) are the node and hash read cycles of the ACL walk with t = t_key
+(ACL section 3.2).
+
+=====================  ================================================
+Bank                   A(b)
+=====================  ================================================
+PROFILE                LAT_ADMIT (1)
+VRF                    LAT_ADMIT + LAT(PROFILE) + 1
+LPM_L0                 t_lpm
+LPM node k, LPM_RES    t_lpm + the sum of D over the trie banks before it
+EM choice and stashes  t_lookup, the stashes with LAT 1
+ACL_ROOT               t_key
+ACL_NODEk, ACL_HASHk   a(k), h(k)
+ACL_LEAFj              t_bucket
+ECMP stage s           t_ecmp
+=====================  ================================================
+
+R(b) in the shipped builds is given below. The ACL node and hash rows give
+R for level k.
+
+=====================  ==============  ==============  ==============
+Bank                   BW_CFG_MIN      BW_CFG_DEFAULT  BW_CFG_MAX
+=====================  ==============  ==============  ==============
+PROFILE                4               4               4
+VRF                    6               6               6
+LPM_L0                 18              18              18
+LPM node 1, 2, 3       19, 21, 23      21, 26, 30      24, 30, 36
+LPM node 4 to 15       25 + 2 (k - 4)  31 + 2 (k - 4)  39 + 4 (k - 4)
+LPM_RES                49              55              86
+EM choice and stashes  16              16              16
+ACL_ROOT               14              14              14
+ACL_NODEk              16 + 4k         16 + 4k         17 + 5k
+ACL_HASHk              18 + 4k         18 + 4k         19 + 5k
+ACL_LEAFj              49              49              59
+ECMP stage s           51              57              88
+=====================  ==============  ==============  ==============
+
+The scrubber requests the next read two cycles after a clean return, and a
+write-back one cycle after a correctable return. The update unit binds a
+request in its own cycle unless a command operation is bound in that cycle,
+another read is in flight, or the bank already has an operation in the
+pending slot or no free entry in its FIFO, and it asks for the slot from the
+next cycle. A read of the bank of a write-back is therefore bound only after
+the slot of the write-back has been issued.
+
+At full header load admission issues a requested slot 16 cycles after the
+previous slot, or at once when the previous slot is older (interface
+specification, section 4). With no commands only the scrubber asks for
+slots, which gives the intervals below.
+
+=====================================================  ====================================
+Interval at full header load, no commands              Cycles
+=====================================================  ====================================
+Slot of a clean word of bank b to the next slot        max(16, R(b) + 3)
+Slot of a repaired word of bank b to the next slot     max(16, R(b) + 2) + 16
+``scrub_pos`` on word w, after word w - 1, both clean  max(16, R(w - 1) + 3) + R(w) - R(w - 1)
+=====================================================  ====================================
+
+A clean word of PROFILE or VRF thus takes 16 cycles and one of LPM_L0 21
+cycles in every shipped build, and a pass over clean words at BW_CFG_MIN
+takes 7,803,576 cycles (21.7 ms).
+
+With commands arriving at one per 16 cycles, the slots of commands come
+between those of the scrubber, and a bound read is only known to have its
+slot within 16 cycles. A clean word of bank b then takes at most R(b) + 18
+cycles from one read request to the next, and a repaired word at most
+R(b) + 34. ``scrub_pos`` stays on a word for at most R(b) + 18 cycles, 15
+more when the word before it was repaired and 1 more when the word itself
+is repaired. Each command can add the delay listed below to these bounds.
+
+=====================================================  ====================================
+Command                                                Delay (cycles)
+=====================================================  ====================================
+WRITE to another bank                                  1
+WRITE to the bank of the word                          17
+WRITE to the word while its write-back is due          17 + R(b) + 34, the repair is retried
+READ of bank b                                         16 + R(b) + 1
+MOVE out of bank b                                     16 + R(b) + 3, and 17 for each of its
+                                                       two writes to the bank of the word
+COMMIT, MARK, NOP                                      0
+=====================================================  ====================================
+
+When every slot carries a command, slots are exactly 16 cycles apart and a
+clean word takes 16 x ceil((R(b) + 3) / 16) cycles, two slots for an
+LPM_L0 word.
+
 5. Error counters and log
 =========================
 

@@ -382,7 +382,9 @@ Commands are accepted during initialization and executed afterwards.
 A background scrubber, enabled by CTRL.scrub_en, reads every word of every
 bank in maintenance slots and writes back the corrected word of a correctable
 error. A write-back is cancelled when software wrote the same word after the
-scrub read, and the repair is retried at once on the new content.
+scrub read, and the repair is retried at once on the new content. The return
+delay of a scrub read and the time per word at full header load are given in
+section 4.3 of the ECC unit section.
 
 11. Reset
 =========

@@ -316,10 +316,11 @@ top_throughput_commit_writes           MIN      As top_throughput, with every ve
                                                 and ACL root words, and those writes
                                                 sent first after each commit
 top_scrub_full_load                    MIN      Headers offered every cycle, no commands     22
-                                                and the scrubber on. The walk covers at
-                                                least one word per 96 cycles less one,
-                                                no word holds it longer than 96 cycles,
-                                                and every word read takes a slot
+                                                and the scrubber on. The walk and the
+                                                stays on one word against the intervals
+                                                without commands of the ECC unit
+                                                section 4.3, and every word read takes
+                                                a slot
 top_commit_traffic                     MIN      Four commits that change every decision,
                                                 under traffic, no mixed lookup
 top_acl_commit_stall                   MIN      ACL commit with ``m_res_tready`` low and
@@ -856,16 +857,16 @@ Reset release to ``s_hdr_tready``        <= 2,050    2,050            top_reset
 Admission ratio at full offered load     >= 15/16    0.9375           top_throughput
 Headers admitted / cycles                none        20,000 / 21,333  top_throughput
 Table writes executed in the window      >= 1,332    1,333 / 21,336   top_throughput
-Commits executed in the window           none        9                top_throughput
+Commits executed in the window           none        8                top_throughput
 Admission ratio, commit every 15 writes  >= 15/16    0.9375           top_throughput_commits
 Table writes executed, same run          >= 1,332    1,333 / 21,336   top_throughput_commits
-Commits executed, same run               none        141              top_throughput_commits
-Scrub words walked, same run             >= 169      582              top_throughput_commits
-Longest scrub stay, same run (cycles)    <= 112      23               top_throughput_commits
-Scrub words walked                       >= 43       166              top_throughput
-Longest scrub stay (cycles)              <= 4,208    4,073            top_throughput
-Writes executed, versioned words first   >= 1,332    1,334 / 21,336   top_throughput_commit_writes
-Scrub words walked, no commands          >= 217      1,118 / 20,961   top_scrub_full_load
+Commits executed, same run               none        138              top_throughput_commits
+Scrub words walked, same run             >= 553      665              top_throughput_commits
+Longest scrub stay, same run (cycles)    <= 46       23               top_throughput_commits
+Scrub words walked                       >= 88       150              top_throughput
+Longest scrub stay (cycles)              <= 2,745    2,534            top_throughput
+Writes executed, versioned words first   >= 1,332    1,333 / 21,336   top_throughput_commit_writes
+Scrub words walked, no commands          >= 1,150    1,151 / 20,996   top_scrub_full_load
 =======================================  ==========  ===============  =====================
 
 In ``top_throughput`` the cycles are counted from the first admission to the
@@ -881,40 +882,50 @@ Every other version changes one route and rebuilds a trie in
 
 The scrubber's walk is read from SCRUB_POS and SCRUB_PASSES at both ends of
 the window, and from SCRUB_POS about every 30 cycles in between, each read
-preceded by a read of the command queue level in STATUS. The bound follows
-from the specification. With headers always waiting, a requested
-maintenance slot is granted within 16 cycles (interface specification,
-section 4, and register map, section 3.7). A scrub read returns within 64
-cycles, because every bank lies inside the 60-cycle pipeline and a read
-returns two cycles after its access. A word therefore takes at most seven
-slot intervals (112 cycles), one for its read, four for the return, one
-for a write-back and one for the next read, which cannot share the slot of
-a write-back to the same bank (ECC unit, section 4.1, and table update,
-sections 5.2 and 5.6).
+preceded by a read of the command queue level in STATUS. The bound is that
+of the ECC unit section, section 4.3. The testbench computes R(b) for every
+bank from the pipeline points and bank latencies of ``bw_pkg``
+(``scrub_return`` in ``bw_top_tests_pkg``), and with commands a clean word
+of bank b may take R(b) + 18 cycles and a marker word, which is repaired,
+R(b) + 34.
 
-A command can take one slot (16 cycles) from the scrubber when it is a
-commit or a write to a bank that the walk is in, because a slot carries one
-operation per bank and the command at the head binds first. A write to a
-marker word of the walk can also cancel its repair, which costs one word
-more. Writes to other banks share the slot and cost nothing. The commands
-counted for an interval are those taken on the command port during it and
-the last ones taken before it, as many as the queue level plus two. The
-walk must cover the window less this allowance, divided by 112, less one
-word for the word under way at the start. No position may be held longer
-than 112 cycles plus the allowance of the commands taken between the samples
+Each command taken on the command port adds its delay from the table of
+that section. A write counts as a write to the bank of the word when its
+bank lies between the banks of the first and the last position of the
+interval, and as one that cancels a repair when it names a marker word
+inside the interval. The commands counted for an interval are those taken
+during it and the last ones taken before it, as many as the queue level
+plus two. Starting at the first position, the walk must pass every word
+whose summed bounds fit in the window less this allowance, less one word
+for the word under way at the start. No position may be held longer than
+its stay bound plus the allowance of the commands taken between the samples
 on either side of the stay. A test fails when either bound is missed, or
-when the allowance leaves no word to require.
+when the allowance leaves no word to require. ``top_scrub_full_load`` has
+no commands and checks the walk against the intervals without commands,
+max(16, R(b) + 3) per clean word, and each stay against its exact figure.
+Its stays are shorter than the sampling interval, so that check only
+catches a word held for more than about one sample period.
 
-The bound sits well below the measured walk, which takes two slots per clean
-word and three per repaired word in ``top_throughput_commits``. It is not
-tighter because the specification gives no delay for the read return path
-between the banks and the update unit, so the 64-cycle figure is taken for
-every bank. In ``top_throughput`` and ``top_throughput_max`` a rebuilt trie
-rewrites the level-0 words of its VRF and family, one per slot, while the
-walk is in LPM_L0, and the scrubber then waits for up to 4,073 cycles.
-Those writes lower the required walk to 43 words at MIN and 41 at MAX,
-against 166 and 162 measured. Only ``top_throughput_commits`` repairs words
-in its window, and the other two tests walk clean level-0 words.
+In ``top_throughput_commits`` every slot carries a write, so a clean
+level-0 word takes two slots (32 cycles) against the bound of 36, and the
+walk passed 665 words where 553 were required. ``top_scrub_full_load``
+walked 1,151 words where 1,150 were required, because without commands the
+intervals are exact. In ``top_throughput`` and ``top_throughput_max`` a
+rebuilt trie rewrites the level-0 words of its VRF and family, one per
+slot, while the walk is in LPM_L0, and the scrubber then waits for up to
+4,100 cycles. Each of those writes is allowed 17 cycles, which lowers the
+required walk to 88 words at MIN and 193 at MAX, against 150 and 272
+measured. Only ``top_throughput_commits`` repairs words in its window, and
+the other two tests walk clean level-0 words.
+
+A copy of the design whose scrubber discards every second read it is given
+(rows SCR1 and SCR2 of ``dv/mutants/check_bugs_scrub.tsv``, run with
+``python3 dv/mutants/run.py --table dv/mutants/check_bugs_scrub.tsv``)
+fails both tests: ``top_throughput_commits`` walked 371 words where 537
+were required, and ``top_scrub_full_load`` 656 where 1,159 were required,
+and both held words beyond their stay bounds. The same copy passed both
+tests with the earlier bound of seven slot intervals per word (168 and 219
+words required).
 
 The capacity runs of ``dv/capacity.list`` take too long for ``make test``
 and are started with ``make capacity``. ``top_em_capacity_max`` is

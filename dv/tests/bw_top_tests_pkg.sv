@@ -379,6 +379,44 @@ package bw_top_tests_pkg;
     endtask
   endclass
 
+  // ===========================================================================
+  // Scrub read return and walk cadence
+  // ===========================================================================
+
+  // Access cycle of a bank, counted from the cycle in which admission issues
+  // the slot, from the pipeline points and bank latencies of the build
+  function automatic int scrub_access(int bank);
+    bw_cfg_t c;
+    int      cycle;
+    c = BW_CFG_BUILD;
+    if (bank == BK_PROFILE) return LAT_ADMIT;
+    if (bank == BK_VRF) return LAT_ADMIT + bank_access(BK_PROFILE) + 1;
+    if (bank >= BK_LPM_L0 && bank <= BK_LPM_RES) begin
+      cycle = t_lpm(c);
+      for (int b = BK_LPM_L0; b < bank; b++)
+        cycle += lpm_level_lat(b, bank_ram_rows(c, b), bank_width(BANK_W'(b)));
+      return cycle;
+    end
+    if (bank >= BK_EM_H0 && bank <= BK_EM_FSTASH) return t_lookup(c);
+    if (bank == BK_ACL_ROOT) return t_key(c);
+    if (bank >= BK_ACL_NODE0 && bank < BK_ACL_LEAF0) begin
+      cycle = t_key(c) + bank_access(BK_ACL_ROOT) + 1;
+      for (int k = 0; k < ACL_LEVELS; k++) begin
+        if (bank == bk_acl_node(k)) return cycle;
+        cycle += bank_access(bk_acl_node(k)) + 1;
+        if (bank == bk_acl_hash(k)) return cycle;
+        cycle += bank_access(bk_acl_hash(k)) + 1;
+      end
+    end
+    if (bank >= BK_ACL_LEAF0 && bank < BK_ECMP0) return t_bucket(c);
+    return t_ecmp(c);
+  endfunction
+
+  // cycles from the slot of a scrub read to its return on scrub_ret_i
+  function automatic int scrub_return(int bank);
+    return scrub_access(bank) + bank_access(bank) + 2;
+  endfunction
+
   // one read of SCRUB_POS with the command queue level before it
   class bw_scrub_sample;
     longint pre;
@@ -389,10 +427,8 @@ package bw_top_tests_pkg;
   endclass
 
   class bw_test_throughput extends bw_top_test;
-    // scrub bound at full header load, in cycles
+    // slot spacing at full header load, in cycles
     localparam int SLOT = 16;
-    localparam int WORD = 7 * SLOT;
-    localparam int RETRY = WORD;
 
     bit     reg_busy;
     bit     running;
@@ -568,16 +604,63 @@ package bw_top_tests_pkg;
       end
     endtask
 
-    // Cycles that one command can take from a walk over words first to last.
-    // Only a marker word asks for a write-back, so only a write to one of
-    // them can cancel a repair and send the walk back to read it again.
+    // Longest time of a word from one read request to the next. Only a
+    // marker word asks for a write-back.
+    function int word_cost(int word);
+      int bank;
+      bank = bank_of(word);
+      return scrub_return(bank) + (marked.exists(word) ? 2 * SLOT : SLOT) + 2;
+    endfunction
+
+    // Longest stay of SCRUB_POS on a word. After a repaired word the read of
+    // the next one waits for the slot of the write-back.
+    function longint stay_limit(int word);
+      int previous;
+      previous = word == 0 ? pass_words() - 1 : word - 1;
+      return scrub_return(bank_of(word)) + SLOT + 2 + (marked.exists(previous) ? SLOT - 1 : 0) +
+          (marked.exists(word) ? 1 : 0);
+    endfunction
+
+    // Words that the walk must pass from word first with budget cycles, the
+    // word under way at the start not counted
+    function int needed_words(int first, longint budget);
+      longint used;
+      int     count;
+      int     word;
+      used = 0;
+      count = 0;
+      word = first;
+      forever begin
+        used += word_cost(word);
+        if (used > budget) break;
+        count++;
+        word = word == pass_words() - 1 ? 0 : word + 1;
+      end
+      return count - 1;
+    endfunction
+
+    // Cycles that one command can take from a walk over words first to last
+    // (ECC unit, section 4.3). A write costs its push cycle, and a slot more
+    // in a bank of the walk. One that cancels the repair of a marker word
+    // also costs the word again. A read or move holds the one read in flight.
     function int cost(bw_cmd_seen_t cmd, int first, int last);
       int word;
-      if (cmd.opcode == OP_COMMIT) return SLOT;
-      if (cmd.opcode != OP_WRITE || cmd.bank >= NUM_BANKS || cmd.addr >= bank_rows(cmd.bank)) return 0;
-      if (cmd.bank < bank_of(first) || cmd.bank > bank_of(last)) return 0;
-      word = bank_start(cmd.bank) + cmd.addr;
-      return word >= first && word <= last && marked.exists(word) ? SLOT + RETRY : SLOT;
+      int extra;
+      if (cmd.bank >= NUM_BANKS || cmd.addr >= bank_rows(cmd.bank)) return 0;
+      case (cmd.opcode)
+        OP_WRITE: begin
+          if (cmd.bank < bank_of(first) || cmd.bank > bank_of(last)) return 1;
+          word = bank_start(cmd.bank) + cmd.addr;
+          extra = word >= first && word <= last && marked.exists(word) ? word_cost(word) : 0;
+          return SLOT + 1 + extra;
+        end
+        OP_READ: return SLOT + scrub_return(cmd.bank) + 1;
+        OP_MOVE: begin
+          extra = BK_EM_H0 <= bank_of(last) && BK_EM_FSTASH >= bank_of(first) ? 2 * (SLOT + 1) : 0;
+          return SLOT + scrub_return(cmd.bank) + 3 + extra;
+        end
+        default: return 0;
+      endcase
     endfunction
 
     // The commands taken between the two samples, and those still queued at
@@ -759,13 +842,10 @@ package bw_top_tests_pkg;
       if (found[1] >= marker_row.size())
         $display("throughput: the walk passed every marker, progress is a lower bound");
 
-      // Scrub walk. With headers waiting a requested slot comes within 16
-      // cycles and a read returns within 64, so a word, its write-back and the
-      // next read's slot take at most seven slot intervals (WORD), and each
-      // command can add one slot (a commit or a write to a bank of the walk)
-      // or one word more (a write to a marker word of the walk). The walk must
-      // cover (window - allowance) / WORD - 1 words, and no position may stay
-      // longer than WORD plus the allowance of the commands around it.
+      // Scrub walk. The words from the first position whose summed costs fit
+      // in the window less the allowance of the commands must be passed, less
+      // the word under way, and no position may stay longer than its limit
+      // plus the allowance of the commands around it.
       walked = int'(passes[1] - passes[0]) * pass_words() + last.word - first.word;
       low = first.word;
       high = last.word;
@@ -775,7 +855,7 @@ package bw_top_tests_pkg;
       end
       scrub_window = last.issued - first.answered;
       scrub_allow = allowance(first, last, low, high);
-      scrub_needed = int'((scrub_window - scrub_allow) / WORD) - 1;
+      scrub_needed = needed_words(first.word, scrub_window - scrub_allow);
 
       // longest stay of the position, between the outer samples of a stay
       chain.push_back(first);
@@ -783,7 +863,7 @@ package bw_top_tests_pkg;
         if (samples[i].answered > first.answered && samples[i].issued < last.issued) chain.push_back(samples[i]);
       chain.push_back(last);
       longest = 0;
-      longest_limit = WORD;
+      longest_limit = stay_limit(first.word);
       longest_word = first.word;
       holds_over = 0;
       run = 0;
@@ -791,8 +871,9 @@ package bw_top_tests_pkg;
         if (i < chain.size() && chain[i].word == chain[run].word) continue;
         if (i - 1 > run) begin
           hold = chain[i - 1].issued - chain[run].answered;
-          limit = WORD + allowance(chain[run > 0 ? run - 1 : run], chain[i < chain.size() ? i : i - 1],
-                                   chain[run].word, chain[run].word);
+          limit = stay_limit(chain[run].word) +
+              allowance(chain[run > 0 ? run - 1 : run], chain[i < chain.size() ? i : i - 1],
+                        chain[run].word, chain[run].word);
           if (hold > longest) begin
             longest = hold;
             longest_limit = limit;
@@ -807,6 +888,10 @@ package bw_top_tests_pkg;
         end
         run = i;
       end
+      for (int b = bank_of(low); b <= bank_of(high); b++)
+        if (bank_rows(b) != 0)
+          $display("throughput: scrub bound in bank %0d, return %0d cycles after the slot, clean word %0d, repaired word %0d",
+                   b, scrub_return(b), scrub_return(b) + SLOT + 2, scrub_return(b) + 2 * SLOT + 2);
       $display("throughput: scrub walked %0d words (word %0d to %0d) in a %0d-cycle window, at least %0d needed, %0d cycles allowed to commands",
                walked, first.word, last.word, scrub_window, scrub_needed, scrub_allow);
       $display("throughput: scrub position sampled %0d times, longest stay %0d cycles on word %0d (limit %0d)",
@@ -5464,11 +5549,8 @@ package bw_top_tests_pkg;
 
   // The scrubber alone, under headers offered every cycle
   class bw_test_scrub_load extends bw_top_test;
-    // A requested slot comes within 16 cycles at full load and a read returns
-    // within 64, and one more slot interval covers the return to the
-    // scrubber and its next request, so a clean word takes at most WORD.
+    // slot spacing at full header load, in cycles
     localparam int SLOT = 16;
-    localparam int WORD = SLOT + 64 + SLOT;
 
     int starts[NUM_BANKS + 1];
 
@@ -5476,6 +5558,29 @@ package bw_top_tests_pkg;
       super.new(name, env);
       starts[0] = 0;
       for (int b = 0; b < NUM_BANKS; b++) starts[b + 1] = starts[b] + bank_rows(b);
+    endfunction
+
+    function int bank_of(int word);
+      int bank;
+      bank = 0;
+      while (bank < NUM_BANKS - 1 && word >= starts[bank + 1]) bank++;
+      return bank;
+    endfunction
+
+    // Slots of two clean words are the later of SLOT and the return plus
+    // three cycles apart (ECC unit, section 4.3).
+    function int word_cycles(int word);
+      int back;
+      back = scrub_return(bank_of(word)) + 3;
+      return back > SLOT ? back : SLOT;
+    endfunction
+
+    // SCRUB_POS moves at each return, so a word stays for the slot interval
+    // of the word before it and the difference of the two returns
+    function longint stay_limit(int word);
+      int previous;
+      previous = word == 0 ? starts[NUM_BANKS] - 1 : word - 1;
+      return word_cycles(previous) + scrub_return(bank_of(word)) - scrub_return(bank_of(previous));
     endfunction
 
     // SCRUB_POS with the pass count read on either side, retried across a wrap
@@ -5517,6 +5622,10 @@ package bw_top_tests_pkg;
       longint         span;
       longint         hold;
       longint         longest;
+      longint         longest_limit;
+      longint         limit;
+      longint         used;
+      int             word;
       int             walked;
       int             needed;
       int             run;
@@ -5550,21 +5659,36 @@ package bw_top_tests_pkg;
       window = chain[chain.size() - 1].issued - chain[0].answered;
       walked = (pass_of[pass_of.size() - 1] - pass_of[0]) * starts[NUM_BANKS] +
                chain[chain.size() - 1].word - chain[0].word;
-      needed = int'(window / WORD) - 1;
+      // words from the first position whose intervals fit in the window,
+      // less the word under way
+      needed = -1;
+      used = 0;
+      word = chain[0].word;
+      forever begin
+        used += word_cycles(word);
+        if (used > window) break;
+        needed++;
+        word = word == starts[NUM_BANKS] - 1 ? 0 : word + 1;
+      end
 
       // longest stay on one word, between the outer samples of the stay
       longest = 0;
+      longest_limit = stay_limit(chain[0].word);
       over = 0;
       run = 0;
       for (int i = 1; i <= chain.size(); i++) begin
         if (i < chain.size() && chain[i].word == chain[run].word && pass_of[i] == pass_of[run]) continue;
         hold = chain[i - 1].issued - chain[run].answered;
-        if (hold > longest) longest = hold;
-        if (hold > WORD) begin
+        limit = stay_limit(chain[run].word);
+        if (hold > longest) begin
+          longest = hold;
+          longest_limit = limit;
+        end
+        if (hold > limit) begin
           over++;
           if (over <= 5)
             $display("ERROR: scrub position stayed on word %0d for %0d cycles from cycle %0d, limit %0d",
-                     chain[run].word, hold, chain[run].answered, WORD);
+                     chain[run].word, hold, chain[run].answered, limit);
         end
         run = i;
       end
@@ -5574,8 +5698,12 @@ package bw_top_tests_pkg;
       $display("scrub_load: walked %0d words (word %0d to %0d, %0d passes) in a %0d-cycle window, at least %0d needed",
                walked, chain[0].word, chain[chain.size() - 1].word, pass_of[pass_of.size() - 1] - pass_of[0],
                window, needed);
+      for (int b = bank_of(chain[0].word); b <= bank_of(chain[chain.size() - 1].word); b++)
+        if (bank_rows(b) != 0)
+          $display("scrub_load: bank %0d, return %0d cycles after the slot, %0d cycles per clean word",
+                   b, scrub_return(b), word_cycles(starts[b]));
       $display("scrub_load: %0d position samples, longest stay %0d cycles (limit %0d)", chain.size(),
-               longest, WORD);
+               longest, longest_limit);
       if (needed < 1 || walked < needed) begin
         env.readback_errors++;
         $display("ERROR: scrub walked %0d words in a %0d-cycle window, at least %0d needed", walked,

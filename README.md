@@ -262,9 +262,10 @@ says otherwise.
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
 | Latency, acceptance to result, no backpressure | at most 64 cycles at every build | 55 at BW_CFG_MIN, 62 at BW_CFG_DEFAULT, 94 at BW_CFG_MAX (missed, see the known issues) | `make test` (top_latency, top_latency_default, top_latency_max) |
-| Admission ratio, 20,000 headers offered every cycle, writes offered at one per 16 cycles with commits, scrubber on (cycles counted from the first to the last admission) | at least 15/16 (0.9375) | 0.9375 (20,000 headers in 21,333 cycles), 9 commits, at BW_CFG_MAX 0.9375 with 11 commits | `make test` (top_throughput, top_throughput_max) |
-| Table writes executed during that run | at least one per 16 cycles of the window, less one | 1,333 in 21,336 cycles (1,332 needed), at BW_CFG_MAX 1,333, with a commit every 15 writes 1,333 and 141 commits | `make test` (top_throughput, top_throughput_max, top_throughput_commits) |
-| Scrubber walk during that run, read from SCRUB_POS | at least the window less an allowance for the commands of the window, at 112 cycles per word, less one word, and no position held longer than 112 cycles plus the allowance of the commands around it (doc/verification.rst section 5) | 582 words in 21,328 cycles (169 needed) and a longest stay of 23 cycles (limit 112) with a commit every 15 writes, 166 words (43 needed) and 4,073 cycles (limit 4,208) with trie rebuilds, at BW_CFG_MAX 162 words (41 needed) and 4,073 cycles (limit 4,208) | `make test` (top_throughput_commits, top_throughput, top_throughput_max) |
+| Admission ratio, 20,000 headers offered every cycle, writes offered at one per 16 cycles with commits, scrubber on (cycles counted from the first to the last admission) | at least 15/16 (0.9375) | 0.9375 (20,000 headers in 21,333 cycles), 8 commits, at BW_CFG_MAX 0.9375 with 13 commits | `make test` (top_throughput, top_throughput_max) |
+| Table writes executed during that run | at least one per 16 cycles of the window, less one | 1,333 in 21,336 cycles (1,332 needed), at BW_CFG_MAX 1,333, with a commit every 15 writes 1,333 and 138 commits | `make test` (top_throughput, top_throughput_max, top_throughput_commits) |
+| Scrubber walk during that run, read from SCRUB_POS | every word whose bound fits in the window less an allowance for the commands of the window, less one word, at R(b) + 18 cycles per clean word and R(b) + 34 per repaired word, R(b) being the scrub read return of bank b, and no position held longer than its stay bound plus the allowance of the commands around it (doc/ecc.rst section 4.3, doc/verification.rst section 5) | 665 words in 21,328 cycles (553 needed) and a longest stay of 23 cycles (limit 46) with a commit every 15 writes, 150 words (88 needed) and 2,534 cycles (limit 2,745) with trie rebuilds, at BW_CFG_MAX 272 words (193 needed) and 4,100 cycles (limit 4,394) | `make test` (top_throughput_commits, top_throughput, top_throughput_max) |
+| Scrubber walk at full header load with no commands | every word whose interval, max(16, R(b) + 3) cycles, fits in the window, less one word | 1,151 words in 20,996 cycles (1,150 needed), 16 cycles per PROFILE and VRF word and 21 per LPM_L0 word | `make test` (top_scrub_full_load) |
 | Initialization after reset, from the release of `rst_n` to `s_hdr_tready` | at most 2,050 cycles, 2,048 of initialization behind the two cycles of the reset synchronizer | 2,050 cycles at BW_CFG_MIN, BW_CFG_DEFAULT and BW_CFG_MAX, with STATUS.init_done low during initialization and high after it. The 2,048 cycles are one per row of the deepest macro tile of the build. ecc_unit_init checks the initialization walk on a reduced configuration of its own | `make test` (top_reset, top_reset_default, top_reset_max, ecc_unit_init), `make sram-map` |
 | LPM capacity at BW_CFG_MAX, 32,768 IPv4 and 8,192 IPv6 prefixes, sized by the testbench trie builder without the RTL | fits | fits, fullest node bank 50 percent | `make test` (lpm_sizing_max) |
 | LPM through the command port at BW_CFG_MAX, 32,768 IPv4 and 8,192 IPv6 prefixes, then about 4 percent changed and committed under traffic | fits, lookups correct | 150,601 writes in 1,019,249 cycles, second version 29,866 writes, 5,738 lookups without error, LPM_N2 at 59 percent with both versions | `make capacity` (top_lpm_full_max) |
@@ -307,17 +308,9 @@ says otherwise.
 - The throughput figures sit at their limits by construction. With headers
   always waiting a maintenance slot takes one cycle in 16, and writes are
   offered at exactly one per 16 cycles, so the write count passes by one.
-- At full header load a maintenance slot comes once in 16 cycles and
-  carries at most one scrub read, so one pass of the scrubber at BW_CFG_MIN
-  (322,216 words) takes more than 5 million cycles. The throughput tests
-  check the walk against a bound from the slot cadence, which allows seven
-  slots per word because the specification gives no delay for the read
-  return path. The bound is therefore less than a third of the walk
-  measured in top_throughput_commits (169 words needed, 582 walked), and a
-  scrubber that lost half of its slots would still pass.
 - While software rewrites many words of the bank that the scrubber is in,
   each slot carries one of those writes and the scrubber waits. In
-  top_throughput a trie rebuild held it on one level-0 word for 4,073
+  top_throughput_max a trie rebuild held it on one level-0 word for 4,100
   cycles, within the allowance of the test for those writes.
 - Missed target: the 64-cycle latency at BW_CFG_MAX, 94 cycles, measured
   by top_latency_max, which fails and is listed in
