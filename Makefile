@@ -10,7 +10,7 @@ PYTHON     ?= python3
 export TMPDIR ?= /tmp
 
 .PHONY: all setup lint lint-verilator lint-slang lint-format lint-docs test elab formal mutants model corpus capacity sweep em-seeds clean
-.PHONY: flow-check synth pnr pnr-retime boundary boundary-delays lpm-stage bank-place netlist-check netlist-reset netlist-reset-units netlist-unit netlist-parts netlist-cells sram-map
+.PHONY: flow-check synth pnr pnr-retime boundary boundary-delays lpm-stage bank-place walk-place netlist-check netlist-reset netlist-reset-units netlist-unit netlist-parts netlist-cells sram-map
 
 all: lint test elab
 
@@ -298,30 +298,33 @@ lpm-stage: flow-check
 # Table banks placed alone in bw_bank_pnr, each at BANK_PLACE_CONFIG with its
 # own floorplan from syn/bank_floorplan.py, through the same steps and checks
 # as lpm-stage. BANK_PLACE_BANKS lists folder:bank pairs, the bank an index of
-# bw_pkg::bw_bank_e (doc/implementation.rst section 6.1.3).
+# bw_pkg::bw_bank_e, and folder:bank:width places the bank with another data
+# width. BANK_PLACE_ABC_AREA=0 maps with ABC's speed script
+# (doc/implementation.rst sections 6.1.3 and 6.1.6).
 BANK_PLACE_CONFIG      ?= BW_CFG_MAX
 BANK_PLACE_BANKS       ?= em_flow0:21 acl_node0:26 lpm_result:18 acl_leaf0:42 lpm_node4:6 \
                           lpm_level0:2 lpm_node1:3
 BANK_PLACE_CORES       ?= 4
 BANK_PLACE_REPAIR      ?= 1
 BANK_PLACE_REPAIR_ARGS ?= -max_passes 10 -max_iterations 500 -repair_tns 1
+BANK_PLACE_ABC_AREA    ?= 1
 BANK_PLACE_WORK        := $(CURDIR)/$(BUILD)/bank_place/$(shell echo $(BANK_PLACE_CONFIG:BW_CFG_%=%) | tr A-Z a-z)
 
 bank-place: flow-check
 	@case "$(BANK_PLACE_REPAIR)" in 0|1) ;; *) echo "BANK_PLACE_REPAIR must be 0 or 1"; exit 1 ;; esac
 	@for entry in $(BANK_PLACE_BANKS); do \
-	  case $$entry in [a-z]*:[0-9]*) ;; *) echo "bank-place: $$entry is not folder:bank"; exit 1 ;; esac; \
+	  case $$entry in [a-z]*:[0-9]*:[0-9]*|[a-z]*:[0-9]*) ;; *) echo "bank-place: $$entry is not folder:bank[:width]"; exit 1 ;; esac; \
 	done
 	@status=0; design=bw_bank_pnr; for entry in $(BANK_PLACE_BANKS); do \
-	  name=$${entry%%:*}; bank=$${entry#*:}; \
+	  set -- $$(echo $$entry | tr : ' '); name=$$1; bank=$$2; width=$${3:-}; \
 	  work=$(BANK_PLACE_WORK)/$$name; \
 	  logs=$$work/logs/asap7/$$design/base; \
-	  flow="$(FLOW) WORK_HOME=$$work BW_CONFIG=$(BANK_PLACE_CONFIG) DESIGN_NAME=$$design BW_BANK=$$bank NUM_CORES=$(BANK_PLACE_CORES)"; \
+	  flow="$(FLOW) WORK_HOME=$$work BW_CONFIG=$(BANK_PLACE_CONFIG) DESIGN_NAME=$$design BW_BANK=$$bank BW_BANK_WIDTH=$$width BW_BANK_ABC_AREA=$(BANK_PLACE_ABC_AREA) NUM_CORES=$(BANK_PLACE_CORES)"; \
 	  mkdir -p $$work; \
 	  rm -f $$work/bank_place.txt $$logs/bw_placed_time.log $$work/reports/asap7/$$design/base/bw_placed.rpt*; \
 	  set -- $$($$flow print-BW_MACRO_CHANNEL print-BW_MACRO_GAP print-MACRO_PLACE_HALO | sed 's/^[^:]*: //'); \
 	  $(PYTHON) syn/bank_floorplan.py --config $(BANK_PLACE_CONFIG) --bank $$bank \
-	    --lef-dir $(FLOW_HOME)/platforms/asap7/lef --channel "$$1" --gap "$$2" --halo "$$4" \
+	    $${width:+--param DATA_W=$$width} --lef-dir $(FLOW_HOME)/platforms/asap7/lef --channel "$$1" --gap "$$2" --halo "$$4" \
 	    > $$work/bank_floorplan.txt \
 	  && $$flow $$work/results/asap7/$$design/base/3_4_place_resized.odb \
 	  && $(SYNTH_TIME) -o $$logs/bw_placed_time.log \
@@ -331,10 +334,56 @@ bank-place: flow-check
 	    $$flow RUN_SCRIPT=$(CURDIR)/syn/placed_timing.tcl RUN_LOG_NAME_STEM=bw_placed run \
 	  || status=1; \
 	  $(PYTHON) syn/report.py placed $$work --design $$design --config $(BANK_PLACE_CONFIG) \
-	    --title "$$design $$name (bank $$bank)" \
+	    --title "$$design $$name (bank $$bank$${width:+, $$width data bits})" \
 	    $(if $(filter 1,$(BANK_PLACE_REPAIR)),--repair) --optional-kinds result \
 	    > $$work/bank_place.txt || status=1; \
 	  cat $$work/bank_floorplan.txt $$work/bank_place.txt; \
+	done; exit $$status
+
+# Trie walk loops placed alone in bw_lpm_pnr_walk, each at WALK_PLACE_CONFIG
+# with the floorplan rule of bank-place and through the same steps and
+# checks. WALK_PLACE_LOOPS lists folder:level:cycles entries, the level 0, 1
+# (node stages 1 to 3) or 4 (stages 4 to 15) and 2 to 5 cycles a level, and
+# folder:level:2:1 builds the two-cycle loop with the rank add beside each
+# tile group (doc/implementation.rst section 6.1.6).
+WALK_PLACE_DESIGN      := bw_lpm_pnr_walk
+WALK_PLACE_CONFIG      ?= BW_CFG_MAX
+WALK_PLACE_LOOPS       ?= walk_deep2:4:2 walk_deep2_local:4:2:1 walk_node1_3:1:3 walk_level0_3:0:3
+WALK_PLACE_CORES       ?= 4
+WALK_PLACE_REPAIR      ?= 1
+WALK_PLACE_REPAIR_ARGS ?= -max_passes 10 -max_iterations 500 -repair_tns 1
+WALK_PLACE_WORK        := $(CURDIR)/$(BUILD)/walk_place/$(shell echo $(WALK_PLACE_CONFIG:BW_CFG_%=%) | tr A-Z a-z)
+
+walk-place: flow-check
+	@case "$(WALK_PLACE_REPAIR)" in 0|1) ;; *) echo "WALK_PLACE_REPAIR must be 0 or 1"; exit 1 ;; esac
+	@for entry in $(WALK_PLACE_LOOPS); do \
+	  case $$entry in [a-z]*:[014]:[2-5]|[a-z]*:[014]:[2-5]:0|[a-z]*:[14]:2:1) ;; *) echo "walk-place: $$entry is not folder:level:cycles[:local]"; exit 1 ;; esac; \
+	done
+	@status=0; design=$(WALK_PLACE_DESIGN); for entry in $(WALK_PLACE_LOOPS); do \
+	  set -- $$(echo $$entry | tr : ' '); name=$$1; level=$$2; cycles=$$3; local=$${4:-0}; \
+	  case $$local in 1) variant=", rank add beside each tile group" ;; *) variant= ;; esac; \
+	  work=$(WALK_PLACE_WORK)/$$name; \
+	  logs=$$work/logs/asap7/$$design/base; \
+	  flow="$(FLOW) WORK_HOME=$$work BW_CONFIG=$(WALK_PLACE_CONFIG) DESIGN_NAME=$$design BW_WALK_LEVEL=$$level BW_WALK_CYCLES=$$cycles BW_WALK_LOCAL=$$local NUM_CORES=$(WALK_PLACE_CORES)"; \
+	  mkdir -p $$work; \
+	  rm -f $$work/walk_place.txt $$logs/bw_placed_time.log $$work/reports/asap7/$$design/base/bw_placed.rpt*; \
+	  set -- $$($$flow print-BW_MACRO_CHANNEL print-BW_MACRO_GAP print-MACRO_PLACE_HALO | sed 's/^[^:]*: //'); \
+	  $(PYTHON) syn/bank_floorplan.py --config $(WALK_PLACE_CONFIG) --design $$design \
+	    --param LEVEL=$$level --param CYCLES=$$cycles --param LOCAL_RANK=$$local \
+	    --lef-dir $(FLOW_HOME)/platforms/asap7/lef --channel "$$1" --gap "$$2" --halo "$$4" \
+	    > $$work/walk_floorplan.txt \
+	  && $$flow $$work/results/asap7/$$design/base/3_4_place_resized.odb \
+	  && $(SYNTH_TIME) -o $$logs/bw_placed_time.log \
+	    env BW_STAGE_ODB=3_4_place_resized.odb BW_STAGE_SDC=2_floorplan.sdc \
+	    BW_PLACED_REPORT=$$work/reports/asap7/$$design/base/bw_placed.rpt \
+	    BW_PLACED_REPAIR=$(WALK_PLACE_REPAIR) BW_REPAIR_ARGS="$(WALK_PLACE_REPAIR_ARGS)" \
+	    $$flow RUN_SCRIPT=$(CURDIR)/syn/placed_timing.tcl RUN_LOG_NAME_STEM=bw_placed run \
+	  || status=1; \
+	  $(PYTHON) syn/report.py placed $$work --design $$design --config $(WALK_PLACE_CONFIG) \
+	    --title "$$design $$name (level $$level, $$cycles cycles a level$$variant)" \
+	    $(if $(filter 1,$(WALK_PLACE_REPAIR)),--repair) --optional-kinds result \
+	    > $$work/walk_place.txt || status=1; \
+	  cat $$work/walk_floorplan.txt $$work/walk_place.txt; \
 	done; exit $$status
 
 # The reset check runs the bw_top netlist at BW_CFG_MIN in Icarus. The unit

@@ -38,6 +38,9 @@ Target                     Build        Work
 ``make bank-place``        BW_CFG_MAX   Any table bank placed alone in its own
                            (or any)     floorplan and timed in the same way
                                         (section 6.1.3)
+``make walk-place``        BW_CFG_MAX   One trie walk loop of the split node
+                           (or any)     placed alone and timed in the same way
+                                        (section 6.1.6)
 ``make boundary``          BW_CFG_MIN   Registered and combinational port bits
                                         of the submodule designs and the bits
                                         that cross between them (section 6.2)
@@ -1101,12 +1104,14 @@ Variable                    Use                                               De
 ==========================  ================================================  ===========================
 ``BANK_PLACE_CONFIG``       Build of every bank                               ``BW_CFG_MAX``
 ``BANK_PLACE_BANKS``        Banks run, in order, each as ``folder:bank``      The seven banks above
-                            with the bank an index of ``bw_bank_e``
+                            with the bank an index of ``bw_bank_e``, or as
+                            ``folder:bank:width`` with another data width
 ``BANK_PLACE_CORES``        Threads of every flow step (``NUM_CORES``)        4
 ``BANK_PLACE_REPAIR``       Setup repair after the placed timing (0 or 1)     1
 ``BANK_PLACE_REPAIR_ARGS``  Bounds of ``repair_timing -setup``                ``-max_passes 10
                                                                               -max_iterations 500
                                                                               -repair_tns 1``
+``BANK_PLACE_ABC_AREA``     ABC's area script (1) or speed script (0)         1
 ==========================  ================================================  ===========================
 
 A run writes below ``build/bank_place/`` in a folder for its build, one
@@ -1328,6 +1333,278 @@ node read, whose enable gains one AND with the key build's valid register.
 The read enable and address of the root bank come from registers, as
 before. This moves the end of the ACL branch two cycles earlier in every
 build (doc/acl.rst section 3.1).
+
+6.1.6 Trie walk loops placed alone
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In the planned trie each node is held as two words at one row of two arrays
+of its stage. The walk word holds ``ext_bmp``, ``ext_cnt`` and
+``child_base`` (340 data bits), and the prefix word ``int_bmp``,
+``int_cnt`` and ``res_base`` (339 data bits). At level 0 the walk word is
+{``child_v``, ``child``} (21 bits) and the prefix word {``best_v``,
+``best_res``}. Only the walk words lie on the serial chain of the lookup,
+and the prefix words are read beside the walk with a fixed lag. A level
+therefore takes as many cycles as the loop from a walk array's address
+through the macro read, the tile read mux, SECDED and the rank decode to
+the address of the next stage's walk array.
+
+``make walk-place`` places that loop alone in the design
+``bw_lpm_pnr_walk`` (``syn/lpm/bw_lpm_pnr_walk.sv``). The walk array of
+one level is a ``bw_sram_1rw`` of the macro build with one address stage,
+so the decode registers the next address straight into one copy for each
+tile group. The decode output addresses the same array, which stands in
+for stage s addressing stage s + 1 of the same geometry. The walk word is
+decoded by ``bw_secded_dec`` and then, at a node level, the next row is
+``child_base`` + ``ext_cnt[v >> 5]`` + the set ``ext_bmp`` bits of chunk
+v >> 5 below bit v, with the child bit and the uncorrectable flag gating
+the walk. The key selects of the stride byte v are decoded a cycle ahead
+and registered beside the read, as in ``bw_lpm_stage``, and the popcount
+is a tree of pairwise sums. Every input and output is registered. The
+ports are listed in the following table.
+
+======================  =========  ===============================================
+Port                    Direction  Use
+======================  =========  ===============================================
+``init_i``              in         Initialization sweep of the array
+``op_go_i``             in         Write or walk start, in place of the decode's
+                                   address in that cycle
+``op_we_i``             in         The operation writes
+``op_addr_i``           in         Row of the write or start
+``op_code_i``           in         Encoded word of a write
+``stride_i``            in         Key byte v of the level
+``walk_o``              out        Walk enable of the decode
+``addr_o``              out        Next row of the decode
+``sbe_o``, ``dbe_o``    out        SECDED flags of the walk word
+======================  =========  ===============================================
+
+The parameters of the design are listed in the following table. The
+cycles of a level are counted from the group copies of the address to the
+next copies.
+
+==============  ==============================================================
+Parameter       Value
+==============  ==============================================================
+``LEVEL``       0 for level 0, 1 for node stages 1 to 3, 4 for node stages
+                4 to 15, each at the rows of its bank in the build
+``CYCLES``      2: copies, then macro, tile read mux, SECDED and decode.
+                3: the read stage of ``bw_sram_1rw`` after the mux within
+                each tile group. 4: a second read stage after the mux
+                across groups. 5: a correction register after SECDED
+``LOCAL_RANK``  1 builds the two-cycle node loop with the rank add beside
+                each tile group (section 6.1.6.3)
+==============  ==============================================================
+
+The geometry of each loop at BW_CFG_MAX is listed in the following table.
+The floorplan follows the rule of section 6.1.3 (``syn/bank_floorplan.py``
+with ``--design bw_lpm_pnr_walk``), and the tile groups are those of
+``bw_sram_1rw``.
+
+=======================  =======  =========  =====  ======  ======  =================
+Loop                     Rows     Code bits  Tiles  Groups  Macros  Die
+=======================  =======  =========  =====  ======  ======  =================
+Level 0                  262,144  27         128    8       128     880 by 890 um
+Node stages 1 to 3       65,536   350        32     4       288     1,630 by 1,100 um
+Node stages 4 to 15      16,384   350        8      2       72      850 by 590 um
+=======================  =======  =========  =====  ======  ======  =================
+
+The target runs the flow steps and the timing script of ``make bank-place``
+with the same settings, except that ABC maps the loop with its speed
+script. The first deep loop run, mapped with the area script and a popcount
+written as a serial sum, failed by 2,571 ps after repair with 47 gates,
+most of them of single drive, on its worst path, against 2,031 ps with the
+speed script and the tree popcount. The variables of the target are listed in the
+following table.
+
+==========================  ================================================  ===========================
+Variable                    Use                                               Default
+==========================  ================================================  ===========================
+``WALK_PLACE_CONFIG``       Build of every loop                               ``BW_CFG_MAX``
+``WALK_PLACE_LOOPS``        Loops run, in order, each as                      ``walk_deep2:4:2
+                            ``folder:level:cycles``, or                       walk_deep2_local:4:2:1
+                            ``folder:level:2:1`` with the local rank add      walk_node1_3:1:3
+                                                                              walk_level0_3:0:3``
+``WALK_PLACE_CORES``        Threads of every flow step (``NUM_CORES``)        4
+``WALK_PLACE_REPAIR``       Setup repair after the placed timing (0 or 1)     1
+``WALK_PLACE_REPAIR_ARGS``  Bounds of ``repair_timing -setup``                ``-max_passes 10
+                                                                              -max_iterations 500
+                                                                              -repair_tns 1``
+==========================  ================================================  ===========================
+
+A run writes below ``build/walk_place/`` in a folder for its build, one
+folder for each loop, with ``walk_floorplan.txt`` and ``walk_place.txt``
+beside the flow work. The check of ``syn/report.py placed`` and the exit
+code are those of ``make bank-place``. The address copies are counted as
+address stage registers and the read stages as read stage registers. The
+correction register of the five-cycle loop is named by synthesis after the
+decoded node word, so the timing script counts no correction registers
+there, and its paths are part of the register-to-register figure.
+
+6.1.6.1 Walk loop figures
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Every loop was placed at BW_CFG_MAX, one run at a time on four threads,
+with other work on the machine. The runs are listed in the following
+table, with the cells after buffering, the worst slack after buffering and
+after timing repair in picoseconds at the slow corner with placement
+parasitics, and the wall time and peak memory of the flow steps and the
+timing run as ``syn/report.py`` collects them. Each entry is run with
+``make walk-place WALK_PLACE_LOOPS=<entry>``.
+
+==========================  ==================  ======  ======  ========  ========  ========  =======
+Entry                       Loop                Cycles  Cells   Buffered  Repaired  Run time  Peak
+==========================  ==================  ======  ======  ========  ========  ========  =======
+``walk_deep2:4:2``          Stages 4 to 15      2       14,441  -2,477    -2,031    3.3 min   0.56 GB
+``walk_deep3:4:3``          Stages 4 to 15      3       16,348  -1,124    -779      2.7 min   0.65 GB
+``walk_deep4:4:4``          Stages 4 to 15      4       15,161  -801      -545      5.3 min   0.57 GB
+``walk_deep5:4:5``          Stages 4 to 15      5       15,108  +609      +609      4.7 min   0.56 GB
+``walk_deep2_local:4:2:1``  Stages 4 to 15,     2       22,330  -247      -114      3.5 min   0.61 GB
+                            local rank add
+``walk_node1_3:1:3``        Stages 1 to 3       3       56,940  -3,703    -3,315    6.9 min   1.25 GB
+``walk_node1_4:1:4``        Stages 1 to 3       4       50,174  -1,761    -1,479    4.8 min   1.23 GB
+``walk_node1_5:1:5``        Stages 1 to 3       5       50,398  +139      +139      5.9 min   1.23 GB
+``walk_level0_2:0:2``       Level 0             2       16,560  -1,453    -1,225    3.6 min   0.70 GB
+``walk_level0_3:0:3``       Level 0             3       16,327  +836      +836      2.6 min   0.70 GB
+==========================  ==================  ======  ======  ========  ========  ========  =======
+
+The level-0 figure at three cycles is that of the worst register-to-register
+path, and the reset input of the harness has +784 ps. The worst path of
+each loop after repair is listed in the following table. Into copy means
+the group copy of the next address.
+
+==========================  ===================================================================
+Entry                       Worst path
+==========================  ===================================================================
+``walk_deep2:4:2``          Tile select register, 8-tile read mux, SECDED, rank decode, into
+                            copy (address bit 13)
+``walk_deep3:4:3``          Group select register, mux across 2 groups, SECDED, rank decode,
+                            into copy
+``walk_deep4:4:4``          Second read stage, SECDED, rank decode, into copy
+``walk_deep5:4:5``          Key select register, rank decode, into copy
+``walk_deep2_local:4:2:1``  Tile select register, 4-tile read mux, mux across groups, SECDED,
+                            uncorrectable flag, into the read flag register
+``walk_node1_3:1:3``        Group select register, mux across 4 groups, SECDED, rank decode,
+                            into copy (address bit 15)
+``walk_node1_4:1:4``        Second read stage, SECDED, rank decode, into copy
+``walk_node1_5:1:5``        Key select register, rank decode, into copy
+``walk_level0_2:0:2``       Tile select register, 128-tile read mux, SECDED, into copy
+``walk_level0_3:0:3``       Group select register, mux across 8 groups, SECDED, into copy
+==========================  ===================================================================
+
+The paths into the macros meet the period in every loop, by at least
++1,127 ps at the deep geometry, +173 ps at stages 1 to 3 (a chip enable of
+a far group) and +1,446 ps at level 0. Each loop therefore fails, where it
+fails, in the cycle that ends in the copies.
+
+On the two-cycle deep path, which arrives after 4,758 ps, the tile select
+register drives the mux of its macro column through a buffer tree (about
+650 ps), the mux and the wire to the SECDED logic take about 850 ps, the
+syndrome and correction about 1,100 ps, and the chunk select, popcount,
+both adds and the address select about 2,050 ps. From a register, SECDED
+and the rank decode take about 3.3 ns and the rank decode alone about
+2.1 ns (23 gates from the key selects in the five-cycle loop), which is
+why the deep loop still fails with the read register of three cycles
+and the second read register of four, and meets the period only when the
+correction register separates them. At stages 1 to 3 the mux across four
+groups on a 1,630 um die adds about 2.2 ns of repeaters (46 buffers) to a
+path that arrives after 6,046 ps, and five cycles are needed as well.
+The five-cycle loops meet by +609 and +139 ps, and the correction register
+of the stage-1 loop reaches its copies with +229 ps (a query of the same
+database). At level 0 the decode is two gates, and
+the 128-tile mux alone takes 2.4 ns of repeaters, so it needs its read
+stage and three cycles.
+
+6.1.6.2 Prefix and result arrays
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The prefix arrays and the result array are read off the serial chain and
+were placed as plain banks with ``make bank-place``, each at the stages
+that ``geometry_stages`` gives its geometry. A prefix array is the node
+bank of its stage with the 339-bit prefix word (entry
+``folder:bank:339``). The runs are listed in the following table, in the
+same units as above, the bank mapped with ABC's area script as in section
+6.1.4 unless marked.
+
+===========================  ==============  ==========  =========  ======  ========  ========  ========  =======
+Entry                        Array           Macros      Stages     Cells   Buffered  Repaired  Run time  Peak
+===========================  ==============  ==========  =========  ======  ========  ========  ========  =======
+``lpm_prefix4:6:339``        Prefix, stages  72, 8       A1         24,190  -1,328    -868      4.6 min   0.62 GB
+                             4 to 15         tiles
+``lpm_prefix4_speed:6:339``  The same, ABC   72, 8       A1         25,372  -553      -371      4.5 min   0.63 GB
+                             speed script    tiles
+``lpm_prefix1:3:339``        Prefix, stages  288, 32     A1 R1 E1   61,572  -1,362    -952      7.9 min   1.28 GB
+                             1 to 3          tiles
+``lpm_result:18``            Result          64, 64      R1         10,053  +816      +816      2.0 min   0.50 GB
+                                             tiles
+===========================  ==============  ==========  =========  ======  ========  ========  ========  =======
+
+The speed-script run was made with ``BANK_PLACE_ABC_AREA=0``. Both deep
+prefix runs fail from a tile select register through the 8-tile read mux
+and SECDED of the 349-bit code word into the error flags of the read
+return, and out of a macro by 405 and 21 ps. The stage-1 prefix bank fails
+from a group select register of its read stage through the mux across four
+groups and SECDED into the correction stage. The result bank meets the
+period on every path, by +816 ps into a macro address and +920 ps out of
+its read stage.
+
+6.1.6.3 Rank add beside each tile group
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The deep loop failed at two cycles, so one restructuring was placed
+(``LOCAL_RANK``). Software keeps the children of every node inside one
+macro tile, so the tile and its group come from ``child_base`` alone. In
+the read cycle the decode only selects the masked chunk of ``ext_bmp`` and
+the count of ``ext_cnt``, and each tile group registers that chunk, the
+count, the row and tile of ``child_base``, and its own walk enable. In
+the cycle that drives the macros each group adds the popcount and the
+count to the row (11 bits) beside its macros. Each group is a
+``bw_sram_1rw`` of its own without address stages, and the harness muxes
+the groups on a registered copy of the group enables for each macro
+column. The loop keeps two cycles and 72 macros and has 22,330 cells after
+buffering, against 14,441 in the loop of section 6.1.6.1. The floorplan
+rule gives each column slice of a group a block of four macros, 18 blocks
+on a die of 910 by 590 um.
+
+The worst slack after repair is -114 ps (-247 ps before), from a tile
+select register through the read mux and SECDED to the uncorrectable
+flag, which gates the walk enable into the read flag register and the
+group enables. Before repair, in a query of the same database, the group
+enables fail by 245 ps and the registered chunk, count and row meet by
++102 to +358 ps. The rank add
+into the macro addresses meets by +590 ps. A walk enable that does not
+wait for the uncorrectable flag, which would stop the walk one level
+later, would take this path out of the cycle, and was not built.
+
+6.1.6.4 Stage counts for the split node
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The stages that the placed figures support for each array at BW_CFG_MAX
+are listed in the following table (A address, R read, E correction).
+The walk arrays take the stages of their loop and are decoded in the
+cycle after the last of them, and the prefix and result arrays take the
+stages of a plain bank.
+
+=======================  =============  ============  ==============================================
+Array                    Macros, tiles  Stages        Source
+=======================  =============  ============  ==============================================
+Walk, level 0            128, 128       A1 R1         ``walk_level0_3:0:3`` meets, three cycles
+Walk, stages 1 to 3      288, 32        A1 R2 E1      ``walk_node1_5:1:5`` meets, five cycles
+Walk, stages 4 to 15     72, 8          A1 R2 E1, or  ``walk_deep5:4:5`` meets, five cycles. With the
+                                        A1 with the   rank add beside each group two cycles, which
+                                        rank add      fail by 114 ps after repair
+Prefix, stages 1 to 3    288, 32        A1 R2 E1      ``lpm_prefix1:3:339`` fails with A1 R1 E1 into
+                                                      the correction stage, R2 not placed
+Prefix, stages 4 to 15   72, 8          A1 R1         ``lpm_prefix4:6:339`` fails with A1 on the
+                                                      read, R1 not placed
+Result                   64, 64         R1            ``lpm_result:18`` meets
+=======================  =============  ============  ==============================================
+
+With these stages the walk takes 3 + 3 x 5 + 12 x 5 = 78 cycles, or
+3 + 3 x 5 + 12 x 2 = 42 with the rank add beside each group once its
+walk enable path meets the period, against the 70 cycles of the 16 trie
+levels of the present unit at BW_CFG_MAX. These counts differ from the
+rule of ``geometry_stages``, which counts macros and tiles only and gives
+R1 for the level-0 walk array, A1 R1 E1 for the stage-1 arrays and A1 for
+the deep arrays. ``bw_pkg`` is not changed by these runs.
 
 6.2 Units laid out as submodules
 --------------------------------

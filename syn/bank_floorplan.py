@@ -6,8 +6,11 @@
 
 The bank is elaborated with slang in the macro build, and the report lines
 of bw_bank_pnr and bw_sram_1rw give its rows, data width, columns, macro,
-tiles and macro count. syn/macro_grid.tcl places the macros of each column
-slice as one block, so every block holds one macro per tile. Each block
+tiles and macro count. The trie walk loop bw_lpm_pnr_walk (--design) is
+sized the same way from its own report line, which also gives the number of
+equal RAM wrappers where the loop splits its array into one per tile group.
+syn/macro_grid.tcl places the macros of each column slice of a wrapper as
+one block, so every block holds one macro per tile. Each block
 shape of whole rows and each number of blocks across the core are tried,
 and the arrangement with the smallest half perimeter is kept, the squarer
 one on a tie. The core is that arrangement plus at least 10 um, rounded up
@@ -26,8 +29,8 @@ import sys
 from sram_map import FLOP_LINE, MACRO_LINE, MACRO_NAMES
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
-HARNESS = "syn/bank/bw_bank_pnr.sv"
-BANK_LINE = re.compile(r"bw_bank_pnr bank (\d+) rows (\d+) data (\d+) cols (\d+)$")
+HARNESSES = {"bw_bank_pnr": "syn/bank/bw_bank_pnr.sv", "bw_lpm_pnr_walk": "syn/lpm/bw_lpm_pnr_walk.sv"}
+BANK_LINE = re.compile(r"(\w+) bank (\d+) rows (\d+) data (\d+) cols (\d+)(?: wrappers (\d+))?$")
 SIZE_LINE = re.compile(r"^\s*SIZE\s+([0-9.]+)\s+BY\s+([0-9.]+)\s*;")
 
 # lengths in nanometres, so that the search compares exact values
@@ -59,37 +62,48 @@ def microns(value):
 # -----------------------------------------------------------------------------
 
 
-def elaborate(config, bank):
+def elaborate(config, design, params):
     cmd = ["slang", f"-DBW_CONFIG={config}", "-DBW_MACROS", "-DSYNTHESIS", "-DBW_SRAM_REPORT",
-           "-f", "rtl/bw_top.f", HARNESS, "-y", "dv/macros", "--libext", ".sv",
-           "--top", "bw_bank_pnr", "-G", f"CFG=bw_pkg::{config}", "-G", f"BANK={bank}"]
+           "-f", "rtl/bw_top.f", HARNESSES[design], "-y", "dv/macros", "--libext", ".sv",
+           "--top", design, "-G", f"CFG=bw_pkg::{config}"]
+    for name, value in params:
+        cmd += ["-G", f"{name}={value}"]
+    where = f"{design} {' '.join(f'{n}={v}' for n, v in params)} at {config}"
     result = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True)
     if result.returncode != 0:
-        fail(f"slang failed on bank {bank} at {config}:\n{result.stdout}{result.stderr}")
+        fail(f"slang failed on {where}:\n{result.stdout}{result.stderr}")
     found = {}
     for line in (result.stdout + result.stderr).splitlines():
         if "note:" not in line:
             continue
-        for key in ("bw_bank_pnr bank", "bw_sram_1rw bank"):
+        for key in (f"{design} bank", "bw_sram_1rw bank"):
             if key in line:
                 found.setdefault(key, []).append(line[line.index(key):].strip())
-    if len(found.get("bw_bank_pnr bank", [])) != 1 or len(found.get("bw_sram_1rw bank", [])) != 1:
-        fail(f"bank {bank} at {config}: expected one report line of the harness and of the RAM")
-    harness = BANK_LINE.match(found["bw_bank_pnr bank"][0])
+    if len(found.get(f"{design} bank", [])) != 1 or not found.get("bw_sram_1rw bank"):
+        fail(f"{where}: expected one report line of the harness and at least one of the RAM")
+    harness = BANK_LINE.match(found[f"{design} bank"][0])
     if harness is None:
-        fail(f"unparsed report line: {found['bw_bank_pnr bank'][0]}")
-    ram = found["bw_sram_1rw bank"][0]
-    if FLOP_LINE.match(ram):
-        fail(f"bank {bank} stays in flops at {config}, so it has no macro to place")
-    match = MACRO_LINE.match(ram)
-    if match is None:
-        fail(f"unparsed report line: {ram}")
-    _, rows, bits, cols, macro_rows, macro_bits, tiles, macros = map(int, match.groups())
+        fail(f"unparsed report line: {found[f'{design} bank'][0]}")
+    wrappers = []
+    for ram in found["bw_sram_1rw bank"]:
+        if FLOP_LINE.match(ram):
+            fail(f"{where} stays in flops, so it has no macro to place")
+        match = MACRO_LINE.match(ram)
+        if match is None:
+            fail(f"unparsed report line: {ram}")
+        wrappers.append(tuple(map(int, match.groups()))[1:])
+    if len(set(wrappers)) != 1:
+        fail(f"{where}: RAM wrappers of different geometry")
+    # slang reports the equal lines of several wrappers once, so the harness
+    # names their number
+    count_wrappers = int(harness.group(6) or 1)
+    _, bits, cols, macro_rows, macro_bits, tiles, macros = wrappers[0]
     name = MACRO_NAMES.get((macro_rows, macro_bits))
     if name is None:
         fail(f"no macro of {macro_rows}x{macro_bits}")
-    return {"bank": bank, "rows": rows, "data": int(harness.group(3)), "bits": bits, "cols": cols,
-            "macro": name, "tiles": tiles, "macros": macros}
+    return {"bank": int(harness.group(2)), "rows": int(harness.group(3)),
+            "data": int(harness.group(4)), "bits": bits, "cols": cols, "macro": name,
+            "tiles": tiles, "macros": macros * count_wrappers, "wrappers": count_wrappers}
 
 
 def macro_size(lef_dir, name):
@@ -142,7 +156,10 @@ def floorplan(geometry, width, height, channel, gap, halo):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--config", required=True, help="build, for example BW_CFG_MAX")
-    parser.add_argument("--bank", required=True, type=int, help="index of bw_pkg::bw_bank_e")
+    parser.add_argument("--design", default="bw_bank_pnr", choices=sorted(HARNESSES))
+    parser.add_argument("--bank", type=int, help="bw_bank_pnr: index of bw_pkg::bw_bank_e")
+    parser.add_argument("--param", action="append", default=[],
+                        help="further top-level parameter NAME=VALUE, repeatable")
     parser.add_argument("--lef-dir", required=True, help="folder of the macro LEF files")
     parser.add_argument("--channel", required=True, type=float, help="um left of every macro")
     parser.add_argument("--gap", required=True, type=float, help="um between blocks")
@@ -150,7 +167,16 @@ def main():
     parser.add_argument("--make", action="store_true", help="print the values for syn/config.mk")
     opts = parser.parse_args()
 
-    geometry = elaborate(opts.config, opts.bank)
+    params = []
+    for text in opts.param:
+        if not re.fullmatch(r"[A-Z][A-Z0-9_]*=[0-9]+", text):
+            fail(f"parameter {text} is not NAME=VALUE")
+        params.append(tuple(text.split("=")))
+    if opts.design == "bw_bank_pnr":
+        if opts.bank is None:
+            fail("bw_bank_pnr needs --bank")
+        params.insert(0, ("BANK", str(opts.bank)))
+    geometry = elaborate(opts.config, opts.design, params)
     width, height = macro_size(opts.lef_dir, geometry["macro"])
     plan = floorplan(geometry, width, height, nanometres(opts.channel), nanometres(opts.gap),
                      nanometres(opts.halo))
@@ -159,11 +185,13 @@ def main():
         return
 
     g = geometry
-    print(f"Bank {g['bank']} at {opts.config}")
+    print(f"{opts.design} {' '.join(f'{n}={v}' for n, v in params)}, bank {g['bank']} "
+          f"at {opts.config}")
     print(f"  {g['rows']} rows of {g['data']} data bits in {count(g['cols'], 'column')}, "
           f"{g['bits']} bits with check bits")
     print(f"  {g['macro']} ({microns(width)} by {microns(height)} um), "
-          f"{count(g['tiles'], 'tile')}, {count(g['macros'], 'macro')}")
+          f"{count(g['tiles'], 'tile')} in each of {count(g['wrappers'], 'wrapper')}, "
+          f"{count(g['macros'], 'macro')}")
     print(f"  {count(plan['slices'], 'slice')}, {plan['across']} by {plan['bands']} blocks of "
           f"{plan['per_row']} by {plan['block_rows']} macros, "
           f"{microns(plan['span'][0])} by {microns(plan['span'][1])} um")

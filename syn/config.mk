@@ -409,10 +409,16 @@ ifeq ($(DESIGN_NAME),bw_bank_pnr)
 ifeq ($(BW_BANK),)
 $(error bw_bank_pnr needs BW_BANK, an index of bw_pkg::bw_bank_e)
 endif
+# BW_BANK_WIDTH, where set, replaces the bank's data width, so that a table
+# of a planned word can be placed at the rows of an existing bank.
+# BW_BANK_ABC_AREA=0 maps the bank with ABC's speed script, as the walk
+# loops below are mapped.
+BW_BANK_WIDTH    ?=
+BW_BANK_ABC_AREA ?= 1
 export VERILOG_FILES         += $(BW_ROOT)/syn/bank/bw_bank_pnr.sv
-export VERILOG_TOP_PARAMS    += BANK $(BW_BANK)
+export VERILOG_TOP_PARAMS    += BANK $(BW_BANK) $(if $(BW_BANK_WIDTH),DATA_W $(BW_BANK_WIDTH))
 export SYNTH_ARGS             = -noabc -noshare
-export ABC_AREA               = 1
+export ABC_AREA               = $(BW_BANK_ABC_AREA)
 export MACRO_PLACEMENT_TCL    = $(BW_ROOT)/syn/macro_grid.tcl
 export BW_MACRO_CHANNEL       = 12
 export BW_MACRO_GAP           = 20
@@ -427,7 +433,8 @@ export SKIP_REPORT_METRICS    = 1
 # The platform folder is not yet set when the flow reads this file, and the
 # flow runs in its own folder, so the LEF path is taken from there.
 BW_BANK_PLAN := $(shell python3 $(BW_ROOT)/syn/bank_floorplan.py --make --config $(BW_CONFIG) \
-  --bank $(BW_BANK) --lef-dir $(or $(FLOW_HOME),$(CURDIR))/platforms/$(PLATFORM)/lef \
+  --bank $(BW_BANK) $(if $(BW_BANK_WIDTH),--param DATA_W=$(BW_BANK_WIDTH)) \
+  --lef-dir $(or $(FLOW_HOME),$(CURDIR))/platforms/$(PLATFORM)/lef \
   --channel $(BW_MACRO_CHANNEL) --gap $(BW_MACRO_GAP) --halo $(lastword $(MACRO_PLACE_HALO)))
 ifneq ($(words $(BW_BANK_PLAN)),9)
 $(error bw_bank_pnr has no floorplan for bank $(BW_BANK) at $(BW_CONFIG))
@@ -435,4 +442,50 @@ endif
 export BW_MACRO_BLOCK = $(word 1,$(BW_BANK_PLAN))
 export CORE_AREA      = $(wordlist 2,5,$(BW_BANK_PLAN))
 export DIE_AREA       = $(wordlist 6,9,$(BW_BANK_PLAN))
+endif
+
+# -----------------------------------------------------------------------------
+# Trie walk loops placed alone (make walk-place)
+# -----------------------------------------------------------------------------
+
+# bw_lpm_pnr_walk holds the walk array of one trie level with the decode that
+# addresses it again, in BW_WALK_CYCLES (2 to 5) cycles a level. BW_WALK_LEVEL is 0
+# for the level-0 geometry, 1 for node stages 1 to 3 and 4 for stages 4 to
+# 15, and BW_WALK_LOCAL=1 moves the rank add beside each tile group. The
+# settings and the floorplan rule are those of bw_bank_pnr.
+ifeq ($(DESIGN_NAME),bw_lpm_pnr_walk)
+ifeq ($(and $(BW_WALK_LEVEL),$(BW_WALK_CYCLES)),)
+$(error bw_lpm_pnr_walk needs BW_WALK_LEVEL and BW_WALK_CYCLES)
+endif
+BW_WALK_LOCAL ?= 0
+export VERILOG_FILES         += $(BW_ROOT)/syn/lpm/bw_lpm_pnr_walk.sv
+export VERILOG_TOP_PARAMS    += LEVEL $(BW_WALK_LEVEL) CYCLES $(BW_WALK_CYCLES) \
+                                LOCAL_RANK $(BW_WALK_LOCAL)
+# The loop is a few thousand gates, so ABC maps it with its speed script. The
+# area script, kept for the large LPM designs, left 47 gates, most of them of
+# single drive, on the worst path of the first deep loop run.
+export SYNTH_ARGS             = -noabc -noshare
+export ABC_AREA               = 0
+export MACRO_PLACEMENT_TCL    = $(BW_ROOT)/syn/macro_grid.tcl
+export BW_MACRO_CHANNEL       = 12
+export BW_MACRO_GAP           = 20
+export CORE_UTILIZATION       =
+export REMOVE_ABC_BUFFERS     = 1
+export GPL_ROUTABILITY_DRIVEN = 0
+export PDN_TCL                = $(BW_ROOT)/syn/pdn_rails.tcl
+export GLOBAL_PLACEMENT_ARGS  = -bin_grid_count 256
+export GPL_TIMING_DRIVEN      = 0
+export SKIP_REPORT_METRICS    = 1
+
+BW_WALK_PLAN := $(shell python3 $(BW_ROOT)/syn/bank_floorplan.py --make --config $(BW_CONFIG) \
+  --design bw_lpm_pnr_walk --param LEVEL=$(BW_WALK_LEVEL) --param CYCLES=$(BW_WALK_CYCLES) \
+  --param LOCAL_RANK=$(BW_WALK_LOCAL) \
+  --lef-dir $(or $(FLOW_HOME),$(CURDIR))/platforms/$(PLATFORM)/lef \
+  --channel $(BW_MACRO_CHANNEL) --gap $(BW_MACRO_GAP) --halo $(lastword $(MACRO_PLACE_HALO)))
+ifneq ($(words $(BW_WALK_PLAN)),9)
+$(error bw_lpm_pnr_walk has no floorplan for level $(BW_WALK_LEVEL) at $(BW_CONFIG))
+endif
+export BW_MACRO_BLOCK = $(word 1,$(BW_WALK_PLAN))
+export CORE_AREA      = $(wordlist 2,5,$(BW_WALK_PLAN))
+export DIE_AREA       = $(wordlist 6,9,$(BW_WALK_PLAN))
 endif

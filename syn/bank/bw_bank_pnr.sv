@@ -5,10 +5,10 @@
 module bw_bank_pnr #(
     parameter  bw_pkg::bw_cfg_t CFG      = bw_pkg::BW_CFG_DEFAULT,
     parameter  int              BANK     = int'(bw_pkg::BK_EM_F0),
+    parameter  int              DATA_W   = bw_pkg::bank_width(bw_pkg::BANK_W'(BANK)),
     parameter  type             mop_t    = bw_pkg::bw_mop_t,
     parameter  type             rd_ret_t = bw_pkg::bw_rd_ret_t,
     localparam int              DEPTH    = bw_pkg::bank_ram_rows(CFG, BANK),
-    localparam int              DATA_W   = bw_pkg::bank_width(bw_pkg::BANK_W'(BANK)),
     localparam int              COLS     = bw_pkg::bank_ram_cols(BANK),
     localparam int              AW       = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
