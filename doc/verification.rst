@@ -1307,7 +1307,8 @@ failure shows. The line replaced is the one line of the file that equals the
 old text. ``make check-bugs``, which CI does not run, applies each row to a
 copy under ``build/check_bugs/`` with ``dv/mutants/run.py --table`` and runs
 the row's test there. A row passes when its test fails, and the run closes
-with "N passed, N failed".
+with "N passed, N failed". Its last run on the current tree, with rows C01 to
+C04, closed with "4 passed, 0 failed".
 
 The throughput tests read their registers at the first admission in a
 process forked with ``join_none`` while the test body goes on building
@@ -1330,9 +1331,9 @@ the test (``bw_span_end``), so that a loop condition added later cannot lose
 them. They were shared correctly before the move as well, and the four
 throughput tests print the same figures on both trees.
 
-The rows and their results are listed below, on a clone of the tree before
-the move (9ee8b5f) with the table and runner of the current tree, and on the
-current tree.
+Rows C01 and C02 and their results are listed below, on a clone of the tree
+before the move (9ee8b5f) with the table and runner of the current tree, and
+on the current tree.
 
 =====  ==========================  ======================  ======================  ======  ======
 Row    Planted bug                 Test                    Failure                 Before  After
@@ -1349,6 +1350,49 @@ span, the first read in the forked process. Neither row tells the two trees
 apart, because that read reached the checks before the move too. A lost first
 read would count from zero and let both checks pass, but no copy with such a
 loss was run.
+
+Rows C03 and C04 plant bugs for the two checks whose flags became class
+members (``watching`` and ``reading``). Each row was run on the current tree
+and on a copy of it in which the flag is again a local of the task, read by
+the forked process only in its loop condition, as before the move
+(489df90). In the copy of the stream watcher, the lists of admissions and
+refused cycles are locals of the task again as well. The results are listed
+below, with the check of the current tree as the member flag and that of the
+copy as the local flag.
+
+=====  =========================  ===============================  ===========================  ===========================
+Row    Planted bug                Test                             Member flag                  Local flag
+=====  =========================  ===============================  ===========================  ===========================
+C03    A waiting header is also   top_stage_write_between_lookups  Killed, two refused cycles   Killed, the same three
+       refused in the cycle                                        for one slot at each of the  errors
+       after a maintenance slot                                    three writes, scoreboard
+       (``s_ready`` of                                             clean
+       ``bw_admit``)
+C04    Bank read return taken     top_readback_mixed_max           Killed, 95 of 173 records    Killed, but the copy fails
+       one cycle after the read                                    wrong, scoreboard clean      without the bug as well
+       cycle (``READ_LAT`` of
+       ``bw_tbl_bank``)
+=====  =========================  ===============================  ===========================  ===========================
+
+C03 is seen only in the samples of the stream watcher, because the results
+of the headers do not change. Neither flag form misses it. A line printed
+after the loop of the watcher, in further copies of both forms, showed that
+the watcher with the member flag ends 4 cycles before each check and that
+the watcher with the local flag never ends. Each old watcher fills only the
+lists of its own write, so the checks see the same samples in both forms. A
+copy with only the flag made local again, and the lists left as members,
+fails with no bug planted. Its first watcher goes on into the second write,
+which then counts 400 admissions and a refused cycle twice, and the
+scoreboard reports 341 errors.
+
+The traffic process of the local flag form never stops, so ``drain_results``
+gives up after 200,000 cycles with results still pending. That form of
+top_readback_mixed_max therefore fails with no bug planted, and no bug can
+be shown to be missed by it. Its C04 run printed the read-back errors before
+that failure. C04 is caught only while headers are looked up beside the
+reads, because the late return picks up the word of the lookup that follows
+the read. With ``reading`` cleared before the fork, so that no traffic runs,
+the same bug survives with no record wrong.
 
 9. Lint
 =======
