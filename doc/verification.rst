@@ -919,8 +919,8 @@ measured. Only ``top_throughput_commits`` repairs words in its window, and
 the other two tests walk clean level-0 words.
 
 A copy of the design whose scrubber discards every second read it is given
-(rows SCR1 and SCR2 of ``dv/mutants/check_bugs_scrub.tsv``, run with
-``python3 dv/mutants/run.py --table dv/mutants/check_bugs_scrub.tsv``)
+(rows C05 and C06 of ``dv/mutants/check_bugs.tsv``, run by ``make
+check-bugs``)
 fails both tests: ``top_throughput_commits`` walked 371 words where 537
 were required, and ``top_scrub_full_load`` 656 where 1,159 were required,
 and both held words beyond their stay bounds. The same copy passed both
