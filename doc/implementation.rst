@@ -654,6 +654,7 @@ Design                           Cells    Macros  Setup   Hold   Peak memory  Ru
 ``bw_hdr_parse_pnr_step:5``      15,154   0       +336    +50    6.4 GB       58 min
 ``bw_hdr_parse_pnr_step:4``      18,085   0       +347    +49    7.9 GB       86 min
 ``bw_hdr_parse_pnr_step:3``      17,288   0       +193    +50    7.3 GB       49 min
+``bw_hdr_parse_pnr_step:2``      20,219   0       +311    +50    8.5 GB       64 min
 ``bw_lpm_pnr_result_bank``       2,641    4       +796    +7     4.9 GB       37 min
 ``bw_acl_bucket_pnr_match``      2,358    0       +1,343  +31    1.6 GB       6 min
 ``bw_em_pnr_glue``               5,781    0       +755    +24    5.4 GB       27 min
@@ -2163,10 +2164,10 @@ The units without a finished layout are ``bw_hdr_parse``, ``bw_lpm``,
 ``bw_em``, ``bw_acl_walk`` and ``bw_acl_bucket``. They exceed 40,000 cells
 at BW_CFG_MIN (section 5.3) and are laid out as the designs of section 6.2.
 The update unit passes as its four designs. The designs that pass are
-listed in section 6. Parser steps 1 and 2, the LPM node stages 1 to 4 and
-15, the level-0 bank, the EM host table and flow choice bank have not been
-run, for lack of machine time. Parser step 3 was laid out on two threads
-beside placement runs and simulations.
+listed in section 6. Parser step 1, the LPM node stages 1 to 4 and 15, the
+level-0 bank, the EM host table and flow choice bank have not been run, for
+lack of machine time. Parser steps 3 and 2 were laid out on two and three
+threads beside placement runs and simulations.
 
 The ACL bucket bank (``bw_acl_bucket_pnr_bank:0``, 8 macros of 256x256)
 did not pass in three attempts. With the flow's macro placer and 2 um
