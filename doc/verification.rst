@@ -1319,7 +1319,10 @@ old text. ``make check-bugs``, which CI does not run, applies each row to a
 copy under ``build/check_bugs/`` with ``dv/mutants/run.py --table`` and runs
 the row's test there. A row passes when its test fails, and the run closes
 with "N passed, N failed". Its last run on the current tree, with rows C01 to
-C04, closed with "4 passed, 0 failed".
+C04, closed with "4 passed, 0 failed". Rows C05 and C06 (section 5) were
+run with the same change and tests from a table of their own, by line
+number, before they joined this table, and have not yet been run by ``make
+check-bugs``.
 
 The throughput tests read their registers at the first admission in a
 process forked with ``join_none`` while the test body goes on building
