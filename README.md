@@ -205,6 +205,20 @@ its 867 compiles from the cache. `make lint` took 1.3 minutes, `make elab`
 compiles cached; 27 killed, 2 proved equivalent, 1 waived) and `make
 coverage` 0.2. From this run a 2-core machine would need about 40 minutes.
 
+A run on tree 851284f (the macro build in `make lint`, the scrub bound
+from the return delays of doc/ecc.rst section 4.3, the bank proof at
+depth 2, the throughput span registers in a class), which differs from the
+tree of this README in its documents only, was made the same way, but
+beside a second CI run, a parser layout on three threads and a test run of
+five jobs, so its wall times are those of a machine loaded about two to
+three times over. It ended "176 passed, 0 failed" in 24.9 minutes and 81.6
+CPU minutes (4,544 s user, 353 s system, peak 2.1 GB). `make test` took
+23.0 minutes (73.7 CPU minutes, 41 builds 56.7 and 172 runs 11.4, one of
+them the expected failure top_latency_max), `make lint` 7.2 (3.1 CPU
+minutes, the macro build included), `make elab` 1.2, `make formal` 4.3
+(bank_prove 51 s of its 300 s limit), `make mutants` 1.6 (7.7 CPU minutes;
+27 killed, 2 proved equivalent, 1 waived) and `make coverage` 0.2.
+
 Outside CI, `make model` runs the Murphi models of the update protocol,
 `make capacity` the full-capacity table loads of `dv/capacity.list`, `make
 check-bugs` the deliberate bugs of `dv/mutants/check_bugs.tsv`, each on a
