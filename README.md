@@ -360,8 +360,8 @@ says otherwise.
   invariants on the accesses in flight its induction now closes at depth 2
   instead of 6, and it took 13 to 17 s of wall time and of CPU time alone
   on the shared 8-core machine, against 106 to 120 s before, and 13 s
-  within a `make formal` of 81 s (doc/formal.rst section 5). It has not
-  been timed in CI since. The builds that
+  within a `make formal` of 81 s (doc/formal.rst section 5), and 51 s in
+  the CI run of tree 851284f on a machine loaded two to three times over. The builds that
   differ only in BW_CONFIG or BW_STAGE_TEST (whole-block, LPM, EM, ACL and
   ECMP testbenches) still build once each, because both defines select the
   package configuration of the RTL. A 2-core run was not made.
