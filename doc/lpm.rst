@@ -12,9 +12,13 @@ Bilgewater-ACL LPM Unit
 ``bw_lpm`` finds the longest prefix that covers a route key in a
 VRF-aware tree-bitmap trie. The trie has a direct level 0 indexed by
 {version, family, VRF, first address byte}, fifteen node stages of stride 8
-and a result array. Each level sits in its own ``bw_tbl_bank``, so a header
-reads at most one word from each of the 17 banks and the walk is a fixed
-chain of registers. IPv4 keys use node stages 1 to 3 (prefixes up to /31)
+and a result array. Every level keeps each entry as two words at one row in
+two arrays of its own, a walk word that steers the walk and a prefix word
+that names the longest prefix held in the entry. Each array is a
+``bw_tbl_bank`` of its own, so a header reads at most one word from each of
+the 33 banks and the walk is a fixed chain of registers. Only walk words are
+on the serial chain. The prefix match of each level is resolved beside the
+walk and the best match follows the walk a fixed number of cycles behind it. IPv4 keys use node stages 1 to 3 (prefixes up to /31)
 and IPv6 keys use stages 1 to 15 (up to /127). Host routes (/32 and /128)
 are held in the EM tables, not in the trie.
 
@@ -23,6 +27,11 @@ LAT_LPM from ``slot_i`` and ``keys_i`` to ``slot_o`` and ``lpm_o`` follows
 the access latencies of its banks and is fixed for each build (section 4).
 Nodes and results are copy-on-write and only level 0 is version-addressed,
 so a commit changes the trie a header sees by switching its level-0 rows.
+
+The requirements ask for one SRAM bank per trie stage. Each stage here has
+two arrays, which are two banks for maintenance, scrubbing, the error log and
+read-back. Both belong to that stage alone and each is read at most once per
+lookup, so the walk keeps one access per level and stage.
 
 2. Ports
 ========
@@ -39,7 +48,7 @@ init_i         in     bw_init_t            Bank clear after reset, to every bank
 mop_i          in     mop_t                Maintenance operation broadcast
 done_o         out    logic [63:0]         Bit b set in the cycle bank b executes an operation
 rd_ret_o       out    rd_ret_t             Maintenance read return, zero when idle
-ecc_evt_o      out    bw_ecc_evt_t         Corrected and uncorrectable errors of the 17 banks
+ecc_evt_o      out    bw_ecc_evt_t         Corrected and uncorrectable errors of the 33 banks
 slot_i         in     bw_slot_t            Slot entering the unit
 keys_i         in     keys_t               Key bundle, only ``route_key`` is used
 slot_o         out    bw_slot_t            ``slot_i`` delayed by LAT_LPM cycles
@@ -59,13 +68,22 @@ the bank row directly.
 ======  =========  ===================  ===================================  ====================
 Bank    Name       Word                 Address                              Rows (log2)
 ======  =========  ===================  ===================================  ====================
-2       LPM_L0     bw_lpm_l0_t          {version, ipv6, vrf, dst[127:120]}   2 + vrf_bits + 8
-3       LPM_N1     bw_lpm_node_t        node row                             lpm_n1_aw
-4       LPM_N2     bw_lpm_node_t        node row                             lpm_n2_aw
-5       LPM_N3     bw_lpm_node_t        node row                             lpm_n3_aw
-6-17    LPM_N4-15  bw_lpm_node_t        node row                             lpm_deep_aw
+2       LPM_L0     bw_lpm_l0_walk_t     {version, ipv6, vrf, dst[127:120]}   2 + vrf_bits + 8
+3       LPM_N1     bw_lpm_walk_t        node row                             lpm_n1_aw
+4       LPM_N2     bw_lpm_walk_t        node row                             lpm_n2_aw
+5       LPM_N3     bw_lpm_walk_t        node row                             lpm_n3_aw
+6-17    LPM_N4-15  bw_lpm_walk_t        node row                             lpm_deep_aw
 18      LPM_RES    bw_lpm_res_word_t    result index                         lpm_res_aw
+54      LPM_L0P    bw_lpm_l0_pfx_t      {version, ipv6, vrf, dst[127:120]}   2 + vrf_bits + 8
+55      LPM_P1     bw_lpm_pfx_t         node row                             lpm_n1_aw
+56      LPM_P2     bw_lpm_pfx_t         node row                             lpm_n2_aw
+57      LPM_P3     bw_lpm_pfx_t         node row                             lpm_n3_aw
+58-69   LPM_P4-15  bw_lpm_pfx_t         node row                             lpm_deep_aw
 ======  =========  ===================  ===================================  ====================
+
+The walk array and the prefix array of a level have the same rows, and an
+entry of the level is the pair of words at one row. Banks LPM_L0 and LPM_Nn
+are the walk arrays, and LPM_L0P and LPM_Pn the prefix arrays.
 
 4. Pipeline
 ===========
@@ -103,10 +121,23 @@ LAT_LPM                                         ``slot_o`` and ``lpm_o`` valid
 ===============================  =============  ===================================================
 
 The walk order is LPM_L0, LPM_N1 to LPM_N15 and LPM_RES, and A(LPM_L0) is 0.
-A(b) is the sum of D over the banks before b. The result array always
-registers its word in the output registers, so LAT_LPM is the sum of D over
-the 16 trie banks plus LAT(LPM_RES) + 1. ``lat_lpm`` in ``bw_pkg`` gives
-this sum from the geometry of each bank, and ``bw_lpm`` checks at
+A(b) is the sum of D over the walk banks before b. The table above applies
+to the walk arrays.
+
+The prefix array of a level is accessed in the same cycle as its walk array,
+at the same row and under the same enable. Its word is decoded in the same
+way, in cycle A + D(p), where D(p) is the level latency of the prefix bank p.
+The walk and prefix arrays of a level need not have the same latency. The
+best match follows the walk G cycles behind it, where the lag G is the
+largest D(p) - D(w) over the 16 levels, and 0 when no prefix array is slower
+than its walk array (``lpm_lag``). The match of a level is formed and merged
+into the best match in cycle A(w) + D(w) + G, from the prefix word register
+when D(p) = D(w) + G and from a delay line otherwise.
+
+The result array is accessed in cycle A(LPM_RES) = G plus the sum of D over
+the 16 walk banks, and it always registers its word in the output
+registers, so LAT_LPM is that sum plus G + LAT(LPM_RES) + 1. ``lat_lpm`` in
+``bw_pkg`` gives it from the geometry of each bank, and ``bw_lpm`` checks at
 elaboration that its own stages add up to it.
 
 4.2 Latency of each build
@@ -159,17 +190,17 @@ register, so a return still leaves in cycle A(b) + LAT(b) + 1.
 ==========
 
 The level-0 row of a key is {version, ipv6, vrf[vrf_bits-1:0],
-dst[127:120]}, with the slot version at the top. Its word has the fields
-below.
+dst[127:120]}, with the slot version at the top. The walk word (LPM_L0) and
+the prefix word (LPM_L0P) of the row have the fields below.
 
-=========  ======  ===========================================================
-Field      Bits    Meaning
-=========  ======  ===========================================================
-best_v     1       A prefix of length 0 to 8 covers this row
-best_res   20      Result index of the longest such prefix
-child_v    1       A stage-1 node exists for this first byte
-child      20      Stage-1 node row
-=========  ======  ===========================================================
+=========  =========  ======  ====================================================
+Word       Field      Bits    Meaning
+=========  =========  ======  ====================================================
+walk       child_v    1       A stage-1 node exists for this first byte
+walk       child      20      Stage-1 node row
+prefix     best_v     1       A prefix of length 0 to 8 covers this row
+prefix     best_res   20      Result index of the longest such prefix
+=========  =========  ======  ====================================================
 
 Prefixes of length 0 to 8 are expanded over the 256 rows of their VRF and
 family, and every row names the longest one that covers it. A prefix of
@@ -178,23 +209,24 @@ length 8 is held only in level 0.
 6. Node format and walk
 =======================
 
-6.1 Node word
--------------
+6.1 Node words
+--------------
 
 A node of stage s (1 to 15) belongs to one path of 8s address bits and holds
-the prefixes of lengths 8s to 8s + 7 on that path. Its word has the fields
+the prefixes of lengths 8s to 8s + 7 on that path. It is stored as a walk
+word in LPM_Ns and a prefix word in LPM_Ps at the same row, with the fields
 below.
 
-==========  ======  ===========================================================
-Field       Bits    Meaning
-==========  ======  ===========================================================
-int_bmp     255     Prefixes held in this node
-ext_bmp     256     Stride values that have a child node
-int_cnt     8 x 8   int_cnt[c] is the number of set int_bmp bits below bit 32c
-ext_cnt     8 x 8   ext_cnt[c] is the number of set ext_bmp bits below bit 32c
-child_base  20      Row of the first child in stage s + 1
-res_base    20      Result index of the first prefix of this node
-==========  ======  ===========================================================
+=======  ==========  ======  ===========================================================
+Word     Field       Bits    Meaning
+=======  ==========  ======  ===========================================================
+walk     ext_bmp     256     Stride values that have a child node
+walk     ext_cnt     8 x 8   ext_cnt[c] is the number of set ext_bmp bits below bit 32c
+walk     child_base  20      Row of the first child in stage s + 1
+prefix   int_bmp     255     Prefixes held in this node
+prefix   int_cnt     8 x 8   int_cnt[c] is the number of set int_bmp bits below bit 32c
+prefix   res_base    20      Result index of the first prefix of this node
+=======  ==========  ======  ===========================================================
 
 A prefix of length 8s + l (l = 0 to 7) whose bits after the path are the
 l-bit value p sets int_bmp bit 2^l - 1 + p. Bit 0 is therefore the prefix of
@@ -215,48 +247,57 @@ and are not checked. int_cnt[0] and ext_cnt[0] are zero.
 Stage s uses the stride value v = dst[127 - 8s -: 8]. The walk through the
 node is as follows.
 
-1. For l = 7 down to 0, the candidate bit is i = 2^l - 1 + (v >> (8 - l)).
-   The first candidate whose int_bmp bit is set is the longest prefix of this
-   node. Its result index is res_base + int_cnt[i >> 5] + the number of set
-   int_bmp bits of chunk i >> 5 below i. It replaces the best index found at
-   level 0 or an earlier stage.
-2. If ext_bmp[v] is set, the walk continues at row child_base +
-   ext_cnt[v >> 5] + the number of set ext_bmp bits of chunk v >> 5 below v in
-   stage s + 1. Otherwise the walk ends and later stages pass the slot on
-   without a read.
+1. If ext_bmp[v] of the walk word is set, the walk continues at row
+   child_base + ext_cnt[v >> 5] + the number of set ext_bmp bits of chunk
+   v >> 5 below v in stage s + 1. Otherwise the walk ends and later stages
+   pass the slot on without a read.
+2. For l = 7 down to 0, the candidate bit is i = 2^l - 1 + (v >> (8 - l)).
+   The first candidate whose int_bmp bit of the prefix word is set is the
+   longest prefix of this node. Its result index is res_base +
+   int_cnt[i >> 5] + the number of set int_bmp bits of chunk i >> 5 below i.
+   It replaces the best index found at level 0 or an earlier stage.
 3. An IPv4 walk ends after stage 3 and an IPv6 walk after stage 15, whatever
    ext_bmp holds.
 
-Sums are formed in 20 bits and the bank uses the low address bits. Software
-must keep every child and result inside the configured depth, because the
-hardware does not check it.
+A level reads its prefix word exactly when it reads its walk word. Level 0
+reads both words of its row for every header with a valid route key, and
+stage s reads both words of the row that the walk reached. Sums are formed
+in 20 bits and the bank uses the low address bits. Software must keep every
+child and result inside the configured depth, because the hardware does not
+check it.
 
 The candidate bits and the child bit depend on the key only, so their
-positions, chunk selects and below-masks are decoded in the cycle the node
-word leaves the bank and registered beside it. In the decode cycle the
-counts of all eight candidates are formed at once and the longest hit
-selects one of them.
+positions, chunk selects and below-masks are decoded in the cycle before the
+decode cycle and registered beside the word. In the decode cycle of a prefix
+word the counts of all eight candidates are formed at once and the longest
+hit selects one of them.
 
 7. Result and errors
 ====================
 
-After stage 15 the result word at the best index is read. The output fields
-are given below.
+After the best match of stage 15 is known, the result word at the best index
+is read. The output fields are given below.
 
 =========  ================================================================
 Field      Value
 =========  ================================================================
-hit        A best index was found, no word on the path was uncorrectable,
-           and the result word has its valid bit set
+hit        A best index was found, no word that the header read was
+           uncorrectable, and the result word has its valid bit set
 route      The result word when hit is set, zero otherwise
 err.dbe    A word that the header read was uncorrectable
-err.bank   The bank of that word, zero when err.dbe is clear
+err.bank   The lowest-numbered bank of such a word, zero when err.dbe is
+           clear
 =========  ================================================================
 
-A header reads its level-0 row, the nodes on its path and, when a best
-index was found, its result word. The walk stops at the first
-uncorrectable word, so no later bank is read and err.bank names the lowest
-bank with an uncorrectable word on the path. hit is then clear. A
+A header reads its level-0 words, both words of each node on its path and,
+when a best index was found and no word it read was uncorrectable, its
+result word. The walk stops at the first uncorrectable walk word, so no
+later level is read. That level's prefix word is still read, beside its walk
+word. An uncorrectable prefix word does not stop the walk, but it punts the
+header even when a deeper level then replaces that level's match. Walk banks
+have lower numbers than prefix banks, so err.bank names the walk bank when
+the walk stopped on an error, and otherwise the prefix bank of the
+shallowest level with an uncorrectable prefix word. hit is then clear. A
 single-bit error is corrected and reported only on ``ecc_evt_o``.
 
 A slot that is not a header, or a header whose route key is invalid, reads
@@ -272,17 +313,21 @@ of the ECC section (section 5.1).
 Software builds each version of a VRF's table as follows.
 
 1. Write every prefix of length 0 to 8 to its own result word and set
-   best_v and best_res in the 256 level-0 rows it covers, keeping the longest
-   prefix of each row.
+   best_v and best_res in the prefix words of the 256 level-0 rows it covers,
+   keeping the longest prefix of each row.
 2. For every first byte with a longer prefix, allocate a stage-1 node and set
-   child_v and child in its level-0 row.
+   child_v and child in the walk word of its level-0 row.
 3. For every node, allocate its children as one block in the next stage and
    its results as one block in the result array, and fill the counts.
-4. Write nodes and results into free rows, then write the level-0 rows of the
-   version that is not current, and commit.
+4. Write both words of every new node and the new results into free rows,
+   then write both words of the level-0 rows of the version that is not
+   current, and commit.
 
-Rows that held the previous version's nodes and results can be reused after
-the drain that follows the next commit.
+The two words of a node can be written in one maintenance slot or in two,
+in either order, because neither is reachable before the commit that
+publishes its parent. Neither word is rewritten while a published parent
+points to the node. Rows that held the previous version's nodes and results
+can be reused after the drain that follows the next commit.
 
 9. Sizing
 =========

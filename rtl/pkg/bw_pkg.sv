@@ -133,8 +133,8 @@ package bw_pkg;
   localparam int HASH_W      = 32;
   localparam int TKEY_BYTES  = 40;
   localparam int TKEY_W      = TKEY_BYTES * 8;
-  localparam int BANKS       = 64;
-  localparam int BANK_W      = 6;
+  localparam int BANKS       = 72;
+  localparam int BANK_W      = 7;
   localparam int ADDR_W      = 20;
   localparam int CMD_W       = 128;
   localparam int WORD_BEATS  = 6;
@@ -164,30 +164,49 @@ package bw_pkg;
   // Table banks
   // ===========================================================================
 
+  // The trie keeps the walk words of level 0 and stages 1 to 15 in banks 2 to
+  // 17 and their prefix words in banks 54 to 69, so the bank numbers of the
+  // other tables stay where they were before the split.
   typedef enum logic [BANK_W-1:0] {
-    BK_PROFILE   = 6'd0,
-    BK_VRF       = 6'd1,
-    BK_LPM_L0    = 6'd2,
-    BK_LPM_N1    = 6'd3,   // node banks 1 to 15 are 3 to 17
-    BK_LPM_RES   = 6'd18,
-    BK_EM_H0     = 6'd19,
-    BK_EM_H1     = 6'd20,
-    BK_EM_F0     = 6'd21,
-    BK_EM_F1     = 6'd22,
-    BK_EM_HSTASH = 6'd23,
-    BK_EM_FSTASH = 6'd24,
-    BK_ACL_ROOT  = 6'd25,
-    BK_ACL_NODE0 = 6'd26,  // node banks of levels 0 to 7 are 26 to 33
-    BK_ACL_HASH0 = 6'd34,  // hash banks of levels 0 to 7 are 34 to 41
-    BK_ACL_LEAF0 = 6'd42,  // leaf banks of slots 0 to 7 are 42 to 49
-    BK_ECMP0     = 6'd50,  // member banks of stages 0 to 3 are 50 to 53
-    BK_NONE      = 6'd63
+    BK_PROFILE   = 7'd0,
+    BK_VRF       = 7'd1,
+    BK_LPM_L0    = 7'd2,   // level-0 walk words
+    BK_LPM_N1    = 7'd3,   // walk words of stages 1 to 15 are 3 to 17
+    BK_LPM_RES   = 7'd18,
+    BK_EM_H0     = 7'd19,
+    BK_EM_H1     = 7'd20,
+    BK_EM_F0     = 7'd21,
+    BK_EM_F1     = 7'd22,
+    BK_EM_HSTASH = 7'd23,
+    BK_EM_FSTASH = 7'd24,
+    BK_ACL_ROOT  = 7'd25,
+    BK_ACL_NODE0 = 7'd26,  // node banks of levels 0 to 7 are 26 to 33
+    BK_ACL_HASH0 = 7'd34,  // hash banks of levels 0 to 7 are 34 to 41
+    BK_ACL_LEAF0 = 7'd42,  // leaf banks of slots 0 to 7 are 42 to 49
+    BK_ECMP0     = 7'd50,  // member banks of stages 0 to 3 are 50 to 53
+    BK_LPM_L0P   = 7'd54,  // level-0 prefix words
+    BK_LPM_P1    = 7'd55,  // prefix words of stages 1 to 15 are 55 to 69
+    BK_NONE      = 7'd127
   } bw_bank_e;
 
-  localparam int NUM_BANKS = 54;
+  localparam int NUM_BANKS = 70;
 
+  // walk array of stage 1 to 15
   function automatic logic [BANK_W-1:0] bk_lpm_node(input int stage);
     return BANK_W'(int'(BK_LPM_N1) + stage - 1);
+  endfunction
+
+  // prefix array of stage 1 to 15
+  function automatic logic [BANK_W-1:0] bk_lpm_pfx(input int stage);
+    return BANK_W'(int'(BK_LPM_P1) + stage - 1);
+  endfunction
+
+  function automatic logic is_lpm_walk_bank(input int bank);
+    return bank >= int'(BK_LPM_L0) && bank < int'(BK_LPM_RES);
+  endfunction
+
+  function automatic logic is_lpm_pfx_bank(input int bank);
+    return bank >= int'(BK_LPM_L0P) && bank <= int'(BK_LPM_P1) + LPM_STAGES - 1;
   endfunction
 
   function automatic logic [BANK_W-1:0] bk_acl_node(input int level);
@@ -350,23 +369,31 @@ package bw_pkg;
     bw_route_t v6_default;
   } bw_vrf_word_t;
 
-  // LPM level 0, address {version, family, vrf, dst[127:120]}
+  // LPM level-0 walk word, address {version, family, vrf, dst[127:120]}
+  typedef struct packed {
+    logic             child_v;
+    logic [PTR_W-1:0] child;     // stage-1 node row
+  } bw_lpm_l0_walk_t;
+
+  // LPM level-0 prefix word, same address in its own array
   typedef struct packed {
     logic             best_v;    // a prefix of length 0 to 8 covers this entry
     logic [PTR_W-1:0] best_res;  // its result-array index
-    logic             child_v;
-    logic [PTR_W-1:0] child;     // stage-1 node address
-  } bw_lpm_l0_t;
+  } bw_lpm_l0_pfx_t;
 
-  // LPM tree-bitmap node, stages 1 to 15
+  // LPM tree-bitmap node of stages 1 to 15, walk word
+  typedef struct packed {
+    logic [255:0]     ext_bmp;     // child for stride value v at bit v
+    logic [7:0][7:0]  ext_cnt;     // set bits of ext_bmp below chunk c (32 bits a chunk)
+    logic [PTR_W-1:0] child_base;
+  } bw_lpm_walk_t;
+
+  // prefix word of the same node, same row in its own array
   typedef struct packed {
     logic [254:0]     int_bmp;     // prefix of relative length l, value v at bit 2^l-1+v
-    logic [255:0]     ext_bmp;     // child for stride value v at bit v
-    logic [7:0][7:0]  int_cnt;     // set bits of int_bmp below chunk c (32 bits a chunk)
-    logic [7:0][7:0]  ext_cnt;     // set bits of ext_bmp below chunk c
-    logic [PTR_W-1:0] child_base;
+    logic [7:0][7:0]  int_cnt;     // set bits of int_bmp below chunk c
     logic [PTR_W-1:0] res_base;
-  } bw_lpm_node_t;
+  } bw_lpm_pfx_t;
 
   typedef bw_route_t bw_lpm_res_word_t;
 
@@ -635,7 +662,7 @@ package bw_pkg;
   localparam int RES_W = 128;
 
   typedef struct packed {
-    logic [6:0]          rsvd;
+    logic [5:0]          rsvd;
     logic [EPOCH_W-1:0]  epoch;
     logic [HASH_W-1:0]   hash;
     logic [EXC_W-1:0]    exc;
@@ -783,11 +810,11 @@ package bw_pkg;
   typedef struct packed {
     logic [7:0]        opcode;
     logic [BANK_W-1:0] bank;
-    logic [1:0]        rsvd0;
+    logic              rsvd0;
     logic [ADDR_W-1:0] addr;
     logic [3:0]        len;     // data words that follow
     logic [BANK_W-1:0] bank2;   // move destination bank
-    logic [1:0]        rsvd1;
+    logic              rsvd1;
     logic [ADDR_W-1:0] addr2;   // move destination address
     logic [27:0]       rsvd2;
     logic [31:0]       tag;     // sequence marker value
@@ -800,8 +827,10 @@ package bw_pkg;
   function automatic int bank_width(input logic [BANK_W-1:0] bank);
     if (bank == BK_PROFILE) return $bits(bw_profile_t);
     if (bank == BK_VRF) return $bits(bw_vrf_word_t);
-    if (bank == BK_LPM_L0) return $bits(bw_lpm_l0_t);
-    if (bank >= BK_LPM_N1 && bank < BK_LPM_RES) return $bits(bw_lpm_node_t);
+    if (bank == BK_LPM_L0) return $bits(bw_lpm_l0_walk_t);
+    if (bank >= BK_LPM_N1 && bank < BK_LPM_RES) return $bits(bw_lpm_walk_t);
+    if (bank == BK_LPM_L0P) return $bits(bw_lpm_l0_pfx_t);
+    if (bank > BK_LPM_L0P && int'(bank) < int'(BK_LPM_P1) + LPM_STAGES) return $bits(bw_lpm_pfx_t);
     if (bank == BK_LPM_RES) return $bits(bw_lpm_res_word_t);
     if (bank == BK_EM_H0 || bank == BK_EM_H1 || bank == BK_EM_HSTASH) return $bits(bw_em_host_t);
     if (bank == BK_EM_F0 || bank == BK_EM_F1 || bank == BK_EM_FSTASH) return $bits(bw_em_flow_t);
@@ -947,6 +976,9 @@ package bw_pkg;
       int'(BK_LPM_N1) + 1:    return '{addr: 2'd2, read: 2'd0, ecc: 1'b0};
       int'(BK_LPM_N1) + 4:    return '{addr: 2'd0, read: 2'd1, ecc: 1'b0};
       int'(BK_LPM_RES):       return '{addr: 2'd1, read: 2'd0, ecc: 1'b1};
+      int'(BK_LPM_L0P):       return '{addr: 2'd0, read: 2'd0, ecc: 1'b1};
+      int'(BK_LPM_P1) + 1:    return '{addr: 2'd2, read: 2'd1, ecc: 1'b0};
+      int'(BK_LPM_P1) + 2:    return '{addr: 2'd1, read: 2'd1, ecc: 1'b1};
       int'(BK_EM_H0):         return '{addr: 2'd1, read: 2'd1, ecc: 1'b0};
       int'(BK_EM_H1):         return '{addr: 2'd1, read: 2'd1, ecc: 1'b0};
       int'(BK_EM_F0):         return '{addr: 2'd0, read: 2'd1, ecc: 1'b0};
@@ -1006,13 +1038,52 @@ package bw_pkg;
     return 2;
   endfunction
 
+  // walk and prefix arrays of trie level 0 to 15
+  function automatic int lpm_walk_bank(input int level);
+    return int'(BK_LPM_L0) + level;
+  endfunction
+
+  function automatic int lpm_pfx_bank(input int level);
+    return int'(BK_LPM_L0P) + level;
+  endfunction
+
+  // cycles from the access of a walk word to that of the next level
+  function automatic int lpm_walk_cycles(input bw_cfg_t cfg, input int level);
+    int bank;
+    bank = lpm_walk_bank(level);
+    return lpm_level_lat(bank, bank_ram_rows(cfg, bank), bank_width(BANK_W'(bank)));
+  endfunction
+
+  // cycles from the access of a prefix word to its match cycle
+  function automatic int lpm_pfx_cycles(input bw_cfg_t cfg, input int level);
+    int bank;
+    bank = lpm_pfx_bank(level);
+    return lpm_level_lat(bank, bank_ram_rows(cfg, bank), bank_width(BANK_W'(bank)));
+  endfunction
+
+  // The best match travels this many cycles behind the walk. The match of
+  // a level is taken in the cycle its walk decodes plus the lag, so the lag
+  // covers the slowest prefix array relative to its own walk array.
+  function automatic int lpm_lag(input bw_cfg_t cfg);
+    int lag;
+    lag = 0;
+    for (int level = 0; level <= LPM_STAGES; level++) begin
+      if (lpm_pfx_cycles(cfg, level) - lpm_walk_cycles(cfg, level) > lag) begin
+        lag = lpm_pfx_cycles(cfg, level) - lpm_walk_cycles(cfg, level);
+      end
+    end
+    return lag;
+  endfunction
+
   function automatic int lat_lpm(input bw_cfg_t cfg);
     int cycles;
-    // trie levels, then the result read and the output register
+    // walk levels, the lag of the best match, then the result read and the
+    // output register
     cycles = 0;
-    for (int b = int'(BK_LPM_L0); b < int'(BK_LPM_RES); b++) begin
-      cycles += lpm_level_lat(b, bank_ram_rows(cfg, b), bank_width(BANK_W'(b)));
+    for (int level = 0; level <= LPM_STAGES; level++) begin
+      cycles += lpm_walk_cycles(cfg, level);
     end
+    cycles += lpm_lag(cfg);
     cycles += tbl_lat(
         int'(BK_LPM_RES), bank_ram_rows(cfg, int'(BK_LPM_RES)), bank_width(BK_LPM_RES), 1
     ) + 1;
@@ -1136,11 +1207,13 @@ package bw_pkg;
     stages = (int'(cfg.ecmp_members) + ECMP_PER_STAGE - 1) / ECMP_PER_STAGE;
     if (bank == int'(BK_PROFILE)) return 2 * cfg.ports;
     if (bank == int'(BK_VRF)) return 2 << cfg.vrf_bits;
-    if (bank == int'(BK_LPM_L0)) return 1 << (2 + cfg.vrf_bits + 8);
-    if (bank == int'(BK_LPM_N1)) return 1 << cfg.lpm_n1_aw;
-    if (bank == int'(BK_LPM_N1) + 1) return 1 << cfg.lpm_n2_aw;
-    if (bank == int'(BK_LPM_N1) + 2) return 1 << cfg.lpm_n3_aw;
+    if (bank == int'(BK_LPM_L0) || bank == int'(BK_LPM_L0P)) return 1 << (2 + cfg.vrf_bits + 8);
+    if (bank == int'(BK_LPM_N1) || bank == int'(BK_LPM_P1)) return 1 << cfg.lpm_n1_aw;
+    if (bank == int'(BK_LPM_N1) + 1 || bank == int'(BK_LPM_P1) + 1) return 1 << cfg.lpm_n2_aw;
+    if (bank == int'(BK_LPM_N1) + 2 || bank == int'(BK_LPM_P1) + 2) return 1 << cfg.lpm_n3_aw;
     if (bank > int'(BK_LPM_N1) + 2 && bank < int'(BK_LPM_RES)) return 1 << cfg.lpm_deep_aw;
+    if (bank > int'(BK_LPM_P1) + 2 && bank < int'(BK_LPM_P1) + LPM_STAGES)
+      return 1 << cfg.lpm_deep_aw;
     if (bank == int'(BK_LPM_RES)) return 1 << cfg.lpm_res_aw;
     if (bank == int'(BK_EM_H0) || bank == int'(BK_EM_H1)) return 1 << cfg.em_host_aw;
     if (bank == int'(BK_EM_F0) || bank == int'(BK_EM_F1)) return 1 << cfg.em_flow_aw;
