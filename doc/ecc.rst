@@ -131,6 +131,9 @@ ACL node            26 to 33     2^acl_node_aw
 ACL hash            34 to 41     2^acl_hash_aw
 ACL leaf            42 to 49     2^acl_leaf_aw
 ECMP stage s        50 + s       2 x ecmp_groups for s below ceil(ecmp_members / 8), else 0
+LPM_L0P             54           2^(2 + vrf_bits + 8)
+LPM prefix 1 to 3   55 to 57     2^lpm_n1_aw, 2^lpm_n2_aw, 2^lpm_n3_aw
+LPM prefix 4 to 15  58 to 69     2^lpm_deep_aw
 ==================  ===========  ==============================================
 
 The words in one pass are listed below for the shipped builds.
@@ -138,9 +141,9 @@ The words in one pass are listed below for the shipped builds.
 ==============  ================
 Build           Words per pass
 ==============  ================
-BW_CFG_MIN      322,216
-BW_CFG_DEFAULT  578,216
-BW_CFG_MAX      1,090,216
+BW_CFG_MIN      606,888
+BW_CFG_DEFAULT  971,432
+BW_CFG_MAX      1,745,576
 ==============  ================
 
 5. Error counters and log

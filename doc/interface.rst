@@ -302,8 +302,8 @@ Bank    Name            Word                Rows (address)               Version
 ======  ==============  ==================  ===========================  ================
 0       PROFILE         bw_profile_t        2 x ports {v, port}          Version address
 1       VRF             bw_vrf_word_t       2 x 2^8 {v, vrf}             Version address
-2       LPM_L0          bw_lpm_l0_t         2^18 {v, ipv6, vrf, dst8}    Version address
-3-17    LPM_N1..N15     bw_lpm_node_t       per configuration            Copy on write
+2       LPM_L0          bw_lpm_l0_walk_t    2^18 {v, ipv6, vrf, dst8}    Version address
+3-17    LPM_N1..N15     bw_lpm_walk_t       per configuration            Copy on write
 18      LPM_RES         bw_route_t          per configuration            Copy on write
 19, 20  EM_H0, EM_H1    bw_em_host_t        buckets x 4 {bucket, way}    Live bits
 21, 22  EM_F0, EM_F1    bw_em_flow_t        buckets x 4 {bucket, way}    Live bits
@@ -314,6 +314,8 @@ Bank    Name            Word                Rows (address)               Version
 34-41   ACL_HASH0..7    bw_acl_hash_t       per configuration            Copy on write
 42-49   ACL_LEAF0..7    bw_acl_rule_t       per configuration            Copy on write
 50-53   ECMP0..3        bw_member_word_t    2 x 1,024 {v, group}         Version address
+54      LPM_L0P         bw_lpm_l0_pfx_t     2^18 {v, ipv6, vrf, dst8}    Version address
+55-69   LPM_P1..P15     bw_lpm_pfx_t        per configuration            Copy on write
 ======  ==============  ==================  ===========================  ================
 
 Only the ECMP banks needed for the configuration's member count exist
@@ -368,8 +370,8 @@ with identical data and reports one hit. No lookup finds neither.
 A single-bit error in a table word is corrected on the read path and logged.
 An uncorrectable word read by a header's lookup punts that header with code
 16 and the bank number. The words that a header reads are: its profile and
-VRF words, and, for each valid key, the LPM level-0 word, the trie nodes on
-its path and its result word, both EM buckets of each valid EM key with the
+VRF words, and, for each valid key, the two LPM level-0 words, both words of
+the trie nodes on its path and its result word, both EM buckets of each valid EM key with the
 stashes, the ACL root, the nodes and hash entries on its path and the eight
 rule words of its leaf, and for an ECMP route the member words of its group.
 A header with an applied exception reads only its profile and VRF words.

@@ -46,7 +46,7 @@ clk            in     logic                Clock
 rst_n          in     logic                Asynchronous reset, active low
 init_i         in     bw_init_t            Bank clear after reset, to every bank
 mop_i          in     mop_t                Maintenance operation broadcast
-done_o         out    logic [63:0]         Bit b set in the cycle bank b executes an operation
+done_o         out    logic [71:0]         Bit b set in the cycle bank b executes an operation
 rd_ret_o       out    rd_ret_t             Maintenance read return, zero when idle
 ecc_evt_o      out    bw_ecc_evt_t         Corrected and uncorrectable errors of the 33 banks
 slot_i         in     bw_slot_t            Slot entering the unit
@@ -145,23 +145,35 @@ elaboration that its own stages add up to it.
 
 The bank latencies come from ``tbl_lat`` in ``bw_pkg``, which adds the
 address, read and correction stages of a bank to its one-cycle read. The
-stage counts follow the number of RAM macros of the bank. The bank
-latencies of the current stage counts and the resulting unit latency are
-given below, with the banks that have a correction stage marked E. When
-every bank has LAT 1, the unit latency is 34 in every build.
+stage counts follow the number of RAM macros of the bank. A walk array and
+the prefix array of its level have the same rows and nearly the same width,
+so they have the same stages in every shipped build and the lag G is 0.
 
-=========================  ======  ======  ======  ======  =========  ======  =======
-Build                      LPM_L0  LPM_N1  LPM_N2  LPM_N3  LPM_N4-15  RES     LAT_LPM
-=========================  ======  ======  ======  ======  =========  ======  =======
-BW_CFG_MIN                 4 E     1       1       1       1          1       36
-BW_CFG_DEFAULT             4 E     3       4 E     4 E     1          1       42
-BW_CFG_MAX                 4 E     6 E     6 E     6 E     3          2       73
-BW_CFG_MIN, stage test     4 E     1       3       1       2 (N5)     3 E     41
-=========================  ======  ======  ======  ======  =========  ======  =======
+The bank latencies LAT of each level are given below as walk array / prefix
+array, with the banks that have a correction stage marked E, together with
+the lag and the unit latency. The values are those of ``tbl_lat``,
+``lpm_lag`` and ``lat_lpm`` for each build. When every bank has LAT 1, the
+unit latency is 34 in every build.
+
+=========================  =======  =========  =========  =========  =========  ======  ===  =======
+Build                      L0/L0P   N1/P1      N2/P2      N3/P3      N4-15      RES     G    LAT_LPM
+=========================  =======  =========  =========  =========  =========  ======  ===  =======
+BW_CFG_MIN                 2 / 2    1 / 1      1 / 1      1 / 1      1 / 1      1       0    35
+BW_CFG_DEFAULT             2 / 2    2 / 2      3 / 3      3 / 3      1 / 1      1       0    40
+BW_CFG_MAX                 2 / 2    4 E / 4 E  4 E / 4 E  4 E / 4 E  2 / 2      2       0    54
+BW_CFG_MIN, stage test     2 / 2    1 / 1      3 / 4      1 / 4 E    1 / 1      3 E     2    42
+=========================  =======  =========  =========  =========  =========  ======  ===  =======
 
 The stage test build (``+define+BW_STAGE_TEST``) adds stages to small banks
 that have none, so that simulation at BW_CFG_MIN sees banks with extra
-stages. In that build LPM_N5 has LAT 2 and the other deep node banks LAT 1.
+stages and a prefix array that is slower or faster than its walk array. In
+that build LPM_N5 has LAT 2 and LPM_P5 LAT 1, and the other deep banks
+have LAT 1. LPM_P2 and LPM_P3 are slower than their walk arrays by one and
+two cycles of level latency, which sets G to 2. LPM_L0 and LPM_L0P keep the
+stages of their geometry. The level latencies D of that build are 3, 2, 4,
+2, 2, 3 and then 2 for the walk arrays of levels 0 to 15, and 3, 2, 5, 4
+and then 2 for the prefix arrays, so the match of LPM_P5 waits 3 cycles
+and that of LPM_P3 none.
 
 4.3 Maintenance
 ---------------
@@ -176,12 +188,12 @@ operations take effect in the order of their access cycles. A lookup in
 the slot before a write reads the old word and a lookup in the slot after
 it reads the new word.
 
-The read returns of the 17 banks are merged without priority. Banks sit at
+The read returns of the 33 banks are merged without priority. Banks sit at
 different depths, so reads bound in different slots could return in the
 same cycle. This is avoided because only one maintenance read is in flight
 in the whole block (Table Update, section 5.2). A return enters the merge
 only while its valid bit is set. The merge is split in five bit slices of
-160 bits (``bw_lpm_ret``), each of which takes the valid bits of all 17
+160 bits (``bw_lpm_ret``), each of which takes the valid bits of all 33
 returns, so that no layout design of the unit receives every bank's whole
 return (section 6.2 of the implementation document). The slices have no
 register, so a return still leaves in cycle A(b) + LAT(b) + 1.
@@ -339,29 +351,31 @@ built. The uniform mix draws every length from /0 to /31 or /127 with equal
 weight. The mixed table has 60 percent /24, 25 percent /17 to /23, 10 percent
 /9 to /16 and 5 percent /25 to /31 for IPv4, and 50 percent /48, 25 percent
 /32 to /47, 15 percent /49 to /64 and 10 percent /65 to /127 for IPv6. The
-rows used are given below.
+builder counts the rows written in the walk array and in the prefix array of
+each level, and both arrays of every level use the same rows. The rows used
+are given below.
 
-=========  ===========  ===============  ===============
-Bank       Rows         Uniform lengths  Mixed lengths
-=========  ===========  ===============  ===============
-LPM_L0     262,144      512              512
-LPM_N1     65,536       512              512
-LPM_N2     65,536       27,300           31,892
-LPM_N3     65,536       19,196           29,641
-LPM_N4     16,384       6,477            8,192
-LPM_N5     16,384       5,930            7,220
-LPM_N6     16,384       5,396            6,229
-LPM_N7     16,384       4,856            1,553
-LPM_N8     16,384       4,321            921
-LPM_N9     16,384       3,773            756
-LPM_N10    16,384       3,198            664
-LPM_N11    16,384       2,721            557
-LPM_N12    16,384       2,160            455
-LPM_N13    16,384       1,622            344
-LPM_N14    16,384       1,075            226
-LPM_N15    16,384       541              116
-LPM_RES    131,072      40,960           40,960
-=========  ===========  ===============  ===============
+================  ===========  ===============  ===============
+Banks             Rows         Uniform lengths  Mixed lengths
+================  ===========  ===============  ===============
+LPM_L0, LPM_L0P   262,144      512              512
+LPM_N1, LPM_P1    65,536       512              512
+LPM_N2, LPM_P2    65,536       27,300           31,892
+LPM_N3, LPM_P3    65,536       19,196           29,641
+LPM_N4, LPM_P4    16,384       6,477            8,192
+LPM_N5, LPM_P5    16,384       5,930            7,220
+LPM_N6, LPM_P6    16,384       5,396            6,229
+LPM_N7, LPM_P7    16,384       4,856            1,553
+LPM_N8, LPM_P8    16,384       4,321            921
+LPM_N9, LPM_P9    16,384       3,773            756
+LPM_N10, LPM_P10  16,384       3,198            664
+LPM_N11, LPM_P11  16,384       2,721            557
+LPM_N12, LPM_P12  16,384       2,160            455
+LPM_N13, LPM_P13  16,384       1,622            344
+LPM_N14, LPM_P14  16,384       1,075            226
+LPM_N15, LPM_P15  16,384       541              116
+LPM_RES           131,072      40,960           40,960
+================  ===========  ===============  ===============
 
 Both tables fit. The fullest banks for the mixed table are LPM_N2 and
 LPM_N3 at 49 and 45 percent, and LPM_N4 at 50 percent, because every IPv6
@@ -375,11 +389,15 @@ is the margin left in each bank.
 ================
 
 The unit testbench ``dv/unit/lpm/tb_lpm.sv`` builds trie images with its
-own builder (``tb_lpm_pkg.sv``), writes them through ``mop_i`` in
-maintenance slots, and checks every output against a linear longest-prefix
-search of the prefix list. It honors MOP_FIFO_DEPTH per bank and checks
-``done_o`` and ``rd_ret_o`` against the access cycles of section 4.3, which
-it forms from the bank latencies of the build. The tests are listed below.
+own builder (``tb_lpm_pkg.sv``), writes both words of every node and of
+every level-0 row through ``mop_i`` in maintenance slots, and checks every
+output against a linear longest-prefix search of the prefix list. It honors
+MOP_FIFO_DEPTH per bank and checks ``done_o`` and ``rd_ret_o`` against the
+access cycles of section 4, which it forms from the bank latencies of the
+build and compares with ``lat_lpm`` and ``lpm_lag``. It also predicts the
+words that every lookup and maintenance read takes from a damaged bank and
+checks ``ecc_evt_o`` in every cycle by the rule of section 7. The tests are
+listed below.
 
 ========================  ==============  ==========================================
 Test                      Configuration   Content
@@ -392,34 +410,61 @@ lpm_decode_edges_default  BW_CFG_DEFAULT  As above at the default depths
 lpm_decode_edges_max      BW_CFG_MAX      As above at the largest depths
 lpm_walk_max              BW_CFG_MAX      Walk test at the largest depths
 lpm_walk_stage_min        BW_CFG_MIN      Walk test with the stage test banks
+lpm_walk_stage_long       BW_CFG_MIN      As above, another seed, 40,000 lookups
 lpm_decode_edges_stage    BW_CFG_MIN      Decode edges with the stage test banks
 lpm_flight_max            BW_CFG_MAX      Flips between lookups in flight
 lpm_flight_stage          BW_CFG_MIN      As above with the stage test banks
+lpm_prefix_dbe_min        BW_CFG_MIN      Uncorrectable prefix words above a match
+lpm_prefix_dbe_stage      BW_CFG_MIN      As above with the stage test banks
+lpm_split_write_min       BW_CFG_MIN      The two words of a row in two slots
+lpm_split_write_stage     BW_CFG_MIN      As above with the stage test banks
+lpm_readback_min          BW_CFG_MIN      Every written word read back
+lpm_readback_stage        BW_CFG_MIN      As above with the stage test banks
 lpm_sizing_max            (builder only)  Section 9
 ========================  ==============  ==========================================
 
+In the stage test build the walk and prefix arrays of levels 2, 3 and 5
+have different stages, and the best match follows the walk by 2 cycles.
+
 Each walk test holds prefixes of every length on a shared address, random
 prefixes half of which overlap, and routes with the valid bit clear. It
-loads version 1 while version 0 is looked up, reads words back, corrects
-single-bit errors on lookup paths, and injects a double-bit error into a
-level-0 row, a node and a result word on a lookup path through the
+loads version 1 while version 0 is looked up, reads both arrays of every
+level back at rows that hold a node, corrects single-bit errors on lookup
+paths, and injects a double-bit error into a level-0 word, the last word of
+a path, a node walk word and a prefix word on a lookup path through the
 ``bw_sim_pkg`` backdoor. Invalid keys, non-header slots and keys of other
 VRFs are mixed in throughout.
 
-On every trie bank with a latency above 1 (LPM_N2 when there is none), a
-walk test also clears a word on the path of a key and later writes it back.
-Each write is bound in a maintenance slot between two lookups of that key
-in the adjacent slots. The reference gives the first lookup the result of
-the old word and the second that of the new word, where a cleared word ends
-the walk and only the shorter prefixes before it count. The key is chosen
-so that the two results differ.
+On every walk and prefix array with a latency above 1, and on both arrays of
+stage 2, a walk test also clears a word on the path of a key and later
+writes it back. Each write is bound in a maintenance slot between two
+lookups of that key in the adjacent slots. The reference gives the first
+lookup the result of the old word and the second that of the new word. A
+cleared walk word ends the walk after its level, and a cleared prefix word
+takes the prefixes of its level out. The key is chosen so that the two
+results differ. The walk array of stage 15 is left out, because no walk
+continues past it.
 
 The flight tests damage a word on the path of one key with a double-bit
 flip and repair it 3 cycles later, while lookups of that key enter in
-every cycle, on every bank with a latency above 1 and on the result bank.
-A flip acts on the array at the end of its cycle, and a lookup reads the
-array at the end of cycle A(b) plus the address stages of the bank, so
-exactly 3 lookups must report the bank, each with its error event.
+every cycle, on every walk and prefix array with a latency above 1 and on
+the result array. A flip acts on the array at the end of its cycle, and a
+lookup reads the array at the end of cycle A(b) plus the address stages of
+the bank, so exactly 3 lookups must report the bank, each with its error
+event.
+
+The prefix error tests damage the prefix word of a level above the longest
+match of a key with two bits, the deepest walk word of its path and the
+result word with one bit each. Every lookup of the key must report the
+prefix bank without a hit, the walk word its correctable error, and the
+result word no event. In every fourth round a deeper walk word takes the
+double-bit flip instead, and its bank is reported.
+
+The split write tests write the results of version 1 and then each node
+and level-0 row as its two words, each alone in a maintenance slot between
+lookups of version 0, walk word first for every other row. After the first
+word of every eighth row the other array is read at that row and must hold
+its earlier word. Version 1 is looked up once every row is written.
 
 The decode edge tests look up every stride value in nodes that make each
 int_bmp bit the longest match, in nodes with all 256 children, none, or

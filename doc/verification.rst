@@ -90,9 +90,10 @@ Lookup            Words read
 Key build         The profile word and the VRF word of the header's version.
                   Nothing further when the profile word is uncorrectable or
                   an exception is applied
-LPM               For a valid route key, the level-0 word, the nodes on the
-                  path and the result word, up to the first uncorrectable
-                  word
+LPM               For a valid route key, the walk and prefix words of level
+                  0 and of the nodes on the path, up to the level of the
+                  first uncorrectable walk word, and the result word when
+                  none of these words is uncorrectable
 EM                For a valid host (flow) key, the four ways of both choice
                   buckets and every stash entry of the host (flow) table
 ACL               With the profile's ACL enabled, the root, the nodes and
@@ -168,6 +169,8 @@ no make target repeats it.
 The builder compiles each VRF and family into a tree-bitmap trie with
 level-0 expansion up to /8, writes results and nodes bottom-up into free
 rows, and then writes the level-0 rows of the version that is not current.
+Every node and every level-0 row is written as its walk word and its
+prefix word, at one row of the two arrays of its level.
 Each ACL table becomes a decision tree of binary and quaternary nodes over
 prefix, range and exact predicates, with rules replicated where they span
 both sides and leaves of up to eight rules. Identical leaves and nodes of
@@ -291,11 +294,18 @@ top_stage_write_between_lookups        MIN      With ``BW_STAGE_TEST``, a write 
                                                 to back. The header before the slot sees
                                                 the old word and the header after it the
                                                 new one
-top_readback_mixed_max                 MAX      Reads of 14 banks with one, four and six     20
-                                                access cycles, queued back to back and
+top_readback_mixed_max                 MAX      Reads of 18 banks (four of them trie         20
+                                                prefix arrays) with different access
+                                                cycles, queued back to back and
                                                 alternating, under traffic. Records come
                                                 back in command order with the words
                                                 written
+top_readback_trie                      MIN      Reads of both arrays of every trie level     20
+top_readback_trie_max                  MAX      at rows that hold a node or a level-0
+                                                row, the walk word and the prefix word of
+                                                a row back to back, and of the result
+                                                array, under traffic, checked as in
+                                                top_readback_mixed_max
 top_latency                            MIN      Acceptance to ``m_res_tvalid`` at most 64    18
 top_latency_default                    DEFAULT  cycles, isolated and back to back, the
 top_latency_max                        MAX      same for every header and equal to the
@@ -350,18 +360,33 @@ top_ecmp_remove                        MIN      Removing one next hop moves only
 top_ecmp_weighted                      MIN      One next hop listed with three replicas      17
                                                 of four entries takes 75 percent of
                                                 4,000 flows within 4 standard deviations
-top_ecc_trie                           MIN      Single-bit flips on a whole trie path
-                                                corrected, double-bit flip in a stage-2
-                                                node punts with code 16 and its bank
+top_ecc_trie                           MIN      Single-bit flips on a whole IPv4 and a
+                                                whole IPv6 trie path corrected, then a
+                                                double-bit flip in each walk and prefix
+                                                word of every level and in the result
+                                                word alone, which punts the headers on
+                                                the path with code 16 and the bank of
+                                                the model
+top_ecc_trie_prefix                    MIN      A double-bit flip in the prefix word of
+top_ecc_trie_prefix_stages             MIN      each level above the deepest match of an
+                                                IPv4 and an IPv6 key, with single-bit
+                                                flips in the deepest walk word and the
+                                                result word. The header is punted with
+                                                code 16 and that prefix bank, the walk
+                                                word counts one correctable error and
+                                                the result word none (``_stages``: with
+                                                ``BW_STAGE_TEST``)
 top_ecc_all_banks                      MIN      Single and double flips in every bank
-top_ecc_all_banks_max                  MAX      kind, one header at a time and under
-                                                traffic, results, per-bank counts, log
-                                                rules and ECC interrupt causes against
-                                                the model, log completeness under
-                                                random flips, profile words damaged one
-                                                at a time for completeness and many at
-                                                once for the overflow rules, and
-                                                scrubber repair of profile and VRF words
+top_ecc_all_banks_max                  MAX      kind and in the walk and prefix arrays of
+                                                every trie level, one header at a time
+                                                and under traffic, results, per-bank
+                                                counts, log rules and ECC interrupt
+                                                causes against the model, log
+                                                completeness under random flips,
+                                                profile words damaged one at a time for
+                                                completeness and many at once for the
+                                                overflow rules, and scrubber repair of
+                                                profile and VRF words
 top_ecc_log_order                      MIN      Uncorrectable before correctable: a
                                                 single-bit and a later double-bit entry
                                                 of one host bucket, a single-bit word in
@@ -558,8 +583,11 @@ key_build_ecc_stage        MIN      As key_build_ecc with the stage test banks
 lpm_walk_min               MIN      Two versions, two VRFs and both families
                                     against a linear longest-prefix search,
                                     version 1 loaded under lookups of version
-                                    0, read-back, and single and double flips
-                                    on lookup paths (LPM unit, section 10)
+                                    0, read-back of both arrays of every
+                                    level, single and double flips in walk,
+                                    prefix and result words on lookup paths,
+                                    and the error events of every read (LPM
+                                    unit, section 10)
 lpm_walk_min_b             MIN      As lpm_walk_min on seed 2
 lpm_walk_default           DEFAULT  As lpm_walk_min at the default depths
 lpm_decode_edges_min       MIN      Directed nodes for every stride value,
@@ -572,21 +600,50 @@ lpm_decode_edges_max       MAX      As lpm_decode_edges_min at the largest
 lpm_walk_max               MAX      As lpm_walk_min at the largest depths,
                                     where level 0 and node stages 1 to 3 have
                                     their access stages
-lpm_walk_stage_min         MIN      As lpm_walk_min with the stage test banks
-                                    (BW_STAGE_TEST), with a write between two
-                                    lookups of the written word on every trie
-                                    bank with stages (LPM unit, section 10)
+lpm_walk_stage_min         MIN      As lpm_walk_min with the stage test banks    21
+                                    (BW_STAGE_TEST), where the walk and prefix
+                                    arrays of levels 2, 3 and 5 have different
+                                    stages and the best match lags the walk by
+                                    2 cycles, with a write between two lookups
+                                    of the written word on every trie bank with
+                                    stages (LPM unit, section 10)
+lpm_walk_stage_long        MIN      As lpm_walk_stage_min on seed 19 with        21
+                                    40,000 lookups
 lpm_decode_edges_stage     MIN      As lpm_decode_edges_min with the stage
                                     test banks
 lpm_flight_max             MAX      A double-bit flip on a lookup path, made
                                     and repaired 3 cycles apart while lookups
                                     of the key enter every cycle, on every
-                                    bank with a latency above 1 and the result
-                                    bank. Exactly the 3 lookups whose array
-                                    access lies between the two flips report
-                                    the bank and its events (LPM unit, section
-                                    10)
+                                    walk and prefix array with a latency above
+                                    1 and the result array. Exactly the 3
+                                    lookups whose array access lies between
+                                    the two flips report the bank and its
+                                    events (LPM unit, section 10)
 lpm_flight_stage           MIN      As lpm_flight_max with the stage test
+                                    banks
+lpm_prefix_dbe_min         MIN      A double-bit flip in the prefix word of a
+                                    level above the longest match of a key.
+                                    Its lookups report that prefix bank and
+                                    no hit, the deepest walk word shows by its
+                                    single-bit events that the walk went on,
+                                    and a single-bit flip in the result word
+                                    raises no event. Every fourth round a
+                                    deeper walk word is uncorrectable too and
+                                    is named (LPM unit, section 10)
+lpm_prefix_dbe_stage       MIN      As lpm_prefix_dbe_min with the stage test
+                                    banks
+lpm_split_write_min        MIN      Version 1 written under lookups of version   2
+                                    0 with the walk word and the prefix word of
+                                    every node and level-0 row in two
+                                    maintenance slots of their own, in
+                                    alternating order, the other array read
+                                    between them, then both versions looked up
+lpm_split_write_stage      MIN      As lpm_split_write_min with the stage test   2
+                                    banks
+lpm_readback_min           MIN      Every written word of the 33 banks read      20
+                                    back under lookups, each return checked at
+                                    the access cycle of its bank
+lpm_readback_stage         MIN      As lpm_readback_min with the stage test      20
                                     banks
 lpm_sizing_max             none     The testbench trie builder alone, sizing
                                     the BW_CFG_MAX table of the LPM unit,

@@ -22,6 +22,8 @@ rtl/key_build/bw_key_mix.sv
 rtl/key_build/bw_key_crc.sv
 rtl/key_build/bw_key_toeplitz.sv
 rtl/key_build/bw_key_build.sv
+rtl/lpm/bw_lpm_pkg.sv
+rtl/lpm/bw_lpm_stage_prefix.sv
 rtl/lpm/bw_lpm_stage.sv
 rtl/lpm/bw_lpm_ret.sv
 rtl/lpm/bw_lpm.sv

@@ -58,6 +58,8 @@ UNITS = {
         "parts": [
             (r"u_unit\.g_stage\[(\d+)\]\.u_stage", "bw_lpm_pnr_node"),
             (r"u_unit\.u_l0_bank", "bw_lpm_pnr_l0_bank"),
+            # the level-0 prefix bank has the rows and width of the walk bank
+            (r"u_unit\.u_l0p_bank", "bw_lpm_pnr_l0_bank"),
             (r"u_unit\.u_res_bank", "bw_lpm_pnr_result_bank"),
             (r"u_unit\.g_ret\[\d+\]\.u_ret", "bw_lpm_ret"),
         ],

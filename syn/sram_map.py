@@ -46,6 +46,8 @@ GROUPS = [
     ("bw_acl_walk", "ACL hash", 34, 41),
     ("bw_acl_bucket", "ACL leaf", 42, 49),
     ("bw_ecmp", "ECMP member", 50, 53),
+    ("bw_lpm", "LPM_L0P", 54, 54),
+    ("bw_lpm", "LPM prefix", 55, 69),
 ]
 
 

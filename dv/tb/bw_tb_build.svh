@@ -33,6 +33,7 @@ function automatic int bank_rows(int bank);
   c = BW_CFG_BUILD;
   if (bank == BK_PROFILE) return 2 * int'(c.ports);
   if (bank == BK_VRF) return 2 * (1 << c.vrf_bits);
+  if (is_lpm_pfx_bank(bank)) return bank_rows(bank - BK_LPM_L0P + BK_LPM_L0);
   if (bank == BK_LPM_L0) return 1 << (2 + c.vrf_bits + 8);
   if (bank == BK_LPM_N1) return 1 << c.lpm_n1_aw;
   if (bank == BK_LPM_N1 + 1) return 1 << c.lpm_n2_aw;
@@ -82,9 +83,10 @@ class bw_image;
 endclass
 
 class bw_trie_image extends bw_image;
-  bit [VRF_W-1:0] vrf;
-  bit             ipv6;
-  bw_lpm_l0_t     l0[256];
+  bit [VRF_W-1:0]  vrf;
+  bit              ipv6;
+  bw_lpm_l0_walk_t l0_walk[256];
+  bw_lpm_l0_pfx_t  l0_pfx[256];
 endclass
 
 class bw_acl_image extends bw_image;
@@ -271,8 +273,11 @@ class bw_builder;
   // LPM trie
   // ===========================================================================
 
+  // A node is a walk word and a prefix word at one row of its stage. Rows
+  // are allocated in the walk array and the prefix array takes the same.
   function void trie_node(bw_trie_image img, int stage, int row, bw_prefix_t list[$]);
-    bw_lpm_node_t node;
+    bw_lpm_walk_t node;
+    bw_lpm_pfx_t  held;
     bw_route_t    route_at[int];
     bw_prefix_t   child_list[256][$];
     int           rel;
@@ -283,12 +288,13 @@ class bw_builder;
     int           rank;
 
     node = '0;
+    held = '0;
     foreach (list[i]) begin
       stride = int'(list[i].value[127-8*stage-:8]);
       if (list[i].len < 8 * stage + 8) begin
         rel = list[i].len - 8 * stage;
         bit_index = (1 << rel) - 1 + (stride >> (8 - rel));
-        node.int_bmp[bit_index] = 1'b1;
+        held.int_bmp[bit_index] = 1'b1;
         route_at[bit_index] = list[i].route;
       end else begin
         child_list[stride].push_back(list[i]);
@@ -299,13 +305,13 @@ class bw_builder;
       $fatal(1, "builder: prefix too long for stage %0d", stage);
 
     // results
-    count = $countones(node.int_bmp);
+    count = $countones(held.int_bmp);
     if (count != 0) begin
       base = alloc(img, BK_LPM_RES, count);
-      node.res_base = PTR_W'(base);
+      held.res_base = PTR_W'(base);
       rank = 0;
       for (int b = 0; b < 255; b++) begin
-        if (node.int_bmp[b]) begin
+        if (held.int_bmp[b]) begin
           write(BK_LPM_RES, base + rank, WORD_W'(route_at[b]), 1);
           rank++;
         end
@@ -327,14 +333,15 @@ class bw_builder;
     end
 
     for (int c = 0; c < 8; c++) begin
-      node.int_cnt[c] = '0;
+      held.int_cnt[c] = '0;
       node.ext_cnt[c] = '0;
       for (int b = 0; b < 32 * c; b++) begin
-        if (b < 255 && node.int_bmp[b]) node.int_cnt[c]++;
+        if (b < 255 && held.int_bmp[b]) held.int_cnt[c]++;
         if (node.ext_bmp[b]) node.ext_cnt[c]++;
       end
     end
     write(int'(bk_lpm_node(stage)), row, WORD_W'(node), 1);
+    write(int'(bk_lpm_pfx(stage)), row, WORD_W'(held), 1);
   endfunction
 
   function bw_trie_image build_trie(bit [VRF_W-1:0] vrf, bit ipv6, bw_prefix_t list[$], string sig);
@@ -350,7 +357,8 @@ class bw_builder;
     img.sig = sig;
     img.vrf = vrf;
     img.ipv6 = ipv6;
-    foreach (img.l0[b]) img.l0[b] = '0;
+    foreach (img.l0_walk[b]) img.l0_walk[b] = '0;
+    foreach (img.l0_pfx[b]) img.l0_pfx[b] = '0;
 
     foreach (list[i]) begin
       top = int'(list[i].value[127:120]);
@@ -369,8 +377,8 @@ class bw_builder;
               (best < 0 || list[short_idx[k]].len > list[short_idx[best]].len)) best = k;
         end
         if (best >= 0) begin
-          img.l0[b].best_v = 1'b1;
-          img.l0[b].best_res = PTR_W'(base + best);
+          img.l0_pfx[b].best_v = 1'b1;
+          img.l0_pfx[b].best_res = PTR_W'(base + best);
         end
       end
     end
@@ -379,8 +387,8 @@ class bw_builder;
       if (deep[b].size() == 0) continue;
       row = alloc(img, BK_LPM_N1, 1);
       trie_node(img, 1, row, deep[b]);
-      img.l0[b].child_v = 1'b1;
-      img.l0[b].child = PTR_W'(row);
+      img.l0_walk[b].child_v = 1'b1;
+      img.l0_walk[b].child = PTR_W'(row);
     end
     return img;
   endfunction
@@ -932,7 +940,7 @@ class bw_builder;
     bw_trie_image  trie;
     bw_acl_image   graph;
     bw_acl_ptr_t   roots[16];
-    bw_lpm_l0_t    l0_want[int];
+    bit [WORD_W-1:0] l0_want[longint];
     bw_member_word_t word;
     int            addr;
 
@@ -956,8 +964,12 @@ class bw_builder;
       end
       trie.last_epoch = next_epoch;
       users[next_epoch].push_back(trie);
+      // both words of every level-0 row that holds either
       for (int b = 0; b < 256; b++) begin
-        if (trie.l0[b] != 0) l0_want[l0_addr(nv, trie.ipv6, trie.vrf, 8'(b))] = trie.l0[b];
+        if (trie.l0_walk[b] == 0 && trie.l0_pfx[b] == 0) continue;
+        addr = l0_addr(nv, trie.ipv6, trie.vrf, 8'(b));
+        l0_want[key(BK_LPM_L0, addr)] = WORD_W'(trie.l0_walk[b]);
+        l0_want[key(BK_LPM_L0P, addr)] = WORD_W'(trie.l0_pfx[b]);
       end
     end
 
@@ -990,10 +1002,11 @@ class bw_builder;
     end
     for (int v = 0; v < 256; v++) write(BK_VRF, int'({nv, 8'(v)}), WORD_W'(next.vrf_word[v]));
     foreach (shadow[k]) begin
-      if (int'(k >> 32) == BK_LPM_L0 && ((k >> 17) & 1) == longint'(nv) && !l0_want.exists(int'(k & 32'hFFFF_FFFF)))
-        l0_want[int'(k & 32'hFFFF_FFFF)] = '0;
+      if ((int'(k >> 32) == BK_LPM_L0 || int'(k >> 32) == BK_LPM_L0P) && ((k >> 17) & 1) == longint'(nv) &&
+          !l0_want.exists(k))
+        l0_want[k] = '0;
     end
-    foreach (l0_want[a]) write(BK_LPM_L0, a, WORD_W'(l0_want[a]));
+    foreach (l0_want[k]) write(int'(k >> 32), int'(k & 32'hFFFF_FFFF), l0_want[k]);
     for (int t = 0; t < int'(BW_CFG_BUILD.acl_tables); t++)
       write(BK_ACL_ROOT, int'({nv, 4'(t)}), WORD_W'(roots[t]));
     for (int p = 0; p < int'(BW_CFG_BUILD.ports); p++)
@@ -1022,36 +1035,48 @@ class bw_builder;
   // Words on a route lookup, for the ECC model
   // ===========================================================================
 
+  // Words of a route lookup on the stored images, in walk order: the walk
+  // and prefix words of level 0 and of every node on the path, then the
+  // result word of the longest match. Which of them a header reads when some
+  // are uncorrectable is left to lpm_reads.
   function void lpm_path(bit version, bw_route_key_t k, ref int banks[$], ref int rows[$]);
-    bw_lpm_l0_t   l0;
-    bw_lpm_node_t node;
-    int           addr;
-    int           best;
-    int           stride;
-    int           stages;
-    int           bit_index;
-    bit           found;
+    bw_lpm_l0_walk_t l0_walk;
+    bw_lpm_l0_pfx_t  l0_pfx;
+    bw_lpm_walk_t    node;
+    bw_lpm_pfx_t     held;
+    int              addr;
+    int              best;
+    int              stride;
+    int              stages;
+    int              bit_index;
+    bit              found;
 
     if (!k.valid) return;
     addr = l0_addr(version, k.ipv6, k.vrf, k.dst[127:120]);
     banks.push_back(BK_LPM_L0);
     rows.push_back(addr);
-    l0 = bw_lpm_l0_t'(stored(BK_LPM_L0, addr));
-    best = l0.best_v ? int'(l0.best_res) : -1;
-    addr = int'(l0.child);
+    banks.push_back(BK_LPM_L0P);
+    rows.push_back(addr);
+    l0_walk = bw_lpm_l0_walk_t'(stored(BK_LPM_L0, addr));
+    l0_pfx = bw_lpm_l0_pfx_t'(stored(BK_LPM_L0P, addr));
+    best = l0_pfx.best_v ? int'(l0_pfx.best_res) : -1;
+    addr = int'(l0_walk.child);
     stages = k.ipv6 ? LPM_STAGES : 3;
-    for (int s = 1; s <= stages && l0.child_v; s++) begin
+    for (int s = 1; s <= stages && l0_walk.child_v; s++) begin
       banks.push_back(int'(bk_lpm_node(s)));
       rows.push_back(addr);
-      node = bw_lpm_node_t'(stored(int'(bk_lpm_node(s)), addr));
+      banks.push_back(int'(bk_lpm_pfx(s)));
+      rows.push_back(addr);
+      node = bw_lpm_walk_t'(stored(int'(bk_lpm_node(s)), addr));
+      held = bw_lpm_pfx_t'(stored(int'(bk_lpm_pfx(s)), addr));
       stride = int'(k.dst[127-8*s-:8]);
       found = 1'b0;
       for (int l = 7; l >= 0 && !found; l--) begin
         bit_index = (1 << l) - 1 + (stride >> (8 - l));
-        if (node.int_bmp[bit_index]) begin
+        if (held.int_bmp[bit_index]) begin
           found = 1'b1;
-          best = int'(node.res_base);
-          for (int b = 0; b < bit_index; b++) if (node.int_bmp[b]) best++;
+          best = int'(held.res_base);
+          for (int b = 0; b < bit_index; b++) if (held.int_bmp[b]) best++;
         end
       end
       if (!node.ext_bmp[stride]) break;
@@ -1062,5 +1087,20 @@ class bw_builder;
       banks.push_back(BK_LPM_RES);
       rows.push_back(best);
     end
+  endfunction
+
+  // The number of words of an lpm_path list that a header reads, given which
+  // of them are uncorrectable: both words of every level up to the first
+  // uncorrectable walk word, whose prefix word is read beside it, and the
+  // result word only when no word read before it is uncorrectable.
+  static function int lpm_reads(int banks[$], bit dbe[$]);
+    bit any;
+    any = 1'b0;
+    foreach (banks[i]) begin
+      if (banks[i] == BK_LPM_RES) return any ? i : i + 1;
+      if (dbe[i]) any = 1'b1;
+      if (dbe[i] && !is_lpm_pfx_bank(banks[i])) return i + 2;
+    end
+    return banks.size();
   endfunction
 endclass

@@ -422,14 +422,14 @@ class bw_scoreboard;
   longint        flip_at[longint][$];
   int            flip_state[longint][$];
   bit [2:0]      flip_ever[longint];    // states a word has had, bit s for state s
-  longint        ecc_sbe_min[64];
-  longint        ecc_sbe_max[64];
-  longint        ecc_dbe_min[64];
-  longint        ecc_dbe_max[64];
-  bit            ecc_open[64];          // no upper bound, keys or route unknown
+  longint        ecc_sbe_min[BANKS];
+  longint        ecc_sbe_max[BANKS];
+  longint        ecc_dbe_min[BANKS];
+  longint        ecc_dbe_max[BANKS];
+  bit            ecc_open[BANKS];          // no upper bound, keys or route unknown
   longint        flip_cycles[$];        // cycles of the recorded flips, ascending
   bw_ecc_view    view_cache[int];       // views by the number of flips up to their cycle
-  int            ecc_hits[64];          // headers that read a damaged word, by bank
+  int            ecc_hits[BANKS];          // headers that read a damaged word, by bank
   int            ecc_either;            // headers in flight while a word on their path changed
 
   // uncorrectable words that the log must name: admission cycles of the
@@ -438,7 +438,7 @@ class bw_scoreboard;
   bit            ecc_watch;
   longint        ecc_named[longint][$];
   longint        ecc_dbe_cycles[$];
-  bit [63:0]     ecc_dbe_stages[$];
+  bit [BANKS-1:0] ecc_dbe_stages[$];
   bit            ecc_dbe_read[longint];
 
   // Writes to words of the current version, by the cycle of their
@@ -491,7 +491,7 @@ class bw_scoreboard;
   endfunction
 
   function void ecc_clear();
-    for (int b = 0; b < 64; b++) begin
+    for (int b = 0; b < BANKS; b++) begin
       ecc_sbe_min[b] = 0;
       ecc_sbe_max[b] = 0;
       ecc_dbe_min[b] = 0;
@@ -513,13 +513,25 @@ class bw_scoreboard;
   function int ecc_bank(bw_expect e, bw_tables t, bit version, bw_profile_t prof);
     int banks[$];
     int rows[$];
+    int lpm_banks[$];
+    int lpm_rows[$];
+    bit dbe[$];
     int best;
     if (corrupt.size() == 0) return -1;
     banks.push_back(BK_PROFILE);
     rows.push_back(int'({version, e.result.port}));
     banks.push_back(BK_VRF);
     rows.push_back(int'({version, prof.vrf}));
-    if (!e.exc_applied) builder.lpm_path(version, e.route_key, banks, rows);
+    if (!e.exc_applied) begin
+      builder.lpm_path(version, e.route_key, lpm_banks, lpm_rows);
+      foreach (lpm_banks[i])
+        dbe.push_back(corrupt.exists(bw_builder::key(lpm_banks[i], lpm_rows[i])) &&
+                      corrupt[bw_builder::key(lpm_banks[i], lpm_rows[i])] == 2);
+      for (int i = 0; i < bw_builder::lpm_reads(lpm_banks, dbe); i++) begin
+        banks.push_back(lpm_banks[i]);
+        rows.push_back(lpm_rows[i]);
+      end
+    end
     best = -1;
     foreach (banks[i]) begin
       if (corrupt.exists(bw_builder::key(banks[i], rows[i])) &&
@@ -605,7 +617,7 @@ class bw_scoreboard;
     return {has_sbe, has_sbe || fuzzy, has_dbe};
   endfunction
 
-  function void ecc_tally(bw_ecc_read list[$], bw_ecc_view view, ref bit [2:0] events[64]);
+  function void ecc_tally(bw_ecc_read list[$], bw_ecc_view view, ref bit [2:0] events[BANKS]);
     bit [2:0] one;
     foreach (events[b]) events[b] = '0;
     foreach (list[i]) begin
@@ -621,7 +633,7 @@ class bw_scoreboard;
   // the log is not part of this check.
   static function int ecc_unit(int bank);
     if (bank <= BK_VRF) return 0;
-    if (bank <= BK_LPM_RES) return 1;
+    if (bank <= BK_LPM_RES || is_lpm_pfx_bank(bank)) return 1;
     if (bank <= BK_EM_FSTASH) return 2;
     if (bank < BK_ACL_LEAF0) return 3;
     if (bank < BK_ECMP0) return 4;
@@ -645,7 +657,7 @@ class bw_scoreboard;
     bit     one_unit;
     bit     in_early;
     bit     in_late;
-    bit [63:0] stages;
+    bit [BANKS-1:0] stages;
     foreach (list_early[i])
       foreach (list_early[i].addrs[j])
         if (early.at(list_early[i].bank, list_early[i].addrs[j]) == ECC_DBE)
@@ -694,10 +706,10 @@ class bw_scoreboard;
     bit         unknown_early;
     bit         upstream_late;
     bit         upstream_early;
-    bit [2:0]   ev_late[64];
-    bit [2:0]   ev_early[64];
+    bit [2:0]   ev_late[BANKS];
+    bit [2:0]   ev_early[BANKS];
     bit         differ;
-    bit         damaged[64];
+    bit         damaged[BANKS];
     bw_expect   alt;
     int         bank;
 
@@ -733,7 +745,7 @@ class bw_scoreboard;
 
     // counts, bounded when the two views differ
     foreach (damaged[b]) damaged[b] = late.banks[b] || early.banks[b];
-    for (int b = 0; b < 64; b++) begin
+    for (int b = 0; b < BANKS; b++) begin
       ecc_sbe_min[b] += (ev_late[b][2] && ev_early[b][2]) ? 1 : 0;
       ecc_sbe_max[b] += (ev_late[b][1] || ev_early[b][1]) ? 1 : 0;
       ecc_dbe_min[b] += (ev_late[b][0] && ev_early[b][0]) ? 1 : 0;
@@ -896,8 +908,8 @@ class bw_env;
   longint         commit_started;
 
   // ECC error registers as last read, and per kind statistics
-  int             count_sbe[64];
-  int             count_dbe[64];
+  int             count_sbe[BANKS];
+  int             count_dbe[BANKS];
   longint         log_seen[$];
   bit             log_seen_dbe[$];
   longint         log_recent[$];
@@ -1218,6 +1230,8 @@ class bw_env;
   endfunction
 
   static function int bank_kind(int bank);
+    if (bank == BK_LPM_L0P) return ECC_KIND_LPM_L0P;
+    if (is_lpm_pfx_bank(bank)) return ECC_KIND_LPM_PFX;
     if (bank <= BK_LPM_L0) return bank;
     if (bank < BK_LPM_RES) return ECC_KIND_LPM_NODE;
     if (bank == BK_LPM_RES) return ECC_KIND_LPM_RES;
@@ -1310,7 +1324,7 @@ class bw_env;
     end
   endtask
 
-  task ecc_read_counts(output int sbe[64], output int dbe[64]);
+  task ecc_read_counts(output int sbe[BANKS], output int dbe[BANKS]);
     bit [31:0] data;
     foreach (sbe[b]) begin
       sbe[b] = 0;
@@ -1326,8 +1340,8 @@ class bw_env;
 
   // Counts of every bank since the last call against the scoreboard bounds
   task ecc_check_counts(string label);
-    int sbe[64];
-    int dbe[64];
+    int sbe[BANKS];
+    int dbe[BANKS];
     int delta_sbe;
     int delta_dbe;
     int bad;

@@ -504,7 +504,9 @@ localparam int ECC_KIND_ACL_NODE = 10;
 localparam int ECC_KIND_ACL_HASH = 11;
 localparam int ECC_KIND_ACL_LEAF = 12;
 localparam int ECC_KIND_ECMP     = 13;
-localparam int ECC_KINDS         = 14;
+localparam int ECC_KIND_LPM_L0P  = 14;
+localparam int ECC_KIND_LPM_PFX  = 15;
+localparam int ECC_KINDS         = 16;
 
 function automatic string ecc_kind_name(int kind);
   case (kind)
@@ -521,6 +523,8 @@ function automatic string ecc_kind_name(int kind);
     ECC_KIND_ACL_NODE: return "ACL_NODE";
     ECC_KIND_ACL_HASH: return "ACL_HASH";
     ECC_KIND_ACL_LEAF: return "ACL_LEAF";
+    ECC_KIND_LPM_L0P:  return "LPM_L0P";
+    ECC_KIND_LPM_PFX:  return "LPM_PFX";
     default:           return "ECMP";
   endcase
 endfunction
@@ -528,7 +532,7 @@ endfunction
 // state of every damaged word at one moment
 class bw_ecc_view;
   int state[longint];
-  bit banks[64];  // banks holding a damaged word
+  bit banks[BANKS];  // banks holding a damaged word
 
   function int at(int bank, int addr);
     longint k;
@@ -670,6 +674,7 @@ class bw_ecc_paths;
     bw_fields_t   f;
     int           banks[$];
     int           rows[$];
+    bit           dbe[$];
     int           buckets;
     int           addr;
 
@@ -690,15 +695,13 @@ class bw_ecc_paths;
     if (e.exc_applied) return;
     f = e.sel;
 
-    // trie, up to the first uncorrectable word
+    // trie, up to the first uncorrectable walk word
     if (e.route_key_v) begin
       b.lpm_path(version, e.route_key, banks, rows);
-      foreach (banks[i]) begin
+      foreach (banks[i]) dbe.push_back(view.at(banks[i], rows[i]) == ECC_DBE);
+      for (int i = 0; i < bw_builder::lpm_reads(banks, dbe); i++) begin
         r = add(list, banks[i], rows[i]);
-        if (view.at(banks[i], rows[i]) == ECC_DBE) begin
-          upstream_dbe = 1'b1;
-          break;
-        end
+        if (dbe[i]) upstream_dbe = 1'b1;
       end
 
       // host table

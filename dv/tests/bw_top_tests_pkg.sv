@@ -31,6 +31,7 @@ package bw_top_tests_pkg;
   typedef class bw_test_ecmp_remove;
   typedef class bw_test_weighted;
   typedef class bw_test_ecc;
+  typedef class bw_test_ecc_prefix;
   typedef class bw_test_cmd_errors;
   typedef class bw_test_reset_alone;
   typedef class bw_test_reset_mid;
@@ -46,6 +47,7 @@ package bw_top_tests_pkg;
   typedef class bw_test_toeplitz_key;
   typedef class bw_test_stage_write;
   typedef class bw_test_readback_mixed;
+  typedef class bw_test_readback_trie;
   typedef class bw_test_commit_writes;
   typedef class bw_test_scrub_load;
 
@@ -105,6 +107,7 @@ package bw_top_tests_pkg;
         "ecmp_remove":       begin bw_test_ecmp_remove t = new(name, env); test = t; end
         "ecmp_weighted":     begin bw_test_weighted    t = new(name, env); test = t; end
         "ecc":               begin bw_test_ecc         t = new(name, env); test = t; end
+        "ecc_trie_prefix":   begin bw_test_ecc_prefix  t = new(name, env); test = t; end
         "cmd_errors":        begin bw_test_cmd_errors  t = new(name, env); test = t; end
         "reset_alone":       begin bw_test_reset_alone t = new(name, env); test = t; end
         "reset_mid_traffic": begin bw_test_reset_mid   t = new(name, env); test = t; end
@@ -120,6 +123,7 @@ package bw_top_tests_pkg;
         "toeplitz_key":      begin bw_test_toeplitz_key t = new(name, env); test = t; end
         "stage_write":       begin bw_test_stage_write t = new(name, env); test = t; end
         "readback_mixed":    begin bw_test_readback_mixed t = new(name, env); test = t; end
+        "readback_trie":     begin bw_test_readback_trie t = new(name, env); test = t; end
         "commit_writes":     begin bw_test_commit_writes t = new(name, env); test = t; end
         "scrub_load":        begin bw_test_scrub_load  t = new(name, env); test = t; end
         default:             test = null;
@@ -235,6 +239,22 @@ package bw_top_tests_pkg;
       t.vrf_word[3].v6_default.valid = 1'b1;
       t.vrf_word[3].v6_default.id = 16'd66;
       return t;
+    endfunction
+
+    // One prefix on every trie level of the family along one address, so
+    // that a lookup of the address reads both words of every level
+    function void deep_chain(bw_tables t, int vrf, bit ipv6, bit [127:0] dst);
+      bw_prefix_t p;
+      p.vrf = VRF_W'(vrf);
+      p.ipv6 = ipv6;
+      for (int level = 0; level <= (ipv6 ? LPM_STAGES : 3); level++) begin
+        p.len = (level == 0) ? env.rng.range(1, 8) : 8 * level + env.rng.range(level == 1 ? 1 : 0, 7);
+        p.value = prefix_bits(dst, p.len);
+        p.route = '0;
+        p.route.valid = 1'b1;
+        p.route.id = NH_W'(env.rng.range(1, 65535));
+        t.prefixes.push_back(p);
+      end
     endfunction
 
     task reg_write(bit [11:0] addr, bit [31:0] data);
@@ -1530,14 +1550,59 @@ package bw_top_tests_pkg;
       super.new(name, env);
     endfunction
 
-    virtual task body();
-      bw_tables      t;
-      bw_prefix_t    p;
+    task offer_key(bit ipv6, bit [127:0] dst, int count);
+      for (int i = 0; i < count; i++)
+        env.offer(plain(i, ipv6, ipv6 ? 128'h2001_0db8 << 96 : 128'h0101_0101 << 96, dst, 6, 10, 20));
+    endtask
+
+    function void path_of(bit ipv6, bit [127:0] dst, output int banks[$], output int rows[$]);
       bw_route_key_t k;
-      int            banks[$];
-      int            rows[$];
-      bw_hdr_spec    s;
-      bit [127:0]    dst;
+      k.valid = 1'b1;
+      k.ipv6 = ipv6;
+      k.vrf = 0;
+      k.dst = dst;
+      env.builder.lpm_path(env.builder.epoch[0], k, banks, rows);
+    endfunction
+
+    // Single-bit errors on the whole path are corrected. Then each word of
+    // the path alone takes a double-bit error, walk and prefix words of every
+    // level and the result word, and the headers on it must be punted.
+    task sweep_path(string label, bit ipv6, bit [127:0] dst);
+      int banks[$];
+      int rows[$];
+      int punts;
+      path_of(ipv6, dst, banks, rows);
+      $display("ecc: %s lookup path banks %p rows %p", label, banks, rows);
+      if (banks.size() != 2 * (ipv6 ? LPM_STAGES + 1 : 4) + 1) begin
+        env.readback_errors++;
+        $display("ERROR: %s: the path holds %0d words, not both words of every level and a result",
+                 label, banks.size());
+      end
+
+      foreach (banks[i]) env.flip(banks[i], rows[i], 1);
+      offer_key(ipv6, dst, 20);
+      traffic_run(100);
+      env.unflip_all();
+
+      foreach (banks[i]) begin
+        punts = env.sb.exceptions.exists(EXC_ECC) ? env.sb.exceptions[EXC_ECC] : 0;
+        env.flip(banks[i], rows[i], 2);
+        offer_key(ipv6, dst, 6);
+        traffic_run(30);
+        env.unflip_all();
+        if (!env.sb.exceptions.exists(EXC_ECC) || env.sb.exceptions[EXC_ECC] < punts + 6) begin
+          env.readback_errors++;
+          $display("ERROR: %s: a double-bit error in bank %0d row %0d punted fewer than 6 headers",
+                   label, banks[i], rows[i]);
+        end
+      end
+    endtask
+
+    virtual task body();
+      bw_tables   t;
+      bw_prefix_t p;
+      bit [127:0] dst;
+      bit [127:0] dst6;
 
       t = tgen.make(40, 10, 5, 10, 2);
       for (int port = 0; port < 64; port++) t.profile[port].vrf = 0;
@@ -1550,27 +1615,108 @@ package bw_top_tests_pkg;
       p.route.is_group = 1'b0;
       p.route.id = 16'd1234;
       t.prefixes.push_back(p);
+      deep_chain(t, 0, 1'b0, dst);
+      dst6 = tgen.random_addr(1'b1);
+      deep_chain(t, 0, 1'b1, dst6);
       env.load(t);
       traffic.t = t;
 
-      k.valid = 1'b1;
-      k.ipv6 = 1'b0;
-      k.vrf = 0;
-      k.dst = dst;
-      env.builder.lpm_path(env.builder.epoch[0], k, banks, rows);
-      $display("ecc: lookup path banks %p rows %p", banks, rows);
-
-      // single-bit error on every word of the path: corrected
-      foreach (banks[i]) env.flip(banks[i], rows[i], 1);
-      for (int i = 0; i < 20; i++) env.offer(plain(i, 1'b0, 128'h0101_0101 << 96, dst, 6, 10, 20));
-      traffic_run(100);
-
-      // double-bit error in the stage-2 node
-      foreach (banks[i]) begin
-        if (banks[i] == int'(bk_lpm_node(2))) env.flip(banks[i], rows[i], 3);
-      end
-      for (int i = 0; i < 20; i++) env.offer(plain(i, 1'b0, 128'h0101_0101 << 96, dst, 6, 10, 20));
+      sweep_path("IPv4", 1'b0, dst);
+      sweep_path("IPv6", 1'b1, dst6);
       traffic_run(200);
+    endtask
+  endclass
+
+  // A double-bit error in the prefix word of a level above the longest
+  // match of a key punts the header with the bank of that prefix word. The
+  // walk goes on to the deepest level, whose walk word counts a single-bit
+  // error, and the result word, which also holds one, is not read.
+  class bw_test_ecc_prefix extends bw_test_ecc;
+    function new(string name, bw_env env);
+      super.new(name, env);
+    endfunction
+
+    task count_of(int bank, output int sbe);
+      bit [31:0] data;
+      env.reg_write(12'h20C, 32'(bank));
+      env.reg_read(12'h210, data);
+      sbe = int'(data[15:0]);
+    endtask
+
+    task punt_above(string label, bit ipv6, bit [127:0] dst);
+      int         banks[$];
+      int         rows[$];
+      int         last;
+      int         deepest;
+      int         serial;
+      int         walk_before;
+      int         walk_after;
+      int         res_before;
+      int         res_after;
+      bw_result_t r;
+
+      path_of(ipv6, dst, banks, rows);
+      last = banks.size() - 1;
+      deepest = last - 2;
+      if (banks[last] != BK_LPM_RES) begin
+        env.readback_errors++;
+        $display("ERROR: %s: the key has no match", label);
+        return;
+      end
+
+      // the prefix word of every level above the deepest
+      for (int i = 1; i < deepest; i += 2) begin
+        count_of(banks[deepest], walk_before);
+        count_of(BK_LPM_RES, res_before);
+        env.flip(banks[i], rows[i], 2);
+        env.flip(banks[deepest], rows[deepest], 1);
+        env.flip(banks[last], rows[last], 1);
+        serial = env.serial;
+        offer_key(ipv6, dst, 1);
+        while (env.sb.checked <= serial) @(posedge env.vif.clk);
+        env.wait_cycles(20);
+        count_of(banks[deepest], walk_after);
+        count_of(BK_LPM_RES, res_after);
+        env.unflip_all();
+
+        r = env.sb.kept[serial];
+        if (r.action != ACT_PUNT || r.exc != EXC_ECC || int'(r.ecc_bank) != banks[i]) begin
+          env.readback_errors++;
+          $display("ERROR: %s: prefix bank %0d row %0d damaged, result action %0d exc %0d ecc_bank %0d",
+                   label, banks[i], rows[i], r.action, r.exc, r.ecc_bank);
+        end
+        if (walk_after != walk_before + 1) begin
+          env.readback_errors++;
+          $display("ERROR: %s: the walk word of bank %0d behind the damaged prefix word counted %0d single-bit errors, expected 1",
+                   label, banks[deepest], walk_after - walk_before);
+        end
+        if (res_after != res_before) begin
+          env.readback_errors++;
+          $display("ERROR: %s: the result word was read behind the damaged prefix word", label);
+        end
+        $display("ecc_prefix: %s: bank %0d row %0d, result action %0d exc %0d ecc_bank %0d", label,
+                 banks[i], rows[i], r.action, r.exc, r.ecc_bank);
+      end
+    endtask
+
+    virtual task body();
+      bw_tables   t;
+      bit [127:0] dst;
+      bit [127:0] dst6;
+
+      env.sb.keep_results = 1;
+      t = tgen.make(40, 10, 5, 10, 2);
+      for (int port = 0; port < 64; port++) t.profile[port].vrf = 0;
+      dst = tgen.random_addr(1'b0);
+      deep_chain(t, 0, 1'b0, dst);
+      dst6 = tgen.random_addr(1'b1);
+      deep_chain(t, 0, 1'b1, dst6);
+      env.load(t);
+      traffic.t = t;
+      traffic_run(100);
+      punt_above("IPv4", 1'b0, dst);
+      punt_above("IPv6", 1'b1, dst6);
+      traffic_run(100);
     endtask
   endclass
 
@@ -3144,6 +3290,22 @@ package bw_top_tests_pkg;
         end
         text = {text, $sformatf(" %0d:%0d/%0d", b, count, bank_rows(b))};
       end
+
+      // prefix arrays: written words at the rows in use of the walk array
+      for (int b = BK_LPM_L0P; b < BK_LPM_L0P + LPM_STAGES + 1; b++) begin
+        count = 0;
+        foreach (env.builder.shadow[k]) begin
+          int row;
+          if (int'(k >> 32) != b) continue;
+          row = int'(k & 32'hFFFF_FFFF);
+          if (b == BK_LPM_L0P) begin
+            if (env.builder.shadow[k] != 0 || env.builder.stored(BK_LPM_L0, row) != 0) count++;
+          end else if (env.builder.used[b - BK_LPM_L0P + BK_LPM_L0][row]) begin
+            count++;
+          end
+        end
+        text = {text, $sformatf(" %0d:%0d/%0d", b, count, bank_rows(b))};
+      end
       $display("lpm_full: rows in use %s (bank:used/rows)%s", when, text);
     endfunction
 
@@ -3456,6 +3618,8 @@ package bw_top_tests_pkg;
     int         hash_ports[$];
     bit [15:0]  hash_values[$];
     bit         version;
+    int         chain_port;
+    bit [127:0] chain_dst[2];
 
     function new(string name, bw_env env);
       super.new(name, env);
@@ -3486,6 +3650,14 @@ package bw_top_tests_pkg;
         t.profile[p].acl_table = ACL_TBL_W'(HASH_TABLE);
         t.profile[p].inner_key = 1'b0;
         hash_ports.push_back(p);
+      end
+
+      // a path through every trie level of both families
+      chain_port = 3;
+      t.profile[chain_port].inner_key = 1'b0;
+      for (int f = 0; f < 2; f++) begin
+        chain_dst[f] = tgen.random_addr(1'(f));
+        deep_chain(t, int'(t.profile[chain_port].vrf), 1'(f), chain_dst[f]);
       end
     endfunction
 
@@ -3594,6 +3766,11 @@ package bw_top_tests_pkg;
     function void make_pool(int count);
       bw_hdr_spec s;
       for (int i = 0; i < count; i++) add_pool(traffic.next());
+      for (int i = 0; i < 8; i++) begin
+        s = plain(chain_port, 1'(i % 2), tgen.random_addr(1'(i % 2)), chain_dst[i%2], 17,
+                  env.rng.range(1, 65535), env.rng.range(1, 65535));
+        add_pool(s);
+      end
       for (int i = 0; i < count / 8; i++) begin
         s = plain(hash_ports[env.rng.range(0, hash_ports.size() - 1)], env.rng.chance(30),
                   '0, '0, env.rng.chance(50) ? 6 : 17, env.rng.range(1, 65535),
@@ -3718,15 +3895,49 @@ package bw_top_tests_pkg;
     task directed(int kind);
       int     index;
       longint key;
+      string  label;
+      label = {"directed ", ecc_kind_name(kind)};
+      if (!pick_reader(kind, label, index, key)) return;
+      directed_word(label, index, key);
+    endtask
+
+    // The same on a word of every walk and prefix array of the trie
+    task directed_trie();
+      longint words[$];
+      int     found[$];
+      int     bank;
+      for (int level = 0; level <= LPM_STAGES; level++) begin
+        for (int array = 0; array < 2; array++) begin
+          bank = array == 0 ? lpm_walk_bank(level) : lpm_pfx_bank(level);
+          found.delete();
+          foreach (pool_words[i])
+            foreach (pool_words[i][j])
+              if (int'(pool_words[i][j] >> 32) == bank) begin
+                found.push_back(i);
+                words.push_back(pool_words[i][j]);
+              end
+          if (found.size() == 0) begin
+            env.readback_errors++;
+            $display("ERROR: directed trie: no header of the pool reads bank %0d", bank);
+            continue;
+          end
+          begin
+            int pick;
+            pick = env.rng.range(0, found.size() - 1);
+            directed_word($sformatf("directed trie bank %0d", bank), found[pick], words[pick]);
+          end
+          words.delete();
+        end
+      end
+    endtask
+
+    task directed_word(string label, int index, longint key);
       int     bank;
       int     addr;
       int     first;
       int     second;
       int     entries;
-      string  label;
 
-      label = {"directed ", ecc_kind_name(kind)};
-      if (!pick_reader(kind, label, index, key)) return;
       bank = int'(key >> 32);
       addr = int'(key & 32'hFFFF_FFFF);
       first = env.rng.range(0, bw_env::code_width(bank) - 1);
@@ -4385,6 +4596,7 @@ package bw_top_tests_pkg;
       end
 
       for (int k = 0; k < ECC_KINDS; k++) directed(k);
+      directed_trie();
       two_words(ECC_KIND_EM_HOST);
       two_words(ECC_KIND_HSTASH);
       two_words(ECC_KIND_FSTASH);
@@ -4396,7 +4608,8 @@ package bw_top_tests_pkg;
       segment("random PROFILE", kinds, headers, flips, 1'b1);
       kinds = '{ECC_KIND_VRF};
       segment("random VRF", kinds, headers, flips);
-      kinds = '{ECC_KIND_LPM_L0, ECC_KIND_LPM_NODE, ECC_KIND_LPM_RES};
+      kinds = '{ECC_KIND_LPM_L0, ECC_KIND_LPM_NODE, ECC_KIND_LPM_RES, ECC_KIND_LPM_L0P,
+                ECC_KIND_LPM_PFX};
       segment("random LPM", kinds, headers, flips);
       kinds = '{ECC_KIND_EM_HOST, ECC_KIND_HSTASH};
       segment("random EM host", kinds, headers, flips);
@@ -5149,7 +5362,8 @@ package bw_top_tests_pkg;
       bw_em_host_t     entry;
       bw_acl_rule_t    r;
       bw_acl_rule_t    leaf;
-      bw_lpm_l0_t      l0;
+      bw_lpm_l0_walk_t l0_walk;
+      bw_lpm_l0_pfx_t  l0_pfx;
       bit [WORD_W-1:0] word;
       int              epoch;
       int              bank;
@@ -5193,16 +5407,17 @@ package bw_top_tests_pkg;
       env.load(t);
       epoch = env.builder.epoch;
 
-      // level 0: the word of 10/8 cleared, so the VRF default applies
+      // level 0: the prefix word of 10/8 cleared, so the VRF default applies
       addr = bw_builder::l0_addr(epoch[0], 1'b0, VRF_W'(3), 8'h0A);
-      l0 = bw_lpm_l0_t'(env.builder.stored(BK_LPM_L0, addr));
-      if (!l0.best_v || l0.child_v) begin
+      l0_walk = bw_lpm_l0_walk_t'(env.builder.stored(BK_LPM_L0, addr));
+      l0_pfx = bw_lpm_l0_pfx_t'(env.builder.stored(BK_LPM_L0P, addr));
+      if (!l0_pfx.best_v || l0_walk.child_v) begin
         env.readback_errors++;
-        $display("ERROR: the level-0 word of 10.0.0.0/8 holds no result of its own");
+        $display("ERROR: the level-0 row of 10.0.0.0/8 holds no result of its own");
       end
       after = t.copy();
       after.prefixes.delete(0);
-      write_between("level 0", BK_LPM_L0, addr, '0, after,
+      write_between("level 0", BK_LPM_L0P, addr, '0, after,
                     plain(5, 1'b0, 128'h0B00_0001 << 96, 128'h0A01_0203 << 96, 17, 1000, 80));
       t = after;
 
@@ -5270,16 +5485,9 @@ package bw_top_tests_pkg;
       super.new(name, env);
     endfunction
 
-    // Reads of banks with different access cycles, queued back to back and
-    // alternating between the banks, while headers are admitted. Records must
-    // come back in command order with the words that were written.
-    virtual task body();
-      bw_tables        t;
-      int              banks[$];
-      int              rows[int][$];
-      int              order_bank[$];
-      int              order_row[$];
-      int              latencies[int];
+    // Reads in the given order while headers are admitted. Records must come
+    // back in command order with the words that were written.
+    task read_back(string label, int order_bank[$], int order_row[$], output int mismatches);
       bit [127:0]      head;
       bit [127:0]      data[$];
       bit              ok;
@@ -5287,8 +5495,69 @@ package bw_top_tests_pkg;
       bit [WORD_W-1:0] got;
       int              bank;
       int              row;
-      int              mismatches;
-      int              per_bank;
+
+      foreach (order_bank[i]) env.builder.read(order_bank[i], order_row[i]);
+      reading = 1;
+      fork
+        while (reading) begin
+          if (env.hdr.queue.size() < 16) env.offer(traffic.next());
+          @(posedge env.vif.clk);
+        end
+      join_none
+      env.send_commands();
+      mismatches = 0;
+      foreach (order_bank[i]) begin
+        env.read_record(head, data, ok);
+        if (!ok) begin
+          env.readback_errors++;
+          $display("ERROR: %s: read-back record %0d of %0d never came", label, i, order_bank.size());
+          break;
+        end
+        bank = int'(head[119:114]);
+        row = int'(head[111:92]);
+        if (bank != order_bank[i] || row != order_row[i]) begin
+          mismatches++;
+          env.readback_errors++;
+          if (mismatches <= 8)
+            $display("ERROR: %s: record %0d is bank %0d row %0d, expected bank %0d row %0d", label, i,
+                     bank, row, order_bank[i], order_row[i]);
+          continue;
+        end
+        if (head[126] || head[125] || data.size() != bank_beats(BANK_W'(bank))) begin
+          mismatches++;
+          env.readback_errors++;
+          if (mismatches <= 8)
+            $display("ERROR: %s: record %0d of bank %0d row %0d: sbe %0d dbe %0d, %0d data words",
+                     label, i, bank, row, head[126], head[125], data.size());
+          continue;
+        end
+        want = env.builder.stored(bank, row);
+        got = '0;
+        foreach (data[w]) got[128*w+:128] = data[w];
+        for (int b = bank_width(BANK_W'(bank)); b < WORD_W; b++) got[b] = 1'b0;
+        if (got != want) begin
+          mismatches++;
+          env.readback_errors++;
+          if (mismatches <= 8)
+            $display("ERROR: %s: read-back bank %0d row %0d\n  expected %h\n  observed %h", label,
+                     bank, row, want, got);
+        end
+      end
+      reading = 0;
+      env.drain_results();
+    endtask
+
+    // Reads of banks with different access cycles, queued back to back and
+    // alternating between the banks
+    virtual task body();
+      bw_tables t;
+      int       banks[$];
+      int       rows[int][$];
+      int       order_bank[$];
+      int       order_row[$];
+      int       latencies[int];
+      int       mismatches;
+      int       per_bank;
 
       if (!$value$plusargs("reads_per_bank=%d", per_bank)) per_bank = 16;
       t = sized_tables();
@@ -5299,7 +5568,8 @@ package bw_top_tests_pkg;
 
       banks = '{BK_LPM_L0, int'(bk_lpm_node(1)), BK_EM_H0, BK_PROFILE, int'(bk_ecmp(0)), BK_VRF,
                 int'(bk_lpm_node(2)), BK_EM_F1, BK_LPM_RES, BK_ACL_ROOT, int'(bk_acl_leaf(0)),
-                int'(bk_lpm_node(4)), BK_EM_H1, int'(bk_acl_node(1))};
+                int'(bk_lpm_node(4)), BK_EM_H1, int'(bk_acl_node(1)), BK_LPM_L0P,
+                int'(bk_lpm_pfx(1)), int'(bk_lpm_pfx(2)), int'(bk_lpm_pfx(4))};
       foreach (env.builder.shadow[k]) rows[int'(k >> 32)].push_back(int'(k & 32'hFFFF_FFFF));
       foreach (banks[i]) begin
         latencies[bank_access(banks[i])] = 1;
@@ -5320,58 +5590,64 @@ package bw_top_tests_pkg;
           order_row.push_back(rows[banks[i]][n]);
         end
       end
-      foreach (order_bank[i]) env.builder.read(order_bank[i], order_row[i]);
-
-      reading = 1;
-      fork
-        while (reading) begin
-          if (env.hdr.queue.size() < 16) env.offer(traffic.next());
-          @(posedge env.vif.clk);
-        end
-      join_none
-      env.send_commands();
-      mismatches = 0;
-      foreach (order_bank[i]) begin
-        env.read_record(head, data, ok);
-        if (!ok) begin
-          env.readback_errors++;
-          $display("ERROR: read-back record %0d of %0d never came", i, order_bank.size());
-          break;
-        end
-        bank = int'(head[119:114]);
-        row = int'(head[111:92]);
-        if (bank != order_bank[i] || row != order_row[i]) begin
-          mismatches++;
-          env.readback_errors++;
-          if (mismatches <= 8)
-            $display("ERROR: record %0d is bank %0d row %0d, expected bank %0d row %0d", i, bank, row,
-                     order_bank[i], order_row[i]);
-          continue;
-        end
-        if (head[126] || head[125] || data.size() != bank_beats(BANK_W'(bank))) begin
-          mismatches++;
-          env.readback_errors++;
-          if (mismatches <= 8)
-            $display("ERROR: record %0d of bank %0d row %0d: sbe %0d dbe %0d, %0d data words", i,
-                     bank, row, head[126], head[125], data.size());
-          continue;
-        end
-        want = env.builder.stored(bank, row);
-        got = '0;
-        foreach (data[w]) got[128*w+:128] = data[w];
-        for (int b = bank_width(BANK_W'(bank)); b < WORD_W; b++) got[b] = 1'b0;
-        if (got != want) begin
-          mismatches++;
-          env.readback_errors++;
-          if (mismatches <= 8)
-            $display("ERROR: read-back bank %0d row %0d\n  expected %h\n  observed %h", bank, row,
-                     want, got);
-        end
-      end
-      reading = 0;
-      env.drain_results();
+      read_back("readback_mixed", order_bank, order_row, mismatches);
       $display("readback_mixed: %0d reads over %0d banks with %0d access latencies, %0d wrong",
                order_bank.size(), banks.size(), latencies.size(), mismatches);
+    endtask
+  endclass
+
+  // Both arrays of every trie level, at rows that hold a node or a level-0
+  // row, and the result array, read through the command port under traffic.
+  // A walk word and the prefix word of its row are read back to back.
+  class bw_test_readback_trie extends bw_test_readback_mixed;
+    function new(string name, bw_env env);
+      super.new(name, env);
+    endfunction
+
+    virtual task body();
+      bw_tables t;
+      int       rows[int][$];
+      int       order_bank[$];
+      int       order_row[$];
+      int       bank;
+      int       mismatches;
+      int       per_level;
+
+      if (!$value$plusargs("reads_per_bank=%d", per_level)) per_level = 6;
+      t = sized_tables();
+      for (int f = 0; f < 2; f++)
+        for (int n = 0; n < 3; n++)
+          deep_chain(t, int'(t.profile[n].vrf), 1'(f), tgen.random_addr(1'(f)));
+      env.load(t);
+      traffic.t = t;
+      env.hdr.gap_pct = 30;
+      env.mon.stall_pct = 10;
+
+      foreach (env.builder.shadow[k]) rows[int'(k >> 32)].push_back(int'(k & 32'hFFFF_FFFF));
+      for (int level = 0; level <= LPM_STAGES; level++) begin
+        bank = lpm_walk_bank(level);
+        if (!rows.exists(bank)) begin
+          env.readback_errors++;
+          $display("ERROR: readback_trie: no word written to bank %0d", bank);
+          continue;
+        end
+        rows[bank].shuffle();
+        foreach (rows[bank][i]) begin
+          if (i >= per_level) break;
+          order_bank.push_back(bank);
+          order_row.push_back(rows[bank][i]);
+          order_bank.push_back(lpm_pfx_bank(level));
+          order_row.push_back(rows[bank][i]);
+        end
+      end
+      rows[BK_LPM_RES].shuffle();
+      for (int i = 0; i < per_level && i < rows[BK_LPM_RES].size(); i++) begin
+        order_bank.push_back(BK_LPM_RES);
+        order_row.push_back(rows[BK_LPM_RES][i]);
+      end
+      read_back("readback_trie", order_bank, order_row, mismatches);
+      $display("readback_trie: %0d reads of both arrays of %0d levels and the result array, %0d wrong",
+               order_bank.size(), LPM_STAGES + 1, mismatches);
     endtask
   endclass
 
@@ -5384,7 +5660,8 @@ package bw_top_tests_pkg;
     endfunction
 
     static function bit first_group(int bank);
-      if (bank == BK_PROFILE || bank == BK_VRF || bank == BK_LPM_L0 || bank == BK_ACL_ROOT) return 1;
+      if (bank == BK_PROFILE || bank == BK_VRF || bank == BK_LPM_L0 || bank == BK_LPM_L0P ||
+          bank == BK_ACL_ROOT) return 1;
       if (bank >= BK_EM_H0 && bank <= BK_EM_FSTASH) return 1;
       return bank >= BK_ECMP0 && bank < BK_ECMP0 + ECMP_STAGES;
     endfunction
@@ -5445,7 +5722,8 @@ package bw_top_tests_pkg;
           after_commit++;
           if (env.axi.seen[i].bank >= BK_EM_H0 && env.axi.seen[i].bank <= BK_EM_FSTASH) kinds["EM"]++;
           else if (env.axi.seen[i].bank >= BK_ECMP0) kinds["ECMP"]++;
-          else if (env.axi.seen[i].bank == BK_LPM_L0) kinds["level 0"]++;
+          else if (env.axi.seen[i].bank == BK_LPM_L0 || env.axi.seen[i].bank == BK_LPM_L0P)
+            kinds["level 0"]++;
           else if (env.axi.seen[i].bank == BK_ACL_ROOT) kinds["ACL root"]++;
           else if (env.axi.seen[i].bank == BK_VRF) kinds["VRF"]++;
           else kinds["profile"]++;

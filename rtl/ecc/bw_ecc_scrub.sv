@@ -37,7 +37,7 @@ module bw_ecc_scrub #(
     ecmp_stages = (cfg.ecmp_members + ECMP_PER_STAGE - 1) / ECMP_PER_STAGE;
     if (bank == int'(BK_PROFILE)) return 2 * cfg.ports;
     if (bank == int'(BK_VRF)) return 2 << cfg.vrf_bits;
-    if (bank == int'(BK_LPM_L0)) return 1 << (2 + cfg.vrf_bits + 8);
+    if (bank == int'(BK_LPM_L0) || is_lpm_pfx_bank(bank)) return bank_ram_rows(cfg, bank);
     if (bank == int'(bk_lpm_node(1))) return 1 << cfg.lpm_n1_aw;
     if (bank == int'(bk_lpm_node(2))) return 1 << cfg.lpm_n2_aw;
     if (bank == int'(bk_lpm_node(3))) return 1 << cfg.lpm_n3_aw;

@@ -26,18 +26,25 @@ module bw_lpm #(
 );
 
   import bw_pkg::*;
+  import bw_lpm_pkg::*;
 
-  localparam int STRIDE = 8;
   localparam int L0_AW = 2 + CFG.vrf_bits + STRIDE;
   localparam int RES_AW = CFG.lpm_res_aw;
-  localparam int L0_W = $bits(bw_lpm_l0_t);
+  localparam int L0_WALK_W = $bits(bw_lpm_l0_walk_t);
+  localparam int L0_PREFIX_W = $bits(bw_lpm_l0_pfx_t);
+  localparam int WALK_W = $bits(bw_lpm_walk_t);
+  localparam int PREFIX_W = $bits(bw_lpm_pfx_t);
   localparam int RESULT_W = $bits(bw_lpm_res_word_t);
-  localparam int NODE_W = $bits(bw_lpm_node_t);
-  localparam int LPM_BANKS = LPM_STAGES + 2;
-  localparam int RES_BANK = LPM_STAGES + 1;
+  localparam int LEVELS = LPM_STAGES + 1;
   localparam int RET_W = $bits(rd_ret_t);
   localparam int RET_PARTS = 5;
   localparam int RET_PART_W = (RET_W + RET_PARTS - 1) / RET_PARTS;
+
+  // Bank sources in bank order: the walk arrays and the result array, then
+  // the prefix arrays
+  localparam int RES_SOURCE = LEVELS;
+  localparam int PREFIX_SOURCE = LEVELS + 1;
+  localparam int SOURCES = 2 * LEVELS + 1;
 
   function automatic int node_aw(input int stage);
     case (stage)
@@ -48,82 +55,134 @@ module bw_lpm #(
     endcase
   endfunction
 
-  // access latency of each bank, indexed from BK_LPM_L0
-  function automatic int level_lat(input int level);
-    if (level == 0) return tbl_lat(int'(BK_LPM_L0), 1 << L0_AW, L0_W, 1);
-    if (level == RES_BANK) return tbl_lat(int'(BK_LPM_RES), 1 << RES_AW, RESULT_W, 1);
-    return tbl_lat(int'(bk_lpm_node(level)), 1 << node_aw(level), NODE_W, 1);
+  function automatic int level_depth(input int level);
+    return (level == 0) ? (1 << L0_AW) : (1 << node_aw(level));
   endfunction
 
-  // cycles from the access of a level to that of the next, the result
-  // array ending in the output registers
-  function automatic int level_cycles(input int level);
-    if (level == 0) return lpm_level_lat(int'(BK_LPM_L0), 1 << L0_AW, L0_W);
-    if (level == RES_BANK) return level_lat(RES_BANK) + 1;
-    return lpm_level_lat(int'(bk_lpm_node(level)), 1 << node_aw(level), NODE_W);
+  // cycles from the access of a level to its walk decode
+  function automatic int walk_cycles(input int level);
+    return
+        lpm_level_lat(lpm_walk_bank(level), level_depth(level), (level == 0) ? L0_WALK_W : WALK_W);
+  endfunction
+
+  // cycles from the access of a level to its prefix decode
+  function automatic int prefix_cycles(input int level);
+    return lpm_level_lat(lpm_pfx_bank(level), level_depth(level),
+                         (level == 0) ? L0_PREFIX_W : PREFIX_W);
+  endfunction
+
+  // cycles the best match follows the walk
+  function automatic int match_lag();
+    int lag;
+    lag = 0;
+    for (int level = 0; level < LEVELS; level++) begin
+      if (prefix_cycles(level) - walk_cycles(level) > lag) begin
+        lag = prefix_cycles(level) - walk_cycles(level);
+      end
+    end
+    return lag;
   endfunction
 
   function automatic int access_cycle(input int level);
     int cycle;
     cycle = 0;
     for (int k = 0; k < level; k++) begin
-      cycle += level_cycles(k);
+      cycle += walk_cycles(k);
     end
     return cycle;
   endfunction
 
-  localparam int L0_LAT = level_lat(0);
-  localparam int L0_LINE = level_cycles(0);
-  localparam int RES_LAT = level_lat(RES_BANK);
-  localparam int UNIT_LAT = access_cycle(LPM_BANKS);
+  function automatic int bank_of(input int source);
+    if (source < PREFIX_SOURCE) return int'(BK_LPM_L0) + source;
+    return int'(BK_LPM_L0P) + source - PREFIX_SOURCE;
+  endfunction
+
+  localparam int LAG = match_lag();
+  localparam int L0_CYCLES = walk_cycles(0);
+  localparam int L0P_CYCLES = prefix_cycles(0);
+  localparam int L0P_HOLD = L0_CYCLES + LAG - L0P_CYCLES;
+  localparam bw_stages_t L0_ST = tbl_stages(int'(BK_LPM_L0), 1 << L0_AW, L0_WALK_W, 1);
+  localparam bw_stages_t L0P_ST = tbl_stages(int'(BK_LPM_L0P), 1 << L0_AW, L0_PREFIX_W, 1);
+  localparam int RES_LAT = tbl_lat(int'(BK_LPM_RES), 1 << RES_AW, RESULT_W, 1);
+  localparam int UNIT_LAT = access_cycle(LEVELS) + LAG + RES_LAT + 1;
 
   // ===========================================================================
-  // Bank events, indexed from BK_LPM_L0
+  // Bank events, indexed by source
   // ===========================================================================
 
-  logic     [LPM_BANKS-1:0]           bank_done;
-  rd_ret_t                            bank_ret   [   LPM_BANKS];
-  logic     [LPM_BANKS-1:0]           bank_sbe;
-  logic     [LPM_BANKS-1:0]           bank_dbe;
-  logic     [   ADDR_W-1:0]           bank_addr  [   LPM_BANKS];
+  logic     [SOURCES-1:0] bank_done;
+  rd_ret_t                bank_ret  [SOURCES];
+  logic     [SOURCES-1:0] bank_sbe;
+  logic     [SOURCES-1:0] bank_dbe;
+  logic     [ ADDR_W-1:0] bank_addr [SOURCES];
 
   // ===========================================================================
-  // Walk state between stages, index 0 leaves level 0
+  // Walk and best match between levels, index 0 leaves level 0
   // ===========================================================================
 
-  bw_slot_t                           walk_slot  [LPM_STAGES+1];
-  logic                               walk       [LPM_STAGES+1];
-  logic     [    PTR_W-1:0]           walk_addr  [LPM_STAGES+1];
-  logic                               walk_ipv6  [LPM_STAGES+1];
-  logic     [        127:0]           walk_dst   [LPM_STAGES+1];
-  logic                               walk_best_v[LPM_STAGES+1];
-  logic     [    PTR_W-1:0]           walk_best  [LPM_STAGES+1];
-  bw_err_t                            walk_err   [LPM_STAGES+1];
+  bw_slot_t               walk_slot [ LEVELS];
+  logic                   walk      [ LEVELS];
+  logic     [  PTR_W-1:0] walk_addr [ LEVELS];
+  logic                   walk_ipv6 [ LEVELS];
+  logic     [      127:0] walk_dst  [ LEVELS];
+  bw_err_t                walk_err  [ LEVELS];
+  logic     [  TAG_W-1:0] walk_tag  [ LEVELS];
+  logic                   best_v    [ LEVELS];
+  logic     [  PTR_W-1:0] best      [ LEVELS];
+  bw_err_t                best_err  [ LEVELS];
+  logic     [  TAG_W-1:0] best_tag  [ LEVELS];
 
   // ===========================================================================
-  // Level 0
+  // Lookup tag
   // ===========================================================================
 
-  logic                               l0_lookup;
-  logic     [    L0_AW-1:0]           l0_addr;
-  logic                               l0_go;
-  logic     [          0:0][L0_W-1:0] l0_rdata;
-  logic     [          0:0]           l0_sbe;
-  logic     [          0:0]           l0_dbe;
+  // The tag numbers the slots in entry order and only feeds the assertions,
+  // so synthesis ties it off.
+  logic     [  TAG_W-1:0] tag;
+
+`ifndef SYNTHESIS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag <= '0;
+    end else begin
+      tag <= tag + 1'b1;
+    end
+  end
+`else
+  assign tag = '0;
+`endif
+
+  // ===========================================================================
+  // Level 0 banks
+  // ===========================================================================
+
+  logic                              l0_lookup;
+  logic [L0_AW-1:0]                  l0_addr;
+  logic                              l0_go;
+  logic                              l0p_go;
+  logic [      0:0][  L0_WALK_W-1:0] l0_rdata;
+  logic [      0:0]                  l0_sbe;
+  logic [      0:0]                  l0_dbe;
+  logic [      0:0][L0_PREFIX_W-1:0] l0p_rdata;
+  logic [      0:0]                  l0p_sbe;
+  logic [      0:0]                  l0p_dbe;
+  logic                              unused_l0_sbe;
 
   assign l0_lookup = slot_i.hdr && keys_i.route_key.valid;
   assign l0_go = slot_i.maint && slot_i.mask[BK_LPM_L0];
+  assign l0p_go = slot_i.maint && slot_i.mask[BK_LPM_L0P];
   assign l0_addr = {
     slot_i.version,
     keys_i.route_key.ipv6,
     keys_i.route_key.vrf[CFG.vrf_bits-1:0],
     keys_i.route_key.dst[127-:STRIDE]
   };
+  assign unused_l0_sbe = ^{l0_sbe, l0p_sbe};
 
   bw_tbl_bank #(
       .BANK    (int'(BK_LPM_L0)),
       .DEPTH   (1 << L0_AW),
-      .DATA_W  (L0_W),
+      .DATA_W  (L0_WALK_W),
       .mop_t   (mop_t),
       .rd_ret_t(rd_ret_t)
   ) u_l0_bank (
@@ -144,10 +203,38 @@ module bw_lpm #(
       .err_addr_o(bank_addr[0])
   );
 
-  // Level 0 read
+  bw_tbl_bank #(
+      .BANK    (int'(BK_LPM_L0P)),
+      .DEPTH   (1 << L0_AW),
+      .DATA_W  (L0_PREFIX_W),
+      .mop_t   (mop_t),
+      .rd_ret_t(rd_ret_t)
+  ) u_l0p_bank (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .init_i    (init_i),
+      .mop_i     (mop_i),
+      .mnt_go_i  (l0p_go),
+      .lk_en_i   (l0_lookup),
+      .lk_addr_i (l0_addr),
+      .rdata_o   (l0p_rdata),
+      .sbe_o     (l0p_sbe),
+      .dbe_o     (l0p_dbe),
+      .done_o    (bank_done[PREFIX_SOURCE]),
+      .rd_ret_o  (bank_ret[PREFIX_SOURCE]),
+      .err_sbe_o (bank_sbe[PREFIX_SOURCE]),
+      .err_dbe_o (bank_dbe[PREFIX_SOURCE]),
+      .err_addr_o(bank_addr[PREFIX_SOURCE])
+  );
+
+  // ===========================================================================
+  // Level 0 walk
+  // ===========================================================================
+
   typedef struct packed {
-    bw_slot_t slot;
-    logic     lookup;
+    bw_slot_t         slot;
+    logic             lookup;
+    logic [TAG_W-1:0] tag;
   } l0_ctrl_t;
 
   typedef struct packed {
@@ -155,29 +242,23 @@ module bw_lpm #(
     logic [127:0] dst;
   } l0_carry_t;
 
-  l0_ctrl_t           l0_line       [L0_LINE];
-  l0_carry_t          l0_carry_in;
-  l0_carry_t          l0_carry_dec;
-  bw_slot_t           l0_slot_dec;
-  logic               l0_lookup_dec;
-  logic               l0_dbe_dec;
-  logic               l0_ipv6_dec;
-  logic       [127:0] l0_dst_dec;
-  bw_lpm_l0_t         l0_word_dec;
-  logic               l0_ok;
-  logic               unused_l0_sbe;
-
-  assign unused_l0_sbe = l0_sbe[0];
+  l0_ctrl_t        l0_line       [L0_CYCLES];
+  l0_carry_t       l0_carry_in;
+  l0_carry_t       l0_carry_dec;
+  logic            l0_lookup_dec;
+  logic            l0_dbe_dec;
+  bw_lpm_l0_walk_t l0_word_dec;
+  logic            l0_ok;
 
   // slot and key beside the bank read, up to the decode cycle
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int i = 0; i < L0_LINE; i++) begin
+      for (int i = 0; i < L0_CYCLES; i++) begin
         l0_line[i] <= '0;
       end
     end else begin
-      l0_line[0] <= '{slot: slot_i, lookup: l0_lookup};
-      for (int i = 1; i < L0_LINE; i++) begin
+      l0_line[0] <= '{slot: slot_i, lookup: l0_lookup, tag: tag};
+      for (int i = 1; i < L0_CYCLES; i++) begin
         l0_line[i] <= l0_line[i-1];
       end
     end
@@ -187,22 +268,19 @@ module bw_lpm #(
 
   bw_delay #(
       .data_t(l0_carry_t),
-      .CYCLES(L0_LINE)
+      .CYCLES(L0_CYCLES)
   ) u_l0_carry (
       .clk (clk),
       .din (l0_carry_in),
       .dout(l0_carry_dec)
   );
 
-  assign l0_slot_dec   = l0_line[L0_LINE-1].slot;
-  assign l0_lookup_dec = l0_line[L0_LINE-1].lookup;
-  assign l0_ipv6_dec   = l0_carry_dec.ipv6;
-  assign l0_dst_dec    = l0_carry_dec.dst;
+  assign l0_lookup_dec = l0_line[L0_CYCLES-1].lookup;
 
-  // Level 0 word, from the correction register where the bank has one
-  if (L0_LINE == L0_LAT) begin : g_l0_corrected
+  // Walk word, from the correction register where the bank has one
+  if (L0_ST.ecc) begin : g_l0_corrected
     assign l0_dbe_dec  = l0_dbe[0];
-    assign l0_word_dec = bw_lpm_l0_t'(l0_rdata[0]);
+    assign l0_word_dec = bw_lpm_l0_walk_t'(l0_rdata[0]);
   end else begin : g_l0_register
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -213,19 +291,17 @@ module bw_lpm #(
     end
 
     always_ff @(posedge clk) begin
-      l0_word_dec <= bw_lpm_l0_t'(l0_rdata[0]);
+      l0_word_dec <= bw_lpm_l0_walk_t'(l0_rdata[0]);
     end
   end
 
-  // Level 0 decode
-  assign l0_ok          = l0_lookup_dec && !l0_dbe_dec;
-  assign walk_slot[0]   = l0_slot_dec;
-  assign walk[0]        = l0_ok && l0_word_dec.child_v;
-  assign walk_addr[0]   = l0_word_dec.child;
-  assign walk_ipv6[0]   = l0_ipv6_dec;
-  assign walk_dst[0]    = l0_dst_dec;
-  assign walk_best_v[0] = l0_ok && l0_word_dec.best_v;
-  assign walk_best[0]   = l0_word_dec.best_res;
+  // Walk decode
+  assign l0_ok        = l0_lookup_dec && !l0_dbe_dec;
+  assign walk_slot[0] = l0_line[L0_CYCLES-1].slot;
+  assign walk[0]      = l0_ok && l0_word_dec.child_v;
+  assign walk_addr[0] = l0_word_dec.child;
+  assign walk_ipv6[0] = l0_carry_dec.ipv6;
+  assign walk_dst[0]  = l0_carry_dec.dst;
 
   always_comb begin
     walk_err[0] = '0;
@@ -234,6 +310,120 @@ module bw_lpm #(
       walk_err[0].bank = BK_LPM_L0;
     end
   end
+
+  // ===========================================================================
+  // Level 0 prefix
+  // ===========================================================================
+
+  typedef struct packed {
+    logic             rd;
+    logic [TAG_W-1:0] tag;
+  } l0_read_t;
+
+  typedef struct packed {
+    logic             hit;
+    logic             dbe;
+    logic [TAG_W-1:0] tag;
+  } l0_match_t;
+
+  l0_read_t                   l0p_line      [L0P_CYCLES];
+  logic                       l0p_rd_dec;
+  logic                       l0p_dbe_dec;
+  bw_lpm_l0_pfx_t             l0p_word_dec;
+  l0_match_t                  l0p_match_dec;
+  l0_match_t                  l0p_match;
+  logic           [PTR_W-1:0] l0p_res;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < L0P_CYCLES; i++) begin
+        l0p_line[i] <= '0;
+      end
+    end else begin
+      l0p_line[0] <= '{rd: l0_lookup, tag: tag};
+      for (int i = 1; i < L0P_CYCLES; i++) begin
+        l0p_line[i] <= l0p_line[i-1];
+      end
+    end
+  end
+
+  assign l0p_rd_dec = l0p_line[L0P_CYCLES-1].rd;
+
+  // Prefix word, from the correction register where the bank has one
+  if (L0P_ST.ecc) begin : g_l0p_corrected
+    assign l0p_dbe_dec  = l0p_dbe[0];
+    assign l0p_word_dec = bw_lpm_l0_pfx_t'(l0p_rdata[0]);
+  end else begin : g_l0p_register
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        l0p_dbe_dec <= 1'b0;
+      end else begin
+        l0p_dbe_dec <= l0p_dbe[0];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      l0p_word_dec <= bw_lpm_l0_pfx_t'(l0p_rdata[0]);
+    end
+  end
+
+  assign l0p_match_dec = '{
+          hit: l0p_rd_dec && !l0p_dbe_dec && l0p_word_dec.best_v,
+          dbe: l0p_rd_dec && l0p_dbe_dec,
+          tag: l0p_line[L0P_CYCLES-1].tag
+      };
+
+  // Prefix match to the first merge cycle
+  if (L0P_HOLD == 0) begin : g_l0p_now
+    assign l0p_match = l0p_match_dec;
+    assign l0p_res   = l0p_word_dec.best_res;
+  end else begin : g_l0p_hold
+    l0_match_t l0p_hold[L0P_HOLD];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        for (int i = 0; i < L0P_HOLD; i++) begin
+          l0p_hold[i] <= '0;
+        end
+      end else begin
+        l0p_hold[0] <= l0p_match_dec;
+        for (int i = 1; i < L0P_HOLD; i++) begin
+          l0p_hold[i] <= l0p_hold[i-1];
+        end
+      end
+    end
+
+    bw_delay #(
+        .data_t(logic [PTR_W-1:0]),
+        .CYCLES(L0P_HOLD)
+    ) u_l0p_res (
+        .clk (clk),
+        .din (l0p_word_dec.best_res),
+        .dout(l0p_res)
+    );
+
+    assign l0p_match = l0p_hold[L0P_HOLD-1];
+  end
+
+  assign best_v[0] = l0p_match.hit;
+  assign best[0]   = l0p_res;
+
+  always_comb begin
+    best_err[0] = '0;
+    if (l0p_match.dbe) begin
+      best_err[0].dbe  = 1'b1;
+      best_err[0].bank = BK_LPM_L0P;
+    end
+  end
+
+  // Level 0 tags
+`ifndef SYNTHESIS
+  assign walk_tag[0] = l0_line[L0_CYCLES-1].tag;
+  assign best_tag[0] = l0p_match.tag;
+`else
+  assign walk_tag[0] = '0;
+  assign best_tag[0] = '0;
+`endif
 
   // ===========================================================================
   // Node stages 1 to 15
@@ -249,34 +439,46 @@ module bw_lpm #(
     bw_lpm_stage #(
         .STAGE   (s),
         .DEPTH   (1 << AW),
+        .LAG     (LAG),
         .mop_t   (mop_t),
         .rd_ret_t(rd_ret_t)
     ) u_stage (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .init_i    (init_i),
-        .mop_i     (mop_i),
-        .done_o    (bank_done[s]),
-        .rd_ret_o  (bank_ret[s]),
-        .err_sbe_o (bank_sbe[s]),
-        .err_dbe_o (bank_dbe[s]),
-        .err_addr_o(bank_addr[s]),
-        .slot_i    (walk_slot[s-1]),
-        .walk_i    (walk[s-1]),
-        .addr_i    (walk_addr[s-1][AW-1:0]),
-        .ipv6_i    (walk_ipv6[s-1]),
-        .dst_i     (walk_dst[s-1]),
-        .best_v_i  (walk_best_v[s-1]),
-        .best_i    (walk_best[s-1]),
-        .err_i     (walk_err[s-1]),
-        .slot_o    (walk_slot[s]),
-        .walk_o    (walk[s]),
-        .addr_o    (walk_addr[s]),
-        .ipv6_o    (walk_ipv6[s]),
-        .dst_o     (walk_dst[s]),
-        .best_v_o  (walk_best_v[s]),
-        .best_o    (walk_best[s]),
-        .err_o     (walk_err[s])
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .init_i           (init_i),
+        .mop_i            (mop_i),
+        .walk_done_o      (bank_done[s]),
+        .walk_rd_ret_o    (bank_ret[s]),
+        .walk_err_sbe_o   (bank_sbe[s]),
+        .walk_err_dbe_o   (bank_dbe[s]),
+        .walk_err_addr_o  (bank_addr[s]),
+        .prefix_done_o    (bank_done[PREFIX_SOURCE+s]),
+        .prefix_rd_ret_o  (bank_ret[PREFIX_SOURCE+s]),
+        .prefix_err_sbe_o (bank_sbe[PREFIX_SOURCE+s]),
+        .prefix_err_dbe_o (bank_dbe[PREFIX_SOURCE+s]),
+        .prefix_err_addr_o(bank_addr[PREFIX_SOURCE+s]),
+        .slot_i           (walk_slot[s-1]),
+        .walk_i           (walk[s-1]),
+        .addr_i           (walk_addr[s-1][AW-1:0]),
+        .ipv6_i           (walk_ipv6[s-1]),
+        .dst_i            (walk_dst[s-1]),
+        .err_i            (walk_err[s-1]),
+        .tag_i            (walk_tag[s-1]),
+        .best_v_i         (best_v[s-1]),
+        .best_i           (best[s-1]),
+        .best_err_i       (best_err[s-1]),
+        .best_tag_i       (best_tag[s-1]),
+        .slot_o           (walk_slot[s]),
+        .walk_o           (walk[s]),
+        .addr_o           (walk_addr[s]),
+        .ipv6_o           (walk_ipv6[s]),
+        .dst_o            (walk_dst[s]),
+        .err_o            (walk_err[s]),
+        .tag_o            (walk_tag[s]),
+        .best_v_o         (best_v[s]),
+        .best_o           (best[s]),
+        .best_err_o       (best_err[s]),
+        .best_tag_o       (best_tag[s])
     );
   end
 
@@ -287,26 +489,70 @@ module bw_lpm #(
                          walk_addr[LPM_STAGES],
                          walk_ipv6[LPM_STAGES],
                          walk_dst[LPM_STAGES],
-                         walk_best[LPM_STAGES][PTR_W-1:RES_AW]};
+                         best[LPM_STAGES][PTR_W-1:RES_AW]};
+
+  // ===========================================================================
+  // Walk end to the result access
+  // ===========================================================================
+
+  typedef struct packed {
+    bw_slot_t         slot;
+    bw_err_t          err;
+    logic [TAG_W-1:0] tag;
+  } tail_t;
+
+  tail_t tail_in;
+  tail_t tail;
+
+  assign tail_in = '{
+          slot: walk_slot[LPM_STAGES],
+          err: walk_err[LPM_STAGES],
+          tag: walk_tag[LPM_STAGES]
+      };
+
+  // the walk waits LAG cycles for the best match of its last level
+  if (LAG == 0) begin : g_tail_now
+    assign tail = tail_in;
+  end else begin : g_tail_wait
+    tail_t tail_line[LAG];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        for (int i = 0; i < LAG; i++) begin
+          tail_line[i] <= '0;
+        end
+      end else begin
+        tail_line[0] <= tail_in;
+        for (int i = 1; i < LAG; i++) begin
+          tail_line[i] <= tail_line[i-1];
+        end
+      end
+    end
+
+    assign tail = tail_line[LAG-1];
+  end
 
   // ===========================================================================
   // Result array
   // ===========================================================================
 
   bw_slot_t                             res_slot;
+  bw_err_t                              res_err;
   logic                                 res_lookup;
   logic                                 res_go;
   logic             [0:0][RESULT_W-1:0] res_rdata;
   logic             [0:0]               res_sbe;
   logic             [0:0]               res_dbe;
   bw_lpm_res_word_t                     res_word;
-  logic                                 unused_res_sbe;
+  logic                                 unused_res;
 
-  assign res_slot       = walk_slot[LPM_STAGES];
-  assign res_lookup     = walk_best_v[LPM_STAGES] && !walk_err[LPM_STAGES].dbe;
-  assign res_go         = res_slot.maint && res_slot.mask[BK_LPM_RES];
-  assign res_word       = bw_lpm_res_word_t'(res_rdata[0]);
-  assign unused_res_sbe = res_sbe[0];
+  // walk banks are numbered below prefix banks
+  assign res_slot   = tail.slot;
+  assign res_err    = tail.err.dbe ? tail.err : best_err[LPM_STAGES];
+  assign res_lookup = best_v[LPM_STAGES] && !res_err.dbe;
+  assign res_go     = res_slot.maint && res_slot.mask[BK_LPM_RES];
+  assign res_word   = bw_lpm_res_word_t'(res_rdata[0]);
+  assign unused_res = res_sbe[0];
 
   bw_tbl_bank #(
       .BANK    (int'(BK_LPM_RES)),
@@ -321,15 +567,15 @@ module bw_lpm #(
       .mop_i     (mop_i),
       .mnt_go_i  (res_go),
       .lk_en_i   (res_lookup),
-      .lk_addr_i (walk_best[LPM_STAGES][RES_AW-1:0]),
+      .lk_addr_i (best[LPM_STAGES][RES_AW-1:0]),
       .rdata_o   (res_rdata),
       .sbe_o     (res_sbe),
       .dbe_o     (res_dbe),
-      .done_o    (bank_done[RES_BANK]),
-      .rd_ret_o  (bank_ret[RES_BANK]),
-      .err_sbe_o (bank_sbe[RES_BANK]),
-      .err_dbe_o (bank_dbe[RES_BANK]),
-      .err_addr_o(bank_addr[RES_BANK])
+      .done_o    (bank_done[RES_SOURCE]),
+      .rd_ret_o  (bank_ret[RES_SOURCE]),
+      .err_sbe_o (bank_sbe[RES_SOURCE]),
+      .err_dbe_o (bank_dbe[RES_SOURCE]),
+      .err_addr_o(bank_addr[RES_SOURCE])
   );
 
   // Result read
@@ -354,7 +600,7 @@ module bw_lpm #(
         res_line[i] <= '0;
       end
     end else begin
-      res_line[0] <= '{slot: res_slot, lookup: res_lookup, err: walk_err[LPM_STAGES]};
+      res_line[0] <= '{slot: res_slot, lookup: res_lookup, err: res_err};
       for (int i = 1; i < RES_LAT; i++) begin
         res_line[i] <= res_line[i-1];
       end
@@ -402,10 +648,15 @@ module bw_lpm #(
   // Maintenance and error events
   // ===========================================================================
 
-  bw_ecc_evt_t                 evt;
-  logic        [LPM_BANKS-1:0] evt_named;
+  bw_ecc_evt_t               evt;
+  logic        [SOURCES-1:0] evt_named;
 
-  assign done_o = BANKS'(bank_done) << BK_LPM_L0;
+  always_comb begin
+    done_o = '0;
+    for (int k = 0; k < SOURCES; k++) begin
+      done_o[bank_of(k)] = bank_done[k];
+    end
+  end
 
   // The returns are merged without priority. Only one maintenance read is in
   // flight in the block, so two banks never return in the same cycle. The
@@ -413,18 +664,18 @@ module bw_lpm #(
   // that no layout of the unit takes every bank's full return. Each slice
   // takes the valid bits of all returns, so that a return enters it only
   // while valid, as in the merge of whole returns.
-  logic [           LPM_BANKS-1:0]                                           ret_valid;
-  logic [           LPM_BANKS-1:0][RET_PARTS*RET_PART_W-1:0]                 ret_source;
-  logic [           RET_PARTS-1:0][           LPM_BANKS-1:0][RET_PART_W-1:0] ret_slice;
+  logic [             SOURCES-1:0]                                           ret_valid;
+  logic [             SOURCES-1:0][RET_PARTS*RET_PART_W-1:0]                 ret_source;
+  logic [           RET_PARTS-1:0][             SOURCES-1:0][RET_PART_W-1:0] ret_slice;
   logic [RET_PARTS*RET_PART_W-1:0]                                           ret_merged;
 
   always_comb begin
-    for (int k = 0; k < LPM_BANKS; k++) begin
+    for (int k = 0; k < SOURCES; k++) begin
       ret_valid[k]  = bank_ret[k].valid;
       ret_source[k] = (RET_PARTS * RET_PART_W)'(bank_ret[k]);
     end
     for (int p = 0; p < RET_PARTS; p++) begin
-      for (int k = 0; k < LPM_BANKS; k++) begin
+      for (int k = 0; k < SOURCES; k++) begin
         ret_slice[p][k] = ret_source[k][p*RET_PART_W+:RET_PART_W];
       end
     end
@@ -448,16 +699,16 @@ module bw_lpm #(
     assign unused_ret_pad = ^ret_merged[RET_PARTS*RET_PART_W-1:RET_W];
   end
 
-  // uncorrectable banks first
+  // uncorrectable banks first, the lowest bank named
   assign evt_named = (|bank_dbe) ? bank_dbe : bank_sbe;
 
   always_comb begin
     evt = '0;
-    for (int k = LPM_BANKS - 1; k >= 0; k--) begin
-      evt.sbe[int'(BK_LPM_L0)+k] = bank_sbe[k];
-      evt.dbe[int'(BK_LPM_L0)+k] = bank_dbe[k];
+    for (int k = SOURCES - 1; k >= 0; k--) begin
+      evt.sbe[bank_of(k)] = bank_sbe[k];
+      evt.dbe[bank_of(k)] = bank_dbe[k];
       if (evt_named[k]) begin
-        evt.bank = BANK_W'(int'(BK_LPM_L0) + k);
+        evt.bank = BANK_W'(bank_of(k));
         evt.addr = bank_addr[k];
       end
     end
@@ -469,6 +720,14 @@ module bw_lpm #(
     end else begin
       ecc_evt_o <= evt;
     end
+  end
+
+  // ===========================================================================
+  // Parameter checks
+  // ===========================================================================
+
+  if (L0P_HOLD < 0) begin : g_l0p_hold_check
+    $error("bw_lpm: level-0 prefix decodes %0d cycles after its merge", -L0P_HOLD);
   end
 
   // ===========================================================================
@@ -502,9 +761,25 @@ module bw_lpm #(
   a_result_read_on_header :
   assert property (p_result_read_on_header);
 
+  // the best match and the prefix errors meet the walk of their own lookup
+  property p_best_on_header;
+    @(posedge clk) disable iff (!rst_n) (best_v[LPM_STAGES] || best_err[LPM_STAGES].dbe) |->
+        res_slot.hdr;
+  endproperty
+  a_best_on_header :
+  assert property (p_best_on_header);
+
+  property p_best_own_lookup;
+    @(posedge clk) disable iff (!rst_n) res_slot.hdr |-> (tail.tag == best_tag[LPM_STAGES]);
+  endproperty
+  a_best_own_lookup :
+  assert property (p_best_own_lookup);
+
   initial begin
     assert (CFG.vrf_bits <= VRF_W)
     else $fatal(1, "bw_lpm: %0d VRF bits exceed the key", CFG.vrf_bits);
+    assert (LAG == lpm_lag(CFG))
+    else $fatal(1, "bw_lpm: the best match lags %0d cycles, lpm_lag is %0d", LAG, lpm_lag(CFG));
     assert (UNIT_LAT == lat_lpm(CFG))
     else $fatal(1, "bw_lpm: stages add up to %0d cycles, lat_lpm is %0d", UNIT_LAT, lat_lpm(CFG));
   end

@@ -372,7 +372,7 @@ package bw_pkg;
   // LPM level-0 walk word, address {version, family, vrf, dst[127:120]}
   typedef struct packed {
     logic             child_v;
-    logic [PTR_W-1:0] child;     // stage-1 node row
+    logic [PTR_W-1:0] child;    // stage-1 node row
   } bw_lpm_l0_walk_t;
 
   // LPM level-0 prefix word, same address in its own array
@@ -390,8 +390,8 @@ package bw_pkg;
 
   // prefix word of the same node, same row in its own array
   typedef struct packed {
-    logic [254:0]     int_bmp;     // prefix of relative length l, value v at bit 2^l-1+v
-    logic [7:0][7:0]  int_cnt;     // set bits of int_bmp below chunk c
+    logic [254:0]     int_bmp;   // prefix of relative length l, value v at bit 2^l-1+v
+    logic [7:0][7:0]  int_cnt;   // set bits of int_bmp below chunk c
     logic [PTR_W-1:0] res_base;
   } bw_lpm_pfx_t;
 

@@ -49,7 +49,7 @@ module bw_update_cmd #(
   function automatic int unsigned bank_depth(input int b);
     if (b == int'(BK_PROFILE)) return 2 * CFG.ports;
     if (b == int'(BK_VRF)) return 2 << CFG.vrf_bits;
-    if (b == int'(BK_LPM_L0)) return 1 << (2 + CFG.vrf_bits + 8);
+    if (b == int'(BK_LPM_L0) || is_lpm_pfx_bank(b)) return bank_ram_rows(CFG, b);
     if (b == int'(BK_LPM_N1)) return 1 << CFG.lpm_n1_aw;
     if (b == int'(BK_LPM_N1) + 1) return 1 << CFG.lpm_n2_aw;
     if (b == int'(BK_LPM_N1) + 2) return 1 << CFG.lpm_n3_aw;

@@ -5,27 +5,27 @@
 module bw_lpm_pnr_l0 #(
     parameter bw_pkg::bw_cfg_t CFG = bw_pkg::BW_CFG_DEFAULT
 ) (
-    input  logic                                       clk,
-    input  logic                                       rst_n,
-    input  bw_pkg::bw_init_t                           init_i,
-    input  bw_pkg::bw_mop_t                            mop_i,
-    input  bw_pkg::bw_slot_t                           slot_i,
-    input  bw_pkg::bw_route_key_t                      key_i,
-    output logic                                       done_o,
-    output bw_pkg::bw_rd_ret_t                         rd_ret_o,
-    output logic                                       err_sbe_o,
-    output logic                                       err_dbe_o,
-    output logic                  [bw_pkg::ADDR_W-1:0] err_addr_o,
-    output logic                                       lookup_o,
-    output logic                                       dbe_o,
-    output bw_pkg::bw_lpm_l0_t                         word_o
+    input  logic                                         clk,
+    input  logic                                         rst_n,
+    input  bw_pkg::bw_init_t                             init_i,
+    input  bw_pkg::bw_mop_t                              mop_i,
+    input  bw_pkg::bw_slot_t                             slot_i,
+    input  bw_pkg::bw_route_key_t                        key_i,
+    output logic                                         done_o,
+    output bw_pkg::bw_rd_ret_t                           rd_ret_o,
+    output logic                                         err_sbe_o,
+    output logic                                         err_dbe_o,
+    output logic                    [bw_pkg::ADDR_W-1:0] err_addr_o,
+    output logic                                         lookup_o,
+    output logic                                         dbe_o,
+    output bw_pkg::bw_lpm_l0_walk_t                      word_o
 );
 
   import bw_pkg::*;
 
   localparam int STRIDE = 8;
   localparam int L0_AW = 2 + CFG.vrf_bits + STRIDE;
-  localparam int L0_W = $bits(bw_lpm_l0_t);
+  localparam int L0_W = $bits(bw_lpm_l0_walk_t);
 
   // ===========================================================================
   // Key registers
@@ -110,7 +110,7 @@ module bw_lpm_pnr_l0 #(
   end
 
   always_ff @(posedge clk) begin
-    word_o <= bw_lpm_l0_t'(rdata[0]);
+    word_o <= bw_lpm_l0_walk_t'(rdata[0]);
   end
 
 endmodule

@@ -1,12 +1,12 @@
 // =============================================================================
-// bw_lpm_pnr_l0_bank.sv : LPM level-0 bank laid out alone
+// bw_lpm_pnr_l0_bank.sv : LPM level-0 walk bank laid out alone
 // =============================================================================
 
 module bw_lpm_pnr_l0_bank #(
     parameter  bw_pkg::bw_cfg_t CFG    = bw_pkg::BW_CFG_DEFAULT,
     localparam int              STRIDE = 8,
     localparam int              AW     = 2 + CFG.vrf_bits + STRIDE,
-    localparam int              DATA_W = $bits(bw_pkg::bw_lpm_l0_t)
+    localparam int              DATA_W = $bits(bw_pkg::bw_lpm_l0_walk_t)
 ) (
     input  logic                                                clk,
     input  logic                                                rst_n,

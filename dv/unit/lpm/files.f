@@ -1,4 +1,4 @@
-// The SECDED decoders of the 690-bit node words expand to many megabytes of
+// The SECDED decoders of the 340-bit trie words expand to many megabytes of
 // C++ with Verilator's default expansion, so both passes are turned off here.
 -fno-expand
 -fno-dfg
@@ -12,6 +12,8 @@ rtl/ecc/bw_secded_enc.sv
 rtl/ecc/bw_secded_dec.sv
 rtl/infra/bw_bank_ret.sv
 rtl/ecc/bw_tbl_bank.sv
+rtl/lpm/bw_lpm_pkg.sv
+rtl/lpm/bw_lpm_stage_prefix.sv
 rtl/lpm/bw_lpm_stage.sv
 rtl/lpm/bw_lpm_ret.sv
 rtl/lpm/bw_lpm.sv

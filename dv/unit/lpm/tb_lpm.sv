@@ -8,40 +8,110 @@ module tb_lpm;
   import tb_lpm_pkg::*;
 
   localparam bw_cfg_t CFG = BW_CFG_BUILD;
-  localparam int LPM_BANKS = LPM_STAGES + 2;
+  localparam int LEVELS = LPM_STAGES + 1;
+  localparam int LPM_BANKS = 2 * LEVELS + 1;
   localparam int RING = 128;
-  localparam int OUT_LAG = lat_lpm(CFG) - 1;
-  localparam int WATCHDOG = 2000000;
+  localparam int WATCHDOG = 3000000;
+
+  // ===========================================================================
+  // Banks and access cycles
+  // ===========================================================================
+
+  // Operation queue k serves the walk arrays and the result array (banks 2
+  // to 18), then the prefix arrays (banks 54 to 69).
+  function automatic int queue_bank(input int k);
+    if (k <= LEVELS) return int'(BK_LPM_L0) + k;
+    return int'(BK_LPM_L0P) + k - LEVELS - 1;
+  endfunction
+
+  function automatic int queue_of(input int bank);
+    if (bank >= int'(BK_LPM_L0P)) return bank - int'(BK_LPM_L0P) + LEVELS + 1;
+    return bank - int'(BK_LPM_L0);
+  endfunction
+
+  function automatic bit in_unit(input int bank);
+    return (bank >= int'(BK_LPM_L0) && bank <= int'(BK_LPM_RES)) || is_lpm_pfx_bank(bank);
+  endfunction
+
+  // trie level of a walk or prefix array, LEVELS for the result array
+  function automatic int level_of(input int bank);
+    if (bank == int'(BK_LPM_RES)) return LEVELS;
+    if (is_lpm_pfx_bank(bank)) return bank - int'(BK_LPM_L0P);
+    return bank - int'(BK_LPM_L0);
+  endfunction
+
+  function automatic bit is_pfx(input int bank);
+    return is_lpm_pfx_bank(bank);
+  endfunction
+
+  function automatic string bank_name(input int bank);
+    if (bank == int'(BK_LPM_RES)) return "LPM_RES";
+    if (bank == int'(BK_LPM_L0)) return "LPM_L0";
+    if (bank == int'(BK_LPM_L0P)) return "LPM_L0P";
+    return $sformatf("LPM_%s%0d", is_pfx(bank) ? "P" : "N", level_of(bank));
+  endfunction
 
   // cycles from a bank access to its corrected word
   function automatic int bank_lat(input int bank);
     return tbl_lat(bank, bank_ram_rows(CFG, bank), bank_width(BANK_W'(bank)), bank_ram_cols(bank));
   endfunction
 
-  // Bank access cycle, counted from the cycle the slot enters. Every level
-  // reads its bank and then decodes for one cycle, which on a bank with a
-  // correction stage is the cycle the corrected word is out.
-  function automatic int access_cycle(input int bank);
-    bw_stages_t st;
-    int         at;
-    at = 0;
-    for (int b = int'(BK_LPM_L0); b < bank; b++) begin
-      st = tbl_stages(b, bank_ram_rows(CFG, b), bank_width(BANK_W'(b)), 1);
-      at += bank_lat(b) + (st.ecc ? 0 : 1);
+  function automatic bw_stages_t bank_stages(input int bank);
+    return tbl_stages(bank, bank_ram_rows(CFG, bank), bank_width(BANK_W'(bank)),
+                      bank_ram_cols(bank));
+  endfunction
+
+  // Level latency: the bank latency and a decode cycle, which on a bank with
+  // a correction stage is the cycle the corrected word is out
+  function automatic int level_cycles(input int bank);
+    return bank_lat(bank) + (bank_stages(bank).ecc ? 0 : 1);
+  endfunction
+
+  // cycles the best match follows the walk
+  function automatic int match_lag();
+    int lag;
+    int slower;
+    lag = 0;
+    for (int level = 0; level < LEVELS; level++) begin
+      slower = level_cycles(int'(BK_LPM_L0P) + level) - level_cycles(int'(BK_LPM_L0) + level);
+      if (slower > lag) lag = slower;
     end
+    return lag;
+  endfunction
+
+  // Bank access cycle, counted from the cycle the slot enters. The prefix
+  // array of a level is accessed with its walk array, and the result array
+  // after the walk and the lag of the best match.
+  function automatic int access_cycle(input int bank);
+    int at;
+    at = 0;
+    for (int level = 0; level < level_of(bank); level++) begin
+      at += level_cycles(int'(BK_LPM_L0) + level);
+    end
+    if (bank == int'(BK_LPM_RES)) at += match_lag();
     return at;
+  endfunction
+
+  function automatic int unit_latency();
+    return access_cycle(int'(BK_LPM_RES)) + bank_lat(int'(BK_LPM_RES)) + 1;
   endfunction
 
   // Cycle whose closing edge accesses the array, counted like access_cycle
   function automatic int array_cycle(input int bank);
-    bw_stages_t st;
-    st = tbl_stages(bank, bank_ram_rows(CFG, bank), bank_width(BANK_W'(bank)), bank_ram_cols(bank));
-    return access_cycle(bank) + int'(st.addr);
+    return access_cycle(bank) + int'(bank_stages(bank).addr);
+  endfunction
+
+  // error event of an access, one cycle after the bank error outputs
+  function automatic int event_cycle(input int bank);
+    return access_cycle(bank) + bank_lat(bank) + 2;
   endfunction
 
   function automatic int code_width(input int bank);
     return secded_w(bank_width(BANK_W'(bank)));
   endfunction
+
+  localparam int LATENCY = unit_latency();
+  localparam int OUT_LAG = LATENCY - 1;
 
   // ===========================================================================
   // Device under test
@@ -81,6 +151,7 @@ module tb_lpm;
     .lpm_o    (lpm_out)
   );
 
+
   // ===========================================================================
   // Testbench state
   // ===========================================================================
@@ -97,6 +168,8 @@ module tb_lpm;
     bit              valid;
     int              bank;
     int              addr;
+    bit              sbe;
+    bit              dbe;
     bit [WORD_W-1:0] data;
   } ret_t;
 
@@ -128,23 +201,33 @@ module tb_lpm;
     bit [1023:0] mask;
   } planned_t;
 
+  // word states of the damage model
+  localparam int CLEAN = 0;
+  localparam int SBE = 1;
+  localparam int DBE = 2;
+
   int                         cycle;
   int                         errors;
   int                         lookups;
   int                         hits;
   int                         err_lookups;
   int                         ops_done;
+  int                         events_checked;
 
   expect_t                    expect_ring [     RING];
   logic          [ BANKS-1:0] done_ring   [     RING];
   ret_t                       ret_ring    [     RING];
+  logic          [ BANKS-1:0] sbe_ring    [     RING];
+  logic          [ BANKS-1:0] dbe_ring    [     RING];
+  int                         addr_ring   [     RING] [BANKS];
 
-  // maintenance operations per LPM bank, index 0 is BK_LPM_L0
+  // maintenance operations per queue, see queue_bank
   op_t                        pending     [LPM_BANKS] [$];
   op_t                        pushed      [LPM_BANKS] [$];
   int                         fifo_level  [LPM_BANKS];
   int                         rr_bank;
   bit                         read_busy;
+  bit                         slot_alone;
   bit            [WORD_W-1:0] shadow      [string];
 
   // tables and images
@@ -154,10 +237,10 @@ module tb_lpm;
   bit            [ VRF_W-1:0] vrf_a;
   bit            [ VRF_W-1:0] vrf_b;
 
-  // corrupted and emptied words, error events
-  bit                         dbe_word    [string];
-  int                         dbe_on      [string];
-  int                         dbe_off     [string];
+  // damaged and emptied words, error events
+  int                         bad_kind    [string];
+  int                         bad_on      [string];
+  int                         bad_off     [string];
   planned_t                   flip_plan   [     $];
   bit                         plan_req;
   bit                         cut_word    [string];
@@ -191,31 +274,72 @@ module tb_lpm;
     return $sformatf("%0d/%0d", bank, addr);
   endfunction
 
+  function automatic bit [WORD_W-1:0] stored(input int bank, input int addr);
+    string name;
+    name = word_name(bank, addr);
+    return shadow.exists(name) ? shadow[name] : '0;
+  endfunction
+
   // ===========================================================================
   // Reference: linear search, and the words a lookup reads
   // ===========================================================================
 
-  // A word with planned flips is uncorrectable for a slot entering now when
-  // its array access comes after the damaging edge and not after the repair.
-  function automatic bit damaged(input int bank, input int row);
+  // State of a damaged word for a slot entering in cycle entry. A word with
+  // planned flips is damaged when its array access comes after the damaging
+  // edge and not after the repair.
+  function automatic int word_state(input int entry, input int bank, input int row);
     string name;
     int    edge_cycle;
     name = word_name(bank, row);
-    if (!dbe_word.exists(name)) return 1'b0;
-    if (!dbe_on.exists(name)) return 1'b1;
-    edge_cycle = cycle + array_cycle(bank);
-    return dbe_on[name] < edge_cycle && dbe_off[name] >= edge_cycle;
+    if (!bad_kind.exists(name)) return CLEAN;
+    if (!bad_on.exists(name)) return bad_kind[name];
+    edge_cycle = entry + array_cycle(bank);
+    return (bad_on[name] < edge_cycle && bad_off[name] >= edge_cycle) ? bad_kind[name] : CLEAN;
   endfunction
 
-  function automatic expect_t model(input bw_slot_t slot, input bw_route_key_t key);
-    expect_t   e;
-    int        best;
-    int        last;
-    int        limit;
-    int        row;
-    string     name;
-    bw_route_t route;
-    lpm_table  routes;
+  // error event of one access by a slot entering in cycle entry
+  function automatic void note_read(input int entry, input int bank, input int row,
+                                    input int state);
+    int at;
+    if (state == CLEAN) return;
+    at = (entry + event_cycle(bank)) % RING;
+    if (state == SBE) sbe_ring[at][bank] = 1'b1;
+    else dbe_ring[at][bank] = 1'b1;
+    addr_ring[at][bank] = row;
+  endfunction
+
+  // Row of a level on the walk of a key, -1 when the walk has no node there
+  function automatic int level_row(input int version, input bw_route_key_t key, input int level);
+    string name;
+    if (level == 0) return l0_row(CFG.vrf_bits, version, key.ipv6, key.vrf, key.dst[127-:8]);
+    name = node_name(version, key.vrf, key.ipv6, level, key.dst & top_mask(8 * level));
+    return builder.node_row.exists(name) ? builder.node_row[name] : -1;
+  endfunction
+
+  // The walk reads the walk and prefix words of level 0 and of every node
+  // on the path, and stops after the first uncorrectable walk word. An
+  // emptied walk word ends the walk, so only prefixes up to its level count,
+  // and an emptied prefix word takes the prefixes of its level out. An
+  // uncorrectable word of either kind punts the lookup with the lowest such
+  // bank, and the result word is read only when no read word was
+  // uncorrectable. With record set, the error events of the reads are noted.
+  function automatic expect_t model(input bw_slot_t slot, input bw_route_key_t key,
+                                    input int entry, input bit record);
+    expect_t               e;
+    int                    best;
+    int                    last;
+    int                    limit;
+    int                    row;
+    int                    walk_bank;
+    int                    pfx_bank;
+    int                    walk_state;
+    int                    pfx_state;
+    int                    state;
+    int                    dbe_bank;
+    bit                    stop;
+    bit   [LPM_STAGES:0]   skip;
+    bw_route_t             route;
+    lpm_table              routes;
 
     e.slot  = slot;
     e.key   = key;
@@ -224,34 +348,44 @@ module tb_lpm;
     e.err   = '0;
     if (!slot.hdr || !key.valid) return e;
 
-    routes = tables[slot.version];
-
-    // The walk reads level 0, then nodes while they exist, then the result.
-    // An emptied word ends the walk, so only shorter prefixes count.
-    row  = l0_row(CFG.vrf_bits, slot.version, key.ipv6, key.vrf, key.dst[127-:8]);
-    name = word_name(int'(BK_LPM_L0), row);
-    if (damaged(int'(BK_LPM_L0), row)) begin
-      e.err = '{dbe: 1'b1, bank: BK_LPM_L0};
+    routes   = tables[slot.version];
+    limit    = 129;
+    skip     = '0;
+    stop     = 1'b0;
+    dbe_bank = -1;
+    last     = key.ipv6 ? LPM_STAGES : V4_STAGES;
+    for (int level = 0; level <= last && !stop; level++) begin
+      row = level_row(slot.version, key, level);
+      if (row < 0) break;
+      walk_bank  = lpm_walk_bank(level);
+      pfx_bank   = lpm_pfx_bank(level);
+      walk_state = word_state(entry, walk_bank, row);
+      pfx_state  = word_state(entry, pfx_bank, row);
+      if (record) begin
+        note_read(entry, walk_bank, row, walk_state);
+        note_read(entry, pfx_bank, row, pfx_state);
+      end
+      if (pfx_state == DBE && (dbe_bank < 0 || pfx_bank < dbe_bank)) dbe_bank = pfx_bank;
+      if (cut_word.exists(word_name(pfx_bank, row))) skip[level] = 1'b1;
+      if (walk_state == DBE) begin
+        if (dbe_bank < 0 || walk_bank < dbe_bank) dbe_bank = walk_bank;
+        stop = 1'b1;
+      end else if (cut_word.exists(word_name(walk_bank, row))) begin
+        limit = (level == 0) ? STRIDE + 1 : STRIDE * (level + 1);
+        stop  = 1'b1;
+      end
+    end
+    if (dbe_bank >= 0) begin
+      e.err = '{dbe: 1'b1, bank: BANK_W'(dbe_bank)};
       return e;
     end
-    limit = cut_word.exists(name) ? 0 : 129;
-    last  = key.ipv6 ? LPM_STAGES : V4_STAGES;
-    for (int s = 1; s <= last && limit > 128; s++) begin
-      name = node_name(slot.version, key.vrf, key.ipv6, s, key.dst & top_mask(8 * s));
-      if (!builder.node_row.exists(name)) break;
-      row  = builder.node_row[name];
-      name = word_name(int'(bk_lpm_node(s)), row);
-      if (damaged(int'(bk_lpm_node(s)), row)) begin
-        e.err = '{dbe: 1'b1, bank: bk_lpm_node(s)};
-        return e;
-      end
-      // a /8 is held in level 0, not in its stage-1 node
-      if (cut_word.exists(name)) limit = (s == 1) ? STRIDE + 1 : STRIDE * s;
-    end
-    best = routes.longest(key.vrf, key.ipv6, key.dst, limit);
+
+    best = routes.longest(key.vrf, key.ipv6, key.dst, limit, skip);
     if (best < 0) return e;
-    name = prefix_name(slot.version, routes.list[best]);
-    if (damaged(int'(BK_LPM_RES), builder.res_row[name])) begin
+    row   = builder.res_row[prefix_name(slot.version, routes.list[best])];
+    state = word_state(entry, int'(BK_LPM_RES), row);
+    if (record) note_read(entry, int'(BK_LPM_RES), row, state);
+    if (state == DBE) begin
       e.err = '{dbe: 1'b1, bank: BK_LPM_RES};
       return e;
     end
@@ -265,24 +399,29 @@ module tb_lpm;
 
   // Reference view of a failing lookup
   function automatic void explain(input expect_t want);
-    int         best;
-    int         row;
-    string      name;
-    bw_lpm_l0_t entry;
-    lpm_table   routes;
+    int              best;
+    int              row;
+    int              last;
+    bw_lpm_l0_walk_t walk0;
+    bw_lpm_l0_pfx_t  pfx0;
+    bw_lpm_walk_t    walk;
+    bw_lpm_pfx_t     pfx;
+    lpm_table        routes;
     routes = tables[want.slot.version];
-    best = routes.longest(want.key.vrf, want.key.ipv6, want.key.dst);
-    row =
-        l0_row(CFG.vrf_bits, want.slot.version, want.key.ipv6, want.key.vrf, want.key.dst[127-:8]);
-    name = word_name(int'(BK_LPM_L0), row);
-    entry = shadow.exists(name) ? bw_lpm_l0_t'(shadow[name][$bits(bw_lpm_l0_t)-1:0]) : '0;
-    $display("  level 0 row %0d: best %b/%0d child %b/%0d", row, entry.best_v, entry.best_res,
-             entry.child_v, entry.child);
-    for (int s = 1; s <= LPM_STAGES; s++) begin
-      name = node_name(want.slot.version, want.key.vrf, want.key.ipv6, s,
-                       want.key.dst & top_mask(8 * s));
-      if (builder.node_row.exists(name))
-        $display("  stage %0d node row %0d", s, builder.node_row[name]);
+    best   = routes.longest(want.key.vrf, want.key.ipv6, want.key.dst);
+    row    = level_row(want.slot.version, want.key, 0);
+    walk0  = bw_lpm_l0_walk_t'(stored(int'(BK_LPM_L0), row));
+    pfx0   = bw_lpm_l0_pfx_t'(stored(int'(BK_LPM_L0P), row));
+    $display("  level 0 row %0d: child %b/%0d best %b/%0d", row, walk0.child_v, walk0.child,
+             pfx0.best_v, pfx0.best_res);
+    last = want.key.ipv6 ? LPM_STAGES : V4_STAGES;
+    for (int s = 1; s <= last; s++) begin
+      row = level_row(want.slot.version, want.key, s);
+      if (row < 0) break;
+      walk = bw_lpm_walk_t'(stored(int'(bk_lpm_node(s)), row));
+      pfx  = bw_lpm_pfx_t'(stored(int'(bk_lpm_pfx(s)), row));
+      $display("  stage %0d row %0d: %0d children from %0d, %0d prefixes from result %0d", s, row,
+               $countones(walk.ext_bmp), walk.child_base, $countones(pfx.int_bmp), pfx.res_base);
     end
     if (best >= 0) begin
       $display("  longest /%0d %032h result row %0d", routes.list[best].len,
@@ -352,11 +491,18 @@ module tb_lpm;
 
   function automatic logic [BANKS-1:0] foreign_mask();
     logic [BANKS-1:0] mask;
-    mask = {$urandom(), $urandom()};
+    mask = BANKS'({$urandom(), $urandom(), $urandom()});
     for (int k = 0; k < LPM_BANKS; k++) begin
-      mask[int'(BK_LPM_L0)+k] = 1'b0;
+      mask[queue_bank(k)] = 1'b0;
     end
     return mask;
+  endfunction
+
+  // a bank of another unit
+  function automatic int foreign_bank();
+    int bank;
+    do bank = $urandom_range(NUM_BANKS - 1); while (in_unit(bank));
+    return bank;
   endfunction
 
   // ===========================================================================
@@ -368,21 +514,68 @@ module tb_lpm;
     op_t op;
     int  bank;
     int  at;
+    int  state;
     for (int k = 0; k < LPM_BANKS; k++) begin
-      if (bound[int'(BK_LPM_L0)+k]) begin
+      bank = queue_bank(k);
+      if (bound[bank]) begin
         op                  = pushed[k].pop_front();
-        bank                = int'(BK_LPM_L0) + k;
         at                  = (cycle + access_cycle(bank)) % RING;
         done_ring[at][bank] = 1'b1;
         if (op.kind == MOP_READ) begin
-          at           = (cycle + access_cycle(bank) + bank_lat(bank) + 1) % RING;
-          ret_ring[at] = '{valid: 1'b1, bank: bank, addr: op.addr, data: op.data};
+          state = word_state(cycle, bank, op.addr);
+          note_read(cycle, bank, op.addr, state);
+          at = (cycle + access_cycle(bank) + bank_lat(bank) + 1) % RING;
+          ret_ring[at] = '{
+              valid: 1'b1,
+              bank: bank,
+              addr: op.addr,
+              sbe: state == SBE,
+              dbe: state == DBE,
+              data: op.data
+          };
         end
         if (op.cut == CUT_SET) cut_word[word_name(bank, op.addr)] = 1'b1;
         if (op.cut == CUT_CLEAR) cut_word.delete(word_name(bank, op.addr));
       end
     end
   endfunction
+
+  // lowest bank of a mask, -1 for none
+  function automatic int lowest_bank(input logic [BANKS-1:0] mask);
+    for (int b = 0; b < BANKS; b++) if (mask[b]) return b;
+    return -1;
+  endfunction
+
+  // Error events against the reads of the slots and operations that reach
+  // their banks' error outputs now. The named bank is the lowest with an
+  // uncorrectable word, else the lowest with a correctable one.
+  task automatic check_events();
+    logic [BANKS-1:0] want_sbe;
+    logic [BANKS-1:0] want_dbe;
+    int               named;
+    want_sbe = sbe_ring[cycle%RING];
+    want_dbe = dbe_ring[cycle%RING];
+    if (ecc_evt.sbe !== want_sbe || ecc_evt.dbe !== want_dbe) begin
+      fail($sformatf("error events sbe %h dbe %h, expected sbe %h dbe %h", ecc_evt.sbe, ecc_evt.dbe,
+                     want_sbe, want_dbe));
+    end else if (want_sbe != '0 || want_dbe != '0) begin
+      named = (want_dbe != '0) ? lowest_bank(want_dbe) : lowest_bank(want_sbe);
+      if (int'(ecc_evt.bank) != named || int'(ecc_evt.addr) != addr_ring[cycle%RING][named]) begin
+        fail($sformatf("error event names bank %0d address %0d, expected bank %0d address %0d",
+                       ecc_evt.bank, ecc_evt.addr, named, addr_ring[cycle%RING][named]));
+      end
+      events_checked++;
+    end
+    for (int b = 0; b < BANKS; b++) begin
+      if (ecc_evt.sbe[b]) sbe_seen[b]++;
+      if (ecc_evt.dbe[b]) begin
+        dbe_seen[b]++;
+        if (int'(ecc_evt.bank) == b) dbe_addr[b] = int'(ecc_evt.addr);
+      end
+    end
+    sbe_ring[cycle%RING] = '0;
+    dbe_ring[cycle%RING] = '0;
+  endtask
 
   task automatic step();
     bw_slot_t                  slot;
@@ -412,13 +605,15 @@ module tb_lpm;
     slot  = '0;
     bound = '0;
     for (int k = 0; k < LPM_BANKS; k++) begin
-      if (pushed[k].size() > 0) bound[int'(BK_LPM_L0)+k] = 1'b1;
+      if (pushed[k].size() > 0) bound[queue_bank(k)] = 1'b1;
     end
     keys = random_keys();
     if (script.size() > 0) begin
       next = script.pop_front();
       if (next.maint) begin
         if (bound == '0) fail("scripted maintenance slot without an operation");
+        if (slot_alone && $countones(bound) != 1)
+          fail($sformatf("scripted maintenance slot binds banks %h, expected one", bound));
         slot.maint = 1'b1;
         slot.mask  = bound;
         bind_ops(bound);
@@ -442,7 +637,7 @@ module tb_lpm;
       slot.version = 1'($urandom());
     end
     slot_in                 = slot;
-    e                       = model(slot, keys.route_key);
+    e                       = model(slot, keys.route_key, cycle, 1'b1);
     expect_ring[cycle%RING] = e;
     if (e.hit) hits++;
     if (e.err.dbe) err_lookups++;
@@ -458,13 +653,13 @@ module tb_lpm;
         op         = pending[k].pop_front();
         mop.valid  = 1'b1;
         mop.kind   = op.kind;
-        mop.bank   = BANK_W'(int'(BK_LPM_L0) + k);
+        mop.bank   = BANK_W'(queue_bank(k));
         mop.addr   = ADDR_W'(op.addr);
         mop.poison = 1'b0;
         mop.data   = op.data;
         if (op.kind == MOP_READ) begin
           read_busy = 1'b1;
-          op.data   = shadow[word_name(int'(BK_LPM_L0)+k, op.addr)];
+          op.data   = stored(queue_bank(k), op.addr);
         end
         pushed[k].push_back(op);
         fifo_level[k]++;
@@ -476,7 +671,7 @@ module tb_lpm;
       // an operation for a bank outside this unit
       mop.valid = 1'b1;
       mop.kind  = MOP_WRITE;
-      mop.bank  = BK_ACL_ROOT;
+      mop.bank  = BANK_W'(foreign_bank());
       mop.addr  = ADDR_W'($urandom());
       mop.data  = {WORD_W / 32{$urandom()}};
     end
@@ -487,7 +682,7 @@ module tb_lpm;
       fail($sformatf("done %h, expected %h", done, done_ring[cycle%RING]));
     end
     for (int k = 0; k < LPM_BANKS; k++) begin
-      if (done_ring[cycle%RING][int'(BK_LPM_L0)+k]) begin
+      if (done_ring[cycle%RING][queue_bank(k)]) begin
         fifo_level[k]--;
         ops_done++;
       end
@@ -502,20 +697,24 @@ module tb_lpm;
         fail($sformatf("read return valid %b, expected %b", rd_ret.valid, r.valid));
       end else if (r.valid) begin
         if (int'(rd_ret.bank) != r.bank || int'(rd_ret.addr) != r.addr || rd_ret.kind != MOP_READ
-            || rd_ret.data !== r.data || rd_ret.sbe || rd_ret.dbe) begin
-          fail($sformatf("read return bank %0d addr %0d wrong", r.bank, r.addr));
+            || rd_ret.sbe !== r.sbe || rd_ret.dbe !== r.dbe || (!r.dbe && rd_ret.data !== r.data))
+            begin
+          fail($sformatf("read return bank %0d addr %0d sbe %b dbe %b, expected bank %0d addr %0d sbe %b dbe %b%s",
+                         rd_ret.bank, rd_ret.addr, rd_ret.sbe, rd_ret.dbe, r.bank, r.addr, r.sbe,
+                         r.dbe, (!r.dbe && rd_ret.data !== r.data) ? ", data differs" : ""));
         end
         read_busy = 1'b0;
       end else if (rd_ret !== '0) begin
         fail("idle read return is not zero");
       end
-      ret_ring[cycle%RING] = '{valid: 1'b0, bank: 0, addr: 0, data: '0};
+      ret_ring[cycle%RING] = '{valid: 1'b0, bank: 0, addr: 0, sbe: 1'b0, dbe: 1'b0, data: '0};
+      check_events();
     end
 
     @(posedge clk);
     #1;
 
-    // Lookup result of the slot that entered lat_lpm(CFG) cycles ago
+    // Lookup result of the slot that entered LATENCY cycles ago
     want = expect_ring[(cycle+RING-OUT_LAG)%RING];
     if (rst_n && cycle >= OUT_LAG) begin
       if (slot_out !== want.slot) begin
@@ -537,15 +736,6 @@ module tb_lpm;
              want.err.bank
              ));
         explain(want);
-      end
-    end
-
-    // Error events
-    for (int b = 0; b < BANKS; b++) begin
-      if (ecc_evt.sbe[b]) sbe_seen[b]++;
-      if (ecc_evt.dbe[b]) begin
-        dbe_seen[b]++;
-        if (int'(ecc_evt.bank) == b) dbe_addr[b] = int'(ecc_evt.addr);
       end
     end
 
@@ -571,8 +761,8 @@ module tb_lpm;
     int saved_hdr;
     saved_hdr = hdr_pct;
     hdr_pct   = 0;
-    while (!ops_idle()) @(posedge clk);
-    run(lat_lpm(CFG) + 4);
+    while (!ops_idle() || script.size() > 0) @(posedge clk);
+    run(LATENCY + 4);
     hdr_pct = saved_hdr;
   endtask
 
@@ -645,17 +835,29 @@ module tb_lpm;
     tables[1] = next;
   endfunction
 
+  function automatic void queue_write(input int bank, input int addr, input bit [WORD_W-1:0] data,
+                                      input cut_t cut = CUT_NONE);
+    op_t op;
+    op.kind = MOP_WRITE;
+    op.addr = addr;
+    op.data = data;
+    op.cut  = cut;
+    pending[queue_of(bank)].push_back(op);
+    shadow[word_name(bank, addr)] = data;
+  endfunction
+
+  function automatic void queue_read(input int bank, input int addr);
+    op_t op;
+    op.kind = MOP_READ;
+    op.addr = addr;
+    op.data = '0;
+    op.cut  = CUT_NONE;
+    pending[queue_of(bank)].push_back(op);
+  endfunction
+
   task automatic queue_image(input int from);
     for (int i = from; i < builder.image.size(); i++) begin
-      word_t w;
-      op_t   op;
-      w       = builder.image[i];
-      op.kind = MOP_WRITE;
-      op.addr = w.addr;
-      op.data = w.data;
-      op.cut  = CUT_NONE;
-      pending[w.bank-int'(BK_LPM_L0)].push_back(op);
-      shadow[word_name(w.bank, w.addr)] = w.data;
+      queue_write(builder.image[i].bank, builder.image[i].addr, builder.image[i].data);
     end
   endtask
 
@@ -694,25 +896,61 @@ module tb_lpm;
     $display("version %0d loaded: %0d words", version, builder.image.size() - from);
   endtask
 
-  task automatic phase_read_back(input int count);
-    string names[$];
-    foreach (shadow[n]) names.push_back(n);
-    repeat (count) begin
-      string name;
-      int    bank;
-      int    addr;
-      op_t   op;
-      name = names[$urandom_range(names.size()-1)];
-      void'($sscanf(name, "%d/%d", bank, addr));
-      op.kind = MOP_READ;
-      op.addr = addr;
-      op.data = '0;
-      op.cut  = CUT_NONE;
-      pending[bank-int'(BK_LPM_L0)].push_back(op);
+  // Reads of both arrays of every level at rows that hold a node, the
+  // result array, and random words. With every set, each written word of
+  // the unit is read once.
+  task automatic phase_read_back(input int per_level, input bit every = 1'b0);
+    int rows  [int] [$];
+    int count [int];
+    int bank;
+    int addr;
+    int total;
+    foreach (shadow[n]) begin
+      void'($sscanf(n, "%d/%d", bank, addr));
+      rows[bank].push_back(addr);
+    end
+    total = 0;
+    for (int level = 0; level < LEVELS; level++) begin
+      bank = lpm_walk_bank(level);
+      if (!rows.exists(bank)) begin
+        fail($sformatf("no word of %s to read back", bank_name(bank)));
+        continue;
+      end
+      rows[bank].shuffle();
+      foreach (rows[bank][i]) begin
+        if (!every && i >= per_level) break;
+        queue_read(bank, rows[bank][i]);
+        queue_read(lpm_pfx_bank(level), rows[bank][i]);
+        total += 2;
+      end
+    end
+
+    // prefix rows without a walk word to pair with, and the result array
+    foreach (rows[b]) begin
+      if (b == int'(BK_LPM_RES)) begin
+        rows[b].shuffle();
+        foreach (rows[b][i]) begin
+          if (!every && i >= per_level) break;
+          queue_read(b, rows[b][i]);
+          total++;
+        end
+      end else if (is_pfx(b)) begin
+        foreach (rows[b][i]) begin
+          if (!shadow.exists(word_name(lpm_walk_bank(level_of(b)), rows[b][i]))) begin
+            queue_read(b, rows[b][i]);
+            total++;
+          end
+        end
+      end
+    end
+    foreach (pending[k]) count[queue_bank(k)] = pending[k].size();
+    for (int k = 0; k < LPM_BANKS; k++) begin
+      if (count[queue_bank(k)] == 0) fail($sformatf("no read of %s", bank_name(queue_bank(k))));
     end
     maint_pct = 50;
     hdr_pct   = 50;
     drain();
+    $display("read-back: %0d words of %0d banks", total, LPM_BANKS);
   endtask
 
   // Targets are keys whose walk reaches a node at the chosen stage
@@ -734,29 +972,31 @@ module tb_lpm;
     end
   endfunction
 
-  // Words read by a target lookup, as bank/row pairs
-  function automatic void path_words(input int t, output int banks[$], output int rows[$]);
-    bw_route_key_t key;
-    int            version;
-    int            best;
-    int            last;
-    string         name;
-    key     = targets[t];
-    version = target_ver[t];
-    banks.push_back(int'(BK_LPM_L0));
-    rows.push_back(l0_row(CFG.vrf_bits, version, key.ipv6, key.vrf, key.dst[127-:8]));
+  // Words read by a lookup of a key on clean tables, as bank/row pairs:
+  // both words of every level it reaches, then its result word
+  function automatic void key_words(input int version, input bw_route_key_t key,
+                                    output int banks[$], output int rows[$]);
+    int best;
+    int last;
+    int row;
     last = key.ipv6 ? LPM_STAGES : V4_STAGES;
-    for (int s = 1; s <= last; s++) begin
-      name = node_name(version, key.vrf, key.ipv6, s, key.dst & top_mask(8 * s));
-      if (!builder.node_row.exists(name)) break;
-      banks.push_back(int'(bk_lpm_node(s)));
-      rows.push_back(builder.node_row[name]);
+    for (int level = 0; level <= last; level++) begin
+      row = level_row(version, key, level);
+      if (row < 0) break;
+      banks.push_back(lpm_walk_bank(level));
+      rows.push_back(row);
+      banks.push_back(lpm_pfx_bank(level));
+      rows.push_back(row);
     end
     best = tables[version].longest(key.vrf, key.ipv6, key.dst);
     if (best >= 0) begin
       banks.push_back(int'(BK_LPM_RES));
       rows.push_back(builder.res_row[prefix_name(version, tables[version].list[best])]);
     end
+  endfunction
+
+  function automatic void path_words(input int t, output int banks[$], output int rows[$]);
+    key_words(target_ver[t], targets[t], banks, rows);
   endfunction
 
   // Callers drain the pipeline first, so no lookup is in flight
@@ -787,7 +1027,22 @@ module tb_lpm;
     end
   endfunction
 
-  // Single-bit errors on target paths are corrected and logged
+  // Damage a word through the backdoor and tell the reference. Callers drain
+  // the pipeline first.
+  task automatic damage(input int bank, input int row, input bit [1023:0] mask);
+    if (hdr_pct != 0 || script.size() != 0) fail("a word is damaged while lookups are issued");
+    flip(bank, row, mask);
+    bad_kind[word_name(bank, row)] = ($countones(mask) == 1) ? SBE : DBE;
+  endtask
+
+  task automatic repair(input int bank, input int row, input bit [1023:0] mask);
+    if (hdr_pct != 0 || script.size() != 0) fail("a word is repaired while lookups are issued");
+    flip(bank, row, mask);
+    bad_kind.delete(word_name(bank, row));
+  endtask
+
+  // Single-bit errors on target paths are corrected and reported, on lookups
+  // and on maintenance reads of the damaged words
   task automatic phase_sbe(input int count);
     int          banks [$];
     int          rows  [$];
@@ -813,31 +1068,37 @@ module tb_lpm;
     end
     hdr_pct = 0;
     drain();
-    foreach (fb[i]) flip(fb[i], fr[i], fm[i]);
+    foreach (fb[i]) damage(fb[i], fr[i], fm[i]);
     clear_events();
     hdr_pct     = 100;
     target_pct  = 60;
     invalid_pct = 0;
     run(40 * count);
+    foreach (fb[i]) queue_read(fb[i], fr[i]);
+    hdr_pct = 50;
+    drain();
     hdr_pct = 0;
     drain();
     foreach (fb[i]) begin
-      if (sbe_seen[fb[i]] == 0) fail($sformatf("no sbe event from bank %0d", fb[i]));
+      if (sbe_seen[fb[i]] == 0) fail($sformatf("no sbe event from %s", bank_name(fb[i])));
     end
     for (int b = 0; b < BANKS; b++) begin
       if (dbe_seen[b] != 0) fail($sformatf("dbe event from bank %0d on single-bit errors", b));
     end
-    foreach (fb[i]) flip(fb[i], fr[i], fm[i]);
+    foreach (fb[i]) repair(fb[i], fr[i], fm[i]);
     target_pct  = 0;
     invalid_pct = 6;
     hdr_pct     = 90;
     $display("sbe: %0d words", fb.size());
   endtask
 
-  // A double-bit error on a target path is reported with its bank
+  // A double-bit error on a target path is reported with its bank: the
+  // level-0 walk word, the last word of the path, a node walk word or a
+  // prefix word
   task automatic phase_dbe(input int where);
-    int          banks[$];
-    int          rows [$];
+    int          banks   [$];
+    int          rows    [$];
+    int          choices [$];
     int          pick;
     bit [1023:0] mask;
     targets.delete();
@@ -845,22 +1106,25 @@ module tb_lpm;
     target_keep.delete();
     add_target(pick_version(), 9);
     path_words(0, banks, rows);
+    foreach (banks[i]) begin
+      if (where == 2 && i > 0 && !is_pfx(banks[i]) && banks[i] != int'(BK_LPM_RES)) choices.push_back(i);
+      if (where == 3 && is_pfx(banks[i])) choices.push_back(i);
+    end
     case (where)
       0:       pick = 0;
       1:       pick = banks.size() - 1;
-      default: pick = $urandom_range(1, banks.size() - 1);
+      default: pick = (choices.size() > 0) ? choices[$urandom_range(choices.size() - 1)] : 0;
     endcase
-    // keep the path bits down to the corrupted node so that most targets reach it
-    if (banks[pick] != int'(BK_LPM_RES) && banks[pick] != int'(BK_LPM_L0)) begin
-      target_keep[0] = 8 * (banks[pick] - int'(BK_LPM_N1) + 1);
+    // keep the path bits down to the damaged level so that most targets reach it
+    if (banks[pick] != int'(BK_LPM_RES) && level_of(banks[pick]) > 0) begin
+      target_keep[0] = 8 * level_of(banks[pick]);
     end else begin
       target_keep[0] = 128;
     end
     mask    = bit_mask(banks[pick], 2);
     hdr_pct = 0;
     drain();
-    flip(banks[pick], rows[pick], mask);
-    dbe_word[word_name(banks[pick], rows[pick])] = 1'b1;
+    damage(banks[pick], rows[pick], mask);
     clear_events();
     hdr_pct     = 100;
     target_pct  = 60;
@@ -869,34 +1133,28 @@ module tb_lpm;
     hdr_pct = 0;
     drain();
     if (dbe_seen[banks[pick]] == 0) begin
-      fail($sformatf("no dbe event from bank %0d", banks[pick]));
+      fail($sformatf("no dbe event from %s", bank_name(banks[pick])));
     end else if (dbe_addr[banks[pick]] != rows[pick]) begin
       fail($sformatf("dbe event address %0d, expected %0d", dbe_addr[banks[pick]], rows[pick]));
     end
-    flip(banks[pick], rows[pick], mask);
-    dbe_word.delete();
+    repair(banks[pick], rows[pick], mask);
     target_pct  = 0;
     invalid_pct = 6;
     hdr_pct     = 90;
-    $display("dbe: bank %0d row %0d", banks[pick], rows[pick]);
+    $display("dbe: %s row %0d", bank_name(banks[pick]), rows[pick]);
   endtask
 
   // ===========================================================================
   // Writes between lookups
   // ===========================================================================
 
-  // The trie word a key reads on a level, or an empty name when the walk
-  // does not reach that level
+  // The word of a walk or prefix array that a key reads, or an empty name
+  // when the walk does not reach that level
   function automatic string walk_word(input int version, input bw_route_key_t key, input int bank);
-    string name;
-    int    stage;
-    if (bank == int'(BK_LPM_L0)) begin
-      return word_name(bank, l0_row(CFG.vrf_bits, version, key.ipv6, key.vrf, key.dst[127-:8]));
-    end
-    stage = bank - int'(BK_LPM_N1) + 1;
-    name  = node_name(version, key.vrf, key.ipv6, stage, key.dst & top_mask(8 * stage));
-    if (!builder.node_row.exists(name)) return "";
-    return word_name(bank, builder.node_row[name]);
+    int row;
+    row = level_row(version, key, level_of(bank));
+    if (row < 0) return "";
+    return word_name(bank, row);
   endfunction
 
   // One write between two lookups of the written word in adjacent slots. The
@@ -904,16 +1162,8 @@ module tb_lpm;
   // old word, the one of the third slot sees the new word.
   task automatic write_between(input int version, input bw_route_key_t key, input int bank,
                                input int row, input bit [WORD_W-1:0] data, input cut_t cut);
-    op_t op;
-    int  k;
-    k       = bank - int'(BK_LPM_L0);
-    op.kind = MOP_WRITE;
-    op.addr = row;
-    op.data = data;
-    op.cut  = cut;
-    pending[k].push_back(op);
-    shadow[word_name(bank, row)] = data;
-    while (pending[k].size() > 0) @(posedge clk);
+    queue_write(bank, row, data, cut);
+    while (pending[queue_of(bank)].size() > 0) @(posedge clk);
     script.push_back('{maint: 1'b0, version: 1'(version), key: key});
     script.push_back('{maint: 1'b1, version: 1'b0, key: '0});
     script.push_back('{maint: 1'b0, version: 1'(version), key: key});
@@ -922,41 +1172,44 @@ module tb_lpm;
   endtask
 
   // A word on a lookup path is emptied and written back, each time between
-  // two lookups of it, on every trie bank with access stages
+  // two lookups of it, on every walk and prefix array with access stages and
+  // on both arrays of stage 2. The walk words of stage 15 steer nothing,
+  // because every walk ends there, so that array is left out.
   task automatic phase_swap();
     int banks    [$];
     int saved_pct;
-    for (int b = int'(BK_LPM_L0); b < int'(BK_LPM_RES); b++) begin
-      if (bank_lat(b) > 1) banks.push_back(b);
+    for (int level = 0; level < LEVELS; level++) begin
+      if ((bank_lat(lpm_walk_bank(level)) > 1 || level == 2) && level < LPM_STAGES)
+        banks.push_back(lpm_walk_bank(level));
+      if (bank_lat(lpm_pfx_bank(level)) > 1 || level == 2) banks.push_back(lpm_pfx_bank(level));
     end
-    if (banks.size() == 0) banks.push_back(int'(bk_lpm_node(2)));
     saved_pct = maint_pct;
     maint_pct = 0;
     drain();
     foreach (banks[i]) begin
-      bw_route_key_t     key;
-      bw_slot_t          slot;
-      expect_t           old_want;
-      expect_t           new_want;
-      string             name;
-      int                row;
-      int                bank;
-      int                version;
-      bit                found;
-      bit   [WORD_W-1:0] old;
+      bw_route_key_t              key;
+      bw_slot_t                   slot;
+      expect_t                    old_want;
+      expect_t                    new_want;
+      string                      name;
+      int                         row;
+      int                         bank;
+      int                         version;
+      bit                         found;
+      bit            [WORD_W-1:0] old;
       bank  = banks[i];
       found = 1'b0;
       repeat (2000) begin
         version = pick_version();
         key     = prefix_key(version);
-        name = walk_word(version, key, bank);
+        name    = walk_word(version, key, bank);
         if (name == "") continue;
-        slot         = '0;
-        slot.hdr     = 1'b1;
-        slot.version = 1'(version);
-        old_want     = model(slot, key);
+        slot           = '0;
+        slot.hdr       = 1'b1;
+        slot.version   = 1'(version);
+        old_want       = model(slot, key, cycle, 1'b0);
         cut_word[name] = 1'b1;
-        new_want     = model(slot, key);
+        new_want       = model(slot, key, cycle, 1'b0);
         cut_word.delete(name);
         if (old_want.hit != new_want.hit || old_want.route != new_want.route) begin
           found = 1'b1;
@@ -964,7 +1217,7 @@ module tb_lpm;
         end
       end
       if (!found) begin
-        fail($sformatf("no lookup whose result changes with a word of bank %0d", bank));
+        fail($sformatf("no lookup whose result changes with a word of %s", bank_name(bank)));
         continue;
       end
       void'($sscanf(name, "%d/%d", bank, row));
@@ -972,7 +1225,8 @@ module tb_lpm;
       write_between(version, key, bank, row, '0, CUT_SET);
       write_between(version, key, bank, row, old, CUT_CLEAR);
       swaps++;
-      $display("write between lookups: bank %0d row %0d, latency %0d", bank, row, bank_lat(bank));
+      $display("write between lookups: %s row %0d, latency %0d", bank_name(bank), row,
+               bank_lat(bank));
     end
     maint_pct = saved_pct;
   endtask
@@ -996,14 +1250,15 @@ module tb_lpm;
   // A double-bit flip damages a word on the path of one key while lookups of
   // that key enter every cycle, and a second flip repairs it WINDOW cycles
   // later. Exactly the lookups whose array access lies after the first edge
-  // and not after the second report the bank. Every bank with a latency above
-  // 1 is covered, and the result bank always.
+  // and not after the second report the bank. Every walk and prefix array
+  // with a latency above 1 is covered, and the result array always.
   task automatic phase_flight();
     int banks[$];
     int saved_maint;
     int saved_hdr;
-    for (int b = int'(BK_LPM_L0); b <= int'(BK_LPM_RES); b++) begin
-      if (bank_lat(b) > 1 || b == int'(BK_LPM_RES)) banks.push_back(b);
+    for (int k = 0; k < LPM_BANKS; k++) begin
+      if (bank_lat(queue_bank(k)) > 1 || queue_bank(k) == int'(BK_LPM_RES))
+        banks.push_back(queue_bank(k));
     end
     saved_maint = maint_pct;
     saved_hdr   = hdr_pct;
@@ -1026,25 +1281,25 @@ module tb_lpm;
       repeat (2000) begin
         version = pick_version();
         key     = prefix_key(version);
-        name = flight_word(version, key, bank);
+        name    = flight_word(version, key, bank);
         if (name != "") begin
           found = 1'b1;
           break;
         end
       end
       if (!found) begin
-        fail($sformatf("no lookup reads a word of bank %0d", bank));
+        fail($sformatf("no lookup reads a word of %s", bank_name(bank)));
         continue;
       end
       void'($sscanf(name, "%d/%d", bank, row));
 
       // lookups entering from the next cycle on, the first damaged one 8 cycles ahead
-      flip_on  = cycle + 7 + array_cycle(bank);
-      flip_off = flip_on + WINDOW;
-      mask     = bit_mask(bank, 2);
-      dbe_word[name] = 1'b1;
-      dbe_on[name]   = flip_on;
-      dbe_off[name]  = flip_off;
+      flip_on        = cycle + 7 + array_cycle(bank);
+      flip_off       = flip_on + WINDOW;
+      mask           = bit_mask(bank, 2);
+      bad_kind[name] = DBE;
+      bad_on[name]   = flip_on;
+      bad_off[name]  = flip_off;
       flip_plan.push_back('{at: flip_on, bank: bank, row: row, mask: mask});
       flip_plan.push_back('{at: flip_off, bank: bank, row: row, mask: mask});
       damaged_before = err_lookups;
@@ -1054,24 +1309,210 @@ module tb_lpm;
       drain();
 
       if (err_lookups - damaged_before != WINDOW) begin
-        fail($sformatf("bank %0d: the reference damaged %0d lookups, expected %0d", bank,
+        fail($sformatf("%s: the reference damaged %0d lookups, expected %0d", bank_name(bank),
                        err_lookups - damaged_before, WINDOW));
       end
       if (dbe_seen[bank] != WINDOW || dbe_addr[bank] != row) begin
-        fail($sformatf("bank %0d row %0d: %0d dbe events at row %0d, expected %0d", bank, row,
+        fail($sformatf("%s row %0d: %0d dbe events at row %0d, expected %0d", bank_name(bank), row,
                        dbe_seen[bank], dbe_addr[bank], WINDOW));
       end
       for (int b = 0; b < BANKS; b++) begin
         if (b != bank && dbe_seen[b] != 0) fail($sformatf("dbe event from bank %0d", b));
       end
-      dbe_word.delete(name);
-      dbe_on.delete(name);
-      dbe_off.delete(name);
-      $display("flips in flight: bank %0d row %0d, array access %0d cycles after entry", bank, row,
-               array_cycle(bank));
+      bad_kind.delete(name);
+      bad_on.delete(name);
+      bad_off.delete(name);
+      $display("flips in flight: %s row %0d, array access %0d cycles after entry", bank_name(bank),
+               row, array_cycle(bank));
     end
     maint_pct = saved_maint;
     hdr_pct   = saved_hdr;
+  endtask
+
+  // ===========================================================================
+  // Uncorrectable prefix words above a deeper match
+  // ===========================================================================
+
+  // A key whose longest match lies at stage 2 or deeper, with its levels
+  function automatic bit deep_key(input bit ipv6, output bw_route_key_t key, output int best_level);
+    int best;
+    repeat (4000) begin
+      key = prefix_key(0);
+      if (key.ipv6 != ipv6) continue;
+      best = tables[0].longest(key.vrf, key.ipv6, key.dst);
+      if (best < 0 || !tables[0].list[best].route.valid) continue;
+      best_level = level_of_len(tables[0].list[best].len);
+      if (best_level >= 2) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // A double-bit flip in the prefix word of a level above the longest match
+  // of a key punts its lookups with that prefix bank. The walk goes on, which
+  // a single-bit flip in the deepest walk word shows by its events, and the
+  // result word is not read, so a single-bit flip there raises no event. In
+  // every fourth round a deeper walk word is uncorrectable instead, which
+  // stops the walk there and is named, being the lower bank.
+  task automatic phase_prefix_dbe(input int rounds);
+    for (int n = 0; n < rounds; n++) begin
+      bw_route_key_t              key;
+      bw_slot_t                   slot;
+      expect_t                    clean;
+      expect_t                    want;
+      int                         banks     [$];
+      int                         rows      [$];
+      int                         fb        [$];
+      int                         fr        [$];
+      bit            [1023:0]     fm        [$];
+      int                         best_level;
+      int                         reached;
+      int                         level;
+      int                         deeper;
+      int                         named;
+      bit                         walk_dbe;
+
+      if (!deep_key(n % 3 != 0, key, best_level)) begin
+        fail("no key with a match at stage 2 or deeper");
+        continue;
+      end
+      key_words(0, key, banks, rows);
+      reached  = (banks.size() - 1) / 2 - 1;
+      level    = $urandom_range(best_level - 1);
+      deeper   = $urandom_range(reached, level + 1);
+      walk_dbe = (n % 4 == 3);
+      named    = walk_dbe ? lpm_walk_bank(deeper) : lpm_pfx_bank(level);
+
+      // the damaged prefix word, then single-bit flips on the words after it
+      fb = '{lpm_pfx_bank(level), lpm_pfx_bank(best_level), int'(BK_LPM_RES)};
+      fr = '{rows[2*level], rows[2*best_level], rows[banks.size()-1]};
+      fm = '{bit_mask(fb[0], 2), bit_mask(fb[1], 1), bit_mask(fb[2], 1)};
+      fb.push_back(walk_dbe ? lpm_walk_bank(deeper) : lpm_walk_bank(reached));
+      fr.push_back(walk_dbe ? rows[2*deeper] : rows[2*reached]);
+      fm.push_back(bit_mask(fb[3], walk_dbe ? 2 : 1));
+
+      // the premise on clean tables: a hit from a level below the damaged one
+      slot         = '0;
+      slot.hdr     = 1'b1;
+      slot.version = 1'b0;
+      clean        = model(slot, key, cycle, 1'b0);
+      if (!clean.hit) fail("the chosen key has no hit on clean tables");
+
+      hdr_pct   = 0;
+      maint_pct = 0;
+      drain();
+      foreach (fb[i]) damage(fb[i], fr[i], fm[i]);
+      want = model(slot, key, cycle, 1'b0);
+      if (!want.err.dbe || int'(want.err.bank) != named || want.hit) begin
+        fail($sformatf("the reference names bank %0d hit %b, expected %s", want.err.bank, want.hit,
+                       bank_name(named)));
+      end
+
+      clear_events();
+      repeat (8) script.push_back('{maint: 1'b0, version: 1'b0, key: key});
+      drain();
+      if (dbe_seen[named] != 8) begin
+        fail($sformatf("%0d dbe events from %s, expected 8", dbe_seen[named], bank_name(named)));
+      end
+      if (!walk_dbe && sbe_seen[lpm_walk_bank(reached)] != 8) begin
+        fail($sformatf("%0d sbe events from %s behind the damaged prefix word, expected 8",
+                       sbe_seen[lpm_walk_bank(reached)], bank_name(lpm_walk_bank(reached))));
+      end
+      if (sbe_seen[int'(BK_LPM_RES)] != 0) fail("the result word was read behind an uncorrectable word");
+      foreach (fb[i]) repair(fb[i], fr[i], fm[i]);
+
+      // the same key clean again, and random traffic around it
+      hdr_pct   = 90;
+      maint_pct = 30;
+      repeat (4) script.push_back('{maint: 1'b0, version: 1'b0, key: key});
+      run(200);
+      $display("prefix dbe: %s key, %s row %0d above a match at level %0d, walk to level %0d, %s named",
+               key.ipv6 ? "IPv6" : "IPv4", bank_name(lpm_pfx_bank(level)), rows[2*level],
+               best_level, reached, bank_name(named));
+    end
+  endtask
+
+  // ===========================================================================
+  // The two words of a row in two maintenance slots
+  // ===========================================================================
+
+  // One queued word alone in a maintenance slot, between lookups of version 0
+  task automatic write_alone(input word_t w);
+    queue_write(w.bank, w.addr, w.data);
+    while (pending[queue_of(w.bank)].size() > 0) @(posedge clk);
+    script.push_back('{maint: 1'b0, version: 1'b0, key: prefix_key(0)});
+    script.push_back('{maint: 1'b1, version: 1'b0, key: '0});
+    script.push_back('{maint: 1'b0, version: 1'b0, key: prefix_key(0)});
+    while (script.size() > 0) @(posedge clk);
+  endtask
+
+  task automatic read_alone(input int bank, input int addr);
+    queue_read(bank, addr);
+    while (pending[queue_of(bank)].size() > 0) @(posedge clk);
+    script.push_back('{maint: 1'b1, version: 1'b0, key: '0});
+    while (script.size() > 0 || read_busy) @(posedge clk);
+  endtask
+
+  // Version 1 is written while version 0 is looked up: its results in bulk,
+  // then each node and level-0 row as its walk word and its prefix word in
+  // two maintenance slots, in alternating order, with lookups of version 0
+  // in the slots around each and in random slots between. After the first
+  // word the other array is read at that row and must still hold its old
+  // word. Version 1 is looked up once every row is written.
+  task automatic phase_split();
+    int    from;
+    int    pairs;
+    word_t walk_words [string];
+    word_t pfx_words  [string];
+    word_t first;
+    word_t second;
+    string name;
+    string order      [$];
+    string roots      [$];
+
+    from = builder.image.size();
+    builder.build(1, tables[1]);
+    if (builder.overflow) $fatal(1, "routes does not fit this configuration");
+    maint_pct = 30;
+    hdr_pct   = 60;
+    for (int i = from; i < builder.image.size(); i++) begin
+      word_t w;
+      w    = builder.image[i];
+      name = $sformatf("%0d/%0d", level_of(w.bank), w.addr);
+      if (w.bank == int'(BK_LPM_RES)) begin
+        queue_write(w.bank, w.addr, w.data);
+      end else if (is_pfx(w.bank)) begin
+        pfx_words[name] = w;
+      end else begin
+        walk_words[name] = w;
+        if (w.bank == int'(BK_LPM_L0)) roots.push_back(name);
+        else order.push_back(name);
+      end
+    end
+    while (!ops_idle()) @(posedge clk);
+
+    // level-0 rows last, which publish the nodes to version 1
+    foreach (roots[i]) order.push_back(roots[i]);
+    maint_pct  = 0;
+    slot_alone = 1'b1;
+    pairs      = 0;
+    foreach (order[i]) begin
+      if (!pfx_words.exists(order[i])) begin
+        fail($sformatf("row %s has a walk word and no prefix word", order[i]));
+        continue;
+      end
+      first  = (i % 2 == 0) ? walk_words[order[i]] : pfx_words[order[i]];
+      second = (i % 2 == 0) ? pfx_words[order[i]] : walk_words[order[i]];
+      write_alone(first);
+      if (i % 8 == 0) read_alone(second.bank, second.addr);
+      run($urandom_range(3));
+      write_alone(second);
+      pairs++;
+    end
+    slot_alone = 1'b0;
+    maint_pct  = 30;
+    drain();
+    version_ok[1] = 1'b1;
+    $display("split writes: %0d rows of version 1 written word by word", pairs);
   endtask
 
   // ===========================================================================
@@ -1123,7 +1564,7 @@ module tb_lpm;
       sizing_table(routes, 1'(mixed));
       sizer = new(BW_CFG_MAX, 1'b0);
       sizer.build(0, routes);
-      sizer.report(title[mixed]);
+      if (!sizer.report(title[mixed])) fail("the walk and prefix arrays of a level use different rows");
       if (sizer.overflow) fits = 1'b0;
     end
     if (!fits) fail("a sizing routes does not fit BW_CFG_MAX");
@@ -1199,7 +1640,7 @@ module tb_lpm;
     phase_reset_init();
     running = 1'b1;
     phase_load(0, 0);
-    builder.report("edge plan rows");
+    if (!builder.report("edge plan rows")) fail("the walk and prefix arrays of a level differ");
     phase_read_back(64);
 
     plan.keys.shuffle();
@@ -1215,6 +1656,30 @@ module tb_lpm;
   // Main
   // ===========================================================================
 
+  // Access cycles of the build, and the unit latency against lat_lpm
+  task automatic show_schedule();
+    string line;
+    for (int level = 0; level < LEVELS; level++) begin
+      $display("level %2d: access %3d, walk LAT %0d D %0d, prefix LAT %0d D %0d", level,
+               access_cycle(lpm_walk_bank(level)), bank_lat(lpm_walk_bank(level)),
+               level_cycles(lpm_walk_bank(level)), bank_lat(lpm_pfx_bank(level)),
+               level_cycles(lpm_pfx_bank(level)));
+    end
+    $display("result: access %0d, LAT %0d; lag %0d, unit latency %0d", access_cycle(int'(BK_LPM_RES)),
+             bank_lat(int'(BK_LPM_RES)), match_lag(), LATENCY);
+    if (LATENCY != lat_lpm(CFG)) fail($sformatf("lat_lpm gives %0d", lat_lpm(CFG)));
+    if (match_lag() != lpm_lag(CFG)) fail($sformatf("lpm_lag gives %0d", lpm_lag(CFG)));
+  endtask
+
+  task automatic start_tables();
+    vrf_a = VRF_W'($urandom());
+    vrf_b = vrf_a + VRF_W'($urandom_range(1, (1 << VRF_W) - 1));
+    make_tables();
+    builder = new(CFG, 1'b1);
+    phase_reset_init();
+    running = 1'b1;
+  endtask
+
   initial begin
     int    seed;
     int    length;
@@ -1223,30 +1688,37 @@ module tb_lpm;
     if (!$value$plusargs("lookups=%d", length)) length = 20000;
     void'($urandom(seed));
 
-    cycle       = 0;
-    errors      = 0;
-    lookups     = 0;
-    hits        = 0;
-    err_lookups = 0;
-    ops_done    = 0;
-    swaps       = 0;
-    rr_bank     = 0;
-    read_busy   = 1'b0;
-    running     = 1'b0;
-    maint_pct   = 100;
-    hdr_pct     = 0;
-    invalid_pct = 6;
-    target_pct  = 0;
-    version_ok  = '{1'b0, 1'b0};
+    cycle          = 0;
+    errors         = 0;
+    lookups        = 0;
+    hits           = 0;
+    err_lookups    = 0;
+    ops_done       = 0;
+    events_checked = 0;
+    swaps          = 0;
+    rr_bank        = 0;
+    read_busy      = 1'b0;
+    slot_alone     = 1'b0;
+    running        = 1'b0;
+    maint_pct      = 100;
+    hdr_pct        = 0;
+    invalid_pct    = 6;
+    target_pct     = 0;
+    version_ok     = '{1'b0, 1'b0};
     foreach (expect_ring[i])
     expect_ring[i] = '{slot: '0, key: '0, hit: 1'b0, route: '0, err: '0};
     foreach (done_ring[i]) done_ring[i] = '0;
-    foreach (ret_ring[i]) ret_ring[i] = '{valid: 1'b0, bank: 0, addr: 0, data: '0};
+    foreach (ret_ring[i])
+    ret_ring[i] = '{valid: 1'b0, bank: 0, addr: 0, sbe: 1'b0, dbe: 1'b0, data: '0};
+    foreach (sbe_ring[i]) sbe_ring[i] = '0;
+    foreach (dbe_ring[i]) dbe_ring[i] = '0;
+    foreach (addr_ring[i, b]) addr_ring[i][b] = 0;
     foreach (fifo_level[k]) fifo_level[k] = 0;
-    plan_req    = 1'b0;
+    plan_req = 1'b0;
     clear_events();
 
     if (!$value$plusargs("mode=%s", mode)) mode = "walk";
+    if (!$test$plusargs("sizing")) show_schedule();
     if ($test$plusargs("sizing")) begin
       phase_sizing();
     end else if (mode == "edges") begin
@@ -1255,40 +1727,54 @@ module tb_lpm;
       $display("lookups %0d hits %0d operations %0d cycles %0d", lookups, hits, ops_done, cycle);
       if (hits < lookups * 9 / 10) fail("too few hits for a meaningful test");
     end else if (mode == "flight") begin
-      vrf_a = VRF_W'($urandom());
-      vrf_b = vrf_a + VRF_W'($urandom_range(1, (1 << VRF_W) - 1));
-      make_tables();
-      builder = new(CFG, 1'b1);
-
-      phase_reset_init();
-      running = 1'b1;
+      start_tables();
       phase_load(0, 0);
       phase_load(1, 60);
       phase_flight();
-      $display("lookups %0d hits %0d errors reported %0d operations %0d", lookups, hits,
-               err_lookups, ops_done);
-    end else begin
-      vrf_a = VRF_W'($urandom());
-      vrf_b = vrf_a + VRF_W'($urandom_range(1, (1 << VRF_W) - 1));
-      make_tables();
-      builder = new(CFG, 1'b1);
-
-      phase_reset_init();
-      running = 1'b1;
+    end else if (mode == "prefix_dbe") begin
+      start_tables();
       phase_load(0, 0);
-      phase_read_back(40);
+      phase_load(1, 60);
+      hdr_pct = 90;
+      run(2000);
+      phase_prefix_dbe(12);
+      drain();
+    end else if (mode == "split") begin
+      start_tables();
+      phase_load(0, 0);
+      hdr_pct = 90;
+      run(1000);
+      phase_split();
+      hdr_pct = 90;
+      run(length / 2);
+      phase_read_back(8);
+      drain();
+    end else if (mode == "readback") begin
+      start_tables();
+      phase_load(0, 0);
+      phase_load(1, 60);
+      phase_read_back(0, 1'b1);
+      hdr_pct = 90;
+      run(2000);
+      drain();
+    end else begin
+      start_tables();
+      phase_load(0, 0);
+      phase_read_back(8);
       phase_load(1, 60);
       hdr_pct = 90;
       run(length);
       phase_swap();
       phase_sbe(8);
-      for (int i = 0; i < 6; i++) phase_dbe(i % 3);
+      for (int i = 0; i < 8; i++) phase_dbe(i % 4);
       hdr_pct = 90;
       run(length / 4);
       drain();
-      $display("lookups %0d hits %0d errors reported %0d operations %0d writes between lookups %0d",
-               lookups, hits, err_lookups, ops_done, swaps);
       if (hits < lookups / 4) fail("too few hits for a meaningful test");
+    end
+    if (!$test$plusargs("sizing")) begin
+      $display("lookups %0d hits %0d errors reported %0d operations %0d error events %0d writes between lookups %0d",
+               lookups, hits, err_lookups, ops_done, events_checked, swaps);
     end
 
     if (errors == 0) begin

@@ -36,6 +36,11 @@ package tb_lpm_pkg;
     return mask;
   endfunction
 
+  // trie level that holds a prefix of this length
+  function automatic int level_of_len(input int len);
+    return (len <= STRIDE) ? 0 : len / STRIDE;
+  endfunction
+
   function automatic string prefix_name(input int version, input prefix_t p);
     return $sformatf("%0d/%0d/%0d/%0d/%032h", version, p.vrf, p.ipv6, p.len, p.value);
   endfunction
@@ -88,9 +93,10 @@ package tb_lpm_pkg;
     endfunction
 
     // The search can leave out lengths from limit up, as a walk does that
-    // stops at an empty node.
+    // stops at an empty walk word, and the lengths of the levels in skip,
+    // whose prefix words are empty.
     function int longest(input bit [VRF_W-1:0] vrf, input bit ipv6, input bit [127:0] dst,
-                         input int limit = 129);
+                         input int limit = 129, input bit [LPM_STAGES:0] skip = '0);
       int best;
       int best_len;
       int group;
@@ -103,7 +109,8 @@ package tb_lpm_pkg;
       index = members[group];
       foreach (index[k]) begin
         i = index[k];
-        if (lens[i] > best_len && lens[i] < limit && ((dst ^ values[i]) & masks[i]) == '0) begin
+        if (lens[i] > best_len && lens[i] < limit && !skip[level_of_len(lens[i])] &&
+            ((dst ^ values[i]) & masks[i]) == '0) begin
           best     = i;
           best_len = lens[i];
         end
@@ -123,6 +130,8 @@ package tb_lpm_pkg;
     int    res_depth;
     int    res_used;
     int    l0_used;
+    int    rows_top[int];
+    int    rows_written[int];
     bit    keep_image;
     bit    overflow;
     word_t image            [           $];
@@ -215,8 +224,12 @@ package tb_lpm_pkg;
       return res_at[name];
     endfunction
 
+    // Rows are counted in both arrays of a level for the sizing report, also
+    // when the image is not kept
     function void emit(input int bank, input int addr, input bit [WORD_W-1:0] data);
       word_t w;
+      if (!rows_top.exists(bank) || addr + 1 > rows_top[bank]) rows_top[bank] = addr + 1;
+      rows_written[bank] = rows_written.exists(bank) ? rows_written[bank] + 1 : 1;
       if (!keep_image) return;
       w.bank = bank;
       w.addr = addr;
@@ -242,11 +255,13 @@ package tb_lpm_pkg;
 
     function void build_root(input int version, input lpm_table routes, input bit [VRF_W-1:0] vrf,
                              input bit ipv6, input int members[$]);
-      int         short_list [$];
-      int         by_top     [int][$];
-      int         short_base;
-      prefix_t    p;
-      bw_lpm_l0_t entry;
+      int              short_list [$];
+      int              by_top     [int][$];
+      int              short_base;
+      int              row;
+      prefix_t         p;
+      bw_lpm_l0_walk_t walk;
+      bw_lpm_l0_pfx_t  best_word;
 
       foreach (members[i]) begin
         p = routes.list[members[i]];
@@ -271,24 +286,28 @@ package tb_lpm_pkg;
             best_len = p.len;
           end
         end
-        entry = '0;
+        walk      = '0;
+        best_word = '0;
         if (best >= 0) begin
-          entry.best_v   = 1'b1;
-          entry.best_res = PTR_W'(short_base + best);
+          best_word.best_v   = 1'b1;
+          best_word.best_res = PTR_W'(short_base + best);
         end
         if (by_top.exists(top)) begin
-          int         row;
           bit [127:0] path;
-          path          = '0;
-          path[127-:8]  = 8'(top);
-          row           = place_node(1, 1, node_name(version, vrf, ipv6, 1, path));
-          entry.child_v = 1'b1;
-          entry.child   = PTR_W'(row);
+          path         = '0;
+          path[127-:8] = 8'(top);
+          row          = place_node(1, 1, node_name(version, vrf, ipv6, 1, path));
+          walk.child_v = 1'b1;
+          walk.child   = PTR_W'(row);
           build_node(version, routes, vrf, ipv6, 1, row, path, by_top[top]);
         end
-        if (entry.best_v || entry.child_v) begin
+
+        // both words of a row that holds either
+        if (best_word.best_v || walk.child_v) begin
           l0_used++;
-          emit(int'(BK_LPM_L0), l0_row(vrf_bits, version, ipv6, vrf, 8'(top)), WORD_W'(entry));
+          row = l0_row(vrf_bits, version, ipv6, vrf, 8'(top));
+          emit(int'(BK_LPM_L0), row, WORD_W'(walk));
+          emit(int'(BK_LPM_L0P), row, WORD_W'(best_word));
         end
       end
     endfunction
@@ -296,7 +315,8 @@ package tb_lpm_pkg;
     function void build_node(input int version, input lpm_table routes, input bit [VRF_W-1:0] vrf,
                              input bit ipv6, input int stage, input int row, input bit [127:0] path,
                              input int members[$]);
-      bw_lpm_node_t         node;
+      bw_lpm_walk_t         walk;
+      bw_lpm_pfx_t          held;
       int                   owner    [255];
       int                   kids     [int] [$];
       int                   count;
@@ -307,7 +327,8 @@ package tb_lpm_pkg;
       bit           [255:0] int_bits;
       string                name;
 
-      node = '0;
+      walk = '0;
+      held = '0;
       name = node_name(version, vrf, ipv6, stage, path);
       foreach (owner[b]) owner[b] = -1;
 
@@ -321,7 +342,7 @@ package tb_lpm_pkg;
           index = (1 << rel) - 1 + (int'(value) >> (STRIDE - rel));
           if (rel < 0 || owner[index] >= 0)
             $fatal(1, "builder: bad prefix %s", prefix_name(version, p));
-          node.int_bmp[index] = 1'b1;
+          held.int_bmp[index] = 1'b1;
           owner[index]        = members[i];
         end else begin
           kids[int'(value)].push_back(members[i]);
@@ -332,7 +353,7 @@ package tb_lpm_pkg;
       count = 0;
       foreach (owner[b]) if (owner[b] >= 0) count++;
       base          = place_res(count, name);
-      node.res_base = PTR_W'(base);
+      held.res_base = PTR_W'(base);
       rank          = 0;
       foreach (owner[b]) begin
         if (owner[b] >= 0) begin
@@ -346,14 +367,14 @@ package tb_lpm_pkg;
         if (stage >= (ipv6 ? LPM_STAGES : V4_STAGES))
           $fatal(1, "builder: child below the last stage");
         base            = place_node(stage + 1, kids.num(), name);
-        node.child_base = PTR_W'(base);
+        walk.child_base = PTR_W'(base);
         rank            = 0;
         for (int v = 0; v < (1 << STRIDE); v++) begin
           if (kids.exists(v)) begin
             bit [127:0] child_path;
             child_path                           = path;
             child_path[127-STRIDE*stage-:STRIDE] = 8'(v);
-            node.ext_bmp[v]                      = 1'b1;
+            walk.ext_bmp[v]                      = 1'b1;
             build_node(version, routes, vrf, ipv6, stage + 1, base + rank, child_path, kids[v]);
             rank++;
           end
@@ -363,32 +384,50 @@ package tb_lpm_pkg;
       // The walk must stop after the last stage of the family whatever
       // ext_bmp holds, so these bits point at rows that hold prefixes
       if (last_ext && stage == (ipv6 ? LPM_STAGES : V4_STAGES)) begin
-        node.ext_bmp    = '1;
-        node.child_base = (stage < LPM_STAGES) ? PTR_W'(node_depth[stage+1] - 256) : '0;
+        walk.ext_bmp    = '1;
+        walk.child_base = (stage < LPM_STAGES) ? PTR_W'(node_depth[stage+1] - 256) : '0;
       end
 
       // Chunk counts
-      int_bits = {1'b0, node.int_bmp};
+      int_bits = {1'b0, held.int_bmp};
       for (int c = 1; c < CHUNKS; c++) begin
-        node.int_cnt[c] = node.int_cnt[c-1] + 8'($countones(int_bits[(c-1)*CHUNK+:CHUNK]));
-        node.ext_cnt[c] = node.ext_cnt[c-1] + 8'($countones(node.ext_bmp[(c-1)*CHUNK+:CHUNK]));
+        held.int_cnt[c] = held.int_cnt[c-1] + 8'($countones(int_bits[(c-1)*CHUNK+:CHUNK]));
+        walk.ext_cnt[c] = walk.ext_cnt[c-1] + 8'($countones(walk.ext_bmp[(c-1)*CHUNK+:CHUNK]));
       end
 
-      emit(int'(bk_lpm_node(stage)), row, WORD_W'(node));
+      // walk word and prefix word at one row of the stage
+      emit(int'(bk_lpm_node(stage)), row, WORD_W'(walk));
+      emit(int'(bk_lpm_pfx(stage)), row, WORD_W'(held));
       if (keep_image) node_row[name] = row;
     endfunction
 
-    function void report(input string title);
+    function int rows_of(input int bank, input bit top);
+      if (top) return rows_top.exists(bank) ? rows_top[bank] : 0;
+      return rows_written.exists(bank) ? rows_written[bank] : 0;
+    endfunction
+
+    // Rows of the walk and the prefix array of every level, from the words
+    // written to each. A level uses the same rows in both arrays, so a
+    // difference is returned as a failure.
+    function bit report(input string title);
+      int walk_rows;
+      int pfx_rows;
+      int depth;
+      bit same;
+      same = 1'b1;
       $display("%s", title);
-      $display("  %-8s %10s %10s %7s", "bank", "rows used", "rows", "fill");
-      $display("  %-8s %10d %10d %6.1f%%", "L0", l0_used, 1 << (vrf_bits + 10),
-               100.0 * real'(l0_used) / real'(1 << (vrf_bits + 10)));
-      for (int s = 1; s <= LPM_STAGES; s++) begin
-        $display("  %-8s %10d %10d %6.1f%%", $sformatf("N%0d", s), node_used[s], node_depth[s],
-                 100.0 * real'(node_used[s]) / real'(node_depth[s]));
+      $display("  %-8s %10s %10s %10s %7s", "level", "walk rows", "pfx rows", "rows", "fill");
+      for (int s = 0; s <= LPM_STAGES; s++) begin
+        walk_rows = rows_of(lpm_walk_bank(s), s > 0);
+        pfx_rows  = rows_of(lpm_pfx_bank(s), s > 0);
+        depth     = (s == 0) ? 1 << (vrf_bits + 10) : node_depth[s];
+        if (walk_rows != pfx_rows) same = 1'b0;
+        $display("  %-8s %10d %10d %10d %6.1f%%", (s == 0) ? "L0" : $sformatf("N%0d", s), walk_rows,
+                 pfx_rows, depth, 100.0 * real'(walk_rows) / real'(depth));
       end
-      $display("  %-8s %10d %10d %6.1f%%", "RES", res_used, res_depth,
+      $display("  %-8s %10d %10s %10d %6.1f%%", "RES", res_used, "", res_depth,
                100.0 * real'(res_used) / real'(res_depth));
+      return same;
     endfunction
   endclass
 
