@@ -133,8 +133,8 @@ package bw_pkg;
   localparam int HASH_W      = 32;
   localparam int TKEY_BYTES  = 40;
   localparam int TKEY_W      = TKEY_BYTES * 8;
-  localparam int BANKS       = 64;
-  localparam int BANK_W      = 6;
+  localparam int BANKS       = 72;
+  localparam int BANK_W      = 7;
   localparam int ADDR_W      = 20;
   localparam int CMD_W       = 128;
   localparam int WORD_BEATS  = 6;
@@ -164,30 +164,49 @@ package bw_pkg;
   // Table banks
   // ===========================================================================
 
+  // The trie keeps the walk words of level 0 and stages 1 to 15 in banks 2 to
+  // 17 and their prefix words in banks 54 to 69, so the bank numbers of the
+  // other tables stay where they were before the split.
   typedef enum logic [BANK_W-1:0] {
-    BK_PROFILE   = 6'd0,
-    BK_VRF       = 6'd1,
-    BK_LPM_L0    = 6'd2,
-    BK_LPM_N1    = 6'd3,   // node banks 1 to 15 are 3 to 17
-    BK_LPM_RES   = 6'd18,
-    BK_EM_H0     = 6'd19,
-    BK_EM_H1     = 6'd20,
-    BK_EM_F0     = 6'd21,
-    BK_EM_F1     = 6'd22,
-    BK_EM_HSTASH = 6'd23,
-    BK_EM_FSTASH = 6'd24,
-    BK_ACL_ROOT  = 6'd25,
-    BK_ACL_NODE0 = 6'd26,  // node banks of levels 0 to 7 are 26 to 33
-    BK_ACL_HASH0 = 6'd34,  // hash banks of levels 0 to 7 are 34 to 41
-    BK_ACL_LEAF0 = 6'd42,  // leaf banks of slots 0 to 7 are 42 to 49
-    BK_ECMP0     = 6'd50,  // member banks of stages 0 to 3 are 50 to 53
-    BK_NONE      = 6'd63
+    BK_PROFILE   = 7'd0,
+    BK_VRF       = 7'd1,
+    BK_LPM_L0    = 7'd2,   // level-0 walk words
+    BK_LPM_N1    = 7'd3,   // walk words of stages 1 to 15 are 3 to 17
+    BK_LPM_RES   = 7'd18,
+    BK_EM_H0     = 7'd19,
+    BK_EM_H1     = 7'd20,
+    BK_EM_F0     = 7'd21,
+    BK_EM_F1     = 7'd22,
+    BK_EM_HSTASH = 7'd23,
+    BK_EM_FSTASH = 7'd24,
+    BK_ACL_ROOT  = 7'd25,
+    BK_ACL_NODE0 = 7'd26,  // node banks of levels 0 to 7 are 26 to 33
+    BK_ACL_HASH0 = 7'd34,  // hash banks of levels 0 to 7 are 34 to 41
+    BK_ACL_LEAF0 = 7'd42,  // leaf banks of slots 0 to 7 are 42 to 49
+    BK_ECMP0     = 7'd50,  // member banks of stages 0 to 3 are 50 to 53
+    BK_LPM_L0P   = 7'd54,  // level-0 prefix words
+    BK_LPM_P1    = 7'd55,  // prefix words of stages 1 to 15 are 55 to 69
+    BK_NONE      = 7'd127
   } bw_bank_e;
 
-  localparam int NUM_BANKS = 54;
+  localparam int NUM_BANKS = 70;
 
+  // walk array of stage 1 to 15
   function automatic logic [BANK_W-1:0] bk_lpm_node(input int stage);
     return BANK_W'(int'(BK_LPM_N1) + stage - 1);
+  endfunction
+
+  // prefix array of stage 1 to 15
+  function automatic logic [BANK_W-1:0] bk_lpm_pfx(input int stage);
+    return BANK_W'(int'(BK_LPM_P1) + stage - 1);
+  endfunction
+
+  function automatic logic is_lpm_walk_bank(input int bank);
+    return bank >= int'(BK_LPM_L0) && bank < int'(BK_LPM_RES);
+  endfunction
+
+  function automatic logic is_lpm_pfx_bank(input int bank);
+    return bank >= int'(BK_LPM_L0P) && bank <= int'(BK_LPM_P1) + LPM_STAGES - 1;
   endfunction
 
   function automatic logic [BANK_W-1:0] bk_acl_node(input int level);
@@ -635,7 +654,7 @@ package bw_pkg;
   localparam int RES_W = 128;
 
   typedef struct packed {
-    logic [6:0]          rsvd;
+    logic [5:0]          rsvd;
     logic [EPOCH_W-1:0]  epoch;
     logic [HASH_W-1:0]   hash;
     logic [EXC_W-1:0]    exc;
@@ -783,11 +802,11 @@ package bw_pkg;
   typedef struct packed {
     logic [7:0]        opcode;
     logic [BANK_W-1:0] bank;
-    logic [1:0]        rsvd0;
+    logic              rsvd0;
     logic [ADDR_W-1:0] addr;
     logic [3:0]        len;     // data words that follow
     logic [BANK_W-1:0] bank2;   // move destination bank
-    logic [1:0]        rsvd1;
+    logic              rsvd1;
     logic [ADDR_W-1:0] addr2;   // move destination address
     logic [27:0]       rsvd2;
     logic [31:0]       tag;     // sequence marker value
