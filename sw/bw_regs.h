@@ -169,9 +169,9 @@
 #define BW_ECC_LOG_HEAD_VALID           0x00000001u
 #define BW_ECC_LOG_HEAD_DBE             0x00000002u
 #define BW_ECC_LOG_HEAD_BANK_SHIFT      2u
-#define BW_ECC_LOG_HEAD_BANK_MASK       0x000000FCu
-#define BW_ECC_LOG_HEAD_ADDR_SHIFT      8u
-#define BW_ECC_LOG_HEAD_ADDR_MASK       0x0FFFFF00u
+#define BW_ECC_LOG_HEAD_BANK_MASK       0x000001FCu
+#define BW_ECC_LOG_HEAD_ADDR_SHIFT      9u
+#define BW_ECC_LOG_HEAD_ADDR_MASK       0x1FFFFE00u
 
 /* ECC_LOG_STATUS */
 #define BW_ECC_LOG_STATUS_LEVEL_SHIFT   0u
@@ -179,7 +179,7 @@
 #define BW_ECC_LOG_STATUS_OVERFLOW      0x00000100u
 
 /* ECC_COUNT_SEL and ECC_COUNT */
-#define BW_ECC_COUNT_SEL_MASK           0x0000003Fu
+#define BW_ECC_COUNT_SEL_MASK           0x0000007Fu
 #define BW_ECC_COUNT_SBE_SHIFT          0u
 #define BW_ECC_COUNT_SBE_MASK           0x0000FFFFu
 #define BW_ECC_COUNT_DBE_SHIFT          16u
@@ -189,7 +189,7 @@
 #define BW_SCRUB_POS_ADDR_SHIFT         0u
 #define BW_SCRUB_POS_ADDR_MASK          0x000FFFFFu
 #define BW_SCRUB_POS_BANK_SHIFT         24u
-#define BW_SCRUB_POS_BANK_MASK          0x3F000000u
+#define BW_SCRUB_POS_BANK_MASK          0x7F000000u
 
 /* RULE_SEL and RULE_CNT_HI */
 #define BW_RULE_SEL_RULE_MASK           0x00000FFFu

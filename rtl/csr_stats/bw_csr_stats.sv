@@ -101,6 +101,11 @@ module bw_csr_stats #(
   localparam int RULE_CNT_W = 48;
   localparam int CMD_ERR_CNT_W = 24;
 
+  // Bank and address fields of ECC_LOG_HEAD and SCRUB_POS
+  localparam int LOG_BANK_LSB = 2;
+  localparam int LOG_ADDR_LSB = LOG_BANK_LSB + BANK_W;
+  localparam int POS_BANK_LSB = 24;
+
   // Microsoft RSS verification key, byte 0 first
   localparam logic [TKEY_W-1:0] TKEY_RESET =
       320'h6d5a56da_255b0ec2_4167253d_43a38fb0_d0ca2bcb_ae7b30b4_77cb2da3_8030f20c_6a42b73b_beac01fa;
@@ -336,11 +341,16 @@ module bw_csr_stats #(
   logic [31:0] scrub_pos_now;
   logic [31:0] scrub_pos_new;
 
-  assign scrub_pos_now = {2'd0, ecc_status_i.scrub_pos.bank, 4'd0, ecc_status_i.scrub_pos.addr};
+  always_comb begin
+    scrub_pos_now                       = '0;
+    scrub_pos_now[ADDR_W-1:0]           = ecc_status_i.scrub_pos.addr;
+    scrub_pos_now[POS_BANK_LSB+:BANK_W] = ecc_status_i.scrub_pos.bank;
+  end
+
   logic unused_pos_bits;
 
-  assign scrub_pos_new   = (scrub_pos_now & ~wr_mask) | (w_data & wr_mask);
-  assign unused_pos_bits = ^{scrub_pos_new[31:24+BANK_W], scrub_pos_new[23:ADDR_W]};
+  assign scrub_pos_new = (scrub_pos_now & ~wr_mask) | (w_data & wr_mask);
+  assign unused_pos_bits = ^{scrub_pos_new[31:POS_BANK_LSB+BANK_W], scrub_pos_new[POS_BANK_LSB-1:ADDR_W]};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -349,7 +359,7 @@ module bw_csr_stats #(
     end else begin
       scrub_pos_set_o <= wr_go && sel_scrub_pos && (w_strb != '0);
       if (wr_go && sel_scrub_pos) begin
-        scrub_pos_o.bank <= scrub_pos_new[24+:BANK_W];
+        scrub_pos_o.bank <= scrub_pos_new[POS_BANK_LSB+:BANK_W];
         scrub_pos_o.addr <= scrub_pos_new[ADDR_W-1:0];
       end
     end
@@ -530,10 +540,10 @@ module bw_csr_stats #(
       A_MSLOT_LO:       rd_value = traffic[TR_MSLOT][31:0];
       A_MSLOT_HI:       rd_value = traffic_hi[TR_MSLOT];
       A_ECC_LOG_HEAD: begin
-        rd_value[0]    = ecc_status_i.head.valid;
-        rd_value[1]    = ecc_status_i.head.dbe;
-        rd_value[7:2]  = ecc_status_i.head.bank;
-        rd_value[27:8] = ecc_status_i.head.addr;
+        rd_value[0]                    = ecc_status_i.head.valid;
+        rd_value[1]                    = ecc_status_i.head.dbe;
+        rd_value[LOG_BANK_LSB+:BANK_W] = ecc_status_i.head.bank;
+        rd_value[LOG_ADDR_LSB+:ADDR_W] = ecc_status_i.head.addr;
       end
       A_ECC_LOG_STATUS: rd_value = {23'd0, ecc_status_i.overflow, ecc_status_i.level};
       A_ECC_LOG_POP:    rd_value = '0;

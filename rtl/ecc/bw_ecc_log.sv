@@ -219,10 +219,17 @@ module bw_ecc_log #(
     assign below  = (BANKS'(1) << evt_i[s].bank) - 1'b1;
 
     property p_named_bank;
-      @(posedge clk) disable iff (!rst_n) |erring |-> named[evt_i[s].bank] && (named & below) == '0;
+      @(posedge clk) disable iff (!rst_n)
+        |erring |-> int'(evt_i[s].bank) < NUM_BANKS && named[evt_i[s].bank] && (named & below) == '0;
     endproperty
     a_named_bank :
     assert property (p_named_bank);
+
+    property p_masks_in_range;
+      @(posedge clk) disable iff (!rst_n) (erring >> NUM_BANKS) == '0;
+    endproperty
+    a_masks_in_range :
+    assert property (p_masks_in_range);
 
     for (genvar o = s + 1; o < SOURCES; o++) begin : g_pair
       property p_disjoint;

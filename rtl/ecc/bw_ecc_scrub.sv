@@ -59,13 +59,17 @@ module bw_ecc_scrub #(
 
   localparam int END_BANK = NUM_BANKS;
 
-  typedef logic [NUM_BANKS-1:0][ADDR_W-1:0] last_table_t;
-  typedef logic [NUM_BANKS-1:0][BANK_W:0] next_table_t;
+  // The walk tables cover every bank code, so the bank register indexes
+  // them in range whatever its value. Codes past the banks have depth zero.
+  localparam int BANK_CODES = 1 << BANK_W;
+
+  typedef logic [BANK_CODES-1:0][ADDR_W-1:0] last_table_t;
+  typedef logic [BANK_CODES-1:0][BANK_W:0] next_table_t;
 
   // Last address of every bank
   function automatic last_table_t last_table(input bw_cfg_t cfg);
     last_table_t t;
-    for (int b = 0; b < NUM_BANKS; b++) begin
+    for (int b = 0; b < BANK_CODES; b++) begin
       t[b] = (bank_depth(cfg, b) > 0) ? ADDR_W'(bank_depth(cfg, b) - 1) : '0;
     end
     return t;
@@ -76,7 +80,7 @@ module bw_ecc_scrub #(
     next_table_t            t;
     logic        [BANK_W:0] next;
     next = (BANK_W + 1)'(END_BANK);
-    for (int b = NUM_BANKS - 1; b >= 0; b--) begin
+    for (int b = BANK_CODES - 1; b >= 0; b--) begin
       t[b] = next;
       if (bank_depth(cfg, b) > 0) next = (BANK_W + 1)'(b);
     end
@@ -95,10 +99,7 @@ module bw_ecc_scrub #(
   localparam int FIRST = first_bank(CFG);
 
   // Position check over every bank number, absent banks included
-  localparam int BANK_CODES = 1 << BANK_W;
-
   typedef logic [BANK_CODES-1:0] present_table_t;
-  typedef logic [BANK_CODES-1:0][ADDR_W-1:0] limit_table_t;
 
   function automatic present_table_t present_table(input bw_cfg_t cfg);
     present_table_t t;
@@ -108,16 +109,7 @@ module bw_ecc_scrub #(
     return t;
   endfunction
 
-  function automatic limit_table_t limit_table(input bw_cfg_t cfg);
-    limit_table_t t;
-    for (int b = 0; b < BANK_CODES; b++) begin
-      t[b] = (b < NUM_BANKS && bank_depth(cfg, b) > 0) ? ADDR_W'(bank_depth(cfg, b) - 1) : '0;
-    end
-    return t;
-  endfunction
-
   localparam present_table_t PRESENT = present_table(CFG);
-  localparam limit_table_t LIMIT = limit_table(CFG);
 
   // ===========================================================================
   // Walk position
@@ -141,7 +133,7 @@ module bw_ecc_scrub #(
   bw_scrub_pos_t              load_pos;
   logic                       load_ok;
 
-  assign load_ok   = PRESENT[load_pos.bank] && (load_pos.addr <= LIMIT[load_pos.bank]);
+  assign load_ok   = PRESENT[load_pos.bank] && (load_pos.addr <= LAST[load_pos.bank]);
 
   assign bank_end  = (addr == LAST[bank]);
   assign next_bank = NEXT[bank];
@@ -308,6 +300,12 @@ module bw_ecc_scrub #(
   endproperty
   a_addr_range :
   assert property (p_addr_range);
+
+  property p_bank_present;
+    @(posedge clk) disable iff (!rst_n) PRESENT[bank];
+  endproperty
+  a_bank_present :
+  assert property (p_bank_present);
 `endif
 
 endmodule

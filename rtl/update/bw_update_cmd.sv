@@ -75,10 +75,14 @@ module bw_update_cmd #(
     endcase
   endfunction
 
-  logic [DEPTH_W-1:0] depth_table[BANKS];
-  logic [BEATS_W-1:0] beats_table[BANKS];
+  // Every bank code has an entry, so a number past the banks reads depth
+  // zero and is refused instead of indexing past the table.
+  localparam int BANK_CODES = 1 << BANK_W;
 
-  for (genvar b = 0; b < BANKS; b++) begin : g_table
+  logic [DEPTH_W-1:0] depth_table[BANK_CODES];
+  logic [BEATS_W-1:0] beats_table[BANK_CODES];
+
+  for (genvar b = 0; b < BANK_CODES; b++) begin : g_table
     if (b < NUM_BANKS) begin : g_bank
       assign depth_table[b] = DEPTH_W'(bank_depth(b));
       assign beats_table[b] = BEATS_W'(bank_beats(BANK_W'(b)));
@@ -262,6 +266,14 @@ module bw_update_cmd #(
   endproperty
   a_full_stable :
   assert property (p_full_stable);
+
+  property p_bank_present;
+    @(posedge clk) disable iff (!rst_n)
+      full && uses_bank |-> int'(hdr.bank) < NUM_BANKS &&
+        (hdr.opcode != OP_MOVE || int'(hdr.bank2) < NUM_BANKS);
+  endproperty
+  a_bank_present :
+  assert property (p_bank_present);
 `endif
 
 endmodule

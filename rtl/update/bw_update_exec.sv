@@ -50,18 +50,21 @@ module bw_update_exec #(
 
   localparam int CREDIT_W = $clog2(MOP_FIFO_DEPTH + 1);
   localparam int RB_NEED_W = BEATS_W + 1;
+  localparam int BANK_CODES = 1 << BANK_W;
 
   // ===========================================================================
   // Credits and pending slot mask
   // ===========================================================================
 
-  logic [CREDIT_W-1:0] credit    [NUM_BANKS];
-  logic [   BANKS-1:0] pend;
-  logic [   BANKS-1:0] bank_free;
-  logic                hold;
-  logic                grant;
+  logic [  CREDIT_W-1:0] credit    [NUM_BANKS];
+  logic [     BANKS-1:0] pend;
+  logic [BANK_CODES-1:0] bank_free;
+  logic                  hold;
+  logic                  grant;
 
-  for (genvar b = 0; b < BANKS; b++) begin : g_free
+  // Every bank code has a free bit, so a number past the banks (BK_NONE
+  // among them) reads as busy instead of indexing past the vector.
+  for (genvar b = 0; b < BANK_CODES; b++) begin : g_free
     if (b < NUM_BANKS) begin : g_bank
       assign bank_free[b] = (credit[b] != '0) && !pend[b];
     end else begin : g_none
@@ -457,7 +460,7 @@ module bw_update_exec #(
       rb_head_word[127]     <= 1'b1;
       rb_head_word[126]     <= rd_ret_i.sbe;
       rb_head_word[125]     <= rd_ret_i.dbe;
-      rb_head_word[119:114] <= rd_ret_i.bank;
+      rb_head_word[119:113] <= rd_ret_i.bank;
       rb_head_word[111:92]  <= rd_ret_i.addr;
       rb_head_word[91:88]   <= 4'(rd_words - RB_NEED_W'(1));
       rb_data               <= rd_ret_i.data;
@@ -570,6 +573,18 @@ module bw_update_exec #(
   endproperty
   a_scrub_bank :
   assert property (p_scrub_bank);
+
+  property p_scrub_wb_bank;
+    @(posedge clk) disable iff (!rst_n) scrub_wb_i.valid |-> int'(scrub_wb_i.bank) < NUM_BANKS;
+  endproperty
+  a_scrub_wb_bank :
+  assert property (p_scrub_wb_bank);
+
+  property p_mask_in_range;
+    @(posedge clk) disable iff (!rst_n) (pend >> NUM_BANKS) == '0;
+  endproperty
+  a_mask_in_range :
+  assert property (p_mask_in_range);
 `endif
 
 endmodule
