@@ -212,7 +212,7 @@ class bw_axi_master;
       if (opcodes.size() > i && opcodes[i] == OP_WRITE) writes_sent++;
       if (log_on && opcodes.size() > i && opcodes[i] >= 0)
         seen.push_back('{cycle: longint'(vif.cycle), opcode: opcodes[i],
-                         bank: int'(words[i][119:114]), addr: int'(words[i][111:92])});
+                         bank: int'(words[i][119:113]), addr: int'(words[i][111:92])});
       words_sent++;
       @(negedge vif.clk);
     end
@@ -422,14 +422,14 @@ class bw_scoreboard;
   longint        flip_at[longint][$];
   int            flip_state[longint][$];
   bit [2:0]      flip_ever[longint];    // states a word has had, bit s for state s
-  longint        ecc_sbe_min[64];
-  longint        ecc_sbe_max[64];
-  longint        ecc_dbe_min[64];
-  longint        ecc_dbe_max[64];
-  bit            ecc_open[64];          // no upper bound, keys or route unknown
+  longint        ecc_sbe_min[BANKS];
+  longint        ecc_sbe_max[BANKS];
+  longint        ecc_dbe_min[BANKS];
+  longint        ecc_dbe_max[BANKS];
+  bit            ecc_open[BANKS];       // no upper bound, keys or route unknown
   longint        flip_cycles[$];        // cycles of the recorded flips, ascending
   bw_ecc_view    view_cache[int];       // views by the number of flips up to their cycle
-  int            ecc_hits[64];          // headers that read a damaged word, by bank
+  int            ecc_hits[BANKS];       // headers that read a damaged word, by bank
   int            ecc_either;            // headers in flight while a word on their path changed
 
   // uncorrectable words that the log must name: admission cycles of the
@@ -438,7 +438,7 @@ class bw_scoreboard;
   bit            ecc_watch;
   longint        ecc_named[longint][$];
   longint        ecc_dbe_cycles[$];
-  bit [63:0]     ecc_dbe_stages[$];
+  bit [BANKS-1:0] ecc_dbe_stages[$];
   bit            ecc_dbe_read[longint];
 
   // Writes to words of the current version, by the cycle of their
@@ -491,7 +491,7 @@ class bw_scoreboard;
   endfunction
 
   function void ecc_clear();
-    for (int b = 0; b < 64; b++) begin
+    for (int b = 0; b < BANKS; b++) begin
       ecc_sbe_min[b] = 0;
       ecc_sbe_max[b] = 0;
       ecc_dbe_min[b] = 0;
@@ -605,7 +605,7 @@ class bw_scoreboard;
     return {has_sbe, has_sbe || fuzzy, has_dbe};
   endfunction
 
-  function void ecc_tally(bw_ecc_read list[$], bw_ecc_view view, ref bit [2:0] events[64]);
+  function void ecc_tally(bw_ecc_read list[$], bw_ecc_view view, ref bit [2:0] events[BANKS]);
     bit [2:0] one;
     foreach (events[b]) events[b] = '0;
     foreach (list[i]) begin
@@ -645,7 +645,7 @@ class bw_scoreboard;
     bit     one_unit;
     bit     in_early;
     bit     in_late;
-    bit [63:0] stages;
+    bit [BANKS-1:0] stages;
     foreach (list_early[i])
       foreach (list_early[i].addrs[j])
         if (early.at(list_early[i].bank, list_early[i].addrs[j]) == ECC_DBE)
@@ -694,10 +694,10 @@ class bw_scoreboard;
     bit         unknown_early;
     bit         upstream_late;
     bit         upstream_early;
-    bit [2:0]   ev_late[64];
-    bit [2:0]   ev_early[64];
+    bit [2:0]   ev_late[BANKS];
+    bit [2:0]   ev_early[BANKS];
     bit         differ;
-    bit         damaged[64];
+    bit         damaged[BANKS];
     bw_expect   alt;
     int         bank;
 
@@ -733,7 +733,7 @@ class bw_scoreboard;
 
     // counts, bounded when the two views differ
     foreach (damaged[b]) damaged[b] = late.banks[b] || early.banks[b];
-    for (int b = 0; b < 64; b++) begin
+    for (int b = 0; b < BANKS; b++) begin
       ecc_sbe_min[b] += (ev_late[b][2] && ev_early[b][2]) ? 1 : 0;
       ecc_sbe_max[b] += (ev_late[b][1] || ev_early[b][1]) ? 1 : 0;
       ecc_dbe_min[b] += (ev_late[b][0] && ev_early[b][0]) ? 1 : 0;
@@ -896,8 +896,8 @@ class bw_env;
   longint         commit_started;
 
   // ECC error registers as last read, and per kind statistics
-  int             count_sbe[64];
-  int             count_dbe[64];
+  int             count_sbe[BANKS];
+  int             count_dbe[BANKS];
   longint         log_seen[$];
   bit             log_seen_dbe[$];
   longint         log_recent[$];
@@ -926,6 +926,7 @@ class bw_env;
   endfunction
 
   task start();
+    check_layouts();
     fork
       hdr.run();
       mon.run();
@@ -933,6 +934,53 @@ class bw_env;
       link();
     join_none
   endtask
+
+  // ---------------------------------------------------------------------------
+  // Result and command word layouts
+  // ---------------------------------------------------------------------------
+
+  // The testbench reads results and writes commands through the package
+  // structs, so their field positions are checked once against the tables of
+  // the interface specification (section 5) and the update section (4.1).
+  function void check_span(string name, bit [127:0] got, int hi, int lo);
+    bit [127:0] want;
+    want = '0;
+    for (int b = lo; b <= hi; b++) want[b] = 1'b1;
+    if (got != want) begin
+      readback_errors++;
+      $display("ERROR: %s occupies bits %h, expected %0d:%0d", name, got, hi, lo);
+    end
+  endfunction
+
+  function void check_layouts();
+    // result
+    check_span("result port", bw_result_t'{port: '1, default: '0}, 5, 0);
+    check_span("result action", bw_result_t'{action: '1, default: '0}, 8, 6);
+    check_span("result qos", bw_result_t'{qos: '1, default: '0}, 11, 9);
+    check_span("result nh", bw_result_t'{nh: '1, default: '0}, 27, 12);
+    check_span("result nh_v", bw_result_t'{nh_v: '1, default: '0}, 28, 28);
+    check_span("result member", bw_result_t'{member: '1, default: '0}, 33, 29);
+    check_span("result group", bw_result_t'{group: '1, default: '0}, 43, 34);
+    check_span("result ecmp_v", bw_result_t'{ecmp_v: '1, default: '0}, 44, 44);
+    check_span("result route_src", bw_result_t'{route_src: '1, default: '0}, 47, 45);
+    check_span("result rule", bw_result_t'{rule: '1, default: '0}, 59, 48);
+    check_span("result rule_v", bw_result_t'{rule_v: '1, default: '0}, 60, 60);
+    check_span("result ecc_bank", bw_result_t'{ecc_bank: '1, default: '0}, 67, 61);
+    check_span("result exc_inner", bw_result_t'{exc_inner: '1, default: '0}, 68, 68);
+    check_span("result exc", bw_result_t'{exc: '1, default: '0}, 73, 69);
+    check_span("result hash", bw_result_t'{hash: '1, default: '0}, 105, 74);
+    check_span("result epoch", bw_result_t'{epoch: '1, default: '0}, 121, 106);
+    check_span("result rsvd", bw_result_t'{rsvd: '1, default: '0}, 127, 122);
+
+    // command header word
+    check_span("command opcode", bw_cmd_hdr_t'{opcode: '1, default: '0}, 127, 120);
+    check_span("command bank", bw_cmd_hdr_t'{bank: '1, default: '0}, 119, 113);
+    check_span("command addr", bw_cmd_hdr_t'{addr: '1, default: '0}, 111, 92);
+    check_span("command len", bw_cmd_hdr_t'{len: '1, default: '0}, 91, 88);
+    check_span("command bank2", bw_cmd_hdr_t'{bank2: '1, default: '0}, 87, 81);
+    check_span("command addr2", bw_cmd_hdr_t'{addr2: '1, default: '0}, 79, 60);
+    check_span("command tag", bw_cmd_hdr_t'{tag: '1, default: '0}, 31, 0);
+  endfunction
 
   // move admissions and results between the drivers and the scoreboard
   task link();
@@ -1078,11 +1126,11 @@ class bw_env;
     while (!rb_heads.exists(wanted)) begin
       read_record(head, words, ok);
       if (!ok) return;
-      found = bw_builder::key(int'(head[119:114]), int'(head[111:92]));
+      found = bw_builder::key(int'(head[119:113]), int'(head[111:92]));
       if (rb_heads.exists(found)) begin
         readback_errors++;
         $display("ERROR: second read-back record for bank %0d row %0d before the first was used",
-                 int'(head[119:114]), int'(head[111:92]));
+                 int'(head[119:113]), int'(head[111:92]));
       end
       rb_heads[found] = head;
       rb_data[found] = words;
@@ -1310,7 +1358,7 @@ class bw_env;
     end
   endtask
 
-  task ecc_read_counts(output int sbe[64], output int dbe[64]);
+  task ecc_read_counts(output int sbe[BANKS], output int dbe[BANKS]);
     bit [31:0] data;
     foreach (sbe[b]) begin
       sbe[b] = 0;
@@ -1326,8 +1374,8 @@ class bw_env;
 
   // Counts of every bank since the last call against the scoreboard bounds
   task ecc_check_counts(string label);
-    int sbe[64];
-    int dbe[64];
+    int sbe[BANKS];
+    int dbe[BANKS];
     int delta_sbe;
     int delta_dbe;
     int bad;
@@ -1391,7 +1439,7 @@ class bw_env;
     bit        mixed;
     reg_read(12'h200, head);
     if (head[0]) begin
-      key = bw_builder::key(int'(head[7:2]), int'(head[27:8]));
+      key = bw_builder::key(int'(head[8:2]), int'(head[28:9]));
       log_seen.push_back(key);
       log_seen_dbe.push_back(head[1]);
       // An uncorrectable entry must name an uncorrectable word. One at a
@@ -1401,30 +1449,30 @@ class bw_env;
       if (head[1] && sb.flip_ever.exists(key) && !sb.flip_ever[key][ECC_DBE] &&
           (sb.flip_ever[key][ECC_SBE] || sb.flip_ever[key][ECC_SBE_OR_CLEAN])) begin
         foreach (sb.flip_ever[k])
-          if (int'(k >> 32) == int'(head[7:2]) && sb.flip_ever[k][ECC_DBE]) mixed = 1;
+          if (int'(k >> 32) == int'(head[8:2]) && sb.flip_ever[k][ECC_DBE]) mixed = 1;
       end
       if (mixed) begin
         log_mixed++;
         readback_errors++;
         $display("ERROR: %s: log entry dbe 1 bank %0d address %0d names a correctable word of a bank with an uncorrectable one",
-                 label, head[7:2], head[27:8]);
+                 label, head[8:2], head[28:9]);
       end else if (!(sb.flip_ever.exists(key) &&
             (head[1] ? sb.flip_ever[key][ECC_DBE]
                      : (sb.flip_ever[key][ECC_SBE] || sb.flip_ever[key][ECC_SBE_OR_CLEAN]))) &&
           !(sb.corrupt.exists(key) && sb.corrupt[key] == (head[1] ? 2 : 1))) begin
         readback_errors++;
         $display("ERROR: %s: log entry dbe %0d bank %0d address %0d names no word with that error",
-                 label, head[1], head[7:2], head[27:8]);
+                 label, head[1], head[8:2], head[28:9]);
       end
       found = log_recent.find_first_index(x) with (x == log_pair(head[1], key));
       if (found.size() != 0) begin
         readback_errors++;
         $display("ERROR: %s: log entry dbe %0d bank %0d address %0d repeats a pair among the last eight",
-                 label, head[1], head[7:2], head[27:8]);
+                 label, head[1], head[8:2], head[28:9]);
       end
       log_recent.push_back(log_pair(head[1], key));
       if (log_recent.size() > 8) void'(log_recent.pop_front());
-      log_checked[bank_kind(int'(head[7:2]))]++;
+      log_checked[bank_kind(int'(head[8:2]))]++;
       reg_write(12'h208, 32'h1);
     end
   endtask

@@ -528,7 +528,7 @@ endfunction
 // state of every damaged word at one moment
 class bw_ecc_view;
   int state[longint];
-  bit banks[64];  // banks holding a damaged word
+  bit banks[BANKS];  // banks holding a damaged word
 
   function int at(int bank, int addr);
     longint k;

@@ -557,7 +557,7 @@ package bw_top_tests_pkg;
       reg_read(12'h024, data, stamp, stamp);
       sample.queue = int'(data[15:8]);
       reg_read(12'h218, data, sample.issued, sample.answered);
-      bank = int'(data[29:24]);
+      bank = int'(data[30:24]);
       addr = int'(data[19:0]);
       if (bank >= NUM_BANKS || addr >= bank_rows(bank)) begin
         env.readback_errors++;
@@ -2124,7 +2124,7 @@ package bw_top_tests_pkg;
   endclass
 
   function automatic bit [31:0] scrub_position(int bank, int addr);
-    return {2'd0, 6'(bank), 4'd0, 20'(addr)};
+    return {1'b0, 7'(bank), 4'd0, 20'(addr)};
   endfunction
 
   // Outcomes of one race, in the order a growing offset must produce them
@@ -2417,8 +2417,8 @@ package bw_top_tests_pkg;
       for (int i = 0; i < 16; i++) begin
         reg_read(R_ECC_LOG_HEAD, data);
         if (!data[0]) break;
-        if (!data[1] && int'(data[7:2]) == bank && int'(data[27:8]) == row) logged[0] = 1;
-        if (!data[1] && int'(data[7:2]) == lpm_bank && int'(data[27:8]) == lpm_row) logged[1] = 1;
+        if (!data[1] && int'(data[8:2]) == bank && int'(data[28:9]) == row) logged[0] = 1;
+        if (!data[1] && int'(data[8:2]) == lpm_bank && int'(data[28:9]) == lpm_row) logged[1] = 1;
         reg_write(R_ECC_LOG_POP, 32'h1);
       end
       if (!logged[0] || !logged[1]) begin
@@ -4022,7 +4022,7 @@ package bw_top_tests_pkg;
       bit     alone;
       bit     nearby;
       longint gap;
-      bit [63:0] others;
+      bit [BANKS-1:0] others;
       required = 0;
       excused = 0;
       missed = 0;
@@ -5338,7 +5338,7 @@ package bw_top_tests_pkg;
           $display("ERROR: read-back record %0d of %0d never came", i, order_bank.size());
           break;
         end
-        bank = int'(head[119:114]);
+        bank = int'(head[119:113]);
         row = int'(head[111:92]);
         if (bank != order_bank[i] || row != order_row[i]) begin
           mismatches++;
@@ -5494,7 +5494,7 @@ package bw_top_tests_pkg;
         reg_read(12'h214, passes_again);
       end while (passes_first != passes_again);
       passes = int'(passes_again);
-      bank = int'(data[29:24]);
+      bank = int'(data[30:24]);
       addr = int'(data[19:0]);
       if (bank >= NUM_BANKS || addr >= bank_rows(bank)) begin
         env.readback_errors++;

@@ -122,7 +122,7 @@ module tb_admit;
       s_beat  = random_beat();
     end
     mslot_req  = ($urandom_range(99) < req_pct);
-    mslot_mask = {$urandom(), $urandom()};
+    mslot_mask = BANKS'({$urandom(), $urandom(), $urandom()}) & ((BANKS'(1) << NUM_BANKS) - 1'b1);
     epoch      = EPOCH_W'($urandom());
     credit_ret = 1'b0;
     if (returns_on && return_at.size() > 0 && return_at[0] <= cycle) begin

@@ -421,6 +421,7 @@ module tb_ecc;
     int n;
     int last_bank;
     int absent;
+    int outside[$];
     build_order();
     injected.delete();
     expect_fix = 1'b0;
@@ -462,22 +463,25 @@ module tb_ecc;
     repeat (40) @(posedge clk);
     responder_on = 1'b0;
 
-    // outside the build: an address past the end, then an absent bank
+    // outside the build: an address past the end, then the lowest absent
+    // bank, the first code past the banks, the first past the slot mask and
+    // BK_NONE
     last_bank = order_bank[words_per_pass-1];
     absent    = -1;
-    for (int b = 0; b < (1 << BANK_W); b++) if (b >= NUM_BANKS || depth_of(b) == 0) absent = b;
-    for (int k = 0; k < 2; k++) begin
+    for (int b = NUM_BANKS - 1; b >= 0; b--) if (depth_of(b) == 0) absent = b;
+    outside = '{absent, NUM_BANKS, BANKS, (1 << BANK_W) - 1};
+    for (int k = 0; k <= outside.size(); k++) begin
       if (k == 0) set_position(last_bank, depth_of(last_bank));
-      else set_position(absent, 0);
+      else set_position(outside[k-1], 0);
       next_index   = 0;
       responder_on = 1'b1;
       scrub_en     = 1'b1;
-      expect_next(k == 0 ? "past the end" : "absent bank", 0);
+      expect_next(k == 0 ? "past the end" : $sformatf("bank %0d", outside[k-1]), 0);
       scrub_en = 1'b0;
       repeat (40) @(posedge clk);
       responder_on = 1'b0;
     end
-    $display("scrub position checked at 41 words and 2 invalid positions");
+    $display("scrub position checked at 41 words and %0d invalid positions", outside.size() + 1);
   endtask
 
   // ===========================================================================
@@ -652,6 +656,13 @@ module tb_ecc;
         fail($sformatf("bank %0d counts %0d/%0d, want %0d/%0d", b, count[15:0], count[31:16], model_sbe[b], model_dbe[b]
              ));
       end
+    end
+    // bank codes past the banks read zero
+    for (int b = NUM_BANKS; b < (1 << BANK_W); b++) begin
+      @(negedge clk);
+      count_sel = BANK_W'(b);
+      @(negedge clk);
+      if (count != '0) fail($sformatf("bank code %0d counts %h, want zero", b, count));
     end
   endtask
 

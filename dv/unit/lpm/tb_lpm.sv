@@ -352,7 +352,7 @@ module tb_lpm;
 
   function automatic logic [BANKS-1:0] foreign_mask();
     logic [BANKS-1:0] mask;
-    mask = {$urandom(), $urandom()};
+    mask = BANKS'({$urandom(), $urandom(), $urandom()}) & ((BANKS'(1) << NUM_BANKS) - 1'b1);
     for (int k = 0; k < LPM_BANKS; k++) begin
       mask[int'(BK_LPM_L0)+k] = 1'b0;
     end

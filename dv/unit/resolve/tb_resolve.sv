@@ -120,12 +120,12 @@ module tb_resolve;
     r.port   = meta.port;
     r.epoch  = meta.epoch;
     r.hash   = meta.hash;
-    bank     = 64;
+    bank     = 1 << BANK_W;
     if (meta.kb_dbe) bank = int'(meta.kb_dbe_bank);
     if (ecmp.err.dbe && int'(ecmp.err.bank) < bank) bank = int'(ecmp.err.bank);
     if (acl.err.dbe && int'(acl.err.bank) < bank) bank = int'(acl.err.bank);
 
-    if (bank < 64) begin
+    if (bank < (1 << BANK_W)) begin
       r.action   = ACT_PUNT;
       r.exc      = EXC_ECC;
       r.ecc_bank = BANK_W'(bank);

@@ -9,7 +9,7 @@ module tb_tbl_bank;
   // plain build bank 21 without them.
 `ifdef BW_STAGE_TEST
   localparam int BENCHES = 8;
-  localparam int BANKS[BENCHES] = '{0, 4, 1, 36, 2, 18, 62, 62};
+  localparam int BANKS[BENCHES] = '{0, 4, 1, 36, 2, 18, 126, 126};
   localparam int COLUMNS[BENCHES] = '{1, 1, 1, 1, 1, 1, 1, 4};
 `else
   localparam int BENCHES = 2;
