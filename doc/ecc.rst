@@ -111,8 +111,8 @@ scrubber on a word (see the register map, section 3.6).
 ---------------
 
 The depth of each bank, in operation addresses, is given below. A bank with
-depth zero is absent and is skipped. The function ``bank_depth`` in
-``bw_ecc_scrub`` holds the same table.
+depth zero is absent and is skipped, and the numbers 70 to 127 name no bank.
+The function ``bank_depth`` in ``bw_ecc_scrub`` holds the same table.
 
 ==================  ===========  ==============================================
 Bank                Ids          Depth
@@ -131,6 +131,7 @@ ACL node            26 to 33     2^acl_node_aw
 ACL hash            34 to 41     2^acl_hash_aw
 ACL leaf            42 to 49     2^acl_leaf_aw
 ECMP stage s        50 + s       2 x ecmp_groups for s below ceil(ecmp_members / 8), else 0
+LPM prefix arrays   54 to 69     0, reserved for the trie prefix arrays
 ==================  ===========  ==============================================
 
 The words in one pass are listed below for the shipped builds.
@@ -304,6 +305,6 @@ in the cycle of the request, so a testbench lets the accesses in flight reach
 the array first.
 
 With ``BW_STAGE_TEST`` defined, ``test_stages`` gives chosen small banks one
-or two stages of each kind, and bank 62, which no unit uses, every stage at
+or two stages of each kind, and bank 126, which no unit uses, every stage at
 once. This build runs the bank and unit testbenches with stages that the
 shipped geometries do not yet produce.

@@ -143,12 +143,12 @@ ecmp_v       44        The route was an ECMP group
 route_src    47:45     0 none, 1 flow override, 2 host route, 3 LPM, 4 VRF default
 rule         59:48     Matched ACL rule number
 rule_v       60        An ACL rule matched
-ecc_bank     66:61     Bank of an uncorrectable table error (with exc = 16)
-exc_inner    67        The applied exception came from the VXLAN inner headers
-exc          72:68     Exception code (section 6), 0 for none
-hash         104:73    Toeplitz hash
-epoch        120:105   Epoch stamped at admission
-rsvd         127:121   Zero
+ecc_bank     67:61     Bank of an uncorrectable table error (with exc = 16)
+exc_inner    68        The applied exception came from the VXLAN inner headers
+exc          73:69     Exception code (section 6), 0 for none
+hash         105:74    Toeplitz hash
+epoch        121:106   Epoch stamped at admission
+rsvd         127:122   Zero
 ===========  ========  =============================================================
 
 Final resolution applies these rules in order.
@@ -293,9 +293,10 @@ listing one next hop with several replica numbers.
 8. Table banks
 ==============
 
-Every table word is stored with SECDED check bits. The banks, their words and
-their rows are listed below. The word formats are the packed structs of
-``bw_pkg``, bit 0 being the last field of the struct.
+Every table word is stored with SECDED check bits. A bank is named by a
+7-bit number. The banks, their words and their rows are listed below. The
+word formats are the packed structs of ``bw_pkg``, bit 0 being the last field
+of the struct.
 
 ======  ==============  ==================  ===========================  ================
 Bank    Name            Word                Rows (address)               Versioning
@@ -314,11 +315,18 @@ Bank    Name            Word                Rows (address)               Version
 34-41   ACL_HASH0..7    bw_acl_hash_t       per configuration            Copy on write
 42-49   ACL_LEAF0..7    bw_acl_rule_t       per configuration            Copy on write
 50-53   ECMP0..3        bw_member_word_t    2 x 1,024 {v, group}         Version address
+54      LPM_L0P         reserved            none                         n/a
+55-69   LPM_P1..P15     reserved            none                         n/a
 ======  ==============  ==================  ===========================  ================
 
 Only the ECMP banks needed for the configuration's member count exist
-(ceil(members / 8)). Software writes the version that is not current, and
-writes copy-on-write words only into free space.
+(ceil(members / 8)). Banks 54 to 69 are reserved for the trie prefix arrays
+of level 0 and stages 1 to 15, which are present only in builds with the
+split trie. In this release they hold no rows, like an ECMP bank that the
+build leaves out. Numbers 70 to 127 name no bank, and 127 (``BK_NONE``)
+stands for no bank inside the block. A command that names an absent bank
+is refused, and the scrubber skips it. Software writes the version that is
+not current, and writes copy-on-write words only into free space.
 
 9. Commands, commits and drain
 ==============================

@@ -37,7 +37,7 @@ clk            in     logic                Clock
 rst_n          in     logic                Asynchronous reset, active low
 init_i         in     bw_init_t            Bank clear after reset, to every bank
 mop_i          in     mop_t                Maintenance operation broadcast
-done_o         out    logic [63:0]         Bit b set in the cycle bank b executes an operation
+done_o         out    logic [71:0]         Bit b set in the cycle bank b executes an operation
 rd_ret_o       out    rd_ret_t             Maintenance read return, zero when idle
 ecc_evt_o      out    bw_ecc_evt_t         Corrected and uncorrectable errors of the 17 banks
 slot_i         in     bw_slot_t            Slot entering the unit

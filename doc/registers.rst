@@ -197,31 +197,32 @@ Register         Bits    Field      Meaning
 ===============  ======  =========  ===========================================
 ECC_LOG_HEAD     0       valid      The log holds an entry
 ECC_LOG_HEAD     1       dbe        The entry is an uncorrectable error
-ECC_LOG_HEAD     7:2     bank       Bank of the entry
-ECC_LOG_HEAD     27:8    addr       Operation address of the word
+ECC_LOG_HEAD     8:2     bank       Bank of the entry
+ECC_LOG_HEAD     28:9    addr       Operation address of the word
 ECC_LOG_STATUS   7:0     level      Entries waiting (0 to 16)
 ECC_LOG_STATUS   8       overflow   An entry was lost since the last pop
-ECC_COUNT_SEL    5:0     bank       Bank whose counts ECC_COUNT shows
+ECC_COUNT_SEL    6:0     bank       Bank whose counts ECC_COUNT shows
 ECC_COUNT        15:0    sbe        Correctable errors of the bank, saturating
 ECC_COUNT        31:16   dbe        Uncorrectable errors of the bank, saturating
 SCRUB_POS        19:0    addr       Operation address of the word
-SCRUB_POS        29:24   bank       Bank of the word
+SCRUB_POS        30:24   bank       Bank of the word
 ===============  ======  =========  ===========================================
 
-A write of any value with a nonzero strobe to ECC_LOG_POP removes the head
-entry and clears the overflow flag. ECC_COUNT follows a change of
+Bank numbers are 7 bits wide in every register (interface specification,
+section 8). A write of any value with a nonzero strobe to ECC_LOG_POP removes
+the head entry and clears the overflow flag. ECC_COUNT follows a change of
 ECC_COUNT_SEL within two cycles, so it is valid for any read issued after the
-write response.
+write response. ECC_COUNT reads zero for a bank number that names no bank.
 
 SCRUB_POS reads the word that the scrubber reads next, or the word it is
 working on. A write sets the position, and bytes without a strobe keep the
 position that the scrubber holds at the write. The scrubber takes the new
 position when it has finished its current word. A position outside the
-banks of the build (an absent bank or an address past the end of its bank)
-restarts the walk at address 0 of the first bank. While CTRL.scrub_en is
-clear the scrubber stays on its position, so software can set the position
-and then enable the scrubber, which starts at that word. A write does not
-change SCRUB_PASSES.
+banks of the build (an absent bank, a number that names no bank, or an
+address past the end of its bank) restarts the walk at address 0 of the
+first bank. While CTRL.scrub_en is clear the scrubber stays on its position,
+so software can set the position and then enable the scrubber, which starts
+at that word. A write does not change SCRUB_PASSES.
 
 3.7 Rule hit counters
 ---------------------

@@ -50,7 +50,7 @@ Port                   Dir    Type                     Description
 ``s_axi_*``            both   AXI4                     Command port, 128-bit data, ``AXI_AW`` = 16
 ``init_done_i``        in     logic                    Table initialization finished
 ``mslot_req_o``        out    logic                    A maintenance slot is wanted
-``mslot_mask_o``       out    logic [63:0]             Banks with an operation bound to that slot
+``mslot_mask_o``       out    logic [71:0]             Banks with an operation bound to that slot
 ``mslot_grant_i``      in     logic                    Admission issues the slot this cycle
 ``epoch_o``            out    logic [15:0]             Current epoch, version = ``epoch_o[0]``
 ``hdr_admit_i``        in     logic                    A header is admitted
@@ -58,7 +58,7 @@ Port                   Dir    Type                     Description
 ``res_push_i``         in     logic                    A result leaves final resolution
 ``res_version_i``      in     logic                    Its version
 ``mop_o``              out    ``bw_mop_t``             Table operation, at most one per cycle
-``done_i``             in     logic [63:0]             Bank executes an operation this cycle
+``done_i``             in     logic [71:0]             Bank executes an operation this cycle
 ``rd_ret_i``           in     ``bw_rd_ret_t``          Maintenance read return
 ``scrub_rd_i``         in     ``bw_scrub_rd_t``        Scrub read request, held until acknowledged
 ``scrub_rd_ack_o``     out    logic                    Scrub read bound this cycle
@@ -137,15 +137,15 @@ words. The header fields are placed as follows.
 Field       Bits      Use
 ==========  ========  =============================================
 opcode      127:120   Operation
-bank        119:114   Bank number
+bank        119:113   Bank number
 addr        111:92    Row, or {bucket, way} in an EM choice bank
 len         91:88     Data words that follow
-bank2       87:82     Move destination bank
+bank2       87:81     Move destination bank
 addr2       79:60     Move destination address
 tag         31:0      Marker value
 ==========  ========  =============================================
 
-Bits 113:112, 81:80 and 59:32 are reserved and ignored. A table word is
+Bits 112, 80 and 59:32 are reserved and ignored. A table word is
 little-endian across data words: data word k carries bits [128k+127:128k] of
 the word, and bits above the bank's width are ignored.
 
@@ -173,6 +173,8 @@ A malformed command is dropped together with its ``len`` data words,
 The checks are made in the order of the table, and the first failing one gives
 the code. Bank depths follow the configuration as given in the interface
 section, and an ECMP bank exists only below ceil(``CFG.ecmp_members`` / 8).
+The banks reserved for the trie prefix arrays (54 to 69) and the numbers 70
+to 127 name no bank that exists.
 
 ======  ===============  ====================================================
 Code    Name             Reason
@@ -199,7 +201,7 @@ Field       Bits      Value
 marker      127       1
 sbe         126       Single-bit error corrected
 dbe         125       Uncorrectable error
-bank        119:114   Bank number
+bank        119:113   Bank number
 addr        111:92    Address
 len         91:88     Data words that follow
 ==========  ========  ===========================================
@@ -454,7 +456,8 @@ Scenario                  Checks
 ``test_before_init``      Commands queued, not executed, before ``init_done_i``
 ``test_write_read``       Every bank class written and read back, reads to
                           shallow and deep banks back to back
-``test_malformed``        Each error code, dropped data words, recovery
+``test_malformed``        Each error code, bank numbers past the last bank,
+                          dropped data words, recovery
 ``test_slverr``           WRAP, size, window, partial strobes, empty read-back
 ``test_commit_drain``     Drain with held headers, copy-on-write and
                           version-addressed writes proceed, a second commit

@@ -695,7 +695,8 @@ ecc_unit_position          own      SCRUB_POS written at 40 words, the last of
                                     outstanding, taken after that read. The
                                     next read and the position must name the
                                     written word. An address past the end of
-                                    the last bank, or an absent bank, restarts
+                                    the last bank, the lowest absent bank,
+                                    bank numbers 70 and 72 and BK_NONE restart
                                     the walk at the first word
 ecc_unit_all_seed2         own      The initialization, scrubber, log and
                                     position checks in one run on seed 2
@@ -753,7 +754,7 @@ tbl_bank_stages_a1_ecc     none     As tbl_bank_stages_a1 with one address
                                     stage and the correction stage (bank 18)
 tbl_bank_stages_all        none     As tbl_bank_stages_a1 with two address
                                     stages, two read stages and the correction
-                                    stage (bank 62, latency 6)
+                                    stage (bank 126, latency 6)
 tbl_bank_stages_all_cols4  none     As tbl_bank_stages_all with the four
                                     columns of tbl_bank_unit_cols4 and its
                                     directed lookups
@@ -1246,41 +1247,46 @@ M18    Proved equivalent  ``python3 dv/mutants/equiv.py M18 --top bw_ecc_scrub
                           BW_CFG_MAX --invariant
                           dv/mutants/bw_fv_scrub_walk.sv``. The mutant changes
                           the last address of absent banks only (the ECMP banks
-                          past the built stages). The invariant states that the
-                          walk stands on a bank that the build holds, with
-                          presence taken from the RAM geometry of the package.
+                          past the built stages, the banks reserved for the trie
+                          prefix arrays and the numbers past the last bank),
+                          which the position check reads only together with
+                          presence. The invariant states that the walk stands
+                          on a bank that the build holds, with presence taken
+                          from the RAM geometry of the package.
 M27    Waived             The extra slot only writes member data of a leaf whose
                           valid bit stays 0, or of a leaf overwritten by the next
                           stage or past the array, and the maximum tree and the
                           output use member data only with valid set.
 =====  =================  ==========================================================
 
-The runs of ``dv/mutants/equiv.py`` on these rows are listed below, each
-under a 4 GB limit of virtual memory while a layout ran on the machine.
+The runs of ``dv/mutants/equiv.py`` on these rows are listed below. The M32
+and M27 runs were made under a 4 GB limit of virtual memory while a layout
+ran on the machine. The M18 runs were made again without that limit once
+bank numbers had seven bits.
 
 =====  ===============================================  ==============================
 Row    Command                                          Result
 =====  ===============================================  ==============================
 M32    ``python3 dv/mutants/equiv.py M32                Proved, 3,704 signals, 107 s
        --top bw_hdr_step --param STEP=8``
-M18    The command of the table above                   Invariant proved at step 1 and
-                                                        1,721 signals proved at each
-                                                        build, 124 s in all, peak
-                                                        0.1 GB
+M18    The command of the table above                   Invariant proved and 1,728
+                                                        signals proved at each build,
+                                                        19 s in all, peak 0.1 GB
 M18    ``python3 dv/mutants/equiv.py M18                Not proved, bank_end unproven,
-       --top bw_ecc_scrub --config BW_CFG_MIN``,        128 s
+       --top bw_ecc_scrub --config BW_CFG_MIN``,        7 s
        without the invariant
-M18    The same at BW_CFG_MAX, without the invariant    Proved, 1,714 signals, 7 s
+M18    The same at BW_CFG_MAX, without the invariant    Not proved, bank_end unproven,
+                                                        8 s
 M27    ``python3 dv/mutants/equiv.py M27                Not proved, Yosys ran out of
        --top bw_ecmp --config BW_CFG_MIN``              the limit after 195 s while it
                                                         mapped the memories of the
                                                         second design to flops
 =====  ===============================================  ==============================
 
-Without the invariant, the M18 proof leaves ``bank_end`` unproven at
-BW_CFG_MIN, because induction also starts from states that reset never
-reaches, such as the walk standing on an absent bank. At BW_CFG_MAX every
-bank is present and the mutant leaves the table of last addresses as it is.
+Without the invariant, the M18 proof leaves ``bank_end`` unproven in every
+build, because induction also starts from states that reset never reaches,
+such as the walk standing on an absent bank. Every build has absent bank
+numbers, at least the banks reserved for the trie prefix arrays.
 A copy of the proof with a fault that does change a present bank (``> 4``
 in place of ``> 0``, which sets the last address of the four-word stashes
 to 0) fails at BW_CFG_MIN with the invariant proved, so the assumption does
