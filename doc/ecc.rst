@@ -111,8 +111,8 @@ scrubber on a word (see the register map, section 3.6).
 ---------------
 
 The depth of each bank, in operation addresses, is given below. A bank with
-depth zero is absent and is skipped. The function ``bank_depth`` in
-``bw_ecc_scrub`` holds the same table.
+depth zero is absent and is skipped, and the numbers 70 to 127 name no bank.
+The function ``bank_depth`` in ``bw_ecc_scrub`` holds the same table.
 
 ==================  ===========  ==============================================
 Bank                Ids          Depth
@@ -307,6 +307,6 @@ in the cycle of the request, so a testbench lets the accesses in flight reach
 the array first.
 
 With ``BW_STAGE_TEST`` defined, ``test_stages`` gives chosen small banks one
-or two stages of each kind, and bank 62, which no unit uses, every stage at
+or two stages of each kind, and bank 126, which no unit uses, every stage at
 once. This build runs the bank and unit testbenches with stages that the
 shipped geometries do not yet produce.
