@@ -3,13 +3,15 @@
 # =============================================================================
 
 CONFIGS    := BW_CFG_MIN BW_CFG_DEFAULT BW_CFG_MAX
+MACRO_CFGS := BW_CFG_MIN BW_CFG_MAX
+MACRO_LIB  := dv/macros
 TOP        := bw_top
 FLIST      := rtl/bw_top.f
 BUILD      := build
 PYTHON     ?= python3
 export TMPDIR ?= /tmp
 
-.PHONY: all setup lint lint-verilator lint-slang lint-format lint-docs test elab formal mutants model corpus capacity sweep em-seeds clean
+.PHONY: all setup lint lint-verilator lint-slang lint-format lint-docs test elab formal mutants check-bugs model corpus capacity sweep em-seeds clean
 .PHONY: flow-check synth pnr pnr-retime boundary boundary-delays lpm-stage bank-place netlist-check netlist-reset netlist-reset-units netlist-unit netlist-parts netlist-cells sram-map
 
 all: lint test elab
@@ -23,16 +25,27 @@ setup:
 
 lint: lint-verilator lint-slang lint-format lint-docs
 
+# The macro build is the one synthesis reads, with the macro models of
+# dv/macros standing in for the PDK macros.
 lint-verilator:
 	@set -e; for cfg in $(CONFIGS); do \
 	  echo "verilator -Wall $$cfg"; \
 	  verilator --lint-only -Wall +define+BW_CONFIG=$$cfg rtl/lint.vlt -f $(FLIST) --top-module $(TOP); \
+	done; \
+	for cfg in $(MACRO_CFGS); do \
+	  echo "verilator -Wall $$cfg BW_MACROS"; \
+	  verilator --lint-only -Wall +define+BW_CONFIG=$$cfg +define+BW_MACROS rtl/lint.vlt \
+	    -y $(MACRO_LIB) -f $(FLIST) --top-module $(TOP); \
 	done
 
 lint-slang:
 	@set -e; for cfg in $(CONFIGS); do \
 	  echo "slang $$cfg"; \
 	  slang -DBW_CONFIG=$$cfg -DSYNTHESIS -f $(FLIST) --top $(TOP) -q; \
+	done; \
+	for cfg in $(MACRO_CFGS); do \
+	  echo "slang $$cfg BW_MACROS"; \
+	  slang -DBW_CONFIG=$$cfg -DBW_MACROS -DSYNTHESIS -y $(MACRO_LIB) -f $(FLIST) --top $(TOP) -q; \
 	done
 
 lint-docs:
@@ -98,6 +111,12 @@ model:
 
 capacity:
 	$(PYTHON) dv/run_tests.py --list dv/capacity.list --jobs 2 --timeout 3600
+
+# deliberate bugs of dv/mutants/check_bugs.tsv, each on a copy, every row to be killed
+CHECK_BUGS_JOBS ?= 2
+
+check-bugs:
+	$(PYTHON) dv/mutants/run.py --table dv/mutants/check_bugs.tsv --jobs $(CHECK_BUGS_JOBS)
 
 # Tests of dv/tests.list repeated over a seed range (1001-1020 or 1001,2001-2004),
 # each run named after its test and seed, without coverage

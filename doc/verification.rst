@@ -326,10 +326,11 @@ top_throughput_commit_writes           MIN      As top_throughput, with every ve
                                                 and ACL root words, and those writes
                                                 sent first after each commit
 top_scrub_full_load                    MIN      Headers offered every cycle, no commands     22
-                                                and the scrubber on. The walk covers at
-                                                least one word per 96 cycles less one,
-                                                no word holds it longer than 96 cycles,
-                                                and every word read takes a slot
+                                                and the scrubber on. The walk and the
+                                                stays on one word against the intervals
+                                                without commands of the ECC unit
+                                                section 4.3, and every word read takes
+                                                a slot
 top_commit_traffic                     MIN      Four commits that change every decision,
                                                 under traffic, no mixed lookup
 top_acl_commit_stall                   MIN      ACL commit with ``m_res_tready`` low and
@@ -914,16 +915,16 @@ Reset release to ``s_hdr_tready``        <= 2,050    2,050            top_reset
 Admission ratio at full offered load     >= 15/16    0.9375           top_throughput
 Headers admitted / cycles                none        20,000 / 21,333  top_throughput
 Table writes executed in the window      >= 1,332    1,333 / 21,336   top_throughput
-Commits executed in the window           none        9                top_throughput
+Commits executed in the window           none        8                top_throughput
 Admission ratio, commit every 15 writes  >= 15/16    0.9375           top_throughput_commits
 Table writes executed, same run          >= 1,332    1,333 / 21,336   top_throughput_commits
-Commits executed, same run               none        141              top_throughput_commits
-Scrub words walked, same run             >= 169      582              top_throughput_commits
-Longest scrub stay, same run (cycles)    <= 112      23               top_throughput_commits
-Scrub words walked                       >= 43       166              top_throughput
-Longest scrub stay (cycles)              <= 4,208    4,073            top_throughput
-Writes executed, versioned words first   >= 1,332    1,334 / 21,336   top_throughput_commit_writes
-Scrub words walked, no commands          >= 217      1,118 / 20,961   top_scrub_full_load
+Commits executed, same run               none        138              top_throughput_commits
+Scrub words walked, same run             >= 553      665              top_throughput_commits
+Longest scrub stay, same run (cycles)    <= 46       23               top_throughput_commits
+Scrub words walked                       >= 88       150              top_throughput
+Longest scrub stay (cycles)              <= 2,745    2,534            top_throughput
+Writes executed, versioned words first   >= 1,332    1,333 / 21,336   top_throughput_commit_writes
+Scrub words walked, no commands          >= 1,150    1,151 / 20,996   top_scrub_full_load
 =======================================  ==========  ===============  =====================
 
 In ``top_throughput`` the cycles are counted from the first admission to the
@@ -939,40 +940,50 @@ Every other version changes one route and rebuilds a trie in
 
 The scrubber's walk is read from SCRUB_POS and SCRUB_PASSES at both ends of
 the window, and from SCRUB_POS about every 30 cycles in between, each read
-preceded by a read of the command queue level in STATUS. The bound follows
-from the specification. With headers always waiting, a requested
-maintenance slot is granted within 16 cycles (interface specification,
-section 4, and register map, section 3.7). A scrub read returns within 64
-cycles, because every bank lies inside the 60-cycle pipeline and a read
-returns two cycles after its access. A word therefore takes at most seven
-slot intervals (112 cycles), one for its read, four for the return, one
-for a write-back and one for the next read, which cannot share the slot of
-a write-back to the same bank (ECC unit, section 4.1, and table update,
-sections 5.2 and 5.6).
+preceded by a read of the command queue level in STATUS. The bound is that
+of the ECC unit section, section 4.3. The testbench computes R(b) for every
+bank from the pipeline points and bank latencies of ``bw_pkg``
+(``scrub_return`` in ``bw_top_tests_pkg``), and with commands a clean word
+of bank b may take R(b) + 18 cycles and a marker word, which is repaired,
+R(b) + 34.
 
-A command can take one slot (16 cycles) from the scrubber when it is a
-commit or a write to a bank that the walk is in, because a slot carries one
-operation per bank and the command at the head binds first. A write to a
-marker word of the walk can also cancel its repair, which costs one word
-more. Writes to other banks share the slot and cost nothing. The commands
-counted for an interval are those taken on the command port during it and
-the last ones taken before it, as many as the queue level plus two. The
-walk must cover the window less this allowance, divided by 112, less one
-word for the word under way at the start. No position may be held longer
-than 112 cycles plus the allowance of the commands taken between the samples
+Each command taken on the command port adds its delay from the table of
+that section. A write counts as a write to the bank of the word when its
+bank lies between the banks of the first and the last position of the
+interval, and as one that cancels a repair when it names a marker word
+inside the interval. The commands counted for an interval are those taken
+during it and the last ones taken before it, as many as the queue level
+plus two. Starting at the first position, the walk must pass every word
+whose summed bounds fit in the window less this allowance, less one word
+for the word under way at the start. No position may be held longer than
+its stay bound plus the allowance of the commands taken between the samples
 on either side of the stay. A test fails when either bound is missed, or
-when the allowance leaves no word to require.
+when the allowance leaves no word to require. ``top_scrub_full_load`` has
+no commands and checks the walk against the intervals without commands,
+max(16, R(b) + 3) per clean word, and each stay against its exact figure.
+Its stays are shorter than the sampling interval, so that check only
+catches a word held for more than about one sample period.
 
-The bound sits well below the measured walk, which takes two slots per clean
-word and three per repaired word in ``top_throughput_commits``. It is not
-tighter because the specification gives no delay for the read return path
-between the banks and the update unit, so the 64-cycle figure is taken for
-every bank. In ``top_throughput`` and ``top_throughput_max`` a rebuilt trie
-rewrites the level-0 words of its VRF and family, one per slot, while the
-walk is in LPM_L0, and the scrubber then waits for up to 4,073 cycles.
-Those writes lower the required walk to 43 words at MIN and 41 at MAX,
-against 166 and 162 measured. Only ``top_throughput_commits`` repairs words
-in its window, and the other two tests walk clean level-0 words.
+In ``top_throughput_commits`` every slot carries a write, so a clean
+level-0 word takes two slots (32 cycles) against the bound of 36, and the
+walk passed 665 words where 553 were required. ``top_scrub_full_load``
+walked 1,151 words where 1,150 were required, because without commands the
+intervals are exact. In ``top_throughput`` and ``top_throughput_max`` a
+rebuilt trie rewrites the level-0 words of its VRF and family, one per
+slot, while the walk is in LPM_L0, and the scrubber then waits for up to
+4,100 cycles. Each of those writes is allowed 17 cycles, which lowers the
+required walk to 88 words at MIN and 193 at MAX, against 150 and 272
+measured. Only ``top_throughput_commits`` repairs words in its window, and
+the other two tests walk clean level-0 words.
+
+A copy of the design whose scrubber discards every second read it is given
+(rows SCR1 and SCR2 of ``dv/mutants/check_bugs_scrub.tsv``, run with
+``python3 dv/mutants/run.py --table dv/mutants/check_bugs_scrub.tsv``)
+fails both tests: ``top_throughput_commits`` walked 371 words where 537
+were required, and ``top_scrub_full_load`` 656 where 1,159 were required,
+and both held words beyond their stay bounds. The same copy passed both
+tests with the earlier bound of seven slot intervals per word (168 and 219
+words required).
 
 The capacity runs of ``dv/capacity.list`` take too long for ``make test``
 and are started with ``make capacity``. ``top_em_capacity_max`` is
@@ -1359,3 +1370,130 @@ out of 4 GB at its first step (5.3 million clauses). Merging the logic that
 both designs share made the problem small only by treating flops without
 reset as equal and x bits as free, so it was not used, and the run that
 keeps them was stopped after 15 minutes in ``equiv_induct``.
+
+8.3 Check bugs
+--------------
+
+A check of a test is shown to fail with a bug planted in a copy of the
+repository. ``dv/mutants/check_bugs.tsv`` holds one row per bug, with the
+file, the old and new text of the line, the test that must fail and what its
+failure shows. The line replaced is the one line of the file that equals the
+old text. ``make check-bugs``, which CI does not run, applies each row to a
+copy under ``build/check_bugs/`` with ``dv/mutants/run.py --table`` and runs
+the row's test there. A row passes when its test fails, and the run closes
+with "N passed, N failed".
+
+The throughput tests read their registers at the first admission in a
+process forked with ``join_none`` while the test body goes on building
+versions. Verilator 5.052 gives such a process its own copy of an automatic
+local that the process reads only in the condition of a ``while`` or ``for``
+loop, so a later change by the parent is not seen there. This holds for
+``join_any`` as well. A local that the process writes, or reads anywhere
+else, is shared with the parent, and the branches of a ``fork ... join``
+share their locals. These cases were run in small standalone models on
+Verilator 5.052. The stream watcher flag of top_stage_write_between_lookups
+and the traffic flag of top_readback_mixed_max, which are class members, were
+such loop conditions.
+
+Every ``fork`` of the testbenches was searched. Only the top-level tests, the
+environment and the csr_stats unit testbench fork, and no forked process now
+reads a local of its parent in a loop condition. The throughput tests kept
+their first register samples and their count of cycles without a queued
+command in locals that the forked process wrote. These are now members of
+the test (``bw_span_end``), so that a loop condition added later cannot lose
+them. They were shared correctly before the move as well, and the four
+throughput tests print the same figures on both trees.
+
+The rows and their results are listed below, on a clone of the tree before
+the move (9ee8b5f) with the table and runner of the current tree, and on the
+current tree.
+
+=====  ==========================  ======================  ======================  ======  ======
+Row    Planted bug                 Test                    Failure                 Before  After
+=====  ==========================  ======================  ======================  ======  ======
+C01    Table writes offered every  top_throughput_commits  885 writes executed in  killed  killed
+       24 cycles instead of 16                             the window, 1,328
+                                                           needed
+C02    EPOCH register reads 1      top_throughput_commits  No commit executed in   killed  killed
+                                                           the span
+=====  ==========================  ======================  ======================  ======  ======
+
+Both checks take the difference of a register read at the two ends of the
+span, the first read in the forked process. Neither row tells the two trees
+apart, because that read reached the checks before the move too. A lost first
+read would count from zero and let both checks pass, but no copy with such a
+loss was run.
+
+9. Lint
+=======
+
+9.1 Builds
+----------
+
+``make lint`` runs Verilator (``--lint-only -Wall``) and slang on the whole
+block, checks the Verible format of every file of ``rtl/bw_top.f`` and
+checks the test names and release of the documents. The builds that the two
+linters read are listed below.
+
+=============  ==============================  ======================================
+Build          Configurations                  Sources
+=============  ==============================  ======================================
+Flop           BW_CFG_MIN, BW_CFG_DEFAULT,     ``rtl/bw_top.f``
+               BW_CFG_MAX
+Macro          BW_CFG_MIN, BW_CFG_MAX          ``rtl/bw_top.f`` with ``BW_MACROS``
+                                               defined, and the macro models of
+                                               ``dv/macros/`` (``-y dv/macros``)
+=============  ==============================  ======================================
+
+The macro build is the one that synthesis and layout read
+(``syn/config.mk``). Only in this build do the RAM wrappers elaborate their
+macro instances, the per-group address copies and the read stages of
+section 6.3 of the ECC unit document. The models of ``dv/macros/`` stand in for
+the ASAP7 macros, whose Liberty views synthesis reads instead. A build
+pulls in only the models it instances: ``fakeram7_2048x39``,
+``fakeram_256x64``, ``fakeregfile_128x64`` and ``fakeregfile_64x64`` in
+both configurations, and ``fakeram7_256x256`` at BW_CFG_MIN. The 256x128 and
+256x32 RAM models and the 32x46 register file model are not instanced at
+either configuration, so ``make lint`` does not read them. The first two are
+used only by the RAM wrapper tests, and the third by no test.
+
+slang reads both builds with ``SYNTHESIS`` defined, as synthesis does, and
+fails on an error. Verilator reads them without it, so the assertions and
+the backdoor flip paths are linted as well, and it fails on any warning that
+``rtl/lint.vlt`` does not waive. With ``SYNTHESIS`` defined, Verilator would
+report the signals that only assertions read as unused.
+
+9.2 Waivers
+-----------
+
+The waivers of ``rtl/lint.vlt`` are listed below. The macro build needs no
+further waiver, in the RTL or in the macro models.
+
+================  ===============================  ============================================
+Rule              Scope                            Reason
+================  ===============================  ============================================
+SYNCASYNCNET      every file                       The assertions sample ``rst_n`` in
+                                                   ``disable iff`` while the flops use it as
+                                                   their asynchronous reset.
+UNUSEDPARAM       ``rtl/pkg/bw_pkg.sv``,           A build selects one named configuration,
+                  parameters ``BW_CFG_*``          so the others are unused.
+================  ===============================  ============================================
+
+9.3 Run time
+------------
+
+The lint steps of the macro build took the times below on the 8-core
+build machine, with other jobs beside them (load 1 to 5).
+
+=====================================  ============  ===========
+Step                                   Wall time     Peak memory
+=====================================  ============  ===========
+Verilator, macro build, BW_CFG_MIN     22 to 31 s    0.5 GB
+Verilator, macro build, BW_CFG_MAX     58 to 65 s    1.0 GB
+slang, macro build, BW_CFG_MIN         2 to 3 s      0.2 GB
+slang, macro build, BW_CFG_MAX         3 s           0.4 GB
+=====================================  ============  ===========
+
+Together they add 1.4 to 1.7 minutes of wall and CPU time to ``make
+lint``, which took 2.7 and 3.0 minutes in two runs. The steps are
+single-threaded and run one after another beside ``make test``.

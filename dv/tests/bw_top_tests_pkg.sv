@@ -399,6 +399,44 @@ package bw_top_tests_pkg;
     endtask
   endclass
 
+  // ===========================================================================
+  // Scrub read return and walk cadence
+  // ===========================================================================
+
+  // Access cycle of a bank, counted from the cycle in which admission issues
+  // the slot, from the pipeline points and bank latencies of the build
+  function automatic int scrub_access(int bank);
+    bw_cfg_t c;
+    int      cycle;
+    c = BW_CFG_BUILD;
+    if (bank == BK_PROFILE) return LAT_ADMIT;
+    if (bank == BK_VRF) return LAT_ADMIT + bank_access(BK_PROFILE) + 1;
+    if (bank >= BK_LPM_L0 && bank <= BK_LPM_RES) begin
+      cycle = t_lpm(c);
+      for (int b = BK_LPM_L0; b < bank; b++)
+        cycle += lpm_level_lat(b, bank_ram_rows(c, b), bank_width(BANK_W'(b)));
+      return cycle;
+    end
+    if (bank >= BK_EM_H0 && bank <= BK_EM_FSTASH) return t_lookup(c);
+    if (bank == BK_ACL_ROOT) return t_key(c);
+    if (bank >= BK_ACL_NODE0 && bank < BK_ACL_LEAF0) begin
+      cycle = t_key(c) + bank_access(BK_ACL_ROOT) + 1;
+      for (int k = 0; k < ACL_LEVELS; k++) begin
+        if (bank == bk_acl_node(k)) return cycle;
+        cycle += bank_access(bk_acl_node(k)) + 1;
+        if (bank == bk_acl_hash(k)) return cycle;
+        cycle += bank_access(bk_acl_hash(k)) + 1;
+      end
+    end
+    if (bank >= BK_ACL_LEAF0 && bank < BK_ECMP0) return t_bucket(c);
+    return t_ecmp(c);
+  endfunction
+
+  // cycles from the slot of a scrub read to its return on scrub_ret_i
+  function automatic int scrub_return(int bank);
+    return scrub_access(bank) + bank_access(bank) + 2;
+  endfunction
+
   // one read of SCRUB_POS with the command queue level before it
   class bw_scrub_sample;
     longint pre;
@@ -408,11 +446,23 @@ package bw_top_tests_pkg;
     int     word;
   endclass
 
+  // registers read at one end of the admission span
+  class bw_span_end;
+    bit [31:0]      writes;
+    bit [31:0]      status;
+    bit [31:0]      epochs;
+    bit [31:0]      passes;
+    bit [31:0]      drain_wait;
+    int             sent;
+    int             found;
+    longint         issued;
+    longint         answered;
+    bw_scrub_sample scrub;
+  endclass
+
   class bw_test_throughput extends bw_top_test;
-    // scrub bound at full header load, in cycles
+    // slot spacing at full header load, in cycles
     localparam int SLOT = 16;
-    localparam int WORD = 7 * SLOT;
-    localparam int RETRY = WORD;
 
     bit     reg_busy;
     bit     running;
@@ -424,6 +474,13 @@ package bw_top_tests_pkg;
     bit     marked[int];
     bw_scrub_sample samples[$];
     int     starts[NUM_BANKS + 1];
+
+    // State shared with the forked processes of body(). Verilator 5.052 gives
+    // a join_none process its own copy of a local that the process reads only
+    // in a loop condition, so such state is kept out of locals.
+    bw_span_end opening;
+    bw_span_end closing;
+    int         starved;
 
     function new(string name, bw_env env);
       super.new(name, env);
@@ -588,16 +645,80 @@ package bw_top_tests_pkg;
       end
     endtask
 
-    // Cycles that one command can take from a walk over words first to last.
-    // Only a marker word asks for a write-back, so only a write to one of
-    // them can cancel a repair and send the walk back to read it again.
+    // Registers at one end of the span. The scrub position samples of
+    // poll_drains() run between the two scrub samples taken here.
+    task read_span(output bw_span_end point, input bit opening_end);
+      longint stamp;
+      point = new();
+      reg_read(12'h03C, point.writes, point.issued, point.answered);
+      point.sent = env.axi.writes_sent;
+      reg_read(12'h024, point.status, stamp, stamp);
+      reg_read(12'h028, point.epochs, stamp, stamp);
+      read_markers(point.found);
+      reg_read(12'h214, point.passes, stamp, stamp);
+      if (!opening_end) sampling = 0;
+      sample_scrub(point.scrub);
+      if (opening_end) sampling = 1;
+      reg_read(12'h038, point.drain_wait, stamp, stamp);
+    endtask
+
+    // Longest time of a word from one read request to the next. Only a
+    // marker word asks for a write-back.
+    function int word_cost(int word);
+      int bank;
+      bank = bank_of(word);
+      return scrub_return(bank) + (marked.exists(word) ? 2 * SLOT : SLOT) + 2;
+    endfunction
+
+    // Longest stay of SCRUB_POS on a word. After a repaired word the read of
+    // the next one waits for the slot of the write-back.
+    function longint stay_limit(int word);
+      int previous;
+      previous = word == 0 ? pass_words() - 1 : word - 1;
+      return scrub_return(bank_of(word)) + SLOT + 2 + (marked.exists(previous) ? SLOT - 1 : 0) +
+          (marked.exists(word) ? 1 : 0);
+    endfunction
+
+    // Words that the walk must pass from word first with budget cycles, the
+    // word under way at the start not counted
+    function int needed_words(int first, longint budget);
+      longint used;
+      int     count;
+      int     word;
+      used = 0;
+      count = 0;
+      word = first;
+      forever begin
+        used += word_cost(word);
+        if (used > budget) break;
+        count++;
+        word = word == pass_words() - 1 ? 0 : word + 1;
+      end
+      return count - 1;
+    endfunction
+
+    // Cycles that one command can take from a walk over words first to last
+    // (ECC unit, section 4.3). A write costs its push cycle, and a slot more
+    // in a bank of the walk. One that cancels the repair of a marker word
+    // also costs the word again. A read or move holds the one read in flight.
     function int cost(bw_cmd_seen_t cmd, int first, int last);
       int word;
-      if (cmd.opcode == OP_COMMIT) return SLOT;
-      if (cmd.opcode != OP_WRITE || cmd.bank >= NUM_BANKS || cmd.addr >= bank_rows(cmd.bank)) return 0;
-      if (cmd.bank < bank_of(first) || cmd.bank > bank_of(last)) return 0;
-      word = bank_start(cmd.bank) + cmd.addr;
-      return word >= first && word <= last && marked.exists(word) ? SLOT + RETRY : SLOT;
+      int extra;
+      if (cmd.bank >= NUM_BANKS || cmd.addr >= bank_rows(cmd.bank)) return 0;
+      case (cmd.opcode)
+        OP_WRITE: begin
+          if (cmd.bank < bank_of(first) || cmd.bank > bank_of(last)) return 1;
+          word = bank_start(cmd.bank) + cmd.addr;
+          extra = word >= first && word <= last && marked.exists(word) ? word_cost(word) : 0;
+          return SLOT + 1 + extra;
+        end
+        OP_READ: return SLOT + scrub_return(cmd.bank) + 1;
+        OP_MOVE: begin
+          extra = BK_EM_H0 <= bank_of(last) && BK_EM_FSTASH >= bank_of(first) ? 2 * (SLOT + 1) : 0;
+          return SLOT + scrub_return(cmd.bank) + 3 + extra;
+        end
+        default: return 0;
+      endcase
     endfunction
 
     // The commands taken between the two samples, and those still queued at
@@ -643,17 +764,7 @@ package bw_top_tests_pkg;
       int        count;
       int        epoch;
       int        built;
-      bit [31:0] writes[2];
-      bit [31:0] epochs[2];
-      int        found[2];
-      bit [31:0] passes[2];
-      bit [31:0] drain_wait[2];
-      bit [31:0] status[2];
-      int        sent[2];
-      int        starved;
       bit [31:0] drains;
-      longint    issued[2];
-      longint    answered[2];
       longint    stamp;
       longint    span;
       longint    window;
@@ -712,15 +823,7 @@ package bw_top_tests_pkg;
       fork
         begin
           while (env.hdr.accepted == 0) @(posedge env.vif.clk);
-          reg_read(12'h03C, writes[0], issued[0], answered[0]);
-          sent[0] = env.axi.writes_sent;
-          reg_read(12'h024, status[0], stamp, stamp);
-          reg_read(12'h028, epochs[0], stamp, stamp);
-          read_markers(found[0]);
-          reg_read(12'h214, passes[0], stamp, stamp);
-          sample_scrub(first);
-          sampling = 1;
-          reg_read(12'h038, drain_wait[0], stamp, stamp);
+          read_span(opening, 1'b1);
         end
       join_none
       while (env.hdr.accepted < count) begin
@@ -738,15 +841,9 @@ package bw_top_tests_pkg;
           @(posedge env.vif.clk);
         end
       end
-      reg_read(12'h03C, writes[1], issued[1], answered[1]);
-      sent[1] = env.axi.writes_sent;
-      reg_read(12'h024, status[1], stamp, stamp);
-      reg_read(12'h028, epochs[1], stamp, stamp);
-      read_markers(found[1]);
-      reg_read(12'h214, passes[1], stamp, stamp);
-      sampling = 0;
-      sample_scrub(last);
-      reg_read(12'h038, drain_wait[1], stamp, stamp);
+      read_span(closing, 1'b0);
+      first = opening.scrub;
+      last = closing.scrub;
 
       // finish the commands and the results
       env.drain_results();
@@ -756,11 +853,11 @@ package bw_top_tests_pkg;
       // The register samples bracket the admission span. The write window is
       // taken from the first issue to the last answer, the longest it can be.
       span = env.hdr.last_accept - env.hdr.first_accept + 1;
-      window = answered[1] - issued[0];
+      window = closing.answered - opening.issued;
       if (window < span) window = span;
       ratio = real'(env.hdr.accepted) / real'(span);
-      scrub_writes = found[1] - found[0];
-      executed = int'(writes[1] - writes[0]) - scrub_writes;
+      scrub_writes = closing.found - opening.found;
+      executed = int'(closing.writes - opening.writes) - scrub_writes;
       needed = int'(window / 16) - 1;
       $display("throughput: cycles counted from the first to the last admission, both included");
       $display("throughput: %0d headers admitted in %0d cycles, ratio %0.4f (target 0.9375)",
@@ -768,34 +865,31 @@ package bw_top_tests_pkg;
       $display("throughput: %0d table writes executed in a %0d-cycle window, 1/%0.2f (target %0d, 1/16)",
                executed, window, executed > 0 ? real'(window) / executed : 0.0, needed);
       $display("throughput: %0d commits executed, %0d versions built, %0d rows held at the end",
-               int'(epochs[1] - epochs[0]), built, env.builder.held_rows());
+               int'(closing.epochs - opening.epochs), built, env.builder.held_rows());
       $display("throughput: scrub %0d write-backs, walk past word %0d to %0d of %0d (first marker %0d), %0d passes",
-               scrub_writes, walk_words(found[0]), walk_words(found[1]), pass_words(),
-               walk_words(1), int'(passes[1] - passes[0]));
+               scrub_writes, walk_words(opening.found), walk_words(closing.found), pass_words(),
+               walk_words(1), int'(closing.passes - opening.passes));
       $display("throughput: %0d table writes offered in %0d versions, head waited %0d cycles on drains",
-               env.builder.total_writes - writes_before, built, drain_wait[1] - drain_wait[0]);
+               env.builder.total_writes - writes_before, built, closing.drain_wait - opening.drain_wait);
       $display("throughput: command port took %0d writes in the window, queue at %0d then %0d words, %0d cycles with no command waiting",
-               sent[1] - sent[0], int'(status[0][15:8]), int'(status[1][15:8]), starved);
-      if (found[1] >= marker_row.size())
+               closing.sent - opening.sent, int'(opening.status[15:8]), int'(closing.status[15:8]), starved);
+      if (closing.found >= marker_row.size())
         $display("throughput: the walk passed every marker, progress is a lower bound");
 
-      // Scrub walk. With headers waiting a requested slot comes within 16
-      // cycles and a read returns within 64, so a word, its write-back and the
-      // next read's slot take at most seven slot intervals (WORD), and each
-      // command can add one slot (a commit or a write to a bank of the walk)
-      // or one word more (a write to a marker word of the walk). The walk must
-      // cover (window - allowance) / WORD - 1 words, and no position may stay
-      // longer than WORD plus the allowance of the commands around it.
-      walked = int'(passes[1] - passes[0]) * pass_words() + last.word - first.word;
+      // Scrub walk. The words from the first position whose summed costs fit
+      // in the window less the allowance of the commands must be passed, less
+      // the word under way, and no position may stay longer than its limit
+      // plus the allowance of the commands around it.
+      walked = int'(closing.passes - opening.passes) * pass_words() + last.word - first.word;
       low = first.word;
       high = last.word;
-      if (passes[1] != passes[0]) begin
+      if (closing.passes != opening.passes) begin
         low = 0;
         high = pass_words() - 1;
       end
       scrub_window = last.issued - first.answered;
       scrub_allow = allowance(first, last, low, high);
-      scrub_needed = int'((scrub_window - scrub_allow) / WORD) - 1;
+      scrub_needed = needed_words(first.word, scrub_window - scrub_allow);
 
       // longest stay of the position, between the outer samples of a stay
       chain.push_back(first);
@@ -803,7 +897,7 @@ package bw_top_tests_pkg;
         if (samples[i].answered > first.answered && samples[i].issued < last.issued) chain.push_back(samples[i]);
       chain.push_back(last);
       longest = 0;
-      longest_limit = WORD;
+      longest_limit = stay_limit(first.word);
       longest_word = first.word;
       holds_over = 0;
       run = 0;
@@ -811,8 +905,9 @@ package bw_top_tests_pkg;
         if (i < chain.size() && chain[i].word == chain[run].word) continue;
         if (i - 1 > run) begin
           hold = chain[i - 1].issued - chain[run].answered;
-          limit = WORD + allowance(chain[run > 0 ? run - 1 : run], chain[i < chain.size() ? i : i - 1],
-                                   chain[run].word, chain[run].word);
+          limit = stay_limit(chain[run].word) +
+              allowance(chain[run > 0 ? run - 1 : run], chain[i < chain.size() ? i : i - 1],
+                        chain[run].word, chain[run].word);
           if (hold > longest) begin
             longest = hold;
             longest_limit = limit;
@@ -827,6 +922,10 @@ package bw_top_tests_pkg;
         end
         run = i;
       end
+      for (int b = bank_of(low); b <= bank_of(high); b++)
+        if (bank_rows(b) != 0)
+          $display("throughput: scrub bound in bank %0d, return %0d cycles after the slot, clean word %0d, repaired word %0d",
+                   b, scrub_return(b), scrub_return(b) + SLOT + 2, scrub_return(b) + 2 * SLOT + 2);
       $display("throughput: scrub walked %0d words (word %0d to %0d) in a %0d-cycle window, at least %0d needed, %0d cycles allowed to commands",
                walked, first.word, last.word, scrub_window, scrub_needed, scrub_allow);
       $display("throughput: scrub position sampled %0d times, longest stay %0d cycles on word %0d (limit %0d)",
@@ -854,7 +953,7 @@ package bw_top_tests_pkg;
         env.readback_errors++;
         $display("ERROR: %0d table writes executed, at least %0d needed", executed, needed);
       end
-      if (int'(epochs[1] - epochs[0]) == 0) begin
+      if (int'(closing.epochs - opening.epochs) == 0) begin
         env.readback_errors++;
         $display("ERROR: no commit executed in the span");
       end
@@ -5742,11 +5841,8 @@ package bw_top_tests_pkg;
 
   // The scrubber alone, under headers offered every cycle
   class bw_test_scrub_load extends bw_top_test;
-    // A requested slot comes within 16 cycles at full load and a read returns
-    // within 64, and one more slot interval covers the return to the
-    // scrubber and its next request, so a clean word takes at most WORD.
+    // slot spacing at full header load, in cycles
     localparam int SLOT = 16;
-    localparam int WORD = SLOT + 64 + SLOT;
 
     int starts[NUM_BANKS + 1];
 
@@ -5754,6 +5850,29 @@ package bw_top_tests_pkg;
       super.new(name, env);
       starts[0] = 0;
       for (int b = 0; b < NUM_BANKS; b++) starts[b + 1] = starts[b] + bank_rows(b);
+    endfunction
+
+    function int bank_of(int word);
+      int bank;
+      bank = 0;
+      while (bank < NUM_BANKS - 1 && word >= starts[bank + 1]) bank++;
+      return bank;
+    endfunction
+
+    // Slots of two clean words are the later of SLOT and the return plus
+    // three cycles apart (ECC unit, section 4.3).
+    function int word_cycles(int word);
+      int back;
+      back = scrub_return(bank_of(word)) + 3;
+      return back > SLOT ? back : SLOT;
+    endfunction
+
+    // SCRUB_POS moves at each return, so a word stays for the slot interval
+    // of the word before it and the difference of the two returns
+    function longint stay_limit(int word);
+      int previous;
+      previous = word == 0 ? starts[NUM_BANKS] - 1 : word - 1;
+      return word_cycles(previous) + scrub_return(bank_of(word)) - scrub_return(bank_of(previous));
     endfunction
 
     // SCRUB_POS with the pass count read on either side, retried across a wrap
@@ -5795,6 +5914,10 @@ package bw_top_tests_pkg;
       longint         span;
       longint         hold;
       longint         longest;
+      longint         longest_limit;
+      longint         limit;
+      longint         used;
+      int             word;
       int             walked;
       int             needed;
       int             run;
@@ -5828,21 +5951,36 @@ package bw_top_tests_pkg;
       window = chain[chain.size() - 1].issued - chain[0].answered;
       walked = (pass_of[pass_of.size() - 1] - pass_of[0]) * starts[NUM_BANKS] +
                chain[chain.size() - 1].word - chain[0].word;
-      needed = int'(window / WORD) - 1;
+      // words from the first position whose intervals fit in the window,
+      // less the word under way
+      needed = -1;
+      used = 0;
+      word = chain[0].word;
+      forever begin
+        used += word_cycles(word);
+        if (used > window) break;
+        needed++;
+        word = word == starts[NUM_BANKS] - 1 ? 0 : word + 1;
+      end
 
       // longest stay on one word, between the outer samples of the stay
       longest = 0;
+      longest_limit = stay_limit(chain[0].word);
       over = 0;
       run = 0;
       for (int i = 1; i <= chain.size(); i++) begin
         if (i < chain.size() && chain[i].word == chain[run].word && pass_of[i] == pass_of[run]) continue;
         hold = chain[i - 1].issued - chain[run].answered;
-        if (hold > longest) longest = hold;
-        if (hold > WORD) begin
+        limit = stay_limit(chain[run].word);
+        if (hold > longest) begin
+          longest = hold;
+          longest_limit = limit;
+        end
+        if (hold > limit) begin
           over++;
           if (over <= 5)
             $display("ERROR: scrub position stayed on word %0d for %0d cycles from cycle %0d, limit %0d",
-                     chain[run].word, hold, chain[run].answered, WORD);
+                     chain[run].word, hold, chain[run].answered, limit);
         end
         run = i;
       end
@@ -5852,8 +5990,12 @@ package bw_top_tests_pkg;
       $display("scrub_load: walked %0d words (word %0d to %0d, %0d passes) in a %0d-cycle window, at least %0d needed",
                walked, chain[0].word, chain[chain.size() - 1].word, pass_of[pass_of.size() - 1] - pass_of[0],
                window, needed);
+      for (int b = bank_of(chain[0].word); b <= bank_of(chain[chain.size() - 1].word); b++)
+        if (bank_rows(b) != 0)
+          $display("scrub_load: bank %0d, return %0d cycles after the slot, %0d cycles per clean word",
+                   b, scrub_return(b), word_cycles(starts[b]));
       $display("scrub_load: %0d position samples, longest stay %0d cycles (limit %0d)", chain.size(),
-               longest, WORD);
+               longest, longest_limit);
       if (needed < 1 || walked < needed) begin
         env.readback_errors++;
         $display("ERROR: scrub walked %0d words in a %0d-cycle window, at least %0d needed", walked,

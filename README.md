@@ -83,7 +83,7 @@ runs, in this order, and closes with one "N passed, N failed" line in which
 each of lint, elab, formal, mutants and coverage counts as one check:
 
 ```
-make lint    # Verilator -Wall, slang and the Verible format on the three builds, test names and release of the docs
+make lint    # Verilator -Wall and slang on the three builds and on the macro build at BW_CFG_MIN and BW_CFG_MAX, the Verible format, test names and release of the docs
 make elab    # Yosys structural checks on the whole design, BW_CFG_DEFAULT build
 make formal  # SymbiYosys proofs of result order, version isolation and bank access order
 make test    # unit and top-level tests with coverage, closing with "N passed, N failed"
@@ -207,6 +207,9 @@ coverage` 0.2. From this run a 2-core machine would need about 40 minutes.
 
 Outside CI, `make model` runs the Murphi models of the update protocol,
 `make capacity` the full-capacity table loads of `dv/capacity.list`, `make
+check-bugs` the deliberate bugs of `dv/mutants/check_bugs.tsv`, each on a
+copy, which show that checks of the tests can fail (doc/verification.rst
+section 8.3), `make
 sweep` the tests of `SWEEP_TESTS` once per seed of `SWEEP_SEEDS` (by default
 the top-level random and stress tests over seeds 1001 to 1020,
 doc/verification.rst section 4), `make synth` the unit-by-unit synthesis and
@@ -245,13 +248,13 @@ lowest scheduling priority) took 21.6 minutes and 143.6 CPU minutes
 failed", within the targets of 25 minutes and 150 CPU minutes. `make test`
 made 41 builds and 171 runs, top_latency_max failing as its listed known
 failure. `make formal` passed its seven proofs beside it (bank_prove 230 s
-of its 300 s limit), and `make mutants` killed 27 rows, proved 2 and
-waived 1. `make test` runs at a lower priority than the single-threaded
-lint, elab and formal targets beside it, and the runner keeps its builds in
-the session of the run. In the run before that change every build had a
-session of its own, which the kernel scheduled as a group of its own, and
-`make formal` got 17 s of CPU time in 752 s, so two proofs reached their
-wall-clock limit.
+of its 300 s limit, at the induction depth of 6 that it had then), and
+`make mutants` killed 27 rows, proved 2 and waived 1. `make test` runs at
+a lower priority than the single-threaded lint, elab and formal targets
+beside it, and the runner keeps its builds in the session of the run. In
+the run before that change every build had a session of its own, which the
+kernel scheduled as a group of its own, and `make formal` got 17 s of CPU
+time in 752 s, so two proofs reached their wall-clock limit.
 
 ## Measured results
 
@@ -262,9 +265,10 @@ says otherwise.
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
 | Latency, acceptance to result, no backpressure | at most 64 cycles at every build | 55 at BW_CFG_MIN, 62 at BW_CFG_DEFAULT, 94 at BW_CFG_MAX (missed, see the known issues) | `make test` (top_latency, top_latency_default, top_latency_max) |
-| Admission ratio, 20,000 headers offered every cycle, writes offered at one per 16 cycles with commits, scrubber on (cycles counted from the first to the last admission) | at least 15/16 (0.9375) | 0.9375 (20,000 headers in 21,333 cycles), 9 commits, at BW_CFG_MAX 0.9375 with 11 commits | `make test` (top_throughput, top_throughput_max) |
-| Table writes executed during that run | at least one per 16 cycles of the window, less one | 1,333 in 21,336 cycles (1,332 needed), at BW_CFG_MAX 1,333, with a commit every 15 writes 1,333 and 141 commits | `make test` (top_throughput, top_throughput_max, top_throughput_commits) |
-| Scrubber walk during that run, read from SCRUB_POS | at least the window less an allowance for the commands of the window, at 112 cycles per word, less one word, and no position held longer than 112 cycles plus the allowance of the commands around it (doc/verification.rst section 5) | 582 words in 21,328 cycles (169 needed) and a longest stay of 23 cycles (limit 112) with a commit every 15 writes, 166 words (43 needed) and 4,073 cycles (limit 4,208) with trie rebuilds, at BW_CFG_MAX 162 words (41 needed) and 4,073 cycles (limit 4,208) | `make test` (top_throughput_commits, top_throughput, top_throughput_max) |
+| Admission ratio, 20,000 headers offered every cycle, writes offered at one per 16 cycles with commits, scrubber on (cycles counted from the first to the last admission) | at least 15/16 (0.9375) | 0.9375 (20,000 headers in 21,333 cycles), 8 commits, at BW_CFG_MAX 0.9375 with 13 commits | `make test` (top_throughput, top_throughput_max) |
+| Table writes executed during that run | at least one per 16 cycles of the window, less one | 1,333 in 21,336 cycles (1,332 needed), at BW_CFG_MAX 1,333, with a commit every 15 writes 1,333 and 138 commits | `make test` (top_throughput, top_throughput_max, top_throughput_commits) |
+| Scrubber walk during that run, read from SCRUB_POS | every word whose bound fits in the window less an allowance for the commands of the window, less one word, at R(b) + 18 cycles per clean word and R(b) + 34 per repaired word, R(b) being the scrub read return of bank b, and no position held longer than its stay bound plus the allowance of the commands around it (doc/ecc.rst section 4.3, doc/verification.rst section 5) | 665 words in 21,328 cycles (553 needed) and a longest stay of 23 cycles (limit 46) with a commit every 15 writes, 150 words (88 needed) and 2,534 cycles (limit 2,745) with trie rebuilds, at BW_CFG_MAX 272 words (193 needed) and 4,100 cycles (limit 4,394) | `make test` (top_throughput_commits, top_throughput, top_throughput_max) |
+| Scrubber walk at full header load with no commands | every word whose interval, max(16, R(b) + 3) cycles, fits in the window, less one word | 1,151 words in 20,996 cycles (1,150 needed), 16 cycles per PROFILE and VRF word and 21 per LPM_L0 word | `make test` (top_scrub_full_load) |
 | Initialization after reset, from the release of `rst_n` to `s_hdr_tready` | at most 2,050 cycles, 2,048 of initialization behind the two cycles of the reset synchronizer | 2,050 cycles at BW_CFG_MIN, BW_CFG_DEFAULT and BW_CFG_MAX, with STATUS.init_done low during initialization and high after it. The 2,048 cycles are one per row of the deepest macro tile of the build. ecc_unit_init checks the initialization walk on a reduced configuration of its own | `make test` (top_reset, top_reset_default, top_reset_max, ecc_unit_init), `make sram-map` |
 | LPM capacity at BW_CFG_MAX, 32,768 IPv4 and 8,192 IPv6 prefixes, sized by the testbench trie builder without the RTL | fits | fits, fullest node bank 50 percent | `make test` (lpm_sizing_max) |
 | LPM through the command port at BW_CFG_MAX, 32,768 IPv4 and 8,192 IPv6 prefixes, then about 4 percent changed and committed under traffic | fits, lookups correct | 150,601 writes in 1,019,249 cycles, second version 29,866 writes, 5,738 lookups without error, LPM_N2 at 59 percent with both versions | `make capacity` (top_lpm_full_max) |
@@ -285,18 +289,18 @@ says otherwise.
 | Table banks of every large size placed alone at BW_CFG_MAX before access stages, slow corner, placement parasitics, after timing repair (doc/implementation.rst section 6.1.4) | no negative slack, else access stages | address / write data / read: EM flow choice (36 macros) +552 / +96 / +1 ps; ACL node (48) -926 / -2,052 / +44 ps; LPM result (64 macros, 64 tiles) +949 / +726 / -472 ps; ACL leaf (104) -100 / -1,411 / -653 ps; LPM deep node (144) -811 / -1,675 / -1,549 ps; 5 to 12 min each at 0.5 to 0.9 GB. With the level-0 and 576-macro runs above they set the stage rule of `bw_pkg` | `make bank-place`, one run for each of the five banks |
 | Table banks of every large size placed alone at BW_CFG_MAX with their access stages, slow corner, placement parasitics, after timing repair (doc/implementation.rst section 6.1.4) | no negative slack | fails in three banks, each into the address stage copies, where the operation FIFO's head and the SECDED encoder still precede the first stage register, and out of the read stage: ACL node (48 macros, A1) -1,414 ps, and -426 ps from a macro through SECDED without a read stage; ACL leaf (104, A1 R1) -1,100 and -584 ps; LPM deep node (144, A1 R1) -1,464 and -905 ps. Met: EM flow choice (36, no stage) +131 ps, LPM result (64 tiles, R1) +766 ps, LPM level 0 (256, A1 R1 E1) +168 ps. 6.5 to 17.5 min each on two threads at 0.5 to 1.1 GB. With the write data encoded on its way into the operation FIFO (now in the RTL): ACL node +29 ps worst (met), ACL leaf +148 ps into the copies and -187 ps out of the read stage; LPM deep node +397 ps into the copies and -1,181 ps out of the read stage; LPM node 1 (576 macros, A2 R2 E1) meets every path into and out of the macros and the read stages and fails by 1,707 ps from the last read register through the SECDED syndrome of its 681-bit word into the correction stage (38 min at 2.3 GB). At BW_CFG_DEFAULT the 32-tile result bank, which has no stage, meets the period by 230 ps, and the 288-macro node banks were not placed. | `make bank-place BANK_PLACE_CORES=2`, one run for each bank, BW_CFG_DEFAULT with `BANK_PLACE_CONFIG=BW_CFG_DEFAULT` |
 | Cells at BW_CFG_MIN, unit by unit, and slack after buffering before placement | | admit 4,134 (+702 ps), hdr_parse 127,129 (the BW_CFG_MAX run, the parser does not depend on the build), key_build 35,157 (3 macros), lpm 497,150 (494 macros, -6,735 ps as synthesized on unbuffered macro nets, +833 after buffering), em 107,920 (24 macros, +871), acl_walk 270,044 (96 macros, +936), acl_bucket 179,688 (64 macros, +974), route_sel 296, ecmp 17,166 (6 macros, +867), resolve 443, update 42,716 (2 macros, +425), ecc 17,427, csr_stats 27,369 (32 macros, +811), result_fifo 2,248 (2 macros), bw_top glue 23,918 | `make synth SYNTH_CONFIG=BW_CFG_MIN` |
-| Layout at BW_CFG_MIN, 360 MHz, slow and fast corners: every net routed, no router DRC violation, no negative setup or hold slack, a minimum and a maximum delay on every port | pass | pass for route_sel (622 cells, +1,301 / +153 ps), resolve (746 cells, +1,212 / +159 ps), result_fifo (2,590 cells, 2 macros, +808 / +15 ps), admit (6,665 cells, +527 / +46 ps, 25 min at 4.4 GB), ecc (21,865 cells, +922 / +30 ps, 52 min at a peak of 10.1 GB), ecmp (20,414 cells, 6 macros, +563 / +11 ps, 59 min at 14.7 GB), csr_stats (36,858 cells, 32 macros, +517 / +22 ps, 137 min at 15.7 GB) and key_build (36,356 cells, 3 macros, +560 / +19 ps, 62 min at 12.0 GB), and the update unit as its four designs, bw_update_cmd (3,664 cells, +482 / +41 ps, 11 min at 2.4 GB), bw_update_axi (23,553 cells, 2 macros, +1,008 / +1 ps, 86 min at 7.6 GB), bw_update_exec (18,700 cells, +257 / +30 ps, 86 min at 8.9 GB) and bw_update_pnr_glue (1,296 cells, +1,348 / +42 ps, 5 min at 1.5 GB), and parser steps 8 (bw_hdr_parse_pnr_step:8, 9,150 cells, +333 / +50 ps, 24 min at 4.3 GB), 7 (12,066 cells, +348 / +50 ps, 44 min at 5.3 GB), 6 (14,803 cells, +269 / +50 ps, 55 min at 6.2 GB) and 5 (15,154 cells, +336 / +50 ps, 58 min at 6.4 GB), and on tree 06d6112, whose RTL and flow settings for these designs are the current ones, parser step 4 (bw_hdr_parse_pnr_step:4, 18,085 cells, +347 / +49 ps, 86 min at 7.9 GB), the LPM result bank (bw_lpm_pnr_result_bank, 2,641 cells, 4 macros, +796 / +7 ps, 37 min at 4.9 GB), the ACL slot compare (bw_acl_bucket_pnr_match, 2,358 cells, +1,343 / +31 ps, 11 min at 1.8 GB) and the EM glue (bw_em_pnr_glue, 5,781 cells, +755 / +24 ps, 27 min at 5.4 GB), each run on four threads beside another layout. On the current tree: the EM flow stash (bw_em_pnr_flow_stash, 25,384 cells, +370 / +33 ps, 44 min at 8.3 GB), the ACL slot compare again (2,358 cells, +1,343 / +31 ps, 6 min at 1.6 GB), and the designs of the cuts around the units' own logic (doc/implementation.rst section 6.2): bw_acl_bucket_key (1,371 cells, +1,653 / +31 ps, 6 min at 1.3 GB), bw_acl_bucket_pnr_glue (2,455 cells, +762 / +27 ps, 9 min at 2.6 GB), bw_acl_bucket_ret (2,942 cells, +568 / +700 ps, 9 min at 4.0 GB), bw_acl_walk_pnr_glue (9,860 cells, +701 / +22 ps, 20 min at 4.6 GB), bw_acl_walk_ret (3,542 cells, +558 / +697 ps, 13 min at 5.2 GB), bw_hdr_parse_pnr_glue (2,220 cells, +1,287 / +25 ps, 7 min at 1.5 GB), bw_hdr_result (5,615 cells, +1,102 / +51 ps, 18 min at 5.1 GB), bw_hdr_entry (7,394 cells, +410 / +51 ps, 22 min at 7.2 GB), bw_lpm_ret (4,753 cells, +338 / +713 ps, 8 min at 2.6 GB), bw_lpm_pnr_glue (3,942 cells, +816 / +23 ps, 6 min at 2.9 GB), bw_em_ret (4,049 cells, +366 / +703 ps, 7 min at 2.6 GB), bw_em_pnr_flow_glue (2,632 cells, +800 / +16 ps, 4 min at 2.6 GB) and bw_em_pnr_flow_match (4,862 cells, +1,306 / +30 ps, 6 min at 2.8 GB), on two or four threads, three or four layouts at a time. The key_build and ecmp layouts are of their RTL before the bucket mix, the reads during the parse and the one-read ECMP tree, and are not yet laid out again. The route_sel figures above are of its RTL before route selection was split around the LPM result; laid out again on the current RTL (`make pnr PNR_UNITS=bw_route_sel PNR_CORES=2`) it passes with 281 cells, +622 / +157 ps, 3 min at 1.0 GB. The ecmp layout is of its RTL before ECMP took its route in the cycle of the LPM result. Key_build, resolve, result_fifo and admit ran with pins on M4 to M7 and the 473 ps insertion estimate. Timed again with the current 473 ps insertion estimate: ecc +827 / +30 ps, ecmp +452 / +11 ps, csr_stats +406 / +22 ps, route_sel (a later run) +1,384 / +153 ps. The other units are listed in doc/implementation.rst sections 6 and 7 | `make pnr PNR_UNITS="bw_route_sel bw_resolve bw_result_fifo bw_admit"`, `make pnr PNR_UNITS="bw_ecc bw_ecmp"`, `make pnr PNR_UNITS=bw_csr_stats`, `make pnr PNR_UNITS=bw_key_build`, `make pnr PNR_UNITS="bw_resolve bw_result_fifo bw_admit"`, `make pnr PNR_UNITS="bw_update_cmd bw_update_exec bw_update_pnr_glue bw_update_axi" PNR_CORES=4`, `make pnr PNR_UNITS=bw_hdr_parse_pnr_step:8 PNR_CORES=4`, `make pnr PNR_UNITS=bw_hdr_parse_pnr_step:6 PNR_CORES=4`, `make pnr PNR_UNITS=bw_hdr_parse_pnr_step:7 PNR_CORES=4`, `make pnr PNR_UNITS=bw_hdr_parse_pnr_step:5 PNR_CORES=4`, `make pnr PNR_UNITS=bw_hdr_parse_pnr_step:4 PNR_CORES=4`, `make pnr PNR_UNITS="bw_lpm_pnr_result_bank bw_acl_bucket_pnr_match bw_em_pnr_glue" PNR_CORES=4`, `make pnr PNR_UNITS=bw_em_pnr_flow_stash PNR_CORES=4`, `make pnr PNR_UNITS="bw_acl_bucket_key bw_acl_bucket_pnr_glue bw_acl_bucket_ret bw_acl_walk_pnr_glue bw_acl_walk_ret bw_acl_bucket_pnr_match bw_hdr_parse_pnr_glue bw_hdr_result bw_hdr_entry" PNR_CORES=2`, `make pnr PNR_UNITS="bw_lpm_ret bw_lpm_pnr_glue bw_em_ret bw_em_pnr_flow_glue bw_em_pnr_flow_match" PNR_CORES=4`, `make pnr-retime PNR_UNITS="bw_ecc bw_ecmp bw_csr_stats bw_route_sel"` |
+| Layout at BW_CFG_MIN, 360 MHz, slow and fast corners: every net routed, no router DRC violation, no negative setup or hold slack, a minimum and a maximum delay on every port | pass | pass for route_sel (622 cells, +1,301 / +153 ps), resolve (746 cells, +1,212 / +159 ps), result_fifo (2,590 cells, 2 macros, +808 / +15 ps), admit (6,665 cells, +527 / +46 ps, 25 min at 4.4 GB), ecc (21,865 cells, +922 / +30 ps, 52 min at a peak of 10.1 GB), ecmp (20,414 cells, 6 macros, +563 / +11 ps, 59 min at 14.7 GB), csr_stats (36,858 cells, 32 macros, +517 / +22 ps, 137 min at 15.7 GB) and key_build (36,356 cells, 3 macros, +560 / +19 ps, 62 min at 12.0 GB), and the update unit as its four designs, bw_update_cmd (3,664 cells, +482 / +41 ps, 11 min at 2.4 GB), bw_update_axi (23,553 cells, 2 macros, +1,008 / +1 ps, 86 min at 7.6 GB), bw_update_exec (18,700 cells, +257 / +30 ps, 86 min at 8.9 GB) and bw_update_pnr_glue (1,296 cells, +1,348 / +42 ps, 5 min at 1.5 GB), and parser steps 8 (bw_hdr_parse_pnr_step:8, 9,150 cells, +333 / +50 ps, 24 min at 4.3 GB), 7 (12,066 cells, +348 / +50 ps, 44 min at 5.3 GB), 6 (14,803 cells, +269 / +50 ps, 55 min at 6.2 GB) and 5 (15,154 cells, +336 / +50 ps, 58 min at 6.4 GB), and 3 (bw_hdr_parse_pnr_step:3, 17,288 cells, +193 / +50 ps, 49 min at 7.3 GB on two threads), and on tree 06d6112, whose RTL and flow settings for these designs are the current ones, parser step 4 (bw_hdr_parse_pnr_step:4, 18,085 cells, +347 / +49 ps, 86 min at 7.9 GB), the LPM result bank (bw_lpm_pnr_result_bank, 2,641 cells, 4 macros, +796 / +7 ps, 37 min at 4.9 GB), the ACL slot compare (bw_acl_bucket_pnr_match, 2,358 cells, +1,343 / +31 ps, 11 min at 1.8 GB) and the EM glue (bw_em_pnr_glue, 5,781 cells, +755 / +24 ps, 27 min at 5.4 GB), each run on four threads beside another layout. On the current tree: the EM flow stash (bw_em_pnr_flow_stash, 25,384 cells, +370 / +33 ps, 44 min at 8.3 GB), the ACL slot compare again (2,358 cells, +1,343 / +31 ps, 6 min at 1.6 GB), and the designs of the cuts around the units' own logic (doc/implementation.rst section 6.2): bw_acl_bucket_key (1,371 cells, +1,653 / +31 ps, 6 min at 1.3 GB), bw_acl_bucket_pnr_glue (2,455 cells, +762 / +27 ps, 9 min at 2.6 GB), bw_acl_bucket_ret (2,942 cells, +568 / +700 ps, 9 min at 4.0 GB), bw_acl_walk_pnr_glue (9,860 cells, +701 / +22 ps, 20 min at 4.6 GB), bw_acl_walk_ret (3,542 cells, +558 / +697 ps, 13 min at 5.2 GB), bw_hdr_parse_pnr_glue (2,220 cells, +1,287 / +25 ps, 7 min at 1.5 GB), bw_hdr_result (5,615 cells, +1,102 / +51 ps, 18 min at 5.1 GB), bw_hdr_entry (7,394 cells, +410 / +51 ps, 22 min at 7.2 GB), bw_lpm_ret (4,753 cells, +338 / +713 ps, 8 min at 2.6 GB), bw_lpm_pnr_glue (3,942 cells, +816 / +23 ps, 6 min at 2.9 GB), bw_em_ret (4,049 cells, +366 / +703 ps, 7 min at 2.6 GB), bw_em_pnr_flow_glue (2,632 cells, +800 / +16 ps, 4 min at 2.6 GB) and bw_em_pnr_flow_match (4,862 cells, +1,306 / +30 ps, 6 min at 2.8 GB), on two or four threads, three or four layouts at a time. The key_build and ecmp layouts are of their RTL before the bucket mix, the reads during the parse and the one-read ECMP tree, and are not yet laid out again. The route_sel figures above are of its RTL before route selection was split around the LPM result; laid out again on the current RTL (`make pnr PNR_UNITS=bw_route_sel PNR_CORES=2`) it passes with 281 cells, +622 / +157 ps, 3 min at 1.0 GB. The ecmp layout is of its RTL before ECMP took its route in the cycle of the LPM result. Key_build, resolve, result_fifo and admit ran with pins on M4 to M7 and the 473 ps insertion estimate. Timed again with the current 473 ps insertion estimate: ecc +827 / +30 ps, ecmp +452 / +11 ps, csr_stats +406 / +22 ps, route_sel (a later run) +1,384 / +153 ps. The other units are listed in doc/implementation.rst sections 6 and 7 | `make pnr PNR_UNITS="bw_route_sel bw_resolve bw_result_fifo bw_admit"`, `make pnr PNR_UNITS="bw_ecc bw_ecmp"`, `make pnr PNR_UNITS=bw_csr_stats`, `make pnr PNR_UNITS=bw_key_build`, `make pnr PNR_UNITS="bw_resolve bw_result_fifo bw_admit"`, `make pnr PNR_UNITS="bw_update_cmd bw_update_exec bw_update_pnr_glue bw_update_axi" PNR_CORES=4`, `make pnr PNR_UNITS=bw_hdr_parse_pnr_step:8 PNR_CORES=4`, `make pnr PNR_UNITS=bw_hdr_parse_pnr_step:6 PNR_CORES=4`, `make pnr PNR_UNITS=bw_hdr_parse_pnr_step:7 PNR_CORES=4`, `make pnr PNR_UNITS=bw_hdr_parse_pnr_step:5 PNR_CORES=4`, `make pnr PNR_UNITS=bw_hdr_parse_pnr_step:4 PNR_CORES=4`, `make pnr PNR_UNITS=bw_hdr_parse_pnr_step:3 PNR_CORES=2`, `make pnr PNR_UNITS="bw_lpm_pnr_result_bank bw_acl_bucket_pnr_match bw_em_pnr_glue" PNR_CORES=4`, `make pnr PNR_UNITS=bw_em_pnr_flow_stash PNR_CORES=4`, `make pnr PNR_UNITS="bw_acl_bucket_key bw_acl_bucket_pnr_glue bw_acl_bucket_ret bw_acl_walk_pnr_glue bw_acl_walk_ret bw_acl_bucket_pnr_match bw_hdr_parse_pnr_glue bw_hdr_result bw_hdr_entry" PNR_CORES=2`, `make pnr PNR_UNITS="bw_lpm_ret bw_lpm_pnr_glue bw_em_ret bw_em_pnr_flow_glue bw_em_pnr_flow_match" PNR_CORES=4`, `make pnr-retime PNR_UNITS="bw_ecc bw_ecmp bw_csr_stats bw_route_sel"` |
 | top_smoke with bw_ecmp replaced by its synthesized ASAP7 netlist, BW_CFG_MIN | results equal to the reference model | 200 results, 0 errors | `make netlist-unit` (top_smoke_netlist_bw_ecmp) |
 | top_smoke with one laid-out unit replaced by its routed ASAP7 netlist, BW_CFG_MIN | results equal to the reference model | route_sel, resolve, result_fifo, admit, ecc, ecmp, csr_stats and key_build: 200 results, 0 errors each (admit on its earlier layout, resolve and result_fifo on both of theirs). The key_build and ecmp netlists are of their RTL before the bucket mix, the reads during the parse and the one-read ECMP tree, so those two runs are no pass for the current RTL, and none of these runs was repeated on the current RTL, except route_sel: with its layout of the current RTL, 8 min at 1.2 GB | `make netlist-unit NETLIST_FILE=6_final.v NETLIST_UNIT=<unit>`, one run per unit (top_smoke_netlist_bw_route_sel, top_smoke_netlist_bw_resolve, top_smoke_netlist_bw_result_fifo, top_smoke_netlist_bw_admit, top_smoke_netlist_bw_ecc, top_smoke_netlist_bw_ecmp, top_smoke_netlist_bw_csr_stats, top_smoke_netlist_bw_key_build) |
 | top_smoke with a unit laid out in parts rebuilt from the routed ASAP7 netlists of its designs, BW_CFG_MIN | results equal to the reference model | update unit from its four netlists (glue, command, execution, AXI): 200 results, 0 errors, 29 min at 1.4 GB; parser with step 6, 7 or 8 from its netlist and the rest RTL: 200 results, 0 errors each, 23 to 24 min at 1.1 to 1.3 GB, and with the three together: 200 results, 0 errors, 47 min at 1.3 GB; the LPM result bank, the ACL slot compare (its eight instances) and the EM glue, each from its netlist and the rest RTL: pass on tree 06d6112 (the run exited 0; its logs were not kept, so its result count and run time are not given). On the current tree: the ACL bucket with its glue, key line, three return slices and eight slot compares from their netlists and its banks RTL: pass, 14 min at 1.4 GB; the ACL walk with its glue and return slices from their netlists and its levels RTL: pass, 9 min at 1.3 GB; the LPM with its glue and five return slices from their netlists and its stages and banks RTL: pass, 10 min at 1.7 GB; the parser with its glue, entry and result registers from their netlists and its steps RTL: pass, 5 min at 1.2 GB. The EM flow table designs cannot yet be put in place, because `dv/netlist/unit_parts.py` rebuilds only units whose glue sits at the top of bw_top and the flow table is a glue inside the EM unit. Each of these layouts elaborates at BW_CFG_MIN to the same Verilog as the current RTL | `make netlist-parts NETLIST_FILE=6_final.v PNR_WORK=<layout folder> NETLIST_PARTS="bw_update_pnr_glue bw_update_cmd bw_update_exec bw_update_axi"`, and `NETLIST_PARTS=bw_hdr_parse_pnr_step:6`, `:7`, `:8` and `"bw_hdr_parse_pnr_step:6 bw_hdr_parse_pnr_step:7 bw_hdr_parse_pnr_step:8"`, and `NETLIST_PARTS=bw_lpm_pnr_result_bank`, `bw_acl_bucket_pnr_match` and `bw_em_pnr_glue`, `NETLIST_PARTS="bw_acl_bucket_pnr_glue bw_acl_bucket_key bw_acl_bucket_ret bw_acl_bucket_pnr_match"`, `"bw_acl_walk_pnr_glue bw_acl_walk_ret"`, `"bw_lpm_pnr_glue bw_lpm_ret"` and `"bw_hdr_parse_pnr_glue bw_hdr_entry bw_hdr_result"` (top_smoke_netlist_bw_update, top_smoke_netlist_bw_hdr_parse, top_smoke_netlist_bw_acl_bucket, top_smoke_netlist_bw_acl_walk, top_smoke_netlist_bw_lpm, top_smoke_netlist_bw_lpm_pnr_result_bank, top_smoke_netlist_bw_acl_bucket_pnr_match, top_smoke_netlist_bw_em, top_smoke_netlist_bw_hdr_parse_pnr_step_6, top_smoke_netlist_bw_hdr_parse_pnr_step_7, top_smoke_netlist_bw_hdr_parse_pnr_step_8) |
-| top_deep_walk with one parser step rebuilt from its routed ASAP7 netlist and the rest RTL, BW_CFG_MIN | results equal to the reference model, at least half of the headers walked to step 8 | steps 4, 5, 6, 7 and 8, each alone: 240 results, 0 errors, 203 headers walked to step 8 and 36 to step 7, 10 to 12 min at 1.1 to 1.3 GB each, two runs at once. top_smoke with step 4 from its netlist: 200 results, 0 errors, 12 min at 1.3 GB | `make netlist-parts NETLIST_FILE=6_final.v PNR_WORK=<layout folder> NETLIST_TEST=top_deep_walk NETLIST_PARTS=bw_hdr_parse_pnr_step:4`, `:5`, `:6`, `:7` and `:8`, and top_smoke with `:4` (top_deep_walk_netlist_bw_hdr_parse_pnr_step_4, top_smoke_netlist_bw_hdr_parse_pnr_step_4, top_deep_walk_netlist_bw_hdr_parse_pnr_step_5, top_deep_walk_netlist_bw_hdr_parse_pnr_step_6, top_deep_walk_netlist_bw_hdr_parse_pnr_step_7, top_deep_walk_netlist_bw_hdr_parse_pnr_step_8) |
+| top_deep_walk with one parser step rebuilt from its routed ASAP7 netlist and the rest RTL, BW_CFG_MIN | results equal to the reference model, at least half of the headers walked to step 8 | steps 4, 5, 6, 7 and 8, each alone: 240 results, 0 errors, 203 headers walked to step 8 and 36 to step 7, 10 to 12 min at 1.1 to 1.3 GB each, two runs at once. Step 3 alone: 240 results, 0 errors, 6 min at 1.3 GB. top_smoke with step 4 from its netlist: 200 results, 0 errors, 12 min at 1.3 GB | `make netlist-parts NETLIST_FILE=6_final.v PNR_WORK=<layout folder> NETLIST_TEST=top_deep_walk NETLIST_PARTS=bw_hdr_parse_pnr_step:4`, `:5`, `:6`, `:7`, `:8` and `:3`, and top_smoke with `:4` (top_deep_walk_netlist_bw_hdr_parse_pnr_step_3, top_deep_walk_netlist_bw_hdr_parse_pnr_step_4, top_smoke_netlist_bw_hdr_parse_pnr_step_4, top_deep_walk_netlist_bw_hdr_parse_pnr_step_5, top_deep_walk_netlist_bw_hdr_parse_pnr_step_6, top_deep_walk_netlist_bw_hdr_parse_pnr_step_7, top_deep_walk_netlist_bw_hdr_parse_pnr_step_8) |
 | bw_top netlist at BW_CFG_MIN from unknown registers and memories in Icarus | every control output known after reset | not run: the hierarchical bw_top synthesis at BW_CFG_MIN did not reach the end of technology mapping (see known issues) | `make netlist-reset` |
 | bw_top RTL at BW_CFG_MIN with laid-out units replaced by their routed netlists, from unknown registers and memories in Icarus | every control output known after reset | pass with route_sel, resolve, result_fifo and admit, each alone and the four together, with ecc and route_sel together, with ecmp, ecc and route_sel together, with csr_stats, ecmp, ecc and route_sel together, and with key_build added to those four; pass with the update unit rebuilt from its four netlists (105 s, 1.6 GB), and with those and parser steps 6, 7 and 8 together (155 s, 1.9 GB); on the current tree, pass with the ACL bucket (glue, key line, return slices, slot compares), the ACL walk (glue, return slices), the LPM (glue, return slices) and the parser (glue, result register) from their netlists together, the rest RTL (129 s, 2.1 GB) | `make netlist-reset-units NETLIST_FILE=6_final.v NETLIST_UNITS="bw_route_sel bw_resolve bw_result_fifo bw_admit"`, each unit alone, `NETLIST_UNITS="bw_ecc bw_route_sel"` `NETLIST_UNITS="bw_ecmp bw_ecc bw_route_sel"` `NETLIST_UNITS="bw_csr_stats bw_ecmp bw_ecc bw_route_sel"` and `NETLIST_UNITS="bw_key_build bw_csr_stats bw_ecmp bw_ecc bw_route_sel"`, `NETLIST_UNITS="bw_update_pnr_glue bw_update_cmd bw_update_exec bw_update_axi"` and the same with `bw_hdr_parse_pnr_step:6 bw_hdr_parse_pnr_step:7 bw_hdr_parse_pnr_step:8` added, `NETLIST_UNITS="bw_acl_bucket_pnr_glue bw_acl_bucket_key bw_acl_bucket_ret bw_acl_bucket_pnr_match bw_acl_walk_pnr_glue bw_acl_walk_ret bw_lpm_pnr_glue bw_lpm_ret bw_hdr_parse_pnr_glue bw_hdr_result"`, with `PNR_WORK=<layout folder>` |
 | Line coverage of rtl/ over the 171 unit and top-level tests that pass | at least 90 percent | 97.91 percent (2,385 of 2,436 lines), in the last CI run | `make coverage` |
 | Branch coverage of rtl/ (both arms of every if and ?:) | at least 90 percent | 97.97 percent (725 of 740 arms), in the last CI run | `make coverage` |
 | Covergroup bins of the test plan | every bin hit or excluded with its reason | 185 of 186 hit, 1 excluded (see doc/verification.rst section 7) | `make coverage` |
 | Result order and version isolation | proved | proved at small sizes, unbounded | `make formal` |
-| Access order of table banks with 0, 1 and 2 extra access stages (lookups see exactly the writes accessed before them, read returns at the bank latency plus one, no false flags, the initialization sweep) | proved | proved by k-induction on four 4-row banks of the stage test build, covers reached (doc/formal.rst section 4) | `make formal` (bank.sby) |
+| Access order of table banks with 0, 1 and 2 extra access stages (lookups see exactly the writes accessed before them, read returns at the bank latency plus one, no false flags, the initialization sweep) | proved | proved by k-induction at depth 2 on four 4-row banks of the stage test build, covers reached (doc/formal.rst section 4) | `make formal` (bank.sby) |
 | Update protocol models | no error | both models as designed without error (message model 6,432,068 states, pipeline model 739,293). Each of 9 copies with one switch off prints the exact report of the property that switch protects, and 2 copies pass as expected with their covers hit (lookups without the drain wait, copy-on-write reuse right after the retiring commit). 14 min at a peak of 0.64 GB | `make model` |
 | Single and double bit flips in every bank kind under random traffic, results, error counts, log and interrupt checked | corrected lookups unchanged, uncorrectable ones punted with the table's code | 37,606 results at BW_CFG_MAX without a mismatch, flips in all 14 bank kinds, both builds pass, every uncorrectable profile word logged while one is damaged at a time | `make test` (top_ecc_all_banks, top_ecc_all_banks_max) |
 | Seed sweep, 20 top-level random and stress tests over seeds 1001 to 1020 (18 at BW_CFG_MIN, top_random_default, top_random_max) | every run passes | 400 passed, 0 failed, 29.3 CPU min of runs. An earlier sweep of 541 runs made by hand found two testbench faults (a reference parser check on TCP options past the beat, a result watchdog that counted the test's own stall) and no design fault | `make sweep` |
@@ -307,17 +311,9 @@ says otherwise.
 - The throughput figures sit at their limits by construction. With headers
   always waiting a maintenance slot takes one cycle in 16, and writes are
   offered at exactly one per 16 cycles, so the write count passes by one.
-- At full header load a maintenance slot comes once in 16 cycles and
-  carries at most one scrub read, so one pass of the scrubber at BW_CFG_MIN
-  (322,216 words) takes more than 5 million cycles. The throughput tests
-  check the walk against a bound from the slot cadence, which allows seven
-  slots per word because the specification gives no delay for the read
-  return path. The bound is therefore less than a third of the walk
-  measured in top_throughput_commits (169 words needed, 582 walked), and a
-  scrubber that lost half of its slots would still pass.
 - While software rewrites many words of the bank that the scrubber is in,
   each slot carries one of those writes and the scrubber waits. In
-  top_throughput a trie rebuild held it on one level-0 word for 4,073
+  top_throughput_max a trie rebuild held it on one level-0 word for 4,100
   cycles, within the allowance of the test for those writes.
 - Missed target: the 64-cycle latency at BW_CFG_MAX, 94 cycles, measured
   by top_latency_max, which fails and is listed in
@@ -345,8 +341,12 @@ says otherwise.
 - `bash .ci/run` meets its budget with little margin: 21.6 minutes and
   143.6 CPU minutes on 8 cores against 25 and 150, measured beside two
   low-priority bank placements. bank_prove of `make formal` took 230 s of
-  its 300 s wall-clock limit beside `make test`, and 197 s alone beside a
-  placement, so a slower machine can reach the limit. The builds that
+  its 300 s wall-clock limit beside `make test` in that run. With helper
+  invariants on the accesses in flight its induction now closes at depth 2
+  instead of 6, and it took 13 to 17 s of wall time and of CPU time alone
+  on the shared 8-core machine, against 106 to 120 s before, and 13 s
+  within a `make formal` of 81 s (doc/formal.rst section 5). It has not
+  been timed in CI since. The builds that
   differ only in BW_CONFIG or BW_STAGE_TEST (whole-block, LPM, EM, ACL and
   ECMP testbenches) still build once each, because both defines select the
   package configuration of the RTL. A 2-core run was not made.
@@ -371,7 +371,7 @@ says otherwise.
   The 288-macro banks of BW_CFG_DEFAULT were not placed.
 - Layout (`make pnr`) is still missing for part of the parser, LPM, EM,
   ACL walk and ACL bucket units, so none of these units has a layout of
-  every one of its designs. Not yet laid out: parser steps 1 to 3, LPM
+  every one of its designs. Not yet laid out: parser steps 1 and 2, LPM
   node stages 1 to 4 and 15, the level-0 bank, the EM host table and flow
   choice bank.
   The ACL bucket bank (bw_acl_bucket_pnr_bank:0) is a missed layout after
