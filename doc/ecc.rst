@@ -163,7 +163,8 @@ The access cycles follow from the pipeline points of ``bw_pkg`` and the
 bank latencies of the build. They are counted from the cycle in which the
 slot is issued, as the pipeline points are counted from the cycle in which
 a header is accepted, and are listed in the following table. D(b) is the
-level latency of a trie bank (``lpm_level_lat``, LPM section 4.1), and a(k)
+level latency of a trie walk bank (``lpm_level_lat``, LPM section 4.1), G
+the lag of the best match (``lpm_lag``), and a(k)
 and h(k) are the node and hash read cycles of the ACL walk with t = t_key
 (ACL section 3.2).
 
@@ -173,7 +174,9 @@ Bank                   A(b)
 PROFILE                LAT_ADMIT (1)
 VRF                    LAT_ADMIT + LAT(PROFILE) + 1
 LPM_L0                 t_lpm
-LPM node k, LPM_RES    t_lpm + the sum of D over the trie banks before it
+LPM walk node k        t_lpm + the sum of D over the walk banks before it
+LPM prefix level k     A of the walk bank of level k
+LPM_RES                t_lpm + the sum of D over the 16 walk banks + G
 EM choice and stashes  t_lookup, the stashes with LAT 1
 ACL_ROOT               t_key
 ACL_NODEk, ACL_HASHk   a(k), h(k)

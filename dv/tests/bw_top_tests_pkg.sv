@@ -411,11 +411,15 @@ package bw_top_tests_pkg;
     c = BW_CFG_BUILD;
     if (bank == BK_PROFILE) return LAT_ADMIT;
     if (bank == BK_VRF) return LAT_ADMIT + bank_access(BK_PROFILE) + 1;
-    if (bank >= BK_LPM_L0 && bank <= BK_LPM_RES) begin
+    // a prefix array is accessed beside the walk array of its level, and the
+    // result array after the last walk level and the lag
+    if (is_lpm_walk_bank(bank) || is_lpm_pfx_bank(bank) || bank == BK_LPM_RES) begin
       cycle = t_lpm(c);
-      for (int b = BK_LPM_L0; b < bank; b++)
-        cycle += lpm_level_lat(b, bank_ram_rows(c, b), bank_width(BANK_W'(b)));
-      return cycle;
+      for (int level = 0; level <= LPM_STAGES; level++) begin
+        if (bank == lpm_walk_bank(level) || bank == lpm_pfx_bank(level)) return cycle;
+        cycle += lpm_walk_cycles(c, level);
+      end
+      return cycle + lpm_lag(c);
     end
     if (bank >= BK_EM_H0 && bank <= BK_EM_FSTASH) return t_lookup(c);
     if (bank == BK_ACL_ROOT) return t_key(c);
