@@ -185,17 +185,17 @@ ECMP stage s           t_ecmp
 =====================  ================================================
 
 R(b) in the shipped builds is given below. The ACL node and hash rows give
-R for level k.
+R for level k, and an LPM level row gives R for both of its arrays.
 
 =====================  ==============  ==============  ==============
 Bank                   BW_CFG_MIN      BW_CFG_DEFAULT  BW_CFG_MAX
 =====================  ==============  ==============  ==============
 PROFILE                4               4               4
 VRF                    6               6               6
-LPM_L0                 18              18              18
-LPM node 1, 2, 3       19, 21, 23      21, 26, 30      24, 30, 36
-LPM node 4 to 15       25 + 2 (k - 4)  31 + 2 (k - 4)  39 + 4 (k - 4)
-LPM_RES                49              55              86
+LPM_L0, LPM_L0P        16              16              16
+LPM level 1, 2, 3      18, 20, 22      19, 23, 27      21, 25, 29
+LPM level 4 to 15      24 + 2 (k - 4)  29 + 2 (k - 4)  31 + 3 (k - 4)
+LPM_RES                48              53              67
 EM choice and stashes  16              16              16
 ACL_ROOT               14              14              14
 ACL_NODEk              16 + 4k         16 + 4k         17 + 5k
@@ -225,9 +225,8 @@ Slot of a repaired word of bank b to the next slot     max(16, R(b) + 2) + 16
 ``scrub_pos`` on word w, after word w - 1, both clean  max(16, R(w - 1) + 3) + R(w) - R(w - 1)
 =====================================================  ====================================
 
-A clean word of PROFILE or VRF thus takes 16 cycles and one of LPM_L0 21
-cycles in every shipped build, and a pass over clean words at BW_CFG_MIN
-takes 7,803,576 cycles (21.7 ms).
+A clean word of PROFILE or VRF thus takes 16 cycles and one of LPM_L0 or
+LPM_L0P 19 cycles in every shipped build.
 
 With commands arriving at one per 16 cycles, the slots of commands come
 between those of the scrubber, and a bound read is only known to have its
@@ -251,7 +250,7 @@ COMMIT, MARK, NOP                                      0
 
 When every slot carries a command, slots are exactly 16 cycles apart and a
 clean word takes 16 x ceil((R(b) + 3) / 16) cycles, two slots for an
-LPM_L0 word.
+LPM_L0 or LPM_L0P word.
 
 5. Error counters and log
 =========================
