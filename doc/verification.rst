@@ -169,8 +169,10 @@ no make target repeats it.
 The builder compiles each VRF and family into a tree-bitmap trie with
 level-0 expansion up to /8, writes results and nodes bottom-up into free
 rows, and then writes the level-0 rows of the version that is not current.
-Every node and every level-0 row is written as its walk word and its
-prefix word, at one row of the two arrays of its level.
+Every node is written as its walk word and its prefix word, at one row of
+the two arrays of its stage. The two words of a level-0 row are written
+like the other version-addressed words, each when it differs from the word
+the builder last wrote there.
 Each ACL table becomes a decision tree of binary and quaternary nodes over
 prefix, range and exact predicates, with rules replicated where they span
 both sides and leaves of up to eight rules. Identical leaves and nodes of
@@ -907,10 +909,10 @@ The measured figures are listed in the following table.
 =======================================  ==========  ===============  =====================
 Figure                                   Target      Measured         Test
 =======================================  ==========  ===============  =====================
-Latency, isolated headers                <= 64       55               top_latency
-Latency, back to back, no backpressure   <= 64       55               top_latency
-Latency at DEFAULT, both kinds           <= 64       62               top_latency_default
-Latency at MAX, both kinds               <= 64       94, fails        top_latency_max
+Latency, isolated headers                <= 64       54               top_latency
+Latency, back to back, no backpressure   <= 64       54               top_latency
+Latency at DEFAULT, both kinds           <= 64       60               top_latency_default
+Latency at MAX, both kinds               <= 64       75, fails        top_latency_max
 Reset release to ``s_hdr_tready``        <= 2,050    2,050            top_reset
 Admission ratio at full offered load     >= 15/16    0.9375           top_throughput
 Headers admitted / cycles                none        20,000 / 21,333  top_throughput
