@@ -224,3 +224,50 @@ is a line of ``dv/tests.list``.
      - The scrubber requests its own maintenance slots, and admission
        grants a requested slot within 16 cycles at any load.
      - top_scrub_full_load
+   * - 23
+     - A deep prefix array with one read stage more than its walk array
+       would, under the rule that banks read in one stage share the largest
+       latency, raise all twelve deep walk arrays by a cycle.
+     - Medium
+     - The walk and prefix arrays of a level are exempt from the shared
+       latency rule. The best match follows the walk by one lag of the
+       build, and every level's match is delayed to it. An assertion checks
+       that each delayed match belongs to its own lookup.
+     - lpm_walk_stage_min, lpm_walk_stage_long, top_random_stages
+   * - 24
+     - If the deep walk loop needs three cycles, the twelve deep stages add
+       twelve cycles, and an earlier level 0 cannot pay for them, because an
+       inner destination can be parsed in walk step 8.
+     - Medium
+     - The loops of the deep, stage-1 and level-0 walk arrays are placed
+       alone at BW_CFG_MAX before their stage counts are set (implementation
+       section 6.1.6). The deep loop does not yet close at two cycles, which
+       is listed in the README known issues.
+     - make walk-place
+   * - 25
+     - A double-bit error in the prefix word of a level whose match a
+       deeper level replaces could be dropped with the replaced match, and
+       the header would leave with a route instead of a punt.
+     - Low
+     - The error of every prefix word on the path is kept apart from the
+       selection of the deeper match and punts the header.
+     - lpm_prefix_dbe_min, lpm_prefix_dbe_stage, top_ecc_trie_prefix,
+       top_ecc_trie_prefix_stages
+   * - 26
+     - The requirements ask for one SRAM bank per trie stage, but the walk
+       and prefix arrays are two banks of each stage for maintenance, so the
+       bank mask, FIFOs and credits grow.
+     - Low
+     - Kept as a recorded deviation (LPM section 1). Each stage's arrays
+       belong to that stage alone and each is read at most once per lookup.
+       Both words of a node may be written in one slot or in two.
+     - lpm_readback_min, lpm_readback_stage, top_readback_trie,
+       top_readback_trie_max, lpm_split_write_min, lpm_split_write_stage
+   * - 27
+     - The plan expected up to two extra cycles per large trie level, but
+       the LPM grew from 34 to 73 cycles over seventeen accesses at
+       BW_CFG_MAX.
+     - Low
+     - The latency of every build is a function of the bank geometry in
+       ``bw_pkg`` and is measured against 64 cycles at each build.
+     - top_latency, top_latency_default, top_latency_max
