@@ -21,7 +21,7 @@ versions, epoch commit and drain. Every table word carries SECDED.
     |              |          |  epoch, slots                 |
     +------------+-+----------+                               |
     |            |            |                               |
-  [lpm] 37+    [em]       [acl_walk] 35+                      |
+  [lpm] 35+    [em]       [acl_walk] 35+                      |
     |            |            |                               |
  [route_sel] 1 --+        [acl_bucket] 6+                     |
     |                         |                               |
@@ -41,8 +41,8 @@ during the parse, and the LPM is keyed one cycle before the EM and ACL
 branches. The ACL walk reads its root word beside the parse result, so its
 first cycles overlap the 2 of the key build. A large table bank adds access
 stages, so the LPM, ACL and ECMP take more cycles in the larger builds. The
-latency from header acceptance to result without backpressure is 55 cycles
-at BW_CFG_MIN, 62 at BW_CFG_DEFAULT and 94 at BW_CFG_MAX.
+latency from header acceptance to result without backpressure is 54 cycles
+at BW_CFG_MIN, 60 at BW_CFG_DEFAULT and 75 at BW_CFG_MAX.
 
 ## Features
 
@@ -264,14 +264,14 @@ says otherwise.
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
-| Latency, acceptance to result, no backpressure | at most 64 cycles at every build | 55 at BW_CFG_MIN, 62 at BW_CFG_DEFAULT, 94 at BW_CFG_MAX (missed, see the known issues) | `make test` (top_latency, top_latency_default, top_latency_max) |
+| Latency, acceptance to result, no backpressure | at most 64 cycles at every build | 54 at BW_CFG_MIN, 60 at BW_CFG_DEFAULT, 75 at BW_CFG_MAX (missed, see the known issues) | `make test` (top_latency, top_latency_default, top_latency_max) |
 | Admission ratio, 20,000 headers offered every cycle, writes offered at one per 16 cycles with commits, scrubber on (cycles counted from the first to the last admission) | at least 15/16 (0.9375) | 0.9375 (20,000 headers in 21,333 cycles), 8 commits, at BW_CFG_MAX 0.9375 with 13 commits | `make test` (top_throughput, top_throughput_max) |
 | Table writes executed during that run | at least one per 16 cycles of the window, less one | 1,333 in 21,336 cycles (1,332 needed), at BW_CFG_MAX 1,333, with a commit every 15 writes 1,333 and 138 commits | `make test` (top_throughput, top_throughput_max, top_throughput_commits) |
 | Scrubber walk during that run, read from SCRUB_POS | every word whose bound fits in the window less an allowance for the commands of the window, less one word, at R(b) + 18 cycles per clean word and R(b) + 34 per repaired word, R(b) being the scrub read return of bank b, and no position held longer than its stay bound plus the allowance of the commands around it (doc/ecc.rst section 4.3, doc/verification.rst section 5) | 665 words in 21,328 cycles (553 needed) and a longest stay of 23 cycles (limit 46) with a commit every 15 writes, 150 words (88 needed) and 2,534 cycles (limit 2,745) with trie rebuilds, at BW_CFG_MAX 272 words (193 needed) and 4,100 cycles (limit 4,394) | `make test` (top_throughput_commits, top_throughput, top_throughput_max) |
 | Scrubber walk at full header load with no commands | every word whose interval, max(16, R(b) + 3) cycles, fits in the window, less one word | 1,151 words in 20,996 cycles (1,150 needed), 16 cycles per PROFILE and VRF word and 21 per LPM_L0 word | `make test` (top_scrub_full_load) |
 | Initialization after reset, from the release of `rst_n` to `s_hdr_tready` | at most 2,050 cycles, 2,048 of initialization behind the two cycles of the reset synchronizer | 2,050 cycles at BW_CFG_MIN, BW_CFG_DEFAULT and BW_CFG_MAX, with STATUS.init_done low during initialization and high after it. The 2,048 cycles are one per row of the deepest macro tile of the build. ecc_unit_init checks the initialization walk on a reduced configuration of its own | `make test` (top_reset, top_reset_default, top_reset_max, ecc_unit_init), `make sram-map` |
 | LPM capacity at BW_CFG_MAX, 32,768 IPv4 and 8,192 IPv6 prefixes, sized by the testbench trie builder without the RTL | fits | fits, fullest node bank 50 percent | `make test` (lpm_sizing_max) |
-| LPM through the command port at BW_CFG_MAX, 32,768 IPv4 and 8,192 IPv6 prefixes, then about 4 percent changed and committed under traffic | fits, lookups correct | 150,601 writes in 1,019,249 cycles, second version 29,866 writes, 5,738 lookups without error, LPM_N2 at 59 percent with both versions | `make capacity` (top_lpm_full_max) |
+| LPM through the command port at BW_CFG_MAX, 32,768 IPv4 and 8,192 IPv6 prefixes, then about 4 percent changed and committed under traffic | fits, lookups correct | 150,601 writes in 1,019,249 cycles, second version 29,866 writes, 5,738 lookups without error, LPM_N2 at 59 percent with both versions These figures are of the tree before the walk and prefix split; the split tree passed top_lpm_full_max, whose figures were not recorded | `make capacity` (top_lpm_full_max) |
 | EM rated entries (host and flow together) placed by the cuckoo placer with moves while lookups run, random keys, equal host and flow shares | 1,024 / 8,192 / 16,384 at MIN / DEFAULT / MAX | every rated load placed and every lookup correct, at 50 percent of the slots | `make test` (top_em_capacity_min, top_em_capacity_default, top_em_capacity_max_rated) |
 | The same with clustered or spread keys (groups of 256 keys equal but for 8 bits) or uneven host shares, one seed each | 1,024 / 8,192 / 16,384 at MIN / DEFAULT / MAX | placed and every lookup correct in all 14 tests, at equal shares with clustered keys at all three builds and spread keys at MIN and MAX, at 80 percent host with spread keys at MIN (host table first full at 1,009 of 1,028 slots), and at 90 percent host or flow with random keys at all three builds, clustered keys at MIN and spread keys at all three | `make test` (top_em_capacity_min_clustered, top_em_capacity_min_spread, top_em_capacity_min_host90, top_em_capacity_min_flow90, top_em_capacity_min_clustered_host90, top_em_capacity_min_spread_flow90, top_em_capacity_min_spread_host80, top_em_capacity_default_clustered, top_em_capacity_default_host90, top_em_capacity_default_spread_host90), `make capacity` (top_em_capacity_max_clustered, top_em_capacity_max_spread, top_em_capacity_max_host90, top_em_capacity_max_spread_host90) |
 | EM rated load at MIN over 20 seeds of each of clustered and spread keys at 50, 80, 90 and 10 percent host | 1,024 placed | rated load placed in all 160 runs, the fuller table first failed at 996 to 1,000 of its 1,028 slots (96.9 to 97.3 percent). Every failed search closed below its limit, so no placement of those keys exists | `make em-seeds` |
@@ -316,13 +316,26 @@ says otherwise.
   each slot carries one of those writes and the scrubber waits. In
   top_throughput_max a trie rebuild held it on one level-0 word for 4,100
   cycles, within the allowance of the test for those writes.
-- Missed target: the 64-cycle latency at BW_CFG_MAX, 94 cycles, measured
+- Missed target: the 64-cycle latency at BW_CFG_MAX, 75 cycles, measured
   by top_latency_max, which fails and is listed in
-  `dv/known_failures.list`. BW_CFG_MIN (55 cycles) and BW_CFG_DEFAULT (62)
-  meet it. Large banks have access stages by the rule of
-  doc/implementation.rst section 6.1.4, and the trie walk is serial, so at
-  BW_CFG_MAX the stages of the 17 trie banks make the LPM 73 cycles
-  instead of 34. The ACL branch alone gives 54, 54 and 64 cycles
+  `dv/known_failures.list`. BW_CFG_MIN (54 cycles) and BW_CFG_DEFAULT (60)
+  meet it. Each trie level now keeps its walk and prefix words in two
+  arrays, only the walk words are on the serial chain, and the best match
+  follows the walk by a lag of the build (doc/lpm.rst sections 1 and 4).
+  With the stage rule of doc/implementation.rst section 6.1.4 applied to
+  the narrower walk arrays the LPM takes 54 cycles at BW_CFG_MAX (73
+  before). Those stage counts do not close timing on the trie loops: the
+  walk loops placed alone at BW_CFG_MAX (`make walk-place`,
+  doc/implementation.rst section 6.1.6) need 5 cycles a level for the deep
+  stages 4 to 15 (-779 ps at 3 cycles, -545 ps at 4) and for stages 1 to 3
+  (-1,479 ps at 4), and 3 for level 0 (+836 ps). With every child array
+  kept inside one macro tile and the rank add done beside each tile group,
+  the deep loop reaches -114 ps at 2 cycles, the uncorrectable flag into
+  the walk enable being the worst path. That structure is not in the RTL,
+  and neither the stage counts of the placed figures nor a synthesis of the
+  split LPM at BW_CFG_MAX has been run. The prefix arrays at 16,384 and
+  65,536 rows fail with the stages of the rule (-868 and -952 ps) and were
+  not placed with the extra read stage that they need. The ACL branch alone gives 54, 54 and 64 cycles
   (doc/acl.rst section 3.1).
   The cycles recovered are the profile and VRF reads during the parse, the
   LPM keyed one cycle before the other branches, the ECMP maximum tree at
