@@ -121,6 +121,11 @@ module tb_ecc;
         if (bank >= 34 && bank <= 41) return 2 ** CFG.acl_hash_aw;
         if (bank >= 42 && bank <= 49) return 2 ** CFG.acl_leaf_aw;
         if (bank >= 50 && bank < 50 + stages) return 2 * CFG.ecmp_groups;
+        if (bank == 54) return 2 ** (2 + CFG.vrf_bits + 8);
+        if (bank == 55) return 2 ** CFG.lpm_n1_aw;
+        if (bank == 56) return 2 ** CFG.lpm_n2_aw;
+        if (bank == 57) return 2 ** CFG.lpm_n3_aw;
+        if (bank >= 58 && bank <= 69) return 2 ** CFG.lpm_deep_aw;
         return 0;
       end
     endcase
