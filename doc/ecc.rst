@@ -111,8 +111,8 @@ scrubber on a word (see the register map, section 3.6).
 ---------------
 
 The depth of each bank, in operation addresses, is given below. A bank with
-depth zero is absent and is skipped. The function ``bank_depth`` in
-``bw_ecc_scrub`` holds the same table.
+depth zero is absent and is skipped, and the numbers 70 to 127 name no bank.
+The function ``bank_depth`` in ``bw_ecc_scrub`` holds the same table.
 
 ==================  ===========  ==============================================
 Bank                Ids          Depth
@@ -131,6 +131,9 @@ ACL node            26 to 33     2^acl_node_aw
 ACL hash            34 to 41     2^acl_hash_aw
 ACL leaf            42 to 49     2^acl_leaf_aw
 ECMP stage s        50 + s       2 x ecmp_groups for s below ceil(ecmp_members / 8), else 0
+LPM_L0P             54           2^(2 + vrf_bits + 8)
+LPM prefix 1 to 3   55 to 57     2^lpm_n1_aw, 2^lpm_n2_aw, 2^lpm_n3_aw
+LPM prefix 4 to 15  58 to 69     2^lpm_deep_aw
 ==================  ===========  ==============================================
 
 The words in one pass are listed below for the shipped builds.
@@ -138,9 +141,9 @@ The words in one pass are listed below for the shipped builds.
 ==============  ================
 Build           Words per pass
 ==============  ================
-BW_CFG_MIN      322,216
-BW_CFG_DEFAULT  578,216
-BW_CFG_MAX      1,090,216
+BW_CFG_MIN      606,888
+BW_CFG_DEFAULT  971,432
+BW_CFG_MAX      1,745,576
 ==============  ================
 
 4.3 Read return and walk cadence
@@ -160,7 +163,8 @@ The access cycles follow from the pipeline points of ``bw_pkg`` and the
 bank latencies of the build. They are counted from the cycle in which the
 slot is issued, as the pipeline points are counted from the cycle in which
 a header is accepted, and are listed in the following table. D(b) is the
-level latency of a trie bank (``lpm_level_lat``, LPM section 4.1), and a(k)
+level latency of a trie walk bank (``lpm_level_lat``, LPM section 4.1), G
+the lag of the best match (``lpm_lag``), and a(k)
 and h(k) are the node and hash read cycles of the ACL walk with t = t_key
 (ACL section 3.2).
 
@@ -170,7 +174,9 @@ Bank                   A(b)
 PROFILE                LAT_ADMIT (1)
 VRF                    LAT_ADMIT + LAT(PROFILE) + 1
 LPM_L0                 t_lpm
-LPM node k, LPM_RES    t_lpm + the sum of D over the trie banks before it
+LPM walk node k        t_lpm + the sum of D over the walk banks before it
+LPM prefix level k     A of the walk bank of level k
+LPM_RES                t_lpm + the sum of D over the 16 walk banks + G
 EM choice and stashes  t_lookup, the stashes with LAT 1
 ACL_ROOT               t_key
 ACL_NODEk, ACL_HASHk   a(k), h(k)
@@ -179,17 +185,17 @@ ECMP stage s           t_ecmp
 =====================  ================================================
 
 R(b) in the shipped builds is given below. The ACL node and hash rows give
-R for level k.
+R for level k, and an LPM level row gives R for both of its arrays.
 
 =====================  ==============  ==============  ==============
 Bank                   BW_CFG_MIN      BW_CFG_DEFAULT  BW_CFG_MAX
 =====================  ==============  ==============  ==============
 PROFILE                4               4               4
 VRF                    6               6               6
-LPM_L0                 18              18              18
-LPM node 1, 2, 3       19, 21, 23      21, 26, 30      24, 30, 36
-LPM node 4 to 15       25 + 2 (k - 4)  31 + 2 (k - 4)  39 + 4 (k - 4)
-LPM_RES                49              55              86
+LPM_L0, LPM_L0P        16              16              16
+LPM level 1, 2, 3      18, 20, 22      19, 23, 27      21, 25, 29
+LPM level 4 to 15      24 + 2 (k - 4)  29 + 2 (k - 4)  31 + 3 (k - 4)
+LPM_RES                48              53              67
 EM choice and stashes  16              16              16
 ACL_ROOT               14              14              14
 ACL_NODEk              16 + 4k         16 + 4k         17 + 5k
@@ -219,9 +225,8 @@ Slot of a repaired word of bank b to the next slot     max(16, R(b) + 2) + 16
 ``scrub_pos`` on word w, after word w - 1, both clean  max(16, R(w - 1) + 3) + R(w) - R(w - 1)
 =====================================================  ====================================
 
-A clean word of PROFILE or VRF thus takes 16 cycles and one of LPM_L0 21
-cycles in every shipped build, and a pass over clean words at BW_CFG_MIN
-takes 7,803,576 cycles (21.7 ms).
+A clean word of PROFILE or VRF thus takes 16 cycles and one of LPM_L0 or
+LPM_L0P 19 cycles in every shipped build.
 
 With commands arriving at one per 16 cycles, the slots of commands come
 between those of the scrubber, and a bound read is only known to have its
@@ -245,7 +250,7 @@ COMMIT, MARK, NOP                                      0
 
 When every slot carries a command, slots are exactly 16 cycles apart and a
 clean word takes 16 x ceil((R(b) + 3) / 16) cycles, two slots for an
-LPM_L0 word.
+LPM_L0 or LPM_L0P word.
 
 5. Error counters and log
 =========================
@@ -408,6 +413,6 @@ in the cycle of the request, so a testbench lets the accesses in flight reach
 the array first.
 
 With ``BW_STAGE_TEST`` defined, ``test_stages`` gives chosen small banks one
-or two stages of each kind, and bank 62, which no unit uses, every stage at
+or two stages of each kind, and bank 126, which no unit uses, every stage at
 once. This build runs the bank and unit testbenches with stages that the
 shipped geometries do not yet produce.

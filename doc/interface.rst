@@ -118,9 +118,9 @@ issues of the README).
 ==============  =======
 Build           Latency
 ==============  =======
-BW_CFG_MIN      55
-BW_CFG_DEFAULT  62
-BW_CFG_MAX      94
+BW_CFG_MIN      54
+BW_CFG_DEFAULT  60
+BW_CFG_MAX      75
 ==============  =======
 
 5. Result
@@ -143,12 +143,12 @@ ecmp_v       44        The route was an ECMP group
 route_src    47:45     0 none, 1 flow override, 2 host route, 3 LPM, 4 VRF default
 rule         59:48     Matched ACL rule number
 rule_v       60        An ACL rule matched
-ecc_bank     66:61     Bank of an uncorrectable table error (with exc = 16)
-exc_inner    67        The applied exception came from the VXLAN inner headers
-exc          72:68     Exception code (section 6), 0 for none
-hash         104:73    Toeplitz hash
-epoch        120:105   Epoch stamped at admission
-rsvd         127:121   Zero
+ecc_bank     67:61     Bank of an uncorrectable table error (with exc = 16)
+exc_inner    68        The applied exception came from the VXLAN inner headers
+exc          73:69     Exception code (section 6), 0 for none
+hash         105:74    Toeplitz hash
+epoch        121:106   Epoch stamped at admission
+rsvd         127:122   Zero
 ===========  ========  =============================================================
 
 Final resolution applies these rules in order.
@@ -293,17 +293,18 @@ listing one next hop with several replica numbers.
 8. Table banks
 ==============
 
-Every table word is stored with SECDED check bits. The banks, their words and
-their rows are listed below. The word formats are the packed structs of
-``bw_pkg``, bit 0 being the last field of the struct.
+Every table word is stored with SECDED check bits. A bank is named by a
+7-bit number. The banks, their words and their rows are listed below. The
+word formats are the packed structs of ``bw_pkg``, bit 0 being the last field
+of the struct.
 
 ======  ==============  ==================  ===========================  ================
 Bank    Name            Word                Rows (address)               Versioning
 ======  ==============  ==================  ===========================  ================
 0       PROFILE         bw_profile_t        2 x ports {v, port}          Version address
 1       VRF             bw_vrf_word_t       2 x 2^8 {v, vrf}             Version address
-2       LPM_L0          bw_lpm_l0_t         2^18 {v, ipv6, vrf, dst8}    Version address
-3-17    LPM_N1..N15     bw_lpm_node_t       per configuration            Copy on write
+2       LPM_L0          bw_lpm_l0_walk_t    2^18 {v, ipv6, vrf, dst8}    Version address
+3-17    LPM_N1..N15     bw_lpm_walk_t       per configuration            Copy on write
 18      LPM_RES         bw_route_t          per configuration            Copy on write
 19, 20  EM_H0, EM_H1    bw_em_host_t        buckets x 4 {bucket, way}    Live bits
 21, 22  EM_F0, EM_F1    bw_em_flow_t        buckets x 4 {bucket, way}    Live bits
@@ -314,11 +315,18 @@ Bank    Name            Word                Rows (address)               Version
 34-41   ACL_HASH0..7    bw_acl_hash_t       per configuration            Copy on write
 42-49   ACL_LEAF0..7    bw_acl_rule_t       per configuration            Copy on write
 50-53   ECMP0..3        bw_member_word_t    2 x 1,024 {v, group}         Version address
+54      LPM_L0P         bw_lpm_l0_pfx_t     2^18 {v, ipv6, vrf, dst8}    Version address
+55-69   LPM_P1..P15     bw_lpm_pfx_t        per configuration            Copy on write
 ======  ==============  ==================  ===========================  ================
 
 Only the ECMP banks needed for the configuration's member count exist
-(ceil(members / 8)). Software writes the version that is not current, and
-writes copy-on-write words only into free space.
+(ceil(members / 8)). Banks 54 to 69 are reserved for the trie prefix arrays
+of level 0 and stages 1 to 15, which are present only in builds with the
+split trie. In this release they hold no rows, like an ECMP bank that the
+build leaves out. Numbers 70 to 127 name no bank, and 127 (``BK_NONE``)
+stands for no bank inside the block. A command that names an absent bank
+is refused, and the scrubber skips it. Software writes the version that is
+not current, and writes copy-on-write words only into free space.
 
 9. Commands, commits and drain
 ==============================
@@ -368,8 +376,8 @@ with identical data and reports one hit. No lookup finds neither.
 A single-bit error in a table word is corrected on the read path and logged.
 An uncorrectable word read by a header's lookup punts that header with code
 16 and the bank number. The words that a header reads are: its profile and
-VRF words, and, for each valid key, the LPM level-0 word, the trie nodes on
-its path and its result word, both EM buckets of each valid EM key with the
+VRF words, and, for each valid key, the two LPM level-0 words, both words of
+the trie nodes on its path and its result word, both EM buckets of each valid EM key with the
 stashes, the ACL root, the nodes and hash entries on its path and the eight
 rule words of its leaf, and for an ECMP route the member words of its group.
 A header with an applied exception reads only its profile and VRF words.

@@ -12,9 +12,13 @@ Bilgewater-ACL LPM Unit
 ``bw_lpm`` finds the longest prefix that covers a route key in a
 VRF-aware tree-bitmap trie. The trie has a direct level 0 indexed by
 {version, family, VRF, first address byte}, fifteen node stages of stride 8
-and a result array. Each level sits in its own ``bw_tbl_bank``, so a header
-reads at most one word from each of the 17 banks and the walk is a fixed
-chain of registers. IPv4 keys use node stages 1 to 3 (prefixes up to /31)
+and a result array. Every level keeps each entry as two words at one row in
+two arrays of its own, a walk word that steers the walk and a prefix word
+that names the longest prefix held in the entry. Each array is a
+``bw_tbl_bank`` of its own, so a header reads at most one word from each of
+the 33 banks and the walk is a fixed chain of registers. Only walk words are
+on the serial chain. The prefix match of each level is resolved beside the
+walk and the best match follows the walk a fixed number of cycles behind it. IPv4 keys use node stages 1 to 3 (prefixes up to /31)
 and IPv6 keys use stages 1 to 15 (up to /127). Host routes (/32 and /128)
 are held in the EM tables, not in the trie.
 
@@ -23,6 +27,11 @@ LAT_LPM from ``slot_i`` and ``keys_i`` to ``slot_o`` and ``lpm_o`` follows
 the access latencies of its banks and is fixed for each build (section 4).
 Nodes and results are copy-on-write and only level 0 is version-addressed,
 so a commit changes the trie a header sees by switching its level-0 rows.
+
+The requirements ask for one SRAM bank per trie stage. Each stage here has
+two arrays, which are two banks for maintenance, scrubbing, the error log and
+read-back. Both belong to that stage alone and each is read at most once per
+lookup, so the walk keeps one access per level and stage.
 
 2. Ports
 ========
@@ -37,9 +46,9 @@ clk            in     logic                Clock
 rst_n          in     logic                Asynchronous reset, active low
 init_i         in     bw_init_t            Bank clear after reset, to every bank
 mop_i          in     mop_t                Maintenance operation broadcast
-done_o         out    logic [63:0]         Bit b set in the cycle bank b executes an operation
+done_o         out    logic [71:0]         Bit b set in the cycle bank b executes an operation
 rd_ret_o       out    rd_ret_t             Maintenance read return, zero when idle
-ecc_evt_o      out    bw_ecc_evt_t         Corrected and uncorrectable errors of the 17 banks
+ecc_evt_o      out    bw_ecc_evt_t         Corrected and uncorrectable errors of the 33 banks
 slot_i         in     bw_slot_t            Slot entering the unit
 keys_i         in     keys_t               Key bundle, only ``route_key`` is used
 slot_o         out    bw_slot_t            ``slot_i`` delayed by LAT_LPM cycles
@@ -59,13 +68,22 @@ the bank row directly.
 ======  =========  ===================  ===================================  ====================
 Bank    Name       Word                 Address                              Rows (log2)
 ======  =========  ===================  ===================================  ====================
-2       LPM_L0     bw_lpm_l0_t          {version, ipv6, vrf, dst[127:120]}   2 + vrf_bits + 8
-3       LPM_N1     bw_lpm_node_t        node row                             lpm_n1_aw
-4       LPM_N2     bw_lpm_node_t        node row                             lpm_n2_aw
-5       LPM_N3     bw_lpm_node_t        node row                             lpm_n3_aw
-6-17    LPM_N4-15  bw_lpm_node_t        node row                             lpm_deep_aw
+2       LPM_L0     bw_lpm_l0_walk_t     {version, ipv6, vrf, dst[127:120]}   2 + vrf_bits + 8
+3       LPM_N1     bw_lpm_walk_t        node row                             lpm_n1_aw
+4       LPM_N2     bw_lpm_walk_t        node row                             lpm_n2_aw
+5       LPM_N3     bw_lpm_walk_t        node row                             lpm_n3_aw
+6-17    LPM_N4-15  bw_lpm_walk_t        node row                             lpm_deep_aw
 18      LPM_RES    bw_lpm_res_word_t    result index                         lpm_res_aw
+54      LPM_L0P    bw_lpm_l0_pfx_t      {version, ipv6, vrf, dst[127:120]}   2 + vrf_bits + 8
+55      LPM_P1     bw_lpm_pfx_t         node row                             lpm_n1_aw
+56      LPM_P2     bw_lpm_pfx_t         node row                             lpm_n2_aw
+57      LPM_P3     bw_lpm_pfx_t         node row                             lpm_n3_aw
+58-69   LPM_P4-15  bw_lpm_pfx_t         node row                             lpm_deep_aw
 ======  =========  ===================  ===================================  ====================
+
+The walk array and the prefix array of a level have the same rows, and an
+entry of the level is the pair of words at one row. Banks LPM_L0 and LPM_Nn
+are the walk arrays, and LPM_L0P and LPM_Pn the prefix arrays.
 
 4. Pipeline
 ===========
@@ -103,10 +121,23 @@ LAT_LPM                                         ``slot_o`` and ``lpm_o`` valid
 ===============================  =============  ===================================================
 
 The walk order is LPM_L0, LPM_N1 to LPM_N15 and LPM_RES, and A(LPM_L0) is 0.
-A(b) is the sum of D over the banks before b. The result array always
-registers its word in the output registers, so LAT_LPM is the sum of D over
-the 16 trie banks plus LAT(LPM_RES) + 1. ``lat_lpm`` in ``bw_pkg`` gives
-this sum from the geometry of each bank, and ``bw_lpm`` checks at
+A(b) is the sum of D over the walk banks before b. The table above applies
+to the walk arrays.
+
+The prefix array of a level is accessed in the same cycle as its walk array,
+at the same row and under the same enable. Its word is decoded in the same
+way, in cycle A + D(p), where D(p) is the level latency of the prefix bank p.
+The walk and prefix arrays of a level need not have the same latency. The
+best match follows the walk G cycles behind it, where the lag G is the
+largest D(p) - D(w) over the 16 levels, and 0 when no prefix array is slower
+than its walk array (``lpm_lag``). The match of a level is formed and merged
+into the best match in cycle A(w) + D(w) + G, from the prefix word register
+when D(p) = D(w) + G and from a delay line otherwise.
+
+The result array is accessed in cycle A(LPM_RES) = G plus the sum of D over
+the 16 walk banks, and it always registers its word in the output
+registers, so LAT_LPM is that sum plus G + LAT(LPM_RES) + 1. ``lat_lpm`` in
+``bw_pkg`` gives it from the geometry of each bank, and ``bw_lpm`` checks at
 elaboration that its own stages add up to it.
 
 4.2 Latency of each build
@@ -114,23 +145,35 @@ elaboration that its own stages add up to it.
 
 The bank latencies come from ``tbl_lat`` in ``bw_pkg``, which adds the
 address, read and correction stages of a bank to its one-cycle read. The
-stage counts follow the number of RAM macros of the bank. The bank
-latencies of the current stage counts and the resulting unit latency are
-given below, with the banks that have a correction stage marked E. When
-every bank has LAT 1, the unit latency is 34 in every build.
+stage counts follow the number of RAM macros of the bank. A walk array and
+the prefix array of its level have the same rows and nearly the same width,
+so they have the same stages in every shipped build and the lag G is 0.
 
-=========================  ======  ======  ======  ======  =========  ======  =======
-Build                      LPM_L0  LPM_N1  LPM_N2  LPM_N3  LPM_N4-15  RES     LAT_LPM
-=========================  ======  ======  ======  ======  =========  ======  =======
-BW_CFG_MIN                 4 E     1       1       1       1          1       36
-BW_CFG_DEFAULT             4 E     3       4 E     4 E     1          1       42
-BW_CFG_MAX                 4 E     6 E     6 E     6 E     3          2       73
-BW_CFG_MIN, stage test     4 E     1       3       1       2 (N5)     3 E     41
-=========================  ======  ======  ======  ======  =========  ======  =======
+The bank latencies LAT of each level are given below as walk array / prefix
+array, with the banks that have a correction stage marked E, together with
+the lag and the unit latency. The values are those of ``tbl_lat``,
+``lpm_lag`` and ``lat_lpm`` for each build. When every bank has LAT 1, the
+unit latency is 34 in every build.
+
+=========================  =======  =========  =========  =========  =========  ======  ===  =======
+Build                      L0/L0P   N1/P1      N2/P2      N3/P3      N4-15      RES     G    LAT_LPM
+=========================  =======  =========  =========  =========  =========  ======  ===  =======
+BW_CFG_MIN                 2 / 2    1 / 1      1 / 1      1 / 1      1 / 1      1       0    35
+BW_CFG_DEFAULT             2 / 2    2 / 2      3 / 3      3 / 3      1 / 1      1       0    40
+BW_CFG_MAX                 2 / 2    4 E / 4 E  4 E / 4 E  4 E / 4 E  2 / 2      2       0    54
+BW_CFG_MIN, stage test     2 / 2    1 / 1      3 / 4      1 / 4 E    1 / 1      3 E     2    42
+=========================  =======  =========  =========  =========  =========  ======  ===  =======
 
 The stage test build (``+define+BW_STAGE_TEST``) adds stages to small banks
 that have none, so that simulation at BW_CFG_MIN sees banks with extra
-stages. In that build LPM_N5 has LAT 2 and the other deep node banks LAT 1.
+stages and a prefix array that is slower or faster than its walk array. In
+that build LPM_N5 has LAT 2 and LPM_P5 LAT 1, and the other deep banks
+have LAT 1. LPM_P2 and LPM_P3 are slower than their walk arrays by one and
+two cycles of level latency, which sets G to 2. LPM_L0 and LPM_L0P keep the
+stages of their geometry. The level latencies D of that build are 3, 2, 4,
+2, 2, 3 and then 2 for the walk arrays of levels 0 to 15, and 3, 2, 5, 4
+and then 2 for the prefix arrays, so the match of LPM_P5 waits 3 cycles
+and that of LPM_P3 none.
 
 4.3 Maintenance
 ---------------
@@ -145,12 +188,12 @@ operations take effect in the order of their access cycles. A lookup in
 the slot before a write reads the old word and a lookup in the slot after
 it reads the new word.
 
-The read returns of the 17 banks are merged without priority. Banks sit at
+The read returns of the 33 banks are merged without priority. Banks sit at
 different depths, so reads bound in different slots could return in the
 same cycle. This is avoided because only one maintenance read is in flight
 in the whole block (Table Update, section 5.2). A return enters the merge
 only while its valid bit is set. The merge is split in five bit slices of
-160 bits (``bw_lpm_ret``), each of which takes the valid bits of all 17
+160 bits (``bw_lpm_ret``), each of which takes the valid bits of all 33
 returns, so that no layout design of the unit receives every bank's whole
 return (section 6.2 of the implementation document). The slices have no
 register, so a return still leaves in cycle A(b) + LAT(b) + 1.
@@ -159,17 +202,17 @@ register, so a return still leaves in cycle A(b) + LAT(b) + 1.
 ==========
 
 The level-0 row of a key is {version, ipv6, vrf[vrf_bits-1:0],
-dst[127:120]}, with the slot version at the top. Its word has the fields
-below.
+dst[127:120]}, with the slot version at the top. The walk word (LPM_L0) and
+the prefix word (LPM_L0P) of the row have the fields below.
 
-=========  ======  ===========================================================
-Field      Bits    Meaning
-=========  ======  ===========================================================
-best_v     1       A prefix of length 0 to 8 covers this row
-best_res   20      Result index of the longest such prefix
-child_v    1       A stage-1 node exists for this first byte
-child      20      Stage-1 node row
-=========  ======  ===========================================================
+=========  =========  ======  ====================================================
+Word       Field      Bits    Meaning
+=========  =========  ======  ====================================================
+walk       child_v    1       A stage-1 node exists for this first byte
+walk       child      20      Stage-1 node row
+prefix     best_v     1       A prefix of length 0 to 8 covers this row
+prefix     best_res   20      Result index of the longest such prefix
+=========  =========  ======  ====================================================
 
 Prefixes of length 0 to 8 are expanded over the 256 rows of their VRF and
 family, and every row names the longest one that covers it. A prefix of
@@ -178,23 +221,24 @@ length 8 is held only in level 0.
 6. Node format and walk
 =======================
 
-6.1 Node word
--------------
+6.1 Node words
+--------------
 
 A node of stage s (1 to 15) belongs to one path of 8s address bits and holds
-the prefixes of lengths 8s to 8s + 7 on that path. Its word has the fields
+the prefixes of lengths 8s to 8s + 7 on that path. It is stored as a walk
+word in LPM_Ns and a prefix word in LPM_Ps at the same row, with the fields
 below.
 
-==========  ======  ===========================================================
-Field       Bits    Meaning
-==========  ======  ===========================================================
-int_bmp     255     Prefixes held in this node
-ext_bmp     256     Stride values that have a child node
-int_cnt     8 x 8   int_cnt[c] is the number of set int_bmp bits below bit 32c
-ext_cnt     8 x 8   ext_cnt[c] is the number of set ext_bmp bits below bit 32c
-child_base  20      Row of the first child in stage s + 1
-res_base    20      Result index of the first prefix of this node
-==========  ======  ===========================================================
+=======  ==========  ======  ===========================================================
+Word     Field       Bits    Meaning
+=======  ==========  ======  ===========================================================
+walk     ext_bmp     256     Stride values that have a child node
+walk     ext_cnt     8 x 8   ext_cnt[c] is the number of set ext_bmp bits below bit 32c
+walk     child_base  20      Row of the first child in stage s + 1
+prefix   int_bmp     255     Prefixes held in this node
+prefix   int_cnt     8 x 8   int_cnt[c] is the number of set int_bmp bits below bit 32c
+prefix   res_base    20      Result index of the first prefix of this node
+=======  ==========  ======  ===========================================================
 
 A prefix of length 8s + l (l = 0 to 7) whose bits after the path are the
 l-bit value p sets int_bmp bit 2^l - 1 + p. Bit 0 is therefore the prefix of
@@ -215,48 +259,57 @@ and are not checked. int_cnt[0] and ext_cnt[0] are zero.
 Stage s uses the stride value v = dst[127 - 8s -: 8]. The walk through the
 node is as follows.
 
-1. For l = 7 down to 0, the candidate bit is i = 2^l - 1 + (v >> (8 - l)).
-   The first candidate whose int_bmp bit is set is the longest prefix of this
-   node. Its result index is res_base + int_cnt[i >> 5] + the number of set
-   int_bmp bits of chunk i >> 5 below i. It replaces the best index found at
-   level 0 or an earlier stage.
-2. If ext_bmp[v] is set, the walk continues at row child_base +
-   ext_cnt[v >> 5] + the number of set ext_bmp bits of chunk v >> 5 below v in
-   stage s + 1. Otherwise the walk ends and later stages pass the slot on
-   without a read.
+1. If ext_bmp[v] of the walk word is set, the walk continues at row
+   child_base + ext_cnt[v >> 5] + the number of set ext_bmp bits of chunk
+   v >> 5 below v in stage s + 1. Otherwise the walk ends and later stages
+   pass the slot on without a read.
+2. For l = 7 down to 0, the candidate bit is i = 2^l - 1 + (v >> (8 - l)).
+   The first candidate whose int_bmp bit of the prefix word is set is the
+   longest prefix of this node. Its result index is res_base +
+   int_cnt[i >> 5] + the number of set int_bmp bits of chunk i >> 5 below i.
+   It replaces the best index found at level 0 or an earlier stage.
 3. An IPv4 walk ends after stage 3 and an IPv6 walk after stage 15, whatever
    ext_bmp holds.
 
-Sums are formed in 20 bits and the bank uses the low address bits. Software
-must keep every child and result inside the configured depth, because the
-hardware does not check it.
+A level reads its prefix word exactly when it reads its walk word. Level 0
+reads both words of its row for every header with a valid route key, and
+stage s reads both words of the row that the walk reached. Sums are formed
+in 20 bits and the bank uses the low address bits. Software must keep every
+child and result inside the configured depth, because the hardware does not
+check it.
 
 The candidate bits and the child bit depend on the key only, so their
-positions, chunk selects and below-masks are decoded in the cycle the node
-word leaves the bank and registered beside it. In the decode cycle the
-counts of all eight candidates are formed at once and the longest hit
-selects one of them.
+positions, chunk selects and below-masks are decoded in the cycle before the
+decode cycle and registered beside the word. In the decode cycle of a prefix
+word the counts of all eight candidates are formed at once and the longest
+hit selects one of them.
 
 7. Result and errors
 ====================
 
-After stage 15 the result word at the best index is read. The output fields
-are given below.
+After the best match of stage 15 is known, the result word at the best index
+is read. The output fields are given below.
 
 =========  ================================================================
 Field      Value
 =========  ================================================================
-hit        A best index was found, no word on the path was uncorrectable,
-           and the result word has its valid bit set
+hit        A best index was found, no word that the header read was
+           uncorrectable, and the result word has its valid bit set
 route      The result word when hit is set, zero otherwise
 err.dbe    A word that the header read was uncorrectable
-err.bank   The bank of that word, zero when err.dbe is clear
+err.bank   The lowest-numbered bank of such a word, zero when err.dbe is
+           clear
 =========  ================================================================
 
-A header reads its level-0 row, the nodes on its path and, when a best
-index was found, its result word. The walk stops at the first
-uncorrectable word, so no later bank is read and err.bank names the lowest
-bank with an uncorrectable word on the path. hit is then clear. A
+A header reads its level-0 words, both words of each node on its path and,
+when a best index was found and no word it read was uncorrectable, its
+result word. The walk stops at the first uncorrectable walk word, so no
+later level is read. That level's prefix word is still read, beside its walk
+word. An uncorrectable prefix word does not stop the walk, but it punts the
+header even when a deeper level then replaces that level's match. Walk banks
+have lower numbers than prefix banks, so err.bank names the walk bank when
+the walk stopped on an error, and otherwise the prefix bank of the
+shallowest level with an uncorrectable prefix word. hit is then clear. A
 single-bit error is corrected and reported only on ``ecc_evt_o``.
 
 A slot that is not a header, or a header whose route key is invalid, reads
@@ -272,17 +325,21 @@ of the ECC section (section 5.1).
 Software builds each version of a VRF's table as follows.
 
 1. Write every prefix of length 0 to 8 to its own result word and set
-   best_v and best_res in the 256 level-0 rows it covers, keeping the longest
-   prefix of each row.
+   best_v and best_res in the prefix words of the 256 level-0 rows it covers,
+   keeping the longest prefix of each row.
 2. For every first byte with a longer prefix, allocate a stage-1 node and set
-   child_v and child in its level-0 row.
+   child_v and child in the walk word of its level-0 row.
 3. For every node, allocate its children as one block in the next stage and
    its results as one block in the result array, and fill the counts.
-4. Write nodes and results into free rows, then write the level-0 rows of the
-   version that is not current, and commit.
+4. Write both words of every new node and the new results into free rows,
+   then write both words of the level-0 rows of the version that is not
+   current, and commit.
 
-Rows that held the previous version's nodes and results can be reused after
-the drain that follows the next commit.
+The two words of a node can be written in one maintenance slot or in two,
+in either order, because neither is reachable before the commit that
+publishes its parent. Neither word is rewritten while a published parent
+points to the node. Rows that held the previous version's nodes and results
+can be reused after the drain that follows the next commit.
 
 9. Sizing
 =========
@@ -294,29 +351,31 @@ built. The uniform mix draws every length from /0 to /31 or /127 with equal
 weight. The mixed table has 60 percent /24, 25 percent /17 to /23, 10 percent
 /9 to /16 and 5 percent /25 to /31 for IPv4, and 50 percent /48, 25 percent
 /32 to /47, 15 percent /49 to /64 and 10 percent /65 to /127 for IPv6. The
-rows used are given below.
+builder counts the rows written in the walk array and in the prefix array of
+each level, and both arrays of every level use the same rows. The rows used
+are given below.
 
-=========  ===========  ===============  ===============
-Bank       Rows         Uniform lengths  Mixed lengths
-=========  ===========  ===============  ===============
-LPM_L0     262,144      512              512
-LPM_N1     65,536       512              512
-LPM_N2     65,536       27,300           31,892
-LPM_N3     65,536       19,196           29,641
-LPM_N4     16,384       6,477            8,192
-LPM_N5     16,384       5,930            7,220
-LPM_N6     16,384       5,396            6,229
-LPM_N7     16,384       4,856            1,553
-LPM_N8     16,384       4,321            921
-LPM_N9     16,384       3,773            756
-LPM_N10    16,384       3,198            664
-LPM_N11    16,384       2,721            557
-LPM_N12    16,384       2,160            455
-LPM_N13    16,384       1,622            344
-LPM_N14    16,384       1,075            226
-LPM_N15    16,384       541              116
-LPM_RES    131,072      40,960           40,960
-=========  ===========  ===============  ===============
+================  ===========  ===============  ===============
+Banks             Rows         Uniform lengths  Mixed lengths
+================  ===========  ===============  ===============
+LPM_L0, LPM_L0P   262,144      512              512
+LPM_N1, LPM_P1    65,536       512              512
+LPM_N2, LPM_P2    65,536       27,300           31,892
+LPM_N3, LPM_P3    65,536       19,196           29,641
+LPM_N4, LPM_P4    16,384       6,477            8,192
+LPM_N5, LPM_P5    16,384       5,930            7,220
+LPM_N6, LPM_P6    16,384       5,396            6,229
+LPM_N7, LPM_P7    16,384       4,856            1,553
+LPM_N8, LPM_P8    16,384       4,321            921
+LPM_N9, LPM_P9    16,384       3,773            756
+LPM_N10, LPM_P10  16,384       3,198            664
+LPM_N11, LPM_P11  16,384       2,721            557
+LPM_N12, LPM_P12  16,384       2,160            455
+LPM_N13, LPM_P13  16,384       1,622            344
+LPM_N14, LPM_P14  16,384       1,075            226
+LPM_N15, LPM_P15  16,384       541              116
+LPM_RES           131,072      40,960           40,960
+================  ===========  ===============  ===============
 
 Both tables fit. The fullest banks for the mixed table are LPM_N2 and
 LPM_N3 at 49 and 45 percent, and LPM_N4 at 50 percent, because every IPv6
@@ -330,11 +389,15 @@ is the margin left in each bank.
 ================
 
 The unit testbench ``dv/unit/lpm/tb_lpm.sv`` builds trie images with its
-own builder (``tb_lpm_pkg.sv``), writes them through ``mop_i`` in
-maintenance slots, and checks every output against a linear longest-prefix
-search of the prefix list. It honors MOP_FIFO_DEPTH per bank and checks
-``done_o`` and ``rd_ret_o`` against the access cycles of section 4.3, which
-it forms from the bank latencies of the build. The tests are listed below.
+own builder (``tb_lpm_pkg.sv``), writes both words of every node and of
+every level-0 row through ``mop_i`` in maintenance slots, and checks every
+output against a linear longest-prefix search of the prefix list. It honors
+MOP_FIFO_DEPTH per bank and checks ``done_o`` and ``rd_ret_o`` against the
+access cycles of section 4, which it forms from the bank latencies of the
+build and compares with ``lat_lpm`` and ``lpm_lag``. It also predicts the
+words that every lookup and maintenance read takes from a damaged bank and
+checks ``ecc_evt_o`` in every cycle by the rule of section 7. The tests are
+listed below.
 
 ========================  ==============  ==========================================
 Test                      Configuration   Content
@@ -347,34 +410,61 @@ lpm_decode_edges_default  BW_CFG_DEFAULT  As above at the default depths
 lpm_decode_edges_max      BW_CFG_MAX      As above at the largest depths
 lpm_walk_max              BW_CFG_MAX      Walk test at the largest depths
 lpm_walk_stage_min        BW_CFG_MIN      Walk test with the stage test banks
+lpm_walk_stage_long       BW_CFG_MIN      As above, another seed, 40,000 lookups
 lpm_decode_edges_stage    BW_CFG_MIN      Decode edges with the stage test banks
 lpm_flight_max            BW_CFG_MAX      Flips between lookups in flight
 lpm_flight_stage          BW_CFG_MIN      As above with the stage test banks
+lpm_prefix_dbe_min        BW_CFG_MIN      Uncorrectable prefix words above a match
+lpm_prefix_dbe_stage      BW_CFG_MIN      As above with the stage test banks
+lpm_split_write_min       BW_CFG_MIN      The two words of a row in two slots
+lpm_split_write_stage     BW_CFG_MIN      As above with the stage test banks
+lpm_readback_min          BW_CFG_MIN      Every written word read back
+lpm_readback_stage        BW_CFG_MIN      As above with the stage test banks
 lpm_sizing_max            (builder only)  Section 9
 ========================  ==============  ==========================================
 
+In the stage test build the walk and prefix arrays of levels 2, 3 and 5
+have different stages, and the best match follows the walk by 2 cycles.
+
 Each walk test holds prefixes of every length on a shared address, random
 prefixes half of which overlap, and routes with the valid bit clear. It
-loads version 1 while version 0 is looked up, reads words back, corrects
-single-bit errors on lookup paths, and injects a double-bit error into a
-level-0 row, a node and a result word on a lookup path through the
+loads version 1 while version 0 is looked up, reads both arrays of every
+level back at rows that hold a node, corrects single-bit errors on lookup
+paths, and injects a double-bit error into a level-0 word, the last word of
+a path, a node walk word and a prefix word on a lookup path through the
 ``bw_sim_pkg`` backdoor. Invalid keys, non-header slots and keys of other
 VRFs are mixed in throughout.
 
-On every trie bank with a latency above 1 (LPM_N2 when there is none), a
-walk test also clears a word on the path of a key and later writes it back.
-Each write is bound in a maintenance slot between two lookups of that key
-in the adjacent slots. The reference gives the first lookup the result of
-the old word and the second that of the new word, where a cleared word ends
-the walk and only the shorter prefixes before it count. The key is chosen
-so that the two results differ.
+On every walk and prefix array with a latency above 1, and on both arrays of
+stage 2, a walk test also clears a word on the path of a key and later
+writes it back. Each write is bound in a maintenance slot between two
+lookups of that key in the adjacent slots. The reference gives the first
+lookup the result of the old word and the second that of the new word. A
+cleared walk word ends the walk after its level, and a cleared prefix word
+takes the prefixes of its level out. The key is chosen so that the two
+results differ. The walk array of stage 15 is left out, because no walk
+continues past it.
 
 The flight tests damage a word on the path of one key with a double-bit
 flip and repair it 3 cycles later, while lookups of that key enter in
-every cycle, on every bank with a latency above 1 and on the result bank.
-A flip acts on the array at the end of its cycle, and a lookup reads the
-array at the end of cycle A(b) plus the address stages of the bank, so
-exactly 3 lookups must report the bank, each with its error event.
+every cycle, on every walk and prefix array with a latency above 1 and on
+the result array. A flip acts on the array at the end of its cycle, and a
+lookup reads the array at the end of cycle A(b) plus the address stages of
+the bank, so exactly 3 lookups must report the bank, each with its error
+event.
+
+The prefix error tests damage the prefix word of a level above the longest
+match of a key with two bits, the deepest walk word of its path and the
+result word with one bit each. Every lookup of the key must report the
+prefix bank without a hit, the walk word its correctable error, and the
+result word no event. In every fourth round a deeper walk word takes the
+double-bit flip instead, and its bank is reported.
+
+The split write tests write the results of version 1 and then each node
+and level-0 row as its two words, each alone in a maintenance slot between
+lookups of version 0, walk word first for every other row. After the first
+word of every eighth row the other array is read at that row and must hold
+its earlier word. Version 1 is looked up once every row is written.
 
 The decode edge tests look up every stride value in nodes that make each
 int_bmp bit the longest match, in nodes with all 256 children, none, or
