@@ -219,6 +219,21 @@ minutes, the macro build included), `make elab` 1.2, `make formal` 4.3
 (bank_prove 51 s of its 300 s limit), `make mutants` 1.6 (7.7 CPU minutes;
 27 killed, 2 proved equivalent, 1 waived) and `make coverage` 0.2.
 
+The run on tree 5573c7b (the trie split into walk and prefix arrays, seven-bit
+bank numbers) was made the same way on an idle machine, except that the
+disk of the machine filled while `make mutants` ran, so `make mutants`
+and `make coverage` failed on writes ("No space left on device") and the
+run ended "185 passed, 2 failed" after 13.6 minutes and 101.5 CPU minutes
+(5,729 s user, 359 s system, peak 2.2 GB). Its `make test` passed, "182
+passed, 0 failed" in 12.6 minutes (95.9 CPU minutes, 41 builds 74.0 and 183
+runs 16.3, top_latency_max its listed known failure), `make lint` took 3.2
+minutes, `make elab` 0.6 and `make formal` 1.9 (bank_prove 19 s). With
+space freed, `make mutants` (27 killed, 2 proved equivalent, 1 waived, 6.4
+minutes and 24.1 CPU minutes) and `make coverage` (0.2 minutes) were run
+again in the same clone on the data of that `make test` and passed. The
+tree of this README differs from 5573c7b in its documents only. A whole
+`bash .ci/run` of that tree was not repeated.
+
 Outside CI, `make model` runs the Murphi models of the update protocol,
 `make capacity` the full-capacity table loads of `dv/capacity.list`, `make
 check-bugs` the deliberate bugs of `dv/mutants/check_bugs.tsv`, each on a
@@ -311,8 +326,8 @@ says otherwise.
 | top_deep_walk with one parser step rebuilt from its routed ASAP7 netlist and the rest RTL, BW_CFG_MIN | results equal to the reference model, at least half of the headers walked to step 8 | steps 4, 5, 6, 7 and 8, each alone: 240 results, 0 errors, 203 headers walked to step 8 and 36 to step 7, 10 to 12 min at 1.1 to 1.3 GB each, two runs at once. Step 3 alone: 240 results, 0 errors, 6 min at 1.3 GB. top_smoke with step 4 from its netlist: 200 results, 0 errors, 12 min at 1.3 GB | `make netlist-parts NETLIST_FILE=6_final.v PNR_WORK=<layout folder> NETLIST_TEST=top_deep_walk NETLIST_PARTS=bw_hdr_parse_pnr_step:4`, `:5`, `:6`, `:7`, `:8` and `:3`, and top_smoke with `:4` (top_deep_walk_netlist_bw_hdr_parse_pnr_step_3, top_deep_walk_netlist_bw_hdr_parse_pnr_step_4, top_smoke_netlist_bw_hdr_parse_pnr_step_4, top_deep_walk_netlist_bw_hdr_parse_pnr_step_5, top_deep_walk_netlist_bw_hdr_parse_pnr_step_6, top_deep_walk_netlist_bw_hdr_parse_pnr_step_7, top_deep_walk_netlist_bw_hdr_parse_pnr_step_8) |
 | bw_top netlist at BW_CFG_MIN from unknown registers and memories in Icarus | every control output known after reset | not run: the hierarchical bw_top synthesis at BW_CFG_MIN did not reach the end of technology mapping (see known issues) | `make netlist-reset` |
 | bw_top RTL at BW_CFG_MIN with laid-out units replaced by their routed netlists, from unknown registers and memories in Icarus | every control output known after reset | pass with route_sel, resolve, result_fifo and admit, each alone and the four together, with ecc and route_sel together, with ecmp, ecc and route_sel together, with csr_stats, ecmp, ecc and route_sel together, and with key_build added to those four; pass with the update unit rebuilt from its four netlists (105 s, 1.6 GB), and with those and parser steps 6, 7 and 8 together (155 s, 1.9 GB); on the current tree, pass with the ACL bucket (glue, key line, return slices, slot compares), the ACL walk (glue, return slices), the LPM (glue, return slices) and the parser (glue, result register) from their netlists together, the rest RTL (129 s, 2.1 GB) | `make netlist-reset-units NETLIST_FILE=6_final.v NETLIST_UNITS="bw_route_sel bw_resolve bw_result_fifo bw_admit"`, each unit alone, `NETLIST_UNITS="bw_ecc bw_route_sel"` `NETLIST_UNITS="bw_ecmp bw_ecc bw_route_sel"` `NETLIST_UNITS="bw_csr_stats bw_ecmp bw_ecc bw_route_sel"` and `NETLIST_UNITS="bw_key_build bw_csr_stats bw_ecmp bw_ecc bw_route_sel"`, `NETLIST_UNITS="bw_update_pnr_glue bw_update_cmd bw_update_exec bw_update_axi"` and the same with `bw_hdr_parse_pnr_step:6 bw_hdr_parse_pnr_step:7 bw_hdr_parse_pnr_step:8` added, `NETLIST_UNITS="bw_acl_bucket_pnr_glue bw_acl_bucket_key bw_acl_bucket_ret bw_acl_bucket_pnr_match bw_acl_walk_pnr_glue bw_acl_walk_ret bw_lpm_pnr_glue bw_lpm_ret bw_hdr_parse_pnr_glue bw_hdr_result"`, with `PNR_WORK=<layout folder>` |
-| Line coverage of rtl/ over the 171 unit and top-level tests that pass | at least 90 percent | 97.91 percent (2,385 of 2,436 lines), in the last CI run | `make coverage` |
-| Branch coverage of rtl/ (both arms of every if and ?:) | at least 90 percent | 97.97 percent (725 of 740 arms), in the last CI run | `make coverage` |
+| Line coverage of rtl/ over the 182 unit and top-level tests that pass | at least 90 percent | 97.73 percent (2,456 of 2,513 lines), in the run of tree 5573c7b | `make coverage` |
+| Branch coverage of rtl/ (both arms of every if and ?:) | at least 90 percent | 98.43 percent (751 of 763 arms), in the run of tree 5573c7b | `make coverage` |
 | Covergroup bins of the test plan | every bin hit or excluded with its reason | 185 of 186 hit, 1 excluded (see doc/verification.rst section 7) | `make coverage` |
 | Result order and version isolation | proved | proved at small sizes, unbounded | `make formal` |
 | Access order of table banks with 0, 1 and 2 extra access stages (lookups see exactly the writes accessed before them, read returns at the bank latency plus one, no false flags, the initialization sweep) | proved | proved by k-induction at depth 2 on four 4-row banks of the stage test build, covers reached (doc/formal.rst section 4) | `make formal` (bank.sby) |
