@@ -66,10 +66,6 @@ module bw_lpm_pnr_walk #(
   localparam int GROUP_AW = AW - ROW_W - TILE_GROUP_W;
   localparam bit LOCAL_OK = LEVEL > 0 && CYCLES == 2 && GROUPS > 1 && GROUPS * GROUP_TILES == TILES;
 
-  function automatic logic [CHUNK-1:0] below_mask(input logic [CHUNK_AW-1:0] offset);
-    return ~({CHUNK{1'b1}} << offset);
-  endfunction
-
   // Population count as a tree of pairwise sums
   function automatic logic [CHUNK_AW:0] ones(input logic [CHUNK-1:0] bits);
     logic [CHUNK-1:0][CHUNK_AW:0] sum;
@@ -82,26 +78,6 @@ module bw_lpm_pnr_walk #(
       end
     end
     return sum[0];
-  endfunction
-
-  function automatic logic [CHUNK-1:0] chunk_of(input logic [CHUNKS*CHUNK-1:0] bits,
-                                                input logic [CHUNKS-1:0] select);
-    logic [CHUNK-1:0] chunk;
-    chunk = '0;
-    for (int c = 0; c < CHUNKS; c++) begin
-      chunk = chunk | (bits[c*CHUNK+:CHUNK] & {CHUNK{select[c]}});
-    end
-    return chunk;
-  endfunction
-
-  function automatic logic [CNT_W-1:0] count_of(input logic [CHUNKS-1:0][CNT_W-1:0] counts,
-                                                input logic [CHUNKS-1:0] select);
-    logic [CNT_W-1:0] count;
-    count = '0;
-    for (int c = 0; c < CHUNKS; c++) begin
-      count = count | (counts[c] & {CNT_W{select[c]}});
-    end
-    return count;
   endfunction
 
   // ===========================================================================
@@ -143,7 +119,7 @@ module bw_lpm_pnr_walk #(
   always_ff @(posedge clk) begin
     ext_pos_dec   <= (CHUNKS * CHUNK)'(1) << stride_q;
     ext_chunk_dec <= CHUNKS'(1) << stride_q[STRIDE-1:CHUNK_AW];
-    ext_below_dec <= below_mask(stride_q[CHUNK_AW-1:0]);
+    ext_below_dec <= bw_lpm_pkg::below_mask(stride_q[CHUNK_AW-1:0]);
   end
 
   // ===========================================================================
@@ -219,11 +195,13 @@ module bw_lpm_pnr_walk #(
     logic       [CHUNK-1:0] ext_bits;
     logic       [   AW-1:0] ext_base;
 
-    assign node      = node_walk_t'(word);
-    assign child     = |(node.ext_bmp & ext_pos_dec);
+    assign node = node_walk_t'(word);
+    assign child = |(node.ext_bmp & ext_pos_dec);
     assign walk_next = rd_valid && !dbe && child;
-    assign ext_bits  = chunk_of(node.ext_bmp, ext_chunk_dec) & ext_below_dec;
-    assign ext_base  = node.child_base[AW-1:0] + AW'(count_of(node.ext_cnt, ext_chunk_dec));
+    assign ext_bits = bw_lpm_pkg::chunk_of(node.ext_bmp, ext_chunk_dec) & ext_below_dec;
+    assign ext_base = node.child_base[AW-1:0] + AW'(bw_lpm_pkg::count_of(
+        node.ext_cnt, ext_chunk_dec
+    ));
     assign next_addr = ext_base + AW'(ones(ext_bits));
   end
 
@@ -270,12 +248,14 @@ module bw_lpm_pnr_walk #(
     logic       [GROUPS-1:0]             group_go;
     logic       [GROUPS-1:0][CODE_W-1:0] group_rcode;
 
-    assign node       = node_walk_t'(word);
-    assign child      = |(node.ext_bmp & ext_pos_dec);
-    assign walk_next  = rd_valid && !dbe && child;
-    assign rank_bits  = op_go_q ? '0 : chunk_of(node.ext_bmp, ext_chunk_dec) & ext_below_dec;
-    assign rank_count = op_go_q ? '0 : count_of(node.ext_cnt, ext_chunk_dec);
-    assign rank_base  = op_go_q ? op_addr_q : node.child_base[AW-1:0];
+    assign node = node_walk_t'(word);
+    assign child = |(node.ext_bmp & ext_pos_dec);
+    assign walk_next = rd_valid && !dbe && child;
+    assign rank_bits = op_go_q ? '0 : bw_lpm_pkg::chunk_of(
+        node.ext_bmp, ext_chunk_dec
+    ) & ext_below_dec;
+    assign rank_count = op_go_q ? '0 : bw_lpm_pkg::count_of(node.ext_cnt, ext_chunk_dec);
+    assign rank_base = op_go_q ? op_addr_q : node.child_base[AW-1:0];
 
     for (genvar g = 0; g < GROUPS; g++) begin : g_group
       logic                    go_q;
