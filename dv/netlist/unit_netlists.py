@@ -12,7 +12,8 @@ replaces the instances that it was laid out for, and only those.
 A glue design (bw_update_pnr_glue) takes the place of its unit's own
 logic. The unit is then rebuilt by unit_parts.py from the glue netlist and
 the other entries of the same unit, with its instances that have no entry
-left RTL, and the rebuilt unit replaces the unit's module.
+left RTL, and the rebuilt unit replaces the unit's module. A glue inside a
+unit (bw_em_pnr_flow_glue) rebuilds that unit in the same way.
 
 The flow writes a wrapper's netlist under the wrapper's module name, so two
 instances of one wrapper give two modules of the same name. Every module of
@@ -93,19 +94,6 @@ def renamed(text, design, run):
     return text
 
 
-def owner(design, cuts):
-    """The unit whose glue design cuts out the layout design, if any."""
-    if design in cuts:
-        return design[: -len("_pnr_glue")]
-    if design in WRAPPERS:
-        parent = WRAPPERS[design][0]
-        return parent if f"{parent}_pnr_glue" in cuts else None
-    for glue, modules in cuts.items():
-        if design in modules:
-            return glue[: -len("_pnr_glue")]
-    return None
-
-
 # -----------------------------------------------------------------------------
 # Main
 # -----------------------------------------------------------------------------
@@ -134,15 +122,16 @@ def main():
     import unit_parts
 
     cuts = unit_parts.cut_modules()
-    rebuilt = {entry[: -len("_pnr_glue")] for entry in opts.entries if entry in cuts}
+    units = {entry: unit_parts.unit_of(entry.partition(":")[0], cuts) for entry in opts.entries}
+    rebuilt = {units[entry] for entry in opts.entries if entry in cuts}
     for unit in sorted(rebuilt):
-        entries = [entry for entry in opts.entries if owner(entry.partition(":")[0], cuts) == unit]
+        entries = [entry for entry in opts.entries if units[entry] == unit]
         _, files, simulated = unit_parts.assemble(opts.work, opts.netlist, opts.flist, opts.macro_libs,
                                                      os.path.join(opts.out, unit), entries)
         dropped.update(files)
         read.append(f"read_verilog -lib {simulated[0]}")
         netlists.extend(simulated)
-    remaining = [entry for entry in opts.entries if owner(entry.partition(":")[0], cuts) not in rebuilt]
+    remaining = [entry for entry in opts.entries if units[entry] not in rebuilt]
 
     for entry in remaining:
         design, _, index = entry.partition(":")

@@ -24,10 +24,16 @@ pass through the glue. A glue port that names no pin, a pin that the RTL
 drives from glue logic but the glue netlist does not, and a netlist port
 that differs from the RTL in name or width stop the check.
 
+A table with a glue of its own inside a unit (NESTED, the EM flow table) is
+rebuilt the same way from its glue wrapper, as a module named after its
+glue (bw_em_pnr_flow), and that module then takes the place of the table's
+instance in the unit, like a laid-out part.
+
 Written to the output folder:
   unit.ys      the Yosys script
   unit.v       the unit and its RTL submodules
   files.f      rtl/bw_top.f less the replaced files, with unit.v and the netlists
+  <table>/     the same files for each rebuilt table
 """
 
 import argparse
@@ -43,6 +49,12 @@ from unit_netlists import WRAPPERS, pattern, renamed  # noqa: E402
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 CONFIG = "BW_CFG_MIN"
 UNIT_INSTANCE = "u_unit"
+
+# Glue designs of a table inside a unit, with the glue of the unit and the
+# table's instance there, which the table's glue wrapper names alike
+NESTED = {
+    "bw_em_pnr_flow_glue": ("bw_em_pnr_glue", "u_flow"),
+}
 
 # Parts laid out under their own module name that a unit holds more than
 # once, the same logic in every instance, with the number of instances that
@@ -74,21 +86,29 @@ def cut_modules():
     return {glue: modules.split() for glue, modules in CUT_MODULES.findall(text)}
 
 
-def unit_of(design, cuts, flist):
-    """The unit that a layout design belongs to, and its glue design."""
+def glue_of(design, cuts):
+    """The glue design of the unit or table that holds a layout design."""
+    if design in cuts:
+        return design
     if design in WRAPPERS:
-        unit = WRAPPERS[design][0]
-    elif design.endswith("_pnr_glue"):
-        unit = design[: -len("_pnr_glue")]
-    else:
-        owners = [glue for glue, modules in cuts.items() if design in modules]
-        if len(owners) != 1:
-            fail(f"{design} is no layout design of a unit")
-        unit = owners[0][: -len("_pnr_glue")]
-    glue = f"{unit}_pnr_glue"
-    if glue not in cuts or not any(line.endswith(f"/{unit}.sv") for line in flist):
-        fail(f"{design}: its unit {unit} is not laid out in parts at the top of bw_top")
-    return unit, glue
+        parent, path = WRAPPERS[design][:2]
+        nested = [glue for glue, (_, instance) in NESTED.items() if path.endswith(f".{instance}")]
+        return nested[0] if nested else f"{parent}_pnr_glue"
+    owners = [glue for glue, modules in cuts.items() if design in modules]
+    return owners[0] if len(owners) == 1 else None
+
+
+def unit_name(glue):
+    """bw_em for bw_em_pnr_glue, bw_em_pnr_flow for bw_em_pnr_flow_glue."""
+    return glue.removesuffix("_glue").removesuffix("_pnr")
+
+
+def unit_of(design, cuts):
+    """The unit of bw_top that a layout design belongs to, if any."""
+    glue = glue_of(design, cuts)
+    while glue in NESTED:
+        glue = NESTED[glue][0]
+    return unit_name(glue) if glue in cuts else None
 
 
 def netlist_ports(path, module):
@@ -262,25 +282,33 @@ def glue_unit(modules, unit, glue_path, glue, kept):
 # -----------------------------------------------------------------------------
 
 
-def assemble(work, netlist, flist_path, macro_libs, out, entries):
-    """Write out/unit.v, the unit of the entries, and return the unit's name,
-    the files of rtl/bw_top.f that it replaces and the files to simulate in
-    their place, unit.v first."""
+def rebuild(work, netlist, flist_path, macro_libs, out, cuts, groups, glue):
+    """Write out/unit.v, the unit or table of one glue design with the
+    netlists of its entries in groups, and return the files of rtl/bw_top.f
+    that the netlists replace and the files to simulate, unit.v first."""
     with open(flist_path) as handle:
         flist = handle.read().splitlines()
-    cuts = cut_modules()
+    unit = unit_name(glue)
+    instance_prefix = NESTED[glue][1] if glue in NESTED else UNIT_INSTANCE
     os.makedirs(out, exist_ok=True)
 
-    units = set()
     glue_path = None
     retype = []
     dropped = set()
     netlists = []
-    for entry in entries:
+
+    # Tables with a glue of their own, rebuilt first and retyped like a part
+    for inner, (outer, instance) in NESTED.items():
+        if outer == glue and inner in groups:
+            table_out = os.path.join(out, unit_name(inner))
+            files, simulated = rebuild(work, netlist, flist_path, macro_libs, table_out, cuts, groups, inner)
+            retype.append((pattern(f"{instance_prefix}.{instance}"), 1, unit_name(inner), simulated[0]))
+            dropped.update(files)
+            netlists.extend(simulated)
+
+    for entry in groups[glue]:
         design, _, index = entry.partition(":")
         run = f"{design}_{index}" if index else design
-        unit, glue = unit_of(design, cuts, flist)
-        units.add((unit, glue))
         path = os.path.join(work, run, "results", "asap7", run, "base", netlist)
         if not os.path.isfile(path):
             fail(f"no netlist {path}, run make pnr")
@@ -295,7 +323,7 @@ def assemble(work, netlist, flist_path, macro_libs, out, entries):
             _, _, instance, count = WRAPPERS[design]
             if ("{}" in instance) != bool(index):
                 fail(f"{entry}: {design} {'needs an' if '{}' in instance else 'takes no'} index")
-            cells = pattern(f"{UNIT_INSTANCE}.{instance.format(index)}")
+            cells = pattern(f"{instance_prefix}.{instance.format(index)}")
         else:
             count = REPEATED.get(design, 1)
             cells = f"t:{design}$*"
@@ -307,10 +335,6 @@ def assemble(work, netlist, flist_path, macro_libs, out, entries):
         retype.append((cells, count, run, copy))
         netlists.append(copy)
         dropped.update(line for line in flist if line.endswith(f"/{design}.sv"))
-    if len(units) != 1:
-        fail("the entries must be layouts of one unit")
-    unit, glue = units.pop()
-    dropped.update(line for line in flist if line.endswith(f"/{unit}.sv"))
 
     modules = elaborate(flist_path, macro_libs, unit, glue, cuts, retype, out)
 
@@ -333,7 +357,37 @@ def assemble(work, netlist, flist_path, macro_libs, out, entries):
     unit_file = os.path.join(out, "unit.v")
     with open(unit_file, "w") as handle:
         handle.write(text)
-    return unit, dropped, [unit_file] + netlists
+    return dropped, [unit_file] + netlists
+
+
+def assemble(work, netlist, flist_path, macro_libs, out, entries):
+    """Write out/unit.v, the unit of the entries, and return the unit's name,
+    the files of rtl/bw_top.f that it replaces and the files to simulate in
+    their place, unit.v first."""
+    with open(flist_path) as handle:
+        flist = handle.read().splitlines()
+    cuts = cut_modules()
+
+    # Entries by glue design, with the unit's glue above a table's
+    groups = {}
+    for entry in entries:
+        glue = glue_of(entry.partition(":")[0], cuts)
+        if glue not in cuts:
+            fail(f"{entry} is no layout design of a unit laid out in parts")
+        groups.setdefault(glue, []).append(entry)
+        while glue in NESTED:
+            glue = NESTED[glue][0]
+            groups.setdefault(glue, [])
+    tops = [glue for glue in groups if glue not in NESTED]
+    if len(tops) != 1:
+        fail("the entries must be layouts of one unit")
+    unit = unit_name(tops[0])
+    if not any(line.endswith(f"/{unit}.sv") for line in flist):
+        fail(f"{unit} is no unit of {flist_path}")
+
+    dropped, files = rebuild(work, netlist, flist_path, macro_libs, out, cuts, groups, tops[0])
+    dropped.update(line for line in flist if line.endswith(f"/{unit}.sv"))
+    return unit, dropped, files
 
 
 # -----------------------------------------------------------------------------
