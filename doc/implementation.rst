@@ -2479,7 +2479,8 @@ loaded together, and Yosys retypes the instance in its unit to that module
 before the elaboration is written out. An instance that is not found or a
 port that the netlist lacks stops the check. A glue design rebuilds its
 unit from the entries of that unit as ``make netlist-parts`` does, and the
-rebuilt unit replaces the unit's module. ``make netlist-unit`` replaces a
+rebuilt unit replaces the unit's module. The glue of the EM flow table
+(``bw_em_pnr_flow_glue``) rebuilds the EM unit in the same way. ``make netlist-unit`` replaces a
 module of ``rtl/bw_top.f`` only, that is a unit or a part laid out under
 its own name.
 
@@ -2519,6 +2520,22 @@ wired to its driver in the RTL, because the cut removed the glue ports of
 the nets that only pass through it. A glue port that names no pin, a pin
 that the RTL drives from glue logic with no glue port for it, and a
 netlist port that differs from the RTL in name or width stop the check.
+
+The EM flow table is a glue inside the EM unit (section 6.2), so its
+designs (``bw_em_pnr_flow_glue``, ``bw_em_pnr_flow_match``,
+``bw_em_pnr_flow_stash``, ``bw_em_ret`` and ``bw_em_pnr_flow_choice:0``) are
+taken by a rebuild of their own. The script elaborates the flow glue
+wrapper in the same way and writes the table as ``bw_em_pnr_flow``, from
+the flow glue netlist where it is named and otherwise as RTL with its
+laid-out instances retyped. The EM unit is then elaborated with its table
+instance ``u_flow`` retyped to that module, which is checked against the
+RTL pins like a netlist, and the EM glue and host table are put in place
+where they are named. ``NESTED`` in the script gives the glue of the unit
+and the instance of each such table. ``bw_em_ret`` names the return merge
+of the flow table only, because the host table is one design. The run is
+named after the outermost glue named, ``top_smoke_netlist_bw_em_pnr_flow``
+for the flow table designs alone and ``top_smoke_netlist_bw_em`` with
+``bw_em_pnr_glue``.
 Every register of the RTL starts unknown as well. A port whose width differs
 between a netlist and the RTL stops the elaboration. A flat file of the
 elaborated block did not compile in Icarus within 20 minutes, while the
@@ -2602,6 +2619,32 @@ their synthesized netlists from the flow at BW_CFG_MIN
 (``NETLIST_FILE=1_2_yosys.v``) and the steps as RTL, the rebuilt parser
 gives 200 results and 0 errors in ``top_smoke`` (5 minutes, 1.3 GB), and
 the reset check passes (1 minute, 1.3 GB).
+
+The EM designs have no routed netlist on the build machine. Their
+synthesized netlists were made by the flow's synthesis step alone at
+BW_CFG_MIN, one design at a time on one thread, in 11 to 78 seconds each
+(``bw_em_pnr_host`` the longest), and the checks were run with
+``NETLIST_FILE=1_2_yosys.v``. Choice bank 1 stays RTL in every run,
+because the netlist of choice bank 0 carries its bank number (section
+6.2). The results are listed in the following table.
+
+===============================================  ======================  ================
+Netlists in place (synthesized)                  ``top_smoke``           Time, peak
+                                                                         memory
+===============================================  ======================  ================
+Flow table: glue, entry compare (three           200 results, 0 errors   12 min, 2.0 GB
+instances), stash, return merge, choice bank 0
+EM unit: the flow table designs above, the EM    200 results, 0 errors   15 min, 2.5 GB
+glue and the host table
+===============================================  ======================  ================
+
+The two runs were made at the same time. The reset check passes with the
+same two sets of netlists (99 seconds, 1.8 GB, and 109 seconds, 2.2 GB).
+The flow table gives only five of the 200 ``top_smoke`` results. With route
+bits 0 and 1 of the flow glue exchanged by hand in a copy of the rebuilt
+table, ``top_smoke`` still passes at its seed 1, whose five flow hits do
+not tell the two bits apart, and reports 2, 4, 1 and 3 errors at seeds 2
+to 5, where the build without the exchange reports none.
 
 Verilator takes the sequential cells from ``dv/netlist/asap7_seq_cells.sv``.
 The PDK builds them from UDP tables, whose outputs Verilator 5.052 updates at
