@@ -505,13 +505,13 @@ netlist-unit: flow-check netlist-cells
 # unless its glue design is named (dv/netlist/unit_parts.py). The EM flow
 # table, a glue inside the EM unit, is rebuilt in the same way from its own
 # designs, and the run is named after the outermost glue named
-# (bw_em_pnr_flow, or bw_em with bw_em_pnr_glue). Like the other netlist
+# (bw_em_pnr_flow_glue, or bw_em with bw_em_pnr_glue). Like the other netlist
 # targets it reads the layouts under PNR_WORK, which can name the layout
 # folder of another tree.
 NETLIST_PARTS ?=
 empty        :=
 space        := $(empty) $(empty)
-PARTS_GLUE    = $(patsubst %_glue,%,$(patsubst %_pnr_glue,%,$(filter %_glue,$(NETLIST_PARTS))))
+PARTS_GLUE    = $(patsubst %_pnr_glue,%,$(filter %_glue,$(NETLIST_PARTS)))
 PARTS_RUN     = $(or $(firstword $(sort $(PARTS_GLUE))),$(subst $(space),_,$(subst :,_,$(strip $(NETLIST_PARTS)))))
 PARTS_WORK    = $(NETLIST_WORK)/parts/$(NETLIST_TEST)/$(PARTS_RUN)
 

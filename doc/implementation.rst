@@ -2533,7 +2533,7 @@ RTL pins like a netlist, and the EM glue and host table are put in place
 where they are named. ``NESTED`` in the script gives the glue of the unit
 and the instance of each such table. ``bw_em_ret`` names the return merge
 of the flow table only, because the host table is one design. The run is
-named after the outermost glue named, ``top_smoke_netlist_bw_em_pnr_flow``
+named after the outermost glue named, ``top_smoke_netlist_bw_em_pnr_flow_glue``
 for the flow table designs alone and ``top_smoke_netlist_bw_em`` with
 ``bw_em_pnr_glue``.
 Every register of the RTL starts unknown as well. A port whose width differs
