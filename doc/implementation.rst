@@ -732,8 +732,8 @@ percent with 1,584 and 1,698 port bits.
 
 Each passes with every net routed and no router violation. The layout of
 ``bw_key_build`` above is of its RTL before the EM bucket mix and the
-profile reads during the parse. Its layout on the current RTL has not
-finished (section 7). That of
+profile reads during the parse, and its layout on the current RTL is
+listed at the end of this section. That of
 ``bw_ecmp`` above is of its RTL before the ECMP ranking tree, and its
 layout on the current RTL is listed at the end of this section.
 
@@ -773,7 +773,10 @@ five passes.
 ``bw_route_sel`` was laid out again on its current RTL, after route
 selection was split around the LPM result, and ``bw_ecmp`` after the ECMP
 ranking tree, each on two threads (``make pnr PNR_UNITS=bw_route_sel
-PNR_CORES=2`` and ``make pnr PNR_UNITS=bw_ecmp PNR_CORES=2``). Both pass.
+PNR_CORES=2`` and ``make pnr PNR_UNITS=bw_ecmp PNR_CORES=2``), and
+``bw_key_build`` after the EM bucket mix and the profile reads during the
+parse, on four threads (``make pnr PNR_UNITS=bw_key_build PNR_CORES=4``).
+All three pass.
 Their figures are listed in the following table, with the peak memory and
 wall time of ``/usr/bin/time -v`` around ``make pnr``. The figures above
 are of their earlier RTL.
@@ -783,6 +786,7 @@ Unit                  Cells    Macros  Setup   Hold   Peak memory  Run time
 ====================  =======  ======  ======  =====  ===========  ========
 ``bw_route_sel``      281      0       +622    +157   1.0 GB       3 min
 ``bw_ecmp``           17,524   6       +728    +11    11.6 GB      47 min
+``bw_key_build``      41,742   3       +317    +16    13.6 GB      84 min
 ====================  =======  ======  ======  =====  ===========  ========
 
 The ``bw_ecmp`` run had no other layout beside it. It placed its six
@@ -790,6 +794,13 @@ macros in one row at 35.3 percent utilization, as before, and detailed
 routing took 37 of its 47 minutes. The first pass left 2,724 violations,
 and the router had cleared them after six passes. Its slow-corner clock
 insertion delay is 340 to 441 ps, within the 473 ps estimate of section 2.
+
+The ``bw_key_build`` run is its third on the current RTL (section 7), with
+no pins on the left core edge, at 40.8 percent utilization on a 142 um
+die. Other layouts and simulations shared the machine. Detailed routing
+took 70 of its 84 minutes at a peak of 13.3 GB. The first pass left 8,445
+violations, and the router had cleared them after seven passes. Its
+slow-corner clock insertion delay is 247 to 305 ps.
 
 The units not in the tables were not laid out in this pass (section 7).
 
@@ -2325,8 +2336,9 @@ before, and global routing of the second run passed with no overflow and
 a clock slack of +360 ps after repair. Its router left 8,384 violations
 after the first pass and was then stopped by the kernel for lack of
 memory, at a peak of 13.3 GB, while simulations shared the machine (42
-minutes in all). So the layout has no routed figures yet. It needs the
-machine to itself for detailed routing.
+minutes in all). The third run, with the same settings and the router
+protected from the kernel's memory killer by a higher kill score on the
+simulations beside it, passes (section 6).
 
 The ACL bucket bank (``bw_acl_bucket_pnr_bank:0``, 8 macros of 256x256)
 did not pass in three attempts. With the flow's macro placer and 2 um
