@@ -55,12 +55,8 @@ endfunction
 // rank of a child inside its tile only, so a child block never crosses one.
 function automatic int walk_tile_rows(int stage);
   int bank;
-  int rows;
-  int tile;
   bank = int'(bk_lpm_node(stage));
-  rows = bank_ram_rows(BW_CFG_BUILD, bank);
-  tile = sram_tile_depth(rows, secded_w(bank_width(BANK_W'(bank))), 1);
-  return rows < tile ? rows : tile;
+  return secded_tile_rows(bank_ram_rows(BW_CFG_BUILD, bank), bank_width(BANK_W'(bank)));
 endfunction
 
 // =============================================================================

@@ -72,13 +72,6 @@ module bw_lpm_stage #(
   localparam bit LAST_V6 = (STAGE >= LPM_STAGES);
   localparam int CYCLES = tbl_lat(int'(BANK), DEPTH, NODE_W, 1);
 
-  // rows of one macro tile, the block that a rank add stays in
-  function automatic int tile_rows(input int width);
-    int tile;
-    tile = sram_tile_depth(DEPTH, secded_w(width), 1);
-    return (tile < DEPTH) ? tile : DEPTH;
-  endfunction
-
   // ===========================================================================
   // Walk bank
   // ===========================================================================
@@ -304,18 +297,17 @@ module bw_lpm_stage #(
   // Parameter checks
   // ===========================================================================
 
+  localparam int WALK_TILE_ROWS = secded_tile_rows(DEPTH, NODE_W);
+  localparam int PREFIX_TILE_ROWS = secded_tile_rows(DEPTH, PREFIX_W);
+
   // Both arrays of the stage are read at the row after the rank add, so
   // their tiles must have the same rows.
-  if (tile_rows(NODE_W) != tile_rows(PREFIX_W)) begin : g_tile_check
+  if (WALK_TILE_ROWS != PREFIX_TILE_ROWS) begin : g_tile_check
     $error(
         "bw_lpm_stage: stage %0d walk tiles of %0d rows, prefix tiles of %0d rows",
         STAGE,
-        tile_rows(
-            NODE_W
-        ),
-        tile_rows(
-            PREFIX_W
-        )
+        WALK_TILE_ROWS,
+        PREFIX_TILE_ROWS
     );
   end
 

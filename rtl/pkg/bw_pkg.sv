@@ -956,6 +956,15 @@ package bw_pkg;
     return k + secded_r(k) + 1;
   endfunction
 
+  // Rows of one macro tile of a one-column array of width-bit words stored
+  // with their SECDED bits. An array shallower than the macro is one tile
+  // of its own depth.
+  function automatic int secded_tile_rows(input int depth, input int width);
+    int tile;
+    tile = sram_tile_depth(depth, secded_w(width), 1);
+    return (tile < depth) ? tile : depth;
+  endfunction
+
   // ===========================================================================
   // Bank access stages
   // ===========================================================================
@@ -1145,12 +1154,8 @@ package bw_pkg;
   // rank add stays inside such a block.
   function automatic int lpm_tile_rows(input bw_cfg_t cfg, input int level);
     int bank;
-    int rows;
-    int tile;
     bank = lpm_walk_bank(level);
-    rows = bank_ram_rows(cfg, bank);
-    tile = sram_tile_depth(rows, secded_w(bank_width(BANK_W'(bank))), 1);
-    return (tile < rows) ? tile : rows;
+    return secded_tile_rows(bank_ram_rows(cfg, bank), bank_width(BANK_W'(bank)));
   endfunction
 
   // The best match travels this many cycles behind the walk. The match of

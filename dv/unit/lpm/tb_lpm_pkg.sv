@@ -64,12 +64,8 @@ package tb_lpm_pkg;
   // the rank add of a walk reaches from child_base
   function automatic int walk_tile_rows(input bw_cfg_t cfg, input int stage);
     int bank;
-    int rows;
-    int tile;
     bank = int'(bk_lpm_node(stage));
-    rows = bank_ram_rows(cfg, bank);
-    tile = sram_tile_depth(rows, secded_w(bank_width(BANK_W'(bank))), 1);
-    return rows < tile ? rows : tile;
+    return secded_tile_rows(bank_ram_rows(cfg, bank), bank_width(BANK_W'(bank)));
   endfunction
 
   // ===========================================================================
