@@ -16,6 +16,7 @@ module tb_sram_bench #(
 );
 
   import bw_pkg::*;
+  import tb_rank_pkg::*;
 
   localparam int WIDTH = COLS * COL_W;
   localparam int AW = $clog2(DEPTH);
@@ -27,7 +28,6 @@ module tb_sram_bench #(
   localparam bit RANK = RANK_BITS_W > 0;
   localparam int IN_W = AW + RANK_CNT_W + RANK_BITS_W;
   localparam int RANK_ROWS = (2 ** AW < TILE_ROWS) ? 2 ** AW : TILE_ROWS;
-  localparam int RANK_MAX = 2 ** RANK_CNT_W - 1 + RANK_BITS_W;
 
   // ===========================================================================
   // Device under test
@@ -178,67 +178,14 @@ module tb_sram_bench #(
   // Rank address
   // ===========================================================================
 
-  // The accessed row keeps the bits of the base at and above log2(RANK_ROWS)
-  // and takes (base + count + popcount(bits)) mod RANK_ROWS below them.
-  function automatic int rank_target(input int base, input int count, input logic [63:0] bits);
-    int ones;
-    ones = 0;
-    for (int b = 0; b < RANK_BITS_W; b++) ones += int'(bits[b]);
-    return (base / RANK_ROWS) * RANK_ROWS + (base % RANK_ROWS + count + ones) % RANK_ROWS;
-  endfunction
-
-  // Address of row with a random count and rank bits, the base chosen so
-  // that the add lands on row. The base stays a row of the array.
+  // Address of row with a random count and rank bits. Half of the adds are
+  // pushed past the end of the tile where the row allows it.
   function automatic logic [IN_W-1:0] address_of(input int row);
-    int               tile_first;
-    int               low;
-    int               limit;
-    int               offset;
-    int               ones;
-    int               count;
-    int               base;
-    int               spare;
-    logic [63:0]      bits;
-    logic [IN_W-1:0]  word;
+    rank_access_t access;
     if (!RANK) return IN_W'(row);
-    tile_first = (row / RANK_ROWS) * RANK_ROWS;
-    low        = row % RANK_ROWS;
-    limit      = (DEPTH - tile_first < RANK_ROWS) ? DEPTH - tile_first : RANK_ROWS;
-    base       = row;
-    offset     = 0;
-    for (int attempt = 0; attempt < 8; attempt++) begin
-      if ($urandom_range(3) == 0) offset = 0;
-      else if ($urandom_range(1) && low < RANK_MAX) offset = $urandom_range(RANK_MAX, low + 1);
-      else offset = $urandom_range(RANK_MAX);
-      base = tile_first + ((low - offset) % RANK_ROWS + RANK_ROWS) % RANK_ROWS;
-      if (base - tile_first < limit) break;
-      offset = 0;
-      base   = row;
-    end
-
-    // split the offset between the count and the set rank bits
-    ones  = $urandom_range(offset < RANK_BITS_W ? offset : RANK_BITS_W,
-                           offset > 2 ** RANK_CNT_W - 1 ? offset - (2 ** RANK_CNT_W - 1) : 0);
-    count = offset - ones;
-    bits  = '0;
-    spare = ones;
-    while (spare > 0) begin
-      int b;
-      b = $urandom_range(RANK_BITS_W - 1);
-      if (!bits[b]) begin
-        bits[b] = 1'b1;
-        spare--;
-      end
-    end
-
-    if (rank_target(base, count, bits) != row) begin
-      $fatal(1, "rank encoder: base %0d count %0d ones %0d misses row %0d", base, count, ones, row);
-    end
-    if (base % RANK_ROWS + offset >= RANK_ROWS) rank_wraps++;
-    word = IN_W'(base);
-    word = word | (IN_W'(count) << AW);
-    word = word | (IN_W'(bits) << (AW + RANK_CNT_W));
-    return word;
+    access = rank_access(DEPTH, RANK_ROWS, RANK_CNT_W, RANK_BITS_W, row, 1'($urandom_range(1)));
+    if (access.wraps) rank_wraps++;
+    return IN_W'(rank_word(access, AW, RANK_CNT_W));
   endfunction
 
   // Each access takes one cycle. Its read data is due LAT cycles later, as

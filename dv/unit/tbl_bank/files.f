@@ -1,6 +1,7 @@
 -y dv/macros
 rtl/pkg/bw_pkg.sv
 rtl/infra/bw_sim_pkg.sv
+dv/unit/common/tb_rank_pkg.sv
 rtl/infra/bw_sram_1rw.sv
 rtl/infra/bw_sram_1r1w.sv
 rtl/infra/bw_fifo.sv

@@ -10,6 +10,7 @@ module tb_tbl_bank_bench #(
 );
 
   import bw_pkg::*;
+  import tb_rank_pkg::*;
 
   // The rank build takes two tiles of the 2048 x 39 macro with one column,
   // so that the rank add wraps inside a tile of the array.
@@ -156,68 +157,14 @@ module tb_tbl_bank_bench #(
   // Rank address
   // ===========================================================================
 
-  // The accessed row keeps the bits of the base at and above log2(RANK_ROWS)
-  // and takes (base + count + popcount(bits)) mod RANK_ROWS below them.
-  function automatic int rank_target(input int base, input int count, input logic [63:0] bits);
-    int ones;
-    ones = 0;
-    for (int b = 0; b < RANK_BITS_W; b++) ones += int'(bits[b]);
-    return (base / RANK_ROWS) * RANK_ROWS + (base % RANK_ROWS + count + ones) % RANK_ROWS;
-  endfunction
-
-  // Lookup address of row with a random count and rank bits, the base
-  // chosen so that the add lands on row. The base stays a row of the array.
-  // With wrap the add passes the end of the tile where the row allows it.
+  // Lookup address of row with a random count and rank bits. With wrap the
+  // add passes the end of the tile where the row allows it.
   function automatic logic [LK_W-1:0] lookup_address(input int row, input bit wrap = 1'b0);
-    int              tile_first;
-    int              low;
-    int              limit;
-    int              offset;
-    int              ones;
-    int              count;
-    int              base;
-    int              spare;
-    logic [    63:0] bits;
-    logic [LK_W-1:0] word;
+    rank_access_t access;
     if (!RANK) return LK_W'(row);
-    tile_first = (row / RANK_ROWS) * RANK_ROWS;
-    low        = row % RANK_ROWS;
-    limit      = (DEPTH - tile_first < RANK_ROWS) ? DEPTH - tile_first : RANK_ROWS;
-    base       = row;
-    offset     = 0;
-    for (int attempt = 0; attempt < 16; attempt++) begin
-      if (wrap && low < RANK_MAX) offset = $urandom_range(RANK_MAX, low + 1);
-      else if ($urandom_range(3) == 0) offset = 0;
-      else offset = $urandom_range(RANK_MAX);
-      base = tile_first + ((low - offset) % RANK_ROWS + RANK_ROWS) % RANK_ROWS;
-      if (base - tile_first < limit) break;
-      offset = 0;
-      base   = row;
-    end
-
-    // split the offset between the count and the set rank bits
-    ones  = $urandom_range(offset < RANK_BITS_W ? offset : RANK_BITS_W,
-                           offset > 2 ** RANK_CNT_W - 1 ? offset - (2 ** RANK_CNT_W - 1) : 0);
-    count = offset - ones;
-    bits  = '0;
-    spare = ones;
-    while (spare > 0) begin
-      int b;
-      b = $urandom_range(RANK_BITS_W - 1);
-      if (!bits[b]) begin
-        bits[b] = 1'b1;
-        spare--;
-      end
-    end
-
-    if (rank_target(base, count, bits) != row) begin
-      $fatal(1, "rank encoder: base %0d count %0d ones %0d misses row %0d", base, count, ones, row);
-    end
-    if (base % RANK_ROWS + offset >= RANK_ROWS) rank_wraps++;
-    word = LK_W'(base);
-    word = word | (LK_W'(count) << AW);
-    word = word | (LK_W'(bits) << (AW + RANK_CNT_W));
-    return word;
+    access = rank_access(DEPTH, RANK_ROWS, RANK_CNT_W, RANK_BITS_W, row, wrap);
+    if (access.wraps) rank_wraps++;
+    return LK_W'(rank_word(access, AW, RANK_CNT_W));
   endfunction
 
   // ===========================================================================
