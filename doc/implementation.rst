@@ -1718,7 +1718,39 @@ harness. The worst slack into each loop register of the three loops, in
 picoseconds before repair from a query of the placed database, is listed
 in the following table.
 
-==================  ==========  ===========  ====
+==================  ==========  ===========  ===========
+Endpoint            Deep, 2     Stages 1 to  Stages 1 to
+                    cycles      3, 3 cycles  3, 4 cycles
+==================  ==========  ===========  ===========
+Group enables       +185        -730         +501
+Read flag           +171        -618         +742
+Uncorrectable flag  +105        -904         +531
+Chunk               +98         -830         +398
+Count               +97         -745         +713
+Row                 +184        -671         +612
+Macro address       +585        -1,099       -835
+==================  ==========  ===========  ===========
+
+A deep run with only the first change (the child bit still taken from
+the corrected word) failed by 203 ps after repair (22,590 cells, 3.6 min,
+0.61 GB), from a tile select register through the read mux, the mux
+across groups and the correction of SECDED to the child bit and the group
+enable.
+
+At stages 1 to 3 neither loop meets the period. In the four-cycle loop
+every loop register meets, and the loop fails only into the macros. The
+rank add takes about 1.6 ns, and the address then runs through a chain of
+36 repeaters along the 72 macros of the group, 1,324 um wide, which takes
+about 2.0 ns. The write data, write enable and chip enable of the
+macros, which come from one initialization register of the harness without
+a copy for each group, fail by 492, 137 and 127 ps. In the three-cycle loop
+the cycle of the mux across four groups and SECDED also fails. Repair made
+the four-cycle address path worse (-835 ps to -918 ps). Both loops were
+also placed before the change to the child bit, at -647 and -1,006 ps
+after repair, and their macro addresses failed then as well. A floorplan
+that keeps each group compact, or a copy of the rank add for each part of
+a group, has not been built or placed.
+
 ``bw_lpm_stage`` stops the walk one level after an uncorrectable word as
 the harness does (LPM section 7), and takes the child bit from the
 corrected word. That gives the same bit, but the RTL does not have the
@@ -2317,10 +2349,58 @@ The units without a finished layout are ``bw_lpm``, ``bw_em``,
 ``bw_acl_walk`` and ``bw_acl_bucket``. They exceed 40,000 cells at
 BW_CFG_MIN (section 5.3) and are laid out as the designs of section 6.2.
 The update unit passes as its four designs and the parser as its eleven.
-The designs that pass are listed in section 6. The LPM node stages 1 to 4
-and 15, the level-0 bank, the EM host table and flow choice bank have not
-been run, for lack of machine time. Parser steps 3 and 2 were laid out on two and three
-threads beside placement runs and simulations.
+The designs that pass are listed in section 6. Parser steps 3 and 2 were
+laid out on two and three threads beside placement runs and simulations.
+
+The bank designs with 30 um macro channels at 25 percent utilization were
+run up to global routing first, two at a time on two threads, each as a
+flow call that stops after global routing, and ``make pnr`` then resumes
+from that result. Their figures up to that point are listed in the
+following table. Setup slack is the worst after the repair that follows
+global routing, and hold buffers are those inserted after clock tree
+synthesis.
+
+=============================  ======  =========  ==========  ============  ==============  ============
+Design                         Macros  Die        Global      Setup after   Hold buffers    Outcome
+                                                  routing     repair
+=============================  ======  =========  ==========  ============  ==============  ============
+``bw_em_pnr_host``             8       335 um     no          +40 ps        565 (261        see below
+                                                  overflow                  endpoints)
+``bw_em_pnr_flow_choice:0``    8       317 um     no          -17 ps        none needed     detailed
+                                                  overflow    (``sbe_o``)                   routing not
+                                                                                            run
+``bw_acl_walk_pnr_level:0``    12      396 um     no          +97 ps        2,280 (1,273    see below
+                                                  overflow                  endpoints)
+``bw_lpm_pnr_node:1``          18      514 um     not run     -698 ps at    13,869 (4,194   stopped in
+                                                              clock tree    endpoints)      clock tree
+                                                              synthesis                     synthesis
+``bw_lpm_pnr_node:15``         16      451 um     153         -725 ps at    9,706 (4,044    stopped in
+                                                  overflows   clock tree    endpoints)      global
+                                                              synthesis                     routing
+=============================  ======  =========  ==========  ============  ==============  ============
+
+The worst setup path of the flow choice bank runs from a macro through the
+SECDED decode of its word to the ``sbe_o`` port in the cycle of the read,
+the path on which the ACL bucket bank failed by 406 ps (below). The LPM node
+stages fail in a different way. Their dies hold 16 to 18 macros with
+channels, and the clock tree over them has an insertion delay of about
+0.8 to 1.1 ns at the slow corner (1,137 ps to a flop of the prefix array
+of stage 15, 818 ps to one of its macros), more than twice the 473 ps
+estimate of section 2. Against input delays counted from that estimate,
+4,000 and more endpoints fail hold, most of them the flops of the carry
+line that registers the key and walk fields at the input ports (worst
+-622 ps in stage 1), and the outputs that the stage decodes in the cycle
+its word arrives (``walk_o``, ``best_o``, ``err_o``) fail setup by up to
+698 ps. In stage 1 detailed placement found no legal site for 104 of the
+13,869 hold buffers (DPL-0036), so clock tree synthesis stopped after 30
+minutes at a peak of 1.9 GB. Stage 15 placed its hold buffers, and its
+global routing then ended with 153 overflows, 112 of them on M6, after its
+30 extra iterations (99 minutes in all at a peak of 2.8 GB). Both failures follow from the port delays of
+a design whose clock tree is much longer than that of the units it sits
+among. Port delays from the placed figures of the neighbouring designs
+(section 6.2) and a clock tree budget per design were not tried. Stages 2
+to 4 and the level-0 bank were not run.
+
 
 ``bw_key_build`` on its current RTL has 4,852 ports, where the earlier RTL
 had 4,471. Its first layout on that RTL (``make pnr PNR_UNITS=bw_key_build
@@ -2361,8 +2441,12 @@ ACL walk level (``bw_acl_walk_pnr_level:0``, 12 macros of
 256x256, in rows with 12 um channels at 40 percent) passed global routing
 after extra iterations, and its repair had -325 ps left into the write
 data of a hash bank macro when it was stopped for the same reason after
-121 minutes. It is one attempt, made with the 12 um channels with which
-global routing of the ACL bucket bank did not pass.
+121 minutes. That was made with the 12 um channels with which global
+routing of the ACL bucket bank did not pass. Its second run, with 30 um
+channels at 25 percent (table above), passed global routing with no
+overflow and +97 ps after repair, and its router was then stopped by the
+kernel for lack of memory at 10.7 GB in the first pass, while the EM host
+table's router beside it held 14.6 GB. So neither run has routed figures.
 
 The parser glue as it was before its entry and result registers became
 designs of their own (``bw_hdr_parse_pnr_glue``, 19,959 instances, 16,429 nets

@@ -445,9 +445,15 @@ says otherwise.
 - Layout (`make pnr`) is still missing for part of the LPM, EM, ACL walk
   and ACL bucket units, so none of these units has a layout of every one
   of its designs. The parser has one for each of its eleven designs
-  (eight steps, entry and result registers, glue), and each passes. Not yet laid out: LPM
-  node stages 1 to 4 and 15, the level-0 bank, the EM host table and flow
-  choice bank.
+  (eight steps, entry and result registers, glue), and each passes. The
+  LPM node stages fail in their first runs: their clock trees over 16 to 18
+  macros have an insertion delay of about 0.8 to 1.1 ns against the 473 ps
+  estimate of the port delays, so stage 1 stopped in clock tree synthesis
+  with 104 of its 13,869 hold buffers unplaced and its decoded outputs
+  698 ps late, and stage 15 needed 9,706 hold buffers. LPM stages 2 to 4
+  and the level-0 bank were not run. The EM flow choice bank passed global
+  routing with -17 ps left on `sbe_o` after repair, and its detailed routing
+  was not run (doc/implementation.rst section 7).
   The ACL bucket bank (bw_acl_bucket_pnr_bank:0) is a missed layout after
   three attempts: with the stock macro placer, detailed placement found no
   site for three wire buffers that repair put over the macro cluster after
@@ -457,10 +463,12 @@ says otherwise.
   routing passed, but repair left -406 ps of setup slack over 462
   endpoints, the worst from a macro through the SECDED decode to `sbe_o`.
   That run was stopped in detailed routing to free the machine for the
-  final checks. The ACL walk level (bw_acl_walk_pnr_level:0, one attempt,
-  12 um channels at 40 percent) passed global routing, and its repair had
-  -325 ps left into a macro's write data when it was stopped for the same
-  reason. The parser glue
+  final checks. The ACL walk level (bw_acl_walk_pnr_level:0) passed global routing
+  in two runs. With 12 um channels at 40 percent its repair had -325 ps
+  left into a macro's write data when it was stopped for the same reason,
+  and with 30 um channels at 25 percent it had +97 ps and its router was
+  stopped by the kernel for lack of memory at 10.7 GB beside another
+  router (14.6 GB), so it has no routed figures. The parser glue
   as it was, with 5,648 port bits, did not finish detailed routing within
   16.8 GB in four runs; after its entry and result registers became
   designs of their own, the glue, entry and result registers pass at 1.5,
