@@ -2670,14 +2670,23 @@ RTL before the bucket mix, the reads during the parse and the one-read ECMP
 tree. Those netlists do not match the current RTL, so the two rows are no
 pass for it. The routed netlists of the units laid out whole were not at
 hand for the checks of the submodule layouts below, so the table above was
-not measured again on the current RTL, except for two units. The routed
+not measured again on the current RTL, except for three units. The routed
 netlist of ``bw_route_sel`` on its current RTL gives 200 results and 0
 errors (8 minutes, 1.2 GB). That of ``bw_ecmp`` on its current RTL
 (section 6) gives 200 results and 0 errors in ``top_smoke`` (``make
 netlist-unit NETLIST_FILE=6_final.v NETLIST_UNIT=bw_ecmp``, 7 minutes,
 1.5 GB), and the reset check passes with it alone (``make
 netlist-reset-units NETLIST_FILE=6_final.v NETLIST_UNITS=bw_ecmp``, 55
-seconds, 1.3 GB).
+seconds, 1.3 GB). That of ``bw_key_build`` on its current RTL gives 200
+results and 0 errors in ``top_smoke`` (25 minutes at 1.7 GB beside
+layouts, most of it the build), and the reset check passes with the
+netlists of ``bw_key_build``, ``bw_ecmp`` and parser step 1 of the
+current RTL together (``make netlist-reset-units NETLIST_FILE=6_final.v
+NETLIST_UNITS="bw_key_build bw_ecmp bw_hdr_parse_pnr_step:1"``, with
+``PNR_WORK`` a folder that holds the three layouts, 81 seconds, 1.9 GB).
+These are the routed netlists of the current RTL that were on the build
+machine, so the reset check has not run with every laid-out design in
+place at once.
 
 The results with the routed netlists of the submodule layouts of section 6.2
 are listed in the following table. Each netlist was first compared with
