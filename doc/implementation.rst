@@ -2364,13 +2364,15 @@ synthesis.
 Design                         Macros  Die        Global      Setup after   Hold buffers    Outcome
                                                   routing     repair
 =============================  ======  =========  ==========  ============  ==============  ============
-``bw_em_pnr_host``             8       335 um     no          +40 ps        565 (261        see below
-                                                  overflow                  endpoints)
+``bw_em_pnr_host``             8       335 um     no          +40 ps        565 (261        stopped in
+                                                  overflow                  endpoints)      detailed
+                                                                                            routing
 ``bw_em_pnr_flow_choice:0``    8       317 um     no          -17 ps        none needed     detailed
                                                   overflow    (``sbe_o``)                   routing not
                                                                                             run
-``bw_acl_walk_pnr_level:0``    12      396 um     no          +97 ps        2,280 (1,273    see below
-                                                  overflow                  endpoints)
+``bw_acl_walk_pnr_level:0``    12      396 um     no          +97 ps        2,280 (1,273    stopped in
+                                                  overflow                  endpoints)      detailed
+                                                                                            routing
 ``bw_lpm_pnr_node:1``          18      514 um     not run     -698 ps at    13,869 (4,194   stopped in
                                                               clock tree    endpoints)      clock tree
                                                               synthesis                     synthesis
@@ -2378,6 +2380,14 @@ Design                         Macros  Die        Global      Setup after   Hold
                                                   overflows   clock tree    endpoints)      global
                                                               synthesis                     routing
 =============================  ======  =========  ==========  ============  ==============  ============
+
+The router of the EM host table left 9,905 violations after its first
+pass, which took 62 minutes on two threads, and 3,131 at 80 percent of its
+second. It was then stopped by the kernel for lack of memory, after 107
+minutes at a peak of 15.6 GB, while the test builds of a CI run shared the
+machine. Its router alone had held 14.6 GB in the first pass, when the ACL
+walk level's router beside it was stopped (below).
+Neither design has routed figures.
 
 The worst setup path of the flow choice bank runs from a macro through the
 SECDED decode of its word to the ``sbe_o`` port in the cycle of the read,

@@ -453,7 +453,10 @@ says otherwise.
   698 ps late, and stage 15 needed 9,706 hold buffers. LPM stages 2 to 4
   and the level-0 bank were not run. The EM flow choice bank passed global
   routing with -17 ps left on `sbe_o` after repair, and its detailed routing
-  was not run (doc/implementation.rst section 7).
+  was not run. The EM host table passed global routing (+40 ps after
+  repair), and its router was stopped by the kernel for lack of memory in
+  its second pass, at a peak of 15.6 GB beside a CI run, so it has no
+  routed figures (doc/implementation.rst section 7).
   The ACL bucket bank (bw_acl_bucket_pnr_bank:0) is a missed layout after
   three attempts: with the stock macro placer, detailed placement found no
   site for three wire buffers that repair put over the macro cluster after
