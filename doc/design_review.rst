@@ -291,4 +291,5 @@ is a line of ``dv/tests.list``.
      - The damaged walk word punts the header with its own bank, which is
        below the banks of every word read after it, and the result word is
        not read.
-     - top_ecc_trie_walk, top_ecc_trie_walk_max, top_ecc_trie
+     - top_ecc_trie_walk, top_ecc_trie_walk_max, top_ecc_trie,
+       lpm_late_read_min, lpm_late_read_stage, lpm_late_read_max

@@ -486,6 +486,9 @@ lpm_readback_min          BW_CFG_MIN      Every written word read back
 lpm_readback_stage        BW_CFG_MIN      As above with the stage test banks
 lpm_tile_edges_min        BW_CFG_MIN      Child blocks against walk tile boundaries
 lpm_tile_edges_max        BW_CFG_MAX      As above at the largest depths
+lpm_late_read_min         BW_CFG_MIN      Reads one level past an uncorrectable walk word
+lpm_late_read_stage       BW_CFG_MIN      As above with the stage test banks
+lpm_late_read_max         BW_CFG_MAX      As above at the largest depths
 lpm_sizing_max            (builder only)  Section 9
 ========================  ==============  ==========================================
 
@@ -526,7 +529,26 @@ prefix bank without a hit, the walk word its correctable error, and the
 result word no event. In every fourth round a walk word at or below the
 level of the match takes the double-bit flip instead, and its bank is
 reported. A walk word above that level is not used, because the level
-after a damaged walk word may be read at a row decoded from it.
+after a damaged walk word is read at a row decoded from it.
+
+The late read tests write a walk word on the path of a key with
+``mop.poison`` set, so that the word is uncorrectable and its data bits are
+those the test chose. They are the word as built, another child row,
+another count or bitmap bit below the key's stride value, or a cleared
+child bit for it. The reference decodes these bits by section 6.2 and
+reads both words of the next level at the decoded row, with their error
+events. One or both of those words are damaged with one or two bits, and
+each of 8 lookups of the key must report them, or report nothing from that
+level when the data bits end the walk. Keys that share the path down to
+the damaged word then look up the other stride values of its node. Each
+test runs 24 rounds and fails when fewer than half of them read a damaged
+word late or none of them ends the walk.
+
+A walk word damaged by backdoor flips cannot be decoded by the reference,
+because the position of the data bits in the code word is not specified.
+The testbench therefore reports an error for any lookup that reads the level
+after such a word while that level holds a damaged word, so that no test
+can place one there unnoticed.
 
 The split write tests write the results of version 1 and then each node
 and level-0 row as its two words, each alone in a maintenance slot between

@@ -666,6 +666,16 @@ lpm_tile_edges_min         MIN      Child blocks that end on the last row and   
                                     linear search (LPM unit, section 10)
 lpm_tile_edges_max         MAX      As lpm_tile_edges_min at the largest         28
                                     depths
+lpm_late_read_min          MIN      A walk word on the path of a key written     29
+                                    uncorrectable with poison and chosen data
+                                    bits, and the words of the next level at
+                                    the row they decode to damaged with one or
+                                    two bits. Every lookup of the key reports
+                                    them, or nothing from that level when the
+                                    bits end the walk (LPM unit, section 10)
+lpm_late_read_stage        MIN      As lpm_late_read_min with the stage test     29
+                                    banks
+lpm_late_read_max          MAX      As lpm_late_read_min at the largest depths   29
 lpm_sizing_max             none     The testbench trie builder alone, sizing
                                     the BW_CFG_MAX table of the LPM unit,
                                     section 9

@@ -187,6 +187,7 @@ module tb_lpm;
     bit [1:0]        kind;
     int              addr;
     bit [WORD_W-1:0] data;
+    bit              poison;
     cut_t            cut;
   } op_t;
 
@@ -243,12 +244,18 @@ module tb_lpm;
   int                         bad_kind    [string];
   int                         bad_on      [string];
   int                         bad_off     [string];
+  bit            [WORD_W-1:0] bad_data    [string];
   planned_t                   flip_plan   [     $];
   bit                         plan_req;
   bit                         cut_word    [string];
   int                         sbe_seen    [    BANKS];
   int                         dbe_seen    [    BANKS];
   int                         dbe_addr    [    BANKS];
+  int                         late_reads;
+  int                         late_hits;
+  int                         late_level;
+  int                         late_row;
+  bit                         late_lost;
 
   // stimulus knobs
   int                         maint_pct;
@@ -318,6 +325,55 @@ module tb_lpm;
     return builder.node_row.exists(name) ? builder.node_row[name] : -1;
   endfunction
 
+  // Row of the next level that a walk word of the key's path leads to, from
+  // the data bits of the word as read, or -1 when it ends the walk. The sum
+  // of child_base, the chunk count and the set bits below the stride value
+  // wraps within the walk tile of the next stage (depth and tile are the
+  // rows of that stage).
+  function automatic int decode_next(input int level, input bw_route_key_t key,
+                                     input bit [WORD_W-1:0] data, input int depth,
+                                     input int tile);
+    /* verilator no_inline_task */
+    bw_lpm_l0_walk_t top;
+    bw_lpm_walk_t    node;
+    int              value;
+    int              chunk;
+    int              rank;
+    int              base;
+    if (level >= (key.ipv6 ? LPM_STAGES : V4_STAGES)) return -1;
+    if (level == 0) begin
+      top = bw_lpm_l0_walk_t'(data[$bits(bw_lpm_l0_walk_t)-1:0]);
+      if (!top.child_v) return -1;
+      return int'(top.child) % depth;
+    end
+    node  = bw_lpm_walk_t'(data[$bits(bw_lpm_walk_t)-1:0]);
+    value = int'(key.dst[127-STRIDE*level-:STRIDE]);
+    if (!node.ext_bmp[value]) return -1;
+    chunk = value / CHUNK;
+    rank  = int'(node.ext_cnt[chunk]);
+    for (int b = chunk * CHUNK; b < value; b++) rank += int'(node.ext_bmp[b]);
+    base = int'(node.child_base) % depth;
+    return base - base % tile + (base % tile + rank) % tile;
+  endfunction
+
+  function automatic int next_row(input int level, input bw_route_key_t key,
+                                  input bit [WORD_W-1:0] data);
+    return decode_next(level, key, data, builder.node_depth[level+1], builder.tile_rows[level+1]);
+  endfunction
+
+  // A word of the banks of a level that is damaged for this slot
+  function automatic bit level_damaged(input int entry, input int level);
+    int bank;
+    int addr;
+    foreach (bad_kind[name]) begin
+      void'($sscanf(name, "%d/%d", bank, addr));
+      if ((bank == lpm_walk_bank(level) || bank == lpm_pfx_bank(level)) &&
+          word_state(entry, bank, addr) != CLEAN)
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // The walk reads the walk and prefix words of level 0 and of every node
   // on the path, and stops after the first uncorrectable walk word. An
   // emptied walk word ends the walk, so only prefixes up to its level count,
@@ -325,9 +381,14 @@ module tb_lpm;
   // uncorrectable word of either kind punts the lookup with the lowest such
   // bank, and the result word is read only when no read word was
   // uncorrectable. With record set, the error events of the reads are noted.
-  // The walk may still read the level after a damaged walk word, at a row
-  // decoded from it, which is left out here. The tests place no other
-  // damaged word where that read can land.
+  //
+  // The level after an uncorrectable walk word is still read at the row
+  // that the word's data bits decode to, both words and nothing deeper. Only
+  // a word written with poison has known data bits. A walk word damaged by
+  // backdoor flips has them wherever the flips fell in the code word, so a
+  // damaged word in the level after it sets late_lost. The model names the
+  // damaged walk word in late_level and late_row, and step() notes the
+  // reads after it.
   function automatic expect_t model(input bw_slot_t slot, input bw_route_key_t key,
                                     input int entry, input bit record);
     expect_t               e;
@@ -375,6 +436,10 @@ module tb_lpm;
       if (walk_state == DBE) begin
         if (dbe_bank < 0 || walk_bank < dbe_bank) dbe_bank = walk_bank;
         stop = 1'b1;
+        if (record && level < last) begin
+          late_level = level;
+          late_row   = row;
+        end
       end else if (cut_word.exists(word_name(walk_bank, row))) begin
         limit = (level == 0) ? STRIDE + 1 : STRIDE * (level + 1);
         stop  = 1'b1;
@@ -400,6 +465,30 @@ module tb_lpm;
       e.route = route;
     end
     return e;
+  endfunction
+
+  // Both words of the level after an uncorrectable walk word, read at the
+  // row decoded from it. Their errors are reported, and their contents
+  // reach no result.
+  function automatic void late_read(input int entry, input bw_route_key_t key, input int level,
+                                    input int row);
+    string name;
+    int    next;
+    int    walk_state;
+    int    pfx_state;
+    name = word_name(lpm_walk_bank(level), row);
+    if (!bad_data.exists(name)) begin
+      if (level_damaged(entry, level + 1)) late_lost = 1'b1;
+      return;
+    end
+    next = next_row(level, key, bad_data[name]);
+    if (next < 0) return;
+    walk_state = word_state(entry, lpm_walk_bank(level + 1), next);
+    pfx_state  = word_state(entry, lpm_pfx_bank(level + 1), next);
+    note_read(entry, lpm_walk_bank(level + 1), next, walk_state);
+    note_read(entry, lpm_pfx_bank(level + 1), next, pfx_state);
+    late_reads++;
+    if (walk_state != CLEAN || pfx_state != CLEAN) late_hits++;
   endfunction
 
   // Reference view of a failing lookup
@@ -514,6 +603,20 @@ module tb_lpm;
   // One clock
   // ===========================================================================
 
+  // A write with poison leaves its word uncorrectable with the data bits it
+  // carries, and a plain write to that word makes it clean again
+  function automatic void poison_word(input int bank, input op_t op);
+    string name;
+    name = word_name(bank, op.addr);
+    if (op.poison) begin
+      bad_kind[name] = DBE;
+      bad_data[name] = op.data;
+    end else if (bad_data.exists(name)) begin
+      bad_kind.delete(name);
+      bad_data.delete(name);
+    end
+  endfunction
+
   // Operations of a maintenance slot entering now, one per bound bank
   function automatic void bind_ops(input logic [BANKS-1:0] bound);
     op_t op;
@@ -541,6 +644,7 @@ module tb_lpm;
         end
         if (op.cut == CUT_SET) cut_word[word_name(bank, op.addr)] = 1'b1;
         if (op.cut == CUT_CLEAR) cut_word.delete(word_name(bank, op.addr));
+        if (op.kind == MOP_WRITE) poison_word(bank, op);
       end
     end
   endfunction
@@ -642,8 +746,14 @@ module tb_lpm;
       slot.version = 1'($urandom());
     end
     slot_in                 = slot;
+    late_level              = -1;
     e                       = model(slot, keys.route_key, cycle, 1'b1);
     expect_ring[cycle%RING] = e;
+    if (late_level >= 0) late_read(cycle, keys.route_key, late_level, late_row);
+    if (late_lost) begin
+      fail("a lookup reads the level after a flipped walk word, which holds a damaged word");
+      late_lost = 1'b0;
+    end
     if (e.hit) hits++;
     if (e.err.dbe) err_lookups++;
 
@@ -660,7 +770,7 @@ module tb_lpm;
         mop.kind   = op.kind;
         mop.bank   = BANK_W'(queue_bank(k));
         mop.addr   = ADDR_W'(op.addr);
-        mop.poison = 1'b0;
+        mop.poison = op.poison;
         mop.data   = op.data;
         if (op.kind == MOP_READ) begin
           read_busy = 1'b1;
@@ -841,22 +951,24 @@ module tb_lpm;
   endfunction
 
   function automatic void queue_write(input int bank, input int addr, input bit [WORD_W-1:0] data,
-                                      input cut_t cut = CUT_NONE);
+                                      input cut_t cut = CUT_NONE, input bit poison = 1'b0);
     op_t op;
-    op.kind = MOP_WRITE;
-    op.addr = addr;
-    op.data = data;
-    op.cut  = cut;
+    op.kind   = MOP_WRITE;
+    op.addr   = addr;
+    op.data   = data;
+    op.poison = poison;
+    op.cut    = cut;
     pending[queue_of(bank)].push_back(op);
     shadow[word_name(bank, addr)] = data;
   endfunction
 
   function automatic void queue_read(input int bank, input int addr);
     op_t op;
-    op.kind = MOP_READ;
-    op.addr = addr;
-    op.data = '0;
-    op.cut  = CUT_NONE;
+    op.kind   = MOP_READ;
+    op.addr   = addr;
+    op.data   = '0;
+    op.poison = 1'b0;
+    op.cut    = CUT_NONE;
     pending[queue_of(bank)].push_back(op);
   endfunction
 
@@ -1440,6 +1552,211 @@ module tb_lpm;
   endtask
 
   // ===========================================================================
+  // Reads one level past an uncorrectable walk word
+  // ===========================================================================
+
+  // Deepest level that the walk of a key reaches on clean tables
+  function automatic int path_depth(input int version, input bw_route_key_t key);
+    int last;
+    last = key.ipv6 ? LPM_STAGES : V4_STAGES;
+    for (int level = 1; level <= last; level++) begin
+      if (level_row(version, key, level) < 0) return level - 1;
+    end
+    return last;
+  endfunction
+
+  // One maintenance slot that binds the queued operations of the unit
+  task automatic bind_alone();
+    while (!pending_empty()) @(posedge clk);
+    script.push_back('{maint: 1'b1, version: 1'b0, key: '0});
+    while (script.size() > 0) @(posedge clk);
+    drain();
+  endtask
+
+  function automatic bit pending_empty();
+    for (int k = 0; k < LPM_BANKS; k++) if (pending[k].size() > 0) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // Walk word data of a round: the word as built (0), another child_base or
+  // child (1), another rank for the key's stride value (2), or no child for
+  // it (3). Only data bits that keep the child row inside the bank change.
+  function automatic bit [WORD_W-1:0] late_data(input int level, input bw_route_key_t key,
+                                                input bit [WORD_W-1:0] clean, input int kind,
+                                                input int depth);
+    /* verilator no_inline_task */
+    bw_lpm_l0_walk_t top;
+    bw_lpm_walk_t    node;
+    int              value;
+    int              chunk;
+    int              low;
+    int              below  [$];
+    if (kind == 0) return clean;
+    if (level == 0) begin
+      top = bw_lpm_l0_walk_t'(clean[$bits(bw_lpm_l0_walk_t)-1:0]);
+      if (kind == 3) top.child_v = 1'b0;
+      else top.child = top.child ^ PTR_W'($urandom_range(1, depth - 1));
+      return WORD_W'(top);
+    end
+    node  = bw_lpm_walk_t'(clean[$bits(bw_lpm_walk_t)-1:0]);
+    value = int'(key.dst[127-STRIDE*level-:STRIDE]);
+    chunk = value / CHUNK;
+    low   = chunk * CHUNK;
+    case (kind)
+      1: node.child_base = node.child_base ^ PTR_W'($urandom_range(1, depth - 1));
+      2: begin
+        for (int b = low; b < value; b++) below.push_back(b);
+        if (below.size() > 0 && $urandom_range(1)) begin
+          value               = below[$urandom_range(below.size() - 1)];
+          node.ext_bmp[value] = ~node.ext_bmp[value];
+        end else begin
+          node.ext_cnt[chunk] = node.ext_cnt[chunk] + 8'($urandom_range(1, 255));
+        end
+      end
+      default: node.ext_bmp[value] = 1'b0;
+    endcase
+    return WORD_W'(node);
+  endfunction
+
+  // A walk word on the path of a key is written with poison, so that it is
+  // uncorrectable with the data bits the test chose, and the level after it
+  // is damaged at the row those bits decode to (or, when they end the walk,
+  // at the row of the clean path). Every lookup of the key must report the
+  // damaged words of that level, and none when the walk ends. Keys that
+  // share the path above the damaged word then look up the other stride
+  // values of its node.
+  task automatic phase_late(input int rounds);
+    int hit_rounds;
+    int end_rounds;
+    int hit_lookups;
+    hit_rounds  = 0;
+    end_rounds  = 0;
+    hit_lookups = 0;
+    for (int n = 0; n < rounds; n++) begin
+      bw_route_key_t              key;
+      bit            [WORD_W-1:0] clean;
+      bit            [WORD_W-1:0] bad;
+      bit            [  1023:0]   fm          [$];
+      int                         fb          [$];
+      int                         fr          [$];
+      int                         level;
+      int                         reached;
+      int                         row;
+      int                         next;
+      int                         target;
+      int                         kind;
+      int                         which;
+      int                         hits_before;
+      bit                         found;
+
+      found = 1'b0;
+      repeat (4000) begin
+        key = prefix_key(0);
+        if (key.ipv6 != (n % 2 == 1)) continue;
+        reached = path_depth(0, key);
+        if (reached >= 1) begin
+          found = 1'b1;
+          break;
+        end
+      end
+      if (!found) begin
+        fail("no key whose walk reaches stage 1");
+        continue;
+      end
+
+      // the damaged walk word and the row its data bits lead to
+      level = $urandom_range(reached - 1);
+      row   = level_row(0, key, level);
+      kind  = n % 4;
+      if (level == 0 && kind == 2) kind = 1;
+      clean = stored(lpm_walk_bank(level), row);
+      bad   = late_data(level, key, clean, kind, builder.node_depth[level+1]);
+      next  = next_row(level, key, bad);
+      if ((next < 0) != (kind == 3)) fail($sformatf("round %0d: the decoded row is %0d", n, next));
+      if (kind == 0 && next != level_row(0, key, level + 1))
+        fail($sformatf("round %0d: the clean word decodes to row %0d", n, next));
+      target = (next >= 0) ? next : level_row(0, key, level + 1);
+
+      // one or both words of the next level, one or two bits each
+      which = $urandom_range(2);
+      if (which != 1) fb.push_back(lpm_walk_bank(level + 1));
+      if (which != 0) fb.push_back(lpm_pfx_bank(level + 1));
+      foreach (fb[i]) begin
+        fr.push_back(target);
+        fm.push_back(bit_mask(fb[i], $urandom_range(1, 2)));
+      end
+
+      hdr_pct   = 0;
+      maint_pct = 0;
+      drain();
+      queue_write(lpm_walk_bank(level), row, bad, CUT_NONE, 1'b1);
+      bind_alone();
+      foreach (fb[i]) damage(fb[i], fr[i], fm[i]);
+
+      // the key alone
+      clear_events();
+      hits_before = late_hits;
+      repeat (8) script.push_back('{maint: 1'b0, version: 1'b0, key: key});
+      drain();
+      if (dbe_seen[lpm_walk_bank(level)] != 8)
+        fail($sformatf("%0d dbe events from %s, expected 8", dbe_seen[lpm_walk_bank(level)],
+                       bank_name(lpm_walk_bank(level))));
+      foreach (fb[i]) begin
+        int seen;
+        int want_count;
+        seen       = ($countones(fm[i]) == 1) ? sbe_seen[fb[i]] : dbe_seen[fb[i]];
+        want_count = (next >= 0) ? 8 : 0;
+        if (seen != want_count || sbe_seen[fb[i]] + dbe_seen[fb[i]] != want_count)
+          fail($sformatf("%s row %0d behind %s row %0d: %0d sbe and %0d dbe events, expected %0d %s",
+                         bank_name(fb[i]), target, bank_name(lpm_walk_bank(level)), row,
+                         sbe_seen[fb[i]], dbe_seen[fb[i]], want_count,
+                         ($countones(fm[i]) == 1) ? "sbe" : "dbe"));
+      end
+      if (next >= 0) begin
+        hit_rounds++;
+        hit_lookups += late_hits - hits_before;
+      end else begin
+        end_rounds++;
+      end
+
+      // other stride values of the damaged node, and random traffic
+      targets.delete();
+      target_ver.delete();
+      target_keep.delete();
+      targets.push_back(key);
+      target_ver.push_back(0);
+      target_keep.push_back(level == 0 ? STRIDE : STRIDE * level);
+      target_pct  = 70;
+      invalid_pct = 0;
+      hdr_pct     = 100;
+      run(300);
+      hdr_pct = 0;
+      drain();
+
+      foreach (fb[i]) repair(fb[i], fr[i], fm[i]);
+      queue_write(lpm_walk_bank(level), row, clean);
+      bind_alone();
+      if (bad_kind.num() != 0) fail("damaged words left after the repair");
+      target_pct  = 0;
+      invalid_pct = 6;
+      hdr_pct     = 90;
+      maint_pct   = 30;
+      run(200);
+      $display("late read: %s key, %s row %0d %s, %s",
+               key.ipv6 ? "IPv6" : "IPv4", bank_name(lpm_walk_bank(level)), row,
+               (kind == 0) ? "as built" : (kind == 1) ? "other child row" :
+               (kind == 2) ? "other rank" : "no child",
+               (next >= 0) ? $sformatf("level %0d read at row %0d", level + 1, next) :
+                             $sformatf("walk ends, level %0d row %0d not read", level + 1, target));
+    end
+    drain();
+    $display("late reads: %0d rounds onto damaged words, %0d rounds ending the walk, %0d lookups of the key reporting them, %0d late reads in all, %0d onto damaged words",
+             hit_rounds, end_rounds, hit_lookups, late_reads, late_hits);
+    if (hit_rounds < rounds / 2) fail($sformatf("only %0d rounds read a damaged word late", hit_rounds));
+    if (end_rounds == 0) fail("no round ends the walk at the damaged word");
+  endtask
+
+  // ===========================================================================
   // The two words of a row in two maintenance slots
   // ===========================================================================
 
@@ -1785,6 +2102,9 @@ module tb_lpm;
     ops_done       = 0;
     events_checked = 0;
     swaps          = 0;
+    late_reads     = 0;
+    late_hits      = 0;
+    late_lost      = 1'b0;
     rr_bank        = 0;
     read_busy      = 1'b0;
     slot_alone     = 1'b0;
@@ -1832,6 +2152,13 @@ module tb_lpm;
       hdr_pct = 90;
       run(2000);
       phase_prefix_dbe(12);
+      drain();
+    end else if (mode == "late") begin
+      start_tables();
+      phase_load(0, 0);
+      hdr_pct = 90;
+      run(1000);
+      phase_late(24);
       drain();
     end else if (mode == "split") begin
       start_tables();

@@ -626,6 +626,17 @@ says otherwise.
   word named uncorrectable must be logged (13 words at BW_CFG_MIN and 10 at
   BW_CFG_MAX in the runs of top_ecc_all_banks and top_ecc_all_banks_max in
   `make test`).
+- The level after an uncorrectable walk word is read at the row that the
+  data bits of the damaged word decode to (doc/lpm.rst section 7). The
+  testbench models cannot decode a walk word damaged by backdoor flips,
+  because the position of the data bits in the SECDED code word is not
+  specified. The LPM unit testbench predicts that read exactly for walk
+  words written with poison (lpm_late_read_min, lpm_late_read_stage,
+  lpm_late_read_max), and it reports an error when a lookup reads the level
+  after a flipped walk word while that level holds a damaged word. The
+  whole-block model leaves that read out, so a test that flips a walk word
+  and a word of the level after it at once can see one error event more
+  than the model expects.
 - `.ci/run` was not run on a 2-core machine. Its CPU time on 8 cores (97
   to 122 CPU minutes in the five timed runs, 99 in the last) gives an
   estimate of 50 to 60 minutes there, which was not measured.
