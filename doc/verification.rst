@@ -93,7 +93,9 @@ Key build         The profile word and the VRF word of the header's version.
 LPM               For a valid route key, the walk and prefix words of level
                   0 and of the nodes on the path, up to the level of the
                   first uncorrectable walk word, and the result word when
-                  none of these words is uncorrectable
+                  none of these words is uncorrectable. Both words of the
+                  level after that walk word are read at a row that the
+                  model does not know
 EM                For a valid host (flow) key, the four ways of both choice
                   buckets and every stash entry of the host (flow) table
 ACL               With the profile's ACL enabled, the root, the nodes and
@@ -116,7 +118,14 @@ Each header adds at most one event per bank to the expected error counts,
 correctable when an access returned a single-bit word and uncorrectable when
 it returned a double-bit word. An access that returned both counts one of
 each. The counts are compared as a range whose bounds differ only for
-headers that were in flight during a flip. The ranges are left open above in
+headers that were in flight during a flip, and for headers that met an
+uncorrectable walk word above the last level of their family. Such a header
+reads the level after it at the row that the data bits of the damaged word
+decode to (LPM section 7). A flip can fall on any bit of the code word, and
+the position of the data bits in it is not specified, so the model does not
+know that row. When either bank of that level holds a damaged word, the
+upper bound of its counts rises by one, and its uncorrectable words count
+as neighbours in the log check below. The ranges are left open above in
 two cases that the specification does not decide. The keys after an
 uncorrectable profile word are undefined, so the reads of every other bank
 are unknown. The route after an uncorrectable profile, VRF, LPM or EM word

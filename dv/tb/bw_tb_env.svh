@@ -621,8 +621,24 @@ class bw_scoreboard;
     bit [2:0] one;
     foreach (events[b]) events[b] = '0;
     foreach (list[i]) begin
+      if (list[i].maybe) continue;
       one = ecc_events(list[i], view);
       events[list[i].bank] |= one;
+    end
+  endfunction
+
+  // events that reads at unknown rows may add: {sbe, dbe}
+  static function void ecc_maybe(bw_ecc_read list[$], bw_ecc_view view, ref bit [1:0] events[BANKS]);
+    foreach (events[b]) events[b] = '0;
+    foreach (list[i]) begin
+      if (!list[i].maybe) continue;
+      foreach (list[i].addrs[j]) begin
+        case (view.at(list[i].bank, list[i].addrs[j]))
+          ECC_SBE, ECC_SBE_OR_CLEAN: events[list[i].bank][1] = 1'b1;
+          ECC_DBE:                   events[list[i].bank][0] = 1'b1;
+          default:                   ;
+        endcase
+      end
     end
   endfunction
 
@@ -658,16 +674,20 @@ class bw_scoreboard;
     bit     in_early;
     bit     in_late;
     bit [BANKS-1:0] stages;
+    stages = '0;
     foreach (list_early[i])
       foreach (list_early[i].addrs[j])
-        if (early.at(list_early[i].bank, list_early[i].addrs[j]) == ECC_DBE)
-          dbe_words[bw_builder::key(list_early[i].bank, list_early[i].addrs[j])] = 1;
+        if (early.at(list_early[i].bank, list_early[i].addrs[j]) == ECC_DBE) begin
+          if (list_early[i].maybe) stages[ecc_stage(list_early[i].bank)] = 1'b1;
+          else dbe_words[bw_builder::key(list_early[i].bank, list_early[i].addrs[j])] = 1;
+        end
     foreach (list_late[i])
       foreach (list_late[i].addrs[j])
-        if (late.at(list_late[i].bank, list_late[i].addrs[j]) == ECC_DBE)
-          dbe_words[bw_builder::key(list_late[i].bank, list_late[i].addrs[j])] = 1;
+        if (late.at(list_late[i].bank, list_late[i].addrs[j]) == ECC_DBE) begin
+          if (list_late[i].maybe) stages[ecc_stage(list_late[i].bank)] = 1'b1;
+          else dbe_words[bw_builder::key(list_late[i].bank, list_late[i].addrs[j])] = 1;
+        end
     if (dbe_words.size() == 0) return;
-    stages = '0;
     foreach (dbe_words[k]) stages[ecc_stage(int'(k >> 32))] = 1'b1;
     ecc_dbe_cycles.push_back(cycle);
     ecc_dbe_stages.push_back(stages);
@@ -708,6 +728,8 @@ class bw_scoreboard;
     bit         upstream_early;
     bit [2:0]   ev_late[BANKS];
     bit [2:0]   ev_early[BANKS];
+    bit [1:0]   maybe_late[BANKS];
+    bit [1:0]   maybe_early[BANKS];
     bit         differ;
     bit         damaged[BANKS];
     bw_expect   alt;
@@ -726,15 +748,18 @@ class bw_scoreboard;
     bw_ecc_paths::reads(builder, epoch[0], tables_at(epoch, a.cycle), e, late, list_late, unknown_late,
                         upstream_late);
     ecc_tally(list_late, late, ev_late);
+    ecc_maybe(list_late, late, maybe_late);
     if (differ) begin
       bw_ecc_paths::reads(builder, epoch[0], tables_at(epoch, a.cycle), e, early, list_early, unknown_early,
                           upstream_early);
       ecc_tally(list_early, early, ev_early);
+      ecc_maybe(list_early, early, maybe_early);
       if (ev_early != ev_late) ecc_either++;
     end else begin
       unknown_early = unknown_late;
       upstream_early = upstream_late;
       ev_early = ev_late;
+      maybe_early = maybe_late;
     end
 
     if (ecc_watch) begin
@@ -747,9 +772,9 @@ class bw_scoreboard;
     foreach (damaged[b]) damaged[b] = late.banks[b] || early.banks[b];
     for (int b = 0; b < BANKS; b++) begin
       ecc_sbe_min[b] += (ev_late[b][2] && ev_early[b][2]) ? 1 : 0;
-      ecc_sbe_max[b] += (ev_late[b][1] || ev_early[b][1]) ? 1 : 0;
+      ecc_sbe_max[b] += (ev_late[b][1] || ev_early[b][1] || maybe_late[b][1] || maybe_early[b][1]) ? 1 : 0;
       ecc_dbe_min[b] += (ev_late[b][0] && ev_early[b][0]) ? 1 : 0;
-      ecc_dbe_max[b] += (ev_late[b][0] || ev_early[b][0]) ? 1 : 0;
+      ecc_dbe_max[b] += (ev_late[b][0] || ev_early[b][0] || maybe_late[b][0] || maybe_early[b][0]) ? 1 : 0;
       if (ev_late[b] != 0) ecc_hits[b]++;
       if (damaged[b] && b != BK_PROFILE && (unknown_late || unknown_early)) ecc_open[b] = 1;
       if (damaged[b] && b >= BK_ECMP0 && (upstream_late || upstream_early)) ecc_open[b] = 1;

@@ -541,10 +541,13 @@ class bw_ecc_view;
   endfunction
 endclass
 
-// one bank access of a header, with the words it returns
+// One bank access of a header, with the words it returns. A read marked
+// maybe is made at a row the model does not know, or not at all, and lists
+// every damaged word of its bank.
 class bw_ecc_read;
   int bank;
   int addrs[$];
+  bit maybe;
 endclass
 
 // =============================================================================
@@ -650,6 +653,30 @@ class bw_ecc_paths;
     for (int s = 0; s < ACL_SLOTS; s++) r = add(list, int'(bk_acl_leaf(s)), int'(ptr.idx));
   endfunction
 
+  // The level after an uncorrectable walk word is still read, both words at
+  // the row that the data bits of the damaged word decode to (LPM section
+  // 7). A flip may have hit any bit of the code word, and the code layout is
+  // not part of the specification, so that row is unknown. Any damaged word
+  // of the two banks may be read, and the counts allow for it.
+  static function void lpm_late(bw_ecc_view view, bit ipv6, int banks[$], bit dbe[$], int count,
+                                ref bw_ecc_read list[$]);
+    bw_ecc_read r;
+    int         level;
+    int         next[2];
+    if (count < 2 || !dbe[count-2] || !is_lpm_walk_bank(banks[count-2])) return;
+    level = banks[count-2] - int'(BK_LPM_L0);
+    if (level >= (ipv6 ? LPM_STAGES : 3)) return;
+    next = '{lpm_walk_bank(level + 1), lpm_pfx_bank(level + 1)};
+    foreach (next[n]) begin
+      if (!view.banks[next[n]]) continue;
+      r = new();
+      r.bank = next[n];
+      r.maybe = 1'b1;
+      foreach (view.state[k]) if (int'(k >> 32) == next[n]) r.addrs.push_back(int'(k & 32'hFFFF_FFFF));
+      if (r.addrs.size() != 0) list.push_back(r);
+    end
+  endfunction
+
   // both bucket rows and the whole stash of one table
   static function void em(bit is_flow, int bucket0, int bucket1, ref bw_ecc_read list[$]);
     bw_ecc_read r;
@@ -677,6 +704,7 @@ class bw_ecc_paths;
     bit           dbe[$];
     int           buckets;
     int           addr;
+    int           count;
 
     list.delete();
     keys_unknown = 1'b0;
@@ -699,10 +727,12 @@ class bw_ecc_paths;
     if (e.route_key_v) begin
       b.lpm_path(version, e.route_key, banks, rows);
       foreach (banks[i]) dbe.push_back(view.at(banks[i], rows[i]) == ECC_DBE);
-      for (int i = 0; i < bw_builder::lpm_reads(banks, dbe); i++) begin
+      count = bw_builder::lpm_reads(banks, dbe);
+      for (int i = 0; i < count; i++) begin
         r = add(list, banks[i], rows[i]);
         if (dbe[i]) upstream_dbe = 1'b1;
       end
+      lpm_late(view, e.route_key.ipv6, banks, dbe, count, list);
 
       // host table
       host = '0;
@@ -750,6 +780,7 @@ class bw_ecc_paths;
     int best;
     best = -1;
     foreach (list[i]) begin
+      if (list[i].maybe) continue;
       foreach (list[i].addrs[j]) begin
         if (view.at(list[i].bank, list[i].addrs[j]) == ECC_DBE &&
             (best < 0 || list[i].bank < best)) best = list[i].bank;

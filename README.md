@@ -634,9 +634,8 @@ says otherwise.
   words written with poison (lpm_late_read_min, lpm_late_read_stage,
   lpm_late_read_max), and it reports an error when a lookup reads the level
   after a flipped walk word while that level holds a damaged word. The
-  whole-block model leaves that read out, so a test that flips a walk word
-  and a word of the level after it at once can see one error event more
-  than the model expects.
+  whole-block model allows one more error event in each bank of that level
+  that holds a damaged word, and does not require it.
 - `.ci/run` was not run on a 2-core machine. Its CPU time on 8 cores (97
   to 122 CPU minutes in the five timed runs, 99 in the last) gives an
   estimate of 50 to 60 minutes there, which was not measured.
