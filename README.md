@@ -105,20 +105,20 @@ A run is stopped by its testbench's cycle watchdog. The wall-clock limit of
 
 ### CI run time
 
-The last `bash .ci/run` was made on a clean clone of 8d72296 (root, empty
-HOME, CI=true) while a layout, a synthesis and other simulations ran on
-the machine. It took 44.1 minutes and 172 CPU minutes (9,888 s user, 453 s
-system), over the 25-minute and 150-CPU-minute budgets, which were measured
-before on an idle machine (below). `make lint`, `make elab`, `make formal`
-(7 passed), `make test` ("205 passed, 0 failed", top_latency_max its listed
-failure) and `make mutants` (27 killed, 2 proved equivalent, 1 waived)
-passed, and `make coverage` failed because its exclusion list still named
-the scrubber's bank depth function, which had left the RTL. The run ended
-"209 passed, 1 failed". With that exclusion removed (the next commit),
-`make coverage` was run again in the same clone on the same test data and
-passed in 2.5 minutes. A whole `.ci/run` was not repeated on the fixed
-tree, and the tb_lpm builds took up to 18.5 minutes each beside the other
-load, so the run time on an idle machine is not known for this tree.
+The last `bash .ci/run` was made on a clean clone of 520d71c (root, empty
+HOME, CI=true) with no other work on the machine, `/usr/bin/time -v` around
+the whole script. It ended "213 passed, 0 failed" in 45.0 minutes and 210
+CPU minutes (12,136 s user, 485 s system), at a peak resident set of 4.0 GB,
+over the 25-minute and 150-CPU-minute budgets (known issues). `make lint`
+took 3.6 minutes, `make elab` 0.5, `make formal` 1.8 (7 passed), `make
+test` 26.6 minutes and 176 CPU minutes ("208 passed, 0 failed",
+top_latency_max its listed failure; 47 builds took 158 of those CPU
+minutes), `make mutants` 18.2 minutes (27 killed, 2 proved equivalent, 1
+waived) and `make coverage` 12 seconds. The mutant copy of M22 spent most
+of its time in one compile of the LPM unit testbench, which runs on one
+thread. A run before it, on a clean clone of 87ae793 beside layouts and
+test builds, failed in `make formal`, where bank_cover_short was stopped at
+its 300-second limit (23 seconds in the run above).
 
 The C++ compiles of `make test` and `make mutants` go through ccache, which
 `.ci/run` installs, and the cache is kept in `build/ccache`. A run on a clean
@@ -341,8 +341,8 @@ says otherwise.
 | top_deep_walk with one parser step rebuilt from its routed ASAP7 netlist and the rest RTL, BW_CFG_MIN | results equal to the reference model, at least half of the headers walked to step 8 | steps 4, 5, 6, 7 and 8, each alone: 240 results, 0 errors, 203 headers walked to step 8 and 36 to step 7, 10 to 12 min at 1.1 to 1.3 GB each, two runs at once. Step 3 alone: 240 results, 0 errors, 6 min at 1.3 GB. Step 1 alone: 240 results, 0 errors, 205 headers walked to step 8, 34 to step 7 and 1 to step 6, 8 min at 1.5 GB beside the ecmp layout. top_smoke with step 4 from its netlist: 200 results, 0 errors, 12 min at 1.3 GB | `make netlist-parts NETLIST_FILE=6_final.v PNR_WORK=<layout folder> NETLIST_TEST=top_deep_walk NETLIST_PARTS=bw_hdr_parse_pnr_step:4`, `:5`, `:6`, `:7`, `:8`, `:3` and `:1`, and top_smoke with `:4` (top_deep_walk_netlist_bw_hdr_parse_pnr_step_1, top_deep_walk_netlist_bw_hdr_parse_pnr_step_3, top_deep_walk_netlist_bw_hdr_parse_pnr_step_4, top_smoke_netlist_bw_hdr_parse_pnr_step_4, top_deep_walk_netlist_bw_hdr_parse_pnr_step_5, top_deep_walk_netlist_bw_hdr_parse_pnr_step_6, top_deep_walk_netlist_bw_hdr_parse_pnr_step_7, top_deep_walk_netlist_bw_hdr_parse_pnr_step_8) |
 | bw_top netlist at BW_CFG_MIN from unknown registers and memories in Icarus | every control output known after reset | not run: the hierarchical bw_top synthesis at BW_CFG_MIN did not reach the end of technology mapping (see known issues) | `make netlist-reset` |
 | bw_top RTL at BW_CFG_MIN with laid-out units replaced by their routed netlists, from unknown registers and memories in Icarus | every control output known after reset | pass with route_sel, resolve, result_fifo and admit, each alone and the four together, with ecc and route_sel together, with ecmp, ecc and route_sel together, with csr_stats, ecmp, ecc and route_sel together, and with key_build added to those four; pass with the update unit rebuilt from its four netlists (105 s, 1.6 GB), and with those and parser steps 6, 7 and 8 together (155 s, 1.9 GB); on the current tree, pass with the ACL bucket (glue, key line, return slices, slot compares), the ACL walk (glue, return slices), the LPM (glue, return slices) and the parser (glue, result register) from their netlists together, the rest RTL (129 s, 2.1 GB), with the ecmp layout of the current RTL alone (55 s, 1.3 GB), and with the key_build, ecmp and parser step 1 layouts of the current RTL together (81 s, 1.9 GB); these were the routed netlists of the current RTL on the build machine, so no run had every laid-out design in place at once; with the synthesized netlists of the EM flow table designs (99 s, 1.8 GB), and of those with the EM glue and host table (109 s, 2.2 GB). The earlier runs with ecmp and key_build used their layouts of the earlier RTL | `make netlist-reset-units NETLIST_FILE=6_final.v NETLIST_UNITS="bw_route_sel bw_resolve bw_result_fifo bw_admit"`, each unit alone, `NETLIST_UNITS="bw_ecc bw_route_sel"` `NETLIST_UNITS="bw_ecmp bw_ecc bw_route_sel"` `NETLIST_UNITS="bw_csr_stats bw_ecmp bw_ecc bw_route_sel"` and `NETLIST_UNITS="bw_key_build bw_csr_stats bw_ecmp bw_ecc bw_route_sel"`, `NETLIST_UNITS="bw_update_pnr_glue bw_update_cmd bw_update_exec bw_update_axi"` and the same with `bw_hdr_parse_pnr_step:6 bw_hdr_parse_pnr_step:7 bw_hdr_parse_pnr_step:8` added, `NETLIST_UNITS="bw_acl_bucket_pnr_glue bw_acl_bucket_key bw_acl_bucket_ret bw_acl_bucket_pnr_match bw_acl_walk_pnr_glue bw_acl_walk_ret bw_lpm_pnr_glue bw_lpm_ret bw_hdr_parse_pnr_glue bw_hdr_result"`, `NETLIST_UNITS="bw_key_build bw_ecmp bw_hdr_parse_pnr_step:1"`, with `PNR_WORK=<layout folder>`, and `make netlist-reset-units NETLIST_FILE=1_2_yosys.v NETLIST_UNITS="bw_em_pnr_flow_glue bw_em_pnr_flow_match bw_em_pnr_flow_stash bw_em_ret bw_em_pnr_flow_choice:0"` and the same with `bw_em_pnr_glue bw_em_pnr_host` |
-| Line coverage of rtl/ over the 182 unit and top-level tests that pass | at least 90 percent | 97.73 percent (2,456 of 2,513 lines), in the run of tree 5573c7b | `make coverage` |
-| Branch coverage of rtl/ (both arms of every if and ?:) | at least 90 percent | 98.43 percent (751 of 763 arms), in the run of tree 5573c7b | `make coverage` |
+| Line coverage of rtl/ over the 208 unit and top-level tests that pass | at least 90 percent | 97.53 percent (2,450 of 2,512 lines), in the CI run of tree 520d71c | `make coverage` |
+| Branch coverage of rtl/ (both arms of every if and ?:) | at least 90 percent | 98.14 percent (740 of 754 arms), in the CI run of tree 520d71c | `make coverage` |
 | Covergroup bins of the test plan | every bin hit or excluded with its reason | 185 of 186 hit, 1 excluded (see doc/verification.rst section 7) | `make coverage` |
 | Result order and version isolation | proved | proved at small sizes, unbounded | `make formal` |
 | Access order of table banks with 0, 1 and 2 extra access stages (lookups see exactly the writes accessed before them, read returns at the bank latency plus one, no false flags, the initialization sweep) | proved | proved by k-induction at depth 2 on four 4-row banks of the stage test build, covers reached (doc/formal.rst section 4) | `make formal` (bank.sby) |
@@ -405,15 +405,17 @@ says otherwise.
   covers) and a trie with fewer levels at the larger builds. Fewer stages
   are not open either: the banks placed with their stages still fail on
   three sizes (the next entry). The miss is listed after two attempts.
-- `bash .ci/run` meets its budget with little margin: 21.6 minutes and
-  143.6 CPU minutes on 8 cores against 25 and 150, measured beside two
-  low-priority bank placements. bank_prove of `make formal` took 230 s of
-  its 300 s wall-clock limit beside `make test` in that run. With helper
-  invariants on the accesses in flight its induction now closes at depth 2
-  instead of 6, and it took 13 to 17 s of wall time and of CPU time alone
-  on the shared 8-core machine, against 106 to 120 s before, and 13 s
-  within a `make formal` of 81 s (doc/formal.rst section 5), and 51 s in
-  the CI run of tree 851284f on a machine loaded two to three times over. The builds that
+- Missed target: `bash .ci/run` takes 45.0 minutes and 210 CPU minutes on
+  the idle 8-core machine, against 25 minutes and 150 CPU minutes (tree
+  520d71c). Earlier trees took 21.6 minutes and 143.6 CPU minutes. The
+  test builds have grown with the split trie arrays, the rank add and the
+  LPM testbench's model of the reads past an uncorrectable walk word: the
+  LPM unit testbench build now compiles for about 20 minutes on one thread,
+  and `make mutants` waits for it in M22. Splitting that testbench's model
+  code across more C++ files, or fewer LPM testbench builds, was not tried.
+  bank_prove and bank_cover_short of `make formal` meet their 300-second
+  limit alone (17 and 23 s) but bank_cover_short passed that limit beside
+  other builds on a loaded machine. The builds that
   differ only in BW_CONFIG or BW_STAGE_TEST (whole-block, LPM, EM, ACL and
   ECMP testbenches) still build once each, because both defines select the
   package configuration of the RTL. A 2-core run was not made.
@@ -644,9 +646,9 @@ says otherwise.
   after a flipped walk word while that level holds a damaged word. The
   whole-block model allows one more error event in each bank of that level
   that holds a damaged word, and does not require it.
-- `.ci/run` was not run on a 2-core machine. Its CPU time on 8 cores (97
-  to 122 CPU minutes in the five timed runs, 99 in the last) gives an
-  estimate of 50 to 60 minutes there, which was not measured.
+- `.ci/run` was not run on a 2-core machine. Its 210 CPU minutes on 8
+  cores give an estimate of about 105 minutes there, close to the
+  120-minute cut-off of CI, which was not measured.
 - The ACL leaf banks at BW_CFG_MAX hold 16,384 rows (61.6 Mb with SECDED,
   30.8 Mb more than 8,192 rows), because two versions of a random 4,096-rule
   set take 7,027 to 7,869 rows (acl_unit_rules4096 and its seeds 2 to 4 in
