@@ -1072,7 +1072,7 @@ class bw_builder;
     l0_pfx = bw_lpm_l0_pfx_t'(stored(BK_LPM_L0P, addr));
     best = l0_pfx.best_v ? int'(l0_pfx.best_res) : -1;
     addr = int'(l0_walk.child);
-    stages = k.ipv6 ? LPM_STAGES : 3;
+    stages = k.ipv6 ? LPM_STAGES : bw_lpm_pkg::V4_STAGES;
     for (int s = 1; s <= stages && l0_walk.child_v; s++) begin
       banks.push_back(int'(bk_lpm_node(s)));
       rows.push_back(addr);

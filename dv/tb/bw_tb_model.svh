@@ -665,7 +665,7 @@ class bw_ecc_paths;
     int         next[2];
     if (count < 2 || !dbe[count-2] || !is_lpm_walk_bank(banks[count-2])) return;
     level = banks[count-2] - int'(BK_LPM_L0);
-    if (level >= (ipv6 ? LPM_STAGES : 3)) return;
+    if (level >= (ipv6 ? LPM_STAGES : bw_lpm_pkg::V4_STAGES)) return;
     next = '{lpm_walk_bank(level + 1), lpm_pfx_bank(level + 1)};
     foreach (next[n]) begin
       if (!view.banks[next[n]]) continue;
