@@ -19,6 +19,20 @@ set in_delay_min   [expr {0.05 * $clk_period + $clk_insertion}]
 set out_delay_max  [expr {0.25 * $clk_period}]
 set out_delay_min  [expr {0.02 * $clk_period}]
 
+# A design whose own clock tree is far longer than the estimate (the LPM node
+# stages) is laid out against a clock budget from syn/config.mk instead. The
+# top-level tree is taken to delay the clock of each neighbouring design to
+# the same latency, so the neighbours launch its inputs and capture its
+# outputs between the earliest and the latest insertion delay of the budget.
+if {[info exists ::env(BW_BUDGET_INSERTION_MIN)] && $::env(BW_BUDGET_INSERTION_MIN) ne ""} {
+  set budget_min     $::env(BW_BUDGET_INSERTION_MIN)
+  set budget_max     $::env(BW_BUDGET_INSERTION_MAX)
+  set in_delay_max   [expr {0.25 * $clk_period + $budget_max}]
+  set in_delay_min   [expr {0.05 * $clk_period + $budget_min}]
+  set out_delay_max  [expr {0.25 * $clk_period - $budget_min}]
+  set out_delay_min  [expr {0.02 * $clk_period - $budget_max}]
+}
+
 create_clock -name clk -period $clk_period [get_ports clk]
 
 # -----------------------------------------------------------------------------

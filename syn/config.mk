@@ -340,6 +340,17 @@ export BW_MACRO_CHANNEL    = 30
 export CORE_UTILIZATION    = 25
 endif
 
+# The clock tree of an LPM node stage reached 818 ps at a macro and 1,137 ps
+# at a flop of node stage 15 (slow corner, after clock tree synthesis), more
+# than twice the estimate of syn/bw_top.sdc, and hold repair against that
+# estimate added 9,706 to 13,869 buffers. The node stages and the level-0
+# bank that feeds them are therefore laid out against that range as a clock
+# budget, which the stages beside them share.
+ifneq ($(filter $(DESIGN_NAME),bw_lpm_pnr_node bw_lpm_pnr_l0_bank),)
+export BW_BUDGET_INSERTION_MIN = 818
+export BW_BUDGET_INSERTION_MAX = 1137
+endif
+
 # -----------------------------------------------------------------------------
 # LPM banks placed alone (make lpm-stage)
 # -----------------------------------------------------------------------------
