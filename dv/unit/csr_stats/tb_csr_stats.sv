@@ -492,6 +492,12 @@ module tb_csr_stats;
     wr(R_ECC_LOG_POP, 32'h1);
     repeat (4) @(negedge clk);
     expect_eq("log pops per write", pop_count - pops, 1);
+
+    // a read of the write-only register answers zero and pops nothing
+    pops = pop_count;
+    rd_check(R_ECC_LOG_POP, 32'h0);
+    repeat (4) @(negedge clk);
+    expect_eq("log pops per read", pop_count - pops, 0);
     wr(R_ECC_COUNT_SEL, 32'hFFFF_FFC5);
     expect_eq("ECC count select", ecc_count_sel, 69);
     rd_check(R_ECC_COUNT_SEL, 69);

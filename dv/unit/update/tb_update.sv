@@ -413,10 +413,15 @@ module tb_update;
   // AXI master
   // ===========================================================================
 
+  // cycles bready stays low after bvalid, 0 to raise it with the last beat
+  int b_stall = 0;
+
   task automatic axi_write(input logic [15:0] addr, input logic [127:0] words[$],
                            input logic [1:0] burst, input logic [2:0] size,
                            input int bad_strobe_beat, output logic [1:0] resp);
     logic [3:0] id;
+    logic [3:0] held_id;
+    logic [1:0] held_resp;
     @(posedge clk);
     #1;
     id = 4'($urandom_range(15));
@@ -443,8 +448,21 @@ module tb_update;
       wvalid = 1'b0;
       wlast  = 1'b0;
     end
-    bready = 1'b1;
-    do @(negedge clk); while (!bvalid);
+    if (b_stall > 0) begin
+      do @(negedge clk); while (!bvalid);
+      held_id   = bid;
+      held_resp = bresp;
+      repeat (b_stall) begin
+        @(negedge clk);
+        if (!bvalid || bid != held_id || bresp != held_resp) begin
+          fail("write response not held while bready is low");
+        end
+      end
+      bready = 1'b1;
+    end else begin
+      bready = 1'b1;
+      do @(negedge clk); while (!bvalid);
+    end
     resp = bresp;
     if (bid != id) fail("write response carries another ID");
     @(posedge clk);
@@ -767,8 +785,12 @@ module tb_update;
     if (resp != RESP_SLVERR) fail("write to the read window not answered SLVERR");
     axi_write(16'h0FF0, part, BURST_INCR, 3'd4, -1, resp);
     if (resp != RESP_SLVERR) fail("burst past the write window not answered SLVERR");
+    b_stall = 3;
+    axi_write(16'h0FF0, part, BURST_INCR, 3'd4, -1, resp);
+    if (resp != RESP_SLVERR) fail("held response to a refused burst not SLVERR");
     axi_write(16'h0FF0, part, BURST_FIXED, 3'd4, -1, resp);
     if (resp != RESP_OKAY) fail("FIXED burst at the window end refused");
+    b_stall = 0;
     expect_mem[key_of(BK_PROFILE, 20'd9)] = '1 & width_mask(BK_PROFILE);
     expect_poison[key_of(BK_PROFILE, 20'd9)] = 1'b0;
     expect_writes++;
