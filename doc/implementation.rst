@@ -151,6 +151,26 @@ Layout               Setup           Hold
 ``bw_csr_stats``     +406            +22
 ===================  ==============  ==============
 
+The clock tree of a design with many macros in rows with channels is
+longer than the estimate. The EM host table measured 280 to 504 ps
+(section 6), 31 ps above it, and was not laid out again with a larger
+estimate. The LPM node stages measured 790 to 1,137 ps (section 7), and
+against the estimate 4,000 and more endpoints of a stage failed hold. The
+node stages and the level-0 bank that feeds them are therefore laid out
+against a clock budget instead. ``syn/config.mk`` gives them the earliest
+and the latest insertion delay of the budget (``BW_BUDGET_INSERTION_MIN``
+818 ps and ``BW_BUDGET_INSERTION_MAX`` 1,137 ps, the figures of node stage
+15 at the slow corner), and ``syn/bw_top.sdc`` then takes the designs
+beside them to launch their inputs and capture their outputs anywhere
+between the two. Their port delays are listed in the following table.
+
+=================  ====================  ====================
+Port direction     Maximum               Minimum
+=================  ====================  ====================
+Input              1,832 ps              957 ps
+Output             -123 ps               -1,081 ps
+=================  ====================  ====================
+
 The synthesis runs of sections 4 and 5 span the first three estimates, and
 the sections do not record which estimate each run used. The estimate
 moves only the setup budget of the input paths before clock tree
@@ -680,6 +700,7 @@ Design                           Cells    Macros  Setup   Hold   Peak memory  Ru
 ``bw_hdr_parse_pnr_glue``        2,220    0       +1,287  +25    1.5 GB       7 min
 ``bw_hdr_result``                5,615    0       +1,102  +51    5.1 GB       18 min
 ``bw_hdr_entry``                 7,394    0       +410    +51    7.2 GB       22 min
+``bw_em_pnr_host``               38,180   8       +667    +19    16.6 GB      58 min
 ===============================  =======  ======  ======  =====  ===========  ========
 
 Parser step 4, the LPM result bank and the EM glue are layouts of tree
@@ -715,6 +736,21 @@ bucket slice on a 26 um die, because synthesis maps the slices to about
 60 um2 where the estimate gave 440. At 0.3 percent by the synthesized area
 they placed their pins on dies of 139 and 161 um (1.2 and 1.1 percent after
 the port buffers) and pass.
+
+The EM host table was laid out on tree 782f67c, whose EM RTL and flow
+settings are those of the current tree (the later constraint change of
+section 2 applies to the LPM designs only). Its eight 256x256 macros sit
+in rows with 30 um channels at 25 percent utilization, and the design area
+of 28,146 um2 fills 25.3 percent of a 111,081 um2 core. Its first run was
+stopped in detailed routing (section 7), and the second resumed from global
+routing, alone on the machine on six threads (``make pnr
+PNR_UNITS=bw_em_pnr_host PNR_CORES=6``). Its router left 9,905 violations
+after the first pass and 1,299, 825, 17, 3, 3 and none after the next six,
+and all 39,610 nets are routed. Setup slack is +667 ps at the slow corner
+and +808 ps at the fast one, hold slack +40 and +19 ps. The clock insertion
+delay is 280 to 504 ps at the slow corner and 203 to 324 ps at the fast
+one. The 58 minutes and the 16.6 GB peak (16.2 GB in the router) are those
+of the resumed run. Its routed database was not kept after the run.
 
 The LPM read return slice and glue and the EM flow table's return merge,
 glue and entry compare after the cut of section 6.2 were laid out one after
@@ -2364,9 +2400,9 @@ synthesis.
 Design                         Macros  Die        Global      Setup after   Hold buffers    Outcome
                                                   routing     repair
 =============================  ======  =========  ==========  ============  ==============  ============
-``bw_em_pnr_host``             8       335 um     no          +40 ps        565 (261        stopped in
-                                                  overflow                  endpoints)      detailed
-                                                                                            routing
+``bw_em_pnr_host``             8       335 um     no          +40 ps        565 (261        pass in its
+                                                  overflow                  endpoints)      second run
+                                                                                            (section 6)
 ``bw_em_pnr_flow_choice:0``    8       317 um     no          -17 ps        none needed     detailed
                                                   overflow    (``sbe_o``)                   routing not
                                                                                             run
@@ -2386,8 +2422,9 @@ pass, which took 62 minutes on two threads, and 3,131 at 80 percent of its
 second. It was then stopped by the kernel for lack of memory, after 107
 minutes at a peak of 15.6 GB, while the test builds of a CI run shared the
 machine. Its router alone had held 14.6 GB in the first pass, when the ACL
-walk level's router beside it was stopped (below).
-Neither design has routed figures.
+walk level's router beside it was stopped (below). The second run resumed
+from global routing alone on the machine and passes (section 6). The flow
+choice bank has no routed figures.
 
 The worst setup path of the flow choice bank runs from a macro through the
 SECDED decode of its word to the ``sbe_o`` port in the cycle of the read,
@@ -2407,9 +2444,28 @@ minutes at a peak of 1.9 GB. Stage 15 placed its hold buffers, and its
 global routing then ended with 153 overflows, 112 of them on M6, after its
 30 extra iterations (99 minutes in all at a peak of 2.8 GB). Both failures follow from the port delays of
 a design whose clock tree is much longer than that of the units it sits
-among. Port delays from the placed figures of the neighbouring designs
-(section 6.2) and a clock tree budget per design were not tried. Stages 2
-to 4 and the level-0 bank were not run.
+among.
+
+The second runs of both stages used the clock budget of section 2. In
+stage 15 repair after clock tree synthesis met setup (+0.75 ps, from
+-471 ps over 65 output endpoints), and the clock insertion delay was 790
+to 1,045 ps. Hold repair then ended with violations it could not repair,
+1,239 endpoints in all, the worst -343 ps at ``rank_bits_o[21]`` and
+others at ``walk_rd_ret_o``, ``dst_o`` and the carry line, after it had
+grown the design from 43,376 to 53,344 cells. Global routing then started
+its extra overflow iterations and was stopped after 48 minutes. With the
+budget the launching flops of a stage may be clocked 319 ps earlier than
+the capturing flops beside it, and the reverse, so every path into or out
+of the stage must be at least that long. The second run of stage 1 was
+in hold repair, with -186 ps of setup slack left at ``walk_o``, when the
+machine it ran on was shut down; NODE1_RESULT
+
+A stage that passes needs a clock tree balanced across the stages and the
+designs beside them, which a layout of one design cannot give, or a
+narrower budget from such a tree. Neither was tried, nor port delays from
+the placed figures of the neighbouring designs (section 6.2). Stages 2 to 4
+and the level-0 bank were not run, because they take the same port delays
+and clock trees over 12 to 36 macros.
 
 
 ``bw_key_build`` on its current RTL has 4,852 ports, where the earlier RTL
