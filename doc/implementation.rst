@@ -2458,7 +2458,7 @@ budget the launching flops of a stage may be clocked 319 ps earlier than
 the capturing flops beside it, and the reverse, so every path into or out
 of the stage must be at least that long. The second run of stage 1 was
 in hold repair, with -186 ps of setup slack left at ``walk_o``, when the
-machine it ran on was shut down; NODE1_RESULT
+machine it ran on was shut down, so it has no figures after that step.
 
 A stage that passes needs a clock tree balanced across the stages and the
 designs beside them, which a layout of one design cannot give, or a

@@ -458,7 +458,7 @@ says otherwise.
   delays (`syn/config.mk`). Stage 15 then met setup after clock tree
   synthesis (+0.75 ps), but hold repair left 1,239 endpoints failing, the
   worst by 343 ps at `rank_bits_o[21]`, its best figure, and it was stopped in the extra
-  iterations of global routing after 48 minutes. NODE1_RESULT_README A stage needs a clock tree balanced with
+  iterations of global routing after 48 minutes. The second run of stage 1 was ended by a shutdown of its machine in hold repair, with -186 ps of setup slack left at `walk_o`. A stage needs a clock tree balanced with
   the designs beside it, which a layout of one design cannot give. LPM
   stages 2 to 4 and the level-0 bank were not run. The EM host table
   passes in its second run. The EM flow choice bank passed global
@@ -479,7 +479,7 @@ says otherwise.
   left into a macro's write data when it was stopped for the same reason,
   and with 30 um channels at 25 percent it had +97 ps and its router was
   stopped by the kernel for lack of memory at 10.7 GB beside another
-  router (14.6 GB). ACLWALK_RESULT_README The parser glue
+  router (14.6 GB), so it has no routed figures. The parser glue
   as it was, with 5,648 port bits, did not finish detailed routing within
   16.8 GB in four runs; after its entry and result registers became
   designs of their own, the glue, entry and result registers pass at 1.5,
