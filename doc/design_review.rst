@@ -67,8 +67,15 @@ is a line of ``dv/tests.list``.
      - Every lookup key carries a valid bit. The flow lookup misses on any
        invalid 5-tuple field, and the host and LPM lookups miss on an invalid
        destination.
-     - top_fragment_flow, top_ipv6_past_window, top_random_min,
-       top_random_default, top_random_max
+     - top_fragment_flow (a flow override whose ports equal the payload
+       bytes of non-first fragments), top_ipv6_past_window (ports past byte
+       128 against a port rule), hdr_parse_corpus (inner IPv6 headers
+       across byte 128, their destination left invalid), key_build_random_seed1 (no route key
+       without a valid destination), em_min_seed1 and lpm_walk_min (misses
+       on invalid keys), top_random_min, top_random_default,
+       top_random_max; a destination past byte 128 through the whole block:
+       not checked (no directed case, the random tests meet it only by
+       chance)
    * - 5
      - At full input load every maintenance slot carries one write, so the
        scrubber never runs and moves or read-backs lower the write rate.
@@ -105,7 +112,8 @@ is a line of ``dv/tests.list``.
      - Medium-high
      - The L2 step takes Ethernet and both tags. A header that needs a ninth
        step leaves its remaining fields invalid without an exception.
-     - hdr_parse_corpus, top_long_chains
+     - hdr_parse_corpus, top_long_chains, top_deep_walk (a second inner
+       extension header at step 8, its upper-layer header left for a ninth)
    * - 9
      - A one-word-per-cycle initialization sweep of level 0 holds
        ``s_hdr_tready`` low for 262,144 cycles after every reset.
@@ -166,7 +174,8 @@ is a line of ``dv/tests.list``.
      - High
      - A move whose read is uncorrectable writes the copy with check bits
        that decode as uncorrectable, and then deletes the original.
-     - update_unit_seed1
+     - update_unit_seed1 (the copy written poisoned), tbl_bank_unit (a
+       poisoned write reads back uncorrectable)
    * - 17
      - The member score mixed the hash with {next hop, replica} through two
        adds, rotations and XORs, so the scores of replicas of one next hop
@@ -189,8 +198,9 @@ is a line of ``dv/tests.list``.
      - The stages of each bank are fixed at elaboration by its geometry and
        the unit latencies follow from them, so each build is one
        fixed-latency pipeline with its own latency.
-     - top_latency, top_latency_default, top_latency_max, make lpm-stage
-       (placed level-0 bank and LPM stage)
+     - top_latency, top_latency_default, top_latency_max (fails: 68
+       cycles at BW_CFG_MAX against 64, a known failure of the README),
+       make lpm-stage (placed level-0 bank and LPM stage)
    * - 19
      - Holding every write after a commit until the previous version has
        drained keeps it behind the old headers in the deeper banks, but
@@ -243,9 +253,12 @@ is a line of ``dv/tests.list``.
      - Medium
      - The loops of the deep, stage-1 and level-0 walk arrays are placed
        alone at BW_CFG_MAX before their stage counts are set (implementation
-       section 6.1.6). The deep loop does not yet close at two cycles, which
-       is listed in the README known issues.
-     - make walk-place
+       section 6.1.6). The deep loop closes at two cycles only with the
+       rank add beside each tile group (implementation section 6.1.6.3),
+       and the loop of stages 1 to 3 keeps five cycles. The latency miss
+       at BW_CFG_MAX that remains is listed in the README known issues.
+     - make walk-place (the deep loop at two cycles with the rank add
+       beside each tile group)
    * - 25
      - A double-bit error in the prefix word of a level whose match a
        deeper level replaces could be dropped with the replaced match, and
@@ -272,7 +285,8 @@ is a line of ``dv/tests.list``.
      - Low
      - The latency of every build is a function of the bank geometry in
        ``bw_pkg`` and is measured against 64 cycles at each build.
-     - top_latency, top_latency_default, top_latency_max
+     - top_latency, top_latency_default, top_latency_max (fails: 68
+       cycles at BW_CFG_MAX against 64, a known failure of the README)
    * - 28
      - With the rank add of a walk address done inside one macro tile of
        the next walk array, a child block that crosses a tile boundary
