@@ -6,7 +6,13 @@
 
 Each finding of doc/design_review.rst names in its last column the tests
 of dv/tests.list (the tests of make test) or the make targets that cover it,
-and a finding that names none fails. The README's measured results name
+and a finding that names none fails. A part of that column after a
+semicolon may instead state a case that no test checks, ending in "not
+checked" and an optional reason in parentheses; such a part names no test.
+A finding that no test checks at all says "not checked" and its reason
+alone.
+A finding that names a test of dv/known_failures.list must say right after
+the name, in parentheses beginning with "fails", that the test fails. The README's measured results name
 tests in parentheses after their make target. Every such name must be a
 test of dv/tests.list or dv/capacity.list, a test that the Makefile
 generates, a design that a make target runs, or a make target.
@@ -237,15 +243,40 @@ def review_names():
     return rows, malformed
 
 
+# A stated gap: "<case>: not checked (<reason>)", after a semicolon
+REVIEW_GAP = re.compile(r"^[^;()]*: not checked(?: \([^()]*\))?$")
+TEST_WORD = re.compile(r"\b[a-z][a-z0-9]*_[\w]+\b")
+
+
 def review_errors(names, targets):
     errors = []
     checked = 0
     rows, malformed = review_names()
+    known = read_known()
     if len(rows) < 10:
         errors.append(f"design_review.rst: only {len(rows)} finding rows parsed")
     for finding in malformed:
         errors.append(f"finding {finding}: not five columns")
     for finding, cover in rows:
+        parts = [part.strip() for part in cover.split(";")]
+        cover = parts[0]
+        if re.fullmatch(r"not checked(?: \([^()]*\))?", cover):
+            checked += 1
+            if TEST_WORD.search(cover) or len(parts) > 1:
+                errors.append(f"finding {finding}: 'not checked' with a test name or more parts")
+            continue
+        for gap in parts[1:]:
+            checked += 1
+            if not REVIEW_GAP.match(gap):
+                errors.append(f"finding {finding}: '{gap}' is not '<case>: not checked (<reason>)'")
+            elif TEST_WORD.search(gap):
+                errors.append(f"finding {finding}: the unchecked case '{gap}' names a test")
+        for name in sorted(known):
+            if re.search(rf"(?<![\w-]){re.escape(name)}(?![\w-])", cover):
+                checked += 1
+                if not re.search(rf"(?<![\w-]){re.escape(name)} \(fails\b", cover):
+                    errors.append(f"finding {finding}: {name} is a known failure, and the row "
+                                  "does not say that it fails")
         if not re.search(r"make [\w-]+|\b[a-z][a-z0-9]*_[\w]+\b", cover):
             errors.append(f"finding {finding}: names no test or make target")
         for target in re.findall(r"make ([\w-]+)", cover):
