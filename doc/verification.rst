@@ -360,7 +360,7 @@ top_vxlan_inner_exc                    MIN      The same bad-inner VXLAN header 
                                                 outer-key and inner-key ports
 top_long_chains                        MIN      QinQ, IPv6, four extension headers, TCP,     8
                                                 and QinQ, VXLAN over IPv4, inner TCP
-top_deep_walk                          MIN      240 headers, 203 of them walked to parser
+top_deep_walk                          MIN      240 headers, 203 of them walked to parser    8
                                                 step 8 (VXLAN with inner IPv6 extension
                                                 headers, IPv6 extension before VXLAN)
                                                 and the rest to step 7. Fails when fewer
@@ -558,9 +558,9 @@ result_fifo_unit_seed1     DEFAULT  bw_result_fifo against a queue. A push into
                                     rates. The output holds while stalled and
                                     pop_o equals the handshake
 result_fifo_unit_seed2     DEFAULT  As result_fifo_unit_seed1 on seed 2
-hdr_parse_corpus           none     Every field, valid bit, code and step count  8, 13,
-                                    of the parser corpus, two passes (header     14, 15
-                                    parser, section 8)
+hdr_parse_corpus           none     Every field, valid bit, code and step count  4, 8,
+                                    of the parser corpus, two passes (header     13, 14,
+                                    parser, section 8)                           15
 hdr_parse_corpus_seed2     none     The same, four passes in another order
 hdr_parse_stress_bytes     none     20,000 pairs of random and mutated headers,
                                     each sent twice with different bytes
@@ -585,7 +585,7 @@ key_build_ecc              MIN      Single-bit flips in a profile and a VRF
                                     without an IP layer, an uncorrectable
                                     profile word reported as the lower bank,
                                     and both errors cleared by rewrites
-key_build_random_seed1     MIN      20,000 random slots with headers of both     3
+key_build_random_seed1     MIN      20,000 random slots with headers of both     3, 4
                                     versions, profile and VRF writes, reads and
                                     scrub reads. Every key, bucket hash and
                                     metadata field against the model, across
@@ -602,7 +602,7 @@ key_build_random_stage     MIN      As key_build_random_seed1 on seed 4 with
                                     key leave at their fixed offsets from
                                     admission
 key_build_ecc_stage        MIN      As key_build_ecc with the stage test banks
-lpm_walk_min               MIN      Two versions, two VRFs and both families
+lpm_walk_min               MIN      Two versions, two VRFs and both families     4
                                     against a linear longest-prefix search,
                                     version 1 loaded under lookups of version
                                     0, read-back of both arrays of every
@@ -688,7 +688,7 @@ lpm_late_read_max          MAX      As lpm_late_read_min at the largest depths  
 lpm_sizing_max             none     The testbench trie builder alone, sizing
                                     the BW_CFG_MAX table of the LPM unit,
                                     section 9
-em_min_seed1               MIN      The cases of the exact-match unit, section   11
+em_min_seed1               MIN      The cases of the exact-match unit, section   4, 11
                                     6, against a linear search of every stored
                                     entry (fill, stash, family, moves, updates,
                                     invalid keys, ECC and named errors)
@@ -816,7 +816,7 @@ secded_unit                none     Encoder and decoder at the word widths of
                                     1,500 double flips, adjacent pairs first,
                                     is flagged uncorrectable, and a poisoned
                                     word decodes as uncorrectable
-tbl_bank_unit              none     bw_tbl_bank with one column of 600 words of
+tbl_bank_unit              none     bw_tbl_bank with one column of 600 words of  16
                                     40 bits against a reference array. Every
                                     row cleared by initialization, 30,000
                                     cycles of random lookups, queued reads,
