@@ -2456,9 +2456,15 @@ grown the design from 43,376 to 53,344 cells. Global routing then started
 its extra overflow iterations and was stopped after 48 minutes. With the
 budget the launching flops of a stage may be clocked 319 ps earlier than
 the capturing flops beside it, and the reverse, so every path into or out
-of the stage must be at least that long. The second run of stage 1 was
-in hold repair, with -186 ps of setup slack left at ``walk_o``, when the
-machine it ran on was shut down, so it has no figures after that step.
+of the stage must be at least that long. Stage 1 (``make pnr
+PNR_UNITS=bw_lpm_pnr_node:1 PNR_CORES=2``, its first run with the budget
+having been ended by a shutdown of its machine) met setup after clock tree
+synthesis (+2.4 ps, from -66 ps at ``best_o``). Before hold repair 3,069
+endpoints failed hold, the worst by 292 ps into the carry line, and repair
+inserted 889 buffers and stopped with the worst at -186 ps (``walk_o``) and
+-16.4 ns in all. Detailed placement then found no legal site for 747 of
+the hold buffers (DPL-0036), and the run stopped in clock tree synthesis
+after 38 minutes at a peak of 1.3 GB.
 
 A stage that passes needs a clock tree balanced across the stages and the
 designs beside them, which a layout of one design cannot give, or a

@@ -458,7 +458,7 @@ says otherwise.
   delays (`syn/config.mk`). Stage 15 then met setup after clock tree
   synthesis (+0.75 ps), but hold repair left 1,239 endpoints failing, the
   worst by 343 ps at `rank_bits_o[21]`, its best figure, and it was stopped in the extra
-  iterations of global routing after 48 minutes. The second run of stage 1 was ended by a shutdown of its machine in hold repair, with -186 ps of setup slack left at `walk_o`. A stage needs a clock tree balanced with
+  iterations of global routing after 48 minutes. Stage 1 with the budget met setup after clock tree synthesis (+2.4 ps), but hold repair stopped at -186 ps (`walk_o`) and detailed placement found no site for 747 of its 889 hold buffers. A stage needs a clock tree balanced with
   the designs beside it, which a layout of one design cannot give. LPM
   stages 2 to 4 and the level-0 bank were not run. The EM host table
   passes in its second run. The EM flow choice bank passed global
