@@ -443,7 +443,9 @@ parts are covered by the unit testbench.
 ``dv/unit/update/tb_update.sv`` drives the unit with an AXI4 master, a model
 of admission (random grants and headers, results after 70 cycles or held
 back) and a model of the banks (a FIFO per bank, execution at a bank-specific
-stage between 12 and 62 cycles after the grant, read return two cycles later).
+stage between 12 and 62 cycles after the grant, read return 2 to 7 cycles
+later, drawn per read as the bank latencies of the ECC unit section 6.2
+allow, and every one of these delays drawn in each run).
 Expected values come from its own model of the command stream. At every grant
 it checks the mask against the operations seen since the previous grant, and
 it checks credits, one read in flight, the move slot, writes during a drain

@@ -224,9 +224,19 @@ module tb_update;
   // Bank model
   // ===========================================================================
 
+  // A bank returns a read LAT + 1 cycles after its access, with LAT from 1
+  // to 6 by its access stages (ECC unit, sections 4.3 and 6.2), and the unit
+  // binds a read only after the previous one has returned (update section
+  // 5.2). The delay is drawn per read, so that a unit that timed the return
+  // instead of waiting for it can meet two returns in one cycle, which the
+  // bank model reports.
+  localparam int RET_MIN = 2;
+  localparam int RET_MAX = 7;
+
   bw_mop_t    bank_fifo [NUM_BANKS][$];
   int         exec_ring [RING][$];
   bw_rd_ret_t ret_ring [RING];
+  int         ret_delays [RET_MAX+1] = '{default: 0};
   logic [BANKS-1:0] tb_pend = '0;
   int         reads_out = 0;
   int         slots = 0;
@@ -367,6 +377,7 @@ module tb_update;
             bank_poison[k] = op.poison;
           end else begin
             bw_rd_ret_t r;
+            int         delay;
             r.valid = 1'b1;
             r.kind  = op.kind;
             r.bank  = op.bank;
@@ -374,8 +385,10 @@ module tb_update;
             r.sbe   = 1'b0;
             r.dbe   = bank_bad(k);
             r.data  = bank_word(k);
-            if (ret_ring[(cycle + 2) % RING].valid) fail("two read returns in one cycle");
-            ret_ring[(cycle + 2) % RING] = r;
+            delay = RET_MIN + int'($urandom_range(RET_MAX - RET_MIN));
+            ret_delays[delay]++;
+            if (ret_ring[(cycle + delay) % RING].valid) fail("two read returns in one cycle");
+            ret_ring[(cycle + delay) % RING] = r;
           end
         end
       end
@@ -1075,6 +1088,10 @@ module tb_update;
     end
     if (mark_events == 0 || slots == 0) fail("no markers or slots seen");
     $display("slots %0d, markers %0d, drains %0d", slots, mark_events, drain_events);
+    $display("read returns by cycles after the access: %p", ret_delays);
+    for (int d = RET_MIN; d <= RET_MAX; d++) begin
+      if (ret_delays[d] == 0) fail($sformatf("no read returned %0d cycles after its access", d));
+    end
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("TEST PASSED");
     $finish;
