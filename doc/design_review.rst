@@ -73,9 +73,10 @@ is a line of ``dv/tests.list``.
        across byte 128, their destination left invalid), key_build_random_seed1 (no route key
        without a valid destination), em_min_seed1 and lpm_walk_min (misses
        on invalid keys), top_random_min, top_random_default,
-       top_random_max; a destination past byte 128 through the whole block:
-       not checked (no directed case, the random tests meet it only by
-       chance)
+       top_random_max, top_dst_past_window (inner IPv6 destinations ending at
+       byte 136 or 140 on inner-key ports through the whole block, beside
+       destinations inside the window, against a host route, a prefix, an
+       IPv6 default route and ACL rules)
    * - 5
      - At full input load every maintenance slot carries one write, so the
        scrubber never runs and moves or read-backs lower the write rate.

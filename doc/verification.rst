@@ -356,6 +356,15 @@ top_fragment_flow                      MIN      Non-first IPv4 fragments against
 top_ipv6_past_window                   MIN      IPv6 chains whose upper-layer header         4
                                                 starts past byte 128 against a port rule,
                                                 a host route and a prefix
+top_dst_past_window                    MIN      VXLAN headers on inner-key ports whose       4
+                                                inner IPv6 destination ends at byte 136
+                                                or 140, past the window, and control
+                                                headers with fewer tags whose destination
+                                                ends inside it, against a host route, a
+                                                prefix, an IPv6 default route and ACL
+                                                rules. Fails when fewer than 50 headers
+                                                of either kind reach the model with an
+                                                invalid or a valid destination
 top_vxlan_inner_exc                    MIN      The same bad-inner VXLAN header on           3
                                                 outer-key and inner-key ports
 top_long_chains                        MIN      QinQ, IPv6, four extension headers, TCP,     8

@@ -51,6 +51,7 @@ package bw_top_tests_pkg;
   typedef class bw_test_readback_trie;
   typedef class bw_test_commit_writes;
   typedef class bw_test_scrub_load;
+  typedef class bw_test_dst_window;
 
   // Register offsets of the registers section
   localparam bit [11:0] R_CTRL = 12'h020;
@@ -128,6 +129,7 @@ package bw_top_tests_pkg;
         "readback_trie":     begin bw_test_readback_trie t = new(name, env); test = t; end
         "commit_writes":     begin bw_test_commit_writes t = new(name, env); test = t; end
         "scrub_load":        begin bw_test_scrub_load  t = new(name, env); test = t; end
+        "dst_past_window":   begin bw_test_dst_window  t = new(name, env); test = t; end
         default:             test = null;
       endcase
       return test;
@@ -1260,6 +1262,185 @@ package bw_top_tests_pkg;
     function bit [127:0] inside_prefix(bit [127:0] dst);
       return tgen.addr_in(dst, 48, 1'b1);
     endfunction
+  endclass
+
+  // Inner IPv6 destinations past byte 128 of the header window through the
+  // whole block (Design Review Findings, finding 4). The inner IPv6 base
+  // header starts at byte 84 plus 4 per tag (outer Ethernet 14, outer IPv6 40,
+  // UDP 8, VXLAN 8, inner Ethernet 14), and its destination takes its bytes 24
+  // to 39, so the destination ends at byte 124 plus 4 per tag. With QinQ
+  // outside and one or two inner tags it ends at byte 136 or 140, past the
+  // 128-byte window, and the packet continues past byte 128, so the walk stops
+  // there without exception and the inner base header stays invalid (Header
+  // Parser, section 5). Control headers with at most one tag end it at byte
+  // 124 or 128, inside the window. Every port uses the inner key, and the VRF
+  // holds a host route and a prefix of the destination, an IPv6 default route
+  // for the addresses outside the prefix and ACL rules on the destination, the
+  // ports and the family. The expected results are the model's; the test
+  // counts the headers of each kind whose route key the model marks valid or
+  // invalid and fails when either case falls below MIN_EACH.
+  class bw_test_dst_window extends bw_top_test;
+    localparam int MIN_EACH = 50;
+    localparam int PREFIX_LEN = 32;   // inside the 4 destination bytes below byte 128
+    localparam int TEST_VRF = 5;      // no VRF of the random tables
+
+    function new(string name, bw_env env);
+      super.new(name, env);
+    endfunction
+
+    function bw_hdr_spec tunnel(bit past, bit [127:0] dst);
+      bw_hdr_spec s;
+      bw_hdr_spec inner;
+      int         pick;
+      inner = new();
+      inner.ipv6 = 1'b1;
+      inner.src = tgen.random_addr(1'b1);
+      inner.dst = dst;
+      inner.proto = env.rng.chance(50) ? 8'd6 : 8'd17;
+      inner.sport = 16'(env.rng.range(1024, 65535));
+      inner.dport = env.rng.chance(50) ? 16'd443 : 16'(env.rng.range(1, 4000));
+      inner.payload = env.rng.range(0, 24);
+      s = plain(env.rng.range(0, 63), 1'b1, tgen.random_addr(1'b1), tgen.random_addr(1'b1), 17,
+                env.rng.range(1024, 65535), 4789);
+      if (past) begin
+        s.tags = 2;
+        inner.tags = env.rng.range(1, 2);
+      end else begin
+        pick = env.rng.range(0, 2);
+        s.tags = pick == 1 ? 1 : 0;
+        inner.tags = pick == 2 ? 1 : 0;
+      end
+      inner.port = s.port;
+      s.vxlan = 1'b1;
+      s.vni = 24'(env.rng.next32());
+      s.inner = inner;
+      return s;
+    endfunction
+
+    virtual task body();
+      bw_tables     t;
+      bw_acl_rule_t r;
+      bw_em_host_t  h;
+      bw_prefix_t   p;
+      bw_hdr_spec   s;
+      bw_hdr_item   item;
+      bw_expect     e;
+      bit [127:0]   dst;
+      bit [127:0]   other;
+      bit           past;
+      int           pick;
+      int           count;
+      int           past_invalid;
+      int           past_valid;
+      int           inside_invalid;
+      int           inside_valid;
+      int           sources[int];
+
+      if (!$value$plusargs("headers=%d", count)) count = 240;
+      t = tgen.make(40, 20, 10, 10, 2);
+      dst = tgen.random_addr(1'b1);
+      for (int port = 0; port < 64; port++) begin
+        t.profile[port].vrf = TEST_VRF;
+        t.profile[port].inner_key = 1'b1;
+        t.profile[port].acl_en = 1'b1;
+        t.profile[port].acl_table = 3;
+        t.profile[port].def_action = ACT_PERMIT;
+      end
+      t.vrf_word[TEST_VRF].v6_default.valid = 1'b1;
+      t.vrf_word[TEST_VRF].v6_default.id = 16'd66;
+      t.vrf_word[TEST_VRF].v4_default.valid = 1'b1;
+      t.vrf_word[TEST_VRF].v4_default.id = 16'd44;
+      h = '0;
+      h.vrf = TEST_VRF;
+      h.ipv6 = 1'b1;
+      h.dst = dst;
+      h.route.valid = 1'b1;
+      h.route.id = 16'd777;
+      t.hosts.push_back(h);
+      p.vrf = TEST_VRF;
+      p.ipv6 = 1'b1;
+      p.len = PREFIX_LEN;
+      p.value = prefix_bits(dst, PREFIX_LEN);
+      p.route = '0;
+      p.route.valid = 1'b1;
+      p.route.id = 16'd555;
+      t.prefixes.push_back(p);
+      // a port rule, a destination rule and a family rule
+      t.acl[3].delete();
+      r = '0;
+      r.valid = 1'b1;
+      r.rule = 10;
+      r.action = ACT_DENY;
+      r.dport.care = 1'b1;
+      r.dport.lo = 443;
+      r.dport.hi = 443;
+      t.acl[3].push_back(r);
+      r = '0;
+      r.valid = 1'b1;
+      r.rule = 20;
+      r.action = ACT_MIRROR;
+      r.qos = 5;
+      r.dst.care = 1'b1;
+      r.dst.len = PREFIX_LEN;
+      r.dst.value = prefix_bits(dst, PREFIX_LEN);
+      t.acl[3].push_back(r);
+      r = '0;
+      r.valid = 1'b1;
+      r.rule = 30;
+      r.action = ACT_PERMIT;
+      r.qos = 3;
+      r.flags.care = 1'b1;
+      r.flags.value = 8'h02;
+      r.flags.mask = 8'h02;
+      t.acl[3].push_back(r);
+      env.load(t);
+      env.hdr.gap_pct = 20;
+      env.mon.stall_pct = 10;
+
+      past_invalid = 0;
+      past_valid = 0;
+      inside_invalid = 0;
+      inside_valid = 0;
+      for (int i = 0; i < count; i++) begin
+        past = i % 2 == 0;
+        // the host route, another address of the prefix, or an address
+        // outside it for the default route
+        pick = env.rng.range(0, 99);
+        if (pick < 40) begin
+          other = dst;
+        end else if (pick < 80) begin
+          do other = tgen.addr_in(dst, PREFIX_LEN, 1'b1); while (other == dst);
+        end else begin
+          do other = tgen.random_addr(1'b1); while (prefix_match(other, dst, PREFIX_LEN));
+        end
+        s = tunnel(past, other);
+        item = env.gen.make(s);
+        item.serial = env.serial++;
+        env.hdr.queue.push_back(item);
+        // the model's route key, valid only with a valid destination
+        e = env.sb.model.predict(item, t);
+        if (!e.exc_applied) begin
+          if (e.route_key_v) sources[int'(e.result.route_src)]++;
+          if (past) begin
+            if (e.route_key_v) past_valid++;
+            else past_invalid++;
+          end else begin
+            if (e.route_key_v) inside_valid++;
+            else inside_invalid++;
+          end
+        end
+      end
+      env.drain_results();
+
+      $display("%s: past the window %0d invalid, %0d valid destinations; inside %0d invalid, %0d valid; route sources of the valid ones %p",
+               name, past_invalid, past_valid, inside_invalid, inside_valid, sources);
+      // A stimulus change must not drop either case unseen.
+      if (past_invalid < MIN_EACH || inside_valid < MIN_EACH) begin
+        env.readback_errors++;
+        $display("ERROR: %0d headers past the window with an invalid destination and %0d inside it with a valid one, expected at least %0d of each",
+                 past_invalid, inside_valid, MIN_EACH);
+      end
+    endtask
   endclass
 
   class bw_test_bad_inner extends bw_top_test;
