@@ -1654,7 +1654,8 @@ package bw_top_tests_pkg;
       h.route.valid = 1'b1;
       h.route.id = 16'd10;
       t.hosts.push_back(h);
-      // the IPv4 address in the low bits, as an IPv4-compatible IPv6 address
+      // a second IPv4 entry (family bit 0) whose address bits are those of the
+      // IPv6 address ::a00:1, so that only the family bit tells them apart
       h.dst = 128'h0A00_0001;
       h.route.id = 16'd11;
       t.hosts.push_back(h);
