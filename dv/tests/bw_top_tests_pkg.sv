@@ -53,20 +53,31 @@ package bw_top_tests_pkg;
   typedef class bw_test_scrub_load;
 
   // Register offsets of the registers section
-  localparam bit [11:0] R_CTRL = 12'h020;
-  localparam bit [11:0] R_STATUS = 12'h024;
-  localparam bit [11:0] R_SEQ_DONE = 12'h02C;
-  localparam bit [11:0] R_CMD_ERR = 12'h030;
-  localparam bit [11:0] R_IRQ_STATUS = 12'h040;
-  localparam bit [11:0] R_TOEPLITZ_KEY0 = 12'h080;
-  localparam bit [11:0] R_ECC_LOG_HEAD = 12'h200;
-  localparam bit [11:0] R_ECC_LOG_POP = 12'h208;
-  localparam bit [11:0] R_ECC_COUNT_SEL = 12'h20C;
-  localparam bit [11:0] R_ECC_COUNT = 12'h210;
-  localparam bit [11:0] R_SCRUB_POS = 12'h218;
-  localparam bit [11:0] R_RULE_SEL = 12'h300;
-  localparam bit [11:0] R_RULE_CNT_LO = 12'h304;
-  localparam bit [11:0] R_RULE_CNT_HI = 12'h308;
+  localparam bit [11:0] R_ID             = 12'h000;
+  localparam bit [11:0] R_CTRL           = 12'h020;
+  localparam bit [11:0] R_STATUS         = 12'h024;
+  localparam bit [11:0] R_EPOCH          = 12'h028;
+  localparam bit [11:0] R_SEQ_DONE       = 12'h02C;
+  localparam bit [11:0] R_CMD_ERR        = 12'h030;
+  localparam bit [11:0] R_DRAIN_COUNT    = 12'h034;
+  localparam bit [11:0] R_DRAIN_WAIT     = 12'h038;
+  localparam bit [11:0] R_WRITES         = 12'h03C;
+  localparam bit [11:0] R_IRQ_STATUS     = 12'h040;
+  localparam bit [11:0] R_IRQ_ENABLE     = 12'h044;
+  localparam bit [11:0] R_TOEPLITZ_KEY0  = 12'h080;
+  localparam bit [11:0] R_MSLOT_LO       = 12'h110;
+  localparam bit [11:0] R_ECC_LOG_HEAD   = 12'h200;
+  localparam bit [11:0] R_ECC_LOG_STATUS = 12'h204;
+  localparam bit [11:0] R_ECC_LOG_POP    = 12'h208;
+  localparam bit [11:0] R_ECC_COUNT_SEL  = 12'h20C;
+  localparam bit [11:0] R_ECC_COUNT      = 12'h210;
+  localparam bit [11:0] R_SCRUB_PASSES   = 12'h214;
+  localparam bit [11:0] R_SCRUB_POS      = 12'h218;
+  localparam bit [11:0] R_RULE_SEL       = 12'h300;
+  localparam bit [11:0] R_RULE_CNT_LO    = 12'h304;
+  localparam bit [11:0] R_RULE_CNT_HI    = 12'h308;
+
+  localparam bit [31:0] ID_VALUE = 32'h4257_4143;
 
   localparam string EM_HASH_VECTORS = "dv/tests/cases/em_hash_vectors.txt";
 
@@ -179,15 +190,20 @@ package bw_top_tests_pkg;
     function void check_quiet(string when);
       if (any_ready()) begin
         reset_errors++;
-        env.readback_errors++;
-        $display("ERROR: a port is ready or m_res_tvalid is high %s at cycle %0d", when,
-                 env.vif.cycle);
+        fail($sformatf("a port is ready or m_res_tvalid is high %s at cycle %0d",
+                       when, env.vif.cycle));
       end
     endfunction
 
     // -------------------------------------------------------------------------
     // Helpers
     // -------------------------------------------------------------------------
+
+    // one failed check, counted with the read-back errors
+    function void fail(string text);
+      env.readback_errors++;
+      $display("ERROR: %s", text);
+    endfunction
 
     // Stop before any EM placement when the bucket hashes disagree with the
     // vectors, because every later EM miss would then be misleading.
@@ -258,24 +274,6 @@ package bw_top_tests_pkg;
         t.prefixes.push_back(p);
       end
     endfunction
-
-    task reg_write(bit [11:0] addr, bit [31:0] data);
-      bit [1:0] resp;
-      env.axil.write(addr, data, resp);
-      if (resp != 2'b00) begin
-        env.readback_errors++;
-        $display("ERROR: register write %h answered %0d", addr, resp);
-      end
-    endtask
-
-    task reg_read(bit [11:0] addr, output bit [31:0] data);
-      bit [1:0] resp;
-      env.axil.read(addr, data, resp);
-      if (resp != 2'b00) begin
-        env.readback_errors++;
-        $display("ERROR: register read %h answered %0d", addr, resp);
-      end
-    endtask
   endclass
 
   // ===========================================================================
@@ -355,24 +353,17 @@ package bw_top_tests_pkg;
       $display("latency: %s, acceptance to m_res_tvalid %0d to %0d cycles, build figure %0d, limit 64",
                when, env.sb.lat_min, env.sb.lat_max, expected);
       if (env.sb.lat_count == 0) begin
-        env.readback_errors++;
-        $display("ERROR: no result measured %s", when);
+        fail($sformatf("no result measured %s", when));
         return;
       end
-      if (env.sb.lat_max > 64) begin
-        env.readback_errors++;
-        $display("ERROR: latency %0d cycles exceeds 64 %s", env.sb.lat_max, when);
-      end
-      if (env.sb.lat_min != env.sb.lat_max) begin
-        env.readback_errors++;
-        $display("ERROR: latency varies from %0d to %0d cycles %s without backpressure",
-                 env.sb.lat_min, env.sb.lat_max, when);
-      end
-      if (expected > 0 && (env.sb.lat_min != expected || env.sb.lat_max != expected)) begin
-        env.readback_errors++;
-        $display("ERROR: latency %0d to %0d cycles %s, the build's figure is %0d", env.sb.lat_min,
-                 env.sb.lat_max, when, expected);
-      end
+      if (env.sb.lat_max > 64)
+        fail($sformatf("latency %0d cycles exceeds 64 %s", env.sb.lat_max, when));
+      if (env.sb.lat_min != env.sb.lat_max)
+        fail($sformatf("latency varies from %0d to %0d cycles %s without backpressure",
+                       env.sb.lat_min, env.sb.lat_max, when));
+      if (expected > 0 && (env.sb.lat_min != expected || env.sb.lat_max != expected))
+        fail($sformatf("latency %0d to %0d cycles %s, the build's figure is %0d",
+                       env.sb.lat_min, env.sb.lat_max, when, expected));
     endtask
 
     virtual task body();
@@ -394,10 +385,7 @@ package bw_top_tests_pkg;
       for (int i = 0; i < 300; i++) env.offer(traffic.next());
       env.drain_results();
       check_fixed("back to back", expected);
-      if (expected == 0) begin
-        env.readback_errors++;
-        $display("ERROR: no +expect_latency given, the build's latency is not checked");
-      end
+      if (expected == 0) fail("no +expect_latency given, the build's latency is not checked");
     endtask
   endclass
 
@@ -511,10 +499,7 @@ package bw_top_tests_pkg;
       env.axil.read(addr, data, resp);
       answered = longint'(env.vif.cycle);
       reg_busy = 0;
-      if (resp != 2'b00) begin
-        env.readback_errors++;
-        $display("ERROR: register 0x%03h read answered %0d", addr, resp);
-      end
+      if (resp != 2'b00) fail($sformatf("register 0x%03h read answered %0d", addr, resp));
     endtask
 
     task reg_write(bit [11:0] addr, bit [31:0] data);
@@ -523,10 +508,7 @@ package bw_top_tests_pkg;
       reg_busy = 1;
       env.axil.write(addr, data, resp);
       reg_busy = 0;
-      if (resp != 2'b00) begin
-        env.readback_errors++;
-        $display("ERROR: register 0x%03h write answered %0d", addr, resp);
-      end
+      if (resp != 2'b00) fail($sformatf("register 0x%03h write answered %0d", addr, resp));
     endtask
 
     // Rows of a retired version go back to the free list once DRAIN_COUNT
@@ -537,7 +519,7 @@ package bw_top_tests_pkg;
       longint         answered;
       bw_scrub_sample sample;
       while (running) begin
-        reg_read(12'h034, count, issued, answered);
+        reg_read(R_DRAIN_COUNT, count, issued, answered);
         if (int'(count) > drains_seen) begin
           drains_seen = int'(count);
           env.builder.reclaim(drains_seen - 1);
@@ -600,8 +582,8 @@ package bw_top_tests_pkg;
       found = 0;
       foreach (marker_bank[i]) begin
         if (i != 0 && marker_bank[i] == marker_bank[i - 1]) continue;
-        reg_write(12'h20C, marker_bank[i]);
-        reg_read(12'h210, data, stamp, stamp);
+        reg_write(R_ECC_COUNT_SEL, marker_bank[i]);
+        reg_read(R_ECC_COUNT, data, stamp, stamp);
         found += int'(data[15:0]);
       end
     endtask
@@ -637,14 +619,13 @@ package bw_top_tests_pkg;
       int        addr;
       sample = new();
       sample.pre = longint'(env.vif.cycle);
-      reg_read(12'h024, data, stamp, stamp);
+      reg_read(R_STATUS, data, stamp, stamp);
       sample.queue = int'(data[15:8]);
-      reg_read(12'h218, data, sample.issued, sample.answered);
+      reg_read(R_SCRUB_POS, data, sample.issued, sample.answered);
       bank = int'(data[30:24]);
       addr = int'(data[19:0]);
       if (bank >= NUM_BANKS || addr >= bank_rows(bank)) begin
-        env.readback_errors++;
-        $display("ERROR: SCRUB_POS bank %0d address %0d outside the banks", bank, addr);
+        fail($sformatf("SCRUB_POS bank %0d address %0d outside the banks", bank, addr));
         sample.word = 0;
       end else begin
         sample.word = bank_start(bank) + addr;
@@ -656,16 +637,16 @@ package bw_top_tests_pkg;
     task read_span(output bw_span_end point, input bit opening_end);
       longint stamp;
       point = new();
-      reg_read(12'h03C, point.writes, point.issued, point.answered);
+      reg_read(R_WRITES, point.writes, point.issued, point.answered);
       point.sent = env.axi.writes_sent;
-      reg_read(12'h024, point.status, stamp, stamp);
-      reg_read(12'h028, point.epochs, stamp, stamp);
+      reg_read(R_STATUS, point.status, stamp, stamp);
+      reg_read(R_EPOCH, point.epochs, stamp, stamp);
       read_markers(point.found);
-      reg_read(12'h214, point.passes, stamp, stamp);
+      reg_read(R_SCRUB_PASSES, point.passes, stamp, stamp);
       if (!opening_end) sampling = 0;
       sample_scrub(point.scrub);
       if (opening_end) sampling = 1;
-      reg_read(12'h038, point.drain_wait, stamp, stamp);
+      reg_read(R_DRAIN_WAIT, point.drain_wait, stamp, stamp);
     endtask
 
     // Longest time of a word from one read request to the next. Only a
@@ -807,8 +788,8 @@ package bw_top_tests_pkg;
 
       // scrubber on, with its markers ahead of it
       plant_markers();
-      reg_write(12'h020, 32'h3);
-      reg_read(12'h034, drains, stamp, stamp);
+      reg_write(R_CTRL, 32'h3);
+      reg_read(R_DRAIN_COUNT, drains, stamp, stamp);
       drains_seen = int'(drains);
 
       // commands flow before the first header and until the last one
@@ -937,32 +918,20 @@ package bw_top_tests_pkg;
       $display("throughput: scrub position sampled %0d times, longest stay %0d cycles on word %0d (limit %0d)",
                chain.size(), longest, longest_word, longest_limit);
       if (scrub_needed < 1) begin
-        env.readback_errors++;
-        $display("ERROR: commands take %0d of the %0d-cycle window, so no scrub progress can be required",
-                 scrub_allow, scrub_window);
+        fail($sformatf("commands take %0d of the %0d-cycle window, so no scrub progress can be required",
+                       scrub_allow, scrub_window));
       end else if (walked < scrub_needed) begin
-        env.readback_errors++;
-        $display("ERROR: scrub walked %0d words in a %0d-cycle window, at least %0d needed",
-                 walked, scrub_window, scrub_needed);
+        fail($sformatf("scrub walked %0d words in a %0d-cycle window, at least %0d needed",
+                       walked, scrub_window, scrub_needed));
       end
-      if (holds_over != 0) begin
-        env.readback_errors++;
-        $display("ERROR: scrub position stayed too long %0d times", holds_over);
-      end
+      if (holds_over != 0) fail($sformatf("scrub position stayed too long %0d times", holds_over));
       // A span of n cycles holds at most ceil(n / 16) maintenance slots.
-      if (env.hdr.accepted < span - (span + 15) / 16) begin
-        env.readback_errors++;
-        $display("ERROR: %0d headers admitted in %0d cycles, at least %0d needed (ratio %0.4f)",
-                 env.hdr.accepted, span, span - (span + 15) / 16, ratio);
-      end
-      if (executed < needed) begin
-        env.readback_errors++;
-        $display("ERROR: %0d table writes executed, at least %0d needed", executed, needed);
-      end
-      if (int'(closing.epochs - opening.epochs) == 0) begin
-        env.readback_errors++;
-        $display("ERROR: no commit executed in the span");
-      end
+      if (env.hdr.accepted < span - (span + 15) / 16)
+        fail($sformatf("%0d headers admitted in %0d cycles, at least %0d needed (ratio %0.4f)",
+                       env.hdr.accepted, span, span - (span + 15) / 16, ratio));
+      if (executed < needed)
+        fail($sformatf("%0d table writes executed, at least %0d needed", executed, needed));
+      if (int'(closing.epochs - opening.epochs) == 0) fail("no commit executed in the span");
     endtask
   endclass
 
@@ -1018,10 +987,8 @@ package bw_top_tests_pkg;
       join
       env.drain_results();
       $display("commit_traffic: epochs seen in results %p", env.sb.epoch_seen);
-      if (env.sb.epoch_seen.size() < 3) begin
-        env.readback_errors++;
-        $display("ERROR: traffic spanned only %0d epochs", env.sb.epoch_seen.size());
-      end
+      if (env.sb.epoch_seen.size() < 3)
+        fail($sformatf("traffic spanned only %0d epochs", env.sb.epoch_seen.size()));
     endtask
   endclass
 
@@ -1435,11 +1402,9 @@ package bw_top_tests_pkg;
 
       // A generator change must not let the walks fall short of step 8 unseen.
       deep = env.sb.walk_steps.exists(8) ? env.sb.walk_steps[8] : 0;
-      if (deep < count / 2) begin
-        env.readback_errors++;
-        $display("ERROR: %0d of %0d headers reached parser step 8, expected at least half", deep,
-                 count);
-      end
+      if (deep < count / 2)
+        fail($sformatf("%0d of %0d headers reached parser step 8, expected at least half",
+                       deep, count));
     endtask
   endclass
 
@@ -1572,9 +1537,8 @@ package bw_top_tests_pkg;
         if (first_pass[i].nh == NH_W'(100 + removed)) begin
           moved++;
         end else if (now.member != first_pass[i].member || now.nh != first_pass[i].nh) begin
-          env.readback_errors++;
-          $display("ERROR: header %0d moved from member %0d to %0d without its next hop leaving",
-                   i, first_pass[i].member, now.member);
+          fail($sformatf("header %0d moved from member %0d to %0d without its next hop leaving",
+                         i, first_pass[i].member, now.member));
         end else begin
           stayed++;
         end
@@ -1639,14 +1603,11 @@ package bw_top_tests_pkg;
       spread = 4.0 * $sqrt(real'(FLOWS) * share * (1.0 - share));
       $display("ecmp_weighted: %0d entries, next hop 900 on three of them took %0d of %0d (%.1f %%), expected %.0f +- %.0f",
                slots, taken, env.sb.kept.size(), 100.0 * real'(taken) / real'(FLOWS), expected, spread);
-      if (env.sb.kept.size() != FLOWS) begin
-        env.readback_errors++;
-        $display("ERROR: %0d results kept for %0d flows", env.sb.kept.size(), FLOWS);
-      end
-      if (real'(taken) < expected - spread || real'(taken) > expected + spread) begin
-        env.readback_errors++;
-        $display("ERROR: next hop 900 took %0d flows, outside %.0f +- %.0f", taken, expected, spread);
-      end
+      if (env.sb.kept.size() != FLOWS)
+        fail($sformatf("%0d results kept for %0d flows", env.sb.kept.size(), FLOWS));
+      if (real'(taken) < expected - spread || real'(taken) > expected + spread)
+        fail($sformatf("next hop 900 took %0d flows, outside %.0f +- %.0f",
+                       taken, expected, spread));
     endtask
   endclass
 
@@ -1678,11 +1639,9 @@ package bw_top_tests_pkg;
       int punts;
       path_of(ipv6, dst, banks, rows);
       $display("ecc: %s lookup path banks %p rows %p", label, banks, rows);
-      if (banks.size() != 2 * (ipv6 ? LPM_STAGES + 1 : 4) + 1) begin
-        env.readback_errors++;
-        $display("ERROR: %s: the path holds %0d words, not both words of every level and a result",
-                 label, banks.size());
-      end
+      if (banks.size() != 2 * (ipv6 ? LPM_STAGES + 1 : 4) + 1)
+        fail($sformatf("%s: the path holds %0d words, not both words of every level and a result",
+                       label, banks.size()));
 
       foreach (banks[i]) env.flip(banks[i], rows[i], 1);
       offer_key(ipv6, dst, 20);
@@ -1695,11 +1654,9 @@ package bw_top_tests_pkg;
         offer_key(ipv6, dst, 6);
         traffic_run(30);
         env.unflip_all();
-        if (!env.sb.exceptions.exists(EXC_ECC) || env.sb.exceptions[EXC_ECC] < punts + 6) begin
-          env.readback_errors++;
-          $display("ERROR: %s: a double-bit error in bank %0d row %0d punted fewer than 6 headers",
-                   label, banks[i], rows[i]);
-        end
+        if (!env.sb.exceptions.exists(EXC_ECC) || env.sb.exceptions[EXC_ECC] < punts + 6)
+          fail($sformatf("%s: a double-bit error in bank %0d row %0d punted fewer than 6 headers",
+                         label, banks[i], rows[i]));
       end
     endtask
 
@@ -1743,8 +1700,8 @@ package bw_top_tests_pkg;
 
     task count_of(int bank, output int sbe);
       bit [31:0] data;
-      env.reg_write(12'h20C, 32'(bank));
-      env.reg_read(12'h210, data);
+      env.reg_write(R_ECC_COUNT_SEL, 32'(bank));
+      env.reg_read(R_ECC_COUNT, data);
       sbe = int'(data[15:0]);
     endtask
 
@@ -1764,8 +1721,7 @@ package bw_top_tests_pkg;
       last = banks.size() - 1;
       deepest = last - 2;
       if (banks[last] != BK_LPM_RES) begin
-        env.readback_errors++;
-        $display("ERROR: %s: the key has no match", label);
+        fail($sformatf("%s: the key has no match", label));
         return;
       end
 
@@ -1785,20 +1741,14 @@ package bw_top_tests_pkg;
         env.unflip_all();
 
         r = env.sb.kept[serial];
-        if (r.action != ACT_PUNT || r.exc != EXC_ECC || int'(r.ecc_bank) != banks[i]) begin
-          env.readback_errors++;
-          $display("ERROR: %s: prefix bank %0d row %0d damaged, result action %0d exc %0d ecc_bank %0d",
-                   label, banks[i], rows[i], r.action, r.exc, r.ecc_bank);
-        end
-        if (walk_after != walk_before + 1) begin
-          env.readback_errors++;
-          $display("ERROR: %s: the walk word of bank %0d behind the damaged prefix word counted %0d single-bit errors, expected 1",
-                   label, banks[deepest], walk_after - walk_before);
-        end
-        if (res_after != res_before) begin
-          env.readback_errors++;
-          $display("ERROR: %s: the result word was read behind the damaged prefix word", label);
-        end
+        if (r.action != ACT_PUNT || r.exc != EXC_ECC || int'(r.ecc_bank) != banks[i])
+          fail($sformatf("%s: prefix bank %0d row %0d damaged, result action %0d exc %0d ecc_bank %0d",
+                         label, banks[i], rows[i], r.action, r.exc, r.ecc_bank));
+        if (walk_after != walk_before + 1)
+          fail($sformatf("%s: the walk word of bank %0d behind the damaged prefix word counted %0d single-bit errors, expected 1",
+                         label, banks[deepest], walk_after - walk_before));
+        if (res_after != res_before)
+          fail($sformatf("%s: the result word was read behind the damaged prefix word", label));
         $display("ecc_prefix: %s: bank %0d row %0d, result action %0d exc %0d ecc_bank %0d", label,
                  banks[i], rows[i], r.action, r.exc, r.ecc_bank);
       end
@@ -1852,8 +1802,7 @@ package bw_top_tests_pkg;
       last = banks.size() - 1;
       deepest = last - 2;
       if (banks[last] != BK_LPM_RES || deepest != 2 * (ipv6 ? LPM_STAGES : 3)) begin
-        env.readback_errors++;
-        $display("ERROR: %s: the key has no match at the last stage", label);
+        fail($sformatf("%s: the key has no match at the last stage", label));
         return;
       end
 
@@ -1873,20 +1822,14 @@ package bw_top_tests_pkg;
         env.unflip_all();
 
         r = env.sb.kept[serial];
-        if (r.action != ACT_PUNT || r.exc != EXC_ECC || int'(r.ecc_bank) != banks[i]) begin
-          env.readback_errors++;
-          $display("ERROR: %s: walk bank %0d row %0d damaged, result action %0d exc %0d ecc_bank %0d",
-                   label, banks[i], rows[i], r.action, r.exc, r.ecc_bank);
-        end
-        if (pfx_after != pfx_before + 1) begin
-          env.readback_errors++;
-          $display("ERROR: %s: the prefix word of bank %0d beside the damaged walk word counted %0d single-bit errors, expected 1",
-                   label, banks[i+1], pfx_after - pfx_before);
-        end
-        if (res_after != res_before) begin
-          env.readback_errors++;
-          $display("ERROR: %s: the result word was read behind the damaged walk word", label);
-        end
+        if (r.action != ACT_PUNT || r.exc != EXC_ECC || int'(r.ecc_bank) != banks[i])
+          fail($sformatf("%s: walk bank %0d row %0d damaged, result action %0d exc %0d ecc_bank %0d",
+                         label, banks[i], rows[i], r.action, r.exc, r.ecc_bank));
+        if (pfx_after != pfx_before + 1)
+          fail($sformatf("%s: the prefix word of bank %0d beside the damaged walk word counted %0d single-bit errors, expected 1",
+                         label, banks[i+1], pfx_after - pfx_before));
+        if (res_after != res_before)
+          fail($sformatf("%s: the result word was read behind the damaged walk word", label));
         $display("ecc_walk: %s: bank %0d row %0d, result action %0d exc %0d ecc_bank %0d", label,
                  banks[i], rows[i], r.action, r.exc, r.ecc_bank);
       end
@@ -1924,8 +1867,7 @@ package bw_top_tests_pkg;
 
     task expect_resp(string what, bit [1:0] got, bit [1:0] want);
       if (got != want) begin
-        env.readback_errors++;
-        $display("ERROR: %s answered %0d, expected %0d", what, got, want);
+        fail($sformatf("%s answered %0d, expected %0d", what, got, want));
       end else begin
         $display("cmd_errors: %s answered %0d", what, got);
       end
@@ -1967,12 +1909,9 @@ package bw_top_tests_pkg;
         expect_resp("register read of an unmapped address", resp, 2'b10);
         env.axil.write(12'hFF0, 32'h1234_5678, resp);
         expect_resp("register write of an unmapped address", resp, 2'b10);
-        env.axil.read(12'h000, data, resp);
+        env.axil.read(R_ID, data, resp);
         expect_resp("ID register read", resp, 2'b00);
-        if (data != 32'h4257_4143) begin
-          env.readback_errors++;
-          $display("ERROR: ID register reads %h", data);
-        end
+        if (data != ID_VALUE) fail($sformatf("ID register reads %h", data));
       end
 
       // malformed commands, each followed by words that must not execute
@@ -2061,33 +2000,24 @@ package bw_top_tests_pkg;
           answered = cycles;
         end
       join
-      reg_read(R_STATUS, late);
+      env.reg_read(R_STATUS, late);
 
       $display("reset: s_hdr_tready high %0d cycles after reset release, limit %0d (%0d of initialization and %0d of synchronizer)",
                cycles, INIT_CYCLES + SYNC_CYCLES, INIT_CYCLES, SYNC_CYCLES);
       $display("reset: STATUS %h answered %0d cycles after release, %h after s_hdr_tready", early,
                answered, late);
-      if (!env.vif.s_hdr_tready || cycles > INIT_CYCLES + SYNC_CYCLES) begin
-        env.readback_errors++;
-        $display("ERROR: initialization took %0d cycles, more than %0d", cycles,
-                 INIT_CYCLES + SYNC_CYCLES);
-      end
-      if (cycles < INIT_CYCLES) begin
-        env.readback_errors++;
-        $display("ERROR: s_hdr_tready high %0d cycles after reset release, before %0d cycles of initialization",
-                 cycles, INIT_CYCLES);
-      end
+      if (!env.vif.s_hdr_tready || cycles > INIT_CYCLES + SYNC_CYCLES)
+        fail($sformatf("initialization took %0d cycles, more than %0d",
+                       cycles, INIT_CYCLES + SYNC_CYCLES));
+      if (cycles < INIT_CYCLES)
+        fail($sformatf("s_hdr_tready high %0d cycles after reset release, before %0d cycles of initialization",
+                       cycles, INIT_CYCLES));
 
       // STATUS.init_done low during the sweep and high once headers are taken
-      if (resp != 2'b00 || answered >= cycles || early[0]) begin
-        env.readback_errors++;
-        $display("ERROR: STATUS read during initialization: %h, response %0d, answered at cycle %0d of %0d",
-                 early, resp, answered, cycles);
-      end
-      if (!late[0]) begin
-        env.readback_errors++;
-        $display("ERROR: STATUS.init_done low after s_hdr_tready rose");
-      end
+      if (resp != 2'b00 || answered >= cycles || early[0])
+        fail($sformatf("STATUS read during initialization: %h, response %0d, answered at cycle %0d of %0d",
+                       early, resp, answered, cycles));
+      if (!late[0]) fail("STATUS.init_done low after s_hdr_tready rose");
     endtask
   endclass
 
@@ -2172,12 +2102,12 @@ package bw_top_tests_pkg;
       env.vif.s_axi_arsize = 3'd4;
       env.vif.s_axi_arburst = 2'd1;
       env.vif.s_axil_awvalid = 1'b1;
-      env.vif.s_axil_awaddr = 12'h000;
+      env.vif.s_axil_awaddr = R_ID;
       env.vif.s_axil_wvalid = 1'b1;
       env.vif.s_axil_wdata = '0;
       env.vif.s_axil_wstrb = 4'h0;
       env.vif.s_axil_arvalid = 1'b1;
-      env.vif.s_axil_araddr = 12'h000;
+      env.vif.s_axil_araddr = R_ID;
       env.vif.m_res_tready = 1'b1;
       env.vif.s_axi_bready = 1'b1;
       env.vif.s_axi_rready = 1'b1;
@@ -2220,22 +2150,17 @@ package bw_top_tests_pkg;
         if (lite_w_done) env.vif.s_axil_wvalid = 1'b0;
         if (lite_ar_done) env.vif.s_axil_arvalid = 1'b0;
       end
-      if (waited >= 3000) begin
-        env.readback_errors++;
-        $display("ERROR: a request made in the first cycle after reset was never accepted");
-      end
+      if (waited >= 3000) fail("a request made in the first cycle after reset was never accepted");
       env.watch_enable = 1;
       env.wait_cycles(200);
       @(negedge env.vif.clk);
       env.drive_idle();
       env.hdr.paused = 0;
       env.drain_results();
-      env.axil.read(12'h000, data, resp);
+      env.axil.read(R_ID, data, resp);
       $display("reset_first_cycle: ID reads %h (resp %0d)", data, resp);
-      if (data != 32'h4257_4143 || resp != 2'b00) begin
-        env.readback_errors++;
-        $display("ERROR: ID register reads %h with response %0d", data, resp);
-      end
+      if (data != ID_VALUE || resp != 2'b00)
+        fail($sformatf("ID register reads %h with response %0d", data, resp));
       t = small_tables();
       env.load(t);
       traffic.t = t;
@@ -2373,14 +2298,12 @@ package bw_top_tests_pkg;
       int rows[$];
       em_find(env.builder, is_flow, entry, bank, row);
       if (bank < 0) begin
-        env.readback_errors++;
-        $display("ERROR: em_move: entry %h not found in the builder image", entry);
+        fail($sformatf("em_move: entry %h not found in the builder image", entry));
         return;
       end
       destination(is_flow, bank, row, to_stash, dst_bank, dst_row);
       if (dst_bank < 0) begin
-        env.readback_errors++;
-        $display("ERROR: em_move: no free slot for bank %0d row %0d", bank, row);
+        fail($sformatf("em_move: no free slot for bank %0d row %0d", bank, row));
         return;
       end
 
@@ -2442,10 +2365,7 @@ package bw_top_tests_pkg;
       relocate(1'b1, WORD_W'(f), 1'b0);
       relocate(1'b1, WORD_W'(f), 1'b1);
       env.axi.wait_idle();
-      if (env.hdr.queue.size() == 0) begin
-        env.readback_errors++;
-        $display("ERROR: em_move: the header stream ended before the last move");
-      end
+      if (env.hdr.queue.size() == 0) fail("em_move: the header stream ended before the last move");
       env.drain_results();
 
       // slot read-back
@@ -2454,11 +2374,9 @@ package bw_top_tests_pkg;
       env.drain_results();
 
       // no move dropped
-      env.axil.read(12'h030, data, resp);
-      if (resp != 2'b00 || data[31:8] != 0) begin
-        env.readback_errors++;
-        $display("ERROR: CMD_ERR reads %h (response %0d) after the moves", data, resp);
-      end
+      env.axil.read(R_CMD_ERR, data, resp);
+      if (resp != 2'b00 || data[31:8] != 0)
+        fail($sformatf("CMD_ERR reads %h (response %0d) after the moves", data, resp));
     endtask
   endclass
 
@@ -2518,15 +2436,16 @@ package bw_top_tests_pkg;
       env.send_commands();
       env.axi.wait_idle();
       data = '0;
-      for (polls = 0; polls < 200 && data != 32'(marker_tag); polls++) reg_read(R_SEQ_DONE, data);
+      for (polls = 0; polls < 200 && data != 32'(marker_tag); polls++)
+        env.reg_read(R_SEQ_DONE, data);
       if (data != 32'(marker_tag)) $fatal(1, "scrub_race: marker %0d never completed", marker_tag);
     endtask
 
     task ecc_sbe_count(int bank, output int count);
       bit [31:0] data;
-      reg_write(R_ECC_COUNT_SEL, 32'(bank));
+      env.reg_write(R_ECC_COUNT_SEL, 32'(bank));
       env.wait_cycles(2);
-      reg_read(R_ECC_COUNT, data);
+      env.reg_read(R_ECC_COUNT, data);
       count = int'(data[15:0]);
     endtask
 
@@ -2568,10 +2487,10 @@ package bw_top_tests_pkg;
       is_move = kind == RACE_MOVE;
       here = scrub_position(bank, row);
       next = scrub_position(bank, row + 1);
-      reg_write(R_CTRL, 32'h1);
-      reg_write(R_IRQ_STATUS, 32'h20);
+      env.reg_write(R_CTRL, 32'h1);
+      env.reg_write(R_IRQ_STATUS, 32'h20);
       ecc_sbe_count(bank, sbe_before);
-      reg_write(R_SCRUB_POS, here);
+      env.reg_write(R_SCRUB_POS, here);
       flip_word(bank, row);
       if (kind == RACE_EM_WRITE) begin
         word = env.builder.stored(bank, row);
@@ -2594,17 +2513,17 @@ package bw_top_tests_pkg;
         end
         begin
           repeat (-FIRST_OFFSET) @(negedge env.vif.clk);
-          reg_write(R_CTRL, 32'h3);
-          reg_write(R_CTRL, 32'h1);
+          env.reg_write(R_CTRL, 32'h3);
+          env.reg_write(R_CTRL, 32'h1);
         end
       join
       settle();
       env.wait_cycles(100);
       if (kind == RACE_EM_WRITE) t.hosts[host].route.id = h.route.id;
 
-      reg_read(R_IRQ_STATUS, data);
+      env.reg_read(R_IRQ_STATUS, data);
       fixed = data[5];
-      reg_read(R_SCRUB_POS, data);
+      env.reg_read(R_SCRUB_POS, data);
       ecc_sbe_count(bank, sbe_after);
       if (data == here && !fixed) begin
         outcome = RACE_CANCELLED;
@@ -2614,9 +2533,8 @@ package bw_top_tests_pkg;
         outcome = RACE_WRITE_FIRST;
       end else begin
         outcome = RACE_WRITE_FIRST;
-        env.readback_errors++;
-        $display("ERROR: scrub_race: position %h with SCRUB_FIXED %0d after one word at %h", data,
-                 fixed, here);
+        fail($sformatf("scrub_race: position %h with SCRUB_FIXED %0d after one word at %h",
+                       data, fixed, here));
       end
 
       // Correctable reads: the scrub read unless the write came first, and
@@ -2627,29 +2545,23 @@ package bw_top_tests_pkg;
         if (outcome == RACE_WRITE_FIRST || outcome == RACE_CANCELLED) want_low++;
         want_high = want_low + (outcome == RACE_WRITEBACK_FIRST);
       end
-      if (sbe_after - sbe_before < want_low || sbe_after - sbe_before > want_high) begin
-        env.readback_errors++;
-        $display("ERROR: scrub_race: offset %0d, %0d correctable reads of bank %0d, expected %0d to %0d",
-                 offset, sbe_after - sbe_before, bank, want_low, want_high);
-      end
+      if (sbe_after - sbe_before < want_low || sbe_after - sbe_before > want_high)
+        fail($sformatf("scrub_race: offset %0d, %0d correctable reads of bank %0d, expected %0d to %0d",
+                       offset, sbe_after - sbe_before, bank, want_low, want_high));
 
       // the cancelled repair is retried on the new word
       if (outcome == RACE_CANCELLED) begin
-        reg_write(R_CTRL, 32'h3);
-        reg_write(R_CTRL, 32'h1);
+        env.reg_write(R_CTRL, 32'h3);
+        env.reg_write(R_CTRL, 32'h1);
         env.wait_cycles(100);
-        reg_read(R_SCRUB_POS, data);
-        if (data != next) begin
-          env.readback_errors++;
-          $display("ERROR: scrub_race: position %h after the retry, expected %h", data, next);
-        end
-        reg_read(R_IRQ_STATUS, data);
+        env.reg_read(R_SCRUB_POS, data);
+        if (data != next)
+          fail($sformatf("scrub_race: position %h after the retry, expected %h", data, next));
+        env.reg_read(R_IRQ_STATUS, data);
         ecc_sbe_count(bank, sbe_retry);
-        if (data[5] || sbe_retry != sbe_after) begin
-          env.readback_errors++;
-          $display("ERROR: scrub_race: the retry found an error (SCRUB_FIXED %0d, count %0d to %0d)",
-                   data[5], sbe_after, sbe_retry);
-        end
+        if (data[5] || sbe_retry != sbe_after)
+          fail($sformatf("scrub_race: the retry found an error (SCRUB_FIXED %0d, count %0d to %0d)",
+                         data[5], sbe_after, sbe_retry));
       end
 
       // the new content survives
@@ -2683,11 +2595,9 @@ package bw_top_tests_pkg;
       last_cancel = 0;
       for (int offset = FIRST_OFFSET; offset <= LAST_OFFSET; offset++) begin
         trial(kind, bank, row, dst_bank, dst_row, offset, outcome);
-        if (outcome < previous) begin
-          env.readback_errors++;
-          $display("ERROR: scrub_race: outcome %0d at offset %0d follows outcome %0d", outcome,
-                   offset, previous);
-        end
+        if (outcome < previous)
+          fail($sformatf("scrub_race: outcome %0d at offset %0d follows outcome %0d",
+                         outcome, offset, previous));
         if (outcome == RACE_CANCELLED && seen[RACE_CANCELLED] == 0) first_cancel = offset;
         if (outcome == RACE_CANCELLED) last_cancel = offset;
         seen[outcome]++;
@@ -2696,10 +2606,8 @@ package bw_top_tests_pkg;
       $display("scrub_race: %s of bank %0d row %0d: %0d offsets write first, %0d cancelled (%0d to %0d), %0d write-back first",
                kind.name(), bank, row, seen[0], seen[1], first_cancel, last_cancel, seen[2]);
       foreach (seen[k]) begin
-        if (seen[k] == 0 && (kind != RACE_MOVE || k != RACE_CANCELLED)) begin
-          env.readback_errors++;
-          $display("ERROR: scrub_race: the %s sweep never produced outcome %0d", kind.name(), k);
-        end
+        if (seen[k] == 0 && (kind != RACE_MOVE || k != RACE_CANCELLED))
+          fail($sformatf("scrub_race: the %s sweep never produced outcome %0d", kind.name(), k));
       end
     endtask
 
@@ -2754,22 +2662,17 @@ package bw_top_tests_pkg;
       // both words in the error log as correctable
       logged = '{0, 0};
       for (int i = 0; i < 16; i++) begin
-        reg_read(R_ECC_LOG_HEAD, data);
+        env.reg_read(R_ECC_LOG_HEAD, data);
         if (!data[0]) break;
         if (!data[1] && int'(data[8:2]) == bank && int'(data[28:9]) == row) logged[0] = 1;
         if (!data[1] && int'(data[8:2]) == lpm_bank && int'(data[28:9]) == lpm_row) logged[1] = 1;
-        reg_write(R_ECC_LOG_POP, 32'h1);
+        env.reg_write(R_ECC_LOG_POP, 32'h1);
       end
-      if (!logged[0] || !logged[1]) begin
-        env.readback_errors++;
-        $display("ERROR: scrub_race: log entries found for the entry %0d and the node %0d",
-                 logged[0], logged[1]);
-      end
-      reg_read(R_CMD_ERR, data);
-      if (data[31:8] != 0) begin
-        env.readback_errors++;
-        $display("ERROR: scrub_race: CMD_ERR reads %h", data);
-      end
+      if (!logged[0] || !logged[1])
+        fail($sformatf("scrub_race: log entries found for the entry %0d and the node %0d",
+                       logged[0], logged[1]));
+      env.reg_read(R_CMD_ERR, data);
+      if (data[31:8] != 0) fail($sformatf("scrub_race: CMD_ERR reads %h", data));
     endtask
   endclass
 
@@ -2811,19 +2714,17 @@ package bw_top_tests_pkg;
       bit [31:0] data;
       bit [31:0] high;
       longint    start;
-      reg_write(R_RULE_SEL, 32'(rule));
+      env.reg_write(R_RULE_SEL, 32'(rule));
       start = longint'(env.vif.cycle);
       if (wait_bound) env.wait_cycles(SNAP_BOUND);
-      reg_read(R_RULE_SEL, data);
+      env.reg_read(R_RULE_SEL, data);
       while (!wait_bound && !data[31] && longint'(env.vif.cycle) - start < 4 * SNAP_BOUND)
-        reg_read(R_RULE_SEL, data);
+        env.reg_read(R_RULE_SEL, data);
       cycles = int'(longint'(env.vif.cycle) - start);
-      if (!data[31]) begin
-        env.readback_errors++;
-        $display("ERROR: rule_snap: snapshot of rule %0d not ready after %0d cycles", rule, cycles);
-      end
-      reg_read(R_RULE_CNT_LO, data);
-      reg_read(R_RULE_CNT_HI, high);
+      if (!data[31])
+        fail($sformatf("rule_snap: snapshot of rule %0d not ready after %0d cycles", rule, cycles));
+      env.reg_read(R_RULE_CNT_LO, data);
+      env.reg_read(R_RULE_CNT_HI, high);
       value = {high[15:0], data};
     endtask
 
@@ -2885,17 +2786,13 @@ package bw_top_tests_pkg;
           for (int n = 0; n < 40; n++) begin
             rule = n % 4 == 3 ? RULE_NEVER : RULE_EARLY;
             // back to back requests: the second waits for the slot spacing
-            if (n % 5 == 1) reg_write(R_RULE_SEL, 32'(RULE_NEVER));
+            if (n % 5 == 1) env.reg_write(R_RULE_SEL, 32'(RULE_NEVER));
             snapshot(rule, n % 2 == 1, value, cycles);
-            if (env.hdr.queue.size() == 0) begin
-              env.readback_errors++;
-              $display("ERROR: rule_snap: the header run ended before snapshot %0d", n);
-            end
-            if (value != longint'(rule == RULE_EARLY ? want[RULE_EARLY] : 0)) begin
-              env.readback_errors++;
-              $display("ERROR: rule_snap: rule %0d snapshot %0d, reference %0d", rule, value,
-                       rule == RULE_EARLY ? want[RULE_EARLY] : 0);
-            end
+            if (env.hdr.queue.size() == 0)
+              fail($sformatf("rule_snap: the header run ended before snapshot %0d", n));
+            if (value != longint'(rule == RULE_EARLY ? want[RULE_EARLY] : 0))
+              fail($sformatf("rule_snap: rule %0d snapshot %0d, reference %0d",
+                             rule, value, rule == RULE_EARLY ? want[RULE_EARLY] : 0));
             if (n % 2 == 0) begin
               polled++;
               if (cycles > worst) worst = cycles;
@@ -2910,11 +2807,9 @@ package bw_top_tests_pkg;
 
       // the counter of the rule hit every cycle, exact once traffic stops
       snapshot(RULE_EVERY, 1'b0, value, cycles);
-      if (value != longint'(want[RULE_EVERY])) begin
-        env.readback_errors++;
-        $display("ERROR: rule_snap: rule %0d snapshot %0d, reference %0d", RULE_EVERY, value,
-                 want[RULE_EVERY]);
-      end
+      if (value != longint'(want[RULE_EVERY]))
+        fail($sformatf("rule_snap: rule %0d snapshot %0d, reference %0d",
+                       RULE_EVERY, value, want[RULE_EVERY]));
     endtask
   endclass
 
@@ -3233,11 +3128,9 @@ package bw_top_tests_pkg;
         got = '0;
         foreach (data[w]) got[128*w+:128] = data[w];
         for (int b = bank_width(BANK_W'(placer[k].banks[place])); b < WORD_W; b++) got[b] = 1'b0;
-        if (!ok || got != want || head[126:125] != 0) begin
-          env.readback_errors++;
-          $display("ERROR: em_capacity: read-back bank %0d row %0d (flags %b)\n  expected %h\n  observed %h",
-                   placer[k].banks[place], row, head[126:125], want, got);
-        end
+        if (!ok || got != want || head[126:125] != 0)
+          fail($sformatf("em_capacity: read-back bank %0d row %0d (flags %b)\n  expected %h\n  observed %h",
+                         placer[k].banks[place], row, head[126:125], want, got));
       end
     endtask
 
@@ -3372,10 +3265,8 @@ package bw_top_tests_pkg;
         else
           $display("em_capacity: the search for the failed key closed over %0d full slots, whose keys have both buckets among them",
                    placer[fail_table].last_search);
-        if (entries < rated) begin
-          env.readback_errors++;
-          $display("ERROR: em_capacity: placement failed below the rated %0d entries", rated);
-        end
+        if (entries < rated)
+          fail($sformatf("em_capacity: placement failed below the rated %0d entries", rated));
       end
       $display("em_capacity: %0d writes, %0d lookups checked so far, %0d cycles",
                placer[0].writes + placer[1].writes, env.sb.checked,
@@ -3387,11 +3278,9 @@ package bw_top_tests_pkg;
       for (int i = 0; i < 2000; i++) env.offer(random_lookup());
       env.drain_results(400000);
       check_image(64);
-      env.axil.read(12'h030, data, resp);
-      if (resp != 2'b00 || data[31:8] != 0) begin
-        env.readback_errors++;
-        $display("ERROR: em_capacity: CMD_ERR reads %h (response %0d)", data, resp);
-      end
+      env.axil.read(R_CMD_ERR, data, resp);
+      if (resp != 2'b00 || data[31:8] != 0)
+        fail($sformatf("em_capacity: CMD_ERR reads %h (response %0d)", data, resp));
       $display("em_capacity: %0d cycles in all", longint'(env.vif.cycle) - start_cycle);
     endtask
   endclass
@@ -3608,10 +3497,8 @@ package bw_top_tests_pkg;
       env.drain_results(400000);
       $display("lpm_full: %0d lookups checked in all, epochs seen %p", env.sb.checked,
                env.sb.epoch_seen);
-      if (env.sb.epoch_seen.size() < 2) begin
-        env.readback_errors++;
-        $display("ERROR: lpm_full: results spanned only %0d epochs", env.sb.epoch_seen.size());
-      end
+      if (env.sb.epoch_seen.size() < 2)
+        fail($sformatf("lpm_full: results spanned only %0d epochs", env.sb.epoch_seen.size()));
     endtask
   endclass
 
@@ -3787,11 +3674,9 @@ package bw_top_tests_pkg;
       end
 
       item.parse = bw_ref_parser::parse(item.beat);
-      if (item.parse.outer_exc != EXC_NONE || item.parse.inner_exc != EXC_TRUNC) begin
-        env.readback_errors++;
-        $display("ERROR: exc_profiles: inner TRUNC shape %0d parses as outer %0d inner %0d",
-                 shape, item.parse.outer_exc, item.parse.inner_exc);
-      end
+      if (item.parse.outer_exc != EXC_NONE || item.parse.inner_exc != EXC_TRUNC)
+        fail($sformatf("exc_profiles: inner TRUNC shape %0d parses as outer %0d inner %0d",
+                       shape, item.parse.outer_exc, item.parse.inner_exc));
       item.serial = env.serial++;
       env.hdr.queue.push_back(item);
     endfunction
@@ -4050,19 +3935,15 @@ package bw_top_tests_pkg;
     endtask
 
     function void expect_seen(string label, int bank, bit dbe);
-      if ((dbe ? env.sb.ecc_dbe_min[bank] : env.sb.ecc_sbe_min[bank]) == 0) begin
-        env.readback_errors++;
-        $display("ERROR: %s: the model has no %s read of bank %0d", label, dbe ? "dbe" : "sbe",
-                 bank);
-      end
+      if ((dbe ? env.sb.ecc_dbe_min[bank] : env.sb.ecc_sbe_min[bank]) == 0)
+        fail($sformatf("%s: the model has no %s read of bank %0d",
+                       label, dbe ? "dbe" : "sbe", bank));
     endfunction
 
     task expect_log(string label, int entries, int want, longint key);
-      if (entries != want || (want != 0 && env.log_seen[$] != key)) begin
-        env.readback_errors++;
-        $display("ERROR: %s: %0d log entries, expected %0d naming bank %0d address %0d", label,
-                 entries, want, int'(key >> 32), int'(key & 32'hFFFF_FFFF));
-      end
+      if (entries != want || (want != 0 && env.log_seen[$] != key))
+        fail($sformatf("%s: %0d log entries, expected %0d naming bank %0d address %0d",
+                       label, entries, want, int'(key >> 32), int'(key & 32'hFFFF_FFFF)));
     endtask
 
     // A random pool header that reads a word of the kind, and that word
@@ -4072,8 +3953,7 @@ package bw_top_tests_pkg;
       kinds = '{kind};
       readers(kinds, found);
       if (found.size() == 0) begin
-        env.readback_errors++;
-        $display("ERROR: %s: no header of the pool reads such a word", label);
+        fail($sformatf("%s: no header of the pool reads such a word", label));
         return 1'b0;
       end
       index = found[env.rng.range(0, found.size() - 1)];
@@ -4110,8 +3990,7 @@ package bw_top_tests_pkg;
                 words.push_back(pool_words[i][j]);
               end
           if (found.size() == 0) begin
-            env.readback_errors++;
-            $display("ERROR: directed trie: no header of the pool reads bank %0d", bank);
+            fail($sformatf("directed trie: no header of the pool reads bank %0d", bank));
             continue;
           end
           begin
@@ -4162,10 +4041,8 @@ package bw_top_tests_pkg;
       expect_seen({label, " double"}, bank, 1);
       settle({label, " double"}, entries);
       expect_log({label, " double"}, entries, 1, key);
-      if (entries != 0 && !env.log_seen_dbe[$]) begin
-        env.readback_errors++;
-        $display("ERROR: %s double: the entry is not marked uncorrectable", label);
-      end
+      if (entries != 0 && !env.log_seen_dbe[$])
+        fail($sformatf("%s double: the entry is not marked uncorrectable", label));
       env.unflip_all();
     endtask
 
@@ -4225,12 +4102,10 @@ package bw_top_tests_pkg;
 
     task expect_status(string label, int level, bit overflow);
       bit [31:0] status;
-      env.reg_read(12'h204, status);
-      if (int'(status[7:0]) != level || status[8] != overflow) begin
-        env.readback_errors++;
-        $display("ERROR: %s: ECC_LOG_STATUS level %0d overflow %0d, expected %0d and %0d", label,
-                 status[7:0], status[8], level, overflow);
-      end
+      env.reg_read(R_ECC_LOG_STATUS, status);
+      if (int'(status[7:0]) != level || status[8] != overflow)
+        fail($sformatf("%s: ECC_LOG_STATUS level %0d overflow %0d, expected %0d and %0d",
+                       label, status[7:0], status[8], level, overflow));
     endtask
 
     // Eighteen profile words, each read by one header, fill the log. The two
@@ -4262,19 +4137,14 @@ package bw_top_tests_pkg;
         quiesce();
       end
       expect_status("overflow full", 16, 1);
-      env.reg_read(12'h040, status);
-      if (!status[6]) begin
-        env.readback_errors++;
-        $display("ERROR: overflow: IRQ_STATUS %h without LOG_OVERFLOW", status);
-      end
+      env.reg_read(R_IRQ_STATUS, status);
+      if (!status[6]) fail($sformatf("overflow: IRQ_STATUS %h without LOG_OVERFLOW", status));
 
       // one pop, then the first lost pair is offered again
       env.ecc_pop_log("overflow", head);
-      if (env.log_seen[$] != keys[0]) begin
-        env.readback_errors++;
-        $display("ERROR: overflow: oldest entry %h, expected bank 0 address %0d", head,
-                 int'(keys[0] & 32'hFFFF_FFFF));
-      end
+      if (env.log_seen[$] != keys[0])
+        fail($sformatf("overflow: oldest entry %h, expected bank 0 address %0d",
+                       head, int'(keys[0] & 32'hFFFF_FFFF)));
       expect_status("overflow popped", 15, 0);
       offer_item(index[16]);
       quiesce();
@@ -4285,8 +4155,7 @@ package bw_top_tests_pkg;
       env.ecc_drain_log("overflow drain", entries, lost);
       if (entries != 16 || env.log_seen[$] != keys[16] ||
           env.log_seen[env.log_seen.size() - 16] != keys[1]) begin
-        env.readback_errors++;
-        $display("ERROR: overflow: %0d entries after the pop, expected pairs 1 to 16", entries);
+        fail($sformatf("overflow: %0d entries after the pop, expected pairs 1 to 16", entries));
       end
       env.unflip_all();
       settle("overflow", entries);
@@ -4345,30 +4214,24 @@ package bw_top_tests_pkg;
       env.sb.ecc_sbe_max[BK_PROFILE]++;
 
       // scrubber on under traffic on the damaged profile
-      env.reg_write(12'h020, 32'h3);
+      env.reg_write(R_CTRL, 32'h3);
       for (int i = 0; i < 400; i++) offer_item(i % 2 == 0 ? index : env.rng.range(0, pool.size() - 1));
       polls = 0;
       do begin
         env.wait_cycles(500);
-        env.reg_write(12'h20C, 32'(BK_VRF));
-        env.reg_read(12'h210, data);
+        env.reg_write(R_ECC_COUNT_SEL, 32'(BK_VRF));
+        env.reg_read(R_ECC_COUNT, data);
         polls++;
       end while ((int'(data[15:0]) - env.count_sbe[BK_VRF] < 2 ||
                   int'(data[31:16]) - env.count_dbe[BK_VRF] < 1) && polls < 2000);
-      env.reg_write(12'h020, 32'h1);
-      env.reg_read(12'h214, data);
+      env.reg_write(R_CTRL, 32'h1);
+      env.reg_read(R_SCRUB_PASSES, data);
       $display("ecc_all: scrubber past the VRF bank after %0d polls, %0d passes, cycle %0d", polls,
                data, env.vif.cycle);
-      if (polls >= 2000) begin
-        env.readback_errors++;
-        $display("ERROR: scrub: the scrubber did not reach the damaged VRF words");
-      end
+      if (polls >= 2000) fail("scrub: the scrubber did not reach the damaged VRF words");
       quiesce();
-      env.reg_read(12'h040, data);
-      if (!data[5]) begin
-        env.readback_errors++;
-        $display("ERROR: scrub: IRQ_STATUS %h without SCRUB_FIXED", data);
-      end
+      env.reg_read(R_IRQ_STATUS, data);
+      if (!data[5]) fail($sformatf("scrub: IRQ_STATUS %h without SCRUB_FIXED", data));
 
       // repaired words are clean from here on
       env.wait_cycles(50);
@@ -4384,11 +4247,9 @@ package bw_top_tests_pkg;
         found.delete();
         for (int e = env.log_seen.size() - entries; e < env.log_seen.size(); e++)
           if (env.log_seen[e] == scrubbed[i]) found.push_back(e);
-        if (found.size() != 1) begin
-          env.readback_errors++;
-          $display("ERROR: scrub: bank %0d address %0d logged %0d times by the scrubber",
-                   int'(scrubbed[i] >> 32), int'(scrubbed[i] & 32'hFFFF_FFFF), found.size());
-        end
+        if (found.size() != 1)
+          fail($sformatf("scrub: bank %0d address %0d logged %0d times by the scrubber",
+                         int'(scrubbed[i] >> 32), int'(scrubbed[i] & 32'hFFFF_FFFF), found.size()));
       end
 
       // a later read and the lookups see clean words
@@ -4400,10 +4261,7 @@ package bw_top_tests_pkg;
       for (int i = 0; i < 100; i++) offer_item(index);
       quiesce();
       settle("after scrub", entries);
-      if (entries != 0) begin
-        env.readback_errors++;
-        $display("ERROR: after scrub: %0d log entries for repaired words", entries);
-      end
+      if (entries != 0) fail($sformatf("after scrub: %0d log entries for repaired words", entries));
       env.unflip_all();
     endtask
 
@@ -4582,14 +4440,12 @@ package bw_top_tests_pkg;
           env.wait_cycles(2);
         end
       join
-      env.reg_read(12'h204, status);
+      env.reg_read(R_ECC_LOG_STATUS, status);
       lost |= status[8];
       if (tail) begin
-        if (!lost) begin
-          env.readback_errors++;
-          $display("ERROR: %s: the log never overflowed, so its overflow rules were not exercised",
-                   label);
-        end
+        if (!lost)
+          fail($sformatf("%s: the log never overflowed, so its overflow rules were not exercised",
+                         label));
         settle(label, entries);
         total_entries += entries;
         overflow_tail(label);
@@ -4692,14 +4548,12 @@ package bw_top_tests_pkg;
           env.wait_cycles(2);
         end
       join
-      env.reg_read(12'h204, status);
+      env.reg_read(R_ECC_LOG_STATUS, status);
       lost |= status[8];
       settle(label, entries);
       total_entries += entries;
-      if (lost) begin
-        env.readback_errors++;
-        $display("ERROR: %s: the log overflowed with at most one damaged profile word live", label);
-      end
+      if (lost)
+        fail($sformatf("%s: the log overflowed with at most one damaged profile word live", label));
       check_complete(label, log_first, recent, 1'b0);
       $display("ecc_all: %s: %0d words, %0d log entries", label, words, total_entries);
     endtask
@@ -4737,11 +4591,10 @@ package bw_top_tests_pkg;
         quiesce();
         env.ecc_drain_log({label, " tail"}, entries, overflow);
         expect_log({label, " tail"}, entries, want, keys[i]);
-        if (entries != 0 && env.log_seen_dbe[$] != dbe) begin
-          env.readback_errors++;
-          $display("ERROR: %s tail: bank %0d address %0d logged with dbe %0d, expected %0d", label,
-                   int'(keys[i] >> 32), int'(keys[i] & 32'hFFFF_FFFF), env.log_seen_dbe[$], dbe);
-        end
+        if (entries != 0 && env.log_seen_dbe[$] != dbe)
+          fail($sformatf("%s tail: bank %0d address %0d logged with dbe %0d, expected %0d",
+                         label, int'(keys[i] >> 32), int'(keys[i] & 32'hFFFF_FFFF),
+                         env.log_seen_dbe[$], dbe));
         logged += entries;
       end
       settle({label, " tail"}, entries);
@@ -4772,21 +4625,16 @@ package bw_top_tests_pkg;
       env.mon.stall_pct = 15;
 
       // clean start
-      env.reg_write(12'h044, 32'h78);
-      env.reg_write(12'h040, 32'h7F);
+      env.reg_write(R_IRQ_ENABLE, 32'h78);
+      env.reg_write(R_IRQ_STATUS, 32'h7F);
       env.ecc_read_counts(env.count_sbe, env.count_dbe);
       for (int b = 0; b < NUM_BANKS; b++) begin
-        if (env.count_sbe[b] != 0 || env.count_dbe[b] != 0) begin
-          env.readback_errors++;
-          $display("ERROR: bank %0d counts sbe %0d dbe %0d before any flip", b, env.count_sbe[b],
-                   env.count_dbe[b]);
-        end
+        if (env.count_sbe[b] != 0 || env.count_dbe[b] != 0)
+          fail($sformatf("bank %0d counts sbe %0d dbe %0d before any flip",
+                         b, env.count_sbe[b], env.count_dbe[b]));
       end
       env.ecc_drain_log("start", entries, overflow);
-      if (entries != 0) begin
-        env.readback_errors++;
-        $display("ERROR: %0d log entries before any flip", entries);
-      end
+      if (entries != 0) fail($sformatf("%0d log entries before any flip", entries));
 
       for (int k = 0; k < ECC_KINDS; k++) directed(k);
       directed_trie();
@@ -4844,15 +4692,13 @@ package bw_top_tests_pkg;
       bit [31:0] data;
       int        got_sbe;
       int        got_dbe;
-      env.reg_write(12'h20C, 32'(bank));
-      env.reg_read(12'h210, data);
+      env.reg_write(R_ECC_COUNT_SEL, 32'(bank));
+      env.reg_read(R_ECC_COUNT, data);
       got_sbe = int'(data[15:0]) - env.count_sbe[bank];
       got_dbe = int'(data[31:16]) - env.count_dbe[bank];
-      if (got_sbe != sbe || got_dbe != dbe) begin
-        env.readback_errors++;
-        $display("ERROR: %s: bank %0d counted sbe %0d dbe %0d, expected sbe %0d dbe %0d", label,
-                 bank, got_sbe, got_dbe, sbe, dbe);
-      end
+      if (got_sbe != sbe || got_dbe != dbe)
+        fail($sformatf("%s: bank %0d counted sbe %0d dbe %0d, expected sbe %0d dbe %0d",
+                       label, bank, got_sbe, got_dbe, sbe, dbe));
     endtask
 
     // lowest uncorrectable bank of a pool header in the reference model, -1 for none
@@ -4875,25 +4721,20 @@ package bw_top_tests_pkg;
       int         want;
       bw_result_t r;
       want = model_bank(index);
-      if (want != bank) begin
-        env.readback_errors++;
-        $display("ERROR: %s: the reference model punts at bank %0d, the step expects %0d", label,
-                 want, bank);
-      end
+      if (want != bank)
+        fail($sformatf("%s: the reference model punts at bank %0d, the step expects %0d",
+                       label, want, bank));
       serial = env.serial;
       offer_item(index);
       quiesce();
       if (!env.sb.kept.exists(serial)) begin
-        env.readback_errors++;
-        $display("ERROR: %s: no result for header %0d", label, serial);
+        fail($sformatf("%s: no result for header %0d", label, serial));
         return;
       end
       r = env.sb.kept[serial];
-      if (r.action != ACT_PUNT || int'(r.exc) != int'(EXC_ECC) || int'(r.ecc_bank) != want) begin
-        env.readback_errors++;
-        $display("ERROR: %s: result action %0d exc %0d ecc_bank %0d, expected punt, exc %0d, bank %0d",
-                 label, r.action, r.exc, r.ecc_bank, EXC_ECC, want);
-      end
+      if (r.action != ACT_PUNT || int'(r.exc) != int'(EXC_ECC) || int'(r.ecc_bank) != want)
+        fail($sformatf("%s: result action %0d exc %0d ecc_bank %0d, expected punt, exc %0d, bank %0d",
+                       label, r.action, r.exc, r.ecc_bank, EXC_ECC, want));
     endtask
 
     // the new log entries must be exactly the listed ones, oldest first
@@ -4905,8 +4746,7 @@ package bw_top_tests_pkg;
       for (int i = 0; i < entries && !bad; i++)
         if (env.log_seen[first+i] != keys[i] || env.log_seen_dbe[first+i] != kinds[i]) bad = 1;
       if (bad) begin
-        env.readback_errors++;
-        $display("ERROR: %s: %0d new log entries, expected %0d", label, entries, keys.size());
+        fail($sformatf("%s: %0d new log entries, expected %0d", label, entries, keys.size()));
         for (int i = 0; i < entries; i++)
           $display("  got      dbe %0d bank %0d address %0d", env.log_seen_dbe[first+i],
                    int'(env.log_seen[first+i] >> 32), int'(env.log_seen[first+i] & 32'hFFFF_FFFF));
@@ -5137,10 +4977,7 @@ package bw_top_tests_pkg;
         env.unflip_all();
       end
       $display("ecc_order: sources: %0d pairs, %0d logged the uncorrectable entry alone", tried, met);
-      if (tried == 0) begin
-        env.readback_errors++;
-        $display("ERROR: sources: the header reads no bank outside the host table");
-      end
+      if (tried == 0) fail("sources: the header reads no bank outside the host table");
       steps++;
     endtask
 
@@ -5172,10 +5009,7 @@ package bw_top_tests_pkg;
       // clean start
       env.ecc_read_counts(env.count_sbe, env.count_dbe);
       env.ecc_drain_log("start", entries, overflow);
-      if (entries != 0) begin
-        env.readback_errors++;
-        $display("ERROR: %0d log entries before any flip", entries);
-      end
+      if (entries != 0) fail($sformatf("%0d log entries before any flip", entries));
 
       index = pick_bucket(base, used);
       if (index < 0) $fatal(1, "no pool header reads a host bucket");
@@ -5196,8 +5030,7 @@ package bw_top_tests_pkg;
         foreach (pool_words[i])
           if (index < 0 && first_at(i, int'(bk_ecmp(1))) >= 0) index = i;
         if (index < 0) begin
-          env.readback_errors++;
-          $display("ERROR: no pool header reads a group route");
+          fail("no pool header reads a group route");
         end else begin
           bank_step(index, int'(bk_ecmp(0)), first_at(index, int'(bk_ecmp(0))), int'(bk_ecmp(1)),
                     first_at(index, int'(bk_ecmp(1))));
@@ -5222,10 +5055,7 @@ package bw_top_tests_pkg;
       $display("ecc_order: sources: header %0d reads %0d banks", index, widest);
       source_sweep(index);
 
-      if (steps != want_steps) begin
-        env.readback_errors++;
-        $display("ERROR: %0d of %0d steps ran", steps, want_steps);
-      end
+      if (steps != want_steps) fail($sformatf("%0d of %0d steps ran", steps, want_steps));
     endtask
   endclass
 
@@ -5256,12 +5086,10 @@ package bw_top_tests_pkg;
     task check_key(string when);
       bit [31:0] data;
       for (int n = 0; n < KEY_REGS; n++) begin
-        reg_read(R_TOEPLITZ_KEY0 + 12'(4 * n), data);
-        if (data != key_word(key, n)) begin
-          env.readback_errors++;
-          $display("ERROR: TOEPLITZ_KEY%0d reads %h %s, expected %h", n, data, when,
-                   key_word(key, n));
-        end
+        env.reg_read(R_TOEPLITZ_KEY0 + 12'(4 * n), data);
+        if (data != key_word(key, n))
+          fail($sformatf("TOEPLITZ_KEY%0d reads %h %s, expected %h",
+                         n, data, when, key_word(key, n)));
       end
     endtask
 
@@ -5271,7 +5099,8 @@ package bw_top_tests_pkg;
 
     task write_key(bit [319:0] value);
       key = value;
-      for (int n = 0; n < KEY_REGS; n++) reg_write(R_TOEPLITZ_KEY0 + 12'(4 * n), key_word(key, n));
+      for (int n = 0; n < KEY_REGS; n++)
+        env.reg_write(R_TOEPLITZ_KEY0 + 12'(4 * n), key_word(key, n));
     endtask
 
     // one register written with some byte strobes only
@@ -5279,10 +5108,7 @@ package bw_top_tests_pkg;
       bit [1:0]  resp;
       bit [31:0] word;
       env.axil.write(R_TOEPLITZ_KEY0 + 12'(4 * n), data, resp, strobe);
-      if (resp != 2'b00) begin
-        env.readback_errors++;
-        $display("ERROR: TOEPLITZ_KEY%0d write answered %0d", n, resp);
-      end
+      if (resp != 2'b00) fail($sformatf("TOEPLITZ_KEY%0d write answered %0d", n, resp));
       word = key_word(key, n);
       for (int b = 0; b < 4; b++) if (strobe[b]) word[8*b+:8] = data[8*b+:8];
       key[319-32*n-:32] = word;
@@ -5351,8 +5177,7 @@ package bw_top_tests_pkg;
       member_moved = 0;
       foreach (items[i]) begin
         if (!env.sb.kept.exists(items[i].serial)) begin
-          env.readback_errors++;
-          $display("ERROR: no result kept for header %0d", items[i].serial);
+          fail($sformatf("no result kept for header %0d", items[i].serial));
           continue;
         end
         got = env.sb.kept[items[i].serial];
@@ -5365,15 +5190,11 @@ package bw_top_tests_pkg;
       $display("toeplitz_key: %s: key %h", label, key);
       $display("toeplitz_key: %s: %0d results checked, %0d from a group member, against the reset key %0d hashes and %0d members differ",
                label, env.sb.checked - first, group_results, hash_moved, member_moved);
-      if (env.sb.checked - first != count || group_results == 0) begin
-        env.readback_errors++;
-        $display("ERROR: %s: %0d of %0d results, %0d from a group member", label,
-                 env.sb.checked - first, count, group_results);
-      end
-      if (key != RSS_KEY && (hash_moved == 0 || member_moved == 0)) begin
-        env.readback_errors++;
-        $display("ERROR: %s: the new key changed no hash or no member choice", label);
-      end
+      if (env.sb.checked - first != count || group_results == 0)
+        fail($sformatf("%s: %0d of %0d results, %0d from a group member",
+                       label, env.sb.checked - first, count, group_results));
+      if (key != RSS_KEY && (hash_moved == 0 || member_moved == 0))
+        fail($sformatf("%s: the new key changed no hash or no member choice", label));
     endtask
 
     virtual task body();
@@ -5465,7 +5286,7 @@ package bw_top_tests_pkg;
 
       epoch = env.builder.epoch;
       env.axi.wait_idle();
-      reg_read(12'h110, slots[0]);
+      env.reg_read(R_MSLOT_LO, slots[0]);
 
       // admissions and refused cycles of the stream
       accepts.delete();
@@ -5498,14 +5319,13 @@ package bw_top_tests_pkg;
       env.axi.wait_idle();
       env.drain_results();
       watching = 0;
-      reg_read(12'h110, slots[1]);
+      env.reg_read(R_MSLOT_LO, slots[1]);
 
       $display("stage_write: %s, bank %0d row %0d (%0d access cycles), %0d headers, refused cycles %p, %0d slots",
                label, bank, addr, bank_access(bank), accepts.size(), gaps, slots[1] - slots[0]);
       if (gaps.size() != 1 || slots[1] - slots[0] != 1) begin
-        env.readback_errors++;
-        $display("ERROR: %s: %0d refused cycles and %0d maintenance slots for one write", label,
-                 gaps.size(), slots[1] - slots[0]);
+        fail($sformatf("%s: %0d refused cycles and %0d maintenance slots for one write",
+                       label, gaps.size(), slots[1] - slots[0]));
         return;
       end
       slot = gaps[0];
@@ -5513,9 +5333,8 @@ package bw_top_tests_pkg;
       while (index < accepts.size() && accepts[index] < slot) index++;
       if (index == 0 || index >= accepts.size() || accepts[index - 1] != slot - 1 ||
           accepts[index] != slot + 1 || accepts.size() != items.size()) begin
-        env.readback_errors++;
-        $display("ERROR: %s: the slot at cycle %0d is not between two adjacent admissions", label,
-                 slot);
+        fail($sformatf("%s: the slot at cycle %0d is not between two adjacent admissions",
+                       label, slot));
         return;
       end
 
@@ -5524,27 +5343,20 @@ package bw_top_tests_pkg;
       expect_a = env.sb.model.predict(items[index - 1], earlier);
       expect_b = env.sb.model.predict(items[index], after);
       unchanged_b = env.sb.model.predict(items[index], earlier);
-      if (((expect_b.result ^ unchanged_b.result) & expect_b.care) == 0) begin
-        env.readback_errors++;
-        $display("ERROR: %s: the write does not change the result of the lookup", label);
-      end
+      if (((expect_b.result ^ unchanged_b.result) & expect_b.care) == 0)
+        fail($sformatf("%s: the write does not change the result of the lookup", label));
       if (!env.sb.kept.exists(items[index - 1].serial) || !env.sb.kept.exists(items[index].serial)) begin
-        env.readback_errors++;
-        $display("ERROR: %s: no result kept for the headers around the slot", label);
+        fail($sformatf("%s: no result kept for the headers around the slot", label));
         return;
       end
       got_a = env.sb.kept[items[index - 1].serial];
       got_b = env.sb.kept[items[index].serial];
       bw_scoreboard::show_result($sformatf("stage_write: %s, A admitted %0d", label, slot - 1), got_a);
       bw_scoreboard::show_result($sformatf("stage_write: %s, B admitted %0d", label, slot + 1), got_b);
-      if (((got_a ^ expect_a.result) & expect_a.care) != 0) begin
-        env.readback_errors++;
-        $display("ERROR: %s: header A, admitted before the slot, does not see the old word", label);
-      end
-      if (((got_b ^ expect_b.result) & expect_b.care) != 0) begin
-        env.readback_errors++;
-        $display("ERROR: %s: header B, admitted after the slot, does not see the new word", label);
-      end
+      if (((got_a ^ expect_a.result) & expect_a.care) != 0)
+        fail($sformatf("%s: header A, admitted before the slot, does not see the old word", label));
+      if (((got_b ^ expect_b.result) & expect_b.care) != 0)
+        fail($sformatf("%s: header B, admitted after the slot, does not see the new word", label));
     endtask
 
     virtual task body();
@@ -5604,10 +5416,8 @@ package bw_top_tests_pkg;
       addr = bw_builder::l0_addr(epoch[0], 1'b0, VRF_W'(3), 8'h0A);
       l0_walk = bw_lpm_l0_walk_t'(env.builder.stored(BK_LPM_L0, addr));
       l0_pfx = bw_lpm_l0_pfx_t'(env.builder.stored(BK_LPM_L0P, addr));
-      if (!l0_pfx.best_v || l0_walk.child_v) begin
-        env.readback_errors++;
-        $display("ERROR: the level-0 row of 10.0.0.0/8 holds no result of its own");
-      end
+      if (!l0_pfx.best_v || l0_walk.child_v)
+        fail("the level-0 row of 10.0.0.0/8 holds no result of its own");
       after = t.copy();
       after.prefixes.delete(0);
       write_between("level 0", BK_LPM_L0P, addr, '0, after,
@@ -5628,8 +5438,7 @@ package bw_top_tests_pkg;
         word = env.builder.shadow[k];
       end
       if (found != 1 || bank == BK_EM_HSTASH) begin
-        env.readback_errors++;
-        $display("ERROR: the host entry is in %0d places, last in bank %0d", found, bank);
+        fail($sformatf("the host entry is in %0d places, last in bank %0d", found, bank));
       end else begin
         entry = bw_em_host_t'(word[$bits(bw_em_host_t)-1:0]);
         entry.route.id = 16'd201;
@@ -5655,8 +5464,7 @@ package bw_top_tests_pkg;
         end
       end
       if (found != 1) begin
-        env.readback_errors++;
-        $display("ERROR: rule %0d is in %0d leaf words", r.rule, found);
+        fail($sformatf("rule %0d is in %0d leaf words", r.rule, found));
       end else begin
         leaf = bw_acl_rule_t'(word[$bits(bw_acl_rule_t)-1:0]);
         leaf.action = ACT_PERMIT;
@@ -5702,8 +5510,8 @@ package bw_top_tests_pkg;
       foreach (order_bank[i]) begin
         env.read_record(head, data, ok);
         if (!ok) begin
-          env.readback_errors++;
-          $display("ERROR: %s: read-back record %0d of %0d never came", label, i, order_bank.size());
+          fail($sformatf("%s: read-back record %0d of %0d never came",
+                         label, i, order_bank.size()));
           break;
         end
         bank = int'(head[119:113]);
@@ -5769,10 +5577,7 @@ package bw_top_tests_pkg;
         $display("readback_mixed: bank %0d, %0d access cycles, %0d words written", banks[i],
                  bank_access(banks[i]), rows.exists(banks[i]) ? rows[banks[i]].size() : 0);
       end
-      if (latencies.size() < 2) begin
-        env.readback_errors++;
-        $display("ERROR: every bank read has the same access cycles in this build");
-      end
+      if (latencies.size() < 2) fail("every bank read has the same access cycles in this build");
 
       // round robin over the banks, written words in random order
       foreach (banks[i]) if (rows.exists(banks[i])) rows[banks[i]].shuffle();
@@ -5820,8 +5625,7 @@ package bw_top_tests_pkg;
       for (int level = 0; level <= LPM_STAGES; level++) begin
         bank = lpm_walk_bank(level);
         if (!rows.exists(bank)) begin
-          env.readback_errors++;
-          $display("ERROR: readback_trie: no word written to bank %0d", bank);
+          fail($sformatf("readback_trie: no word written to bank %0d", bank));
           continue;
         end
         rows[bank].shuffle();
@@ -5926,10 +5730,8 @@ package bw_top_tests_pkg;
       end
       $display("commit_writes: %0d commits, %0d writes to EM and version-addressed words right after them %p",
                commits, after_commit, kinds);
-      if (commits < 2 || after_commit < commits || !kinds.exists("EM") || !kinds.exists("VRF")) begin
-        env.readback_errors++;
-        $display("ERROR: the writes after the commits do not cover EM and version-addressed words");
-      end
+      if (commits < 2 || after_commit < commits || !kinds.exists("EM") || !kinds.exists("VRF"))
+        fail("the writes after the commits do not cover EM and version-addressed words");
     endtask
   endclass
 
@@ -5978,18 +5780,17 @@ package bw_top_tests_pkg;
       int        addr;
       s = new();
       do begin
-        reg_read(12'h214, passes_first);
+        env.reg_read(R_SCRUB_PASSES, passes_first);
         s.issued = longint'(env.vif.cycle);
-        reg_read(12'h218, data);
+        env.reg_read(R_SCRUB_POS, data);
         s.answered = longint'(env.vif.cycle);
-        reg_read(12'h214, passes_again);
+        env.reg_read(R_SCRUB_PASSES, passes_again);
       end while (passes_first != passes_again);
       passes = int'(passes_again);
       bank = int'(data[30:24]);
       addr = int'(data[19:0]);
       if (bank >= NUM_BANKS || addr >= bank_rows(bank)) begin
-        env.readback_errors++;
-        $display("ERROR: SCRUB_POS bank %0d address %0d outside the banks", bank, addr);
+        fail($sformatf("SCRUB_POS bank %0d address %0d outside the banks", bank, addr));
         s.word = 0;
       end else begin
         s.word = starts[bank] + addr;
@@ -6026,19 +5827,19 @@ package bw_top_tests_pkg;
       env.mon.stall_pct = 0;
       env.axi.wait_idle();
 
-      reg_write(12'h020, 32'h3);
+      env.reg_write(R_CTRL, 32'h3);
       for (int i = 0; i < count; i++) env.offer(traffic.next());
       while (env.hdr.accepted < 64) @(posedge env.vif.clk);
 
       // position samples while headers are still waiting
-      reg_read(12'h110, slots[0]);
+      env.reg_read(R_MSLOT_LO, slots[0]);
       while (env.hdr.queue.size() > 64) begin
         sample(s, passes);
         chain.push_back(s);
         pass_of.push_back(passes);
         env.wait_cycles(24);
       end
-      reg_read(12'h110, slots[1]);
+      env.reg_read(R_MSLOT_LO, slots[1]);
       env.drain_results();
 
       span = env.hdr.last_accept - env.hdr.first_accept + 1;
@@ -6090,26 +5891,17 @@ package bw_top_tests_pkg;
                    b, scrub_return(b), word_cycles(starts[b]));
       $display("scrub_load: %0d position samples, longest stay %0d cycles (limit %0d)", chain.size(),
                longest, longest_limit);
-      if (needed < 1 || walked < needed) begin
-        env.readback_errors++;
-        $display("ERROR: scrub walked %0d words in a %0d-cycle window, at least %0d needed", walked,
-                 window, needed);
-      end
-      if (over != 0) begin
-        env.readback_errors++;
-        $display("ERROR: scrub position stayed too long %0d times", over);
-      end
+      if (needed < 1 || walked < needed)
+        fail($sformatf("scrub walked %0d words in a %0d-cycle window, at least %0d needed",
+                       walked, window, needed));
+      if (over != 0) fail($sformatf("scrub position stayed too long %0d times", over));
       // every word read takes a slot, and a span of n cycles holds at most
       // ceil(n / 16) of them
-      if (int'(slots[1] - slots[0]) < walked - 1) begin
-        env.readback_errors++;
-        $display("ERROR: %0d words walked in %0d maintenance slots", walked, slots[1] - slots[0]);
-      end
-      if (env.hdr.accepted < span - (span + 15) / 16) begin
-        env.readback_errors++;
-        $display("ERROR: %0d headers admitted in %0d cycles, at least %0d needed", env.hdr.accepted,
-                 span, span - (span + 15) / 16);
-      end
+      if (int'(slots[1] - slots[0]) < walked - 1)
+        fail($sformatf("%0d words walked in %0d maintenance slots", walked, slots[1] - slots[0]));
+      if (env.hdr.accepted < span - (span + 15) / 16)
+        fail($sformatf("%0d headers admitted in %0d cycles, at least %0d needed",
+                       env.hdr.accepted, span, span - (span + 15) / 16));
     endtask
   endclass
 
