@@ -1261,10 +1261,23 @@ class bw_env;
   // ---------------------------------------------------------------------------
 
   function void offer(bw_hdr_spec spec);
-    bw_hdr_item item;
-    item = gen.make(spec);
+    offer_item(gen.make(spec));
+  endfunction
+
+  function void offer_item(bw_hdr_item item);
     item.serial = serial++;
     hdr.queue.push_back(item);
+  endfunction
+
+  // the same header again, under a serial of its own
+  function void offer_copy(bw_hdr_item item);
+    bw_hdr_item again;
+    again = new();
+    again.spec = item.spec;
+    again.beat = item.beat;
+    again.parse = item.parse;
+    again.present = item.present;
+    offer_item(again);
   endfunction
 
   task drain_results(int limit = 200000);

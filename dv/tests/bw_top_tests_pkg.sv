@@ -212,22 +212,136 @@ package bw_top_tests_pkg;
         $fatal(1, "%s: EM bucket hashes disagree with %s", name, EM_HASH_VECTORS);
     endfunction
 
+    // -------------------------------------------------------------------------
+    // Tables
+    // -------------------------------------------------------------------------
+
+    // load a version and aim the random traffic at it
+    task load_traffic(bw_tables t);
+      env.load(t);
+      traffic.t = t;
+    endtask
+
+    function bw_tables small_tables();
+      return tgen.make(12, 6, 3, 5, 2);
+    endfunction
+
+    function bw_tables sized_tables();
+      return tgen.make(300, 200, 120, 120, 40);
+    endfunction
+
+    function void ports_on_vrf(bw_tables t, int vrf, bit permit = 1'b0);
+      for (int p = 0; p < 64; p++) begin
+        t.profile[p].vrf = VRF_W'(vrf);
+        if (permit) t.profile[p].def_action = ACT_PERMIT;
+      end
+    endfunction
+
+    // ACL lookups of every port on one table, keyed on the outer header
+    function void ports_on_acl(bw_tables t, int table_id);
+      for (int p = 0; p < 64; p++) begin
+        t.profile[p].acl_en = 1'b1;
+        t.profile[p].acl_table = ACL_TBL_W'(table_id);
+        t.profile[p].inner_key = 1'b0;
+      end
+    endfunction
+
+    // outer key on even ports, inner key on odd ports
+    function void inner_key_on_odd_ports(bw_tables t);
+      for (int p = 0; p < 64; p++) t.profile[p].inner_key = p % 2;
+    endfunction
+
+    function bw_route_t nh_route(int id);
+      bw_route_t route;
+      route = '0;
+      route.valid = 1'b1;
+      route.id = NH_W'(id);
+      return route;
+    endfunction
+
+    function bw_route_t group_route(int group);
+      bw_route_t route;
+      route = nh_route(group);
+      route.is_group = 1'b1;
+      return route;
+    endfunction
+
+    function bw_prefix_t route_prefix(int vrf, bit ipv6, int len, bit [127:0] addr,
+                                      bw_route_t route);
+      bw_prefix_t p;
+      p.vrf = VRF_W'(vrf);
+      p.ipv6 = ipv6;
+      p.len = len;
+      p.value = prefix_bits(addr, len);
+      p.route = route;
+      return p;
+    endfunction
+
+    // rule on a range of destination ports, every other field a wildcard
+    function bw_acl_rule_t dport_rule(int rule, bw_action_e action, int low, int high);
+      bw_acl_rule_t r;
+      r = '0;
+      r.valid = 1'b1;
+      r.rule = RULE_W'(rule);
+      r.action = action;
+      r.dport.care = 1'b1;
+      r.dport.lo = 16'(low);
+      r.dport.hi = 16'(high);
+      return r;
+    endfunction
+
+    function bw_em_host_t host_route(int vrf, bit ipv6, bit [127:0] dst, int id);
+      bw_em_host_t h;
+      h = '0;
+      h.vrf = VRF_W'(vrf);
+      h.ipv6 = ipv6;
+      h.dst = dst;
+      h.route.valid = 1'b1;
+      h.route.id = NH_W'(id);
+      return h;
+    endfunction
+
+    // a random flow on the VRF and destination of a host entry
+    function bw_em_flow_t flow_over(bw_em_host_t h);
+      bw_em_flow_t f;
+      f = tgen.random_flow();
+      f.vrf = h.vrf;
+      f.ipv6 = h.ipv6;
+      f.dst = h.dst;
+      f.src = tgen.random_addr(f.ipv6);
+      return f;
+    endfunction
+
+    // every port on VRF 3 with permit, VRF 3 default routes 44 and 66
+    function bw_tables vrf3_tables();
+      bw_tables t;
+      t = new();
+      ports_on_vrf(t, 3, 1'b1);
+      t.vrf_word[3].v4_default.valid = 1'b1;
+      t.vrf_word[3].v4_default.id = 16'd44;
+      t.vrf_word[3].v6_default.valid = 1'b1;
+      t.vrf_word[3].v6_default.id = 16'd66;
+      return t;
+    endfunction
+
+    // One prefix on every trie level of the family along one address, so
+    // that a lookup of the address reads both words of every level
+    function void deep_chain(bw_tables t, int vrf, bit ipv6, bit [127:0] dst);
+      int len;
+      for (int level = 0; level <= (ipv6 ? LPM_STAGES : 3); level++) begin
+        len = (level == 0) ? env.rng.range(1, 8) : 8 * level + env.rng.range(level == 1 ? 1 : 0, 7);
+        t.prefixes.push_back(route_prefix(vrf, ipv6, len, dst, nh_route(env.rng.range(1, 65535))));
+      end
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Headers
+    // -------------------------------------------------------------------------
+
     task traffic_run(int count, int port = -1);
       for (int i = 0; i < count; i++) env.offer(traffic.next(port));
       env.drain_results();
     endtask
-
-    function bw_tables small_tables();
-      bw_tables t;
-      t = tgen.make(12, 6, 3, 5, 2);
-      return t;
-    endfunction
-
-    function bw_tables sized_tables();
-      bw_tables t;
-      t = tgen.make(300, 200, 120, 120, 40);
-      return t;
-    endfunction
 
     function bw_hdr_spec plain(int port, bit ipv6, bit [127:0] src, bit [127:0] dst, int proto,
                                int sport, int dport);
@@ -244,35 +358,23 @@ package bw_top_tests_pkg;
       return s;
     endfunction
 
-    // every port on VRF 3 with permit, VRF 3 default routes 44 and 66
-    function bw_tables vrf3_tables();
-      bw_tables t;
-      t = new();
-      for (int p = 0; p < 64; p++) begin
-        t.profile[p].vrf = 3;
-        t.profile[p].def_action = ACT_PERMIT;
-      end
-      t.vrf_word[3].v4_default.valid = 1'b1;
-      t.vrf_word[3].v4_default.id = 16'd44;
-      t.vrf_word[3].v6_default.valid = 1'b1;
-      t.vrf_word[3].v6_default.id = 16'd66;
-      return t;
-    endfunction
-
-    // One prefix on every trie level of the family along one address, so
-    // that a lookup of the address reads both words of every level
-    function void deep_chain(bw_tables t, int vrf, bit ipv6, bit [127:0] dst);
-      bw_prefix_t p;
-      p.vrf = VRF_W'(vrf);
-      p.ipv6 = ipv6;
-      for (int level = 0; level <= (ipv6 ? LPM_STAGES : 3); level++) begin
-        p.len = (level == 0) ? env.rng.range(1, 8) : 8 * level + env.rng.range(level == 1 ? 1 : 0, 7);
-        p.value = prefix_bits(dst, p.len);
-        p.route = '0;
-        p.route.valid = 1'b1;
-        p.route.id = NH_W'(env.rng.range(1, 65535));
-        t.prefixes.push_back(p);
-      end
+    // a random header made QinQ and IPv6 with four extension headers
+    function bw_hdr_spec qinq_ipv6(int port);
+      bw_hdr_spec s;
+      s = traffic.next(port);
+      s.vxlan = 1'b0;
+      s.inner = null;
+      s.fault = F_NONE;
+      s.tags = 2;
+      s.ipv6 = 1'b1;
+      s.src = tgen.random_addr(1'b1);
+      if (s.dst[95:0] == 0) s.dst = tgen.random_addr(1'b1);
+      s.frag_off = 0;
+      s.frag_mf = 0;
+      s.long_len = 0;
+      s.ext = '{0, 60, 43, 60};
+      s.ext_len = '{0, 0, 0, 0};
+      return s;
     endfunction
   endclass
 
@@ -290,16 +392,10 @@ package bw_top_tests_pkg;
       bw_em_flow_t f;
       t = small_tables();
       // a flow override on top of a host route
-      f = tgen.random_flow();
-      if (t.hosts.size() != 0) begin
-        f.vrf = t.hosts[0].vrf;
-        f.ipv6 = t.hosts[0].ipv6;
-        f.dst = t.hosts[0].dst;
-        f.src = tgen.random_addr(f.ipv6);
-      end
+      if (t.hosts.size() != 0) f = flow_over(t.hosts[0]);
+      else f = tgen.random_flow();
       t.flows.push_back(f);
-      env.load(t);
-      traffic.t = t;
+      load_traffic(t);
       env.hdr.gap_pct = 20;
       env.mon.stall_pct = 10;
       traffic_run(200);
@@ -318,8 +414,7 @@ package bw_top_tests_pkg;
       int       epoch;
       if (!$value$plusargs("headers=%d", count)) count = 3000;
       t = sized_tables();
-      env.load(t);
-      traffic.t = t;
+      load_traffic(t);
       env.hdr.gap_pct = 30;
       env.mon.stall_pct = 25;
       for (int i = 0; i < count; i++) env.offer(traffic.next());
@@ -371,8 +466,7 @@ package bw_top_tests_pkg;
       int       expected;
       if (!$value$plusargs("expect_latency=%d", expected)) expected = 0;
       t = small_tables();
-      env.load(t);
-      traffic.t = t;
+      load_traffic(t);
       env.mon.stall_pct = 0;
       env.hdr.gap_pct = 0;
       // isolated headers, each into an empty result FIFO
@@ -780,8 +874,7 @@ package bw_top_tests_pkg;
       if (!$value$plusargs("headers=%d", count)) count = 20000;
       if (!$value$plusargs("route_every=%d", route_every)) route_every = 2;
       t = tgen.make(100, 60, 40, 40, 16);
-      env.load(t);
-      traffic.t = t;
+      load_traffic(t);
       traffic.fault_pct = 2;
       env.hdr.gap_pct = 0;
       env.mon.stall_pct = 0;
@@ -961,8 +1054,7 @@ package bw_top_tests_pkg;
       bw_tables t;
       bit       loading;
       t = tgen.make(80, 40, 30, 30, 8);
-      env.load(t);
-      traffic.t = t;
+      load_traffic(t);
       env.hdr.gap_pct = 10;
       env.mon.stall_pct = 10;
 
@@ -1001,8 +1093,7 @@ package bw_top_tests_pkg;
       bw_tables t;
       int       epoch;
       t = tgen.make(40, 20, 10, 40, 4);
-      env.load(t);
-      traffic.t = t;
+      load_traffic(t);
       env.mon.stall_pct = 100;
       for (int i = 0; i < 400; i++) env.offer(traffic.next());
       env.wait_cycles(600);
@@ -1044,22 +1135,19 @@ package bw_top_tests_pkg;
 
     virtual task body();
       bw_tables   t;
-      bw_prefix_t p;
+      bit [127:0] addr;
+      int         len;
       int         epoch;
 
       // idle input
       t = tgen.make(200, 100, 60, 60, 16);
       for (int i = 0; i < 20; i++) begin
-        p.vrf = 0;
-        p.ipv6 = 1'b1;
-        p.len = env.rng.range(100, 127);
-        p.value = prefix_bits(tgen.random_addr(1'b1), p.len);
-        p.route = tgen.random_route();
-        t.prefixes.push_back(p);
+        len = env.rng.range(100, 127);
+        addr = tgen.random_addr(1'b1);
+        t.prefixes.push_back(route_prefix(0, 1'b1, len, addr, tgen.random_route()));
       end
-      env.load(t);
+      load_traffic(t);
       check_sample(40);
-      traffic.t = t;
       traffic_run(500);
 
       // full output backpressure while the next image loads
@@ -1099,21 +1187,10 @@ package bw_top_tests_pkg;
       t = tgen.make(10, 4, 0, 0, 1);
       src = 128'h0A01_0203 << 96;
       dst = 128'hC0A8_0105 << 96;
-      for (int p = 0; p < 64; p++) begin
-        t.profile[p].vrf = 0;
-        t.profile[p].acl_en = 1'b1;
-        t.profile[p].acl_table = 0;
-        t.profile[p].def_action = ACT_PERMIT;
-        t.profile[p].inner_key = 1'b0;
-      end
+      ports_on_vrf(t, 0, 1'b1);
+      ports_on_acl(t, 0);
       // port-range rules, then a wildcard-port rule
-      r = '0;
-      r.valid = 1'b1;
-      r.rule = 10;
-      r.action = ACT_DENY;
-      r.dport.care = 1'b1;
-      r.dport.lo = 0;
-      r.dport.hi = 16'hFFFF;
+      r = dport_rule(10, ACT_DENY, 0, 16'hFFFF);
       t.acl[0].push_back(r);
       r.rule = 11;
       r.dport = '0;
@@ -1169,44 +1246,17 @@ package bw_top_tests_pkg;
     endfunction
 
     virtual task body();
-      bw_tables     t;
-      bw_acl_rule_t r;
-      bw_em_host_t  h;
-      bw_prefix_t   p;
-      bw_hdr_spec   s;
-      bit [127:0]   dst;
+      bw_tables   t;
+      bw_hdr_spec s;
+      bit [127:0] dst;
 
       t = tgen.make(10, 4, 0, 0, 1);
       dst = 128'h2001_0db8_0000_0001_0000_0000_0000_0042;
-      for (int port = 0; port < 64; port++) begin
-        t.profile[port].vrf = 1;
-        t.profile[port].acl_en = 1'b1;
-        t.profile[port].acl_table = 2;
-        t.profile[port].inner_key = 1'b0;
-      end
-      r = '0;
-      r.valid = 1'b1;
-      r.rule = 5;
-      r.action = ACT_DENY;
-      r.dport.care = 1'b1;
-      r.dport.lo = 443;
-      r.dport.hi = 443;
-      t.acl[2].push_back(r);
-      h = '0;
-      h.vrf = 1;
-      h.ipv6 = 1'b1;
-      h.dst = dst;
-      h.route.valid = 1'b1;
-      h.route.id = 16'd777;
-      t.hosts.push_back(h);
-      p.vrf = 1;
-      p.ipv6 = 1'b1;
-      p.len = 48;
-      p.value = prefix_bits(dst, 48);
-      p.route.valid = 1'b1;
-      p.route.is_group = 1'b0;
-      p.route.id = 16'd555;
-      t.prefixes.push_back(p);
+      ports_on_vrf(t, 1);
+      ports_on_acl(t, 2);
+      t.acl[2].push_back(dport_rule(5, ACT_DENY, 443, 443));
+      t.hosts.push_back(host_route(1, 1'b1, dst, 777));
+      t.prefixes.push_back(route_prefix(1, 1'b1, 48, dst, nh_route(555)));
       env.load(t);
 
       for (int i = 0; i < 24; i++) begin
@@ -1239,9 +1289,8 @@ package bw_top_tests_pkg;
       bw_hdr_spec s;
       bw_hdr_spec inner;
       t = tgen.make(20, 10, 5, 10, 2);
-      for (int p = 0; p < 64; p++) t.profile[p].inner_key = p % 2;
-      env.load(t);
-      traffic.t = t;
+      inner_key_on_odd_ports(t);
+      load_traffic(t);
       for (int i = 0; i < 60; i++) begin
         s = traffic.next(0);
         inner = new();
@@ -1273,27 +1322,13 @@ package bw_top_tests_pkg;
       bw_hdr_spec s;
       bw_hdr_spec inner;
       t = tgen.make(60, 30, 20, 30, 4);
-      env.load(t);
-      traffic.t = t;
+      load_traffic(t);
       for (int i = 0; i < 80; i++) begin
         if (i % 2 == 0) begin
           // QinQ, IPv6, four extension headers, TCP
-          s = traffic.next(env.rng.range(0, 63));
-          s.vxlan = 1'b0;
-          s.inner = null;
-          s.fault = F_NONE;
-          s.tags = 2;
-          s.ipv6 = 1'b1;
-          s.src = tgen.random_addr(1'b1);
-          if (s.dst[95:0] == 0) s.dst = tgen.random_addr(1'b1);
+          s = qinq_ipv6(env.rng.range(0, 63));
           s.proto = 8'd6;
-          s.frag_off = 0;
-          s.frag_mf = 0;
-          s.long_len = 0;
-          s.ext.delete();
-          s.ext_len.delete();
-          s.ext = '{0, 60, 43, 60};
-          s.ext_len = '{0, 0, 1, 0};
+          s.ext_len[2] = 1;
         end else begin
           // QinQ, VXLAN over IPv4, inner TCP
           inner = new();
@@ -1363,9 +1398,8 @@ package bw_top_tests_pkg;
       int         deep;
       if (!$value$plusargs("headers=%d", count)) count = 240;
       t = tgen.make(60, 30, 20, 30, 4);
-      for (int p = 0; p < 64; p++) t.profile[p].inner_key = p % 2;
-      env.load(t);
-      traffic.t = t;
+      inner_key_on_odd_ports(t);
+      load_traffic(t);
       env.hdr.gap_pct = 20;
       env.mon.stall_pct = 10;
       for (int i = 0; i < count; i++) begin
@@ -1378,22 +1412,8 @@ package bw_top_tests_pkg;
           2: s = tunnel(env.rng.range(0, 63), 1'b1, 1'b0, 0);
           // QinQ, IPv6, four extension headers, L4 at step 7
           default: begin
-            s = traffic.next(env.rng.range(0, 63));
-            s.vxlan = 1'b0;
-            s.inner = null;
-            s.fault = F_NONE;
-            s.tags = 2;
-            s.ipv6 = 1'b1;
-            s.src = tgen.random_addr(1'b1);
-            if (s.dst[95:0] == 0) s.dst = tgen.random_addr(1'b1);
+            s = qinq_ipv6(env.rng.range(0, 63));
             if (s.proto == 8'd1) s.proto = 8'd58;
-            s.frag_off = 0;
-            s.frag_mf = 0;
-            s.long_len = 0;
-            s.ext.delete();
-            s.ext_len.delete();
-            s.ext = '{0, 60, 43, 60};
-            s.ext_len = '{0, 0, 0, 0};
           end
         endcase
         env.offer(s);
@@ -1418,30 +1438,13 @@ package bw_top_tests_pkg;
     endfunction
 
     virtual task body();
-      bw_tables    t;
-      bw_em_host_t h;
-      bw_hdr_spec  s;
+      bw_tables   t;
+      bw_hdr_spec s;
       check_em_hash();
-      t = new();
-      for (int p = 0; p < 64; p++) begin
-        t.profile[p].vrf = 3;
-        t.profile[p].def_action = ACT_PERMIT;
-      end
-      t.vrf_word[3].v6_default.valid = 1'b1;
-      t.vrf_word[3].v6_default.id = 16'd66;
-      t.vrf_word[3].v4_default.valid = 1'b1;
-      t.vrf_word[3].v4_default.id = 16'd44;
-      h = '0;
-      h.vrf = 3;
-      h.ipv6 = 1'b0;
-      h.dst = 128'h0A00_0001 << 96;
-      h.route.valid = 1'b1;
-      h.route.id = 16'd10;
-      t.hosts.push_back(h);
+      t = vrf3_tables();
+      t.hosts.push_back(host_route(3, 1'b0, 128'h0A00_0001 << 96, 10));
       // the IPv4 address in the low bits, as an IPv4-compatible IPv6 address
-      h.dst = 128'h0A00_0001;
-      h.route.id = 16'd11;
-      t.hosts.push_back(h);
+      t.hosts.push_back(host_route(3, 1'b0, 128'h0A00_0001, 11));
       env.load(t);
       for (int i = 0; i < 30; i++) begin
         case (i % 3)
@@ -1463,22 +1466,16 @@ package bw_top_tests_pkg;
     virtual task body();
       bw_tables   t;
       bw_tables   next;
-      bw_prefix_t p;
       bw_member_t entry;
       bw_hdr_item items[$];
       bw_result_t first_pass[int];
-      int         members;
       int         removed;
       int         moved;
       int         stayed;
       int         first;
 
       t = new();
-      for (int port = 0; port < 64; port++) begin
-        t.profile[port].vrf = 0;
-        t.profile[port].def_action = ACT_PERMIT;
-      end
-      members = int'(BW_CFG_BUILD.ecmp_members);
+      ports_on_vrf(t, 0, 1'b1);
       for (int i = 0; i < MEMBERS_MAX; i++) begin
         if (!bw_tables::member_present(i)) continue;
         entry.valid = 1'b1;
@@ -1486,14 +1483,7 @@ package bw_top_tests_pkg;
         entry.replica = 8'd0;
         t.set_member(77, i, entry);
       end
-      p.vrf = 0;
-      p.ipv6 = 1'b0;
-      p.len = 0;
-      p.value = '0;
-      p.route.valid = 1'b1;
-      p.route.is_group = 1'b1;
-      p.route.id = 16'd77;
-      t.prefixes.push_back(p);
+      t.prefixes.push_back(route_prefix(0, 1'b0, 0, '0, group_route(77)));
       env.load(t);
       env.sb.keep_results = 1;
 
@@ -1504,10 +1494,7 @@ package bw_top_tests_pkg;
         items.push_back(env.gen.make(s));
       end
       first = env.sb.checked;
-      foreach (items[i]) begin
-        items[i].serial = env.serial++;
-        env.hdr.queue.push_back(items[i]);
-      end
+      foreach (items[i]) env.offer_item(items[i]);
       env.drain_results();
       record(items, first_pass);
 
@@ -1518,15 +1505,7 @@ package bw_top_tests_pkg;
       entry.valid = 1'b0;
       next.set_member(77, removed, entry);
       env.load(next);
-      foreach (items[i]) begin
-        bw_hdr_item again;
-        again = new();
-        again.spec = items[i].spec;
-        again.beat = items[i].beat;
-        again.parse = items[i].parse;
-        again.serial = env.serial++;
-        env.hdr.queue.push_back(again);
-      end
+      foreach (items[i]) env.offer_copy(items[i]);
       env.sb.keep_results = 1;
       env.drain_results();
       moved = 0;
@@ -1560,7 +1539,6 @@ package bw_top_tests_pkg;
 
     virtual task body();
       bw_tables   t;
-      bw_prefix_t p;
       bw_member_t entry;
       int         count[int];
       int         slots;
@@ -1569,7 +1547,7 @@ package bw_top_tests_pkg;
       real        expected;
       real        spread;
       t = new();
-      for (int port = 0; port < 64; port++) t.profile[port].def_action = ACT_PERMIT;
+      ports_on_vrf(t, 0, 1'b1);
       slots = 0;
       for (int i = 0; i < MEMBERS_MAX; i++) begin
         if (!bw_tables::member_present(i)) continue;
@@ -1580,14 +1558,7 @@ package bw_top_tests_pkg;
         t.set_member(5, i, entry);
         slots++;
       end
-      p.vrf = 0;
-      p.ipv6 = 1'b1;
-      p.len = 0;
-      p.value = '0;
-      p.route.valid = 1'b1;
-      p.route.is_group = 1'b1;
-      p.route.id = 16'd5;
-      t.prefixes.push_back(p);
+      t.prefixes.push_back(route_prefix(0, 1'b1, 0, '0, group_route(5)));
       env.load(t);
       env.sb.keep_results = 1;
       for (int i = 0; i < FLOWS; i++)
@@ -1662,26 +1633,17 @@ package bw_top_tests_pkg;
 
     virtual task body();
       bw_tables   t;
-      bw_prefix_t p;
       bit [127:0] dst;
       bit [127:0] dst6;
 
       t = tgen.make(40, 10, 5, 10, 2);
-      for (int port = 0; port < 64; port++) t.profile[port].vrf = 0;
+      ports_on_vrf(t, 0);
       dst = 128'hC633_6401 << 96;
-      p.vrf = 0;
-      p.ipv6 = 1'b0;
-      p.len = 24;
-      p.value = prefix_bits(dst, 24);
-      p.route.valid = 1'b1;
-      p.route.is_group = 1'b0;
-      p.route.id = 16'd1234;
-      t.prefixes.push_back(p);
+      t.prefixes.push_back(route_prefix(0, 1'b0, 24, dst, nh_route(1234)));
       deep_chain(t, 0, 1'b0, dst);
       dst6 = tgen.random_addr(1'b1);
       deep_chain(t, 0, 1'b1, dst6);
-      env.load(t);
-      traffic.t = t;
+      load_traffic(t);
 
       sweep_path("IPv4", 1'b0, dst);
       sweep_path("IPv6", 1'b1, dst6);
@@ -1761,13 +1723,12 @@ package bw_top_tests_pkg;
 
       env.sb.keep_results = 1;
       t = tgen.make(40, 10, 5, 10, 2);
-      for (int port = 0; port < 64; port++) t.profile[port].vrf = 0;
+      ports_on_vrf(t, 0);
       dst = tgen.random_addr(1'b0);
       deep_chain(t, 0, 1'b0, dst);
       dst6 = tgen.random_addr(1'b1);
       deep_chain(t, 0, 1'b1, dst6);
-      env.load(t);
-      traffic.t = t;
+      load_traffic(t);
       traffic_run(100);
       punt_above("IPv4", 1'b0, dst);
       punt_above("IPv6", 1'b1, dst6);
@@ -1842,13 +1803,12 @@ package bw_top_tests_pkg;
 
       env.sb.keep_results = 1;
       t = tgen.make(40, 10, 5, 10, 2);
-      for (int port = 0; port < 64; port++) t.profile[port].vrf = 0;
+      ports_on_vrf(t, 0);
       dst = tgen.random_addr(1'b0);
       deep_chain(t, 0, 1'b0, dst);
       dst6 = tgen.random_addr(1'b1);
       deep_chain(t, 0, 1'b1, dst6);
-      env.load(t);
-      traffic.t = t;
+      load_traffic(t);
       traffic_run(100);
       punt_at_walk("IPv4", 1'b0, dst);
       punt_at_walk("IPv6", 1'b1, dst6);
@@ -1883,8 +1843,7 @@ package bw_top_tests_pkg;
       bw_profile_t prof;
 
       t = small_tables();
-      env.load(t);
-      traffic.t = t;
+      load_traffic(t);
       env.axi.wait_idle();
 
       // AXI errors: no side effect, SLVERR
@@ -1969,8 +1928,7 @@ package bw_top_tests_pkg;
       measure_init();
       env.wait_ready();
       t = small_tables();
-      env.load(t);
-      traffic.t = t;
+      load_traffic(t);
       traffic_run(100);
     endtask
 
@@ -2029,8 +1987,7 @@ package bw_top_tests_pkg;
     virtual task body();
       bw_tables t;
       t = tgen.make(60, 30, 20, 20, 4);
-      env.load(t);
-      traffic.t = t;
+      load_traffic(t);
       env.mon.stall_pct = 30;
       for (int i = 0; i < 600; i++) env.offer(traffic.next());
       // commands in flight as well
@@ -2043,8 +2000,7 @@ package bw_top_tests_pkg;
       env.wait_ready();
       $display("reset_mid_traffic: reset after %0d results", env.sb.checked);
       t = tgen.make(60, 30, 20, 20, 4);
-      env.load(t);
-      traffic.t = t;
+      load_traffic(t);
       traffic_run(400);
     endtask
   endclass
@@ -2069,8 +2025,7 @@ package bw_top_tests_pkg;
       bit         lite_ar_done;
 
       t = small_tables();
-      env.load(t);
-      traffic.t = t;
+      load_traffic(t);
 
       // every port requests in the first cycle after the reset ends
       env.watch_enable = 0;
@@ -2162,8 +2117,7 @@ package bw_top_tests_pkg;
       if (data != ID_VALUE || resp != 2'b00)
         fail($sformatf("ID register reads %h with response %0d", data, resp));
       t = small_tables();
-      env.load(t);
-      traffic.t = t;
+      load_traffic(t);
       traffic_run(100);
     endtask
   endclass
@@ -2318,7 +2272,6 @@ package bw_top_tests_pkg;
     endtask
 
     virtual task body();
-      bw_em_host_t h;
       bw_em_flow_t f;
       bw_hdr_spec  specs[$];
       bit [31:0]   data;
@@ -2328,22 +2281,11 @@ package bw_top_tests_pkg;
 
       // tables
       t = vrf3_tables();
-      for (int i = 0; i < 8; i++) begin
-        h = '0;
-        h.vrf = 3;
-        h.ipv6 = i % 3 == 2;
-        h.dst = tgen.random_addr(h.ipv6);
-        h.route.valid = 1'b1;
-        h.route.id = NH_W'(100 + i);
-        t.hosts.push_back(h);
-      end
+      for (int i = 0; i < 8; i++)
+        t.hosts.push_back(host_route(3, i % 3 == 2, tgen.random_addr(i % 3 == 2), 100 + i));
 
       // flow override on host 0
-      f = tgen.random_flow();
-      f.vrf = 3;
-      f.ipv6 = t.hosts[0].ipv6;
-      f.dst = t.hosts[0].dst;
-      f.src = tgen.random_addr(f.ipv6);
+      f = flow_over(t.hosts[0]);
       f.route.valid = 1'b1;
       f.route.is_group = 1'b0;
       f.route.id = 16'd500;
@@ -2612,26 +2554,18 @@ package bw_top_tests_pkg;
     endtask
 
     virtual task body();
-      bw_em_host_t h;
-      int          bank;
-      int          row;
-      int          dst_bank;
-      int          dst_row;
-      int          lpm_bank;
-      int          lpm_row;
-      bit [31:0]   data;
-      bit          logged[2];
+      int        bank;
+      int        row;
+      int        dst_bank;
+      int        dst_row;
+      int        lpm_bank;
+      int        lpm_row;
+      bit [31:0] data;
+      bit        logged[2];
 
       t = vrf3_tables();
-      for (int i = 0; i < 4; i++) begin
-        h = '0;
-        h.vrf = 3;
-        h.ipv6 = i % 2;
-        h.dst = tgen.random_addr(h.ipv6);
-        h.route.valid = 1'b1;
-        h.route.id = NH_W'(300 + i);
-        t.hosts.push_back(h);
-      end
+      for (int i = 0; i < 4; i++)
+        t.hosts.push_back(host_route(3, i % 2, tgen.random_addr(i % 2), 300 + i));
       env.load(t);
       env.hdr.gap_pct = 0;
       env.mon.stall_pct = 0;
@@ -2700,8 +2634,7 @@ package bw_top_tests_pkg;
       bw_expect   e;
       item = env.gen.make(plain(port, 1'b0, tgen.random_addr(1'b0), tgen.random_addr(1'b0), 17,
                                 4000 + port, dport));
-      item.serial = env.serial++;
-      env.hdr.queue.push_back(item);
+      env.offer_item(item);
       e = env.sb.model.predict(item, t);
       if (!e.result.rule_v) $fatal(1, "rule_snap: a header misses every rule");
       if (want.exists(int'(e.result.rule))) want[int'(e.result.rule)]++;
@@ -2739,26 +2672,13 @@ package bw_top_tests_pkg;
 
       // every port on ACL table 0: dport 53, anything, and a rule never hit
       t = vrf3_tables();
-      for (int p = 0; p < 64; p++) begin
-        t.profile[p].acl_en = 1'b1;
-        t.profile[p].acl_table = '0;
-      end
-      r = '0;
-      r.valid = 1'b1;
-      r.action = 3'(ACT_PERMIT);
-      r.rule = RULE_W'(RULE_EARLY);
-      r.dport.care = 1'b1;
-      r.dport.lo = 16'd53;
-      r.dport.hi = 16'd53;
+      ports_on_acl(t, 0);
+      r = dport_rule(RULE_EARLY, ACT_PERMIT, 53, 53);
       t.acl[0].push_back(r);
       r.rule = RULE_W'(RULE_EVERY);
       r.dport = '0;
       t.acl[0].push_back(r);
-      r.rule = RULE_W'(RULE_NEVER);
-      r.dport.care = 1'b1;
-      r.dport.lo = 16'd9;
-      r.dport.hi = 16'd9;
-      t.acl[0].push_back(r);
+      t.acl[0].push_back(dport_rule(RULE_NEVER, ACT_PERMIT, 9, 9));
       env.load(t);
       env.hdr.gap_pct = 0;
       env.mon.stall_pct = 0;
@@ -3561,8 +3481,7 @@ package bw_top_tests_pkg;
         item.beat.data[8*ext_length_byte+:8] = 8'd200;
         item.parse = bw_ref_parser::parse(item.beat);
       end
-      item.serial = env.serial++;
-      env.hdr.queue.push_back(item);
+      env.offer_item(item);
     endfunction
 
     virtual task body();
@@ -3573,9 +3492,8 @@ package bw_top_tests_pkg;
       int         row;
 
       t = small_tables();
-      for (int p = 0; p < 64; p++) t.profile[p].inner_key = p % 2;
-      env.load(t);
-      traffic.t = t;
+      inner_key_on_odd_ports(t);
+      load_traffic(t);
       env.mon.stall_pct = 10;
 
       // outer header faults, on even (outer-key) and odd (inner-key) ports
@@ -3633,8 +3551,7 @@ package bw_top_tests_pkg;
       for (int i = 0; i < 128; i++) item.beat.keep[i] = i < length;
       item.present = length;
       item.parse = bw_ref_parser::parse(item.beat);
-      item.serial = env.serial++;
-      env.hdr.queue.push_back(item);
+      env.offer_item(item);
     endfunction
 
     // Inner TRUNC shapes. The inner IPv4 datagram ends at its own header
@@ -3677,8 +3594,7 @@ package bw_top_tests_pkg;
       if (item.parse.outer_exc != EXC_NONE || item.parse.inner_exc != EXC_TRUNC)
         fail($sformatf("exc_profiles: inner TRUNC shape %0d parses as outer %0d inner %0d",
                        shape, item.parse.outer_exc, item.parse.inner_exc));
-      item.serial = env.serial++;
-      env.hdr.queue.push_back(item);
+      env.offer_item(item);
     endfunction
   endclass
 
@@ -3860,15 +3776,8 @@ package bw_top_tests_pkg;
       end
     endfunction
 
-    function void offer_item(int index);
-      bw_hdr_item item;
-      item = new();
-      item.spec = pool[index].spec;
-      item.beat = pool[index].beat;
-      item.parse = pool[index].parse;
-      item.present = pool[index].present;
-      item.serial = env.serial++;
-      env.hdr.queue.push_back(item);
+    function void offer_pool(int index);
+      env.offer_copy(pool[index]);
     endfunction
 
     // Every offered header has its result checked, and its error events have
@@ -4020,14 +3929,14 @@ package bw_top_tests_pkg;
       // corrected, logged once
       env.flip_word(bank, addr, '{first});
       env.wait_cycles(10);
-      offer_item(index);
+      offer_pool(index);
       quiesce();
       expect_seen({label, " single"}, bank, 0);
       settle({label, " single"}, entries);
       expect_log({label, " single"}, entries, 1, key);
 
       // counted, not logged again
-      offer_item(index);
+      offer_pool(index);
       quiesce();
       expect_seen({label, " single again"}, bank, 0);
       settle({label, " single again"}, entries);
@@ -4036,7 +3945,7 @@ package bw_top_tests_pkg;
       // uncorrectable at the same word, punted and logged again as uncorrectable
       env.flip_word(bank, addr, '{second});
       env.wait_cycles(10);
-      offer_item(index);
+      offer_pool(index);
       quiesce();
       expect_seen({label, " double"}, bank, 1);
       settle({label, " double"}, entries);
@@ -4075,7 +3984,7 @@ package bw_top_tests_pkg;
           x == bw_env::log_pair(1'b1, bw_builder::key(bank, later_addr)));
       env.flip_word(bank, later_addr, '{3, 9});
       env.wait_cycles(10);
-      offer_item(index);
+      offer_pool(index);
       quiesce();
       expect_seen({label, " later double"}, bank, 1);
       settle({label, " later double"}, entries);
@@ -4084,7 +3993,7 @@ package bw_top_tests_pkg;
 
       env.flip_word(bank, first_addr, '{5});
       env.wait_cycles(10);
-      offer_item(index);
+      offer_pool(index);
       quiesce();
       expect_seen({label, " first single"}, bank, 1);
       settle({label, " first single"}, entries);
@@ -4133,7 +4042,7 @@ package bw_top_tests_pkg;
       end
       env.wait_cycles(10);
       foreach (index[i]) begin
-        offer_item(index[i]);
+        offer_pool(index[i]);
         quiesce();
       end
       expect_status("overflow full", 16, 1);
@@ -4146,10 +4055,10 @@ package bw_top_tests_pkg;
         fail($sformatf("overflow: oldest entry %h, expected bank 0 address %0d",
                        head, int'(keys[0] & 32'hFFFF_FFFF)));
       expect_status("overflow popped", 15, 0);
-      offer_item(index[16]);
+      offer_pool(index[16]);
       quiesce();
       expect_status("overflow refilled", 16, 0);
-      offer_item(index[17]);
+      offer_pool(index[17]);
       quiesce();
       expect_status("overflow again", 16, 1);
       env.ecc_drain_log("overflow drain", entries, lost);
@@ -4215,7 +4124,7 @@ package bw_top_tests_pkg;
 
       // scrubber on under traffic on the damaged profile
       env.reg_write(R_CTRL, 32'h3);
-      for (int i = 0; i < 400; i++) offer_item(i % 2 == 0 ? index : env.rng.range(0, pool.size() - 1));
+      for (int i = 0; i < 400; i++) offer_pool(i % 2 == 0 ? index : env.rng.range(0, pool.size() - 1));
       polls = 0;
       do begin
         env.wait_cycles(500);
@@ -4258,7 +4167,7 @@ package bw_top_tests_pkg;
         rows.push_back(int'(singles[i] & 32'hFFFF_FFFF));
       end
       env.check_rows(banks, rows);
-      for (int i = 0; i < 100; i++) offer_item(index);
+      for (int i = 0; i < 100; i++) offer_pool(index);
       quiesce();
       settle("after scrub", entries);
       if (entries != 0) fail($sformatf("after scrub: %0d log entries for repaired words", entries));
@@ -4380,8 +4289,8 @@ package bw_top_tests_pkg;
         if (match.size() != 0 && bank_rows(b) > 0) banks.push_back(b);
       end
       for (int i = 0; i < headers; i++) begin
-        if (found.size() != 0 && env.rng.chance(60)) offer_item(found[env.rng.range(0, found.size() - 1)]);
-        else offer_item(env.rng.range(0, pool.size() - 1));
+        if (found.size() != 0 && env.rng.chance(60)) offer_pool(found[env.rng.range(0, found.size() - 1)]);
+        else offer_pool(env.rng.range(0, pool.size() - 1));
       end
 
       // The model gives a header the words before and after its flight, so
@@ -4402,7 +4311,7 @@ package bw_top_tests_pkg;
             if (found_kind.size() != 0 && env.rng.chance(70)) begin
               index = found_kind[env.rng.range(0, found_kind.size() - 1)];
               key = word_of(index, kind);
-              for (int k = 0; k < 4; k++) offer_item(index);
+              for (int k = 0; k < 4; k++) offer_pool(index);
             end else begin
               bank = banks[env.rng.range(0, banks.size() - 1)];
               addr = env.rng.range(0, bank_rows(bank) - 1);
@@ -4522,8 +4431,8 @@ package bw_top_tests_pkg;
             // flip, read
             if (env.rng.chance(25)) begin
               env.flip_word(bank, addr, '{first});
-              for (int k = 0; k < 4; k++) offer_item(index);
-              for (int i = 0; i < headers; i++) offer_item(env.rng.range(0, pool.size() - 1));
+              for (int k = 0; k < 4; k++) offer_pool(index);
+              for (int i = 0; i < headers; i++) offer_pool(env.rng.range(0, pool.size() - 1));
               quiesce();
               env.flip_word(bank, addr, '{second});
             end else if (env.rng.chance(80)) begin
@@ -4531,8 +4440,8 @@ package bw_top_tests_pkg;
             end else begin
               env.flip_word(bank, addr, '{first});
             end
-            for (int k = 0; k < 4; k++) offer_item(index);
-            for (int i = 0; i < headers; i++) offer_item(env.rng.range(0, pool.size() - 1));
+            for (int k = 0; k < 4; k++) offer_pool(index);
+            for (int i = 0; i < headers; i++) offer_pool(env.rng.range(0, pool.size() - 1));
             quiesce();
 
             // repair
@@ -4587,7 +4496,7 @@ package bw_top_tests_pkg;
         dbe = env.sb.flip_bits[keys[i]].size() == 2;
         found = env.log_recent.find_first_index(x) with (x == bw_env::log_pair(dbe, keys[i]));
         want = found.size() == 0 ? 1 : 0;
-        offer_item(readers_of[keys[i]]);
+        offer_pool(readers_of[keys[i]]);
         quiesce();
         env.ecc_drain_log({label, " tail"}, entries, overflow);
         expect_log({label, " tail"}, entries, want, keys[i]);
@@ -4725,7 +4634,7 @@ package bw_top_tests_pkg;
         fail($sformatf("%s: the reference model punts at bank %0d, the step expects %0d",
                        label, want, bank));
       serial = env.serial;
-      offer_item(index);
+      offer_pool(index);
       quiesce();
       if (!env.sb.kept.exists(serial)) begin
         fail($sformatf("%s: no result for header %0d", label, serial));
@@ -4860,7 +4769,7 @@ package bw_top_tests_pkg;
       label = "word correctable";
       env.flip_word(bank, addr, '{3});
       env.wait_cycles(10);
-      offer_item(index);
+      offer_pool(index);
       quiesce();
       expect_counts(label, bank, 1, 0);
       settle(label, entries);
@@ -4885,7 +4794,7 @@ package bw_top_tests_pkg;
       label = "word correctable again";
       env.flip_word(bank, addr, '{8});
       env.wait_cycles(10);
-      offer_item(index);
+      offer_pool(index);
       quiesce();
       expect_counts(label, bank, 1, 0);
       settle(label, entries);
@@ -5166,9 +5075,8 @@ package bw_top_tests_pkg;
       for (int i = 0; i < count; i++) begin
         bw_hdr_item item;
         item = env.gen.make(traffic.next());
-        item.serial = env.serial++;
+        env.offer_item(item);
         items.push_back(item);
-        env.hdr.queue.push_back(item);
       end
       env.drain_results();
 
@@ -5204,8 +5112,7 @@ package bw_top_tests_pkg;
 
       if (!$value$plusargs("headers=%d", headers)) headers = 1000;
       t = group_tables();
-      env.load(t);
-      traffic.t = t;
+      load_traffic(t);
       env.hdr.gap_pct = 20;
       env.mon.stall_pct = 10;
 
@@ -5307,9 +5214,8 @@ package bw_top_tests_pkg;
       join_none
       for (int i = 0; i < 200; i++) begin
         item = env.gen.make(spec);
-        item.serial = env.serial++;
+        env.offer_item(item);
         items.push_back(item);
-        env.hdr.queue.push_back(item);
       end
 
       // the write goes in while headers keep arriving
@@ -5362,7 +5268,6 @@ package bw_top_tests_pkg;
     virtual task body();
       bw_tables        t;
       bw_tables        after;
-      bw_prefix_t      p;
       bw_em_host_t     h;
       bw_em_host_t     entry;
       bw_acl_rule_t    r;
@@ -5381,33 +5286,12 @@ package bw_top_tests_pkg;
 
       // one /8 prefix, one host route and one ACL rule on dport 4000
       t = vrf3_tables();
-      for (int port = 0; port < 64; port++) begin
-        t.profile[port].acl_en = 1'b1;
-        t.profile[port].acl_table = '0;
-      end
-      p.vrf = 3;
-      p.ipv6 = 1'b0;
-      p.len = 8;
-      p.value = 128'h0A << 120;
-      p.route = '0;
-      p.route.valid = 1'b1;
-      p.route.id = 16'd100;
-      t.prefixes.push_back(p);
-      h = '0;
-      h.vrf = 3;
-      h.ipv6 = 1'b0;
-      h.dst = 128'hC0A8_0707 << 96;
-      h.route.valid = 1'b1;
-      h.route.id = 16'd200;
+      ports_on_acl(t, 0);
+      t.prefixes.push_back(route_prefix(3, 1'b0, 8, 128'h0A << 120, nh_route(100)));
+      h = host_route(3, 1'b0, 128'hC0A8_0707 << 96, 200);
       t.hosts.push_back(h);
-      r = '0;
-      r.valid = 1'b1;
-      r.rule = RULE_W'(7);
-      r.action = ACT_DENY;
+      r = dport_rule(7, ACT_DENY, 4000, 4000);
       r.qos = 3'd2;
-      r.dport.care = 1'b1;
-      r.dport.lo = 16'd4000;
-      r.dport.hi = 16'd4000;
       t.acl[0].push_back(r);
       env.load(t);
       epoch = env.builder.epoch;
@@ -5562,8 +5446,7 @@ package bw_top_tests_pkg;
 
       if (!$value$plusargs("reads_per_bank=%d", per_bank)) per_bank = 16;
       t = sized_tables();
-      env.load(t);
-      traffic.t = t;
+      load_traffic(t);
       env.hdr.gap_pct = 30;
       env.mon.stall_pct = 10;
 
@@ -5616,8 +5499,7 @@ package bw_top_tests_pkg;
       for (int f = 0; f < 2; f++)
         for (int n = 0; n < 3; n++)
           deep_chain(t, int'(t.profile[n].vrf), 1'(f), tgen.random_addr(1'(f)));
-      env.load(t);
-      traffic.t = t;
+      load_traffic(t);
       env.hdr.gap_pct = 30;
       env.mon.stall_pct = 10;
 
@@ -5820,8 +5702,7 @@ package bw_top_tests_pkg;
 
       if (!$value$plusargs("headers=%d", count)) count = 20000;
       t = tgen.make(100, 60, 40, 40, 16);
-      env.load(t);
-      traffic.t = t;
+      load_traffic(t);
       traffic.fault_pct = 2;
       env.hdr.gap_pct = 0;
       env.mon.stall_pct = 0;
