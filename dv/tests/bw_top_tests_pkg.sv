@@ -1656,8 +1656,16 @@ package bw_top_tests_pkg;
   // walk goes on to the deepest level, whose walk word counts a single-bit
   // error, and the result word, which also holds one, is not read.
   class bw_test_ecc_prefix extends bw_test_ecc;
+    // kinds of the damaged and the counted word, for the messages
+    string damaged_kind;
+    string counted_kind;
+    string counted_place;
+
     function new(string name, bw_env env);
       super.new(name, env);
+      damaged_kind = "prefix";
+      counted_kind = "walk";
+      counted_place = "behind";
     endfunction
 
     task count_of(int bank, output int sbe);
@@ -1667,18 +1675,54 @@ package bw_top_tests_pkg;
       sbe = int'(data[15:0]);
     endtask
 
-    task punt_above(string label, bit ipv6, bit [127:0] dst);
-      int         banks[$];
-      int         rows[$];
+    // One header on the key, with a double-bit error in path word damaged and
+    // single-bit errors in path word counted and in the result word
+    task punt_one(string label, bit ipv6, bit [127:0] dst, int banks[$], int rows[$], int damaged,
+                  int counted);
       int         last;
-      int         deepest;
       int         serial;
-      int         walk_before;
-      int         walk_after;
+      int         count_before;
+      int         count_after;
       int         res_before;
       int         res_after;
       bw_result_t r;
 
+      last = banks.size() - 1;
+      count_of(banks[counted], count_before);
+      count_of(BK_LPM_RES, res_before);
+      env.flip(banks[damaged], rows[damaged], 2);
+      env.flip(banks[counted], rows[counted], 1);
+      env.flip(banks[last], rows[last], 1);
+      serial = env.serial;
+      offer_key(ipv6, dst, 1);
+      while (env.sb.checked <= serial) @(posedge env.vif.clk);
+      env.wait_cycles(20);
+      count_of(banks[counted], count_after);
+      count_of(BK_LPM_RES, res_after);
+      env.unflip_all();
+
+      r = env.sb.kept[serial];
+      if (r.action != ACT_PUNT || r.exc != EXC_ECC || int'(r.ecc_bank) != banks[damaged])
+        fail($sformatf("%s: %s bank %0d row %0d damaged, result action %0d exc %0d ecc_bank %0d",
+                       label, damaged_kind, banks[damaged], rows[damaged], r.action, r.exc,
+                       r.ecc_bank));
+      if (count_after != count_before + 1)
+        fail($sformatf("%s: the %s word of bank %0d %s the damaged %s word counted %0d single-bit errors, expected 1",
+                       label, counted_kind, banks[counted], counted_place, damaged_kind,
+                       count_after - count_before));
+      if (res_after != res_before)
+        fail($sformatf("%s: the result word was read behind the damaged %s word",
+                       label, damaged_kind));
+      $display("ecc_%s: %s: bank %0d row %0d, result action %0d exc %0d ecc_bank %0d", damaged_kind,
+               label, banks[damaged], rows[damaged], r.action, r.exc, r.ecc_bank);
+    endtask
+
+    // the prefix word of every level above the deepest
+    virtual task punt(string label, bit ipv6, bit [127:0] dst);
+      int banks[$];
+      int rows[$];
+      int last;
+      int deepest;
       path_of(ipv6, dst, banks, rows);
       last = banks.size() - 1;
       deepest = last - 2;
@@ -1686,34 +1730,7 @@ package bw_top_tests_pkg;
         fail($sformatf("%s: the key has no match", label));
         return;
       end
-
-      // the prefix word of every level above the deepest
-      for (int i = 1; i < deepest; i += 2) begin
-        count_of(banks[deepest], walk_before);
-        count_of(BK_LPM_RES, res_before);
-        env.flip(banks[i], rows[i], 2);
-        env.flip(banks[deepest], rows[deepest], 1);
-        env.flip(banks[last], rows[last], 1);
-        serial = env.serial;
-        offer_key(ipv6, dst, 1);
-        while (env.sb.checked <= serial) @(posedge env.vif.clk);
-        env.wait_cycles(20);
-        count_of(banks[deepest], walk_after);
-        count_of(BK_LPM_RES, res_after);
-        env.unflip_all();
-
-        r = env.sb.kept[serial];
-        if (r.action != ACT_PUNT || r.exc != EXC_ECC || int'(r.ecc_bank) != banks[i])
-          fail($sformatf("%s: prefix bank %0d row %0d damaged, result action %0d exc %0d ecc_bank %0d",
-                         label, banks[i], rows[i], r.action, r.exc, r.ecc_bank));
-        if (walk_after != walk_before + 1)
-          fail($sformatf("%s: the walk word of bank %0d behind the damaged prefix word counted %0d single-bit errors, expected 1",
-                         label, banks[deepest], walk_after - walk_before));
-        if (res_after != res_before)
-          fail($sformatf("%s: the result word was read behind the damaged prefix word", label));
-        $display("ecc_prefix: %s: bank %0d row %0d, result action %0d exc %0d ecc_bank %0d", label,
-                 banks[i], rows[i], r.action, r.exc, r.ecc_bank);
-      end
+      for (int i = 1; i < deepest; i += 2) punt_one(label, ipv6, dst, banks, rows, i, deepest);
     endtask
 
     virtual task body();
@@ -1730,8 +1747,8 @@ package bw_top_tests_pkg;
       deep_chain(t, 0, 1'b1, dst6);
       load_traffic(t);
       traffic_run(100);
-      punt_above("IPv4", 1'b0, dst);
-      punt_above("IPv6", 1'b1, dst6);
+      punt("IPv4", 1'b0, dst);
+      punt("IPv6", 1'b1, dst6);
       traffic_run(100);
     endtask
   endclass
@@ -1745,20 +1762,17 @@ package bw_top_tests_pkg;
   class bw_test_ecc_walk extends bw_test_ecc_prefix;
     function new(string name, bw_env env);
       super.new(name, env);
+      damaged_kind = "walk";
+      counted_kind = "prefix";
+      counted_place = "beside";
     endfunction
 
-    task punt_at_walk(string label, bit ipv6, bit [127:0] dst);
-      int         banks[$];
-      int         rows[$];
-      int         last;
-      int         deepest;
-      int         serial;
-      int         pfx_before;
-      int         pfx_after;
-      int         res_before;
-      int         res_after;
-      bw_result_t r;
-
+    // the walk word of every level above the deepest
+    virtual task punt(string label, bit ipv6, bit [127:0] dst);
+      int banks[$];
+      int rows[$];
+      int last;
+      int deepest;
       path_of(ipv6, dst, banks, rows);
       last = banks.size() - 1;
       deepest = last - 2;
@@ -1766,53 +1780,7 @@ package bw_top_tests_pkg;
         fail($sformatf("%s: the key has no match at the last stage", label));
         return;
       end
-
-      // the walk word of every level above the deepest
-      for (int i = 0; i < deepest; i += 2) begin
-        count_of(banks[i+1], pfx_before);
-        count_of(BK_LPM_RES, res_before);
-        env.flip(banks[i], rows[i], 2);
-        env.flip(banks[i+1], rows[i+1], 1);
-        env.flip(banks[last], rows[last], 1);
-        serial = env.serial;
-        offer_key(ipv6, dst, 1);
-        while (env.sb.checked <= serial) @(posedge env.vif.clk);
-        env.wait_cycles(20);
-        count_of(banks[i+1], pfx_after);
-        count_of(BK_LPM_RES, res_after);
-        env.unflip_all();
-
-        r = env.sb.kept[serial];
-        if (r.action != ACT_PUNT || r.exc != EXC_ECC || int'(r.ecc_bank) != banks[i])
-          fail($sformatf("%s: walk bank %0d row %0d damaged, result action %0d exc %0d ecc_bank %0d",
-                         label, banks[i], rows[i], r.action, r.exc, r.ecc_bank));
-        if (pfx_after != pfx_before + 1)
-          fail($sformatf("%s: the prefix word of bank %0d beside the damaged walk word counted %0d single-bit errors, expected 1",
-                         label, banks[i+1], pfx_after - pfx_before));
-        if (res_after != res_before)
-          fail($sformatf("%s: the result word was read behind the damaged walk word", label));
-        $display("ecc_walk: %s: bank %0d row %0d, result action %0d exc %0d ecc_bank %0d", label,
-                 banks[i], rows[i], r.action, r.exc, r.ecc_bank);
-      end
-    endtask
-
-    virtual task body();
-      bw_tables   t;
-      bit [127:0] dst;
-      bit [127:0] dst6;
-
-      env.sb.keep_results = 1;
-      t = tgen.make(40, 10, 5, 10, 2);
-      ports_on_vrf(t, 0);
-      dst = tgen.random_addr(1'b0);
-      deep_chain(t, 0, 1'b0, dst);
-      dst6 = tgen.random_addr(1'b1);
-      deep_chain(t, 0, 1'b1, dst6);
-      load_traffic(t);
-      traffic_run(100);
-      punt_at_walk("IPv4", 1'b0, dst);
-      punt_at_walk("IPv6", 1'b1, dst6);
-      traffic_run(100);
+      for (int i = 0; i < deepest; i += 2) punt_one(label, ipv6, dst, banks, rows, i, i + 1);
     endtask
   endclass
 
