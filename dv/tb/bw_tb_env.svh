@@ -1410,18 +1410,21 @@ class bw_env;
     end
   endtask
 
-  task ecc_read_counts(output int sbe[BANKS], output int dbe[BANKS]);
+  // ECC_COUNT of one bank
+  task ecc_count(int bank, output int sbe, output int dbe);
     bit [31:0] data;
+    reg_write(12'h20C, 32'(bank));
+    reg_read(12'h210, data);
+    sbe = int'(data[15:0]);
+    dbe = int'(data[31:16]);
+  endtask
+
+  task ecc_read_counts(output int sbe[BANKS], output int dbe[BANKS]);
     foreach (sbe[b]) begin
       sbe[b] = 0;
       dbe[b] = 0;
     end
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      reg_write(12'h20C, 32'(b));
-      reg_read(12'h210, data);
-      sbe[b] = int'(data[15:0]);
-      dbe[b] = int'(data[31:16]);
-    end
+    for (int b = 0; b < NUM_BANKS; b++) ecc_count(b, sbe[b], dbe[b]);
   endtask
 
   // Counts of every bank since the last call against the scoreboard bounds

@@ -1669,10 +1669,8 @@ package bw_top_tests_pkg;
     endfunction
 
     task count_of(int bank, output int sbe);
-      bit [31:0] data;
-      env.reg_write(R_ECC_COUNT_SEL, 32'(bank));
-      env.reg_read(R_ECC_COUNT, data);
-      sbe = int'(data[15:0]);
+      int dbe;
+      env.ecc_count(bank, sbe, dbe);
     endtask
 
     // One header on the key, with a double-bit error in path word damaged and
@@ -3761,6 +3759,34 @@ package bw_top_tests_pkg;
       env.wait_cycles(20);
     endtask
 
+    task read_one(int index);
+      offer_pool(index);
+      quiesce();
+    endtask
+
+    // a damaged word in place before the next header reads it
+    task damage(int bank, int addr, int positions[$]);
+      env.flip_word(bank, addr, positions);
+      env.wait_cycles(10);
+    endtask
+
+    // the records of headers that named an uncorrectable word
+    function void clear_named();
+      env.sb.ecc_named.delete();
+      env.sb.ecc_dbe_cycles.delete();
+      env.sb.ecc_dbe_stages.delete();
+      env.sb.ecc_dbe_read.delete();
+    endfunction
+
+    // records and log position at the start of a segment
+    function void watch_start(output int log_first, output longint recent[$]);
+      env.sb.ecc_either = 0;
+      clear_named();
+      env.sb.ecc_watch = 1;
+      log_first = env.log_seen.size();
+      recent = env.log_recent;
+    endfunction
+
     // pool headers that read a word of one of the kinds
     function void readers(int kinds[$], output int found[$]);
       int match[$];
@@ -3823,6 +3849,13 @@ package bw_top_tests_pkg;
                        label, entries, want, int'(key >> 32), int'(key & 32'hFFFF_FFFF)));
     endtask
 
+    // one pool header on a damaged word of the bank, then the checks
+    task read_step(string label, int index, int bank, bit dbe, output int entries);
+      read_one(index);
+      expect_seen(label, bank, dbe);
+      settle(label, entries);
+    endtask
+
     // A random pool header that reads a word of the kind, and that word
     function bit pick_reader(int kind, string label, output int index, output longint key);
       int kinds[$];
@@ -3881,11 +3914,12 @@ package bw_top_tests_pkg;
     endtask
 
     task directed_word(string label, int index, longint key);
-      int     bank;
-      int     addr;
-      int     first;
-      int     second;
-      int     entries;
+      int    bank;
+      int    addr;
+      int    first;
+      int    second;
+      int    entries;
+      string step;
 
       bank = int'(key >> 32);
       addr = int'(key & 32'hFFFF_FFFF);
@@ -3895,29 +3929,21 @@ package bw_top_tests_pkg;
                addr, first, second, index);
 
       // corrected, logged once
-      env.flip_word(bank, addr, '{first});
-      env.wait_cycles(10);
-      offer_pool(index);
-      quiesce();
-      expect_seen({label, " single"}, bank, 0);
-      settle({label, " single"}, entries);
-      expect_log({label, " single"}, entries, 1, key);
+      damage(bank, addr, '{first});
+      step = {label, " single"};
+      read_step(step, index, bank, 0, entries);
+      expect_log(step, entries, 1, key);
 
       // counted, not logged again
-      offer_pool(index);
-      quiesce();
-      expect_seen({label, " single again"}, bank, 0);
-      settle({label, " single again"}, entries);
-      expect_log({label, " single again"}, entries, 0, key);
+      step = {label, " single again"};
+      read_step(step, index, bank, 0, entries);
+      expect_log(step, entries, 0, key);
 
       // uncorrectable at the same word, punted and logged again as uncorrectable
-      env.flip_word(bank, addr, '{second});
-      env.wait_cycles(10);
-      offer_pool(index);
-      quiesce();
-      expect_seen({label, " double"}, bank, 1);
-      settle({label, " double"}, entries);
-      expect_log({label, " double"}, entries, 1, key);
+      damage(bank, addr, '{second});
+      step = {label, " double"};
+      read_step(step, index, bank, 1, entries);
+      expect_log(step, entries, 1, key);
       if (entries != 0 && !env.log_seen_dbe[$])
         fail($sformatf("%s double: the entry is not marked uncorrectable", label));
       env.unflip_all();
@@ -3950,21 +3976,13 @@ package bw_top_tests_pkg;
 
       remembered = env.log_recent.find_first_index(x) with (
           x == bw_env::log_pair(1'b1, bw_builder::key(bank, later_addr)));
-      env.flip_word(bank, later_addr, '{3, 9});
-      env.wait_cycles(10);
-      offer_pool(index);
-      quiesce();
-      expect_seen({label, " later double"}, bank, 1);
-      settle({label, " later double"}, entries);
+      damage(bank, later_addr, '{3, 9});
+      read_step({label, " later double"}, index, bank, 1, entries);
       expect_log({label, " later double"}, entries, remembered.size() == 0 ? 1 : 0,
                  bw_builder::key(bank, later_addr));
 
-      env.flip_word(bank, first_addr, '{5});
-      env.wait_cycles(10);
-      offer_pool(index);
-      quiesce();
-      expect_seen({label, " first single"}, bank, 1);
-      settle({label, " first single"}, entries);
+      damage(bank, first_addr, '{5});
+      read_step({label, " first single"}, index, bank, 1, entries);
       $display("ecc_all: %s: bank %0d double at %0d and single at %0d, %0d new log entries%s",
                label, bank, later_addr, first_addr, entries,
                entries != 0 && env.log_seen[$] == bw_builder::key(bank, first_addr) ?
@@ -4009,10 +4027,7 @@ package bw_top_tests_pkg;
                       '{env.rng.range(0, bw_env::code_width(BK_PROFILE) - 1)});
       end
       env.wait_cycles(10);
-      foreach (index[i]) begin
-        offer_pool(index[i]);
-        quiesce();
-      end
+      foreach (index[i]) read_one(index[i]);
       expect_status("overflow full", 16, 1);
       env.reg_read(R_IRQ_STATUS, status);
       if (!status[6]) fail($sformatf("overflow: IRQ_STATUS %h without LOG_OVERFLOW", status));
@@ -4023,11 +4038,9 @@ package bw_top_tests_pkg;
         fail($sformatf("overflow: oldest entry %h, expected bank 0 address %0d",
                        head, int'(keys[0] & 32'hFFFF_FFFF)));
       expect_status("overflow popped", 15, 0);
-      offer_pool(index[16]);
-      quiesce();
+      read_one(index[16]);
       expect_status("overflow refilled", 16, 0);
-      offer_pool(index[17]);
-      quiesce();
+      read_one(index[17]);
       expect_status("overflow again", 16, 1);
       env.ecc_drain_log("overflow drain", entries, lost);
       if (entries != 16 || env.log_seen[$] != keys[16] ||
@@ -4058,6 +4071,8 @@ package bw_top_tests_pkg;
       int        addr;
       int        entries;
       int        row;
+      int        sbe;
+      int        dbe;
       bit [31:0] data;
       int        banks[$];
       int        rows[$];
@@ -4096,11 +4111,10 @@ package bw_top_tests_pkg;
       polls = 0;
       do begin
         env.wait_cycles(500);
-        env.reg_write(R_ECC_COUNT_SEL, 32'(BK_VRF));
-        env.reg_read(R_ECC_COUNT, data);
+        env.ecc_count(BK_VRF, sbe, dbe);
         polls++;
-      end while ((int'(data[15:0]) - env.count_sbe[BK_VRF] < 2 ||
-                  int'(data[31:16]) - env.count_dbe[BK_VRF] < 1) && polls < 2000);
+      end while ((sbe - env.count_sbe[BK_VRF] < 2 || dbe - env.count_dbe[BK_VRF] < 1) &&
+                 polls < 2000);
       env.reg_write(R_CTRL, 32'h1);
       env.reg_read(R_SCRUB_PASSES, data);
       $display("ecc_all: scrubber past the VRF bank after %0d polls, %0d passes, cycle %0d", polls,
@@ -4212,10 +4226,7 @@ package bw_top_tests_pkg;
       $display("ecc_all: %s: %0d uncorrectable words named, %0d missed, %0d excused, %0d read only behind a lower uncorrectable word and not logged",
                label, required, missed, excused, shadowed);
       env.sb.ecc_watch = 0;
-      env.sb.ecc_named.delete();
-      env.sb.ecc_dbe_cycles.delete();
-      env.sb.ecc_dbe_stages.delete();
-      env.sb.ecc_dbe_read.delete();
+      clear_named();
     endtask
 
     task segment(string label, int kinds[$], int headers, int flips, bit tail = 0);
@@ -4241,14 +4252,7 @@ package bw_top_tests_pkg;
       bit [31:0] status;
       int        gap;
 
-      env.sb.ecc_either = 0;
-      env.sb.ecc_named.delete();
-      env.sb.ecc_dbe_cycles.delete();
-      env.sb.ecc_dbe_stages.delete();
-      env.sb.ecc_dbe_read.delete();
-      env.sb.ecc_watch = 1;
-      log_first = env.log_seen.size();
-      recent = env.log_recent;
+      watch_start(log_first, recent);
       lost = 0;
       readers(kinds, found);
       for (int b = 0; b < NUM_BANKS; b++) begin
@@ -4361,14 +4365,7 @@ package bw_top_tests_pkg;
       bit        flipping;
       bit [31:0] status;
 
-      env.sb.ecc_either = 0;
-      env.sb.ecc_named.delete();
-      env.sb.ecc_dbe_cycles.delete();
-      env.sb.ecc_dbe_stages.delete();
-      env.sb.ecc_dbe_read.delete();
-      env.sb.ecc_watch = 1;
-      log_first = env.log_seen.size();
-      recent = env.log_recent;
+      watch_start(log_first, recent);
       lost = 0;
       total_entries = 0;
       kinds = '{ECC_KIND_PROFILE};
@@ -4464,8 +4461,7 @@ package bw_top_tests_pkg;
         dbe = env.sb.flip_bits[keys[i]].size() == 2;
         found = env.log_recent.find_first_index(x) with (x == bw_env::log_pair(dbe, keys[i]));
         want = found.size() == 0 ? 1 : 0;
-        offer_pool(readers_of[keys[i]]);
-        quiesce();
+        read_one(readers_of[keys[i]]);
         env.ecc_drain_log({label, " tail"}, entries, overflow);
         expect_log({label, " tail"}, entries, want, keys[i]);
         if (entries != 0 && env.log_seen_dbe[$] != dbe)
@@ -4566,13 +4562,11 @@ package bw_top_tests_pkg;
 
     // count changes of one bank since the last settle
     task expect_counts(string label, int bank, int sbe, int dbe);
-      bit [31:0] data;
-      int        got_sbe;
-      int        got_dbe;
-      env.reg_write(R_ECC_COUNT_SEL, 32'(bank));
-      env.reg_read(R_ECC_COUNT, data);
-      got_sbe = int'(data[15:0]) - env.count_sbe[bank];
-      got_dbe = int'(data[31:16]) - env.count_dbe[bank];
+      int got_sbe;
+      int got_dbe;
+      env.ecc_count(bank, got_sbe, got_dbe);
+      got_sbe -= env.count_sbe[bank];
+      got_dbe -= env.count_dbe[bank];
       if (got_sbe != sbe || got_dbe != dbe)
         fail($sformatf("%s: bank %0d counted sbe %0d dbe %0d, expected sbe %0d dbe %0d",
                        label, bank, got_sbe, got_dbe, sbe, dbe));
@@ -4602,8 +4596,7 @@ package bw_top_tests_pkg;
         fail($sformatf("%s: the reference model punts at bank %0d, the step expects %0d",
                        label, want, bank));
       serial = env.serial;
-      offer_pool(index);
-      quiesce();
+      read_one(index);
       if (!env.sb.kept.exists(serial)) begin
         fail($sformatf("%s: no result for header %0d", label, serial));
         return;
@@ -4632,6 +4625,19 @@ package bw_top_tests_pkg;
                    int'(keys[i] & 32'hFFFF_FFFF));
       end
     endfunction
+
+    // settle, then count new log entries, naming the word with the kind
+    task expect_logged(string label, int count, longint word = 0, bit dbe = 0);
+      int     entries;
+      longint keys[$];
+      bit     kinds[$];
+      settle(label, entries);
+      if (count != 0) begin
+        keys.push_back(word);
+        kinds.push_back(dbe);
+      end
+      expect_entries(label, entries, keys, kinds);
+    endtask
 
     function bit live_at(int bank, int addr);
       bw_em_host_t entry;
@@ -4680,10 +4686,7 @@ package bw_top_tests_pkg;
 
     // one correctable and one later uncorrectable entry of one bucket
     task bucket_step(int index, int base, int used[$], int low, int high);
-      int     entries;
-      longint keys[$];
-      bit     kinds[$];
-      string  label;
+      string label;
       label = "bucket";
       $display("ecc_order: %s: bank %0d bucket %0d holds %0d entries, single at %0d, double at %0d",
                label, BK_EM_H0, base / EM_WAYS, used.size(), low, high);
@@ -4692,20 +4695,14 @@ package bw_top_tests_pkg;
       env.wait_cycles(10);
       send_punted(label, index, BK_EM_H0);
       expect_counts(label, BK_EM_H0, 1, 1);
-      settle(label, entries);
-      keys = '{key(BK_EM_H0, high)};
-      kinds = '{1'b1};
-      expect_entries(label, entries, keys, kinds);
+      expect_logged(label, 1, key(BK_EM_H0, high), 1'b1);
       env.unflip_all();
       steps++;
     endtask
 
     // a correctable entry in a lower bank of the unit, an uncorrectable one in a higher
     task bank_step(int index, int low_bank, int low_addr, int high_bank, int high_addr);
-      int     entries;
-      longint keys[$];
-      bit     kinds[$];
-      string  label;
+      string label;
       label = $sformatf("banks %0d and %0d", low_bank, high_bank);
       $display("ecc_order: %s: single at bank %0d address %0d, double at bank %0d address %0d",
                label, low_bank, low_addr, high_bank, high_addr);
@@ -4715,58 +4712,38 @@ package bw_top_tests_pkg;
       send_punted(label, index, high_bank);
       expect_counts(label, low_bank, 1, 0);
       expect_counts(label, high_bank, 0, 1);
-      settle(label, entries);
-      keys = '{key(high_bank, high_addr)};
-      kinds = '{1'b1};
-      expect_entries(label, entries, keys, kinds);
+      expect_logged(label, 1, key(high_bank, high_addr), 1'b1);
       env.unflip_all();
       steps++;
     endtask
 
     // one word correctable, then uncorrectable, then read again in both states
     task kind_step(int index, int bank, int addr);
-      int     entries;
-      longint keys[$];
-      bit     kinds[$];
-      longint none[$];
-      bit     no_kinds[$];
-      string  label;
-      keys = '{key(bank, addr)};
+      string label;
       $display("ecc_order: word: bank %0d address %0d", bank, addr);
 
       label = "word correctable";
-      env.flip_word(bank, addr, '{3});
-      env.wait_cycles(10);
-      offer_pool(index);
-      quiesce();
+      damage(bank, addr, '{3});
+      read_one(index);
       expect_counts(label, bank, 1, 0);
-      settle(label, entries);
-      kinds = '{1'b0};
-      expect_entries(label, entries, keys, kinds);
+      expect_logged(label, 1, key(bank, addr), 1'b0);
 
       label = "word uncorrectable";
-      env.flip_word(bank, addr, '{8});
-      env.wait_cycles(10);
+      damage(bank, addr, '{8});
       send_punted(label, index, bank);
       expect_counts(label, bank, 0, 1);
-      settle(label, entries);
-      kinds = '{1'b1};
-      expect_entries(label, entries, keys, kinds);
+      expect_logged(label, 1, key(bank, addr), 1'b1);
 
       label = "word uncorrectable again";
       send_punted(label, index, bank);
       expect_counts(label, bank, 0, 1);
-      settle(label, entries);
-      expect_entries(label, entries, none, no_kinds);
+      expect_logged(label, 0);
 
       label = "word correctable again";
-      env.flip_word(bank, addr, '{8});
-      env.wait_cycles(10);
-      offer_pool(index);
-      quiesce();
+      damage(bank, addr, '{8});
+      read_one(index);
       expect_counts(label, bank, 1, 0);
-      settle(label, entries);
-      expect_entries(label, entries, none, no_kinds);
+      expect_logged(label, 0);
       env.unflip_all();
       steps++;
     endtask
