@@ -548,10 +548,66 @@ package bw_top_tests_pkg;
     bw_scrub_sample scrub;
   endclass
 
-  class bw_test_throughput extends bw_top_test;
+  // Words of a scrub pass are numbered across the banks, from bank 0 row 0.
+  virtual class bw_scrub_test extends bw_top_test;
     // slot spacing at full header load, in cycles
     localparam int SLOT = 16;
 
+    int starts[NUM_BANKS + 1];
+
+    function new(string name, bw_env env);
+      super.new(name, env);
+      starts[0] = 0;
+      for (int b = 0; b < NUM_BANKS; b++) starts[b + 1] = starts[b] + bank_rows(b);
+    endfunction
+
+    function int pass_words();
+      return starts[NUM_BANKS];
+    endfunction
+
+    function int bank_of(int word);
+      int bank;
+      bank = 0;
+      while (bank < NUM_BANKS - 1 && word >= starts[bank + 1]) bank++;
+      return bank;
+    endfunction
+
+    // word of a SCRUB_POS value, 0 for a position outside the banks
+    function int position_word(bit [31:0] data);
+      int bank;
+      int addr;
+      bank = int'(data[30:24]);
+      addr = int'(data[19:0]);
+      if (bank >= NUM_BANKS || addr >= bank_rows(bank)) begin
+        fail($sformatf("SCRUB_POS bank %0d address %0d outside the banks", bank, addr));
+        return 0;
+      end
+      return starts[bank] + addr;
+    endfunction
+
+    // cycles of a word from one read slot to the next
+    pure virtual function int word_cost(int word);
+
+    // Words that the walk must pass from word first with budget cycles, the
+    // word under way at the start not counted
+    function int needed_words(int first, longint budget);
+      longint used;
+      int     count;
+      int     word;
+      used = 0;
+      count = 0;
+      word = first;
+      forever begin
+        used += word_cost(word);
+        if (used > budget) break;
+        count++;
+        word = word == pass_words() - 1 ? 0 : word + 1;
+      end
+      return count - 1;
+    endfunction
+  endclass
+
+  class bw_test_throughput extends bw_scrub_test;
     bit     reg_busy;
     bit     running;
     bit     sampling;
@@ -561,7 +617,6 @@ package bw_top_tests_pkg;
     int     marker_row[$];
     bit     marked[int];
     bw_scrub_sample samples[$];
-    int     starts[NUM_BANKS + 1];
 
     // State shared with the forked processes of body(). Verilator 5.052 gives
     // a join_none process its own copy of a local that the process reads only
@@ -576,8 +631,6 @@ package bw_top_tests_pkg;
       running = 0;
       sampling = 0;
       drains_seen = 0;
-      starts[0] = 0;
-      for (int b = 0; b < NUM_BANKS; b++) starts[b + 1] = starts[b] + bank_rows(b);
     endfunction
 
     // -------------------------------------------------------------------------
@@ -666,7 +719,7 @@ package bw_top_tests_pkg;
         marker_row.push_back(row);
       end
       foreach (marker_row[i]) env.flip(marker_bank[i], marker_row[i], 1);
-      foreach (marker_row[i]) marked[bank_start(marker_bank[i]) + marker_row[i]] = 1;
+      foreach (marker_row[i]) marked[starts[marker_bank[i]] + marker_row[i]] = 1;
     endtask
 
     // correctable errors counted in the two marker banks
@@ -682,48 +735,21 @@ package bw_top_tests_pkg;
       end
     endtask
 
-    function int pass_words();
-      int words;
-      words = 0;
-      for (int b = 0; b < NUM_BANKS; b++) words += bank_rows(b);
-      return words;
-    endfunction
-
     // -------------------------------------------------------------------------
     // Scrub position and the commands that can hold it
     // -------------------------------------------------------------------------
-
-    function int bank_start(int bank);
-      return starts[bank];
-    endfunction
-
-    function int bank_of(int word);
-      int bank;
-      bank = 0;
-      while (bank < NUM_BANKS - 1 && word >= starts[bank + 1]) bank++;
-      return bank;
-    endfunction
 
     // A command queued before the sample can still execute after it, so
     // the queue level is read ahead of the position.
     task sample_scrub(output bw_scrub_sample sample);
       bit [31:0] data;
       longint    stamp;
-      int        bank;
-      int        addr;
       sample = new();
       sample.pre = longint'(env.vif.cycle);
       reg_read(R_STATUS, data, stamp, stamp);
       sample.queue = int'(data[15:8]);
       reg_read(R_SCRUB_POS, data, sample.issued, sample.answered);
-      bank = int'(data[30:24]);
-      addr = int'(data[19:0]);
-      if (bank >= NUM_BANKS || addr >= bank_rows(bank)) begin
-        fail($sformatf("SCRUB_POS bank %0d address %0d outside the banks", bank, addr));
-        sample.word = 0;
-      end else begin
-        sample.word = bank_start(bank) + addr;
-      end
+      sample.word = position_word(data);
     endtask
 
     // Registers at one end of the span. The scrub position samples of
@@ -745,7 +771,7 @@ package bw_top_tests_pkg;
 
     // Longest time of a word from one read request to the next. Only a
     // marker word asks for a write-back.
-    function int word_cost(int word);
+    virtual function int word_cost(int word);
       int bank;
       bank = bank_of(word);
       return scrub_return(bank) + (marked.exists(word) ? 2 * SLOT : SLOT) + 2;
@@ -760,24 +786,6 @@ package bw_top_tests_pkg;
           (marked.exists(word) ? 1 : 0);
     endfunction
 
-    // Words that the walk must pass from word first with budget cycles, the
-    // word under way at the start not counted
-    function int needed_words(int first, longint budget);
-      longint used;
-      int     count;
-      int     word;
-      used = 0;
-      count = 0;
-      word = first;
-      forever begin
-        used += word_cost(word);
-        if (used > budget) break;
-        count++;
-        word = word == pass_words() - 1 ? 0 : word + 1;
-      end
-      return count - 1;
-    endfunction
-
     // Cycles that one command can take from a walk over words first to last
     // (ECC unit, section 4.3). A write costs its push cycle, and a slot more
     // in a bank of the walk. One that cancels the repair of a marker word
@@ -789,7 +797,7 @@ package bw_top_tests_pkg;
       case (cmd.opcode)
         OP_WRITE: begin
           if (cmd.bank < bank_of(first) || cmd.bank > bank_of(last)) return 1;
-          word = bank_start(cmd.bank) + cmd.addr;
+          word = starts[cmd.bank] + cmd.addr;
           extra = word >= first && word <= last && marked.exists(word) ? word_cost(word) : 0;
           return SLOT + 1 + extra;
         end
@@ -823,12 +831,9 @@ package bw_top_tests_pkg;
 
     // words of the pass behind the walk once this many markers were found
     function int walk_words(int found);
-      int words;
       if (found == 0) return 0;
       if (found > marker_row.size()) found = marker_row.size();
-      words = marker_row[found - 1] + 1;
-      for (int b = 0; b < marker_bank[found - 1]; b++) words += bank_rows(b);
-      return words;
+      return starts[marker_bank[found - 1]] + marker_row[found - 1] + 1;
     endfunction
 
     // the commands of one version in the order they are sent
@@ -5563,28 +5568,14 @@ package bw_top_tests_pkg;
   endclass
 
   // The scrubber alone, under headers offered every cycle
-  class bw_test_scrub_load extends bw_top_test;
-    // slot spacing at full header load, in cycles
-    localparam int SLOT = 16;
-
-    int starts[NUM_BANKS + 1];
-
+  class bw_test_scrub_load extends bw_scrub_test;
     function new(string name, bw_env env);
       super.new(name, env);
-      starts[0] = 0;
-      for (int b = 0; b < NUM_BANKS; b++) starts[b + 1] = starts[b] + bank_rows(b);
-    endfunction
-
-    function int bank_of(int word);
-      int bank;
-      bank = 0;
-      while (bank < NUM_BANKS - 1 && word >= starts[bank + 1]) bank++;
-      return bank;
     endfunction
 
     // Slots of two clean words are the later of SLOT and the return plus
     // three cycles apart (ECC unit, section 4.3).
-    function int word_cycles(int word);
+    virtual function int word_cost(int word);
       int back;
       back = scrub_return(bank_of(word)) + 3;
       return back > SLOT ? back : SLOT;
@@ -5594,8 +5585,8 @@ package bw_top_tests_pkg;
     // of the word before it and the difference of the two returns
     function longint stay_limit(int word);
       int previous;
-      previous = word == 0 ? starts[NUM_BANKS] - 1 : word - 1;
-      return word_cycles(previous) + scrub_return(bank_of(word)) - scrub_return(bank_of(previous));
+      previous = word == 0 ? pass_words() - 1 : word - 1;
+      return word_cost(previous) + scrub_return(bank_of(word)) - scrub_return(bank_of(previous));
     endfunction
 
     // SCRUB_POS with the pass count read on either side, retried across a wrap
@@ -5603,8 +5594,6 @@ package bw_top_tests_pkg;
       bit [31:0] passes_first;
       bit [31:0] passes_again;
       bit [31:0] data;
-      int        bank;
-      int        addr;
       s = new();
       do begin
         env.reg_read(R_SCRUB_PASSES, passes_first);
@@ -5614,14 +5603,7 @@ package bw_top_tests_pkg;
         env.reg_read(R_SCRUB_PASSES, passes_again);
       end while (passes_first != passes_again);
       passes = int'(passes_again);
-      bank = int'(data[30:24]);
-      addr = int'(data[19:0]);
-      if (bank >= NUM_BANKS || addr >= bank_rows(bank)) begin
-        fail($sformatf("SCRUB_POS bank %0d address %0d outside the banks", bank, addr));
-        s.word = 0;
-      end else begin
-        s.word = starts[bank] + addr;
-      end
+      s.word = position_word(data);
     endtask
 
     virtual task body();
@@ -5638,8 +5620,6 @@ package bw_top_tests_pkg;
       longint         longest;
       longint         longest_limit;
       longint         limit;
-      longint         used;
-      int             word;
       int             walked;
       int             needed;
       int             run;
@@ -5670,19 +5650,9 @@ package bw_top_tests_pkg;
 
       span = env.hdr.last_accept - env.hdr.first_accept + 1;
       window = chain[chain.size() - 1].issued - chain[0].answered;
-      walked = (pass_of[pass_of.size() - 1] - pass_of[0]) * starts[NUM_BANKS] +
+      walked = (pass_of[pass_of.size() - 1] - pass_of[0]) * pass_words() +
                chain[chain.size() - 1].word - chain[0].word;
-      // words from the first position whose intervals fit in the window,
-      // less the word under way
-      needed = -1;
-      used = 0;
-      word = chain[0].word;
-      forever begin
-        used += word_cycles(word);
-        if (used > window) break;
-        needed++;
-        word = word == starts[NUM_BANKS] - 1 ? 0 : word + 1;
-      end
+      needed = needed_words(chain[0].word, window);
 
       // longest stay on one word, between the outer samples of the stay
       longest = 0;
@@ -5714,7 +5684,7 @@ package bw_top_tests_pkg;
       for (int b = bank_of(chain[0].word); b <= bank_of(chain[chain.size() - 1].word); b++)
         if (bank_rows(b) != 0)
           $display("scrub_load: bank %0d, return %0d cycles after the slot, %0d cycles per clean word",
-                   b, scrub_return(b), word_cycles(starts[b]));
+                   b, scrub_return(b), word_cost(starts[b]));
       $display("scrub_load: %0d position samples, longest stay %0d cycles (limit %0d)", chain.size(),
                longest, longest_limit);
       if (needed < 1 || walked < needed)
