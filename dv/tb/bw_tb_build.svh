@@ -22,6 +22,24 @@ class bw_cmd;
     h.tag = tag;
     return h;
   endfunction
+
+  // MOVE of one word to another slot
+  static function bw_cmd move(int bank, int addr, int dst_bank, int dst_addr);
+    bw_cmd       cmd;
+    bw_cmd_hdr_t head;
+    head = '0;
+    head.opcode = OP_MOVE;
+    head.bank = BANK_W'(bank);
+    head.addr = ADDR_W'(addr);
+    head.bank2 = BANK_W'(dst_bank);
+    head.addr2 = ADDR_W'(dst_addr);
+    cmd = new();
+    cmd.opcode = OP_MOVE;
+    cmd.bank = bank;
+    cmd.addr = addr;
+    cmd.words.push_back(128'(head));
+    return cmd;
+  endfunction
 endclass
 
 // =============================================================================

@@ -1228,6 +1228,15 @@ class bw_env;
     $fatal(1, "drain of the version before epoch %0d never reported", epoch);
   endtask
 
+  // table word of a read-back record, the bits above the bank width cleared
+  static function bit [WORD_W-1:0] record_word(int bank, bit [127:0] data[$]);
+    bit [WORD_W-1:0] word;
+    word = '0;
+    foreach (data[k]) word[128*k+:128] = data[k];
+    for (int b = bank_width(BANK_W'(bank)); b < WORD_W; b++) word[b] = 1'b0;
+    return word;
+  endfunction
+
   // OP_READ of each row, compared with what the builder wrote
   task check_rows(int banks[$], int rows[$]);
     bit [127:0] head;
@@ -1245,9 +1254,7 @@ class bw_env;
         continue;
       end
       want = builder.stored(banks[i], rows[i]);
-      got = '0;
-      foreach (data[k]) got[128*k+:128] = data[k];
-      for (int b = bank_width(BANK_W'(banks[i])); b < WORD_W; b++) got[b] = 1'b0;
+      got = record_word(banks[i], data);
       if (got != want) begin
         readback_errors++;
         $display("ERROR: read-back bank %0d row %0d\n  expected %h\n  observed %h", banks[i],

@@ -44,11 +44,9 @@ class bw_em_placer;
     this.builder = builder;
     this.rng = rng;
     this.is_flow = is_flow;
-    banks[0] = is_flow ? BK_EM_F0 : BK_EM_H0;
-    banks[1] = is_flow ? BK_EM_F1 : BK_EM_H1;
-    banks[2] = is_flow ? BK_EM_FSTASH : BK_EM_HSTASH;
     buckets = is_flow ? (1 << BW_CFG_BUILD.em_flow_aw) : (1 << BW_CFG_BUILD.em_host_aw);
     for (int p = 0; p < 3; p++) begin
+      banks[p] = place_bank(is_flow, p);
       rows[p] = bank_rows(banks[p]);
       owner[p] = new[rows[p]];
       foreach (owner[p][r]) owner[p][r] = -1;
@@ -90,12 +88,26 @@ class bw_em_placer;
     return seen.exists(key_text(word));
   endfunction
 
-  function int bucket(bit [WORD_W-1:0] word, int choice);
+  static function int place_bank(bit is_flow, int place);
+    case (place)
+      0: return is_flow ? BK_EM_F0 : BK_EM_H0;
+      1: return is_flow ? BK_EM_F1 : BK_EM_H1;
+      default: return is_flow ? BK_EM_FSTASH : BK_EM_HSTASH;
+    endcase
+  endfunction
+
+  static function int bucket_of(bit is_flow, bit [WORD_W-1:0] word, int choice);
+    int count;
+    count = is_flow ? (1 << BW_CFG_BUILD.em_flow_aw) : (1 << BW_CFG_BUILD.em_host_aw);
     if (is_flow)
       return int'(bw_builder::flow_hash(choice, bw_em_flow_t'(word[$bits(bw_em_flow_t)-1:0]))) &
-             (buckets - 1);
+             (count - 1);
     return int'(bw_builder::host_hash(choice, bw_em_host_t'(word[$bits(bw_em_host_t)-1:0]))) &
-           (buckets - 1);
+           (count - 1);
+  endfunction
+
+  function int bucket(bit [WORD_W-1:0] word, int choice);
+    return bucket_of(is_flow, word, choice);
   endfunction
 
   function int home(int id, int place);
@@ -132,27 +144,14 @@ class bw_em_placer;
   // Every relocation copies first and deletes second, either as one MOVE
   // command or as two writes, so the key is always in at least one place.
   function void emit_move(int place, int row, int dst_place, int dst_row);
-    bw_cmd       cmd;
-    bw_cmd_hdr_t head;
-    int          id;
+    int id;
     id = owner[place][row];
     if (rng.chance(pair_pct)) begin
       emit_write(dst_place, dst_row, words[id]);
       emit_write(place, row, '0);
       move_pairs++;
     end else begin
-      head = '0;
-      head.opcode = OP_MOVE;
-      head.bank = BANK_W'(banks[place]);
-      head.addr = ADDR_W'(row);
-      head.bank2 = BANK_W'(banks[dst_place]);
-      head.addr2 = ADDR_W'(dst_row);
-      cmd = new();
-      cmd.opcode = OP_MOVE;
-      cmd.bank = banks[place];
-      cmd.addr = row;
-      cmd.words.push_back(128'(head));
-      builder.out.push_back(cmd);
+      builder.out.push_back(bw_cmd::move(banks[place], row, banks[dst_place], dst_row));
       move_cmds++;
     end
     owner[dst_place][dst_row] = id;

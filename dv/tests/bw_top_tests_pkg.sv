@@ -2116,17 +2116,15 @@ package bw_top_tests_pkg;
   // slot holding an entry
   function automatic void em_find(bw_builder builder, bit is_flow, bit [WORD_W-1:0] entry,
                                   output int bank, output int row);
-    int banks[3];
-    banks[0] = is_flow ? BK_EM_F0 : BK_EM_H0;
-    banks[1] = is_flow ? BK_EM_F1 : BK_EM_H1;
-    banks[2] = is_flow ? BK_EM_FSTASH : BK_EM_HSTASH;
+    int place_bank;
     bank = -1;
     row = -1;
-    foreach (banks[k]) begin
-      for (int a = 0; a < bank_rows(banks[k]); a++) begin
-        if (builder.stored(banks[k], a) == 0) continue;
-        if (em_key_bits(is_flow, builder.stored(banks[k], a)) == em_key_bits(is_flow, entry)) begin
-          bank = banks[k];
+    for (int place = 0; place < 3; place++) begin
+      place_bank = bw_em_placer::place_bank(is_flow, place);
+      for (int a = 0; a < bank_rows(place_bank); a++) begin
+        if (builder.stored(place_bank, a) == 0) continue;
+        if (em_key_bits(is_flow, builder.stored(place_bank, a)) == em_key_bits(is_flow, entry)) begin
+          bank = place_bank;
           row = a;
           return;
         end
@@ -2143,17 +2141,6 @@ package bw_top_tests_pkg;
       super.new(name, env);
     endfunction
 
-    // bucket of one choice
-    function int bucket(bit is_flow, int choice, bit [WORD_W-1:0] word);
-      int buckets;
-      buckets = is_flow ? (1 << BW_CFG_BUILD.em_flow_aw) : (1 << BW_CFG_BUILD.em_host_aw);
-      if (is_flow)
-        return int'(bw_builder::flow_hash(choice, bw_em_flow_t'(word[$bits(bw_em_flow_t)-1:0]))) &
-               (buckets - 1);
-      return int'(bw_builder::host_hash(choice, bw_em_host_t'(word[$bits(bw_em_host_t)-1:0]))) &
-             (buckets - 1);
-    endfunction
-
     // free slot in the other choice or the stash
     function void destination(bit is_flow, int bank, int row, bit to_stash, output int dst_bank,
                               output int dst_row);
@@ -2163,11 +2150,11 @@ package bw_top_tests_pkg;
       int              first;
       word = env.builder.stored(bank, row);
       choice = (bank == BK_EM_H0 || bank == BK_EM_F0) ? 0 : 1;
-      other = choice == 0 ? (is_flow ? BK_EM_F1 : BK_EM_H1) : (is_flow ? BK_EM_F0 : BK_EM_H0);
+      other = bw_em_placer::place_bank(is_flow, 1 - choice);
       dst_bank = -1;
       dst_row = -1;
       if (!to_stash) begin
-        first = bucket(is_flow, 1 - choice, word) * EM_WAYS;
+        first = bw_em_placer::bucket_of(is_flow, word, 1 - choice) * EM_WAYS;
         for (int w = 0; w < EM_WAYS; w++) begin
           if (env.builder.stored(other, first + w) == 0) begin
             dst_bank = other;
@@ -2176,7 +2163,7 @@ package bw_top_tests_pkg;
           end
         end
       end
-      other = is_flow ? BK_EM_FSTASH : BK_EM_HSTASH;
+      other = bw_em_placer::place_bank(is_flow, 2);
       for (int s = 0; s < bank_rows(other); s++) begin
         if (other == bank && s == row) continue;
         if (env.builder.stored(other, s) == 0) begin
@@ -2190,20 +2177,7 @@ package bw_top_tests_pkg;
     // The builder image follows each move, because check_rows and the free-slot search
     // read it.
     function void move(int bank, int row, int dst_bank, int dst_row);
-      bw_cmd       cmd;
-      bw_cmd_hdr_t head;
-      head = '0;
-      head.opcode = OP_MOVE;
-      head.bank = BANK_W'(bank);
-      head.addr = ADDR_W'(row);
-      head.bank2 = BANK_W'(dst_bank);
-      head.addr2 = ADDR_W'(dst_row);
-      cmd = new();
-      cmd.opcode = OP_MOVE;
-      cmd.bank = bank;
-      cmd.addr = row;
-      cmd.words.push_back(128'(head));
-      env.axi.cmds.push_back(cmd);
+      env.axi.cmds.push_back(bw_cmd::move(bank, row, dst_bank, dst_row));
       env.builder.shadow[bw_builder::key(dst_bank, dst_row)] = env.builder.stored(bank, row);
       env.builder.shadow[bw_builder::key(bank, row)] = '0;
       touched_banks.push_back(bank);
@@ -2808,10 +2782,7 @@ package bw_top_tests_pkg;
       int          pitch;
       int          phase;
       if (is_flow) begin
-        f = random_flow();
-        f.sport = any_port();
-        f.dport = any_port();
-        f.proto = env.rng.chance(50) ? 8'd6 : 8'd17;
+        f = with_ports(random_flow());
         group_base[1] = WORD_W'(f);
         width = span_width(1'b1, f.ipv6);
       end else begin
@@ -2846,7 +2817,6 @@ package bw_top_tests_pkg;
     // next member of the current group, a new group once it runs out
     function bit [WORD_W-1:0] pattern_key(bit is_flow, bit nv);
       bit [WORD_W-1:0] word;
-      bw_em_host_t     h;
       bw_em_flow_t     f;
       bit              usable;
       do begin
@@ -2863,19 +2833,28 @@ package bw_top_tests_pkg;
           f = bw_em_flow_t'(word[$bits(bw_em_flow_t)-1:0]);
           if (f.sport == 16'd0 || f.dport == 16'd0 || f.sport == 16'd4789 || f.dport == 16'd4789)
             usable = 1'b0;
-          f.route = next_hop();
-          f.live = '0;
-          f.live[nv] = 1'b1;
-          word = WORD_W'(f);
-        end else begin
-          h = bw_em_host_t'(word[$bits(bw_em_host_t)-1:0]);
-          h.route = next_hop();
-          h.live = '0;
-          h.live[nv] = 1'b1;
-          word = WORD_W'(h);
         end
+        word = live_key(is_flow, word, nv);
       end while (!usable || placer[is_flow].known(word));
       return word;
+    endfunction
+
+    // a key with a random next hop, live in version nv only
+    function bit [WORD_W-1:0] live_key(bit is_flow, bit [WORD_W-1:0] word, bit nv);
+      bw_em_host_t h;
+      bw_em_flow_t f;
+      if (is_flow) begin
+        f = bw_em_flow_t'(word[$bits(bw_em_flow_t)-1:0]);
+        f.route = next_hop();
+        f.live = '0;
+        f.live[nv] = 1'b1;
+        return WORD_W'(f);
+      end
+      h = bw_em_host_t'(word[$bits(bw_em_host_t)-1:0]);
+      h.route = next_hop();
+      h.live = '0;
+      h.live[nv] = 1'b1;
+      return WORD_W'(h);
     endfunction
 
     // random VRF, family and addresses of a new key
@@ -2898,11 +2877,19 @@ package bw_top_tests_pkg;
       return h;
     endfunction
 
+    function bw_em_flow_t with_ports(bw_em_flow_t f);
+      f.sport = any_port();
+      f.dport = any_port();
+      f.proto = env.rng.chance(50) ? 8'd6 : 8'd17;
+      return f;
+    endfunction
+
     // a key that neither table holds yet, visible only in the next version
     function bit [WORD_W-1:0] new_key(bit is_flow, bit nv);
-      bw_em_host_t h;
-      bw_em_flow_t f;
-      int          id;
+      bit [WORD_W-1:0] word;
+      bw_em_host_t     h;
+      bw_em_flow_t     f;
+      int              id;
       if (pattern != "random") return pattern_key(is_flow, nv);
       do begin
         if (is_flow) begin
@@ -2915,20 +2902,13 @@ package bw_top_tests_pkg;
             f.ipv6 = h.ipv6;
             f.dst = h.dst;
           end
-          f.sport = any_port();
-          f.dport = any_port();
-          f.proto = env.rng.chance(50) ? 8'd6 : 8'd17;
-          f.route = next_hop();
-          f.live = '0;
-          f.live[nv] = 1'b1;
+          word = WORD_W'(with_ports(f));
         end else begin
-          h = random_host();
-          h.route = next_hop();
-          h.live = '0;
-          h.live[nv] = 1'b1;
+          word = WORD_W'(random_host());
         end
-      end while (placer[is_flow].known(is_flow ? WORD_W'(f) : WORD_W'(h)));
-      return is_flow ? WORD_W'(f) : WORD_W'(h);
+        word = live_key(is_flow, word, nv);
+      end while (placer[is_flow].known(word));
+      return word;
     endfunction
 
     // header for a stored key, a near miss or an absent key
@@ -3016,9 +2996,7 @@ package bw_top_tests_pkg;
         env.send_commands();
         env.read_back(placer[k].banks[place], row, head, data, ok);
         want = placer[k].slot_word(place, row);
-        got = '0;
-        foreach (data[w]) got[128*w+:128] = data[w];
-        for (int b = bank_width(BANK_W'(placer[k].banks[place])); b < WORD_W; b++) got[b] = 1'b0;
+        got = bw_env::record_word(placer[k].banks[place], data);
         if (!ok || got != want || head[126:125] != 0)
           fail($sformatf("em_capacity: read-back bank %0d row %0d (flags %b)\n  expected %h\n  observed %h",
                          placer[k].banks[place], row, head[126:125], want, got));
@@ -5367,9 +5345,7 @@ package bw_top_tests_pkg;
           continue;
         end
         want = env.builder.stored(bank, row);
-        got = '0;
-        foreach (data[w]) got[128*w+:128] = data[w];
-        for (int b = bank_width(BANK_W'(bank)); b < WORD_W; b++) got[b] = 1'b0;
+        got = bw_env::record_word(bank, data);
         if (got != want) begin
           mismatches++;
           env.readback_errors++;
