@@ -92,7 +92,8 @@ package bw_top_tests_pkg;
     bw_traffic   traffic;
     int          reset_errors;
 
-    function new(string name, bw_env env);
+    // name, environment and generators of a new test
+    function void attach(string name, bw_env env);
       this.name = name;
       this.env = env;
       tgen = new(env.rng);
@@ -103,44 +104,45 @@ package bw_top_tests_pkg;
     static function bw_top_test create(string name, bw_env env);
       bw_top_test test;
       case (name)
-        "smoke":             begin bw_test_smoke       t = new(name, env); test = t; end
-        "random":            begin bw_test_random      t = new(name, env); test = t; end
-        "latency":           begin bw_test_latency     t = new(name, env); test = t; end
-        "throughput":        begin bw_test_throughput  t = new(name, env); test = t; end
-        "commit_traffic":    begin bw_test_commit      t = new(name, env); test = t; end
-        "acl_commit_stall":  begin bw_test_acl_stall   t = new(name, env); test = t; end
-        "bulk_load":         begin bw_test_bulk        t = new(name, env); test = t; end
-        "fragment":          begin bw_test_fragment    t = new(name, env); test = t; end
-        "ipv6_long_chain":   begin bw_test_long_chain  t = new(name, env); test = t; end
-        "vxlan_bad_inner":   begin bw_test_bad_inner   t = new(name, env); test = t; end
-        "stacked":           begin bw_test_stacked     t = new(name, env); test = t; end
-        "deep_walk":         begin bw_test_deep_walk   t = new(name, env); test = t; end
-        "v4_v6_host":        begin bw_test_v4_v6       t = new(name, env); test = t; end
-        "ecmp_remove":       begin bw_test_ecmp_remove t = new(name, env); test = t; end
-        "ecmp_weighted":     begin bw_test_weighted    t = new(name, env); test = t; end
-        "ecc":               begin bw_test_ecc         t = new(name, env); test = t; end
-        "ecc_trie_prefix":   begin bw_test_ecc_prefix  t = new(name, env); test = t; end
-        "ecc_trie_walk":     begin bw_test_ecc_walk    t = new(name, env); test = t; end
-        "cmd_errors":        begin bw_test_cmd_errors  t = new(name, env); test = t; end
-        "reset_alone":       begin bw_test_reset_alone t = new(name, env); test = t; end
-        "reset_mid_traffic": begin bw_test_reset_mid   t = new(name, env); test = t; end
-        "reset_first_cycle": begin bw_test_reset_first t = new(name, env); test = t; end
-        "em_move":           begin bw_test_em_move     t = new(name, env); test = t; end
-        "scrub_race":        begin bw_test_scrub_race  t = new(name, env); test = t; end
-        "em_capacity":       begin bw_test_em_capacity t = new(name, env); test = t; end
-        "lpm_full":          begin bw_test_lpm_full    t = new(name, env); test = t; end
-        "exc_profiles":      begin bw_test_exc_profiles t = new(name, env); test = t; end
-        "rule_snap":         begin bw_test_rule_snap   t = new(name, env); test = t; end
-        "ecc_all_banks":     begin bw_test_ecc_all     t = new(name, env); test = t; end
-        "ecc_log_order":     begin bw_test_ecc_order   t = new(name, env); test = t; end
-        "toeplitz_key":      begin bw_test_toeplitz_key t = new(name, env); test = t; end
-        "stage_write":       begin bw_test_stage_write t = new(name, env); test = t; end
-        "readback_mixed":    begin bw_test_readback_mixed t = new(name, env); test = t; end
-        "readback_trie":     begin bw_test_readback_trie t = new(name, env); test = t; end
-        "commit_writes":     begin bw_test_commit_writes t = new(name, env); test = t; end
-        "scrub_load":        begin bw_test_scrub_load  t = new(name, env); test = t; end
+        "smoke":             begin bw_test_smoke       t = new(); test = t; end
+        "random":            begin bw_test_random      t = new(); test = t; end
+        "latency":           begin bw_test_latency     t = new(); test = t; end
+        "throughput":        begin bw_test_throughput  t = new(); test = t; end
+        "commit_traffic":    begin bw_test_commit      t = new(); test = t; end
+        "acl_commit_stall":  begin bw_test_acl_stall   t = new(); test = t; end
+        "bulk_load":         begin bw_test_bulk        t = new(); test = t; end
+        "fragment":          begin bw_test_fragment    t = new(); test = t; end
+        "ipv6_long_chain":   begin bw_test_long_chain  t = new(); test = t; end
+        "vxlan_bad_inner":   begin bw_test_bad_inner   t = new(); test = t; end
+        "stacked":           begin bw_test_stacked     t = new(); test = t; end
+        "deep_walk":         begin bw_test_deep_walk   t = new(); test = t; end
+        "v4_v6_host":        begin bw_test_v4_v6       t = new(); test = t; end
+        "ecmp_remove":       begin bw_test_ecmp_remove t = new(); test = t; end
+        "ecmp_weighted":     begin bw_test_weighted    t = new(); test = t; end
+        "ecc":               begin bw_test_ecc         t = new(); test = t; end
+        "ecc_trie_prefix":   begin bw_test_ecc_prefix  t = new(); test = t; end
+        "ecc_trie_walk":     begin bw_test_ecc_walk    t = new(); test = t; end
+        "cmd_errors":        begin bw_test_cmd_errors  t = new(); test = t; end
+        "reset_alone":       begin bw_test_reset_alone t = new(); test = t; end
+        "reset_mid_traffic": begin bw_test_reset_mid   t = new(); test = t; end
+        "reset_first_cycle": begin bw_test_reset_first t = new(); test = t; end
+        "em_move":           begin bw_test_em_move     t = new(); test = t; end
+        "scrub_race":        begin bw_test_scrub_race  t = new(); test = t; end
+        "em_capacity":       begin bw_test_em_capacity t = new(); test = t; end
+        "lpm_full":          begin bw_test_lpm_full    t = new(); test = t; end
+        "exc_profiles":      begin bw_test_exc_profiles t = new(); test = t; end
+        "rule_snap":         begin bw_test_rule_snap   t = new(); test = t; end
+        "ecc_all_banks":     begin bw_test_ecc_all     t = new(); test = t; end
+        "ecc_log_order":     begin bw_test_ecc_order   t = new(); test = t; end
+        "toeplitz_key":      begin bw_test_toeplitz_key t = new(); test = t; end
+        "stage_write":       begin bw_test_stage_write t = new(); test = t; end
+        "readback_mixed":    begin bw_test_readback_mixed t = new(); test = t; end
+        "readback_trie":     begin bw_test_readback_trie t = new(); test = t; end
+        "commit_writes":     begin bw_test_commit_writes t = new(); test = t; end
+        "scrub_load":        begin bw_test_scrub_load  t = new(); test = t; end
         default:             test = null;
       endcase
+      if (test != null) test.attach(name, env);
       return test;
     endfunction
 
@@ -383,10 +385,6 @@ package bw_top_tests_pkg;
   // ===========================================================================
 
   class bw_test_smoke extends bw_top_test;
-    function new(string name, bw_env env);
-      super.new(name, env);
-    endfunction
-
     virtual task body();
       bw_tables    t;
       bw_em_flow_t f;
@@ -403,10 +401,6 @@ package bw_top_tests_pkg;
   endclass
 
   class bw_test_random extends bw_top_test;
-    function new(string name, bw_env env);
-      super.new(name, env);
-    endfunction
-
     virtual task body();
       bw_tables t;
       bw_tables next;
@@ -438,10 +432,6 @@ package bw_top_tests_pkg;
   // ===========================================================================
 
   class bw_test_latency extends bw_top_test;
-    function new(string name, bw_env env);
-      super.new(name, env);
-    endfunction
-
     // The latency of the build is the fixed latency that the specification
     // gives for it, passed in +expect_latency. The limit holds in every build.
     task check_fixed(string when, int expected);
@@ -555,8 +545,7 @@ package bw_top_tests_pkg;
 
     int starts[NUM_BANKS + 1];
 
-    function new(string name, bw_env env);
-      super.new(name, env);
+    function new();
       starts[0] = 0;
       for (int b = 0; b < NUM_BANKS; b++) starts[b + 1] = starts[b] + bank_rows(b);
     endfunction
@@ -625,8 +614,7 @@ package bw_top_tests_pkg;
     bw_span_end closing;
     int         starved;
 
-    function new(string name, bw_env env);
-      super.new(name, env);
+    function new();
       reg_busy = 0;
       running = 0;
       sampling = 0;
@@ -1051,10 +1039,6 @@ package bw_top_tests_pkg;
   endfunction
 
   class bw_test_commit extends bw_top_test;
-    function new(string name, bw_env env);
-      super.new(name, env);
-    endfunction
-
     virtual task body();
       bw_tables t;
       bit       loading;
@@ -1090,10 +1074,6 @@ package bw_top_tests_pkg;
   endclass
 
   class bw_test_acl_stall extends bw_top_test;
-    function new(string name, bw_env env);
-      super.new(name, env);
-    endfunction
-
     virtual task body();
       bw_tables t;
       int       epoch;
@@ -1119,10 +1099,6 @@ package bw_top_tests_pkg;
   endclass
 
   class bw_test_bulk extends bw_top_test;
-    function new(string name, bw_env env);
-      super.new(name, env);
-    endfunction
-
     // a sample of the rows that the builder wrote
     task check_sample(int count);
       int     banks[$];
@@ -1177,10 +1153,6 @@ package bw_top_tests_pkg;
   // ===========================================================================
 
   class bw_test_fragment extends bw_top_test;
-    function new(string name, bw_env env);
-      super.new(name, env);
-    endfunction
-
     virtual task body();
       bw_tables     t;
       bw_acl_rule_t r;
@@ -1246,10 +1218,6 @@ package bw_top_tests_pkg;
   endclass
 
   class bw_test_long_chain extends bw_top_test;
-    function new(string name, bw_env env);
-      super.new(name, env);
-    endfunction
-
     virtual task body();
       bw_tables   t;
       bw_hdr_spec s;
@@ -1285,10 +1253,6 @@ package bw_top_tests_pkg;
   endclass
 
   class bw_test_bad_inner extends bw_top_test;
-    function new(string name, bw_env env);
-      super.new(name, env);
-    endfunction
-
     virtual task body();
       bw_tables   t;
       bw_hdr_spec s;
@@ -1318,10 +1282,6 @@ package bw_top_tests_pkg;
   endclass
 
   class bw_test_stacked extends bw_top_test;
-    function new(string name, bw_env env);
-      super.new(name, env);
-    endfunction
-
     virtual task body();
       bw_tables   t;
       bw_hdr_spec s;
@@ -1356,10 +1316,6 @@ package bw_top_tests_pkg;
   // Headers whose walk reaches step 8 with a header of every kind there, and
   // seven-step chains beside them.
   class bw_test_deep_walk extends bw_top_test;
-    function new(string name, bw_env env);
-      super.new(name, env);
-    endfunction
-
     function bw_hdr_spec tunnel(int port, bit outer_ipv6, bit inner_ipv6, int inner_ext);
       bw_hdr_spec s;
       bw_hdr_spec inner;
@@ -1438,10 +1394,6 @@ package bw_top_tests_pkg;
   // ===========================================================================
 
   class bw_test_v4_v6 extends bw_top_test;
-    function new(string name, bw_env env);
-      super.new(name, env);
-    endfunction
-
     virtual task body();
       bw_tables   t;
       bw_hdr_spec s;
@@ -1464,10 +1416,6 @@ package bw_top_tests_pkg;
   endclass
 
   class bw_test_ecmp_remove extends bw_top_test;
-    function new(string name, bw_env env);
-      super.new(name, env);
-    endfunction
-
     virtual task body();
       bw_tables   t;
       bw_tables   next;
@@ -1538,10 +1486,6 @@ package bw_top_tests_pkg;
   class bw_test_weighted extends bw_top_test;
     localparam int FLOWS = 4000;
 
-    function new(string name, bw_env env);
-      super.new(name, env);
-    endfunction
-
     virtual task body();
       bw_tables   t;
       bw_member_t entry;
@@ -1588,10 +1532,6 @@ package bw_top_tests_pkg;
   endclass
 
   class bw_test_ecc extends bw_top_test;
-    function new(string name, bw_env env);
-      super.new(name, env);
-    endfunction
-
     task offer_key(bit ipv6, bit [127:0] dst, int count);
       for (int i = 0; i < count; i++)
         env.offer(plain(i, ipv6, ipv6 ? 128'h2001_0db8 << 96 : 128'h0101_0101 << 96, dst, 6, 10, 20));
@@ -1636,19 +1576,30 @@ package bw_top_tests_pkg;
       end
     endtask
 
+    function bw_tables vrf0_tables();
+      bw_tables t;
+      t = tgen.make(40, 10, 5, 10, 2);
+      ports_on_vrf(t, 0);
+      return t;
+    endfunction
+
+    // a prefix on every trie level along an IPv4 and a random IPv6 address
+    task load_chains(bw_tables t, bit [127:0] dst, output bit [127:0] dst6);
+      deep_chain(t, 0, 1'b0, dst);
+      dst6 = tgen.random_addr(1'b1);
+      deep_chain(t, 0, 1'b1, dst6);
+      load_traffic(t);
+    endtask
+
     virtual task body();
       bw_tables   t;
       bit [127:0] dst;
       bit [127:0] dst6;
 
-      t = tgen.make(40, 10, 5, 10, 2);
-      ports_on_vrf(t, 0);
+      t = vrf0_tables();
       dst = 128'hC633_6401 << 96;
       t.prefixes.push_back(route_prefix(0, 1'b0, 24, dst, nh_route(1234)));
-      deep_chain(t, 0, 1'b0, dst);
-      dst6 = tgen.random_addr(1'b1);
-      deep_chain(t, 0, 1'b1, dst6);
-      load_traffic(t);
+      load_chains(t, dst, dst6);
 
       sweep_path("IPv4", 1'b0, dst);
       sweep_path("IPv6", 1'b1, dst6);
@@ -1661,16 +1612,11 @@ package bw_top_tests_pkg;
   // walk goes on to the deepest level, whose walk word counts a single-bit
   // error, and the result word, which also holds one, is not read.
   class bw_test_ecc_prefix extends bw_test_ecc;
-    // kinds of the damaged and the counted word, for the messages
-    string damaged_kind;
-    string counted_kind;
-    string counted_place;
+    // the walk word of a level is damaged instead of its prefix word
+    bit at_walk;
 
-    function new(string name, bw_env env);
-      super.new(name, env);
-      damaged_kind = "prefix";
-      counted_kind = "walk";
-      counted_place = "behind";
+    function new();
+      at_walk = 1'b0;
     endfunction
 
     task count_of(int bank, output int sbe);
@@ -1689,7 +1635,13 @@ package bw_top_tests_pkg;
       int         res_before;
       int         res_after;
       bw_result_t r;
+      string      damaged_kind;
+      string      counted_kind;
+      string      counted_place;
 
+      damaged_kind = at_walk ? "walk" : "prefix";
+      counted_kind = at_walk ? "prefix" : "walk";
+      counted_place = at_walk ? "beside" : "behind";
       last = banks.size() - 1;
       count_of(banks[counted], count_before);
       count_of(BK_LPM_RES, res_before);
@@ -1720,8 +1672,10 @@ package bw_top_tests_pkg;
                label, banks[damaged], rows[damaged], r.action, r.exc, r.ecc_bank);
     endtask
 
-    // the prefix word of every level above the deepest
-    virtual task punt(string label, bit ipv6, bit [127:0] dst);
+    // The damaged word of every level above the deepest, walk words at even
+    // and prefix words at odd path indices. The walk word tests need the
+    // match at the last level.
+    task punt(string label, bit ipv6, bit [127:0] dst);
       int banks[$];
       int rows[$];
       int last;
@@ -1729,11 +1683,12 @@ package bw_top_tests_pkg;
       path_of(ipv6, dst, banks, rows);
       last = banks.size() - 1;
       deepest = last - 2;
-      if (banks[last] != BK_LPM_RES) begin
-        fail($sformatf("%s: the key has no match", label));
+      if (banks[last] != BK_LPM_RES || (at_walk && deepest != 2 * (ipv6 ? LPM_STAGES : 3))) begin
+        fail($sformatf("%s: the key has no match%s", label, at_walk ? " at the last stage" : ""));
         return;
       end
-      for (int i = 1; i < deepest; i += 2) punt_one(label, ipv6, dst, banks, rows, i, deepest);
+      for (int i = at_walk ? 0 : 1; i < deepest; i += 2)
+        punt_one(label, ipv6, dst, banks, rows, i, at_walk ? i + 1 : deepest);
     endtask
 
     virtual task body();
@@ -1742,13 +1697,9 @@ package bw_top_tests_pkg;
       bit [127:0] dst6;
 
       env.sb.keep_results = 1;
-      t = tgen.make(40, 10, 5, 10, 2);
-      ports_on_vrf(t, 0);
+      t = vrf0_tables();
       dst = tgen.random_addr(1'b0);
-      deep_chain(t, 0, 1'b0, dst);
-      dst6 = tgen.random_addr(1'b1);
-      deep_chain(t, 0, 1'b1, dst6);
-      load_traffic(t);
+      load_chains(t, dst, dst6);
       traffic_run(100);
       punt("IPv4", 1'b0, dst);
       punt("IPv6", 1'b1, dst6);
@@ -1763,28 +1714,9 @@ package bw_top_tests_pkg;
   // not checked, because the walk may read the next level at the row decoded
   // from the damaged word.
   class bw_test_ecc_walk extends bw_test_ecc_prefix;
-    function new(string name, bw_env env);
-      super.new(name, env);
-      damaged_kind = "walk";
-      counted_kind = "prefix";
-      counted_place = "beside";
+    function new();
+      at_walk = 1'b1;
     endfunction
-
-    // the walk word of every level above the deepest
-    virtual task punt(string label, bit ipv6, bit [127:0] dst);
-      int banks[$];
-      int rows[$];
-      int last;
-      int deepest;
-      path_of(ipv6, dst, banks, rows);
-      last = banks.size() - 1;
-      deepest = last - 2;
-      if (banks[last] != BK_LPM_RES || deepest != 2 * (ipv6 ? LPM_STAGES : 3)) begin
-        fail($sformatf("%s: the key has no match at the last stage", label));
-        return;
-      end
-      for (int i = 0; i < deepest; i += 2) punt_one(label, ipv6, dst, banks, rows, i, i + 1);
-    endtask
   endclass
 
   // ===========================================================================
@@ -1792,10 +1724,6 @@ package bw_top_tests_pkg;
   // ===========================================================================
 
   class bw_test_cmd_errors extends bw_top_test;
-    function new(string name, bw_env env);
-      super.new(name, env);
-    endfunction
-
     task expect_resp(string what, bit [1:0] got, bit [1:0] want);
       if (got != want) begin
         fail($sformatf("%s answered %0d, expected %0d", what, got, want));
@@ -1885,10 +1813,6 @@ package bw_top_tests_pkg;
     localparam int INIT_CYCLES = 2048;
     localparam int SYNC_CYCLES = 2;
 
-    function new(string name, bw_env env);
-      super.new(name, env);
-    endfunction
-
     virtual task body();
       bw_tables t;
       // nothing loaded: every header sees the cleared tables
@@ -1951,10 +1875,6 @@ package bw_top_tests_pkg;
   endclass
 
   class bw_test_reset_mid extends bw_top_test;
-    function new(string name, bw_env env);
-      super.new(name, env);
-    endfunction
-
     virtual task body();
       bw_tables t;
       t = tgen.make(60, 30, 20, 20, 4);
@@ -1977,10 +1897,6 @@ package bw_top_tests_pkg;
   endclass
 
   class bw_test_reset_first extends bw_top_test;
-    function new(string name, bw_env env);
-      super.new(name, env);
-    endfunction
-
     virtual task body();
       bw_tables   t;
       bw_hdr_item item;
@@ -2137,10 +2053,6 @@ package bw_top_tests_pkg;
     int       touched_banks[$];
     int       touched_rows[$];
 
-    function new(string name, bw_env env);
-      super.new(name, env);
-    endfunction
-
     // free slot in the other choice or the stash
     function void destination(bit is_flow, int bank, int row, bit to_stash, output int dst_bank,
                               output int dst_row);
@@ -2293,8 +2205,7 @@ package bw_top_tests_pkg;
     int marker_tag;
     int host;
 
-    function new(string name, bw_env env);
-      super.new(name, env);
+    function new();
       marker_tag = 100;
     endfunction
 
@@ -2569,10 +2480,6 @@ package bw_top_tests_pkg;
     bw_tables t;
     int       want[int];
 
-    function new(string name, bw_env env);
-      super.new(name, env);
-    endfunction
-
     // one header, with its rule counted by the reference model
     function void send(int port, int dport);
       bw_hdr_item item;
@@ -2711,8 +2618,7 @@ package bw_top_tests_pkg;
     int              group_bits[2][$];
     int              group_next[2];
 
-    function new(string name, bw_env env);
-      super.new(name, env);
+    function new();
       vrf_list = '{3, 17, 100, 250};
       pattern = "random";
       pattern_bits = 8;
@@ -3161,8 +3067,7 @@ package bw_top_tests_pkg;
     bit       running;
     int       lookup_pct;
 
-    function new(string name, bw_env env);
-      super.new(name, env);
+    function new();
       foreach (vrf_list[i]) vrf_list[i] = 16 * i + 5;
     endfunction
 
@@ -3383,10 +3288,6 @@ package bw_top_tests_pkg;
 
     bw_tables t;
 
-    function new(string name, bw_env env);
-      super.new(name, env);
-    endfunction
-
     // header whose shape lets the fault apply
     function bw_hdr_spec shaped(int port, bw_fault_e fault);
       bw_hdr_spec s;
@@ -3563,10 +3464,6 @@ package bw_top_tests_pkg;
     bit         version;
     int         chain_port;
     bit [127:0] chain_dst[2];
-
-    function new(string name, bw_env env);
-      super.new(name, env);
-    endfunction
 
     // -------------------------------------------------------------------------
     // Tables with a hash node
@@ -4534,8 +4431,7 @@ package bw_top_tests_pkg;
   class bw_test_ecc_order extends bw_test_ecc_all;
     int steps;
 
-    function new(string name, bw_env env);
-      super.new(name, env);
+    function new();
       steps = 0;
     endfunction
 
@@ -4911,8 +4807,7 @@ package bw_top_tests_pkg;
     bit [319:0]  key;
     int          headers;
 
-    function new(string name, bw_env env);
-      super.new(name, env);
+    function new();
       rss = new();
     endfunction
 
@@ -5094,10 +4989,6 @@ package bw_top_tests_pkg;
     longint accepts[$];
     longint gaps[$];
     bit     watching;
-
-    function new(string name, bw_env env);
-      super.new(name, env);
-    endfunction
 
     // Headers that all read one word are offered back to back while a write
     // to that word passes through its maintenance slot. With the scrubber
@@ -5294,10 +5185,6 @@ package bw_top_tests_pkg;
   class bw_test_readback_mixed extends bw_top_test;
     bit reading;
 
-    function new(string name, bw_env env);
-      super.new(name, env);
-    endfunction
-
     // Reads in the given order while headers are admitted. Records must come
     // back in command order with the words that were written.
     task read_back(string label, int order_bank[$], int order_row[$], output int mismatches);
@@ -5407,10 +5294,6 @@ package bw_top_tests_pkg;
   // row, and the result array, read through the command port under traffic.
   // A walk word and the prefix word of its row are read back to back.
   class bw_test_readback_trie extends bw_test_readback_mixed;
-    function new(string name, bw_env env);
-      super.new(name, env);
-    endfunction
-
     virtual task body();
       bw_tables t;
       int       rows[int][$];
@@ -5460,10 +5343,6 @@ package bw_top_tests_pkg;
   // writes are sent first after the previous commit, ahead of any trie or
   // ACL graph rows. The rate of the throughput test must hold.
   class bw_test_commit_writes extends bw_test_throughput;
-    function new(string name, bw_env env);
-      super.new(name, env);
-    endfunction
-
     static function bit first_group(int bank);
       if (bank == BK_PROFILE || bank == BK_VRF || bank == BK_LPM_L0 || bank == BK_LPM_L0P ||
           bank == BK_ACL_ROOT) return 1;
@@ -5545,10 +5424,6 @@ package bw_top_tests_pkg;
 
   // The scrubber alone, under headers offered every cycle
   class bw_test_scrub_load extends bw_scrub_test;
-    function new(string name, bw_env env);
-      super.new(name, env);
-    endfunction
-
     // Slots of two clean words are the later of SLOT and the return plus
     // three cycles apart (ECC unit, section 4.3).
     virtual function int word_cost(int word);
