@@ -1228,6 +1228,15 @@ class bw_env;
     $fatal(1, "drain of the version before epoch %0d never reported", epoch);
   endtask
 
+  // table word of a read-back record, the bits above the bank width cleared
+  static function bit [WORD_W-1:0] record_word(int bank, bit [127:0] data[$]);
+    bit [WORD_W-1:0] word;
+    word = '0;
+    foreach (data[k]) word[128*k+:128] = data[k];
+    for (int b = bank_width(BANK_W'(bank)); b < WORD_W; b++) word[b] = 1'b0;
+    return word;
+  endfunction
+
   // OP_READ of each row, compared with what the builder wrote
   task check_rows(int banks[$], int rows[$]);
     bit [127:0] head;
@@ -1245,9 +1254,7 @@ class bw_env;
         continue;
       end
       want = builder.stored(banks[i], rows[i]);
-      got = '0;
-      foreach (data[k]) got[128*k+:128] = data[k];
-      for (int b = bank_width(BANK_W'(banks[i])); b < WORD_W; b++) got[b] = 1'b0;
+      got = record_word(banks[i], data);
       if (got != want) begin
         readback_errors++;
         $display("ERROR: read-back bank %0d row %0d\n  expected %h\n  observed %h", banks[i],
@@ -1261,10 +1268,23 @@ class bw_env;
   // ---------------------------------------------------------------------------
 
   function void offer(bw_hdr_spec spec);
-    bw_hdr_item item;
-    item = gen.make(spec);
+    offer_item(gen.make(spec));
+  endfunction
+
+  function void offer_item(bw_hdr_item item);
     item.serial = serial++;
     hdr.queue.push_back(item);
+  endfunction
+
+  // the same header again, under a serial of its own
+  function void offer_copy(bw_hdr_item item);
+    bw_hdr_item again;
+    again = new();
+    again.spec = item.spec;
+    again.beat = item.beat;
+    again.parse = item.parse;
+    again.present = item.present;
+    offer_item(again);
   endfunction
 
   task drain_results(int limit = 200000);
@@ -1397,18 +1417,21 @@ class bw_env;
     end
   endtask
 
-  task ecc_read_counts(output int sbe[BANKS], output int dbe[BANKS]);
+  // ECC_COUNT of one bank
+  task ecc_count(int bank, output int sbe, output int dbe);
     bit [31:0] data;
+    reg_write(12'h20C, 32'(bank));
+    reg_read(12'h210, data);
+    sbe = int'(data[15:0]);
+    dbe = int'(data[31:16]);
+  endtask
+
+  task ecc_read_counts(output int sbe[BANKS], output int dbe[BANKS]);
     foreach (sbe[b]) begin
       sbe[b] = 0;
       dbe[b] = 0;
     end
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      reg_write(12'h20C, 32'(b));
-      reg_read(12'h210, data);
-      sbe[b] = int'(data[15:0]);
-      dbe[b] = int'(data[31:16]);
-    end
+    for (int b = 0; b < NUM_BANKS; b++) ecc_count(b, sbe[b], dbe[b]);
   endtask
 
   // Counts of every bank since the last call against the scoreboard bounds

@@ -54,20 +54,31 @@ package bw_top_tests_pkg;
   typedef class bw_test_dst_window;
 
   // Register offsets of the registers section
-  localparam bit [11:0] R_CTRL = 12'h020;
-  localparam bit [11:0] R_STATUS = 12'h024;
-  localparam bit [11:0] R_SEQ_DONE = 12'h02C;
-  localparam bit [11:0] R_CMD_ERR = 12'h030;
-  localparam bit [11:0] R_IRQ_STATUS = 12'h040;
-  localparam bit [11:0] R_TOEPLITZ_KEY0 = 12'h080;
-  localparam bit [11:0] R_ECC_LOG_HEAD = 12'h200;
-  localparam bit [11:0] R_ECC_LOG_POP = 12'h208;
-  localparam bit [11:0] R_ECC_COUNT_SEL = 12'h20C;
-  localparam bit [11:0] R_ECC_COUNT = 12'h210;
-  localparam bit [11:0] R_SCRUB_POS = 12'h218;
-  localparam bit [11:0] R_RULE_SEL = 12'h300;
-  localparam bit [11:0] R_RULE_CNT_LO = 12'h304;
-  localparam bit [11:0] R_RULE_CNT_HI = 12'h308;
+  localparam bit [11:0] R_ID             = 12'h000;
+  localparam bit [11:0] R_CTRL           = 12'h020;
+  localparam bit [11:0] R_STATUS         = 12'h024;
+  localparam bit [11:0] R_EPOCH          = 12'h028;
+  localparam bit [11:0] R_SEQ_DONE       = 12'h02C;
+  localparam bit [11:0] R_CMD_ERR        = 12'h030;
+  localparam bit [11:0] R_DRAIN_COUNT    = 12'h034;
+  localparam bit [11:0] R_DRAIN_WAIT     = 12'h038;
+  localparam bit [11:0] R_WRITES         = 12'h03C;
+  localparam bit [11:0] R_IRQ_STATUS     = 12'h040;
+  localparam bit [11:0] R_IRQ_ENABLE     = 12'h044;
+  localparam bit [11:0] R_TOEPLITZ_KEY0  = 12'h080;
+  localparam bit [11:0] R_MSLOT_LO       = 12'h110;
+  localparam bit [11:0] R_ECC_LOG_HEAD   = 12'h200;
+  localparam bit [11:0] R_ECC_LOG_STATUS = 12'h204;
+  localparam bit [11:0] R_ECC_LOG_POP    = 12'h208;
+  localparam bit [11:0] R_ECC_COUNT_SEL  = 12'h20C;
+  localparam bit [11:0] R_ECC_COUNT      = 12'h210;
+  localparam bit [11:0] R_SCRUB_PASSES   = 12'h214;
+  localparam bit [11:0] R_SCRUB_POS      = 12'h218;
+  localparam bit [11:0] R_RULE_SEL       = 12'h300;
+  localparam bit [11:0] R_RULE_CNT_LO    = 12'h304;
+  localparam bit [11:0] R_RULE_CNT_HI    = 12'h308;
+
+  localparam bit [31:0] ID_VALUE = 32'h4257_4143;
 
   localparam string EM_HASH_VECTORS = "dv/tests/cases/em_hash_vectors.txt";
 
@@ -82,7 +93,8 @@ package bw_top_tests_pkg;
     bw_traffic   traffic;
     int          reset_errors;
 
-    function new(string name, bw_env env);
+    // name, environment and generators of a new test
+    function void attach(string name, bw_env env);
       this.name = name;
       this.env = env;
       tgen = new(env.rng);
@@ -93,45 +105,46 @@ package bw_top_tests_pkg;
     static function bw_top_test create(string name, bw_env env);
       bw_top_test test;
       case (name)
-        "smoke":             begin bw_test_smoke       t = new(name, env); test = t; end
-        "random":            begin bw_test_random      t = new(name, env); test = t; end
-        "latency":           begin bw_test_latency     t = new(name, env); test = t; end
-        "throughput":        begin bw_test_throughput  t = new(name, env); test = t; end
-        "commit_traffic":    begin bw_test_commit      t = new(name, env); test = t; end
-        "acl_commit_stall":  begin bw_test_acl_stall   t = new(name, env); test = t; end
-        "bulk_load":         begin bw_test_bulk        t = new(name, env); test = t; end
-        "fragment":          begin bw_test_fragment    t = new(name, env); test = t; end
-        "ipv6_long_chain":   begin bw_test_long_chain  t = new(name, env); test = t; end
-        "vxlan_bad_inner":   begin bw_test_bad_inner   t = new(name, env); test = t; end
-        "stacked":           begin bw_test_stacked     t = new(name, env); test = t; end
-        "deep_walk":         begin bw_test_deep_walk   t = new(name, env); test = t; end
-        "v4_v6_host":        begin bw_test_v4_v6       t = new(name, env); test = t; end
-        "ecmp_remove":       begin bw_test_ecmp_remove t = new(name, env); test = t; end
-        "ecmp_weighted":     begin bw_test_weighted    t = new(name, env); test = t; end
-        "ecc":               begin bw_test_ecc         t = new(name, env); test = t; end
-        "ecc_trie_prefix":   begin bw_test_ecc_prefix  t = new(name, env); test = t; end
-        "ecc_trie_walk":     begin bw_test_ecc_walk    t = new(name, env); test = t; end
-        "cmd_errors":        begin bw_test_cmd_errors  t = new(name, env); test = t; end
-        "reset_alone":       begin bw_test_reset_alone t = new(name, env); test = t; end
-        "reset_mid_traffic": begin bw_test_reset_mid   t = new(name, env); test = t; end
-        "reset_first_cycle": begin bw_test_reset_first t = new(name, env); test = t; end
-        "em_move":           begin bw_test_em_move     t = new(name, env); test = t; end
-        "scrub_race":        begin bw_test_scrub_race  t = new(name, env); test = t; end
-        "em_capacity":       begin bw_test_em_capacity t = new(name, env); test = t; end
-        "lpm_full":          begin bw_test_lpm_full    t = new(name, env); test = t; end
-        "exc_profiles":      begin bw_test_exc_profiles t = new(name, env); test = t; end
-        "rule_snap":         begin bw_test_rule_snap   t = new(name, env); test = t; end
-        "ecc_all_banks":     begin bw_test_ecc_all     t = new(name, env); test = t; end
-        "ecc_log_order":     begin bw_test_ecc_order   t = new(name, env); test = t; end
-        "toeplitz_key":      begin bw_test_toeplitz_key t = new(name, env); test = t; end
-        "stage_write":       begin bw_test_stage_write t = new(name, env); test = t; end
-        "readback_mixed":    begin bw_test_readback_mixed t = new(name, env); test = t; end
-        "readback_trie":     begin bw_test_readback_trie t = new(name, env); test = t; end
-        "commit_writes":     begin bw_test_commit_writes t = new(name, env); test = t; end
-        "scrub_load":        begin bw_test_scrub_load  t = new(name, env); test = t; end
-        "dst_past_window":   begin bw_test_dst_window  t = new(name, env); test = t; end
+        "smoke":             begin bw_test_smoke       t = new(); test = t; end
+        "random":            begin bw_test_random      t = new(); test = t; end
+        "latency":           begin bw_test_latency     t = new(); test = t; end
+        "throughput":        begin bw_test_throughput  t = new(); test = t; end
+        "commit_traffic":    begin bw_test_commit      t = new(); test = t; end
+        "acl_commit_stall":  begin bw_test_acl_stall   t = new(); test = t; end
+        "bulk_load":         begin bw_test_bulk        t = new(); test = t; end
+        "fragment":          begin bw_test_fragment    t = new(); test = t; end
+        "ipv6_long_chain":   begin bw_test_long_chain  t = new(); test = t; end
+        "vxlan_bad_inner":   begin bw_test_bad_inner   t = new(); test = t; end
+        "stacked":           begin bw_test_stacked     t = new(); test = t; end
+        "deep_walk":         begin bw_test_deep_walk   t = new(); test = t; end
+        "v4_v6_host":        begin bw_test_v4_v6       t = new(); test = t; end
+        "ecmp_remove":       begin bw_test_ecmp_remove t = new(); test = t; end
+        "ecmp_weighted":     begin bw_test_weighted    t = new(); test = t; end
+        "ecc":               begin bw_test_ecc         t = new(); test = t; end
+        "ecc_trie_prefix":   begin bw_test_ecc_prefix  t = new(); test = t; end
+        "ecc_trie_walk":     begin bw_test_ecc_walk    t = new(); test = t; end
+        "cmd_errors":        begin bw_test_cmd_errors  t = new(); test = t; end
+        "reset_alone":       begin bw_test_reset_alone t = new(); test = t; end
+        "reset_mid_traffic": begin bw_test_reset_mid   t = new(); test = t; end
+        "reset_first_cycle": begin bw_test_reset_first t = new(); test = t; end
+        "em_move":           begin bw_test_em_move     t = new(); test = t; end
+        "scrub_race":        begin bw_test_scrub_race  t = new(); test = t; end
+        "em_capacity":       begin bw_test_em_capacity t = new(); test = t; end
+        "lpm_full":          begin bw_test_lpm_full    t = new(); test = t; end
+        "exc_profiles":      begin bw_test_exc_profiles t = new(); test = t; end
+        "rule_snap":         begin bw_test_rule_snap   t = new(); test = t; end
+        "ecc_all_banks":     begin bw_test_ecc_all     t = new(); test = t; end
+        "ecc_log_order":     begin bw_test_ecc_order   t = new(); test = t; end
+        "toeplitz_key":      begin bw_test_toeplitz_key t = new(); test = t; end
+        "stage_write":       begin bw_test_stage_write t = new(); test = t; end
+        "readback_mixed":    begin bw_test_readback_mixed t = new(); test = t; end
+        "readback_trie":     begin bw_test_readback_trie t = new(); test = t; end
+        "commit_writes":     begin bw_test_commit_writes t = new(); test = t; end
+        "scrub_load":        begin bw_test_scrub_load  t = new(); test = t; end
+        "dst_past_window":   begin bw_test_dst_window  t = new(); test = t; end
         default:             test = null;
       endcase
+      if (test != null) test.attach(name, env);
       return test;
     endfunction
 
@@ -181,15 +194,20 @@ package bw_top_tests_pkg;
     function void check_quiet(string when);
       if (any_ready()) begin
         reset_errors++;
-        env.readback_errors++;
-        $display("ERROR: a port is ready or m_res_tvalid is high %s at cycle %0d", when,
-                 env.vif.cycle);
+        fail($sformatf("a port is ready or m_res_tvalid is high %s at cycle %0d",
+                       when, env.vif.cycle));
       end
     endfunction
 
     // -------------------------------------------------------------------------
     // Helpers
     // -------------------------------------------------------------------------
+
+    // one failed check, counted with the read-back errors
+    function void fail(string text);
+      env.readback_errors++;
+      $display("ERROR: %s", text);
+    endfunction
 
     // Stop before any EM placement when the bucket hashes disagree with the
     // vectors, because every later EM miss would then be misleading.
@@ -198,22 +216,136 @@ package bw_top_tests_pkg;
         $fatal(1, "%s: EM bucket hashes disagree with %s", name, EM_HASH_VECTORS);
     endfunction
 
+    // -------------------------------------------------------------------------
+    // Tables
+    // -------------------------------------------------------------------------
+
+    // load a version and aim the random traffic at it
+    task load_traffic(bw_tables t);
+      env.load(t);
+      traffic.t = t;
+    endtask
+
+    function bw_tables small_tables();
+      return tgen.make(12, 6, 3, 5, 2);
+    endfunction
+
+    function bw_tables sized_tables();
+      return tgen.make(300, 200, 120, 120, 40);
+    endfunction
+
+    function void ports_on_vrf(bw_tables t, int vrf, bit permit = 1'b0);
+      for (int p = 0; p < 64; p++) begin
+        t.profile[p].vrf = VRF_W'(vrf);
+        if (permit) t.profile[p].def_action = ACT_PERMIT;
+      end
+    endfunction
+
+    // ACL lookups of every port on one table, keyed on the outer header
+    function void ports_on_acl(bw_tables t, int table_id);
+      for (int p = 0; p < 64; p++) begin
+        t.profile[p].acl_en = 1'b1;
+        t.profile[p].acl_table = ACL_TBL_W'(table_id);
+        t.profile[p].inner_key = 1'b0;
+      end
+    endfunction
+
+    // outer key on even ports, inner key on odd ports
+    function void inner_key_on_odd_ports(bw_tables t);
+      for (int p = 0; p < 64; p++) t.profile[p].inner_key = p % 2;
+    endfunction
+
+    function bw_route_t nh_route(int id);
+      bw_route_t route;
+      route = '0;
+      route.valid = 1'b1;
+      route.id = NH_W'(id);
+      return route;
+    endfunction
+
+    function bw_route_t group_route(int group);
+      bw_route_t route;
+      route = nh_route(group);
+      route.is_group = 1'b1;
+      return route;
+    endfunction
+
+    function bw_prefix_t route_prefix(int vrf, bit ipv6, int len, bit [127:0] addr,
+                                      bw_route_t route);
+      bw_prefix_t p;
+      p.vrf = VRF_W'(vrf);
+      p.ipv6 = ipv6;
+      p.len = len;
+      p.value = prefix_bits(addr, len);
+      p.route = route;
+      return p;
+    endfunction
+
+    // rule on a range of destination ports, every other field a wildcard
+    function bw_acl_rule_t dport_rule(int rule, bw_action_e action, int low, int high);
+      bw_acl_rule_t r;
+      r = '0;
+      r.valid = 1'b1;
+      r.rule = RULE_W'(rule);
+      r.action = action;
+      r.dport.care = 1'b1;
+      r.dport.lo = 16'(low);
+      r.dport.hi = 16'(high);
+      return r;
+    endfunction
+
+    function bw_em_host_t host_route(int vrf, bit ipv6, bit [127:0] dst, int id);
+      bw_em_host_t h;
+      h = '0;
+      h.vrf = VRF_W'(vrf);
+      h.ipv6 = ipv6;
+      h.dst = dst;
+      h.route.valid = 1'b1;
+      h.route.id = NH_W'(id);
+      return h;
+    endfunction
+
+    // a random flow on the VRF and destination of a host entry
+    function bw_em_flow_t flow_over(bw_em_host_t h);
+      bw_em_flow_t f;
+      f = tgen.random_flow();
+      f.vrf = h.vrf;
+      f.ipv6 = h.ipv6;
+      f.dst = h.dst;
+      f.src = tgen.random_addr(f.ipv6);
+      return f;
+    endfunction
+
+    // every port on VRF 3 with permit, VRF 3 default routes 44 and 66
+    function bw_tables vrf3_tables();
+      bw_tables t;
+      t = new();
+      ports_on_vrf(t, 3, 1'b1);
+      t.vrf_word[3].v4_default.valid = 1'b1;
+      t.vrf_word[3].v4_default.id = 16'd44;
+      t.vrf_word[3].v6_default.valid = 1'b1;
+      t.vrf_word[3].v6_default.id = 16'd66;
+      return t;
+    endfunction
+
+    // One prefix on every trie level of the family along one address, so
+    // that a lookup of the address reads both words of every level
+    function void deep_chain(bw_tables t, int vrf, bit ipv6, bit [127:0] dst);
+      int len;
+      for (int level = 0; level <= (ipv6 ? LPM_STAGES : 3); level++) begin
+        len = (level == 0) ? env.rng.range(1, 8) : 8 * level + env.rng.range(level == 1 ? 1 : 0, 7);
+        t.prefixes.push_back(route_prefix(vrf, ipv6, len, dst, nh_route(env.rng.range(1, 65535))));
+      end
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Headers
+    // -------------------------------------------------------------------------
+
     task traffic_run(int count, int port = -1);
       for (int i = 0; i < count; i++) env.offer(traffic.next(port));
       env.drain_results();
     endtask
-
-    function bw_tables small_tables();
-      bw_tables t;
-      t = tgen.make(12, 6, 3, 5, 2);
-      return t;
-    endfunction
-
-    function bw_tables sized_tables();
-      bw_tables t;
-      t = tgen.make(300, 200, 120, 120, 40);
-      return t;
-    endfunction
 
     function bw_hdr_spec plain(int port, bit ipv6, bit [127:0] src, bit [127:0] dst, int proto,
                                int sport, int dport);
@@ -230,54 +362,24 @@ package bw_top_tests_pkg;
       return s;
     endfunction
 
-    // every port on VRF 3 with permit, VRF 3 default routes 44 and 66
-    function bw_tables vrf3_tables();
-      bw_tables t;
-      t = new();
-      for (int p = 0; p < 64; p++) begin
-        t.profile[p].vrf = 3;
-        t.profile[p].def_action = ACT_PERMIT;
-      end
-      t.vrf_word[3].v4_default.valid = 1'b1;
-      t.vrf_word[3].v4_default.id = 16'd44;
-      t.vrf_word[3].v6_default.valid = 1'b1;
-      t.vrf_word[3].v6_default.id = 16'd66;
-      return t;
+    // a random header made QinQ and IPv6 with four extension headers
+    function bw_hdr_spec qinq_ipv6(int port);
+      bw_hdr_spec s;
+      s = traffic.next(port);
+      s.vxlan = 1'b0;
+      s.inner = null;
+      s.fault = F_NONE;
+      s.tags = 2;
+      s.ipv6 = 1'b1;
+      s.src = tgen.random_addr(1'b1);
+      if (s.dst[95:0] == 0) s.dst = tgen.random_addr(1'b1);
+      s.frag_off = 0;
+      s.frag_mf = 0;
+      s.long_len = 0;
+      s.ext = '{0, 60, 43, 60};
+      s.ext_len = '{0, 0, 0, 0};
+      return s;
     endfunction
-
-    // One prefix on every trie level of the family along one address, so
-    // that a lookup of the address reads both words of every level
-    function void deep_chain(bw_tables t, int vrf, bit ipv6, bit [127:0] dst);
-      bw_prefix_t p;
-      p.vrf = VRF_W'(vrf);
-      p.ipv6 = ipv6;
-      for (int level = 0; level <= (ipv6 ? LPM_STAGES : 3); level++) begin
-        p.len = (level == 0) ? env.rng.range(1, 8) : 8 * level + env.rng.range(level == 1 ? 1 : 0, 7);
-        p.value = prefix_bits(dst, p.len);
-        p.route = '0;
-        p.route.valid = 1'b1;
-        p.route.id = NH_W'(env.rng.range(1, 65535));
-        t.prefixes.push_back(p);
-      end
-    endfunction
-
-    task reg_write(bit [11:0] addr, bit [31:0] data);
-      bit [1:0] resp;
-      env.axil.write(addr, data, resp);
-      if (resp != 2'b00) begin
-        env.readback_errors++;
-        $display("ERROR: register write %h answered %0d", addr, resp);
-      end
-    endtask
-
-    task reg_read(bit [11:0] addr, output bit [31:0] data);
-      bit [1:0] resp;
-      env.axil.read(addr, data, resp);
-      if (resp != 2'b00) begin
-        env.readback_errors++;
-        $display("ERROR: register read %h answered %0d", addr, resp);
-      end
-    endtask
   endclass
 
   // ===========================================================================
@@ -285,25 +387,15 @@ package bw_top_tests_pkg;
   // ===========================================================================
 
   class bw_test_smoke extends bw_top_test;
-    function new(string name, bw_env env);
-      super.new(name, env);
-    endfunction
-
     virtual task body();
       bw_tables    t;
       bw_em_flow_t f;
       t = small_tables();
       // a flow override on top of a host route
-      f = tgen.random_flow();
-      if (t.hosts.size() != 0) begin
-        f.vrf = t.hosts[0].vrf;
-        f.ipv6 = t.hosts[0].ipv6;
-        f.dst = t.hosts[0].dst;
-        f.src = tgen.random_addr(f.ipv6);
-      end
+      if (t.hosts.size() != 0) f = flow_over(t.hosts[0]);
+      else f = tgen.random_flow();
       t.flows.push_back(f);
-      env.load(t);
-      traffic.t = t;
+      load_traffic(t);
       env.hdr.gap_pct = 20;
       env.mon.stall_pct = 10;
       traffic_run(200);
@@ -311,10 +403,6 @@ package bw_top_tests_pkg;
   endclass
 
   class bw_test_random extends bw_top_test;
-    function new(string name, bw_env env);
-      super.new(name, env);
-    endfunction
-
     virtual task body();
       bw_tables t;
       bw_tables next;
@@ -322,8 +410,7 @@ package bw_top_tests_pkg;
       int       epoch;
       if (!$value$plusargs("headers=%d", count)) count = 3000;
       t = sized_tables();
-      env.load(t);
-      traffic.t = t;
+      load_traffic(t);
       env.hdr.gap_pct = 30;
       env.mon.stall_pct = 25;
       for (int i = 0; i < count; i++) env.offer(traffic.next());
@@ -347,34 +434,23 @@ package bw_top_tests_pkg;
   // ===========================================================================
 
   class bw_test_latency extends bw_top_test;
-    function new(string name, bw_env env);
-      super.new(name, env);
-    endfunction
-
     // The latency of the build is the fixed latency that the specification
     // gives for it, passed in +expect_latency. The limit holds in every build.
     task check_fixed(string when, int expected);
       $display("latency: %s, acceptance to m_res_tvalid %0d to %0d cycles, build figure %0d, limit 64",
                when, env.sb.lat_min, env.sb.lat_max, expected);
       if (env.sb.lat_count == 0) begin
-        env.readback_errors++;
-        $display("ERROR: no result measured %s", when);
+        fail($sformatf("no result measured %s", when));
         return;
       end
-      if (env.sb.lat_max > 64) begin
-        env.readback_errors++;
-        $display("ERROR: latency %0d cycles exceeds 64 %s", env.sb.lat_max, when);
-      end
-      if (env.sb.lat_min != env.sb.lat_max) begin
-        env.readback_errors++;
-        $display("ERROR: latency varies from %0d to %0d cycles %s without backpressure",
-                 env.sb.lat_min, env.sb.lat_max, when);
-      end
-      if (expected > 0 && (env.sb.lat_min != expected || env.sb.lat_max != expected)) begin
-        env.readback_errors++;
-        $display("ERROR: latency %0d to %0d cycles %s, the build's figure is %0d", env.sb.lat_min,
-                 env.sb.lat_max, when, expected);
-      end
+      if (env.sb.lat_max > 64)
+        fail($sformatf("latency %0d cycles exceeds 64 %s", env.sb.lat_max, when));
+      if (env.sb.lat_min != env.sb.lat_max)
+        fail($sformatf("latency varies from %0d to %0d cycles %s without backpressure",
+                       env.sb.lat_min, env.sb.lat_max, when));
+      if (expected > 0 && (env.sb.lat_min != expected || env.sb.lat_max != expected))
+        fail($sformatf("latency %0d to %0d cycles %s, the build's figure is %0d",
+                       env.sb.lat_min, env.sb.lat_max, when, expected));
     endtask
 
     virtual task body();
@@ -382,8 +458,7 @@ package bw_top_tests_pkg;
       int       expected;
       if (!$value$plusargs("expect_latency=%d", expected)) expected = 0;
       t = small_tables();
-      env.load(t);
-      traffic.t = t;
+      load_traffic(t);
       env.mon.stall_pct = 0;
       env.hdr.gap_pct = 0;
       // isolated headers, each into an empty result FIFO
@@ -396,10 +471,7 @@ package bw_top_tests_pkg;
       for (int i = 0; i < 300; i++) env.offer(traffic.next());
       env.drain_results();
       check_fixed("back to back", expected);
-      if (expected == 0) begin
-        env.readback_errors++;
-        $display("ERROR: no +expect_latency given, the build's latency is not checked");
-      end
+      if (expected == 0) fail("no +expect_latency given, the build's latency is not checked");
     endtask
   endclass
 
@@ -468,10 +540,65 @@ package bw_top_tests_pkg;
     bw_scrub_sample scrub;
   endclass
 
-  class bw_test_throughput extends bw_top_test;
+  // Words of a scrub pass are numbered across the banks, from bank 0 row 0.
+  virtual class bw_scrub_test extends bw_top_test;
     // slot spacing at full header load, in cycles
     localparam int SLOT = 16;
 
+    int starts[NUM_BANKS + 1];
+
+    function new();
+      starts[0] = 0;
+      for (int b = 0; b < NUM_BANKS; b++) starts[b + 1] = starts[b] + bank_rows(b);
+    endfunction
+
+    function int pass_words();
+      return starts[NUM_BANKS];
+    endfunction
+
+    function int bank_of(int word);
+      int bank;
+      bank = 0;
+      while (bank < NUM_BANKS - 1 && word >= starts[bank + 1]) bank++;
+      return bank;
+    endfunction
+
+    // word of a SCRUB_POS value, 0 for a position outside the banks
+    function int position_word(bit [31:0] data);
+      int bank;
+      int addr;
+      bank = int'(data[30:24]);
+      addr = int'(data[19:0]);
+      if (bank >= NUM_BANKS || addr >= bank_rows(bank)) begin
+        fail($sformatf("SCRUB_POS bank %0d address %0d outside the banks", bank, addr));
+        return 0;
+      end
+      return starts[bank] + addr;
+    endfunction
+
+    // cycles of a word from one read slot to the next
+    pure virtual function int word_cost(int word);
+
+    // Words that the walk must pass from word first with budget cycles, the
+    // word under way at the start not counted
+    function int needed_words(int first, longint budget);
+      longint used;
+      int     count;
+      int     word;
+      used = 0;
+      count = 0;
+      word = first;
+      forever begin
+        used += word_cost(word);
+        if (used > budget) break;
+        count++;
+        word = word == pass_words() - 1 ? 0 : word + 1;
+      end
+      return count - 1;
+    endfunction
+  endclass
+
+  class bw_test_throughput extends bw_scrub_test;
     bit     reg_busy;
     bit     running;
     bit     sampling;
@@ -481,7 +608,6 @@ package bw_top_tests_pkg;
     int     marker_row[$];
     bit     marked[int];
     bw_scrub_sample samples[$];
-    int     starts[NUM_BANKS + 1];
 
     // State shared with the forked processes of body(). Verilator 5.052 gives
     // a join_none process its own copy of a local that the process reads only
@@ -490,14 +616,11 @@ package bw_top_tests_pkg;
     bw_span_end closing;
     int         starved;
 
-    function new(string name, bw_env env);
-      super.new(name, env);
+    function new();
       reg_busy = 0;
       running = 0;
       sampling = 0;
       drains_seen = 0;
-      starts[0] = 0;
-      for (int b = 0; b < NUM_BANKS; b++) starts[b + 1] = starts[b] + bank_rows(b);
     endfunction
 
     // -------------------------------------------------------------------------
@@ -513,10 +636,7 @@ package bw_top_tests_pkg;
       env.axil.read(addr, data, resp);
       answered = longint'(env.vif.cycle);
       reg_busy = 0;
-      if (resp != 2'b00) begin
-        env.readback_errors++;
-        $display("ERROR: register 0x%03h read answered %0d", addr, resp);
-      end
+      if (resp != 2'b00) fail($sformatf("register 0x%03h read answered %0d", addr, resp));
     endtask
 
     task reg_write(bit [11:0] addr, bit [31:0] data);
@@ -525,10 +645,7 @@ package bw_top_tests_pkg;
       reg_busy = 1;
       env.axil.write(addr, data, resp);
       reg_busy = 0;
-      if (resp != 2'b00) begin
-        env.readback_errors++;
-        $display("ERROR: register 0x%03h write answered %0d", addr, resp);
-      end
+      if (resp != 2'b00) fail($sformatf("register 0x%03h write answered %0d", addr, resp));
     endtask
 
     // Rows of a retired version go back to the free list once DRAIN_COUNT
@@ -539,7 +656,7 @@ package bw_top_tests_pkg;
       longint         answered;
       bw_scrub_sample sample;
       while (running) begin
-        reg_read(12'h034, count, issued, answered);
+        reg_read(R_DRAIN_COUNT, count, issued, answered);
         if (int'(count) > drains_seen) begin
           drains_seen = int'(count);
           env.builder.reclaim(drains_seen - 1);
@@ -592,7 +709,7 @@ package bw_top_tests_pkg;
         marker_row.push_back(row);
       end
       foreach (marker_row[i]) env.flip(marker_bank[i], marker_row[i], 1);
-      foreach (marker_row[i]) marked[bank_start(marker_bank[i]) + marker_row[i]] = 1;
+      foreach (marker_row[i]) marked[starts[marker_bank[i]] + marker_row[i]] = 1;
     endtask
 
     // correctable errors counted in the two marker banks
@@ -602,55 +719,27 @@ package bw_top_tests_pkg;
       found = 0;
       foreach (marker_bank[i]) begin
         if (i != 0 && marker_bank[i] == marker_bank[i - 1]) continue;
-        reg_write(12'h20C, marker_bank[i]);
-        reg_read(12'h210, data, stamp, stamp);
+        reg_write(R_ECC_COUNT_SEL, marker_bank[i]);
+        reg_read(R_ECC_COUNT, data, stamp, stamp);
         found += int'(data[15:0]);
       end
     endtask
 
-    function int pass_words();
-      int words;
-      words = 0;
-      for (int b = 0; b < NUM_BANKS; b++) words += bank_rows(b);
-      return words;
-    endfunction
-
     // -------------------------------------------------------------------------
     // Scrub position and the commands that can hold it
     // -------------------------------------------------------------------------
-
-    function int bank_start(int bank);
-      return starts[bank];
-    endfunction
-
-    function int bank_of(int word);
-      int bank;
-      bank = 0;
-      while (bank < NUM_BANKS - 1 && word >= starts[bank + 1]) bank++;
-      return bank;
-    endfunction
 
     // A command queued before the sample can still execute after it, so
     // the queue level is read ahead of the position.
     task sample_scrub(output bw_scrub_sample sample);
       bit [31:0] data;
       longint    stamp;
-      int        bank;
-      int        addr;
       sample = new();
       sample.pre = longint'(env.vif.cycle);
-      reg_read(12'h024, data, stamp, stamp);
+      reg_read(R_STATUS, data, stamp, stamp);
       sample.queue = int'(data[15:8]);
-      reg_read(12'h218, data, sample.issued, sample.answered);
-      bank = int'(data[30:24]);
-      addr = int'(data[19:0]);
-      if (bank >= NUM_BANKS || addr >= bank_rows(bank)) begin
-        env.readback_errors++;
-        $display("ERROR: SCRUB_POS bank %0d address %0d outside the banks", bank, addr);
-        sample.word = 0;
-      end else begin
-        sample.word = bank_start(bank) + addr;
-      end
+      reg_read(R_SCRUB_POS, data, sample.issued, sample.answered);
+      sample.word = position_word(data);
     endtask
 
     // Registers at one end of the span. The scrub position samples of
@@ -658,21 +747,21 @@ package bw_top_tests_pkg;
     task read_span(output bw_span_end point, input bit opening_end);
       longint stamp;
       point = new();
-      reg_read(12'h03C, point.writes, point.issued, point.answered);
+      reg_read(R_WRITES, point.writes, point.issued, point.answered);
       point.sent = env.axi.writes_sent;
-      reg_read(12'h024, point.status, stamp, stamp);
-      reg_read(12'h028, point.epochs, stamp, stamp);
+      reg_read(R_STATUS, point.status, stamp, stamp);
+      reg_read(R_EPOCH, point.epochs, stamp, stamp);
       read_markers(point.found);
-      reg_read(12'h214, point.passes, stamp, stamp);
+      reg_read(R_SCRUB_PASSES, point.passes, stamp, stamp);
       if (!opening_end) sampling = 0;
       sample_scrub(point.scrub);
       if (opening_end) sampling = 1;
-      reg_read(12'h038, point.drain_wait, stamp, stamp);
+      reg_read(R_DRAIN_WAIT, point.drain_wait, stamp, stamp);
     endtask
 
     // Longest time of a word from one read request to the next. Only a
     // marker word asks for a write-back.
-    function int word_cost(int word);
+    virtual function int word_cost(int word);
       int bank;
       bank = bank_of(word);
       return scrub_return(bank) + (marked.exists(word) ? 2 * SLOT : SLOT) + 2;
@@ -687,24 +776,6 @@ package bw_top_tests_pkg;
           (marked.exists(word) ? 1 : 0);
     endfunction
 
-    // Words that the walk must pass from word first with budget cycles, the
-    // word under way at the start not counted
-    function int needed_words(int first, longint budget);
-      longint used;
-      int     count;
-      int     word;
-      used = 0;
-      count = 0;
-      word = first;
-      forever begin
-        used += word_cost(word);
-        if (used > budget) break;
-        count++;
-        word = word == pass_words() - 1 ? 0 : word + 1;
-      end
-      return count - 1;
-    endfunction
-
     // Cycles that one command can take from a walk over words first to last
     // (ECC unit, section 4.3). A write costs its push cycle, and a slot more
     // in a bank of the walk. One that cancels the repair of a marker word
@@ -716,7 +787,7 @@ package bw_top_tests_pkg;
       case (cmd.opcode)
         OP_WRITE: begin
           if (cmd.bank < bank_of(first) || cmd.bank > bank_of(last)) return 1;
-          word = bank_start(cmd.bank) + cmd.addr;
+          word = starts[cmd.bank] + cmd.addr;
           extra = word >= first && word <= last && marked.exists(word) ? word_cost(word) : 0;
           return SLOT + 1 + extra;
         end
@@ -750,12 +821,9 @@ package bw_top_tests_pkg;
 
     // words of the pass behind the walk once this many markers were found
     function int walk_words(int found);
-      int words;
       if (found == 0) return 0;
       if (found > marker_row.size()) found = marker_row.size();
-      words = marker_row[found - 1] + 1;
-      for (int b = 0; b < marker_bank[found - 1]; b++) words += bank_rows(b);
-      return words;
+      return starts[marker_bank[found - 1]] + marker_row[found - 1] + 1;
     endfunction
 
     // the commands of one version in the order they are sent
@@ -801,16 +869,15 @@ package bw_top_tests_pkg;
       if (!$value$plusargs("headers=%d", count)) count = 20000;
       if (!$value$plusargs("route_every=%d", route_every)) route_every = 2;
       t = tgen.make(100, 60, 40, 40, 16);
-      env.load(t);
-      traffic.t = t;
+      load_traffic(t);
       traffic.fault_pct = 2;
       env.hdr.gap_pct = 0;
       env.mon.stall_pct = 0;
 
       // scrubber on, with its markers ahead of it
       plant_markers();
-      reg_write(12'h020, 32'h3);
-      reg_read(12'h034, drains, stamp, stamp);
+      reg_write(R_CTRL, 32'h3);
+      reg_read(R_DRAIN_COUNT, drains, stamp, stamp);
       drains_seen = int'(drains);
 
       // commands flow before the first header and until the last one
@@ -939,32 +1006,20 @@ package bw_top_tests_pkg;
       $display("throughput: scrub position sampled %0d times, longest stay %0d cycles on word %0d (limit %0d)",
                chain.size(), longest, longest_word, longest_limit);
       if (scrub_needed < 1) begin
-        env.readback_errors++;
-        $display("ERROR: commands take %0d of the %0d-cycle window, so no scrub progress can be required",
-                 scrub_allow, scrub_window);
+        fail($sformatf("commands take %0d of the %0d-cycle window, so no scrub progress can be required",
+                       scrub_allow, scrub_window));
       end else if (walked < scrub_needed) begin
-        env.readback_errors++;
-        $display("ERROR: scrub walked %0d words in a %0d-cycle window, at least %0d needed",
-                 walked, scrub_window, scrub_needed);
+        fail($sformatf("scrub walked %0d words in a %0d-cycle window, at least %0d needed",
+                       walked, scrub_window, scrub_needed));
       end
-      if (holds_over != 0) begin
-        env.readback_errors++;
-        $display("ERROR: scrub position stayed too long %0d times", holds_over);
-      end
+      if (holds_over != 0) fail($sformatf("scrub position stayed too long %0d times", holds_over));
       // A span of n cycles holds at most ceil(n / 16) maintenance slots.
-      if (env.hdr.accepted < span - (span + 15) / 16) begin
-        env.readback_errors++;
-        $display("ERROR: %0d headers admitted in %0d cycles, at least %0d needed (ratio %0.4f)",
-                 env.hdr.accepted, span, span - (span + 15) / 16, ratio);
-      end
-      if (executed < needed) begin
-        env.readback_errors++;
-        $display("ERROR: %0d table writes executed, at least %0d needed", executed, needed);
-      end
-      if (int'(closing.epochs - opening.epochs) == 0) begin
-        env.readback_errors++;
-        $display("ERROR: no commit executed in the span");
-      end
+      if (env.hdr.accepted < span - (span + 15) / 16)
+        fail($sformatf("%0d headers admitted in %0d cycles, at least %0d needed (ratio %0.4f)",
+                       env.hdr.accepted, span, span - (span + 15) / 16, ratio));
+      if (executed < needed)
+        fail($sformatf("%0d table writes executed, at least %0d needed", executed, needed));
+      if (int'(closing.epochs - opening.epochs) == 0) fail("no commit executed in the span");
     endtask
   endclass
 
@@ -986,16 +1041,11 @@ package bw_top_tests_pkg;
   endfunction
 
   class bw_test_commit extends bw_top_test;
-    function new(string name, bw_env env);
-      super.new(name, env);
-    endfunction
-
     virtual task body();
       bw_tables t;
       bit       loading;
       t = tgen.make(80, 40, 30, 30, 8);
-      env.load(t);
-      traffic.t = t;
+      load_traffic(t);
       env.hdr.gap_pct = 10;
       env.mon.stall_pct = 10;
 
@@ -1020,24 +1070,17 @@ package bw_top_tests_pkg;
       join
       env.drain_results();
       $display("commit_traffic: epochs seen in results %p", env.sb.epoch_seen);
-      if (env.sb.epoch_seen.size() < 3) begin
-        env.readback_errors++;
-        $display("ERROR: traffic spanned only %0d epochs", env.sb.epoch_seen.size());
-      end
+      if (env.sb.epoch_seen.size() < 3)
+        fail($sformatf("traffic spanned only %0d epochs", env.sb.epoch_seen.size()));
     endtask
   endclass
 
   class bw_test_acl_stall extends bw_top_test;
-    function new(string name, bw_env env);
-      super.new(name, env);
-    endfunction
-
     virtual task body();
       bw_tables t;
       int       epoch;
       t = tgen.make(40, 20, 10, 40, 4);
-      env.load(t);
-      traffic.t = t;
+      load_traffic(t);
       env.mon.stall_pct = 100;
       for (int i = 0; i < 400; i++) env.offer(traffic.next());
       env.wait_cycles(600);
@@ -1058,10 +1101,6 @@ package bw_top_tests_pkg;
   endclass
 
   class bw_test_bulk extends bw_top_test;
-    function new(string name, bw_env env);
-      super.new(name, env);
-    endfunction
-
     // a sample of the rows that the builder wrote
     task check_sample(int count);
       int     banks[$];
@@ -1079,22 +1118,19 @@ package bw_top_tests_pkg;
 
     virtual task body();
       bw_tables   t;
-      bw_prefix_t p;
+      bit [127:0] addr;
+      int         len;
       int         epoch;
 
       // idle input
       t = tgen.make(200, 100, 60, 60, 16);
       for (int i = 0; i < 20; i++) begin
-        p.vrf = 0;
-        p.ipv6 = 1'b1;
-        p.len = env.rng.range(100, 127);
-        p.value = prefix_bits(tgen.random_addr(1'b1), p.len);
-        p.route = tgen.random_route();
-        t.prefixes.push_back(p);
+        len = env.rng.range(100, 127);
+        addr = tgen.random_addr(1'b1);
+        t.prefixes.push_back(route_prefix(0, 1'b1, len, addr, tgen.random_route()));
       end
-      env.load(t);
+      load_traffic(t);
       check_sample(40);
-      traffic.t = t;
       traffic_run(500);
 
       // full output backpressure while the next image loads
@@ -1119,10 +1155,6 @@ package bw_top_tests_pkg;
   // ===========================================================================
 
   class bw_test_fragment extends bw_top_test;
-    function new(string name, bw_env env);
-      super.new(name, env);
-    endfunction
-
     virtual task body();
       bw_tables     t;
       bw_acl_rule_t r;
@@ -1134,21 +1166,10 @@ package bw_top_tests_pkg;
       t = tgen.make(10, 4, 0, 0, 1);
       src = 128'h0A01_0203 << 96;
       dst = 128'hC0A8_0105 << 96;
-      for (int p = 0; p < 64; p++) begin
-        t.profile[p].vrf = 0;
-        t.profile[p].acl_en = 1'b1;
-        t.profile[p].acl_table = 0;
-        t.profile[p].def_action = ACT_PERMIT;
-        t.profile[p].inner_key = 1'b0;
-      end
+      ports_on_vrf(t, 0, 1'b1);
+      ports_on_acl(t, 0);
       // port-range rules, then a wildcard-port rule
-      r = '0;
-      r.valid = 1'b1;
-      r.rule = 10;
-      r.action = ACT_DENY;
-      r.dport.care = 1'b1;
-      r.dport.lo = 0;
-      r.dport.hi = 16'hFFFF;
+      r = dport_rule(10, ACT_DENY, 0, 16'hFFFF);
       t.acl[0].push_back(r);
       r.rule = 11;
       r.dport = '0;
@@ -1199,49 +1220,18 @@ package bw_top_tests_pkg;
   endclass
 
   class bw_test_long_chain extends bw_top_test;
-    function new(string name, bw_env env);
-      super.new(name, env);
-    endfunction
-
     virtual task body();
-      bw_tables     t;
-      bw_acl_rule_t r;
-      bw_em_host_t  h;
-      bw_prefix_t   p;
-      bw_hdr_spec   s;
-      bit [127:0]   dst;
+      bw_tables   t;
+      bw_hdr_spec s;
+      bit [127:0] dst;
 
       t = tgen.make(10, 4, 0, 0, 1);
       dst = 128'h2001_0db8_0000_0001_0000_0000_0000_0042;
-      for (int port = 0; port < 64; port++) begin
-        t.profile[port].vrf = 1;
-        t.profile[port].acl_en = 1'b1;
-        t.profile[port].acl_table = 2;
-        t.profile[port].inner_key = 1'b0;
-      end
-      r = '0;
-      r.valid = 1'b1;
-      r.rule = 5;
-      r.action = ACT_DENY;
-      r.dport.care = 1'b1;
-      r.dport.lo = 443;
-      r.dport.hi = 443;
-      t.acl[2].push_back(r);
-      h = '0;
-      h.vrf = 1;
-      h.ipv6 = 1'b1;
-      h.dst = dst;
-      h.route.valid = 1'b1;
-      h.route.id = 16'd777;
-      t.hosts.push_back(h);
-      p.vrf = 1;
-      p.ipv6 = 1'b1;
-      p.len = 48;
-      p.value = prefix_bits(dst, 48);
-      p.route.valid = 1'b1;
-      p.route.is_group = 1'b0;
-      p.route.id = 16'd555;
-      t.prefixes.push_back(p);
+      ports_on_vrf(t, 1);
+      ports_on_acl(t, 2);
+      t.acl[2].push_back(dport_rule(5, ACT_DENY, 443, 443));
+      t.hosts.push_back(host_route(1, 1'b1, dst, 777));
+      t.prefixes.push_back(route_prefix(1, 1'b1, 48, dst, nh_route(555)));
       env.load(t);
 
       for (int i = 0; i < 24; i++) begin
@@ -1283,10 +1273,6 @@ package bw_top_tests_pkg;
     localparam int MIN_EACH = 50;
     localparam int PREFIX_LEN = 32;   // inside the 4 destination bytes below byte 128
     localparam int TEST_VRF = 5;      // no VRF of the random tables
-
-    function new(string name, bw_env env);
-      super.new(name, env);
-    endfunction
 
     function bw_hdr_spec tunnel(bit past, bit [127:0] dst);
       bw_hdr_spec s;
@@ -1444,18 +1430,13 @@ package bw_top_tests_pkg;
   endclass
 
   class bw_test_bad_inner extends bw_top_test;
-    function new(string name, bw_env env);
-      super.new(name, env);
-    endfunction
-
     virtual task body();
       bw_tables   t;
       bw_hdr_spec s;
       bw_hdr_spec inner;
       t = tgen.make(20, 10, 5, 10, 2);
-      for (int p = 0; p < 64; p++) t.profile[p].inner_key = p % 2;
-      env.load(t);
-      traffic.t = t;
+      inner_key_on_odd_ports(t);
+      load_traffic(t);
       for (int i = 0; i < 60; i++) begin
         s = traffic.next(0);
         inner = new();
@@ -1478,36 +1459,18 @@ package bw_top_tests_pkg;
   endclass
 
   class bw_test_stacked extends bw_top_test;
-    function new(string name, bw_env env);
-      super.new(name, env);
-    endfunction
-
     virtual task body();
       bw_tables   t;
       bw_hdr_spec s;
       bw_hdr_spec inner;
       t = tgen.make(60, 30, 20, 30, 4);
-      env.load(t);
-      traffic.t = t;
+      load_traffic(t);
       for (int i = 0; i < 80; i++) begin
         if (i % 2 == 0) begin
           // QinQ, IPv6, four extension headers, TCP
-          s = traffic.next(env.rng.range(0, 63));
-          s.vxlan = 1'b0;
-          s.inner = null;
-          s.fault = F_NONE;
-          s.tags = 2;
-          s.ipv6 = 1'b1;
-          s.src = tgen.random_addr(1'b1);
-          if (s.dst[95:0] == 0) s.dst = tgen.random_addr(1'b1);
+          s = qinq_ipv6(env.rng.range(0, 63));
           s.proto = 8'd6;
-          s.frag_off = 0;
-          s.frag_mf = 0;
-          s.long_len = 0;
-          s.ext.delete();
-          s.ext_len.delete();
-          s.ext = '{0, 60, 43, 60};
-          s.ext_len = '{0, 0, 1, 0};
+          s.ext_len[2] = 1;
         end else begin
           // QinQ, VXLAN over IPv4, inner TCP
           inner = new();
@@ -1530,10 +1493,6 @@ package bw_top_tests_pkg;
   // Headers whose walk reaches step 8 with a header of every kind there, and
   // seven-step chains beside them.
   class bw_test_deep_walk extends bw_top_test;
-    function new(string name, bw_env env);
-      super.new(name, env);
-    endfunction
-
     function bw_hdr_spec tunnel(int port, bit outer_ipv6, bit inner_ipv6, int inner_ext);
       bw_hdr_spec s;
       bw_hdr_spec inner;
@@ -1577,9 +1536,8 @@ package bw_top_tests_pkg;
       int         deep;
       if (!$value$plusargs("headers=%d", count)) count = 240;
       t = tgen.make(60, 30, 20, 30, 4);
-      for (int p = 0; p < 64; p++) t.profile[p].inner_key = p % 2;
-      env.load(t);
-      traffic.t = t;
+      inner_key_on_odd_ports(t);
+      load_traffic(t);
       env.hdr.gap_pct = 20;
       env.mon.stall_pct = 10;
       for (int i = 0; i < count; i++) begin
@@ -1592,22 +1550,8 @@ package bw_top_tests_pkg;
           2: s = tunnel(env.rng.range(0, 63), 1'b1, 1'b0, 0);
           // QinQ, IPv6, four extension headers, L4 at step 7
           default: begin
-            s = traffic.next(env.rng.range(0, 63));
-            s.vxlan = 1'b0;
-            s.inner = null;
-            s.fault = F_NONE;
-            s.tags = 2;
-            s.ipv6 = 1'b1;
-            s.src = tgen.random_addr(1'b1);
-            if (s.dst[95:0] == 0) s.dst = tgen.random_addr(1'b1);
+            s = qinq_ipv6(env.rng.range(0, 63));
             if (s.proto == 8'd1) s.proto = 8'd58;
-            s.frag_off = 0;
-            s.frag_mf = 0;
-            s.long_len = 0;
-            s.ext.delete();
-            s.ext_len.delete();
-            s.ext = '{0, 60, 43, 60};
-            s.ext_len = '{0, 0, 0, 0};
           end
         endcase
         env.offer(s);
@@ -1616,11 +1560,9 @@ package bw_top_tests_pkg;
 
       // A generator change must not let the walks fall short of step 8 unseen.
       deep = env.sb.walk_steps.exists(8) ? env.sb.walk_steps[8] : 0;
-      if (deep < count / 2) begin
-        env.readback_errors++;
-        $display("ERROR: %0d of %0d headers reached parser step 8, expected at least half", deep,
-                 count);
-      end
+      if (deep < count / 2)
+        fail($sformatf("%0d of %0d headers reached parser step 8, expected at least half",
+                       deep, count));
     endtask
   endclass
 
@@ -1629,36 +1571,15 @@ package bw_top_tests_pkg;
   // ===========================================================================
 
   class bw_test_v4_v6 extends bw_top_test;
-    function new(string name, bw_env env);
-      super.new(name, env);
-    endfunction
-
     virtual task body();
-      bw_tables    t;
-      bw_em_host_t h;
-      bw_hdr_spec  s;
+      bw_tables   t;
+      bw_hdr_spec s;
       check_em_hash();
-      t = new();
-      for (int p = 0; p < 64; p++) begin
-        t.profile[p].vrf = 3;
-        t.profile[p].def_action = ACT_PERMIT;
-      end
-      t.vrf_word[3].v6_default.valid = 1'b1;
-      t.vrf_word[3].v6_default.id = 16'd66;
-      t.vrf_word[3].v4_default.valid = 1'b1;
-      t.vrf_word[3].v4_default.id = 16'd44;
-      h = '0;
-      h.vrf = 3;
-      h.ipv6 = 1'b0;
-      h.dst = 128'h0A00_0001 << 96;
-      h.route.valid = 1'b1;
-      h.route.id = 16'd10;
-      t.hosts.push_back(h);
+      t = vrf3_tables();
+      t.hosts.push_back(host_route(3, 1'b0, 128'h0A00_0001 << 96, 10));
       // a second IPv4 entry (family bit 0) whose address bits are those of the
       // IPv6 address ::a00:1, so that only the family bit tells them apart
-      h.dst = 128'h0A00_0001;
-      h.route.id = 16'd11;
-      t.hosts.push_back(h);
+      t.hosts.push_back(host_route(3, 1'b0, 128'h0A00_0001, 11));
       env.load(t);
       for (int i = 0; i < 30; i++) begin
         case (i % 3)
@@ -1673,29 +1594,19 @@ package bw_top_tests_pkg;
   endclass
 
   class bw_test_ecmp_remove extends bw_top_test;
-    function new(string name, bw_env env);
-      super.new(name, env);
-    endfunction
-
     virtual task body();
       bw_tables   t;
       bw_tables   next;
-      bw_prefix_t p;
       bw_member_t entry;
       bw_hdr_item items[$];
       bw_result_t first_pass[int];
-      int         members;
       int         removed;
       int         moved;
       int         stayed;
       int         first;
 
       t = new();
-      for (int port = 0; port < 64; port++) begin
-        t.profile[port].vrf = 0;
-        t.profile[port].def_action = ACT_PERMIT;
-      end
-      members = int'(BW_CFG_BUILD.ecmp_members);
+      ports_on_vrf(t, 0, 1'b1);
       for (int i = 0; i < MEMBERS_MAX; i++) begin
         if (!bw_tables::member_present(i)) continue;
         entry.valid = 1'b1;
@@ -1703,14 +1614,7 @@ package bw_top_tests_pkg;
         entry.replica = 8'd0;
         t.set_member(77, i, entry);
       end
-      p.vrf = 0;
-      p.ipv6 = 1'b0;
-      p.len = 0;
-      p.value = '0;
-      p.route.valid = 1'b1;
-      p.route.is_group = 1'b1;
-      p.route.id = 16'd77;
-      t.prefixes.push_back(p);
+      t.prefixes.push_back(route_prefix(0, 1'b0, 0, '0, group_route(77)));
       env.load(t);
       env.sb.keep_results = 1;
 
@@ -1721,10 +1625,7 @@ package bw_top_tests_pkg;
         items.push_back(env.gen.make(s));
       end
       first = env.sb.checked;
-      foreach (items[i]) begin
-        items[i].serial = env.serial++;
-        env.hdr.queue.push_back(items[i]);
-      end
+      foreach (items[i]) env.offer_item(items[i]);
       env.drain_results();
       record(items, first_pass);
 
@@ -1735,15 +1636,7 @@ package bw_top_tests_pkg;
       entry.valid = 1'b0;
       next.set_member(77, removed, entry);
       env.load(next);
-      foreach (items[i]) begin
-        bw_hdr_item again;
-        again = new();
-        again.spec = items[i].spec;
-        again.beat = items[i].beat;
-        again.parse = items[i].parse;
-        again.serial = env.serial++;
-        env.hdr.queue.push_back(again);
-      end
+      foreach (items[i]) env.offer_copy(items[i]);
       env.sb.keep_results = 1;
       env.drain_results();
       moved = 0;
@@ -1754,9 +1647,8 @@ package bw_top_tests_pkg;
         if (first_pass[i].nh == NH_W'(100 + removed)) begin
           moved++;
         end else if (now.member != first_pass[i].member || now.nh != first_pass[i].nh) begin
-          env.readback_errors++;
-          $display("ERROR: header %0d moved from member %0d to %0d without its next hop leaving",
-                   i, first_pass[i].member, now.member);
+          fail($sformatf("header %0d moved from member %0d to %0d without its next hop leaving",
+                         i, first_pass[i].member, now.member));
         end else begin
           stayed++;
         end
@@ -1772,13 +1664,8 @@ package bw_top_tests_pkg;
   class bw_test_weighted extends bw_top_test;
     localparam int FLOWS = 4000;
 
-    function new(string name, bw_env env);
-      super.new(name, env);
-    endfunction
-
     virtual task body();
       bw_tables   t;
-      bw_prefix_t p;
       bw_member_t entry;
       int         count[int];
       int         slots;
@@ -1787,7 +1674,7 @@ package bw_top_tests_pkg;
       real        expected;
       real        spread;
       t = new();
-      for (int port = 0; port < 64; port++) t.profile[port].def_action = ACT_PERMIT;
+      ports_on_vrf(t, 0, 1'b1);
       slots = 0;
       for (int i = 0; i < MEMBERS_MAX; i++) begin
         if (!bw_tables::member_present(i)) continue;
@@ -1798,14 +1685,7 @@ package bw_top_tests_pkg;
         t.set_member(5, i, entry);
         slots++;
       end
-      p.vrf = 0;
-      p.ipv6 = 1'b1;
-      p.len = 0;
-      p.value = '0;
-      p.route.valid = 1'b1;
-      p.route.is_group = 1'b1;
-      p.route.id = 16'd5;
-      t.prefixes.push_back(p);
+      t.prefixes.push_back(route_prefix(0, 1'b1, 0, '0, group_route(5)));
       env.load(t);
       env.sb.keep_results = 1;
       for (int i = 0; i < FLOWS; i++)
@@ -1821,22 +1701,15 @@ package bw_top_tests_pkg;
       spread = 4.0 * $sqrt(real'(FLOWS) * share * (1.0 - share));
       $display("ecmp_weighted: %0d entries, next hop 900 on three of them took %0d of %0d (%.1f %%), expected %.0f +- %.0f",
                slots, taken, env.sb.kept.size(), 100.0 * real'(taken) / real'(FLOWS), expected, spread);
-      if (env.sb.kept.size() != FLOWS) begin
-        env.readback_errors++;
-        $display("ERROR: %0d results kept for %0d flows", env.sb.kept.size(), FLOWS);
-      end
-      if (real'(taken) < expected - spread || real'(taken) > expected + spread) begin
-        env.readback_errors++;
-        $display("ERROR: next hop 900 took %0d flows, outside %.0f +- %.0f", taken, expected, spread);
-      end
+      if (env.sb.kept.size() != FLOWS)
+        fail($sformatf("%0d results kept for %0d flows", env.sb.kept.size(), FLOWS));
+      if (real'(taken) < expected - spread || real'(taken) > expected + spread)
+        fail($sformatf("next hop 900 took %0d flows, outside %.0f +- %.0f",
+                       taken, expected, spread));
     endtask
   endclass
 
   class bw_test_ecc extends bw_top_test;
-    function new(string name, bw_env env);
-      super.new(name, env);
-    endfunction
-
     task offer_key(bit ipv6, bit [127:0] dst, int count);
       for (int i = 0; i < count; i++)
         env.offer(plain(i, ipv6, ipv6 ? 128'h2001_0db8 << 96 : 128'h0101_0101 << 96, dst, 6, 10, 20));
@@ -1860,11 +1733,9 @@ package bw_top_tests_pkg;
       int punts;
       path_of(ipv6, dst, banks, rows);
       $display("ecc: %s lookup path banks %p rows %p", label, banks, rows);
-      if (banks.size() != 2 * (ipv6 ? LPM_STAGES + 1 : 4) + 1) begin
-        env.readback_errors++;
-        $display("ERROR: %s: the path holds %0d words, not both words of every level and a result",
-                 label, banks.size());
-      end
+      if (banks.size() != 2 * (ipv6 ? LPM_STAGES + 1 : 4) + 1)
+        fail($sformatf("%s: the path holds %0d words, not both words of every level and a result",
+                       label, banks.size()));
 
       foreach (banks[i]) env.flip(banks[i], rows[i], 1);
       offer_key(ipv6, dst, 20);
@@ -1877,36 +1748,36 @@ package bw_top_tests_pkg;
         offer_key(ipv6, dst, 6);
         traffic_run(30);
         env.unflip_all();
-        if (!env.sb.exceptions.exists(EXC_ECC) || env.sb.exceptions[EXC_ECC] < punts + 6) begin
-          env.readback_errors++;
-          $display("ERROR: %s: a double-bit error in bank %0d row %0d punted fewer than 6 headers",
-                   label, banks[i], rows[i]);
-        end
+        if (!env.sb.exceptions.exists(EXC_ECC) || env.sb.exceptions[EXC_ECC] < punts + 6)
+          fail($sformatf("%s: a double-bit error in bank %0d row %0d punted fewer than 6 headers",
+                         label, banks[i], rows[i]));
       end
+    endtask
+
+    function bw_tables vrf0_tables();
+      bw_tables t;
+      t = tgen.make(40, 10, 5, 10, 2);
+      ports_on_vrf(t, 0);
+      return t;
+    endfunction
+
+    // a prefix on every trie level along an IPv4 and a random IPv6 address
+    task load_chains(bw_tables t, bit [127:0] dst, output bit [127:0] dst6);
+      deep_chain(t, 0, 1'b0, dst);
+      dst6 = tgen.random_addr(1'b1);
+      deep_chain(t, 0, 1'b1, dst6);
+      load_traffic(t);
     endtask
 
     virtual task body();
       bw_tables   t;
-      bw_prefix_t p;
       bit [127:0] dst;
       bit [127:0] dst6;
 
-      t = tgen.make(40, 10, 5, 10, 2);
-      for (int port = 0; port < 64; port++) t.profile[port].vrf = 0;
+      t = vrf0_tables();
       dst = 128'hC633_6401 << 96;
-      p.vrf = 0;
-      p.ipv6 = 1'b0;
-      p.len = 24;
-      p.value = prefix_bits(dst, 24);
-      p.route.valid = 1'b1;
-      p.route.is_group = 1'b0;
-      p.route.id = 16'd1234;
-      t.prefixes.push_back(p);
-      deep_chain(t, 0, 1'b0, dst);
-      dst6 = tgen.random_addr(1'b1);
-      deep_chain(t, 0, 1'b1, dst6);
-      env.load(t);
-      traffic.t = t;
+      t.prefixes.push_back(route_prefix(0, 1'b0, 24, dst, nh_route(1234)));
+      load_chains(t, dst, dst6);
 
       sweep_path("IPv4", 1'b0, dst);
       sweep_path("IPv6", 1'b1, dst6);
@@ -1919,71 +1790,83 @@ package bw_top_tests_pkg;
   // walk goes on to the deepest level, whose walk word counts a single-bit
   // error, and the result word, which also holds one, is not read.
   class bw_test_ecc_prefix extends bw_test_ecc;
-    function new(string name, bw_env env);
-      super.new(name, env);
+    // the walk word of a level is damaged instead of its prefix word
+    bit at_walk;
+
+    function new();
+      at_walk = 1'b0;
     endfunction
 
     task count_of(int bank, output int sbe);
-      bit [31:0] data;
-      env.reg_write(12'h20C, 32'(bank));
-      env.reg_read(12'h210, data);
-      sbe = int'(data[15:0]);
+      int dbe;
+      env.ecc_count(bank, sbe, dbe);
     endtask
 
-    task punt_above(string label, bit ipv6, bit [127:0] dst);
-      int         banks[$];
-      int         rows[$];
+    // One header on the key, with a double-bit error in path word damaged and
+    // single-bit errors in path word counted and in the result word
+    task punt_one(string label, bit ipv6, bit [127:0] dst, int banks[$], int rows[$], int damaged,
+                  int counted);
       int         last;
-      int         deepest;
       int         serial;
-      int         walk_before;
-      int         walk_after;
+      int         count_before;
+      int         count_after;
       int         res_before;
       int         res_after;
       bw_result_t r;
+      string      damaged_kind;
+      string      counted_kind;
+      string      counted_place;
 
+      damaged_kind = at_walk ? "walk" : "prefix";
+      counted_kind = at_walk ? "prefix" : "walk";
+      counted_place = at_walk ? "beside" : "behind";
+      last = banks.size() - 1;
+      count_of(banks[counted], count_before);
+      count_of(BK_LPM_RES, res_before);
+      env.flip(banks[damaged], rows[damaged], 2);
+      env.flip(banks[counted], rows[counted], 1);
+      env.flip(banks[last], rows[last], 1);
+      serial = env.serial;
+      offer_key(ipv6, dst, 1);
+      while (env.sb.checked <= serial) @(posedge env.vif.clk);
+      env.wait_cycles(20);
+      count_of(banks[counted], count_after);
+      count_of(BK_LPM_RES, res_after);
+      env.unflip_all();
+
+      r = env.sb.kept[serial];
+      if (r.action != ACT_PUNT || r.exc != EXC_ECC || int'(r.ecc_bank) != banks[damaged])
+        fail($sformatf("%s: %s bank %0d row %0d damaged, result action %0d exc %0d ecc_bank %0d",
+                       label, damaged_kind, banks[damaged], rows[damaged], r.action, r.exc,
+                       r.ecc_bank));
+      if (count_after != count_before + 1)
+        fail($sformatf("%s: the %s word of bank %0d %s the damaged %s word counted %0d single-bit errors, expected 1",
+                       label, counted_kind, banks[counted], counted_place, damaged_kind,
+                       count_after - count_before));
+      if (res_after != res_before)
+        fail($sformatf("%s: the result word was read behind the damaged %s word",
+                       label, damaged_kind));
+      $display("ecc_%s: %s: bank %0d row %0d, result action %0d exc %0d ecc_bank %0d", damaged_kind,
+               label, banks[damaged], rows[damaged], r.action, r.exc, r.ecc_bank);
+    endtask
+
+    // The damaged word of every level above the deepest, walk words at even
+    // and prefix words at odd path indices. The walk word tests need the
+    // match at the last level.
+    task punt(string label, bit ipv6, bit [127:0] dst);
+      int banks[$];
+      int rows[$];
+      int last;
+      int deepest;
       path_of(ipv6, dst, banks, rows);
       last = banks.size() - 1;
       deepest = last - 2;
-      if (banks[last] != BK_LPM_RES) begin
-        env.readback_errors++;
-        $display("ERROR: %s: the key has no match", label);
+      if (banks[last] != BK_LPM_RES || (at_walk && deepest != 2 * (ipv6 ? LPM_STAGES : 3))) begin
+        fail($sformatf("%s: the key has no match%s", label, at_walk ? " at the last stage" : ""));
         return;
       end
-
-      // the prefix word of every level above the deepest
-      for (int i = 1; i < deepest; i += 2) begin
-        count_of(banks[deepest], walk_before);
-        count_of(BK_LPM_RES, res_before);
-        env.flip(banks[i], rows[i], 2);
-        env.flip(banks[deepest], rows[deepest], 1);
-        env.flip(banks[last], rows[last], 1);
-        serial = env.serial;
-        offer_key(ipv6, dst, 1);
-        while (env.sb.checked <= serial) @(posedge env.vif.clk);
-        env.wait_cycles(20);
-        count_of(banks[deepest], walk_after);
-        count_of(BK_LPM_RES, res_after);
-        env.unflip_all();
-
-        r = env.sb.kept[serial];
-        if (r.action != ACT_PUNT || r.exc != EXC_ECC || int'(r.ecc_bank) != banks[i]) begin
-          env.readback_errors++;
-          $display("ERROR: %s: prefix bank %0d row %0d damaged, result action %0d exc %0d ecc_bank %0d",
-                   label, banks[i], rows[i], r.action, r.exc, r.ecc_bank);
-        end
-        if (walk_after != walk_before + 1) begin
-          env.readback_errors++;
-          $display("ERROR: %s: the walk word of bank %0d behind the damaged prefix word counted %0d single-bit errors, expected 1",
-                   label, banks[deepest], walk_after - walk_before);
-        end
-        if (res_after != res_before) begin
-          env.readback_errors++;
-          $display("ERROR: %s: the result word was read behind the damaged prefix word", label);
-        end
-        $display("ecc_prefix: %s: bank %0d row %0d, result action %0d exc %0d ecc_bank %0d", label,
-                 banks[i], rows[i], r.action, r.exc, r.ecc_bank);
-      end
+      for (int i = at_walk ? 0 : 1; i < deepest; i += 2)
+        punt_one(label, ipv6, dst, banks, rows, i, at_walk ? i + 1 : deepest);
     endtask
 
     virtual task body();
@@ -1992,17 +1875,12 @@ package bw_top_tests_pkg;
       bit [127:0] dst6;
 
       env.sb.keep_results = 1;
-      t = tgen.make(40, 10, 5, 10, 2);
-      for (int port = 0; port < 64; port++) t.profile[port].vrf = 0;
+      t = vrf0_tables();
       dst = tgen.random_addr(1'b0);
-      deep_chain(t, 0, 1'b0, dst);
-      dst6 = tgen.random_addr(1'b1);
-      deep_chain(t, 0, 1'b1, dst6);
-      env.load(t);
-      traffic.t = t;
+      load_chains(t, dst, dst6);
       traffic_run(100);
-      punt_above("IPv4", 1'b0, dst);
-      punt_above("IPv6", 1'b1, dst6);
+      punt("IPv4", 1'b0, dst);
+      punt("IPv6", 1'b1, dst6);
       traffic_run(100);
     endtask
   endclass
@@ -2014,85 +1892,9 @@ package bw_top_tests_pkg;
   // not checked, because the walk may read the next level at the row decoded
   // from the damaged word.
   class bw_test_ecc_walk extends bw_test_ecc_prefix;
-    function new(string name, bw_env env);
-      super.new(name, env);
+    function new();
+      at_walk = 1'b1;
     endfunction
-
-    task punt_at_walk(string label, bit ipv6, bit [127:0] dst);
-      int         banks[$];
-      int         rows[$];
-      int         last;
-      int         deepest;
-      int         serial;
-      int         pfx_before;
-      int         pfx_after;
-      int         res_before;
-      int         res_after;
-      bw_result_t r;
-
-      path_of(ipv6, dst, banks, rows);
-      last = banks.size() - 1;
-      deepest = last - 2;
-      if (banks[last] != BK_LPM_RES || deepest != 2 * (ipv6 ? LPM_STAGES : 3)) begin
-        env.readback_errors++;
-        $display("ERROR: %s: the key has no match at the last stage", label);
-        return;
-      end
-
-      // the walk word of every level above the deepest
-      for (int i = 0; i < deepest; i += 2) begin
-        count_of(banks[i+1], pfx_before);
-        count_of(BK_LPM_RES, res_before);
-        env.flip(banks[i], rows[i], 2);
-        env.flip(banks[i+1], rows[i+1], 1);
-        env.flip(banks[last], rows[last], 1);
-        serial = env.serial;
-        offer_key(ipv6, dst, 1);
-        while (env.sb.checked <= serial) @(posedge env.vif.clk);
-        env.wait_cycles(20);
-        count_of(banks[i+1], pfx_after);
-        count_of(BK_LPM_RES, res_after);
-        env.unflip_all();
-
-        r = env.sb.kept[serial];
-        if (r.action != ACT_PUNT || r.exc != EXC_ECC || int'(r.ecc_bank) != banks[i]) begin
-          env.readback_errors++;
-          $display("ERROR: %s: walk bank %0d row %0d damaged, result action %0d exc %0d ecc_bank %0d",
-                   label, banks[i], rows[i], r.action, r.exc, r.ecc_bank);
-        end
-        if (pfx_after != pfx_before + 1) begin
-          env.readback_errors++;
-          $display("ERROR: %s: the prefix word of bank %0d beside the damaged walk word counted %0d single-bit errors, expected 1",
-                   label, banks[i+1], pfx_after - pfx_before);
-        end
-        if (res_after != res_before) begin
-          env.readback_errors++;
-          $display("ERROR: %s: the result word was read behind the damaged walk word", label);
-        end
-        $display("ecc_walk: %s: bank %0d row %0d, result action %0d exc %0d ecc_bank %0d", label,
-                 banks[i], rows[i], r.action, r.exc, r.ecc_bank);
-      end
-    endtask
-
-    virtual task body();
-      bw_tables   t;
-      bit [127:0] dst;
-      bit [127:0] dst6;
-
-      env.sb.keep_results = 1;
-      t = tgen.make(40, 10, 5, 10, 2);
-      for (int port = 0; port < 64; port++) t.profile[port].vrf = 0;
-      dst = tgen.random_addr(1'b0);
-      deep_chain(t, 0, 1'b0, dst);
-      dst6 = tgen.random_addr(1'b1);
-      deep_chain(t, 0, 1'b1, dst6);
-      env.load(t);
-      traffic.t = t;
-      traffic_run(100);
-      punt_at_walk("IPv4", 1'b0, dst);
-      punt_at_walk("IPv6", 1'b1, dst6);
-      traffic_run(100);
-    endtask
   endclass
 
   // ===========================================================================
@@ -2100,14 +1902,9 @@ package bw_top_tests_pkg;
   // ===========================================================================
 
   class bw_test_cmd_errors extends bw_top_test;
-    function new(string name, bw_env env);
-      super.new(name, env);
-    endfunction
-
     task expect_resp(string what, bit [1:0] got, bit [1:0] want);
       if (got != want) begin
-        env.readback_errors++;
-        $display("ERROR: %s answered %0d, expected %0d", what, got, want);
+        fail($sformatf("%s answered %0d, expected %0d", what, got, want));
       end else begin
         $display("cmd_errors: %s answered %0d", what, got);
       end
@@ -2123,8 +1920,7 @@ package bw_top_tests_pkg;
       bw_profile_t prof;
 
       t = small_tables();
-      env.load(t);
-      traffic.t = t;
+      load_traffic(t);
       env.axi.wait_idle();
 
       // AXI errors: no side effect, SLVERR
@@ -2149,12 +1945,9 @@ package bw_top_tests_pkg;
         expect_resp("register read of an unmapped address", resp, 2'b10);
         env.axil.write(12'hFF0, 32'h1234_5678, resp);
         expect_resp("register write of an unmapped address", resp, 2'b10);
-        env.axil.read(12'h000, data, resp);
+        env.axil.read(R_ID, data, resp);
         expect_resp("ID register read", resp, 2'b00);
-        if (data != 32'h4257_4143) begin
-          env.readback_errors++;
-          $display("ERROR: ID register reads %h", data);
-        end
+        if (data != ID_VALUE) fail($sformatf("ID register reads %h", data));
       end
 
       // malformed commands, each followed by words that must not execute
@@ -2198,10 +1991,6 @@ package bw_top_tests_pkg;
     localparam int INIT_CYCLES = 2048;
     localparam int SYNC_CYCLES = 2;
 
-    function new(string name, bw_env env);
-      super.new(name, env);
-    endfunction
-
     virtual task body();
       bw_tables t;
       // nothing loaded: every header sees the cleared tables
@@ -2212,8 +2001,7 @@ package bw_top_tests_pkg;
       measure_init();
       env.wait_ready();
       t = small_tables();
-      env.load(t);
-      traffic.t = t;
+      load_traffic(t);
       traffic_run(100);
     endtask
 
@@ -2243,46 +2031,32 @@ package bw_top_tests_pkg;
           answered = cycles;
         end
       join
-      reg_read(R_STATUS, late);
+      env.reg_read(R_STATUS, late);
 
       $display("reset: s_hdr_tready high %0d cycles after reset release, limit %0d (%0d of initialization and %0d of synchronizer)",
                cycles, INIT_CYCLES + SYNC_CYCLES, INIT_CYCLES, SYNC_CYCLES);
       $display("reset: STATUS %h answered %0d cycles after release, %h after s_hdr_tready", early,
                answered, late);
-      if (!env.vif.s_hdr_tready || cycles > INIT_CYCLES + SYNC_CYCLES) begin
-        env.readback_errors++;
-        $display("ERROR: initialization took %0d cycles, more than %0d", cycles,
-                 INIT_CYCLES + SYNC_CYCLES);
-      end
-      if (cycles < INIT_CYCLES) begin
-        env.readback_errors++;
-        $display("ERROR: s_hdr_tready high %0d cycles after reset release, before %0d cycles of initialization",
-                 cycles, INIT_CYCLES);
-      end
+      if (!env.vif.s_hdr_tready || cycles > INIT_CYCLES + SYNC_CYCLES)
+        fail($sformatf("initialization took %0d cycles, more than %0d",
+                       cycles, INIT_CYCLES + SYNC_CYCLES));
+      if (cycles < INIT_CYCLES)
+        fail($sformatf("s_hdr_tready high %0d cycles after reset release, before %0d cycles of initialization",
+                       cycles, INIT_CYCLES));
 
       // STATUS.init_done low during the sweep and high once headers are taken
-      if (resp != 2'b00 || answered >= cycles || early[0]) begin
-        env.readback_errors++;
-        $display("ERROR: STATUS read during initialization: %h, response %0d, answered at cycle %0d of %0d",
-                 early, resp, answered, cycles);
-      end
-      if (!late[0]) begin
-        env.readback_errors++;
-        $display("ERROR: STATUS.init_done low after s_hdr_tready rose");
-      end
+      if (resp != 2'b00 || answered >= cycles || early[0])
+        fail($sformatf("STATUS read during initialization: %h, response %0d, answered at cycle %0d of %0d",
+                       early, resp, answered, cycles));
+      if (!late[0]) fail("STATUS.init_done low after s_hdr_tready rose");
     endtask
   endclass
 
   class bw_test_reset_mid extends bw_top_test;
-    function new(string name, bw_env env);
-      super.new(name, env);
-    endfunction
-
     virtual task body();
       bw_tables t;
       t = tgen.make(60, 30, 20, 20, 4);
-      env.load(t);
-      traffic.t = t;
+      load_traffic(t);
       env.mon.stall_pct = 30;
       for (int i = 0; i < 600; i++) env.offer(traffic.next());
       // commands in flight as well
@@ -2295,17 +2069,12 @@ package bw_top_tests_pkg;
       env.wait_ready();
       $display("reset_mid_traffic: reset after %0d results", env.sb.checked);
       t = tgen.make(60, 30, 20, 20, 4);
-      env.load(t);
-      traffic.t = t;
+      load_traffic(t);
       traffic_run(400);
     endtask
   endclass
 
   class bw_test_reset_first extends bw_top_test;
-    function new(string name, bw_env env);
-      super.new(name, env);
-    endfunction
-
     virtual task body();
       bw_tables   t;
       bw_hdr_item item;
@@ -2321,8 +2090,7 @@ package bw_top_tests_pkg;
       bit         lite_ar_done;
 
       t = small_tables();
-      env.load(t);
-      traffic.t = t;
+      load_traffic(t);
 
       // every port requests in the first cycle after the reset ends
       env.watch_enable = 0;
@@ -2354,12 +2122,12 @@ package bw_top_tests_pkg;
       env.vif.s_axi_arsize = 3'd4;
       env.vif.s_axi_arburst = 2'd1;
       env.vif.s_axil_awvalid = 1'b1;
-      env.vif.s_axil_awaddr = 12'h000;
+      env.vif.s_axil_awaddr = R_ID;
       env.vif.s_axil_wvalid = 1'b1;
       env.vif.s_axil_wdata = '0;
       env.vif.s_axil_wstrb = 4'h0;
       env.vif.s_axil_arvalid = 1'b1;
-      env.vif.s_axil_araddr = 12'h000;
+      env.vif.s_axil_araddr = R_ID;
       env.vif.m_res_tready = 1'b1;
       env.vif.s_axi_bready = 1'b1;
       env.vif.s_axi_rready = 1'b1;
@@ -2402,25 +2170,19 @@ package bw_top_tests_pkg;
         if (lite_w_done) env.vif.s_axil_wvalid = 1'b0;
         if (lite_ar_done) env.vif.s_axil_arvalid = 1'b0;
       end
-      if (waited >= 3000) begin
-        env.readback_errors++;
-        $display("ERROR: a request made in the first cycle after reset was never accepted");
-      end
+      if (waited >= 3000) fail("a request made in the first cycle after reset was never accepted");
       env.watch_enable = 1;
       env.wait_cycles(200);
       @(negedge env.vif.clk);
       env.drive_idle();
       env.hdr.paused = 0;
       env.drain_results();
-      env.axil.read(12'h000, data, resp);
+      env.axil.read(R_ID, data, resp);
       $display("reset_first_cycle: ID reads %h (resp %0d)", data, resp);
-      if (data != 32'h4257_4143 || resp != 2'b00) begin
-        env.readback_errors++;
-        $display("ERROR: ID register reads %h with response %0d", data, resp);
-      end
+      if (data != ID_VALUE || resp != 2'b00)
+        fail($sformatf("ID register reads %h with response %0d", data, resp));
       t = small_tables();
-      env.load(t);
-      traffic.t = t;
+      load_traffic(t);
       traffic_run(100);
     endtask
   endclass
@@ -2448,17 +2210,15 @@ package bw_top_tests_pkg;
   // slot holding an entry
   function automatic void em_find(bw_builder builder, bit is_flow, bit [WORD_W-1:0] entry,
                                   output int bank, output int row);
-    int banks[3];
-    banks[0] = is_flow ? BK_EM_F0 : BK_EM_H0;
-    banks[1] = is_flow ? BK_EM_F1 : BK_EM_H1;
-    banks[2] = is_flow ? BK_EM_FSTASH : BK_EM_HSTASH;
+    int place_bank;
     bank = -1;
     row = -1;
-    foreach (banks[k]) begin
-      for (int a = 0; a < bank_rows(banks[k]); a++) begin
-        if (builder.stored(banks[k], a) == 0) continue;
-        if (em_key_bits(is_flow, builder.stored(banks[k], a)) == em_key_bits(is_flow, entry)) begin
-          bank = banks[k];
+    for (int place = 0; place < 3; place++) begin
+      place_bank = bw_em_placer::place_bank(is_flow, place);
+      for (int a = 0; a < bank_rows(place_bank); a++) begin
+        if (builder.stored(place_bank, a) == 0) continue;
+        if (em_key_bits(is_flow, builder.stored(place_bank, a)) == em_key_bits(is_flow, entry)) begin
+          bank = place_bank;
           row = a;
           return;
         end
@@ -2471,21 +2231,6 @@ package bw_top_tests_pkg;
     int       touched_banks[$];
     int       touched_rows[$];
 
-    function new(string name, bw_env env);
-      super.new(name, env);
-    endfunction
-
-    // bucket of one choice
-    function int bucket(bit is_flow, int choice, bit [WORD_W-1:0] word);
-      int buckets;
-      buckets = is_flow ? (1 << BW_CFG_BUILD.em_flow_aw) : (1 << BW_CFG_BUILD.em_host_aw);
-      if (is_flow)
-        return int'(bw_builder::flow_hash(choice, bw_em_flow_t'(word[$bits(bw_em_flow_t)-1:0]))) &
-               (buckets - 1);
-      return int'(bw_builder::host_hash(choice, bw_em_host_t'(word[$bits(bw_em_host_t)-1:0]))) &
-             (buckets - 1);
-    endfunction
-
     // free slot in the other choice or the stash
     function void destination(bit is_flow, int bank, int row, bit to_stash, output int dst_bank,
                               output int dst_row);
@@ -2495,11 +2240,11 @@ package bw_top_tests_pkg;
       int              first;
       word = env.builder.stored(bank, row);
       choice = (bank == BK_EM_H0 || bank == BK_EM_F0) ? 0 : 1;
-      other = choice == 0 ? (is_flow ? BK_EM_F1 : BK_EM_H1) : (is_flow ? BK_EM_F0 : BK_EM_H0);
+      other = bw_em_placer::place_bank(is_flow, 1 - choice);
       dst_bank = -1;
       dst_row = -1;
       if (!to_stash) begin
-        first = bucket(is_flow, 1 - choice, word) * EM_WAYS;
+        first = bw_em_placer::bucket_of(is_flow, word, 1 - choice) * EM_WAYS;
         for (int w = 0; w < EM_WAYS; w++) begin
           if (env.builder.stored(other, first + w) == 0) begin
             dst_bank = other;
@@ -2508,7 +2253,7 @@ package bw_top_tests_pkg;
           end
         end
       end
-      other = is_flow ? BK_EM_FSTASH : BK_EM_HSTASH;
+      other = bw_em_placer::place_bank(is_flow, 2);
       for (int s = 0; s < bank_rows(other); s++) begin
         if (other == bank && s == row) continue;
         if (env.builder.stored(other, s) == 0) begin
@@ -2522,20 +2267,7 @@ package bw_top_tests_pkg;
     // The builder image follows each move, because check_rows and the free-slot search
     // read it.
     function void move(int bank, int row, int dst_bank, int dst_row);
-      bw_cmd       cmd;
-      bw_cmd_hdr_t head;
-      head = '0;
-      head.opcode = OP_MOVE;
-      head.bank = BANK_W'(bank);
-      head.addr = ADDR_W'(row);
-      head.bank2 = BANK_W'(dst_bank);
-      head.addr2 = ADDR_W'(dst_row);
-      cmd = new();
-      cmd.opcode = OP_MOVE;
-      cmd.bank = bank;
-      cmd.addr = row;
-      cmd.words.push_back(128'(head));
-      env.axi.cmds.push_back(cmd);
+      env.axi.cmds.push_back(bw_cmd::move(bank, row, dst_bank, dst_row));
       env.builder.shadow[bw_builder::key(dst_bank, dst_row)] = env.builder.stored(bank, row);
       env.builder.shadow[bw_builder::key(bank, row)] = '0;
       touched_banks.push_back(bank);
@@ -2555,14 +2287,12 @@ package bw_top_tests_pkg;
       int rows[$];
       em_find(env.builder, is_flow, entry, bank, row);
       if (bank < 0) begin
-        env.readback_errors++;
-        $display("ERROR: em_move: entry %h not found in the builder image", entry);
+        fail($sformatf("em_move: entry %h not found in the builder image", entry));
         return;
       end
       destination(is_flow, bank, row, to_stash, dst_bank, dst_row);
       if (dst_bank < 0) begin
-        env.readback_errors++;
-        $display("ERROR: em_move: no free slot for bank %0d row %0d", bank, row);
+        fail($sformatf("em_move: no free slot for bank %0d row %0d", bank, row));
         return;
       end
 
@@ -2577,7 +2307,6 @@ package bw_top_tests_pkg;
     endtask
 
     virtual task body();
-      bw_em_host_t h;
       bw_em_flow_t f;
       bw_hdr_spec  specs[$];
       bit [31:0]   data;
@@ -2587,22 +2316,11 @@ package bw_top_tests_pkg;
 
       // tables
       t = vrf3_tables();
-      for (int i = 0; i < 8; i++) begin
-        h = '0;
-        h.vrf = 3;
-        h.ipv6 = i % 3 == 2;
-        h.dst = tgen.random_addr(h.ipv6);
-        h.route.valid = 1'b1;
-        h.route.id = NH_W'(100 + i);
-        t.hosts.push_back(h);
-      end
+      for (int i = 0; i < 8; i++)
+        t.hosts.push_back(host_route(3, i % 3 == 2, tgen.random_addr(i % 3 == 2), 100 + i));
 
       // flow override on host 0
-      f = tgen.random_flow();
-      f.vrf = 3;
-      f.ipv6 = t.hosts[0].ipv6;
-      f.dst = t.hosts[0].dst;
-      f.src = tgen.random_addr(f.ipv6);
+      f = flow_over(t.hosts[0]);
       f.route.valid = 1'b1;
       f.route.is_group = 1'b0;
       f.route.id = 16'd500;
@@ -2624,10 +2342,7 @@ package bw_top_tests_pkg;
       relocate(1'b1, WORD_W'(f), 1'b0);
       relocate(1'b1, WORD_W'(f), 1'b1);
       env.axi.wait_idle();
-      if (env.hdr.queue.size() == 0) begin
-        env.readback_errors++;
-        $display("ERROR: em_move: the header stream ended before the last move");
-      end
+      if (env.hdr.queue.size() == 0) fail("em_move: the header stream ended before the last move");
       env.drain_results();
 
       // slot read-back
@@ -2636,11 +2351,9 @@ package bw_top_tests_pkg;
       env.drain_results();
 
       // no move dropped
-      env.axil.read(12'h030, data, resp);
-      if (resp != 2'b00 || data[31:8] != 0) begin
-        env.readback_errors++;
-        $display("ERROR: CMD_ERR reads %h (response %0d) after the moves", data, resp);
-      end
+      env.axil.read(R_CMD_ERR, data, resp);
+      if (resp != 2'b00 || data[31:8] != 0)
+        fail($sformatf("CMD_ERR reads %h (response %0d) after the moves", data, resp));
     endtask
   endclass
 
@@ -2670,8 +2383,7 @@ package bw_top_tests_pkg;
     int marker_tag;
     int host;
 
-    function new(string name, bw_env env);
-      super.new(name, env);
+    function new();
       marker_tag = 100;
     endfunction
 
@@ -2700,15 +2412,16 @@ package bw_top_tests_pkg;
       env.send_commands();
       env.axi.wait_idle();
       data = '0;
-      for (polls = 0; polls < 200 && data != 32'(marker_tag); polls++) reg_read(R_SEQ_DONE, data);
+      for (polls = 0; polls < 200 && data != 32'(marker_tag); polls++)
+        env.reg_read(R_SEQ_DONE, data);
       if (data != 32'(marker_tag)) $fatal(1, "scrub_race: marker %0d never completed", marker_tag);
     endtask
 
     task ecc_sbe_count(int bank, output int count);
       bit [31:0] data;
-      reg_write(R_ECC_COUNT_SEL, 32'(bank));
+      env.reg_write(R_ECC_COUNT_SEL, 32'(bank));
       env.wait_cycles(2);
-      reg_read(R_ECC_COUNT, data);
+      env.reg_read(R_ECC_COUNT, data);
       count = int'(data[15:0]);
     endtask
 
@@ -2750,10 +2463,10 @@ package bw_top_tests_pkg;
       is_move = kind == RACE_MOVE;
       here = scrub_position(bank, row);
       next = scrub_position(bank, row + 1);
-      reg_write(R_CTRL, 32'h1);
-      reg_write(R_IRQ_STATUS, 32'h20);
+      env.reg_write(R_CTRL, 32'h1);
+      env.reg_write(R_IRQ_STATUS, 32'h20);
       ecc_sbe_count(bank, sbe_before);
-      reg_write(R_SCRUB_POS, here);
+      env.reg_write(R_SCRUB_POS, here);
       flip_word(bank, row);
       if (kind == RACE_EM_WRITE) begin
         word = env.builder.stored(bank, row);
@@ -2776,17 +2489,17 @@ package bw_top_tests_pkg;
         end
         begin
           repeat (-FIRST_OFFSET) @(negedge env.vif.clk);
-          reg_write(R_CTRL, 32'h3);
-          reg_write(R_CTRL, 32'h1);
+          env.reg_write(R_CTRL, 32'h3);
+          env.reg_write(R_CTRL, 32'h1);
         end
       join
       settle();
       env.wait_cycles(100);
       if (kind == RACE_EM_WRITE) t.hosts[host].route.id = h.route.id;
 
-      reg_read(R_IRQ_STATUS, data);
+      env.reg_read(R_IRQ_STATUS, data);
       fixed = data[5];
-      reg_read(R_SCRUB_POS, data);
+      env.reg_read(R_SCRUB_POS, data);
       ecc_sbe_count(bank, sbe_after);
       if (data == here && !fixed) begin
         outcome = RACE_CANCELLED;
@@ -2796,9 +2509,8 @@ package bw_top_tests_pkg;
         outcome = RACE_WRITE_FIRST;
       end else begin
         outcome = RACE_WRITE_FIRST;
-        env.readback_errors++;
-        $display("ERROR: scrub_race: position %h with SCRUB_FIXED %0d after one word at %h", data,
-                 fixed, here);
+        fail($sformatf("scrub_race: position %h with SCRUB_FIXED %0d after one word at %h",
+                       data, fixed, here));
       end
 
       // Correctable reads: the scrub read unless the write came first, and
@@ -2809,29 +2521,23 @@ package bw_top_tests_pkg;
         if (outcome == RACE_WRITE_FIRST || outcome == RACE_CANCELLED) want_low++;
         want_high = want_low + (outcome == RACE_WRITEBACK_FIRST);
       end
-      if (sbe_after - sbe_before < want_low || sbe_after - sbe_before > want_high) begin
-        env.readback_errors++;
-        $display("ERROR: scrub_race: offset %0d, %0d correctable reads of bank %0d, expected %0d to %0d",
-                 offset, sbe_after - sbe_before, bank, want_low, want_high);
-      end
+      if (sbe_after - sbe_before < want_low || sbe_after - sbe_before > want_high)
+        fail($sformatf("scrub_race: offset %0d, %0d correctable reads of bank %0d, expected %0d to %0d",
+                       offset, sbe_after - sbe_before, bank, want_low, want_high));
 
       // the cancelled repair is retried on the new word
       if (outcome == RACE_CANCELLED) begin
-        reg_write(R_CTRL, 32'h3);
-        reg_write(R_CTRL, 32'h1);
+        env.reg_write(R_CTRL, 32'h3);
+        env.reg_write(R_CTRL, 32'h1);
         env.wait_cycles(100);
-        reg_read(R_SCRUB_POS, data);
-        if (data != next) begin
-          env.readback_errors++;
-          $display("ERROR: scrub_race: position %h after the retry, expected %h", data, next);
-        end
-        reg_read(R_IRQ_STATUS, data);
+        env.reg_read(R_SCRUB_POS, data);
+        if (data != next)
+          fail($sformatf("scrub_race: position %h after the retry, expected %h", data, next));
+        env.reg_read(R_IRQ_STATUS, data);
         ecc_sbe_count(bank, sbe_retry);
-        if (data[5] || sbe_retry != sbe_after) begin
-          env.readback_errors++;
-          $display("ERROR: scrub_race: the retry found an error (SCRUB_FIXED %0d, count %0d to %0d)",
-                   data[5], sbe_after, sbe_retry);
-        end
+        if (data[5] || sbe_retry != sbe_after)
+          fail($sformatf("scrub_race: the retry found an error (SCRUB_FIXED %0d, count %0d to %0d)",
+                         data[5], sbe_after, sbe_retry));
       end
 
       // the new content survives
@@ -2865,11 +2571,9 @@ package bw_top_tests_pkg;
       last_cancel = 0;
       for (int offset = FIRST_OFFSET; offset <= LAST_OFFSET; offset++) begin
         trial(kind, bank, row, dst_bank, dst_row, offset, outcome);
-        if (outcome < previous) begin
-          env.readback_errors++;
-          $display("ERROR: scrub_race: outcome %0d at offset %0d follows outcome %0d", outcome,
-                   offset, previous);
-        end
+        if (outcome < previous)
+          fail($sformatf("scrub_race: outcome %0d at offset %0d follows outcome %0d",
+                         outcome, offset, previous));
         if (outcome == RACE_CANCELLED && seen[RACE_CANCELLED] == 0) first_cancel = offset;
         if (outcome == RACE_CANCELLED) last_cancel = offset;
         seen[outcome]++;
@@ -2878,34 +2582,24 @@ package bw_top_tests_pkg;
       $display("scrub_race: %s of bank %0d row %0d: %0d offsets write first, %0d cancelled (%0d to %0d), %0d write-back first",
                kind.name(), bank, row, seen[0], seen[1], first_cancel, last_cancel, seen[2]);
       foreach (seen[k]) begin
-        if (seen[k] == 0 && (kind != RACE_MOVE || k != RACE_CANCELLED)) begin
-          env.readback_errors++;
-          $display("ERROR: scrub_race: the %s sweep never produced outcome %0d", kind.name(), k);
-        end
+        if (seen[k] == 0 && (kind != RACE_MOVE || k != RACE_CANCELLED))
+          fail($sformatf("scrub_race: the %s sweep never produced outcome %0d", kind.name(), k));
       end
     endtask
 
     virtual task body();
-      bw_em_host_t h;
-      int          bank;
-      int          row;
-      int          dst_bank;
-      int          dst_row;
-      int          lpm_bank;
-      int          lpm_row;
-      bit [31:0]   data;
-      bit          logged[2];
+      int        bank;
+      int        row;
+      int        dst_bank;
+      int        dst_row;
+      int        lpm_bank;
+      int        lpm_row;
+      bit [31:0] data;
+      bit        logged[2];
 
       t = vrf3_tables();
-      for (int i = 0; i < 4; i++) begin
-        h = '0;
-        h.vrf = 3;
-        h.ipv6 = i % 2;
-        h.dst = tgen.random_addr(h.ipv6);
-        h.route.valid = 1'b1;
-        h.route.id = NH_W'(300 + i);
-        t.hosts.push_back(h);
-      end
+      for (int i = 0; i < 4; i++)
+        t.hosts.push_back(host_route(3, i % 2, tgen.random_addr(i % 2), 300 + i));
       env.load(t);
       env.hdr.gap_pct = 0;
       env.mon.stall_pct = 0;
@@ -2936,22 +2630,17 @@ package bw_top_tests_pkg;
       // both words in the error log as correctable
       logged = '{0, 0};
       for (int i = 0; i < 16; i++) begin
-        reg_read(R_ECC_LOG_HEAD, data);
+        env.reg_read(R_ECC_LOG_HEAD, data);
         if (!data[0]) break;
         if (!data[1] && int'(data[8:2]) == bank && int'(data[28:9]) == row) logged[0] = 1;
         if (!data[1] && int'(data[8:2]) == lpm_bank && int'(data[28:9]) == lpm_row) logged[1] = 1;
-        reg_write(R_ECC_LOG_POP, 32'h1);
+        env.reg_write(R_ECC_LOG_POP, 32'h1);
       end
-      if (!logged[0] || !logged[1]) begin
-        env.readback_errors++;
-        $display("ERROR: scrub_race: log entries found for the entry %0d and the node %0d",
-                 logged[0], logged[1]);
-      end
-      reg_read(R_CMD_ERR, data);
-      if (data[31:8] != 0) begin
-        env.readback_errors++;
-        $display("ERROR: scrub_race: CMD_ERR reads %h", data);
-      end
+      if (!logged[0] || !logged[1])
+        fail($sformatf("scrub_race: log entries found for the entry %0d and the node %0d",
+                       logged[0], logged[1]));
+      env.reg_read(R_CMD_ERR, data);
+      if (data[31:8] != 0) fail($sformatf("scrub_race: CMD_ERR reads %h", data));
     endtask
   endclass
 
@@ -2969,18 +2658,13 @@ package bw_top_tests_pkg;
     bw_tables t;
     int       want[int];
 
-    function new(string name, bw_env env);
-      super.new(name, env);
-    endfunction
-
     // one header, with its rule counted by the reference model
     function void send(int port, int dport);
       bw_hdr_item item;
       bw_expect   e;
       item = env.gen.make(plain(port, 1'b0, tgen.random_addr(1'b0), tgen.random_addr(1'b0), 17,
                                 4000 + port, dport));
-      item.serial = env.serial++;
-      env.hdr.queue.push_back(item);
+      env.offer_item(item);
       e = env.sb.model.predict(item, t);
       if (!e.result.rule_v) $fatal(1, "rule_snap: a header misses every rule");
       if (want.exists(int'(e.result.rule))) want[int'(e.result.rule)]++;
@@ -2993,19 +2677,17 @@ package bw_top_tests_pkg;
       bit [31:0] data;
       bit [31:0] high;
       longint    start;
-      reg_write(R_RULE_SEL, 32'(rule));
+      env.reg_write(R_RULE_SEL, 32'(rule));
       start = longint'(env.vif.cycle);
       if (wait_bound) env.wait_cycles(SNAP_BOUND);
-      reg_read(R_RULE_SEL, data);
+      env.reg_read(R_RULE_SEL, data);
       while (!wait_bound && !data[31] && longint'(env.vif.cycle) - start < 4 * SNAP_BOUND)
-        reg_read(R_RULE_SEL, data);
+        env.reg_read(R_RULE_SEL, data);
       cycles = int'(longint'(env.vif.cycle) - start);
-      if (!data[31]) begin
-        env.readback_errors++;
-        $display("ERROR: rule_snap: snapshot of rule %0d not ready after %0d cycles", rule, cycles);
-      end
-      reg_read(R_RULE_CNT_LO, data);
-      reg_read(R_RULE_CNT_HI, high);
+      if (!data[31])
+        fail($sformatf("rule_snap: snapshot of rule %0d not ready after %0d cycles", rule, cycles));
+      env.reg_read(R_RULE_CNT_LO, data);
+      env.reg_read(R_RULE_CNT_HI, high);
       value = {high[15:0], data};
     endtask
 
@@ -3020,26 +2702,13 @@ package bw_top_tests_pkg;
 
       // every port on ACL table 0: dport 53, anything, and a rule never hit
       t = vrf3_tables();
-      for (int p = 0; p < 64; p++) begin
-        t.profile[p].acl_en = 1'b1;
-        t.profile[p].acl_table = '0;
-      end
-      r = '0;
-      r.valid = 1'b1;
-      r.action = 3'(ACT_PERMIT);
-      r.rule = RULE_W'(RULE_EARLY);
-      r.dport.care = 1'b1;
-      r.dport.lo = 16'd53;
-      r.dport.hi = 16'd53;
+      ports_on_acl(t, 0);
+      r = dport_rule(RULE_EARLY, ACT_PERMIT, 53, 53);
       t.acl[0].push_back(r);
       r.rule = RULE_W'(RULE_EVERY);
       r.dport = '0;
       t.acl[0].push_back(r);
-      r.rule = RULE_W'(RULE_NEVER);
-      r.dport.care = 1'b1;
-      r.dport.lo = 16'd9;
-      r.dport.hi = 16'd9;
-      t.acl[0].push_back(r);
+      t.acl[0].push_back(dport_rule(RULE_NEVER, ACT_PERMIT, 9, 9));
       env.load(t);
       env.hdr.gap_pct = 0;
       env.mon.stall_pct = 0;
@@ -3067,17 +2736,13 @@ package bw_top_tests_pkg;
           for (int n = 0; n < 40; n++) begin
             rule = n % 4 == 3 ? RULE_NEVER : RULE_EARLY;
             // back to back requests: the second waits for the slot spacing
-            if (n % 5 == 1) reg_write(R_RULE_SEL, 32'(RULE_NEVER));
+            if (n % 5 == 1) env.reg_write(R_RULE_SEL, 32'(RULE_NEVER));
             snapshot(rule, n % 2 == 1, value, cycles);
-            if (env.hdr.queue.size() == 0) begin
-              env.readback_errors++;
-              $display("ERROR: rule_snap: the header run ended before snapshot %0d", n);
-            end
-            if (value != longint'(rule == RULE_EARLY ? want[RULE_EARLY] : 0)) begin
-              env.readback_errors++;
-              $display("ERROR: rule_snap: rule %0d snapshot %0d, reference %0d", rule, value,
-                       rule == RULE_EARLY ? want[RULE_EARLY] : 0);
-            end
+            if (env.hdr.queue.size() == 0)
+              fail($sformatf("rule_snap: the header run ended before snapshot %0d", n));
+            if (value != longint'(rule == RULE_EARLY ? want[RULE_EARLY] : 0))
+              fail($sformatf("rule_snap: rule %0d snapshot %0d, reference %0d",
+                             rule, value, rule == RULE_EARLY ? want[RULE_EARLY] : 0));
             if (n % 2 == 0) begin
               polled++;
               if (cycles > worst) worst = cycles;
@@ -3092,11 +2757,9 @@ package bw_top_tests_pkg;
 
       // the counter of the rule hit every cycle, exact once traffic stops
       snapshot(RULE_EVERY, 1'b0, value, cycles);
-      if (value != longint'(want[RULE_EVERY])) begin
-        env.readback_errors++;
-        $display("ERROR: rule_snap: rule %0d snapshot %0d, reference %0d", RULE_EVERY, value,
-                 want[RULE_EVERY]);
-      end
+      if (value != longint'(want[RULE_EVERY]))
+        fail($sformatf("rule_snap: rule %0d snapshot %0d, reference %0d",
+                       RULE_EVERY, value, want[RULE_EVERY]));
     endtask
   endclass
 
@@ -3133,8 +2796,7 @@ package bw_top_tests_pkg;
     int              group_bits[2][$];
     int              group_next[2];
 
-    function new(string name, bw_env env);
-      super.new(name, env);
+    function new();
       vrf_list = '{3, 17, 100, 250};
       pattern = "random";
       pattern_bits = 8;
@@ -3204,10 +2866,7 @@ package bw_top_tests_pkg;
       int          pitch;
       int          phase;
       if (is_flow) begin
-        f = random_flow();
-        f.sport = any_port();
-        f.dport = any_port();
-        f.proto = env.rng.chance(50) ? 8'd6 : 8'd17;
+        f = with_ports(random_flow());
         group_base[1] = WORD_W'(f);
         width = span_width(1'b1, f.ipv6);
       end else begin
@@ -3242,7 +2901,6 @@ package bw_top_tests_pkg;
     // next member of the current group, a new group once it runs out
     function bit [WORD_W-1:0] pattern_key(bit is_flow, bit nv);
       bit [WORD_W-1:0] word;
-      bw_em_host_t     h;
       bw_em_flow_t     f;
       bit              usable;
       do begin
@@ -3259,19 +2917,28 @@ package bw_top_tests_pkg;
           f = bw_em_flow_t'(word[$bits(bw_em_flow_t)-1:0]);
           if (f.sport == 16'd0 || f.dport == 16'd0 || f.sport == 16'd4789 || f.dport == 16'd4789)
             usable = 1'b0;
-          f.route = next_hop();
-          f.live = '0;
-          f.live[nv] = 1'b1;
-          word = WORD_W'(f);
-        end else begin
-          h = bw_em_host_t'(word[$bits(bw_em_host_t)-1:0]);
-          h.route = next_hop();
-          h.live = '0;
-          h.live[nv] = 1'b1;
-          word = WORD_W'(h);
         end
+        word = live_key(is_flow, word, nv);
       end while (!usable || placer[is_flow].known(word));
       return word;
+    endfunction
+
+    // a key with a random next hop, live in version nv only
+    function bit [WORD_W-1:0] live_key(bit is_flow, bit [WORD_W-1:0] word, bit nv);
+      bw_em_host_t h;
+      bw_em_flow_t f;
+      if (is_flow) begin
+        f = bw_em_flow_t'(word[$bits(bw_em_flow_t)-1:0]);
+        f.route = next_hop();
+        f.live = '0;
+        f.live[nv] = 1'b1;
+        return WORD_W'(f);
+      end
+      h = bw_em_host_t'(word[$bits(bw_em_host_t)-1:0]);
+      h.route = next_hop();
+      h.live = '0;
+      h.live[nv] = 1'b1;
+      return WORD_W'(h);
     endfunction
 
     // random VRF, family and addresses of a new key
@@ -3294,11 +2961,19 @@ package bw_top_tests_pkg;
       return h;
     endfunction
 
+    function bw_em_flow_t with_ports(bw_em_flow_t f);
+      f.sport = any_port();
+      f.dport = any_port();
+      f.proto = env.rng.chance(50) ? 8'd6 : 8'd17;
+      return f;
+    endfunction
+
     // a key that neither table holds yet, visible only in the next version
     function bit [WORD_W-1:0] new_key(bit is_flow, bit nv);
-      bw_em_host_t h;
-      bw_em_flow_t f;
-      int          id;
+      bit [WORD_W-1:0] word;
+      bw_em_host_t     h;
+      bw_em_flow_t     f;
+      int              id;
       if (pattern != "random") return pattern_key(is_flow, nv);
       do begin
         if (is_flow) begin
@@ -3311,20 +2986,13 @@ package bw_top_tests_pkg;
             f.ipv6 = h.ipv6;
             f.dst = h.dst;
           end
-          f.sport = any_port();
-          f.dport = any_port();
-          f.proto = env.rng.chance(50) ? 8'd6 : 8'd17;
-          f.route = next_hop();
-          f.live = '0;
-          f.live[nv] = 1'b1;
+          word = WORD_W'(with_ports(f));
         end else begin
-          h = random_host();
-          h.route = next_hop();
-          h.live = '0;
-          h.live[nv] = 1'b1;
+          word = WORD_W'(random_host());
         end
-      end while (placer[is_flow].known(is_flow ? WORD_W'(f) : WORD_W'(h)));
-      return is_flow ? WORD_W'(f) : WORD_W'(h);
+        word = live_key(is_flow, word, nv);
+      end while (placer[is_flow].known(word));
+      return word;
     endfunction
 
     // header for a stored key, a near miss or an absent key
@@ -3412,14 +3080,10 @@ package bw_top_tests_pkg;
         env.send_commands();
         env.read_back(placer[k].banks[place], row, head, data, ok);
         want = placer[k].slot_word(place, row);
-        got = '0;
-        foreach (data[w]) got[128*w+:128] = data[w];
-        for (int b = bank_width(BANK_W'(placer[k].banks[place])); b < WORD_W; b++) got[b] = 1'b0;
-        if (!ok || got != want || head[126:125] != 0) begin
-          env.readback_errors++;
-          $display("ERROR: em_capacity: read-back bank %0d row %0d (flags %b)\n  expected %h\n  observed %h",
-                   placer[k].banks[place], row, head[126:125], want, got);
-        end
+        got = bw_env::record_word(placer[k].banks[place], data);
+        if (!ok || got != want || head[126:125] != 0)
+          fail($sformatf("em_capacity: read-back bank %0d row %0d (flags %b)\n  expected %h\n  observed %h",
+                         placer[k].banks[place], row, head[126:125], want, got));
       end
     endtask
 
@@ -3554,10 +3218,8 @@ package bw_top_tests_pkg;
         else
           $display("em_capacity: the search for the failed key closed over %0d full slots, whose keys have both buckets among them",
                    placer[fail_table].last_search);
-        if (entries < rated) begin
-          env.readback_errors++;
-          $display("ERROR: em_capacity: placement failed below the rated %0d entries", rated);
-        end
+        if (entries < rated)
+          fail($sformatf("em_capacity: placement failed below the rated %0d entries", rated));
       end
       $display("em_capacity: %0d writes, %0d lookups checked so far, %0d cycles",
                placer[0].writes + placer[1].writes, env.sb.checked,
@@ -3569,11 +3231,9 @@ package bw_top_tests_pkg;
       for (int i = 0; i < 2000; i++) env.offer(random_lookup());
       env.drain_results(400000);
       check_image(64);
-      env.axil.read(12'h030, data, resp);
-      if (resp != 2'b00 || data[31:8] != 0) begin
-        env.readback_errors++;
-        $display("ERROR: em_capacity: CMD_ERR reads %h (response %0d)", data, resp);
-      end
+      env.axil.read(R_CMD_ERR, data, resp);
+      if (resp != 2'b00 || data[31:8] != 0)
+        fail($sformatf("em_capacity: CMD_ERR reads %h (response %0d)", data, resp));
       $display("em_capacity: %0d cycles in all", longint'(env.vif.cycle) - start_cycle);
     endtask
   endclass
@@ -3585,8 +3245,7 @@ package bw_top_tests_pkg;
     bit       running;
     int       lookup_pct;
 
-    function new(string name, bw_env env);
-      super.new(name, env);
+    function new();
       foreach (vrf_list[i]) vrf_list[i] = 16 * i + 5;
     endfunction
 
@@ -3790,10 +3449,8 @@ package bw_top_tests_pkg;
       env.drain_results(400000);
       $display("lpm_full: %0d lookups checked in all, epochs seen %p", env.sb.checked,
                env.sb.epoch_seen);
-      if (env.sb.epoch_seen.size() < 2) begin
-        env.readback_errors++;
-        $display("ERROR: lpm_full: results spanned only %0d epochs", env.sb.epoch_seen.size());
-      end
+      if (env.sb.epoch_seen.size() < 2)
+        fail($sformatf("lpm_full: results spanned only %0d epochs", env.sb.epoch_seen.size()));
     endtask
   endclass
 
@@ -3808,10 +3465,6 @@ package bw_top_tests_pkg;
     localparam int INNER_L3 = INNER_L2 + 14;
 
     bw_tables t;
-
-    function new(string name, bw_env env);
-      super.new(name, env);
-    endfunction
 
     // header whose shape lets the fault apply
     function bw_hdr_spec shaped(int port, bw_fault_e fault);
@@ -3856,8 +3509,7 @@ package bw_top_tests_pkg;
         item.beat.data[8*ext_length_byte+:8] = 8'd200;
         item.parse = bw_ref_parser::parse(item.beat);
       end
-      item.serial = env.serial++;
-      env.hdr.queue.push_back(item);
+      env.offer_item(item);
     endfunction
 
     virtual task body();
@@ -3868,9 +3520,8 @@ package bw_top_tests_pkg;
       int         row;
 
       t = small_tables();
-      for (int p = 0; p < 64; p++) t.profile[p].inner_key = p % 2;
-      env.load(t);
-      traffic.t = t;
+      inner_key_on_odd_ports(t);
+      load_traffic(t);
       env.mon.stall_pct = 10;
 
       // outer header faults, on even (outer-key) and odd (inner-key) ports
@@ -3928,8 +3579,7 @@ package bw_top_tests_pkg;
       for (int i = 0; i < 128; i++) item.beat.keep[i] = i < length;
       item.present = length;
       item.parse = bw_ref_parser::parse(item.beat);
-      item.serial = env.serial++;
-      env.hdr.queue.push_back(item);
+      env.offer_item(item);
     endfunction
 
     // Inner TRUNC shapes. The inner IPv4 datagram ends at its own header
@@ -3969,13 +3619,10 @@ package bw_top_tests_pkg;
       end
 
       item.parse = bw_ref_parser::parse(item.beat);
-      if (item.parse.outer_exc != EXC_NONE || item.parse.inner_exc != EXC_TRUNC) begin
-        env.readback_errors++;
-        $display("ERROR: exc_profiles: inner TRUNC shape %0d parses as outer %0d inner %0d",
-                 shape, item.parse.outer_exc, item.parse.inner_exc);
-      end
-      item.serial = env.serial++;
-      env.hdr.queue.push_back(item);
+      if (item.parse.outer_exc != EXC_NONE || item.parse.inner_exc != EXC_TRUNC)
+        fail($sformatf("exc_profiles: inner TRUNC shape %0d parses as outer %0d inner %0d",
+                       shape, item.parse.outer_exc, item.parse.inner_exc));
+      env.offer_item(item);
     endfunction
   endclass
 
@@ -3995,10 +3642,6 @@ package bw_top_tests_pkg;
     bit         version;
     int         chain_port;
     bit [127:0] chain_dst[2];
-
-    function new(string name, bw_env env);
-      super.new(name, env);
-    endfunction
 
     // -------------------------------------------------------------------------
     // Tables with a hash node
@@ -4157,15 +3800,8 @@ package bw_top_tests_pkg;
       end
     endfunction
 
-    function void offer_item(int index);
-      bw_hdr_item item;
-      item = new();
-      item.spec = pool[index].spec;
-      item.beat = pool[index].beat;
-      item.parse = pool[index].parse;
-      item.present = pool[index].present;
-      item.serial = env.serial++;
-      env.hdr.queue.push_back(item);
+    function void offer_pool(int index);
+      env.offer_copy(pool[index]);
     endfunction
 
     // Every offered header has its result checked, and its error events have
@@ -4180,6 +3816,34 @@ package bw_top_tests_pkg;
       end
       env.wait_cycles(20);
     endtask
+
+    task read_one(int index);
+      offer_pool(index);
+      quiesce();
+    endtask
+
+    // a damaged word in place before the next header reads it
+    task damage(int bank, int addr, int positions[$]);
+      env.flip_word(bank, addr, positions);
+      env.wait_cycles(10);
+    endtask
+
+    // the records of headers that named an uncorrectable word
+    function void clear_named();
+      env.sb.ecc_named.delete();
+      env.sb.ecc_dbe_cycles.delete();
+      env.sb.ecc_dbe_stages.delete();
+      env.sb.ecc_dbe_read.delete();
+    endfunction
+
+    // records and log position at the start of a segment
+    function void watch_start(output int log_first, output longint recent[$]);
+      env.sb.ecc_either = 0;
+      clear_named();
+      env.sb.ecc_watch = 1;
+      log_first = env.log_seen.size();
+      recent = env.log_recent;
+    endfunction
 
     // pool headers that read a word of one of the kinds
     function void readers(int kinds[$], output int found[$]);
@@ -4232,19 +3896,22 @@ package bw_top_tests_pkg;
     endtask
 
     function void expect_seen(string label, int bank, bit dbe);
-      if ((dbe ? env.sb.ecc_dbe_min[bank] : env.sb.ecc_sbe_min[bank]) == 0) begin
-        env.readback_errors++;
-        $display("ERROR: %s: the model has no %s read of bank %0d", label, dbe ? "dbe" : "sbe",
-                 bank);
-      end
+      if ((dbe ? env.sb.ecc_dbe_min[bank] : env.sb.ecc_sbe_min[bank]) == 0)
+        fail($sformatf("%s: the model has no %s read of bank %0d",
+                       label, dbe ? "dbe" : "sbe", bank));
     endfunction
 
     task expect_log(string label, int entries, int want, longint key);
-      if (entries != want || (want != 0 && env.log_seen[$] != key)) begin
-        env.readback_errors++;
-        $display("ERROR: %s: %0d log entries, expected %0d naming bank %0d address %0d", label,
-                 entries, want, int'(key >> 32), int'(key & 32'hFFFF_FFFF));
-      end
+      if (entries != want || (want != 0 && env.log_seen[$] != key))
+        fail($sformatf("%s: %0d log entries, expected %0d naming bank %0d address %0d",
+                       label, entries, want, int'(key >> 32), int'(key & 32'hFFFF_FFFF)));
+    endtask
+
+    // one pool header on a damaged word of the bank, then the checks
+    task read_step(string label, int index, int bank, bit dbe, output int entries);
+      read_one(index);
+      expect_seen(label, bank, dbe);
+      settle(label, entries);
     endtask
 
     // A random pool header that reads a word of the kind, and that word
@@ -4254,8 +3921,7 @@ package bw_top_tests_pkg;
       kinds = '{kind};
       readers(kinds, found);
       if (found.size() == 0) begin
-        env.readback_errors++;
-        $display("ERROR: %s: no header of the pool reads such a word", label);
+        fail($sformatf("%s: no header of the pool reads such a word", label));
         return 1'b0;
       end
       index = found[env.rng.range(0, found.size() - 1)];
@@ -4292,8 +3958,7 @@ package bw_top_tests_pkg;
                 words.push_back(pool_words[i][j]);
               end
           if (found.size() == 0) begin
-            env.readback_errors++;
-            $display("ERROR: directed trie: no header of the pool reads bank %0d", bank);
+            fail($sformatf("directed trie: no header of the pool reads bank %0d", bank));
             continue;
           end
           begin
@@ -4307,11 +3972,12 @@ package bw_top_tests_pkg;
     endtask
 
     task directed_word(string label, int index, longint key);
-      int     bank;
-      int     addr;
-      int     first;
-      int     second;
-      int     entries;
+      int    bank;
+      int    addr;
+      int    first;
+      int    second;
+      int    entries;
+      string step;
 
       bank = int'(key >> 32);
       addr = int'(key & 32'hFFFF_FFFF);
@@ -4321,33 +3987,23 @@ package bw_top_tests_pkg;
                addr, first, second, index);
 
       // corrected, logged once
-      env.flip_word(bank, addr, '{first});
-      env.wait_cycles(10);
-      offer_item(index);
-      quiesce();
-      expect_seen({label, " single"}, bank, 0);
-      settle({label, " single"}, entries);
-      expect_log({label, " single"}, entries, 1, key);
+      damage(bank, addr, '{first});
+      step = {label, " single"};
+      read_step(step, index, bank, 0, entries);
+      expect_log(step, entries, 1, key);
 
       // counted, not logged again
-      offer_item(index);
-      quiesce();
-      expect_seen({label, " single again"}, bank, 0);
-      settle({label, " single again"}, entries);
-      expect_log({label, " single again"}, entries, 0, key);
+      step = {label, " single again"};
+      read_step(step, index, bank, 0, entries);
+      expect_log(step, entries, 0, key);
 
       // uncorrectable at the same word, punted and logged again as uncorrectable
-      env.flip_word(bank, addr, '{second});
-      env.wait_cycles(10);
-      offer_item(index);
-      quiesce();
-      expect_seen({label, " double"}, bank, 1);
-      settle({label, " double"}, entries);
-      expect_log({label, " double"}, entries, 1, key);
-      if (entries != 0 && !env.log_seen_dbe[$]) begin
-        env.readback_errors++;
-        $display("ERROR: %s double: the entry is not marked uncorrectable", label);
-      end
+      damage(bank, addr, '{second});
+      step = {label, " double"};
+      read_step(step, index, bank, 1, entries);
+      expect_log(step, entries, 1, key);
+      if (entries != 0 && !env.log_seen_dbe[$])
+        fail($sformatf("%s double: the entry is not marked uncorrectable", label));
       env.unflip_all();
     endtask
 
@@ -4378,21 +4034,13 @@ package bw_top_tests_pkg;
 
       remembered = env.log_recent.find_first_index(x) with (
           x == bw_env::log_pair(1'b1, bw_builder::key(bank, later_addr)));
-      env.flip_word(bank, later_addr, '{3, 9});
-      env.wait_cycles(10);
-      offer_item(index);
-      quiesce();
-      expect_seen({label, " later double"}, bank, 1);
-      settle({label, " later double"}, entries);
+      damage(bank, later_addr, '{3, 9});
+      read_step({label, " later double"}, index, bank, 1, entries);
       expect_log({label, " later double"}, entries, remembered.size() == 0 ? 1 : 0,
                  bw_builder::key(bank, later_addr));
 
-      env.flip_word(bank, first_addr, '{5});
-      env.wait_cycles(10);
-      offer_item(index);
-      quiesce();
-      expect_seen({label, " first single"}, bank, 1);
-      settle({label, " first single"}, entries);
+      damage(bank, first_addr, '{5});
+      read_step({label, " first single"}, index, bank, 1, entries);
       $display("ecc_all: %s: bank %0d double at %0d and single at %0d, %0d new log entries%s",
                label, bank, later_addr, first_addr, entries,
                entries != 0 && env.log_seen[$] == bw_builder::key(bank, first_addr) ?
@@ -4407,12 +4055,10 @@ package bw_top_tests_pkg;
 
     task expect_status(string label, int level, bit overflow);
       bit [31:0] status;
-      env.reg_read(12'h204, status);
-      if (int'(status[7:0]) != level || status[8] != overflow) begin
-        env.readback_errors++;
-        $display("ERROR: %s: ECC_LOG_STATUS level %0d overflow %0d, expected %0d and %0d", label,
-                 status[7:0], status[8], level, overflow);
-      end
+      env.reg_read(R_ECC_LOG_STATUS, status);
+      if (int'(status[7:0]) != level || status[8] != overflow)
+        fail($sformatf("%s: ECC_LOG_STATUS level %0d overflow %0d, expected %0d and %0d",
+                       label, status[7:0], status[8], level, overflow));
     endtask
 
     // Eighteen profile words, each read by one header, fill the log. The two
@@ -4439,36 +4085,25 @@ package bw_top_tests_pkg;
                       '{env.rng.range(0, bw_env::code_width(BK_PROFILE) - 1)});
       end
       env.wait_cycles(10);
-      foreach (index[i]) begin
-        offer_item(index[i]);
-        quiesce();
-      end
+      foreach (index[i]) read_one(index[i]);
       expect_status("overflow full", 16, 1);
-      env.reg_read(12'h040, status);
-      if (!status[6]) begin
-        env.readback_errors++;
-        $display("ERROR: overflow: IRQ_STATUS %h without LOG_OVERFLOW", status);
-      end
+      env.reg_read(R_IRQ_STATUS, status);
+      if (!status[6]) fail($sformatf("overflow: IRQ_STATUS %h without LOG_OVERFLOW", status));
 
       // one pop, then the first lost pair is offered again
       env.ecc_pop_log("overflow", head);
-      if (env.log_seen[$] != keys[0]) begin
-        env.readback_errors++;
-        $display("ERROR: overflow: oldest entry %h, expected bank 0 address %0d", head,
-                 int'(keys[0] & 32'hFFFF_FFFF));
-      end
+      if (env.log_seen[$] != keys[0])
+        fail($sformatf("overflow: oldest entry %h, expected bank 0 address %0d",
+                       head, int'(keys[0] & 32'hFFFF_FFFF)));
       expect_status("overflow popped", 15, 0);
-      offer_item(index[16]);
-      quiesce();
+      read_one(index[16]);
       expect_status("overflow refilled", 16, 0);
-      offer_item(index[17]);
-      quiesce();
+      read_one(index[17]);
       expect_status("overflow again", 16, 1);
       env.ecc_drain_log("overflow drain", entries, lost);
       if (entries != 16 || env.log_seen[$] != keys[16] ||
           env.log_seen[env.log_seen.size() - 16] != keys[1]) begin
-        env.readback_errors++;
-        $display("ERROR: overflow: %0d entries after the pop, expected pairs 1 to 16", entries);
+        fail($sformatf("overflow: %0d entries after the pop, expected pairs 1 to 16", entries));
       end
       env.unflip_all();
       settle("overflow", entries);
@@ -4494,6 +4129,8 @@ package bw_top_tests_pkg;
       int        addr;
       int        entries;
       int        row;
+      int        sbe;
+      int        dbe;
       bit [31:0] data;
       int        banks[$];
       int        rows[$];
@@ -4527,30 +4164,23 @@ package bw_top_tests_pkg;
       env.sb.ecc_sbe_max[BK_PROFILE]++;
 
       // scrubber on under traffic on the damaged profile
-      env.reg_write(12'h020, 32'h3);
-      for (int i = 0; i < 400; i++) offer_item(i % 2 == 0 ? index : env.rng.range(0, pool.size() - 1));
+      env.reg_write(R_CTRL, 32'h3);
+      for (int i = 0; i < 400; i++) offer_pool(i % 2 == 0 ? index : env.rng.range(0, pool.size() - 1));
       polls = 0;
       do begin
         env.wait_cycles(500);
-        env.reg_write(12'h20C, 32'(BK_VRF));
-        env.reg_read(12'h210, data);
+        env.ecc_count(BK_VRF, sbe, dbe);
         polls++;
-      end while ((int'(data[15:0]) - env.count_sbe[BK_VRF] < 2 ||
-                  int'(data[31:16]) - env.count_dbe[BK_VRF] < 1) && polls < 2000);
-      env.reg_write(12'h020, 32'h1);
-      env.reg_read(12'h214, data);
+      end while ((sbe - env.count_sbe[BK_VRF] < 2 || dbe - env.count_dbe[BK_VRF] < 1) &&
+                 polls < 2000);
+      env.reg_write(R_CTRL, 32'h1);
+      env.reg_read(R_SCRUB_PASSES, data);
       $display("ecc_all: scrubber past the VRF bank after %0d polls, %0d passes, cycle %0d", polls,
                data, env.vif.cycle);
-      if (polls >= 2000) begin
-        env.readback_errors++;
-        $display("ERROR: scrub: the scrubber did not reach the damaged VRF words");
-      end
+      if (polls >= 2000) fail("scrub: the scrubber did not reach the damaged VRF words");
       quiesce();
-      env.reg_read(12'h040, data);
-      if (!data[5]) begin
-        env.readback_errors++;
-        $display("ERROR: scrub: IRQ_STATUS %h without SCRUB_FIXED", data);
-      end
+      env.reg_read(R_IRQ_STATUS, data);
+      if (!data[5]) fail($sformatf("scrub: IRQ_STATUS %h without SCRUB_FIXED", data));
 
       // repaired words are clean from here on
       env.wait_cycles(50);
@@ -4566,11 +4196,9 @@ package bw_top_tests_pkg;
         found.delete();
         for (int e = env.log_seen.size() - entries; e < env.log_seen.size(); e++)
           if (env.log_seen[e] == scrubbed[i]) found.push_back(e);
-        if (found.size() != 1) begin
-          env.readback_errors++;
-          $display("ERROR: scrub: bank %0d address %0d logged %0d times by the scrubber",
-                   int'(scrubbed[i] >> 32), int'(scrubbed[i] & 32'hFFFF_FFFF), found.size());
-        end
+        if (found.size() != 1)
+          fail($sformatf("scrub: bank %0d address %0d logged %0d times by the scrubber",
+                         int'(scrubbed[i] >> 32), int'(scrubbed[i] & 32'hFFFF_FFFF), found.size()));
       end
 
       // a later read and the lookups see clean words
@@ -4579,13 +4207,10 @@ package bw_top_tests_pkg;
         rows.push_back(int'(singles[i] & 32'hFFFF_FFFF));
       end
       env.check_rows(banks, rows);
-      for (int i = 0; i < 100; i++) offer_item(index);
+      for (int i = 0; i < 100; i++) offer_pool(index);
       quiesce();
       settle("after scrub", entries);
-      if (entries != 0) begin
-        env.readback_errors++;
-        $display("ERROR: after scrub: %0d log entries for repaired words", entries);
-      end
+      if (entries != 0) fail($sformatf("after scrub: %0d log entries for repaired words", entries));
       env.unflip_all();
     endtask
 
@@ -4659,10 +4284,7 @@ package bw_top_tests_pkg;
       $display("ecc_all: %s: %0d uncorrectable words named, %0d missed, %0d excused, %0d read only behind a lower uncorrectable word and not logged",
                label, required, missed, excused, shadowed);
       env.sb.ecc_watch = 0;
-      env.sb.ecc_named.delete();
-      env.sb.ecc_dbe_cycles.delete();
-      env.sb.ecc_dbe_stages.delete();
-      env.sb.ecc_dbe_read.delete();
+      clear_named();
     endtask
 
     task segment(string label, int kinds[$], int headers, int flips, bit tail = 0);
@@ -4688,14 +4310,7 @@ package bw_top_tests_pkg;
       bit [31:0] status;
       int        gap;
 
-      env.sb.ecc_either = 0;
-      env.sb.ecc_named.delete();
-      env.sb.ecc_dbe_cycles.delete();
-      env.sb.ecc_dbe_stages.delete();
-      env.sb.ecc_dbe_read.delete();
-      env.sb.ecc_watch = 1;
-      log_first = env.log_seen.size();
-      recent = env.log_recent;
+      watch_start(log_first, recent);
       lost = 0;
       readers(kinds, found);
       for (int b = 0; b < NUM_BANKS; b++) begin
@@ -4704,8 +4319,8 @@ package bw_top_tests_pkg;
         if (match.size() != 0 && bank_rows(b) > 0) banks.push_back(b);
       end
       for (int i = 0; i < headers; i++) begin
-        if (found.size() != 0 && env.rng.chance(60)) offer_item(found[env.rng.range(0, found.size() - 1)]);
-        else offer_item(env.rng.range(0, pool.size() - 1));
+        if (found.size() != 0 && env.rng.chance(60)) offer_pool(found[env.rng.range(0, found.size() - 1)]);
+        else offer_pool(env.rng.range(0, pool.size() - 1));
       end
 
       // The model gives a header the words before and after its flight, so
@@ -4726,7 +4341,7 @@ package bw_top_tests_pkg;
             if (found_kind.size() != 0 && env.rng.chance(70)) begin
               index = found_kind[env.rng.range(0, found_kind.size() - 1)];
               key = word_of(index, kind);
-              for (int k = 0; k < 4; k++) offer_item(index);
+              for (int k = 0; k < 4; k++) offer_pool(index);
             end else begin
               bank = banks[env.rng.range(0, banks.size() - 1)];
               addr = env.rng.range(0, bank_rows(bank) - 1);
@@ -4764,14 +4379,12 @@ package bw_top_tests_pkg;
           env.wait_cycles(2);
         end
       join
-      env.reg_read(12'h204, status);
+      env.reg_read(R_ECC_LOG_STATUS, status);
       lost |= status[8];
       if (tail) begin
-        if (!lost) begin
-          env.readback_errors++;
-          $display("ERROR: %s: the log never overflowed, so its overflow rules were not exercised",
-                   label);
-        end
+        if (!lost)
+          fail($sformatf("%s: the log never overflowed, so its overflow rules were not exercised",
+                         label));
         settle(label, entries);
         total_entries += entries;
         overflow_tail(label);
@@ -4810,14 +4423,7 @@ package bw_top_tests_pkg;
       bit        flipping;
       bit [31:0] status;
 
-      env.sb.ecc_either = 0;
-      env.sb.ecc_named.delete();
-      env.sb.ecc_dbe_cycles.delete();
-      env.sb.ecc_dbe_stages.delete();
-      env.sb.ecc_dbe_read.delete();
-      env.sb.ecc_watch = 1;
-      log_first = env.log_seen.size();
-      recent = env.log_recent;
+      watch_start(log_first, recent);
       lost = 0;
       total_entries = 0;
       kinds = '{ECC_KIND_PROFILE};
@@ -4848,8 +4454,8 @@ package bw_top_tests_pkg;
             // flip, read
             if (env.rng.chance(25)) begin
               env.flip_word(bank, addr, '{first});
-              for (int k = 0; k < 4; k++) offer_item(index);
-              for (int i = 0; i < headers; i++) offer_item(env.rng.range(0, pool.size() - 1));
+              for (int k = 0; k < 4; k++) offer_pool(index);
+              for (int i = 0; i < headers; i++) offer_pool(env.rng.range(0, pool.size() - 1));
               quiesce();
               env.flip_word(bank, addr, '{second});
             end else if (env.rng.chance(80)) begin
@@ -4857,8 +4463,8 @@ package bw_top_tests_pkg;
             end else begin
               env.flip_word(bank, addr, '{first});
             end
-            for (int k = 0; k < 4; k++) offer_item(index);
-            for (int i = 0; i < headers; i++) offer_item(env.rng.range(0, pool.size() - 1));
+            for (int k = 0; k < 4; k++) offer_pool(index);
+            for (int i = 0; i < headers; i++) offer_pool(env.rng.range(0, pool.size() - 1));
             quiesce();
 
             // repair
@@ -4874,14 +4480,12 @@ package bw_top_tests_pkg;
           env.wait_cycles(2);
         end
       join
-      env.reg_read(12'h204, status);
+      env.reg_read(R_ECC_LOG_STATUS, status);
       lost |= status[8];
       settle(label, entries);
       total_entries += entries;
-      if (lost) begin
-        env.readback_errors++;
-        $display("ERROR: %s: the log overflowed with at most one damaged profile word live", label);
-      end
+      if (lost)
+        fail($sformatf("%s: the log overflowed with at most one damaged profile word live", label));
       check_complete(label, log_first, recent, 1'b0);
       $display("ecc_all: %s: %0d words, %0d log entries", label, words, total_entries);
     endtask
@@ -4915,15 +4519,13 @@ package bw_top_tests_pkg;
         dbe = env.sb.flip_bits[keys[i]].size() == 2;
         found = env.log_recent.find_first_index(x) with (x == bw_env::log_pair(dbe, keys[i]));
         want = found.size() == 0 ? 1 : 0;
-        offer_item(readers_of[keys[i]]);
-        quiesce();
+        read_one(readers_of[keys[i]]);
         env.ecc_drain_log({label, " tail"}, entries, overflow);
         expect_log({label, " tail"}, entries, want, keys[i]);
-        if (entries != 0 && env.log_seen_dbe[$] != dbe) begin
-          env.readback_errors++;
-          $display("ERROR: %s tail: bank %0d address %0d logged with dbe %0d, expected %0d", label,
-                   int'(keys[i] >> 32), int'(keys[i] & 32'hFFFF_FFFF), env.log_seen_dbe[$], dbe);
-        end
+        if (entries != 0 && env.log_seen_dbe[$] != dbe)
+          fail($sformatf("%s tail: bank %0d address %0d logged with dbe %0d, expected %0d",
+                         label, int'(keys[i] >> 32), int'(keys[i] & 32'hFFFF_FFFF),
+                         env.log_seen_dbe[$], dbe));
         logged += entries;
       end
       settle({label, " tail"}, entries);
@@ -4954,21 +4556,16 @@ package bw_top_tests_pkg;
       env.mon.stall_pct = 15;
 
       // clean start
-      env.reg_write(12'h044, 32'h78);
-      env.reg_write(12'h040, 32'h7F);
+      env.reg_write(R_IRQ_ENABLE, 32'h78);
+      env.reg_write(R_IRQ_STATUS, 32'h7F);
       env.ecc_read_counts(env.count_sbe, env.count_dbe);
       for (int b = 0; b < NUM_BANKS; b++) begin
-        if (env.count_sbe[b] != 0 || env.count_dbe[b] != 0) begin
-          env.readback_errors++;
-          $display("ERROR: bank %0d counts sbe %0d dbe %0d before any flip", b, env.count_sbe[b],
-                   env.count_dbe[b]);
-        end
+        if (env.count_sbe[b] != 0 || env.count_dbe[b] != 0)
+          fail($sformatf("bank %0d counts sbe %0d dbe %0d before any flip",
+                         b, env.count_sbe[b], env.count_dbe[b]));
       end
       env.ecc_drain_log("start", entries, overflow);
-      if (entries != 0) begin
-        env.readback_errors++;
-        $display("ERROR: %0d log entries before any flip", entries);
-      end
+      if (entries != 0) fail($sformatf("%0d log entries before any flip", entries));
 
       for (int k = 0; k < ECC_KINDS; k++) directed(k);
       directed_trie();
@@ -5012,8 +4609,7 @@ package bw_top_tests_pkg;
   class bw_test_ecc_order extends bw_test_ecc_all;
     int steps;
 
-    function new(string name, bw_env env);
-      super.new(name, env);
+    function new();
       steps = 0;
     endfunction
 
@@ -5023,18 +4619,14 @@ package bw_top_tests_pkg;
 
     // count changes of one bank since the last settle
     task expect_counts(string label, int bank, int sbe, int dbe);
-      bit [31:0] data;
-      int        got_sbe;
-      int        got_dbe;
-      env.reg_write(12'h20C, 32'(bank));
-      env.reg_read(12'h210, data);
-      got_sbe = int'(data[15:0]) - env.count_sbe[bank];
-      got_dbe = int'(data[31:16]) - env.count_dbe[bank];
-      if (got_sbe != sbe || got_dbe != dbe) begin
-        env.readback_errors++;
-        $display("ERROR: %s: bank %0d counted sbe %0d dbe %0d, expected sbe %0d dbe %0d", label,
-                 bank, got_sbe, got_dbe, sbe, dbe);
-      end
+      int got_sbe;
+      int got_dbe;
+      env.ecc_count(bank, got_sbe, got_dbe);
+      got_sbe -= env.count_sbe[bank];
+      got_dbe -= env.count_dbe[bank];
+      if (got_sbe != sbe || got_dbe != dbe)
+        fail($sformatf("%s: bank %0d counted sbe %0d dbe %0d, expected sbe %0d dbe %0d",
+                       label, bank, got_sbe, got_dbe, sbe, dbe));
     endtask
 
     // lowest uncorrectable bank of a pool header in the reference model, -1 for none
@@ -5057,25 +4649,19 @@ package bw_top_tests_pkg;
       int         want;
       bw_result_t r;
       want = model_bank(index);
-      if (want != bank) begin
-        env.readback_errors++;
-        $display("ERROR: %s: the reference model punts at bank %0d, the step expects %0d", label,
-                 want, bank);
-      end
+      if (want != bank)
+        fail($sformatf("%s: the reference model punts at bank %0d, the step expects %0d",
+                       label, want, bank));
       serial = env.serial;
-      offer_item(index);
-      quiesce();
+      read_one(index);
       if (!env.sb.kept.exists(serial)) begin
-        env.readback_errors++;
-        $display("ERROR: %s: no result for header %0d", label, serial);
+        fail($sformatf("%s: no result for header %0d", label, serial));
         return;
       end
       r = env.sb.kept[serial];
-      if (r.action != ACT_PUNT || int'(r.exc) != int'(EXC_ECC) || int'(r.ecc_bank) != want) begin
-        env.readback_errors++;
-        $display("ERROR: %s: result action %0d exc %0d ecc_bank %0d, expected punt, exc %0d, bank %0d",
-                 label, r.action, r.exc, r.ecc_bank, EXC_ECC, want);
-      end
+      if (r.action != ACT_PUNT || int'(r.exc) != int'(EXC_ECC) || int'(r.ecc_bank) != want)
+        fail($sformatf("%s: result action %0d exc %0d ecc_bank %0d, expected punt, exc %0d, bank %0d",
+                       label, r.action, r.exc, r.ecc_bank, EXC_ECC, want));
     endtask
 
     // the new log entries must be exactly the listed ones, oldest first
@@ -5087,8 +4673,7 @@ package bw_top_tests_pkg;
       for (int i = 0; i < entries && !bad; i++)
         if (env.log_seen[first+i] != keys[i] || env.log_seen_dbe[first+i] != kinds[i]) bad = 1;
       if (bad) begin
-        env.readback_errors++;
-        $display("ERROR: %s: %0d new log entries, expected %0d", label, entries, keys.size());
+        fail($sformatf("%s: %0d new log entries, expected %0d", label, entries, keys.size()));
         for (int i = 0; i < entries; i++)
           $display("  got      dbe %0d bank %0d address %0d", env.log_seen_dbe[first+i],
                    int'(env.log_seen[first+i] >> 32), int'(env.log_seen[first+i] & 32'hFFFF_FFFF));
@@ -5097,6 +4682,19 @@ package bw_top_tests_pkg;
                    int'(keys[i] & 32'hFFFF_FFFF));
       end
     endfunction
+
+    // settle, then count new log entries, naming the word with the kind
+    task expect_logged(string label, int count, longint word = 0, bit dbe = 0);
+      int     entries;
+      longint keys[$];
+      bit     kinds[$];
+      settle(label, entries);
+      if (count != 0) begin
+        keys.push_back(word);
+        kinds.push_back(dbe);
+      end
+      expect_entries(label, entries, keys, kinds);
+    endtask
 
     function bit live_at(int bank, int addr);
       bw_em_host_t entry;
@@ -5145,10 +4743,7 @@ package bw_top_tests_pkg;
 
     // one correctable and one later uncorrectable entry of one bucket
     task bucket_step(int index, int base, int used[$], int low, int high);
-      int     entries;
-      longint keys[$];
-      bit     kinds[$];
-      string  label;
+      string label;
       label = "bucket";
       $display("ecc_order: %s: bank %0d bucket %0d holds %0d entries, single at %0d, double at %0d",
                label, BK_EM_H0, base / EM_WAYS, used.size(), low, high);
@@ -5157,20 +4752,14 @@ package bw_top_tests_pkg;
       env.wait_cycles(10);
       send_punted(label, index, BK_EM_H0);
       expect_counts(label, BK_EM_H0, 1, 1);
-      settle(label, entries);
-      keys = '{key(BK_EM_H0, high)};
-      kinds = '{1'b1};
-      expect_entries(label, entries, keys, kinds);
+      expect_logged(label, 1, key(BK_EM_H0, high), 1'b1);
       env.unflip_all();
       steps++;
     endtask
 
     // a correctable entry in a lower bank of the unit, an uncorrectable one in a higher
     task bank_step(int index, int low_bank, int low_addr, int high_bank, int high_addr);
-      int     entries;
-      longint keys[$];
-      bit     kinds[$];
-      string  label;
+      string label;
       label = $sformatf("banks %0d and %0d", low_bank, high_bank);
       $display("ecc_order: %s: single at bank %0d address %0d, double at bank %0d address %0d",
                label, low_bank, low_addr, high_bank, high_addr);
@@ -5180,58 +4769,38 @@ package bw_top_tests_pkg;
       send_punted(label, index, high_bank);
       expect_counts(label, low_bank, 1, 0);
       expect_counts(label, high_bank, 0, 1);
-      settle(label, entries);
-      keys = '{key(high_bank, high_addr)};
-      kinds = '{1'b1};
-      expect_entries(label, entries, keys, kinds);
+      expect_logged(label, 1, key(high_bank, high_addr), 1'b1);
       env.unflip_all();
       steps++;
     endtask
 
     // one word correctable, then uncorrectable, then read again in both states
     task kind_step(int index, int bank, int addr);
-      int     entries;
-      longint keys[$];
-      bit     kinds[$];
-      longint none[$];
-      bit     no_kinds[$];
-      string  label;
-      keys = '{key(bank, addr)};
+      string label;
       $display("ecc_order: word: bank %0d address %0d", bank, addr);
 
       label = "word correctable";
-      env.flip_word(bank, addr, '{3});
-      env.wait_cycles(10);
-      offer_item(index);
-      quiesce();
+      damage(bank, addr, '{3});
+      read_one(index);
       expect_counts(label, bank, 1, 0);
-      settle(label, entries);
-      kinds = '{1'b0};
-      expect_entries(label, entries, keys, kinds);
+      expect_logged(label, 1, key(bank, addr), 1'b0);
 
       label = "word uncorrectable";
-      env.flip_word(bank, addr, '{8});
-      env.wait_cycles(10);
+      damage(bank, addr, '{8});
       send_punted(label, index, bank);
       expect_counts(label, bank, 0, 1);
-      settle(label, entries);
-      kinds = '{1'b1};
-      expect_entries(label, entries, keys, kinds);
+      expect_logged(label, 1, key(bank, addr), 1'b1);
 
       label = "word uncorrectable again";
       send_punted(label, index, bank);
       expect_counts(label, bank, 0, 1);
-      settle(label, entries);
-      expect_entries(label, entries, none, no_kinds);
+      expect_logged(label, 0);
 
       label = "word correctable again";
-      env.flip_word(bank, addr, '{8});
-      env.wait_cycles(10);
-      offer_item(index);
-      quiesce();
+      damage(bank, addr, '{8});
+      read_one(index);
       expect_counts(label, bank, 1, 0);
-      settle(label, entries);
-      expect_entries(label, entries, none, no_kinds);
+      expect_logged(label, 0);
       env.unflip_all();
       steps++;
     endtask
@@ -5319,10 +4888,7 @@ package bw_top_tests_pkg;
         env.unflip_all();
       end
       $display("ecc_order: sources: %0d pairs, %0d logged the uncorrectable entry alone", tried, met);
-      if (tried == 0) begin
-        env.readback_errors++;
-        $display("ERROR: sources: the header reads no bank outside the host table");
-      end
+      if (tried == 0) fail("sources: the header reads no bank outside the host table");
       steps++;
     endtask
 
@@ -5354,10 +4920,7 @@ package bw_top_tests_pkg;
       // clean start
       env.ecc_read_counts(env.count_sbe, env.count_dbe);
       env.ecc_drain_log("start", entries, overflow);
-      if (entries != 0) begin
-        env.readback_errors++;
-        $display("ERROR: %0d log entries before any flip", entries);
-      end
+      if (entries != 0) fail($sformatf("%0d log entries before any flip", entries));
 
       index = pick_bucket(base, used);
       if (index < 0) $fatal(1, "no pool header reads a host bucket");
@@ -5378,8 +4941,7 @@ package bw_top_tests_pkg;
         foreach (pool_words[i])
           if (index < 0 && first_at(i, int'(bk_ecmp(1))) >= 0) index = i;
         if (index < 0) begin
-          env.readback_errors++;
-          $display("ERROR: no pool header reads a group route");
+          fail("no pool header reads a group route");
         end else begin
           bank_step(index, int'(bk_ecmp(0)), first_at(index, int'(bk_ecmp(0))), int'(bk_ecmp(1)),
                     first_at(index, int'(bk_ecmp(1))));
@@ -5404,10 +4966,7 @@ package bw_top_tests_pkg;
       $display("ecc_order: sources: header %0d reads %0d banks", index, widest);
       source_sweep(index);
 
-      if (steps != want_steps) begin
-        env.readback_errors++;
-        $display("ERROR: %0d of %0d steps ran", steps, want_steps);
-      end
+      if (steps != want_steps) fail($sformatf("%0d of %0d steps ran", steps, want_steps));
     endtask
   endclass
 
@@ -5426,8 +4985,7 @@ package bw_top_tests_pkg;
     bit [319:0]  key;
     int          headers;
 
-    function new(string name, bw_env env);
-      super.new(name, env);
+    function new();
       rss = new();
     endfunction
 
@@ -5438,12 +4996,10 @@ package bw_top_tests_pkg;
     task check_key(string when);
       bit [31:0] data;
       for (int n = 0; n < KEY_REGS; n++) begin
-        reg_read(R_TOEPLITZ_KEY0 + 12'(4 * n), data);
-        if (data != key_word(key, n)) begin
-          env.readback_errors++;
-          $display("ERROR: TOEPLITZ_KEY%0d reads %h %s, expected %h", n, data, when,
-                   key_word(key, n));
-        end
+        env.reg_read(R_TOEPLITZ_KEY0 + 12'(4 * n), data);
+        if (data != key_word(key, n))
+          fail($sformatf("TOEPLITZ_KEY%0d reads %h %s, expected %h",
+                         n, data, when, key_word(key, n)));
       end
     endtask
 
@@ -5453,7 +5009,8 @@ package bw_top_tests_pkg;
 
     task write_key(bit [319:0] value);
       key = value;
-      for (int n = 0; n < KEY_REGS; n++) reg_write(R_TOEPLITZ_KEY0 + 12'(4 * n), key_word(key, n));
+      for (int n = 0; n < KEY_REGS; n++)
+        env.reg_write(R_TOEPLITZ_KEY0 + 12'(4 * n), key_word(key, n));
     endtask
 
     // one register written with some byte strobes only
@@ -5461,10 +5018,7 @@ package bw_top_tests_pkg;
       bit [1:0]  resp;
       bit [31:0] word;
       env.axil.write(R_TOEPLITZ_KEY0 + 12'(4 * n), data, resp, strobe);
-      if (resp != 2'b00) begin
-        env.readback_errors++;
-        $display("ERROR: TOEPLITZ_KEY%0d write answered %0d", n, resp);
-      end
+      if (resp != 2'b00) fail($sformatf("TOEPLITZ_KEY%0d write answered %0d", n, resp));
       word = key_word(key, n);
       for (int b = 0; b < 4; b++) if (strobe[b]) word[8*b+:8] = data[8*b+:8];
       key[319-32*n-:32] = word;
@@ -5522,9 +5076,8 @@ package bw_top_tests_pkg;
       for (int i = 0; i < count; i++) begin
         bw_hdr_item item;
         item = env.gen.make(traffic.next());
-        item.serial = env.serial++;
+        env.offer_item(item);
         items.push_back(item);
-        env.hdr.queue.push_back(item);
       end
       env.drain_results();
 
@@ -5533,8 +5086,7 @@ package bw_top_tests_pkg;
       member_moved = 0;
       foreach (items[i]) begin
         if (!env.sb.kept.exists(items[i].serial)) begin
-          env.readback_errors++;
-          $display("ERROR: no result kept for header %0d", items[i].serial);
+          fail($sformatf("no result kept for header %0d", items[i].serial));
           continue;
         end
         got = env.sb.kept[items[i].serial];
@@ -5547,15 +5099,11 @@ package bw_top_tests_pkg;
       $display("toeplitz_key: %s: key %h", label, key);
       $display("toeplitz_key: %s: %0d results checked, %0d from a group member, against the reset key %0d hashes and %0d members differ",
                label, env.sb.checked - first, group_results, hash_moved, member_moved);
-      if (env.sb.checked - first != count || group_results == 0) begin
-        env.readback_errors++;
-        $display("ERROR: %s: %0d of %0d results, %0d from a group member", label,
-                 env.sb.checked - first, count, group_results);
-      end
-      if (key != RSS_KEY && (hash_moved == 0 || member_moved == 0)) begin
-        env.readback_errors++;
-        $display("ERROR: %s: the new key changed no hash or no member choice", label);
-      end
+      if (env.sb.checked - first != count || group_results == 0)
+        fail($sformatf("%s: %0d of %0d results, %0d from a group member",
+                       label, env.sb.checked - first, count, group_results));
+      if (key != RSS_KEY && (hash_moved == 0 || member_moved == 0))
+        fail($sformatf("%s: the new key changed no hash or no member choice", label));
     endtask
 
     virtual task body();
@@ -5565,8 +5113,7 @@ package bw_top_tests_pkg;
 
       if (!$value$plusargs("headers=%d", headers)) headers = 1000;
       t = group_tables();
-      env.load(t);
-      traffic.t = t;
+      load_traffic(t);
       env.hdr.gap_pct = 20;
       env.mon.stall_pct = 10;
 
@@ -5621,10 +5168,6 @@ package bw_top_tests_pkg;
     longint gaps[$];
     bit     watching;
 
-    function new(string name, bw_env env);
-      super.new(name, env);
-    endfunction
-
     // Headers that all read one word are offered back to back while a write
     // to that word passes through its maintenance slot. With the scrubber
     // off and no other command queued, the slot is the only cycle in which
@@ -5647,7 +5190,7 @@ package bw_top_tests_pkg;
 
       epoch = env.builder.epoch;
       env.axi.wait_idle();
-      reg_read(12'h110, slots[0]);
+      env.reg_read(R_MSLOT_LO, slots[0]);
 
       // admissions and refused cycles of the stream
       accepts.delete();
@@ -5668,9 +5211,8 @@ package bw_top_tests_pkg;
       join_none
       for (int i = 0; i < 200; i++) begin
         item = env.gen.make(spec);
-        item.serial = env.serial++;
+        env.offer_item(item);
         items.push_back(item);
-        env.hdr.queue.push_back(item);
       end
 
       // the write goes in while headers keep arriving
@@ -5680,14 +5222,13 @@ package bw_top_tests_pkg;
       env.axi.wait_idle();
       env.drain_results();
       watching = 0;
-      reg_read(12'h110, slots[1]);
+      env.reg_read(R_MSLOT_LO, slots[1]);
 
       $display("stage_write: %s, bank %0d row %0d (%0d access cycles), %0d headers, refused cycles %p, %0d slots",
                label, bank, addr, bank_access(bank), accepts.size(), gaps, slots[1] - slots[0]);
       if (gaps.size() != 1 || slots[1] - slots[0] != 1) begin
-        env.readback_errors++;
-        $display("ERROR: %s: %0d refused cycles and %0d maintenance slots for one write", label,
-                 gaps.size(), slots[1] - slots[0]);
+        fail($sformatf("%s: %0d refused cycles and %0d maintenance slots for one write",
+                       label, gaps.size(), slots[1] - slots[0]));
         return;
       end
       slot = gaps[0];
@@ -5695,9 +5236,8 @@ package bw_top_tests_pkg;
       while (index < accepts.size() && accepts[index] < slot) index++;
       if (index == 0 || index >= accepts.size() || accepts[index - 1] != slot - 1 ||
           accepts[index] != slot + 1 || accepts.size() != items.size()) begin
-        env.readback_errors++;
-        $display("ERROR: %s: the slot at cycle %0d is not between two adjacent admissions", label,
-                 slot);
+        fail($sformatf("%s: the slot at cycle %0d is not between two adjacent admissions",
+                       label, slot));
         return;
       end
 
@@ -5706,33 +5246,25 @@ package bw_top_tests_pkg;
       expect_a = env.sb.model.predict(items[index - 1], earlier);
       expect_b = env.sb.model.predict(items[index], after);
       unchanged_b = env.sb.model.predict(items[index], earlier);
-      if (((expect_b.result ^ unchanged_b.result) & expect_b.care) == 0) begin
-        env.readback_errors++;
-        $display("ERROR: %s: the write does not change the result of the lookup", label);
-      end
+      if (((expect_b.result ^ unchanged_b.result) & expect_b.care) == 0)
+        fail($sformatf("%s: the write does not change the result of the lookup", label));
       if (!env.sb.kept.exists(items[index - 1].serial) || !env.sb.kept.exists(items[index].serial)) begin
-        env.readback_errors++;
-        $display("ERROR: %s: no result kept for the headers around the slot", label);
+        fail($sformatf("%s: no result kept for the headers around the slot", label));
         return;
       end
       got_a = env.sb.kept[items[index - 1].serial];
       got_b = env.sb.kept[items[index].serial];
       bw_scoreboard::show_result($sformatf("stage_write: %s, A admitted %0d", label, slot - 1), got_a);
       bw_scoreboard::show_result($sformatf("stage_write: %s, B admitted %0d", label, slot + 1), got_b);
-      if (((got_a ^ expect_a.result) & expect_a.care) != 0) begin
-        env.readback_errors++;
-        $display("ERROR: %s: header A, admitted before the slot, does not see the old word", label);
-      end
-      if (((got_b ^ expect_b.result) & expect_b.care) != 0) begin
-        env.readback_errors++;
-        $display("ERROR: %s: header B, admitted after the slot, does not see the new word", label);
-      end
+      if (((got_a ^ expect_a.result) & expect_a.care) != 0)
+        fail($sformatf("%s: header A, admitted before the slot, does not see the old word", label));
+      if (((got_b ^ expect_b.result) & expect_b.care) != 0)
+        fail($sformatf("%s: header B, admitted after the slot, does not see the new word", label));
     endtask
 
     virtual task body();
       bw_tables        t;
       bw_tables        after;
-      bw_prefix_t      p;
       bw_em_host_t     h;
       bw_em_host_t     entry;
       bw_acl_rule_t    r;
@@ -5751,33 +5283,12 @@ package bw_top_tests_pkg;
 
       // one /8 prefix, one host route and one ACL rule on dport 4000
       t = vrf3_tables();
-      for (int port = 0; port < 64; port++) begin
-        t.profile[port].acl_en = 1'b1;
-        t.profile[port].acl_table = '0;
-      end
-      p.vrf = 3;
-      p.ipv6 = 1'b0;
-      p.len = 8;
-      p.value = 128'h0A << 120;
-      p.route = '0;
-      p.route.valid = 1'b1;
-      p.route.id = 16'd100;
-      t.prefixes.push_back(p);
-      h = '0;
-      h.vrf = 3;
-      h.ipv6 = 1'b0;
-      h.dst = 128'hC0A8_0707 << 96;
-      h.route.valid = 1'b1;
-      h.route.id = 16'd200;
+      ports_on_acl(t, 0);
+      t.prefixes.push_back(route_prefix(3, 1'b0, 8, 128'h0A << 120, nh_route(100)));
+      h = host_route(3, 1'b0, 128'hC0A8_0707 << 96, 200);
       t.hosts.push_back(h);
-      r = '0;
-      r.valid = 1'b1;
-      r.rule = RULE_W'(7);
-      r.action = ACT_DENY;
+      r = dport_rule(7, ACT_DENY, 4000, 4000);
       r.qos = 3'd2;
-      r.dport.care = 1'b1;
-      r.dport.lo = 16'd4000;
-      r.dport.hi = 16'd4000;
       t.acl[0].push_back(r);
       env.load(t);
       epoch = env.builder.epoch;
@@ -5786,10 +5297,8 @@ package bw_top_tests_pkg;
       addr = bw_builder::l0_addr(epoch[0], 1'b0, VRF_W'(3), 8'h0A);
       l0_walk = bw_lpm_l0_walk_t'(env.builder.stored(BK_LPM_L0, addr));
       l0_pfx = bw_lpm_l0_pfx_t'(env.builder.stored(BK_LPM_L0P, addr));
-      if (!l0_pfx.best_v || l0_walk.child_v) begin
-        env.readback_errors++;
-        $display("ERROR: the level-0 row of 10.0.0.0/8 holds no result of its own");
-      end
+      if (!l0_pfx.best_v || l0_walk.child_v)
+        fail("the level-0 row of 10.0.0.0/8 holds no result of its own");
       after = t.copy();
       after.prefixes.delete(0);
       write_between("level 0", BK_LPM_L0P, addr, '0, after,
@@ -5810,8 +5319,7 @@ package bw_top_tests_pkg;
         word = env.builder.shadow[k];
       end
       if (found != 1 || bank == BK_EM_HSTASH) begin
-        env.readback_errors++;
-        $display("ERROR: the host entry is in %0d places, last in bank %0d", found, bank);
+        fail($sformatf("the host entry is in %0d places, last in bank %0d", found, bank));
       end else begin
         entry = bw_em_host_t'(word[$bits(bw_em_host_t)-1:0]);
         entry.route.id = 16'd201;
@@ -5837,8 +5345,7 @@ package bw_top_tests_pkg;
         end
       end
       if (found != 1) begin
-        env.readback_errors++;
-        $display("ERROR: rule %0d is in %0d leaf words", r.rule, found);
+        fail($sformatf("rule %0d is in %0d leaf words", r.rule, found));
       end else begin
         leaf = bw_acl_rule_t'(word[$bits(bw_acl_rule_t)-1:0]);
         leaf.action = ACT_PERMIT;
@@ -5855,10 +5362,6 @@ package bw_top_tests_pkg;
 
   class bw_test_readback_mixed extends bw_top_test;
     bit reading;
-
-    function new(string name, bw_env env);
-      super.new(name, env);
-    endfunction
 
     // Reads in the given order while headers are admitted. Records must come
     // back in command order with the words that were written.
@@ -5884,8 +5387,8 @@ package bw_top_tests_pkg;
       foreach (order_bank[i]) begin
         env.read_record(head, data, ok);
         if (!ok) begin
-          env.readback_errors++;
-          $display("ERROR: %s: read-back record %0d of %0d never came", label, i, order_bank.size());
+          fail($sformatf("%s: read-back record %0d of %0d never came",
+                         label, i, order_bank.size()));
           break;
         end
         bank = int'(head[119:113]);
@@ -5907,9 +5410,7 @@ package bw_top_tests_pkg;
           continue;
         end
         want = env.builder.stored(bank, row);
-        got = '0;
-        foreach (data[w]) got[128*w+:128] = data[w];
-        for (int b = bank_width(BANK_W'(bank)); b < WORD_W; b++) got[b] = 1'b0;
+        got = bw_env::record_word(bank, data);
         if (got != want) begin
           mismatches++;
           env.readback_errors++;
@@ -5936,8 +5437,7 @@ package bw_top_tests_pkg;
 
       if (!$value$plusargs("reads_per_bank=%d", per_bank)) per_bank = 16;
       t = sized_tables();
-      env.load(t);
-      traffic.t = t;
+      load_traffic(t);
       env.hdr.gap_pct = 30;
       env.mon.stall_pct = 10;
 
@@ -5951,10 +5451,7 @@ package bw_top_tests_pkg;
         $display("readback_mixed: bank %0d, %0d access cycles, %0d words written", banks[i],
                  bank_access(banks[i]), rows.exists(banks[i]) ? rows[banks[i]].size() : 0);
       end
-      if (latencies.size() < 2) begin
-        env.readback_errors++;
-        $display("ERROR: every bank read has the same access cycles in this build");
-      end
+      if (latencies.size() < 2) fail("every bank read has the same access cycles in this build");
 
       // round robin over the banks, written words in random order
       foreach (banks[i]) if (rows.exists(banks[i])) rows[banks[i]].shuffle();
@@ -5975,10 +5472,6 @@ package bw_top_tests_pkg;
   // row, and the result array, read through the command port under traffic.
   // A walk word and the prefix word of its row are read back to back.
   class bw_test_readback_trie extends bw_test_readback_mixed;
-    function new(string name, bw_env env);
-      super.new(name, env);
-    endfunction
-
     virtual task body();
       bw_tables t;
       int       rows[int][$];
@@ -5993,8 +5486,7 @@ package bw_top_tests_pkg;
       for (int f = 0; f < 2; f++)
         for (int n = 0; n < 3; n++)
           deep_chain(t, int'(t.profile[n].vrf), 1'(f), tgen.random_addr(1'(f)));
-      env.load(t);
-      traffic.t = t;
+      load_traffic(t);
       env.hdr.gap_pct = 30;
       env.mon.stall_pct = 10;
 
@@ -6002,8 +5494,7 @@ package bw_top_tests_pkg;
       for (int level = 0; level <= LPM_STAGES; level++) begin
         bank = lpm_walk_bank(level);
         if (!rows.exists(bank)) begin
-          env.readback_errors++;
-          $display("ERROR: readback_trie: no word written to bank %0d", bank);
+          fail($sformatf("readback_trie: no word written to bank %0d", bank));
           continue;
         end
         rows[bank].shuffle();
@@ -6030,10 +5521,6 @@ package bw_top_tests_pkg;
   // writes are sent first after the previous commit, ahead of any trie or
   // ACL graph rows. The rate of the throughput test must hold.
   class bw_test_commit_writes extends bw_test_throughput;
-    function new(string name, bw_env env);
-      super.new(name, env);
-    endfunction
-
     static function bit first_group(int bank);
       if (bank == BK_PROFILE || bank == BK_VRF || bank == BK_LPM_L0 || bank == BK_LPM_L0P ||
           bank == BK_ACL_ROOT) return 1;
@@ -6108,36 +5595,16 @@ package bw_top_tests_pkg;
       end
       $display("commit_writes: %0d commits, %0d writes to EM and version-addressed words right after them %p",
                commits, after_commit, kinds);
-      if (commits < 2 || after_commit < commits || !kinds.exists("EM") || !kinds.exists("VRF")) begin
-        env.readback_errors++;
-        $display("ERROR: the writes after the commits do not cover EM and version-addressed words");
-      end
+      if (commits < 2 || after_commit < commits || !kinds.exists("EM") || !kinds.exists("VRF"))
+        fail("the writes after the commits do not cover EM and version-addressed words");
     endtask
   endclass
 
   // The scrubber alone, under headers offered every cycle
-  class bw_test_scrub_load extends bw_top_test;
-    // slot spacing at full header load, in cycles
-    localparam int SLOT = 16;
-
-    int starts[NUM_BANKS + 1];
-
-    function new(string name, bw_env env);
-      super.new(name, env);
-      starts[0] = 0;
-      for (int b = 0; b < NUM_BANKS; b++) starts[b + 1] = starts[b] + bank_rows(b);
-    endfunction
-
-    function int bank_of(int word);
-      int bank;
-      bank = 0;
-      while (bank < NUM_BANKS - 1 && word >= starts[bank + 1]) bank++;
-      return bank;
-    endfunction
-
+  class bw_test_scrub_load extends bw_scrub_test;
     // Slots of two clean words are the later of SLOT and the return plus
     // three cycles apart (ECC unit, section 4.3).
-    function int word_cycles(int word);
+    virtual function int word_cost(int word);
       int back;
       back = scrub_return(bank_of(word)) + 3;
       return back > SLOT ? back : SLOT;
@@ -6147,8 +5614,8 @@ package bw_top_tests_pkg;
     // of the word before it and the difference of the two returns
     function longint stay_limit(int word);
       int previous;
-      previous = word == 0 ? starts[NUM_BANKS] - 1 : word - 1;
-      return word_cycles(previous) + scrub_return(bank_of(word)) - scrub_return(bank_of(previous));
+      previous = word == 0 ? pass_words() - 1 : word - 1;
+      return word_cost(previous) + scrub_return(bank_of(word)) - scrub_return(bank_of(previous));
     endfunction
 
     // SCRUB_POS with the pass count read on either side, retried across a wrap
@@ -6156,26 +5623,16 @@ package bw_top_tests_pkg;
       bit [31:0] passes_first;
       bit [31:0] passes_again;
       bit [31:0] data;
-      int        bank;
-      int        addr;
       s = new();
       do begin
-        reg_read(12'h214, passes_first);
+        env.reg_read(R_SCRUB_PASSES, passes_first);
         s.issued = longint'(env.vif.cycle);
-        reg_read(12'h218, data);
+        env.reg_read(R_SCRUB_POS, data);
         s.answered = longint'(env.vif.cycle);
-        reg_read(12'h214, passes_again);
+        env.reg_read(R_SCRUB_PASSES, passes_again);
       end while (passes_first != passes_again);
       passes = int'(passes_again);
-      bank = int'(data[30:24]);
-      addr = int'(data[19:0]);
-      if (bank >= NUM_BANKS || addr >= bank_rows(bank)) begin
-        env.readback_errors++;
-        $display("ERROR: SCRUB_POS bank %0d address %0d outside the banks", bank, addr);
-        s.word = 0;
-      end else begin
-        s.word = starts[bank] + addr;
-      end
+      s.word = position_word(data);
     endtask
 
     virtual task body();
@@ -6192,8 +5649,6 @@ package bw_top_tests_pkg;
       longint         longest;
       longint         longest_limit;
       longint         limit;
-      longint         used;
-      int             word;
       int             walked;
       int             needed;
       int             run;
@@ -6201,43 +5656,32 @@ package bw_top_tests_pkg;
 
       if (!$value$plusargs("headers=%d", count)) count = 20000;
       t = tgen.make(100, 60, 40, 40, 16);
-      env.load(t);
-      traffic.t = t;
+      load_traffic(t);
       traffic.fault_pct = 2;
       env.hdr.gap_pct = 0;
       env.mon.stall_pct = 0;
       env.axi.wait_idle();
 
-      reg_write(12'h020, 32'h3);
+      env.reg_write(R_CTRL, 32'h3);
       for (int i = 0; i < count; i++) env.offer(traffic.next());
       while (env.hdr.accepted < 64) @(posedge env.vif.clk);
 
       // position samples while headers are still waiting
-      reg_read(12'h110, slots[0]);
+      env.reg_read(R_MSLOT_LO, slots[0]);
       while (env.hdr.queue.size() > 64) begin
         sample(s, passes);
         chain.push_back(s);
         pass_of.push_back(passes);
         env.wait_cycles(24);
       end
-      reg_read(12'h110, slots[1]);
+      env.reg_read(R_MSLOT_LO, slots[1]);
       env.drain_results();
 
       span = env.hdr.last_accept - env.hdr.first_accept + 1;
       window = chain[chain.size() - 1].issued - chain[0].answered;
-      walked = (pass_of[pass_of.size() - 1] - pass_of[0]) * starts[NUM_BANKS] +
+      walked = (pass_of[pass_of.size() - 1] - pass_of[0]) * pass_words() +
                chain[chain.size() - 1].word - chain[0].word;
-      // words from the first position whose intervals fit in the window,
-      // less the word under way
-      needed = -1;
-      used = 0;
-      word = chain[0].word;
-      forever begin
-        used += word_cycles(word);
-        if (used > window) break;
-        needed++;
-        word = word == starts[NUM_BANKS] - 1 ? 0 : word + 1;
-      end
+      needed = needed_words(chain[0].word, window);
 
       // longest stay on one word, between the outer samples of the stay
       longest = 0;
@@ -6269,29 +5713,20 @@ package bw_top_tests_pkg;
       for (int b = bank_of(chain[0].word); b <= bank_of(chain[chain.size() - 1].word); b++)
         if (bank_rows(b) != 0)
           $display("scrub_load: bank %0d, return %0d cycles after the slot, %0d cycles per clean word",
-                   b, scrub_return(b), word_cycles(starts[b]));
+                   b, scrub_return(b), word_cost(starts[b]));
       $display("scrub_load: %0d position samples, longest stay %0d cycles (limit %0d)", chain.size(),
                longest, longest_limit);
-      if (needed < 1 || walked < needed) begin
-        env.readback_errors++;
-        $display("ERROR: scrub walked %0d words in a %0d-cycle window, at least %0d needed", walked,
-                 window, needed);
-      end
-      if (over != 0) begin
-        env.readback_errors++;
-        $display("ERROR: scrub position stayed too long %0d times", over);
-      end
+      if (needed < 1 || walked < needed)
+        fail($sformatf("scrub walked %0d words in a %0d-cycle window, at least %0d needed",
+                       walked, window, needed));
+      if (over != 0) fail($sformatf("scrub position stayed too long %0d times", over));
       // every word read takes a slot, and a span of n cycles holds at most
       // ceil(n / 16) of them
-      if (int'(slots[1] - slots[0]) < walked - 1) begin
-        env.readback_errors++;
-        $display("ERROR: %0d words walked in %0d maintenance slots", walked, slots[1] - slots[0]);
-      end
-      if (env.hdr.accepted < span - (span + 15) / 16) begin
-        env.readback_errors++;
-        $display("ERROR: %0d headers admitted in %0d cycles, at least %0d needed", env.hdr.accepted,
-                 span, span - (span + 15) / 16);
-      end
+      if (int'(slots[1] - slots[0]) < walked - 1)
+        fail($sformatf("%0d words walked in %0d maintenance slots", walked, slots[1] - slots[0]));
+      if (env.hdr.accepted < span - (span + 15) / 16)
+        fail($sformatf("%0d headers admitted in %0d cycles, at least %0d needed",
+                       env.hdr.accepted, span, span - (span + 15) / 16));
     endtask
   endclass
 
