@@ -701,6 +701,7 @@ Design                           Cells    Macros  Setup   Hold   Peak memory  Ru
 ``bw_hdr_result``                5,615    0       +1,102  +51    5.1 GB       18 min
 ``bw_hdr_entry``                 7,394    0       +410    +51    7.2 GB       22 min
 ``bw_em_pnr_host``               38,180   8       +667    +19    16.6 GB      58 min
+``bw_acl_walk_pnr_level:0``      41,958   12      +284    +1     15.3 GB      88 min
 ===============================  =======  ======  ======  =====  ===========  ========
 
 Parser step 4, the LPM result bank and the EM glue are layouts of tree
@@ -751,6 +752,20 @@ and +808 ps at the fast one, hold slack +40 and +19 ps. The clock insertion
 delay is 280 to 504 ps at the slow corner and 203 to 324 ps at the fast
 one. The 58 minutes and the 16.6 GB peak (16.2 GB in the router) are those
 of the resumed run. Its routed database was not kept after the run.
+
+The ACL walk level stands for the eight levels, which differ only in their
+bank numbers (section 6.2). Its third run (``make pnr
+PNR_UNITS=bw_acl_walk_pnr_level:0 PNR_CORES=6``) ran the whole flow in rows
+with 30 um channels at 25 percent utilization, the design area of
+39,590 um2 filling 25.6 percent of a 154,819 um2 core, beside the early
+steps of two other layouts. Its router left 13,627 violations after the
+first pass and 2,039, 1,496, 19, 1, 1 and none after the next six, and all
+45,135 nets are routed. Setup slack is +284 ps at the slow corner and
++793 ps at the fast one, hold slack +31 and +1 ps. The clock insertion
+delay is 427 to 655 ps at the slow corner and 272 to 438 ps at the fast
+one, so its latest flop is clocked 182 ps after the estimate of section 2,
+and that design was not laid out again with a larger estimate. The run
+took 88 minutes at a peak of 15.3 GB.
 
 The LPM read return slice and glue and the EM flow table's return merge,
 glue and entry compare after the cut of section 6.2 were laid out one after
@@ -2381,9 +2396,12 @@ minutes, twice as long as in the stopped run, because simulations shared
 the machine and the router held only an equal share of the cores until
 its scheduling priority was raised.
 
-The units without a finished layout are ``bw_lpm``, ``bw_em``,
-``bw_acl_walk`` and ``bw_acl_bucket``. They exceed 40,000 cells at
-BW_CFG_MIN (section 5.3) and are laid out as the designs of section 6.2.
+The units without a layout of every design are ``bw_lpm`` (its node
+stages and level-0 bank), ``bw_em`` (its flow choice banks) and
+``bw_acl_bucket`` (its banks). These units and the ACL walk exceed 40,000
+cells at BW_CFG_MIN (section 5.3) and are laid out as the designs of
+section 6.2. With its level the ACL walk has a passing layout of each of
+its designs.
 The update unit passes as its four designs and the parser as its eleven.
 The designs that pass are listed in section 6. Parser steps 3 and 2 were
 laid out on two and three threads beside placement runs and simulations.
@@ -2406,9 +2424,9 @@ Design                         Macros  Die        Global      Setup after   Hold
 ``bw_em_pnr_flow_choice:0``    8       317 um     no          -17 ps        none needed     detailed
                                                   overflow    (``sbe_o``)                   routing not
                                                                                             run
-``bw_acl_walk_pnr_level:0``    12      396 um     no          +97 ps        2,280 (1,273    stopped in
-                                                  overflow                  endpoints)      detailed
-                                                                                            routing
+``bw_acl_walk_pnr_level:0``    12      396 um     no          +97 ps        2,280 (1,273    pass in its
+                                                  overflow                  endpoints)      third run
+                                                                                            (section 6)
 ``bw_lpm_pnr_node:1``          18      514 um     not run     -698 ps at    13,869 (4,194   stopped in
                                                               clock tree    endpoints)      clock tree
                                                               synthesis                     synthesis
@@ -2519,6 +2537,8 @@ channels at 25 percent (table above), passed global routing with no
 overflow and +97 ps after repair, and its router was then stopped by the
 kernel for lack of memory at 10.7 GB in the first pass, while the EM host
 table's router beside it held 14.6 GB. So neither run has routed figures.
+The third run, with the same settings and no other router beside it,
+passes (section 6).
 
 The parser glue as it was before its entry and result registers became
 designs of their own (``bw_hdr_parse_pnr_glue``, 19,959 instances, 16,429 nets
