@@ -340,6 +340,14 @@ export BW_MACRO_CHANNEL    = 30
 export CORE_UTILIZATION    = 25
 endif
 
+# The flow choice bank passed setup after routing but missed hold at the
+# fast corner by 16 ps, from the operation FIFO into the macro data inputs,
+# after repair to a margin of zero before routing. It repairs hold to a
+# margin of 40 ps instead.
+ifeq ($(DESIGN_NAME),bw_em_pnr_flow_choice)
+export HOLD_SLACK_MARGIN = 40
+endif
+
 # The clock tree of an LPM node stage reached 818 ps at a macro and 1,137 ps
 # at a flop of node stage 15 (slow corner, after clock tree synthesis), more
 # than twice the estimate of syn/bw_top.sdc, and hold repair against that
