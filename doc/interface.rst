@@ -320,10 +320,9 @@ Bank    Name            Word                Rows (address)               Version
 ======  ==============  ==================  ===========================  ================
 
 Only the ECMP banks needed for the configuration's member count exist
-(ceil(members / 8)). Banks 54 to 69 are reserved for the trie prefix arrays
-of level 0 and stages 1 to 15, which are present only in builds with the
-split trie. In this release they hold no rows, like an ECMP bank that the
-build leaves out. Numbers 70 to 127 name no bank, and 127 (``BK_NONE``)
+(ceil(members / 8)). Banks 54 to 69 are the trie prefix arrays of level 0
+and stages 1 to 15, and each has the rows of the walk array of its level
+(LPM section 3). Numbers 70 to 127 name no bank, and 127 (``BK_NONE``)
 stands for no bank inside the block. A command that names an absent bank
 is refused, and the scrubber skips it. Software writes the version that is
 not current, and writes copy-on-write words only into free space. The

@@ -173,8 +173,7 @@ A malformed command is dropped together with its ``len`` data words,
 The checks are made in the order of the table, and the first failing one gives
 the code. Bank depths follow the configuration as given in the interface
 section, and an ECMP bank exists only below ceil(``CFG.ecmp_members`` / 8).
-The banks reserved for the trie prefix arrays (54 to 69) and the numbers 70
-to 127 name no bank that exists.
+The numbers 70 to 127 name no bank.
 
 ======  ===============  ====================================================
 Code    Name             Reason
