@@ -184,24 +184,28 @@ ACL_LEAFj              t_bucket
 ECMP stage s           t_ecmp
 =====================  ================================================
 
-R(b) in the shipped builds is given below. The ACL node and hash rows give
-R for level k, and an LPM level row gives R for both of its arrays.
+R(b) in the shipped builds is given below, as ``scrub_return`` of the
+top-level test package computes it from the functions of ``bw_pkg``. The
+ACL node and hash rows give R for level k, and the LPM node rows give R for
+the walk array LPM_Nk and the prefix array LPM_Pk of stage k.
 
 =====================  ==============  ==============  ==============
 Bank                   BW_CFG_MIN      BW_CFG_DEFAULT  BW_CFG_MAX
 =====================  ==============  ==============  ==============
 PROFILE                4               4               4
 VRF                    6               6               6
-LPM_L0, LPM_L0P        16              16              16
-LPM level 1, 2, 3      18, 20, 22      19, 23, 27      21, 25, 29
-LPM level 4 to 15      24 + 2 (k - 4)  29 + 2 (k - 4)  31 + 3 (k - 4)
-LPM_RES                48              53              67
+LPM_L0, LPM_L0P        17              17              17
+LPM_N1, N2, N3         19, 21, 23      19, 21, 23      22, 27, 32
+LPM_Nk, k = 4 to 15    25 + 2 (k - 4)  25 + 2 (k - 4)  34 + 2 (k - 4)
+LPM_P1, P2, P3         19, 21, 23      20, 22, 24      22, 27, 32
+LPM_Pk, k = 4 to 15    25 + 2 (k - 4)  25 + 2 (k - 4)  35 + 2 (k - 4)
+LPM_RES                49              50              60
 EM choice and stashes  16              16              16
 ACL_ROOT               14              14              14
 ACL_NODEk              16 + 4k         16 + 4k         17 + 5k
 ACL_HASHk              18 + 4k         18 + 4k         19 + 5k
 ACL_LEAFj              49              49              60
-ECMP stage s           51              57              88
+ECMP stage s           51              52              62
 =====================  ==============  ==============  ==============
 
 The scrubber requests the next read two cycles after a clean return, and a
@@ -226,7 +230,7 @@ Slot of a repaired word of bank b to the next slot     max(16, R(b) + 2) + 16
 =====================================================  ====================================
 
 A clean word of PROFILE or VRF thus takes 16 cycles and one of LPM_L0 or
-LPM_L0P 19 cycles in every shipped build.
+LPM_L0P 20 cycles in every shipped build.
 
 With commands arriving at one per 16 cycles, the slots of commands come
 between those of the scrubber, and a bound read is only known to have its
