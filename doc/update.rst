@@ -249,9 +249,10 @@ increments ``epoch_o`` in one cycle. Headers admitted from the next cycle carry
 the new epoch. The unit counts headers in flight per version, up on
 ``hdr_admit_i`` and down on ``res_push_i``. After a commit the previous
 version drains. ``status_o.drain_pending`` stays high until its count is zero,
-and then ``drain_count`` increments and ``evt_o.drain_done`` pulses. An
-old-version admit in the cycle after the commit is counted before the drain
-can end.
+and then ``drain_count`` increments and ``evt_o.drain_done`` pulses. A
+header is admitted with bit 0 of ``epoch_o`` of its admission cycle
+(``hdr_version_i``), so no header of the draining version is admitted after
+the commit, and an assertion checks this.
 
 While a drain is pending, a COMMIT waits at the head and every cycle of
 waiting adds one to ``status_o.drain_wait``. Writes to every bank, moves,

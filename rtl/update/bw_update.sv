@@ -216,10 +216,8 @@ module bw_update #(
   logic                  old_version;
   logic                  drain_done;
 
-  // An old-version admit in the cycle after a commit is still counted
   assign old_version = !epoch_o[0];
-  assign drain_done  = drain_pending && (inflight[old_version] == '0) &&
-                       !(hdr_admit_i && hdr_version_i == old_version);
+  assign drain_done  = drain_pending && (inflight[old_version] == '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -294,6 +292,14 @@ module bw_update #(
   endproperty
   a_epoch_steps_without_drain :
   assert property (p_epoch_steps_without_drain);
+
+  // Admission stamps a header with the current epoch, so no header of the
+  // draining version can arrive once its count has reached zero.
+  property p_admit_current_version;
+    @(posedge clk) disable iff (!rst_n) hdr_admit_i |-> hdr_version_i == epoch_o[0];
+  endproperty
+  a_admit_current_version :
+  assert property (p_admit_current_version);
 
   property p_commit_without_drain;
     @(posedge clk) disable iff (!rst_n) commit |-> !drain_pending;
