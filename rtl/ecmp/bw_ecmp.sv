@@ -182,8 +182,9 @@ module bw_ecmp #(
     assign bank_ret_valid[k] = bank_ret[k].valid;
   end
 
-  // A bank holds the fields of its last read while valid is low, so only a
-  // valid return may enter the OR.
+  // Done and read return of the member banks. The valid gate is kept
+  // although a bank return register already drives zero while its valid bit
+  // is low.
   always_comb begin
     done_o   = '0;
     rd_ret_o = '0;

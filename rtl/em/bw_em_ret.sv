@@ -14,6 +14,8 @@ module bw_em_ret #(
     output rd_ret_t               ret_o
 );
 
+  // The valid gate is kept although a bank return register already drives
+  // zero while its valid bit is low.
   always_comb begin
     ret_o = '0;
     for (int s = 0; s < SOURCES; s++) begin

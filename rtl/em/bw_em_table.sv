@@ -154,8 +154,7 @@ module bw_em_table #(
     done_o[BANK_STASH] = bank_done[SRC_STASH];
   end
 
-  // A bank holds the fields of its last read while valid is low, so only a
-  // valid return may enter the OR.
+  // read return merge, each return gated with its valid bit
   bw_em_ret #(
       .rd_ret_t(rd_ret_t)
   ) u_ret (

@@ -603,7 +603,8 @@ module bw_key_build #(
     done_o[BK_VRF]     = vrf_done;
   end
 
-  // A bank drives its return fields while invalid, so gate each before the OR.
+  // Read return of the two banks. The valid select is kept although a bank
+  // return register already drives zero while its valid bit is low.
   always_comb begin
     rd_ret_o = '0;
     if (profile_ret.valid) begin

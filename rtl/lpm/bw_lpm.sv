@@ -672,7 +672,8 @@ module bw_lpm #(
   // merge is split in RET_PARTS bit slices, each in a module of its own, so
   // that no layout of the unit takes every bank's full return. Each slice
   // takes the valid bits of all returns, so that a return enters it only
-  // while valid, as in the merge of whole returns.
+  // while valid, as in the merge of whole returns. The gate is kept although
+  // a bank return register already drives zero while its valid bit is low.
   logic [             SOURCES-1:0]                                           ret_valid;
   logic [             SOURCES-1:0][RET_PARTS*RET_PART_W-1:0]                 ret_source;
   logic [           RET_PARTS-1:0][             SOURCES-1:0][RET_PART_W-1:0] ret_slice;

@@ -18,7 +18,9 @@ module bw_lpm_ret #(
     output logic [ PART_W-1:0]             ret_o
 );
 
-  // one maintenance read is in flight at a time
+  // One maintenance read is in flight at a time. The valid gate is kept
+  // although a bank return register already drives zero while its valid bit
+  // is low.
   always_comb begin
     ret_o = '0;
     for (int s = 0; s < SOURCES; s++) begin
