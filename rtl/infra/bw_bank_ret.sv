@@ -126,6 +126,9 @@ module bw_bank_ret #(
     end
   end
 
+  // Valid needs a reset and the return fields do not, so rd_ret_o takes
+  // valid from ret_valid_q, and the valid field of ret_q is a constant zero
+  // that nothing reads.
   always_ff @(posedge clk) begin
     ret_q.valid <= 1'b0;
     ret_q.kind  <= mnt_kind_q;

@@ -326,6 +326,9 @@ module bw_update_exec #(
     end
   end
 
+  // Valid needs a reset and the data fields do not, so mop_o takes valid
+  // from mop_valid, and the valid field of mop_q is a constant zero that
+  // nothing reads.
   always_ff @(posedge clk) begin
     mop_q.valid <= 1'b0;
     mop_q.kind  <= push_kind;
