@@ -413,14 +413,28 @@ module bw_update_exec #(
 
   localparam int RB_IDX_W = $clog2(WORD_BEATS + 2);
 
-  logic [     CMD_W-1:0]            rb_head_word;
-  logic [WORD_BEATS-1:0][CMD_W-1:0] rb_data;
-  logic [  RB_IDX_W-1:0]            rb_left;
-  logic [  RB_IDX_W-1:0]            rb_index;
-  logic [ RB_NEED_W-1:0]            rd_words;
-  logic                             ret_read;
-  logic                             ret_other;
-  logic                             read_push;
+  // Read-back header word (Table Update, section 4.4): marker, sbe and dbe,
+  // then bank, address and length in the command header positions
+  typedef struct packed {
+    logic              marker;
+    logic              sbe;
+    logic              dbe;
+    logic [4:0]        rsvd0;
+    logic [BANK_W-1:0] bank;
+    logic              rsvd1;
+    logic [ADDR_W-1:0] addr;
+    logic [3:0]        len;     // data words that follow
+    logic [87:0]       rsvd2;
+  } rb_head_t;
+
+  rb_head_t                             rb_head;
+  logic     [WORD_BEATS-1:0][CMD_W-1:0] rb_data;
+  logic     [  RB_IDX_W-1:0]            rb_left;
+  logic     [  RB_IDX_W-1:0]            rb_index;
+  logic     [ RB_NEED_W-1:0]            rd_words;
+  logic                                 ret_read;
+  logic                                 ret_other;
+  logic                                 read_push;
 
   assign ret_read  = rd_ret_i.valid && rd_ret_i.kind == MOP_READ;
   assign ret_other = rd_ret_i.valid && rd_ret_i.kind != MOP_READ;
@@ -455,23 +469,21 @@ module bw_update_exec #(
     end
   end
 
-  // Read-back header: marker, sbe, dbe, then bank, address and length in the
-  // command header positions
   always_ff @(posedge clk) begin
     if (ret_read) begin
-      rb_head_word          <= '0;
-      rb_head_word[127]     <= 1'b1;
-      rb_head_word[126]     <= rd_ret_i.sbe;
-      rb_head_word[125]     <= rd_ret_i.dbe;
-      rb_head_word[119:113] <= rd_ret_i.bank;
-      rb_head_word[111:92]  <= rd_ret_i.addr;
-      rb_head_word[91:88]   <= 4'(rd_words - RB_NEED_W'(1));
-      rb_data               <= rd_ret_i.data;
+      rb_head        <= '0;
+      rb_head.marker <= 1'b1;
+      rb_head.sbe    <= rd_ret_i.sbe;
+      rb_head.dbe    <= rd_ret_i.dbe;
+      rb_head.bank   <= rd_ret_i.bank;
+      rb_head.addr   <= rd_ret_i.addr;
+      rb_head.len    <= 4'(rd_words - RB_NEED_W'(1));
+      rb_data        <= rd_ret_i.data;
     end
   end
 
   assign rb_push_o = (rb_left != '0);
-  assign rb_word_o = (rb_index == '0) ? rb_head_word : rb_data[rb_index-RB_IDX_W'(1)];
+  assign rb_word_o = (rb_index == '0) ? rb_head : rb_data[rb_index-RB_IDX_W'(1)];
 
   // Scrub returns go straight to the scrubber
   rd_ret_t scrub_ret_q;
@@ -513,6 +525,10 @@ module bw_update_exec #(
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  if ($bits(rb_head_t) != CMD_W) begin : g_rb_head_width
+    $error("the read-back header is not one command word");
+  end
+
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_credit_check
     property p_credit_range;
       @(posedge clk) disable iff (!rst_n) credit[b] <= CREDIT_W'(MOP_FIFO_DEPTH);
