@@ -101,19 +101,19 @@ module bw_update_exec #(
   assign rb_room = ({1'b0, rb_level_i} + (RB_CW + 1)'(rb_need)) <= (RB_CW + 1)'(CFG.rb_queue_depth);
 
   // Command side of the bind
-  logic              cmd_push;
-  logic [       1:0] cmd_kind;
-  logic [BANK_W-1:0] cmd_bank;
-  logic [ADDR_W-1:0] cmd_addr;
-  logic              cmd_poison;
-  logic              cmd_zero;
-  logic              finish;
-  logic              wait_drain;
-  logic              commit;
-  logic              mark_start;
-  logic              mark_done;
-  logic              hold_set;
-  logic              hold_clear;
+  logic                      cmd_push;
+  bw_mop_kind_e              cmd_kind;
+  logic         [BANK_W-1:0] cmd_bank;
+  logic         [ADDR_W-1:0] cmd_addr;
+  logic                      cmd_poison;
+  logic                      cmd_zero;
+  logic                      finish;
+  logic                      wait_drain;
+  logic                      commit;
+  logic                      mark_start;
+  logic                      mark_done;
+  logic                      hold_set;
+  logic                      hold_clear;
 
   always_comb begin
     cmd_push   = 1'b0;
@@ -293,10 +293,10 @@ module bw_update_exec #(
   // Operation push
   // ===========================================================================
 
-  logic              push;
-  logic [BANK_W-1:0] push_bank;
-  logic [       1:0] push_kind;
-  logic [ BANKS-1:0] push_mask;
+  logic                      push;
+  logic         [BANK_W-1:0] push_bank;
+  bw_mop_kind_e              push_kind;
+  logic         [ BANKS-1:0] push_mask;
 
   assign push = cmd_push || wb_go || rd_go;
 
