@@ -1403,7 +1403,7 @@ Row    Closure            Proof command or reason
 =====  =================  ==========================================================
 M32    Proved equivalent  ``python3 dv/mutants/equiv.py M32 --top bw_hdr_step
                           --param STEP=8``. The mutant pads ``win_i`` with more
-                          zeros than ``hb`` holds, and the assignment keeps the
+                          zeros than ``head`` holds, and the assignment keeps the
                           low HEAD_W bits, which are the same zeros and
                           ``win_i``. Only STEP 8 has a window narrower than the
                           header view.

@@ -84,7 +84,7 @@ module bw_acl_match (
   // ===========================================================================
 
   logic                        live_f;
-  logic         [FM_COUNT-1:0] fmatch_f;
+  logic         [FM_COUNT-1:0] field_match_f;
   bw_acl_cand_t                cand_f;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -96,17 +96,19 @@ module bw_acl_match (
   end
 
   always_ff @(posedge clk) begin
-    fmatch_f[FM_SRC] <= addr_match(rule_c.src, key_i.v[AF_SRC], key_i.src);
-    fmatch_f[FM_DST] <= addr_match(rule_c.dst, key_i.v[AF_DST], key_i.dst);
-    fmatch_f[FM_SPORT] <= range_match(rule_c.sport, key_i.v[AF_SPORT], key_i.sport);
-    fmatch_f[FM_DPORT] <= range_match(rule_c.dport, key_i.v[AF_DPORT], key_i.dport);
-    fmatch_f[FM_PROTO] <= mask_match(rule_c.proto, key_i.v[AF_PROTO], key_i.proto, 8'hFF);
-    fmatch_f[FM_DSCP] <= mask_match(rule_c.dscp, key_i.v[AF_DSCP], 8'(key_i.dscp), 8'h3F);
-    fmatch_f[FM_TCPFLAGS] <= mask_match(
+    field_match_f[FM_SRC] <= addr_match(rule_c.src, key_i.v[AF_SRC], key_i.src);
+    field_match_f[FM_DST] <= addr_match(rule_c.dst, key_i.v[AF_DST], key_i.dst);
+    field_match_f[FM_SPORT] <= range_match(rule_c.sport, key_i.v[AF_SPORT], key_i.sport);
+    field_match_f[FM_DPORT] <= range_match(rule_c.dport, key_i.v[AF_DPORT], key_i.dport);
+    field_match_f[FM_PROTO] <= mask_match(rule_c.proto, key_i.v[AF_PROTO], key_i.proto, 8'hFF);
+    field_match_f[FM_DSCP] <= mask_match(rule_c.dscp, key_i.v[AF_DSCP], 8'(key_i.dscp), 8'h3F);
+    field_match_f[FM_TCPFLAGS] <= mask_match(
         rule_c.tcp_flags, key_i.v[AF_TCPFLAGS], key_i.tcp_flags, 8'hFF
     );
-    fmatch_f[FM_INPORT] <= mask_match(rule_c.inport, key_i.v[AF_INPORT], 8'(key_i.inport), 8'h3F);
-    fmatch_f[FM_FLAGS] <= mask_match(rule_c.flags, key_i.v[AF_FLAGS], 8'(key_i.flags), 8'h03);
+    field_match_f[FM_INPORT] <= mask_match(
+        rule_c.inport, key_i.v[AF_INPORT], 8'(key_i.inport), 8'h3F
+    );
+    field_match_f[FM_FLAGS] <= mask_match(rule_c.flags, key_i.v[AF_FLAGS], 8'(key_i.flags), 8'h03);
     cand_f.match <= 1'b0;
     cand_f.rule <= rule_c.rule;
     cand_f.action <= rule_c.action;
@@ -120,7 +122,7 @@ module bw_acl_match (
 
   always_comb begin
     cand_o       = cand_f;
-    cand_o.match = live_f && (&fmatch_f);
+    cand_o.match = live_f && (&field_match_f);
   end
 
   // ===========================================================================

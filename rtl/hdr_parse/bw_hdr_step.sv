@@ -26,12 +26,12 @@ module bw_hdr_step #(
   // Header bytes
   // ===========================================================================
 
-  logic [HEAD_BYTES-1:0][7:0] hb;
+  logic [HEAD_BYTES-1:0][7:0] head;
 
   if (WIN_IN >= HEAD_BYTES) begin : g_head_cut
-    assign hb = win_i[HEAD_W-1:0];
+    assign head = win_i[HEAD_W-1:0];
   end else begin : g_head_pad
-    assign hb = {{(HEAD_W - WIN_IN * 8) {1'b0}}, win_i};
+    assign head = {{(HEAD_W - WIN_IN * 8) {1'b0}}, win_i};
   end
 
   // ===========================================================================
@@ -69,18 +69,18 @@ module bw_hdr_step #(
   logic        l2_etype_ok;
   logic [ 4:0] l2_size;
 
-  assign tag0 = ({hb[12], hb[13]} == TPID_STAG) || ({hb[12], hb[13]} == TPID_CTAG);
-  assign tag1 = tag0 && ({hb[16], hb[17]} == TPID_CTAG);
+  assign tag0 = ({head[12], head[13]} == TPID_STAG) || ({head[12], head[13]} == TPID_CTAG);
+  assign tag1 = tag0 && ({head[16], head[17]} == TPID_CTAG);
 
   always_comb begin
     if (tag1) begin
-      l2_etype = {hb[20], hb[21]};
+      l2_etype = {head[20], head[21]};
       l2_size  = 5'(SIZE_ETH + 2 * SIZE_TAG);
     end else if (tag0) begin
-      l2_etype = {hb[16], hb[17]};
+      l2_etype = {head[16], head[17]};
       l2_size  = 5'(SIZE_ETH + SIZE_TAG);
     end else begin
-      l2_etype = {hb[12], hb[13]};
+      l2_etype = {head[12], head[13]};
       l2_size  = 5'(SIZE_ETH);
     end
   end
@@ -99,12 +99,12 @@ module bw_hdr_step #(
   logic [ 7:0] v4_proto;
   logic [ 5:0] v4_size_words;
 
-  assign v4_version    = hb[0][7:4];
-  assign v4_ihl        = hb[0][3:0];
-  assign v4_total      = {hb[2], hb[3]};
-  assign v4_mf         = hb[6][5];
-  assign v4_frag_off   = {hb[6][4:0], hb[7]};
-  assign v4_proto      = hb[9];
+  assign v4_version    = head[0][7:4];
+  assign v4_ihl        = head[0][3:0];
+  assign v4_total      = {head[2], head[3]};
+  assign v4_mf         = head[6][5];
+  assign v4_frag_off   = {head[6][4:0], head[7]};
+  assign v4_proto      = head[9];
   assign v4_size_words = {v4_ihl, 2'b00};
 
   // ===========================================================================
@@ -119,13 +119,13 @@ module bw_hdr_step #(
   logic [12:0] frag_off;
   logic        frag_more;
 
-  assign v6_version = hb[0][7:4];
-  assign v6_payload = {hb[4], hb[5]};
-  assign v6_next    = hb[6];
-  assign ext_next   = hb[0];
-  assign ext_size   = {1'b0, hb[1], 3'b000} + 12'(SIZE_EXT);
-  assign frag_off   = {hb[2], hb[3][7:3]};
-  assign frag_more  = hb[3][0];
+  assign v6_version = head[0][7:4];
+  assign v6_payload = {head[4], head[5]};
+  assign v6_next    = head[6];
+  assign ext_next   = head[0];
+  assign ext_size   = {1'b0, head[1], 3'b000} + 12'(SIZE_EXT);
+  assign frag_off   = {head[2], head[3][7:3]};
+  assign frag_more  = head[3][0];
 
   logic [127:0] v6_src;
   logic [127:0] v6_dst;
@@ -133,8 +133,8 @@ module bw_hdr_step #(
   // addresses are big-endian, byte 8 and byte 24 on top
   always_comb begin
     for (int i = 0; i < 16; i++) begin
-      v6_src[127-8*i-:8] = hb[8+i];
-      v6_dst[127-8*i-:8] = hb[24+i];
+      v6_src[127-8*i-:8] = head[8+i];
+      v6_dst[127-8*i-:8] = head[24+i];
     end
   end
 
@@ -148,11 +148,11 @@ module bw_hdr_step #(
   logic [15:0] udp_len;
   logic        vxlan_iflag;
 
-  assign l4_sport    = {hb[0], hb[1]};
-  assign l4_dport    = {hb[2], hb[3]};
-  assign tcp_doff    = hb[12][7:4];
-  assign udp_len     = {hb[4], hb[5]};
-  assign vxlan_iflag = |(hb[0] & VXLAN_IFLAG);
+  assign l4_sport    = {head[0], head[1]};
+  assign l4_dport    = {head[2], head[3]};
+  assign tcp_doff    = head[12][7:4];
+  assign udp_len     = {head[4], head[5]};
+  assign vxlan_iflag = |(head[0] & VXLAN_IFLAG);
 
   // ===========================================================================
   // Sizes and region ends
@@ -425,26 +425,26 @@ module bw_hdr_step #(
       case (walk_i.kind)
         KIND_L2: begin
           fields.dmac_v    = 1'b1;
-          fields.dmac      = {hb[0], hb[1], hb[2], hb[3], hb[4], hb[5]};
+          fields.dmac      = {head[0], head[1], head[2], head[3], head[4], head[5]};
           fields.smac_v    = 1'b1;
-          fields.smac      = {hb[6], hb[7], hb[8], hb[9], hb[10], hb[11]};
+          fields.smac      = {head[6], head[7], head[8], head[9], head[10], head[11]};
           fields.vlan0_v   = tag0;
-          fields.vlan0_tci = tag0 ? {hb[14], hb[15]} : '0;
+          fields.vlan0_tci = tag0 ? {head[14], head[15]} : '0;
           fields.vlan1_v   = tag1;
-          fields.vlan1_tci = tag1 ? {hb[18], hb[19]} : '0;
+          fields.vlan1_tci = tag1 ? {head[18], head[19]} : '0;
           fields.etype_v   = 1'b1;
           fields.etype     = l2_etype;
         end
         KIND_IPV4: begin
           fields.ipv4      = 1'b1;
           fields.src_v     = 1'b1;
-          fields.src       = {hb[12], hb[13], hb[14], hb[15], 96'd0};
+          fields.src       = {head[12], head[13], head[14], head[15], 96'd0};
           fields.dst_v     = 1'b1;
-          fields.dst       = {hb[16], hb[17], hb[18], hb[19], 96'd0};
+          fields.dst       = {head[16], head[17], head[18], head[19], 96'd0};
           fields.dscp_v    = 1'b1;
-          fields.dscp      = hb[1][7:2];
+          fields.dscp      = head[1][7:2];
           fields.ttl_v     = 1'b1;
-          fields.ttl       = hb[8];
+          fields.ttl       = head[8];
           fields.frag_v    = 1'b1;
           fields.is_frag   = v4_mf || (v4_frag_off != '0);
           fields.frag_off  = v4_frag_off;
@@ -458,9 +458,9 @@ module bw_hdr_step #(
           fields.dst_v     = 1'b1;
           fields.dst       = v6_dst;
           fields.dscp_v    = 1'b1;
-          fields.dscp      = {hb[0][3:0], hb[1][7:6]};
+          fields.dscp      = {head[0][3:0], head[1][7:6]};
           fields.ttl_v     = 1'b1;
-          fields.ttl       = hb[7];
+          fields.ttl       = head[7];
           fields.frag_v    = 1'b1;
           fields.is_frag   = 1'b0;
           fields.frag_off  = '0;
@@ -482,7 +482,7 @@ module bw_hdr_step #(
           fields.dport_v     = 1'b1;
           fields.dport       = l4_dport;
           fields.tcp_flags_v = 1'b1;
-          fields.tcp_flags   = hb[13];
+          fields.tcp_flags   = head[13];
         end
         KIND_UDP: begin
           fields.sport_v = 1'b1;
@@ -492,12 +492,12 @@ module bw_hdr_step #(
         end
         KIND_ICMP: begin
           fields.icmp_v    = 1'b1;
-          fields.icmp_type = hb[0];
-          fields.icmp_code = hb[1];
+          fields.icmp_type = head[0];
+          fields.icmp_code = head[1];
         end
         KIND_VXLAN: begin
           acc_next.vxlan_v = vxlan_iflag;
-          acc_next.vni     = vxlan_iflag ? {hb[4], hb[5], hb[6]} : '0;
+          acc_next.vni     = vxlan_iflag ? {head[4], head[5], head[6]} : '0;
         end
         default: ;
       endcase

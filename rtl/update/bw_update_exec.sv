@@ -57,7 +57,7 @@ module bw_update_exec #(
   // ===========================================================================
 
   logic [  CREDIT_W-1:0] credit    [NUM_BANKS];
-  logic [     BANKS-1:0] pend;
+  logic [     BANKS-1:0] pending;
   logic [BANK_CODES-1:0] bank_free;
   logic                  hold;
   logic                  grant;
@@ -66,14 +66,14 @@ module bw_update_exec #(
   // among them) reads as busy instead of indexing past the vector.
   for (genvar b = 0; b < BANK_CODES; b++) begin : g_free
     if (b < NUM_BANKS) begin : g_bank
-      assign bank_free[b] = (credit[b] != '0) && !pend[b];
+      assign bank_free[b] = (credit[b] != '0) && !pending[b];
     end else begin : g_none
       assign bank_free[b] = 1'b0;
     end
   end
 
   assign grant        = mslot_grant_i && mslot_req_o;
-  assign mslot_mask_o = pend;
+  assign mslot_mask_o = pending;
 
   // ===========================================================================
   // Command in execution
@@ -150,7 +150,7 @@ module bw_update_exec #(
           OP_COMMIT: begin
             if (drain_pending_i) begin
               wait_drain = 1'b1;
-            end else if (pend == '0) begin
+            end else if (pending == '0) begin
               commit = 1'b1;
               finish = 1'b1;
             end
@@ -355,21 +355,21 @@ module bw_update_exec #(
 
   // Pending mask, hold and request; an op bound in the grant cycle starts
   // the next mask
-  logic [BANKS-1:0] pend_next;
+  logic [BANKS-1:0] pending_next;
   logic             hold_next;
 
-  assign pend_next = (grant ? '0 : pend) | push_mask;
-  assign hold_next = (hold || hold_set) && !hold_clear;
+  assign pending_next = (grant ? '0 : pending) | push_mask;
+  assign hold_next    = (hold || hold_set) && !hold_clear;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pend        <= '0;
+      pending     <= '0;
       hold        <= 1'b0;
       mslot_req_o <= 1'b0;
     end else begin
-      pend        <= pend_next;
+      pending     <= pending_next;
       hold        <= hold_next;
-      mslot_req_o <= (pend_next != '0) && !hold_next;
+      mslot_req_o <= (pending_next != '0) && !hold_next;
     end
   end
 
@@ -570,7 +570,7 @@ module bw_update_exec #(
   assert property (p_move_return);
 
   property p_grant_needs_request;
-    @(posedge clk) disable iff (!rst_n) mslot_grant_i |-> mslot_req_o && pend != '0;
+    @(posedge clk) disable iff (!rst_n) mslot_grant_i |-> mslot_req_o && pending != '0;
   endproperty
   a_grant_needs_request :
   assert property (p_grant_needs_request);
@@ -600,7 +600,7 @@ module bw_update_exec #(
   assert property (p_scrub_wb_bank);
 
   property p_mask_in_range;
-    @(posedge clk) disable iff (!rst_n) (pend >> NUM_BANKS) == '0;
+    @(posedge clk) disable iff (!rst_n) (pending >> NUM_BANKS) == '0;
   endproperty
   a_mask_in_range :
   assert property (p_mask_in_range);
