@@ -36,11 +36,13 @@ module bw_route_sel #(
   // The exception and both EM hits outrank the LPM, and the VRF default only
   // stands in for an LPM miss. All of them are known a cycle before the LPM
   // result, so they are resolved and registered first.
-  route_sel_t early_d;
-  logic       early_final_d;
-  route_sel_t early_q;
-  logic       early_final_q;
-  bw_err_t    em_err_q;
+  route_sel_t              early_d;
+  logic                    early_final_d;
+  route_sel_t              early_q;
+  logic                    early_final_q;
+  logic                    em_dbe_q;
+  logic       [BANK_W-1:0] em_bank_q;
+  bw_err_t                 em_err;
 
   always_comb begin
     early_d       = '0;
@@ -65,15 +67,21 @@ module bw_route_sel #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       early_final_q <= 1'b0;
+      early_q       <= '0;
+      em_dbe_q      <= 1'b0;
     end else begin
       early_final_q <= early_final_d;
+      early_q       <= early_d;
+      em_dbe_q      <= em_i.err.dbe;
     end
   end
 
+  // the bank only names the error that dbe flags
   always_ff @(posedge clk) begin
-    early_q  <= early_d;
-    em_err_q <= em_i.err;
+    em_bank_q <= em_i.err.bank;
   end
+
+  assign em_err = '{dbe: em_dbe_q, bank: em_bank_q};
 
   // ===========================================================================
   // LPM route, in the ECMP access cycle
@@ -90,10 +98,10 @@ module bw_route_sel #(
 
     // lower bank of the two lookup errors
     route_o.err = '0;
-    if (lpm_i.err.dbe && (!em_err_q.dbe || (lpm_i.err.bank <= em_err_q.bank))) begin
+    if (lpm_i.err.dbe && (!em_err.dbe || (lpm_i.err.bank <= em_err.bank))) begin
       route_o.err = lpm_i.err;
-    end else if (em_err_q.dbe) begin
-      route_o.err = em_err_q;
+    end else if (em_err.dbe) begin
+      route_o.err = em_err;
     end
   end
 
