@@ -1,3 +1,6 @@
+// =============================================================================
+// bw_top.f : source files of bw_top in compile order
+// =============================================================================
 rtl/pkg/bw_pkg.sv
 rtl/infra/bw_sim_pkg.sv
 rtl/infra/bw_sram_1rw.sv
