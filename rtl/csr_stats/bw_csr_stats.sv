@@ -3,13 +3,12 @@
 // =============================================================================
 
 module bw_csr_stats #(
-    parameter bw_pkg::bw_cfg_t CFG     = bw_pkg::BW_CFG_DEFAULT,
-    parameter int              AXIL_AW = 12
+    parameter bw_pkg::bw_cfg_t CFG = bw_pkg::BW_CFG_DEFAULT
 ) (
     input  logic                                         clk,
     input  logic                                         rst_n,
     // register port
-    input  logic                   [        AXIL_AW-1:0] s_axil_awaddr,
+    input  logic                   [bw_pkg::AXIL_AW-1:0] s_axil_awaddr,
     input  logic                                         s_axil_awvalid,
     output logic                                         s_axil_awready,
     input  logic                   [               31:0] s_axil_wdata,
@@ -19,7 +18,7 @@ module bw_csr_stats #(
     output logic                   [                1:0] s_axil_bresp,
     output logic                                         s_axil_bvalid,
     input  logic                                         s_axil_bready,
-    input  logic                   [        AXIL_AW-1:0] s_axil_araddr,
+    input  logic                   [bw_pkg::AXIL_AW-1:0] s_axil_araddr,
     input  logic                                         s_axil_arvalid,
     output logic                                         s_axil_arready,
     output logic                   [               31:0] s_axil_rdata,
@@ -56,42 +55,42 @@ module bw_csr_stats #(
   // Register map
   // ===========================================================================
 
-  localparam logic [11:0] A_ID = 12'h000;
-  localparam logic [11:0] A_VERSION = 12'h004;
-  localparam logic [11:0] A_CONFIG0 = 12'h008;
-  localparam logic [11:0] A_CONFIG1 = 12'h00C;
-  localparam logic [11:0] A_CONFIG2 = 12'h010;
-  localparam logic [11:0] A_CONFIG3 = 12'h014;
-  localparam logic [11:0] A_CONFIG4 = 12'h018;
-  localparam logic [11:0] A_CONFIG5 = 12'h01C;
-  localparam logic [11:0] A_CTRL = 12'h020;
-  localparam logic [11:0] A_STATUS = 12'h024;
-  localparam logic [11:0] A_EPOCH = 12'h028;
-  localparam logic [11:0] A_SEQ_DONE = 12'h02C;
-  localparam logic [11:0] A_CMD_ERR = 12'h030;
-  localparam logic [11:0] A_DRAIN_COUNT = 12'h034;
-  localparam logic [11:0] A_DRAIN_WAIT = 12'h038;
-  localparam logic [11:0] A_WRITES = 12'h03C;
-  localparam logic [11:0] A_IRQ_STATUS = 12'h040;
-  localparam logic [11:0] A_IRQ_ENABLE = 12'h044;
-  localparam logic [11:0] A_TKEY0 = 12'h080;
-  localparam logic [11:0] A_ADMIT_LO = 12'h100;
-  localparam logic [11:0] A_ADMIT_HI = 12'h104;
-  localparam logic [11:0] A_RESULT_LO = 12'h108;
-  localparam logic [11:0] A_RESULT_HI = 12'h10C;
-  localparam logic [11:0] A_MSLOT_LO = 12'h110;
-  localparam logic [11:0] A_MSLOT_HI = 12'h114;
-  localparam logic [11:0] A_EXC_COUNT0 = 12'h180;
-  localparam logic [11:0] A_ECC_LOG_HEAD = 12'h200;
-  localparam logic [11:0] A_ECC_LOG_STATUS = 12'h204;
-  localparam logic [11:0] A_ECC_LOG_POP = 12'h208;
-  localparam logic [11:0] A_ECC_COUNT_SEL = 12'h20C;
-  localparam logic [11:0] A_ECC_COUNT = 12'h210;
-  localparam logic [11:0] A_SCRUB_PASSES = 12'h214;
-  localparam logic [11:0] A_SCRUB_POS = 12'h218;
-  localparam logic [11:0] A_RULE_SEL = 12'h300;
-  localparam logic [11:0] A_RULE_CNT_LO = 12'h304;
-  localparam logic [11:0] A_RULE_CNT_HI = 12'h308;
+  localparam logic [AXIL_AW-1:0] A_ID = 'h000;
+  localparam logic [AXIL_AW-1:0] A_VERSION = 'h004;
+  localparam logic [AXIL_AW-1:0] A_CONFIG0 = 'h008;
+  localparam logic [AXIL_AW-1:0] A_CONFIG1 = 'h00C;
+  localparam logic [AXIL_AW-1:0] A_CONFIG2 = 'h010;
+  localparam logic [AXIL_AW-1:0] A_CONFIG3 = 'h014;
+  localparam logic [AXIL_AW-1:0] A_CONFIG4 = 'h018;
+  localparam logic [AXIL_AW-1:0] A_CONFIG5 = 'h01C;
+  localparam logic [AXIL_AW-1:0] A_CTRL = 'h020;
+  localparam logic [AXIL_AW-1:0] A_STATUS = 'h024;
+  localparam logic [AXIL_AW-1:0] A_EPOCH = 'h028;
+  localparam logic [AXIL_AW-1:0] A_SEQ_DONE = 'h02C;
+  localparam logic [AXIL_AW-1:0] A_CMD_ERR = 'h030;
+  localparam logic [AXIL_AW-1:0] A_DRAIN_COUNT = 'h034;
+  localparam logic [AXIL_AW-1:0] A_DRAIN_WAIT = 'h038;
+  localparam logic [AXIL_AW-1:0] A_WRITES = 'h03C;
+  localparam logic [AXIL_AW-1:0] A_IRQ_STATUS = 'h040;
+  localparam logic [AXIL_AW-1:0] A_IRQ_ENABLE = 'h044;
+  localparam logic [AXIL_AW-1:0] A_TKEY0 = 'h080;
+  localparam logic [AXIL_AW-1:0] A_ADMIT_LO = 'h100;
+  localparam logic [AXIL_AW-1:0] A_ADMIT_HI = 'h104;
+  localparam logic [AXIL_AW-1:0] A_RESULT_LO = 'h108;
+  localparam logic [AXIL_AW-1:0] A_RESULT_HI = 'h10C;
+  localparam logic [AXIL_AW-1:0] A_MSLOT_LO = 'h110;
+  localparam logic [AXIL_AW-1:0] A_MSLOT_HI = 'h114;
+  localparam logic [AXIL_AW-1:0] A_EXC_COUNT0 = 'h180;
+  localparam logic [AXIL_AW-1:0] A_ECC_LOG_HEAD = 'h200;
+  localparam logic [AXIL_AW-1:0] A_ECC_LOG_STATUS = 'h204;
+  localparam logic [AXIL_AW-1:0] A_ECC_LOG_POP = 'h208;
+  localparam logic [AXIL_AW-1:0] A_ECC_COUNT_SEL = 'h20C;
+  localparam logic [AXIL_AW-1:0] A_ECC_COUNT = 'h210;
+  localparam logic [AXIL_AW-1:0] A_SCRUB_PASSES = 'h214;
+  localparam logic [AXIL_AW-1:0] A_SCRUB_POS = 'h218;
+  localparam logic [AXIL_AW-1:0] A_RULE_SEL = 'h300;
+  localparam logic [AXIL_AW-1:0] A_RULE_CNT_LO = 'h304;
+  localparam logic [AXIL_AW-1:0] A_RULE_CNT_HI = 'h308;
 
   localparam logic [31:0] ID_VALUE = 32'h4257_4143;
   localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
@@ -149,20 +148,20 @@ module bw_csr_stats #(
   // AXI4-Lite channels
   // ===========================================================================
 
-  logic        alive;
-  logic        aw_held;
-  logic [11:0] aw_addr;
-  logic        w_held;
-  logic [31:0] w_data;
-  logic [ 3:0] w_strb;
-  logic        ar_held;
-  logic [11:0] ar_addr;
-  logic        wr_go;
-  logic        rd_go;
-  logic        wr_hit;
-  logic        rd_hit;
-  logic [31:0] rd_value;
-  logic [31:0] wr_mask;
+  logic               alive;
+  logic               aw_held;
+  logic [AXIL_AW-1:0] aw_addr;
+  logic               w_held;
+  logic [       31:0] w_data;
+  logic [        3:0] w_strb;
+  logic               ar_held;
+  logic [AXIL_AW-1:0] ar_addr;
+  logic               wr_go;
+  logic               rd_go;
+  logic               wr_hit;
+  logic               rd_hit;
+  logic [       31:0] rd_value;
+  logic [       31:0] wr_mask;
 
   // Ready stays low in reset and for the cycle after, through alive
   assign s_axil_awready = alive && !aw_held;
@@ -221,14 +220,14 @@ module bw_csr_stats #(
 
   always_ff @(posedge clk) begin
     if (s_axil_awvalid && s_axil_awready) begin
-      aw_addr <= 12'(s_axil_awaddr) & ~12'h3;
+      aw_addr <= s_axil_awaddr & ~AXIL_AW'(3);
     end
     if (s_axil_wvalid && s_axil_wready) begin
       w_data <= s_axil_wdata;
       w_strb <= s_axil_wstrb;
     end
     if (s_axil_arvalid && s_axil_arready) begin
-      ar_addr <= 12'(s_axil_araddr) & ~12'h3;
+      ar_addr <= s_axil_araddr & ~AXIL_AW'(3);
     end
     if (rd_go) begin
       s_axil_rdata <= rd_hit ? rd_value : '0;
@@ -279,9 +278,9 @@ module bw_csr_stats #(
       sel_read_only = 1'b1;
 
       default: begin
-        sel_read_only = (aw_addr >= A_EXC_COUNT0) && (aw_addr < A_EXC_COUNT0 + 12'(4 * EXC_COUNTERS));
+        sel_read_only = (aw_addr >= A_EXC_COUNT0) && (aw_addr < A_EXC_COUNT0 + AXIL_AW'(4 * EXC_COUNTERS));
         for (int n = 0; n < TKEY_REGS; n++) begin
-          if (aw_addr == A_TKEY0 + 12'(4 * n)) sel_tkey[n] = 1'b1;
+          if (aw_addr == A_TKEY0 + AXIL_AW'(4 * n)) sel_tkey[n] = 1'b1;
         end
       end
     endcase
@@ -462,7 +461,7 @@ module bw_csr_stats #(
       traffic_hi <= '0;
     end else if (rd_go) begin
       for (int t = 0; t < TRAFFIC; t++) begin
-        if (ar_addr == A_ADMIT_LO + 12'(8 * t)) begin
+        if (ar_addr == A_ADMIT_LO + AXIL_AW'(8 * t)) begin
           traffic_hi[t] <= traffic[t][63:32];
         end
       end
@@ -557,13 +556,13 @@ module bw_csr_stats #(
       default: begin
         rd_hit = 1'b0;
         for (int n = 0; n < TKEY_REGS; n++) begin
-          if (ar_addr == A_TKEY0 + 12'(4 * n)) begin
+          if (ar_addr == A_TKEY0 + AXIL_AW'(4 * n)) begin
             rd_hit   = 1'b1;
             rd_value = tkey_reg[n];
           end
         end
         for (int e = 0; e < EXC_COUNTERS; e++) begin
-          if (ar_addr == A_EXC_COUNT0 + 12'(4 * e)) begin
+          if (ar_addr == A_EXC_COUNT0 + AXIL_AW'(4 * e)) begin
             rd_hit   = 1'b1;
             rd_value = exc_count[e];
           end

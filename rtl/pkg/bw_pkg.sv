@@ -137,6 +137,7 @@ package bw_pkg;
   localparam int BANK_W      = 7;
   localparam int ADDR_W      = 20;
   localparam int CMD_W       = 128;
+  localparam int AXIL_AW     = 12;   // register port byte address
   localparam int WORD_BEATS  = 6;
   localparam int WORD_W      = WORD_BEATS * CMD_W;
   localparam int PTR_W       = 20;

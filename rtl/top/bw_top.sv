@@ -6,7 +6,6 @@ module bw_top #(
     parameter bw_pkg::bw_cfg_t CFG      = bw_pkg::BW_CFG_BUILD,
     parameter int              AXI_ID_W = 4,
     parameter int              AXI_AW   = 16,
-    parameter int              AXIL_AW  = 12,
     parameter type             beat_t   = bw_pkg::bw_beat_t,
     parameter type             result_t = bw_pkg::bw_result_t
 ) (
@@ -59,23 +58,23 @@ module bw_top #(
     input  logic                s_axi_rready,
 
     // registers
-    input  logic [AXIL_AW-1:0] s_axil_awaddr,
-    input  logic               s_axil_awvalid,
-    output logic               s_axil_awready,
-    input  logic [       31:0] s_axil_wdata,
-    input  logic [        3:0] s_axil_wstrb,
-    input  logic               s_axil_wvalid,
-    output logic               s_axil_wready,
-    output logic [        1:0] s_axil_bresp,
-    output logic               s_axil_bvalid,
-    input  logic               s_axil_bready,
-    input  logic [AXIL_AW-1:0] s_axil_araddr,
-    input  logic               s_axil_arvalid,
-    output logic               s_axil_arready,
-    output logic [       31:0] s_axil_rdata,
-    output logic [        1:0] s_axil_rresp,
-    output logic               s_axil_rvalid,
-    input  logic               s_axil_rready,
+    input  logic [bw_pkg::AXIL_AW-1:0] s_axil_awaddr,
+    input  logic                       s_axil_awvalid,
+    output logic                       s_axil_awready,
+    input  logic [               31:0] s_axil_wdata,
+    input  logic [                3:0] s_axil_wstrb,
+    input  logic                       s_axil_wvalid,
+    output logic                       s_axil_wready,
+    output logic [                1:0] s_axil_bresp,
+    output logic                       s_axil_bvalid,
+    input  logic                       s_axil_bready,
+    input  logic [bw_pkg::AXIL_AW-1:0] s_axil_araddr,
+    input  logic                       s_axil_arvalid,
+    output logic                       s_axil_arready,
+    output logic [               31:0] s_axil_rdata,
+    output logic [                1:0] s_axil_rresp,
+    output logic                       s_axil_rvalid,
+    input  logic                       s_axil_rready,
 
     output logic irq
 );
@@ -601,8 +600,7 @@ module bw_top #(
   );
 
   bw_csr_stats #(
-      .CFG    (CFG),
-      .AXIL_AW(AXIL_AW)
+      .CFG(CFG)
   ) u_csr_stats (
       .clk            (clk),
       .rst_n          (rst_sync_n),

@@ -145,8 +145,7 @@ module tb_csr_stats;
   always #5 clk = ~clk;
 
   bw_csr_stats #(
-    .CFG    (CFG),
-    .AXIL_AW(12)
+    .CFG(CFG)
   ) dut (
     .clk            (clk),
     .rst_n          (rst_n),
