@@ -349,11 +349,14 @@ module bw_lpm_stage #(
   a_read_aligned :
   assert property (p_read_aligned);
 
-  property p_v4_depth;
-    @(posedge clk) disable iff (!rst_n) (walk_o && !ipv6_dec) |-> (STAGE < V4_STAGES);
-  endproperty
-  a_v4_depth :
-  assert property (p_v4_depth);
+  // an IPv4 walk ends at stage V4_STAGES
+  if (STAGE == V4_STAGES + 1) begin : g_v6_only
+    property p_v4_depth;
+      @(posedge clk) disable iff (!rst_n) walk_i |-> ipv6_i;
+    endproperty
+    a_v4_depth :
+    assert property (p_v4_depth);
+  end
 `endif
 
 endmodule
