@@ -31,11 +31,14 @@ numbers gives it a proportionally larger share of the flows.
 2. Ports
 ========
 
-The ports are listed below. Every output is registered. Every input is a
-registered output of the previous unit except ``route_i``, which route
-selection forms from its registers and the LPM output registers by a
-two-input select in the access cycle (Route Selection and Final Resolution,
-section 3).
+The ports are listed below. Every output is registered except ``done_o`` and
+``rd_ret_o``. ``done_o`` is the maintenance flag of ``slot_i`` ANDed with the
+bank's mask bit in the same cycle, and ``rd_ret_o`` is the OR of the bank
+return registers, each gated with its valid bit, with no register after it.
+Every input is a registered output of the previous unit except ``route_i``,
+which route selection forms from its registers and the LPM output registers
+by a two-input select in the access cycle (Route Selection and Final
+Resolution, section 3).
 
 ===============  =====  ====================  ==========================================
 Port             Dir    Type                  Description

@@ -53,8 +53,11 @@ Flow stash     24      em_stash entries          Entry index
 2. Ports
 ========
 
-The ports are listed below. Every input is a registered output of key build,
-and every output is registered.
+The ports are listed below. Every input is a registered output of key build.
+Every output is registered except ``done_o`` and ``rd_ret_o``. ``done_o`` is
+the maintenance flag of ``slot_i`` ANDed with each bank's mask bit in the same
+cycle, and ``rd_ret_o`` is the OR of the bank return registers of both tables,
+each gated with its valid bit, with no register after it.
 
 ===============  =====  ====================  ==========================================
 Port             Dir    Type                  Description

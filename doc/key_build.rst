@@ -38,7 +38,11 @@ header is VXLAN. In what follows, sel names the selected field set.
 ========
 
 The ports are listed below. Every input is a registered output of the
-previous unit, and every output is registered.
+previous unit. Every output is registered except ``done_o`` and ``rd_ret_o``.
+``done_o`` is the maintenance flag of the slot at each bank ANDed with the
+bank's mask bit in the same cycle (``adm_slot_i`` at the profile bank), and
+``rd_ret_o`` selects the valid one of the two bank return registers, with no
+register after it.
 
 ===============  =====  ====================  ==========================================
 Port             Dir    Type                  Description

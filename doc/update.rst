@@ -218,8 +218,8 @@ the next READ.
 Commands execute strictly in queue order, and a command that waits holds every
 command behind it. Before ``init_done_i`` the commands are queued but not
 started. A checked command is handed to execution while the previous one
-executes, so a command costs one cycle for its header check and one cycle per
-data word besides its own wait.
+executes, so a command costs 2 + len cycles besides its own wait: one cycle
+to take its header from the queue, one to check it, and one per data word.
 
 5.2 Slot binding
 ----------------
