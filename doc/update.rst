@@ -173,8 +173,7 @@ A malformed command is dropped together with its ``len`` data words,
 The checks are made in the order of the table, and the first failing one gives
 the code. Bank depths follow the configuration as given in the interface
 section, and an ECMP bank exists only below ceil(``CFG.ecmp_members`` / 8).
-The banks reserved for the trie prefix arrays (54 to 69) and the numbers 70
-to 127 name no bank that exists.
+The numbers 70 to 127 name no bank.
 
 ======  ===============  ====================================================
 Code    Name             Reason
@@ -219,8 +218,8 @@ the next READ.
 Commands execute strictly in queue order, and a command that waits holds every
 command behind it. Before ``init_done_i`` the commands are queued but not
 started. A checked command is handed to execution while the previous one
-executes, so a command costs one cycle for its header check and one cycle per
-data word besides its own wait.
+executes, so a command costs 2 + len cycles besides its own wait: one cycle
+to take its header from the queue, one to check it, and one per data word.
 
 5.2 Slot binding
 ----------------
@@ -250,9 +249,10 @@ increments ``epoch_o`` in one cycle. Headers admitted from the next cycle carry
 the new epoch. The unit counts headers in flight per version, up on
 ``hdr_admit_i`` and down on ``res_push_i``. After a commit the previous
 version drains. ``status_o.drain_pending`` stays high until its count is zero,
-and then ``drain_count`` increments and ``evt_o.drain_done`` pulses. An
-old-version admit in the cycle after the commit is counted before the drain
-can end.
+and then ``drain_count`` increments and ``evt_o.drain_done`` pulses. A
+header is admitted with bit 0 of ``epoch_o`` of its admission cycle
+(``hdr_version_i``), so no header of the draining version is admitted after
+the commit, and an assertion checks this.
 
 While a drain is pending, a COMMIT waits at the head and every cycle of
 waiting adds one to ``status_o.drain_wait``. Writes to every bank, moves,

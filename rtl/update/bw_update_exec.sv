@@ -57,7 +57,7 @@ module bw_update_exec #(
   // ===========================================================================
 
   logic [  CREDIT_W-1:0] credit    [NUM_BANKS];
-  logic [     BANKS-1:0] pend;
+  logic [     BANKS-1:0] pending;
   logic [BANK_CODES-1:0] bank_free;
   logic                  hold;
   logic                  grant;
@@ -66,14 +66,14 @@ module bw_update_exec #(
   // among them) reads as busy instead of indexing past the vector.
   for (genvar b = 0; b < BANK_CODES; b++) begin : g_free
     if (b < NUM_BANKS) begin : g_bank
-      assign bank_free[b] = (credit[b] != '0) && !pend[b];
+      assign bank_free[b] = (credit[b] != '0) && !pending[b];
     end else begin : g_none
       assign bank_free[b] = 1'b0;
     end
   end
 
   assign grant        = mslot_grant_i && mslot_req_o;
-  assign mslot_mask_o = pend;
+  assign mslot_mask_o = pending;
 
   // ===========================================================================
   // Command in execution
@@ -101,19 +101,19 @@ module bw_update_exec #(
   assign rb_room = ({1'b0, rb_level_i} + (RB_CW + 1)'(rb_need)) <= (RB_CW + 1)'(CFG.rb_queue_depth);
 
   // Command side of the bind
-  logic              cmd_push;
-  logic [       1:0] cmd_kind;
-  logic [BANK_W-1:0] cmd_bank;
-  logic [ADDR_W-1:0] cmd_addr;
-  logic              cmd_poison;
-  logic              cmd_zero;
-  logic              finish;
-  logic              wait_drain;
-  logic              commit;
-  logic              mark_start;
-  logic              mark_done;
-  logic              hold_set;
-  logic              hold_clear;
+  logic                      cmd_push;
+  bw_mop_kind_e              cmd_kind;
+  logic         [BANK_W-1:0] cmd_bank;
+  logic         [ADDR_W-1:0] cmd_addr;
+  logic                      cmd_poison;
+  logic                      cmd_zero;
+  logic                      finish;
+  logic                      wait_drain;
+  logic                      commit;
+  logic                      mark_start;
+  logic                      mark_done;
+  logic                      hold_set;
+  logic                      hold_clear;
 
   always_comb begin
     cmd_push   = 1'b0;
@@ -150,7 +150,7 @@ module bw_update_exec #(
           OP_COMMIT: begin
             if (drain_pending_i) begin
               wait_drain = 1'b1;
-            end else if (pend == '0) begin
+            end else if (pending == '0) begin
               commit = 1'b1;
               finish = 1'b1;
             end
@@ -293,10 +293,10 @@ module bw_update_exec #(
   // Operation push
   // ===========================================================================
 
-  logic              push;
-  logic [BANK_W-1:0] push_bank;
-  logic [       1:0] push_kind;
-  logic [ BANKS-1:0] push_mask;
+  logic                      push;
+  logic         [BANK_W-1:0] push_bank;
+  bw_mop_kind_e              push_kind;
+  logic         [ BANKS-1:0] push_mask;
 
   assign push = cmd_push || wb_go || rd_go;
 
@@ -326,6 +326,9 @@ module bw_update_exec #(
     end
   end
 
+  // Valid needs a reset and the data fields do not, so mop_o takes valid
+  // from mop_valid, and the valid field of mop_q is a constant zero that
+  // nothing reads.
   always_ff @(posedge clk) begin
     mop_q.valid <= 1'b0;
     mop_q.kind  <= push_kind;
@@ -352,21 +355,21 @@ module bw_update_exec #(
 
   // Pending mask, hold and request; an op bound in the grant cycle starts
   // the next mask
-  logic [BANKS-1:0] pend_next;
+  logic [BANKS-1:0] pending_next;
   logic             hold_next;
 
-  assign pend_next = (grant ? '0 : pend) | push_mask;
-  assign hold_next = (hold || hold_set) && !hold_clear;
+  assign pending_next = (grant ? '0 : pending) | push_mask;
+  assign hold_next    = (hold || hold_set) && !hold_clear;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pend        <= '0;
+      pending     <= '0;
       hold        <= 1'b0;
       mslot_req_o <= 1'b0;
     end else begin
-      pend        <= pend_next;
+      pending     <= pending_next;
       hold        <= hold_next;
-      mslot_req_o <= (pend_next != '0) && !hold_next;
+      mslot_req_o <= (pending_next != '0) && !hold_next;
     end
   end
 
@@ -410,14 +413,28 @@ module bw_update_exec #(
 
   localparam int RB_IDX_W = $clog2(WORD_BEATS + 2);
 
-  logic [     CMD_W-1:0]            rb_head_word;
-  logic [WORD_BEATS-1:0][CMD_W-1:0] rb_data;
-  logic [  RB_IDX_W-1:0]            rb_left;
-  logic [  RB_IDX_W-1:0]            rb_index;
-  logic [ RB_NEED_W-1:0]            rd_words;
-  logic                             ret_read;
-  logic                             ret_other;
-  logic                             read_push;
+  // Read-back header word (Table Update, section 4.4): marker, sbe and dbe,
+  // then bank, address and length in the command header positions
+  typedef struct packed {
+    logic              marker;
+    logic              sbe;
+    logic              dbe;
+    logic [4:0]        rsvd0;
+    logic [BANK_W-1:0] bank;
+    logic              rsvd1;
+    logic [ADDR_W-1:0] addr;
+    logic [3:0]        len;     // data words that follow
+    logic [87:0]       rsvd2;
+  } rb_head_t;
+
+  rb_head_t                             rb_head;
+  logic     [WORD_BEATS-1:0][CMD_W-1:0] rb_data;
+  logic     [  RB_IDX_W-1:0]            rb_left;
+  logic     [  RB_IDX_W-1:0]            rb_index;
+  logic     [ RB_NEED_W-1:0]            rd_words;
+  logic                                 ret_read;
+  logic                                 ret_other;
+  logic                                 read_push;
 
   assign ret_read  = rd_ret_i.valid && rd_ret_i.kind == MOP_READ;
   assign ret_other = rd_ret_i.valid && rd_ret_i.kind != MOP_READ;
@@ -452,23 +469,21 @@ module bw_update_exec #(
     end
   end
 
-  // Read-back header: marker, sbe, dbe, then bank, address and length in the
-  // command header positions
   always_ff @(posedge clk) begin
     if (ret_read) begin
-      rb_head_word          <= '0;
-      rb_head_word[127]     <= 1'b1;
-      rb_head_word[126]     <= rd_ret_i.sbe;
-      rb_head_word[125]     <= rd_ret_i.dbe;
-      rb_head_word[119:113] <= rd_ret_i.bank;
-      rb_head_word[111:92]  <= rd_ret_i.addr;
-      rb_head_word[91:88]   <= 4'(rd_words - RB_NEED_W'(1));
-      rb_data               <= rd_ret_i.data;
+      rb_head        <= '0;
+      rb_head.marker <= 1'b1;
+      rb_head.sbe    <= rd_ret_i.sbe;
+      rb_head.dbe    <= rd_ret_i.dbe;
+      rb_head.bank   <= rd_ret_i.bank;
+      rb_head.addr   <= rd_ret_i.addr;
+      rb_head.len    <= 4'(rd_words - RB_NEED_W'(1));
+      rb_data        <= rd_ret_i.data;
     end
   end
 
   assign rb_push_o = (rb_left != '0);
-  assign rb_word_o = (rb_index == '0) ? rb_head_word : rb_data[rb_index-RB_IDX_W'(1)];
+  assign rb_word_o = (rb_index == '0) ? rb_head : rb_data[rb_index-RB_IDX_W'(1)];
 
   // Scrub returns go straight to the scrubber
   rd_ret_t scrub_ret_q;
@@ -510,6 +525,10 @@ module bw_update_exec #(
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  if ($bits(rb_head_t) != CMD_W) begin : g_rb_head_width
+    $error("the read-back header is not one command word");
+  end
+
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_credit_check
     property p_credit_range;
       @(posedge clk) disable iff (!rst_n) credit[b] <= CREDIT_W'(MOP_FIFO_DEPTH);
@@ -551,7 +570,7 @@ module bw_update_exec #(
   assert property (p_move_return);
 
   property p_grant_needs_request;
-    @(posedge clk) disable iff (!rst_n) mslot_grant_i |-> mslot_req_o && pend != '0;
+    @(posedge clk) disable iff (!rst_n) mslot_grant_i |-> mslot_req_o && pending != '0;
   endproperty
   a_grant_needs_request :
   assert property (p_grant_needs_request);
@@ -581,7 +600,7 @@ module bw_update_exec #(
   assert property (p_scrub_wb_bank);
 
   property p_mask_in_range;
-    @(posedge clk) disable iff (!rst_n) (pend >> NUM_BANKS) == '0;
+    @(posedge clk) disable iff (!rst_n) (pending >> NUM_BANKS) == '0;
   endproperty
   a_mask_in_range :
   assert property (p_mask_in_range);
