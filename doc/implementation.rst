@@ -2837,6 +2837,16 @@ glue and the host table
 
 The two runs were made at the same time. The reset check passes with the
 same two sets of netlists (99 seconds, 1.8 GB, and 109 seconds, 2.2 GB).
+The routed EM host table of section 6 was not checked, because its
+netlist was not kept after the run.
+
+The routed netlist of the ACL walk level (section 6) stands in for level 0
+only, with levels 1 to 7 and the rest of the unit RTL (``make
+netlist-parts NETLIST_FILE=6_final.v
+NETLIST_PARTS=bw_acl_walk_pnr_level:0``). It gives 200 results and 0
+errors in ``top_smoke`` (9 minutes, 1.7 GB), and the reset check passes
+with it alone (``make netlist-reset-units NETLIST_FILE=6_final.v
+NETLIST_UNITS=bw_acl_walk_pnr_level:0``, 60 seconds, 1.6 GB).
 The flow table gives only five of the 200 ``top_smoke`` results. With route
 bits 0 and 1 of the flow glue exchanged by hand in a copy of the rebuilt
 table, ``top_smoke`` still passes at its seed 1, whose five flow hits do
