@@ -17,6 +17,12 @@ module tb_lpm;
   // Banks and access cycles
   // ===========================================================================
 
+  // bank_name, bank_lat, bank_stages, level_cycles, match_lag, access_cycle,
+  // array_cycle, event_cycle and code_width are kept out of line. Inlined,
+  // each of their call sites carried a copy of the package geometry
+  // functions, and g++ took some 20 minutes on the C++ of the initial
+  // processes.
+
   // Operation queue k serves the walk arrays and the result array (banks 2
   // to 18), then the prefix arrays (banks 54 to 69).
   function automatic int queue_bank(input int k);
@@ -45,6 +51,7 @@ module tb_lpm;
   endfunction
 
   function automatic string bank_name(input int bank);
+    /* verilator no_inline_task */
     if (bank == int'(BK_LPM_RES)) return "LPM_RES";
     if (bank == int'(BK_LPM_L0)) return "LPM_L0";
     if (bank == int'(BK_LPM_L0P)) return "LPM_L0P";
@@ -53,10 +60,12 @@ module tb_lpm;
 
   // cycles from a bank access to its corrected word
   function automatic int bank_lat(input int bank);
+    /* verilator no_inline_task */
     return tbl_lat(bank, bank_ram_rows(CFG, bank), bank_width(BANK_W'(bank)), bank_ram_cols(bank));
   endfunction
 
   function automatic bw_stages_t bank_stages(input int bank);
+    /* verilator no_inline_task */
     return tbl_stages(bank, bank_ram_rows(CFG, bank), bank_width(BANK_W'(bank)),
                       bank_ram_cols(bank));
   endfunction
@@ -65,12 +74,14 @@ module tb_lpm;
   // leaves its bank. A prefix word adds a match cycle, which on a bank with a
   // correction stage is the cycle the corrected word is out.
   function automatic int level_cycles(input int bank);
+    /* verilator no_inline_task */
     if (!is_pfx(bank)) return bank_lat(bank);
     return bank_lat(bank) + (bank_stages(bank).ecc ? 0 : 1);
   endfunction
 
   // cycles the best match follows the walk
   function automatic int match_lag();
+    /* verilator no_inline_task */
     int lag;
     int slower;
     lag = 0;
@@ -85,6 +96,7 @@ module tb_lpm;
   // array of a level is accessed with its walk array, and the result array
   // after the walk and the lag of the best match.
   function automatic int access_cycle(input int bank);
+    /* verilator no_inline_task */
     int at;
     at = 0;
     for (int level = 0; level < level_of(bank); level++) begin
@@ -100,20 +112,20 @@ module tb_lpm;
 
   // Cycle whose closing edge accesses the array, counted like access_cycle
   function automatic int array_cycle(input int bank);
+    /* verilator no_inline_task */
     return access_cycle(bank) + int'(bank_stages(bank).addr);
   endfunction
 
   // error event of an access, one cycle after the bank error outputs
   function automatic int event_cycle(input int bank);
+    /* verilator no_inline_task */
     return access_cycle(bank) + bank_lat(bank) + 2;
   endfunction
 
   function automatic int code_width(input int bank);
+    /* verilator no_inline_task */
     return secded_w(bank_width(BANK_W'(bank)));
   endfunction
-
-  localparam int LATENCY = unit_latency();
-  localparam int OUT_LAG = LATENCY - 1;
 
   // ===========================================================================
   // Device under test
@@ -209,6 +221,9 @@ module tb_lpm;
   localparam int SBE = 1;
   localparam int DBE = 2;
 
+  // set at time zero, because bank_lat is not a constant function
+  int                         latency;
+  int                         out_lag;
   int                         cycle;
   int                         errors;
   int                         lookups;
@@ -829,9 +844,9 @@ module tb_lpm;
     @(posedge clk);
     #1;
 
-    // Lookup result of the slot that entered LATENCY cycles ago
-    want = expect_ring[(cycle+RING-OUT_LAG)%RING];
-    if (rst_n && cycle >= OUT_LAG) begin
+    // Lookup result of the slot that entered latency cycles ago
+    want = expect_ring[(cycle+RING-out_lag)%RING];
+    if (rst_n && cycle >= out_lag) begin
       if (slot_out !== want.slot) begin
         fail($sformatf("slot %h, expected %h", slot_out, want.slot));
       end else if (lpm_out.hit !== want.hit || lpm_out.route !== want.route || lpm_out.err !== want.err) begin
@@ -877,7 +892,7 @@ module tb_lpm;
     saved_hdr = hdr_pct;
     hdr_pct   = 0;
     while (!ops_idle() || script.size() > 0) @(posedge clk);
-    run(LATENCY + 4);
+    run(latency + 4);
     hdr_pct = saved_hdr;
   endtask
 
@@ -2062,7 +2077,13 @@ module tb_lpm;
   // Main
   // ===========================================================================
 
-  // Access cycles of the build, and the unit latency against lat_lpm
+  // Access cycles of the build, and the unit latency against lat_lpm. The
+  // package figures are taken at elaboration: called at run time, their
+  // geometry functions were inlined at each call into several megabytes of
+  // C++.
+  localparam int PKG_LAT = lat_lpm(CFG);
+  localparam int PKG_LAG = lpm_lag(CFG);
+
   task automatic show_schedule();
     string line;
     for (int level = 0; level < LEVELS; level++) begin
@@ -2072,9 +2093,9 @@ module tb_lpm;
                level_cycles(lpm_pfx_bank(level)));
     end
     $display("result: access %0d, LAT %0d; lag %0d, unit latency %0d", access_cycle(int'(BK_LPM_RES)),
-             bank_lat(int'(BK_LPM_RES)), match_lag(), LATENCY);
-    if (LATENCY != lat_lpm(CFG)) fail($sformatf("lat_lpm gives %0d", lat_lpm(CFG)));
-    if (match_lag() != lpm_lag(CFG)) fail($sformatf("lpm_lag gives %0d", lpm_lag(CFG)));
+             bank_lat(int'(BK_LPM_RES)), match_lag(), latency);
+    if (latency != PKG_LAT) fail($sformatf("lat_lpm gives %0d", PKG_LAT));
+    if (match_lag() != PKG_LAG) fail($sformatf("lpm_lag gives %0d", PKG_LAG));
   endtask
 
   task automatic start_tables();
@@ -2094,6 +2115,8 @@ module tb_lpm;
     if (!$value$plusargs("lookups=%d", length)) length = 20000;
     void'($urandom(seed));
 
+    latency        = unit_latency();
+    out_lag        = latency - 1;
     cycle          = 0;
     errors         = 0;
     lookups        = 0;
