@@ -30,6 +30,7 @@ function automatic bit acl_mask_ok(bw_pkg::bw_rc_mask8_t rc, bit valid, bit [7:0
 endfunction
 
 function automatic bit acl_rule_matches(bw_pkg::bw_acl_rule_t r, bw_pkg::bw_acl_key_t k);
+  /* verilator no_inline_task */
   if (!r.valid) return 1'b0;
   return acl_addr_ok(r.src, k.v[bw_pkg::AF_SRC], k.src) &&
          acl_addr_ok(r.dst, k.v[bw_pkg::AF_DST], k.dst) &&
