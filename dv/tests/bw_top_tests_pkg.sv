@@ -406,8 +406,12 @@ package bw_top_tests_pkg;
   // ===========================================================================
 
   // Access cycle of a bank, counted from the cycle in which admission issues
-  // the slot, from the pipeline points and bank latencies of the build
+  // the slot, from the pipeline points and bank latencies of the build.
+  // scrub_access, scrub_return and bank_access are kept out of line: inlined,
+  // each call carried a copy of the package geometry functions, some 40 MB
+  // of C++ in the throughput and scrub_load tests.
   function automatic int scrub_access(int bank);
+    /* verilator no_inline_task */
     bw_cfg_t c;
     int      cycle;
     c = BW_CFG_BUILD;
@@ -440,6 +444,7 @@ package bw_top_tests_pkg;
 
   // cycles from the slot of a scrub read to its return on scrub_ret_i
   function automatic int scrub_return(int bank);
+    /* verilator no_inline_task */
     return scrub_access(bank) + bank_access(bank) + 2;
   endfunction
 
@@ -5427,6 +5432,7 @@ package bw_top_tests_pkg;
 
   // access cycles of a bank in this build, from its RAM geometry
   function automatic int bank_access(int bank);
+    /* verilator no_inline_task */
     int rows;
     rows = bank_ram_rows(BW_CFG_BUILD, bank);
     if (rows == 0) return 1;
