@@ -840,6 +840,12 @@ Unit                  Cells    Macros  Setup   Hold   Peak memory  Run time
 ``bw_key_build``      41,742   3       +317    +16    13.6 GB      84 min
 ====================  =======  ======  ======  =====  ===========  ========
 
+``bw_route_sel`` was laid out a third time after its early route register
+and EM error flag took the asynchronous reset of control state (``make pnr
+PNR_UNITS=bw_route_sel PNR_CORES=2``). It passes with 348 cells, +539 ps of
+setup and +146 ps of hold slack, and a clock insertion delay of 65 to
+75 ps at the slow corner, in 4 minutes at a peak of 2.2 GB.
+
 The ``bw_ecmp`` run had no other layout beside it. It placed its six
 macros in one row at 35.3 percent utilization, as before, and detailed
 routing took 37 of its 47 minutes. The first pass left 2,724 violations,
