@@ -844,7 +844,13 @@ Unit                  Cells    Macros  Setup   Hold   Peak memory  Run time
 and EM error flag took the asynchronous reset of control state (``make pnr
 PNR_UNITS=bw_route_sel PNR_CORES=2``). It passes with 348 cells, +539 ps of
 setup and +146 ps of hold slack, and a clock insertion delay of 65 to
-75 ps at the slow corner, in 4 minutes at a peak of 2.2 GB.
+75 ps at the slow corner, in 4 minutes at a peak of 2.2 GB. The update
+glue was laid out again after its drain term lost the old-version admit
+term (``make pnr PNR_UNITS=bw_update_pnr_glue PNR_CORES=2``) and passes
+with 1,281 cells, +1,295 ps and +41 ps, in 4 minutes at 1.3 GB. The other
+update designs, ``bw_csr_stats`` and the ACL slot compare changed since
+their layouts only in names, comments, types and a package width of the
+same value, and were not laid out again.
 
 The ``bw_ecmp`` run had no other layout beside it. It placed its six
 macros in one row at 35.3 percent utilization, as before, and detailed
@@ -2427,9 +2433,9 @@ Design                         Macros  Die        Global      Setup after   Hold
 ``bw_em_pnr_host``             8       335 um     no          +40 ps        565 (261        pass in its
                                                   overflow                  endpoints)      second run
                                                                                             (section 6)
-``bw_em_pnr_flow_choice:0``    8       317 um     no          -17 ps        none needed     detailed
-                                                  overflow    (``sbe_o``)                   routing not
-                                                                                            run
+``bw_em_pnr_flow_choice:0``    8       317 um     no          -17 ps        none needed     misses hold
+                                                  overflow    (``sbe_o``)                   at the fast
+                                                                                            corner
 ``bw_acl_walk_pnr_level:0``    12      396 um     no          +97 ps        2,280 (1,273    pass in its
                                                   overflow                  endpoints)      third run
                                                                                             (section 6)
@@ -2447,8 +2453,22 @@ second. It was then stopped by the kernel for lack of memory, after 107
 minutes at a peak of 15.6 GB, while the test builds of a CI run shared the
 machine. Its router alone had held 14.6 GB in the first pass, when the ACL
 walk level's router beside it was stopped (below). The second run resumed
-from global routing alone on the machine and passes (section 6). The flow
-choice bank has no routed figures.
+from global routing alone on the machine and passes (section 6).
+
+The flow choice bank is a missed layout after three runs. The first stopped
+after global routing. The second (``make pnr
+PNR_UNITS=bw_em_pnr_flow_choice:0 PNR_CORES=6``, resumed from global
+routing) routed every net with no violation and met setup after routing
+(+66 ps at the slow corner), but hold failed at the fast corner by 16 ps
+(-76 ps in all, 15 endpoints) from the operation FIFO into the macro data
+inputs, with 26 minutes in the router at a peak of 17.6 GB. The third
+repaired hold to a 40 ps margin (``HOLD_SLACK_MARGIN`` in
+``syn/config.mk``) from clock tree synthesis on and ends with 22,559 cells,
+every net routed, setup slack +30 and +827 ps, hold slack +89 ps at the
+slow corner and -4.8 ps at the fast one (-7.1 ps in all), its best figure,
+in 32 minutes at a peak of 17.7 GB. Hold repair runs against the slow
+corner's parasitics before routing, and the routed fast corner still
+differs by a few picoseconds at the macro data pins.
 
 The worst setup path of the flow choice bank runs from a macro through the
 SECDED decode of its word to the ``sbe_o`` port in the cycle of the read,
@@ -2852,7 +2872,11 @@ netlist-parts NETLIST_FILE=6_final.v
 NETLIST_PARTS=bw_acl_walk_pnr_level:0``). It gives 200 results and 0
 errors in ``top_smoke`` (9 minutes, 1.7 GB), and the reset check passes
 with it alone (``make netlist-reset-units NETLIST_FILE=6_final.v
-NETLIST_UNITS=bw_acl_walk_pnr_level:0``, 60 seconds, 1.6 GB).
+NETLIST_UNITS=bw_acl_walk_pnr_level:0``, 60 seconds, 1.6 GB). The
+routed netlist of ``bw_route_sel`` after the reset of its early route
+register gives 200 results and 0 errors in ``top_smoke`` (7 minutes,
+1.3 GB), and the reset check passes with it and the ACL walk level
+together (70 seconds, 1.6 GB).
 The flow table gives only five of the 200 ``top_smoke`` results. With route
 bits 0 and 1 of the flow glue exchanged by hand in a copy of the rebuilt
 table, ``top_smoke`` still passes at its seed 1, whose five flow hits do
