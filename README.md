@@ -565,6 +565,19 @@ says otherwise.
 - The macro models of `dv/macros/` register read data at the clock edge
   without the 218 ps delay of the Liberty files, and hold no read data across
   a write or idle cycle.
+- Code review left these open: the `kind` fields of the bank operation and
+  read return structs of `bw_pkg` are plain two-bit vectors, not the
+  operation kind enum that the update unit now uses; `kb_dbe` of the
+  metadata struct keeps its short name; the match stage of the ACL rule
+  match carries a constant `match` field; the test-side register ports
+  (`dv/tb/bw_port_if.sv`, `dv/netlist/tb_netlist_reset.sv`) spell the 12-bit
+  register address width as a number; slang reports a reference to an
+  automatic variable in `dv/unit/csr_stats/tb_csr_stats.sv` (line 543),
+  which Verilator accepts; the rule set-up of top_dst_past_window repeats
+  that of the other ACL tests instead of sharing a builder. The design
+  assertions that call the package latency functions from initial blocks
+  in `bw_top.sv` and `bw_lpm.sv` give every test build a large C++
+  function.
 - An EM move never lands between a scrub read and its write-back (the move's
   own read waits for the scrub read to return), so top_scrub_race meets the
   race with rewrites of an EM entry and a free trie node, and its move sweep
