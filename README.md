@@ -105,18 +105,22 @@ A run is stopped by its testbench's cycle watchdog. The wall-clock limit of
 
 ### CI run time
 
-The last `bash .ci/run` was made on a clean clone of 520d71c (root, empty
-HOME, CI=true) with no other work on the machine, `/usr/bin/time -v` around
-the whole script. It ended "213 passed, 0 failed" in 45.0 minutes and 210
-CPU minutes (12,136 s user, 485 s system), at a peak resident set of 4.0 GB,
-over the 25-minute and 150-CPU-minute budgets (known issues). `make lint`
-took 3.6 minutes, `make elab` 0.5, `make formal` 1.8 (7 passed), `make
-test` 26.6 minutes and 176 CPU minutes ("208 passed, 0 failed",
-top_latency_max its listed failure; 47 builds took 158 of those CPU
-minutes), `make mutants` 18.2 minutes (27 killed, 2 proved equivalent, 1
-waived) and `make coverage` 12 seconds. The mutant copy of M22 spent most
-of its time in one compile of the LPM unit testbench, which runs on one
-thread. A run before it, on a clean clone of 87ae793 beside layouts and
+The last `bash .ci/run` was made on a clean clone of cd80101 (root, empty
+HOME, CI=true, an empty compiler cache) with no other work on the machine,
+`/usr/bin/time -v` around the whole script; the later commits change only
+the README and the implementation document. It ended "214 passed, 0
+failed" in 10.8 minutes and 80.5 CPU minutes (4,479 s user, 352 s system)
+on eight cores, at a peak resident set of 2.0 GB, within the 25-minute and
+150-CPU-minute budgets. `make lint` took 3.0 minutes, `make elab` 0.4,
+`make formal` 1.6 (7 passed), `make test` 9.2 minutes and 72.7 CPU minutes
+("209 passed, 0 failed", top_latency_max its listed failure; 47 builds
+took 50.9 of those CPU minutes), `make mutants` 1.3 minutes (27 killed, 2
+proved equivalent, 1 waived) and `make coverage` 11 seconds. The run
+before it, on 520d71c, took 45.0 minutes and 210 CPU minutes, most of the
+difference being the LPM unit testbench, whose package functions
+Verilator had inlined into one C++ function of about 66 MB at every call;
+they are now kept out of line. A 2-core machine was not measured.
+A run before it, on a clean clone of 87ae793 beside layouts and
 test builds, failed in `make formal`, where bank_cover_short was stopped at
 its 300-second limit (23 seconds in the run above).
 
@@ -405,20 +409,12 @@ says otherwise.
   covers) and a trie with fewer levels at the larger builds. Fewer stages
   are not open either: the banks placed with their stages still fail on
   three sizes (the next entry). The miss is listed after two attempts.
-- Missed target: `bash .ci/run` takes 45.0 minutes and 210 CPU minutes on
-  the idle 8-core machine, against 25 minutes and 150 CPU minutes (tree
-  520d71c). Earlier trees took 21.6 minutes and 143.6 CPU minutes. The
-  test builds have grown with the split trie arrays, the rank add and the
-  LPM testbench's model of the reads past an uncorrectable walk word: the
-  LPM unit testbench build now compiles for about 20 minutes on one thread,
-  and `make mutants` waits for it in M22. Splitting that testbench's model
-  code across more C++ files, or fewer LPM testbench builds, was not tried.
-  bank_prove and bank_cover_short of `make formal` meet their 300-second
+- bank_prove and bank_cover_short of `make formal` meet their 300-second
   limit alone (17 and 23 s) but bank_cover_short passed that limit beside
   other builds on a loaded machine. The builds that
   differ only in BW_CONFIG or BW_STAGE_TEST (whole-block, LPM, EM, ACL and
   ECMP testbenches) still build once each, because both defines select the
-  package configuration of the RTL. A 2-core run was not made.
+  package configuration of the RTL.
 - The per-group address copies and read registers of the macro build
   were elaborated by slang and simulated, not synthesized.
 - Missed target after two attempts: banks placed with their access stages
@@ -670,8 +666,8 @@ says otherwise.
   after a flipped walk word while that level holds a damaged word. The
   whole-block model allows one more error event in each bank of that level
   that holds a damaged word, and does not require it.
-- `.ci/run` was not run on a 2-core machine. Its 210 CPU minutes on 8
-  cores give an estimate of about 105 minutes there, close to the
+- `.ci/run` was not run on a 2-core machine. Its 80.5 CPU minutes on 8
+  cores give an estimate of about 40 to 45 minutes there, within the
   120-minute cut-off of CI, which was not measured.
 - The ACL leaf banks at BW_CFG_MAX hold 16,384 rows (61.6 Mb with SECDED,
   30.8 Mb more than 8,192 rows), because two versions of a random 4,096-rule
