@@ -847,10 +847,11 @@ setup and +146 ps of hold slack, and a clock insertion delay of 65 to
 75 ps at the slow corner, in 4 minutes at a peak of 2.2 GB. The update
 glue was laid out again after its drain term lost the old-version admit
 term (``make pnr PNR_UNITS=bw_update_pnr_glue PNR_CORES=2``) and passes
-with 1,281 cells, +1,295 ps and +41 ps, in 4 minutes at 1.3 GB. The other
-update designs, ``bw_csr_stats`` and the ACL slot compare changed since
-their layouts only in names, comments, types and a package width of the
-same value, and were not laid out again.
+with 1,281 cells, +1,295 ps and +41 ps, in 4 minutes at 1.3 GB. The parser
+steps, the other update designs, ``bw_csr_stats``, the ACL slot compare and
+the bank return register changed since their layouts only in names,
+comments, types and a package width of the same value, and were not laid
+out again.
 
 The ``bw_ecmp`` run had no other layout beside it. It placed its six
 macros in one row at 35.3 percent utilization, as before, and detailed
