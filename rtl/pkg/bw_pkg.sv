@@ -16,16 +16,17 @@ package bw_pkg;
     int unsigned acl_node_aw;      // node bank address width, per level
     int unsigned acl_hash_aw;      // hash bank address width, per level
     int unsigned acl_leaf_aw;      // leaf bank address width
+    int unsigned acl_desc_aw;      // hash descriptors per level and version, log2
     int unsigned em_entries;       // rated entries, host plus flow
     int unsigned em_host_aw;       // host buckets per choice bank, log2
     int unsigned em_flow_aw;       // flow buckets per choice bank, log2
     int unsigned em_stash;         // stash entries per table
     int unsigned ecmp_groups;      // ECMP groups
     int unsigned ecmp_members;     // member entries per group (4 to 32)
-    int unsigned lpm_n1_aw;        // node bank 1 address width
-    int unsigned lpm_n2_aw;        // node bank 2
-    int unsigned lpm_n3_aw;        // node bank 3
-    int unsigned lpm_deep_aw;      // node banks 4 to 15
+    int unsigned lpm_n1_aw;        // IPv4 arrays of stage 1, address width
+    int unsigned lpm_n2_aw;        // IPv4 arrays of stage 2
+    int unsigned lpm_n3_aw;        // IPv4 prefix array of stage 3
+    int unsigned lpm_deep_aw;      // IPv6 arrays of stages 1 to 15
     int unsigned lpm_res_aw;       // result array
     int unsigned res_fifo_depth;   // result FIFO entries and credits
     int unsigned cmd_queue_depth;  // command queue, 128-bit words
@@ -41,6 +42,7 @@ package bw_pkg;
     acl_node_aw:     10,
     acl_hash_aw:     10,
     acl_leaf_aw:     10,
+    acl_desc_aw:     4,
     em_entries:      1024,
     em_host_aw:      7,
     em_flow_aw:      7,
@@ -65,6 +67,7 @@ package bw_pkg;
     acl_node_aw:     12,
     acl_hash_aw:     12,
     acl_leaf_aw:     12,
+    acl_desc_aw:     5,
     em_entries:      8192,
     em_host_aw:      10,
     em_flow_aw:      10,
@@ -89,6 +92,7 @@ package bw_pkg;
     acl_node_aw:     13,
     acl_hash_aw:     13,
     acl_leaf_aw:     14,
+    acl_desc_aw:     5,
     em_entries:      16384,
     em_host_aw:      11,
     em_flow_aw:      11,
@@ -133,7 +137,7 @@ package bw_pkg;
   localparam int HASH_W      = 32;
   localparam int TKEY_BYTES  = 40;
   localparam int TKEY_W      = TKEY_BYTES * 8;
-  localparam int BANKS       = 72;
+  localparam int BANKS       = 84;
   localparam int BANK_W      = 7;
   localparam int ADDR_W      = 20;
   localparam int CMD_W       = 128;
@@ -145,6 +149,7 @@ package bw_pkg;
   localparam int ACL_TBL_W   = 4;
   localparam int ACL_LEVELS  = 8;
   localparam int ACL_SLOTS   = 8;
+  localparam int ACL_DESC_AW = 5;    // widest descriptor index of any build
   localparam int LPM_STAGES  = 15;
   localparam int ECMP_STAGES = 4;
   localparam int ECMP_PER_STAGE = 8;
@@ -167,7 +172,10 @@ package bw_pkg;
 
   // The trie keeps the walk words of level 0 and stages 1 to 15 in banks 2 to
   // 17 and their prefix words in banks 54 to 69, so the bank numbers of the
-  // other tables stay where they were before the split.
+  // other tables stay where they were before the split. Stages 1 to 3 hold
+  // IPv4 nodes in those banks and IPv6 nodes in banks 70 to 75. The IPv4
+  // walk array of stage 3 (bank 5) and the walk array of stage 15 (bank 17)
+  // are left out, because the last walk level of a family has no children.
   typedef enum logic [BANK_W-1:0] {
     BK_PROFILE   = 7'd0,
     BK_VRF       = 7'd1,
@@ -187,27 +195,47 @@ package bw_pkg;
     BK_ECMP0     = 7'd50,  // member banks of stages 0 to 3 are 50 to 53
     BK_LPM_L0P   = 7'd54,  // level-0 prefix words
     BK_LPM_P1    = 7'd55,  // prefix words of stages 1 to 15 are 55 to 69
+    BK_LPM_V6N1  = 7'd70,  // IPv6 walk words of stages 1 to 3 are 70 to 72
+    BK_LPM_V6P1  = 7'd73,  // IPv6 prefix words of stages 1 to 3 are 73 to 75
+    BK_ACL_DESC0 = 7'd76,  // hash descriptors of levels 0 to 7 are 76 to 83
     BK_NONE      = 7'd127
   } bw_bank_e;
 
-  localparam int NUM_BANKS = 70;
+  localparam int NUM_BANKS = 84;
+  localparam int LPM_V6_SHALLOW = 3;  // stages with IPv6 arrays of their own
 
-  // walk array of stage 1 to 15
-  function automatic logic [BANK_W-1:0] bk_lpm_node(input int stage);
+  // Walk array of stage 1 to 15 of a family. Stages 4 to 15 are IPv6 only
+  // and keep the bank numbers 6 to 17.
+  function automatic logic [BANK_W-1:0] bk_lpm_node(input int stage, input logic ipv6);
+    if (ipv6 && stage <= LPM_V6_SHALLOW) return BANK_W'(int'(BK_LPM_V6N1) + stage - 1);
     return BANK_W'(int'(BK_LPM_N1) + stage - 1);
   endfunction
 
-  // prefix array of stage 1 to 15
-  function automatic logic [BANK_W-1:0] bk_lpm_pfx(input int stage);
+  // prefix array of stage 1 to 15 of a family
+  function automatic logic [BANK_W-1:0] bk_lpm_pfx(input int stage, input logic ipv6);
+    if (ipv6 && stage <= LPM_V6_SHALLOW) return BANK_W'(int'(BK_LPM_V6P1) + stage - 1);
     return BANK_W'(int'(BK_LPM_P1) + stage - 1);
   endfunction
 
+  // walk arrays of level 0 and stages 1 to 15, both families, present or not
   function automatic logic is_lpm_walk_bank(input int bank);
-    return bank >= int'(BK_LPM_L0) && bank < int'(BK_LPM_RES);
+    return (bank >= int'(BK_LPM_L0) && bank < int'(BK_LPM_RES)) ||
+        (bank >= int'(BK_LPM_V6N1) && bank < int'(BK_LPM_V6P1));
   endfunction
 
   function automatic logic is_lpm_pfx_bank(input int bank);
-    return bank >= int'(BK_LPM_L0P) && bank <= int'(BK_LPM_P1) + LPM_STAGES - 1;
+    return (bank >= int'(BK_LPM_L0P) && bank <= int'(BK_LPM_P1) + LPM_STAGES - 1) ||
+        (bank >= int'(BK_LPM_V6P1) && bank < int'(BK_ACL_DESC0));
+  endfunction
+
+  // IPv6 arrays of stages 1 to 3, walk and prefix
+  function automatic logic is_lpm_v6_shallow_bank(input int bank);
+    return bank >= int'(BK_LPM_V6N1) && bank < int'(BK_ACL_DESC0);
+  endfunction
+
+  // the walk arrays that no build has: IPv4 stage 3 and stage 15
+  function automatic logic is_lpm_absent_bank(input int bank);
+    return bank == int'(BK_LPM_N1) + 2 || bank == int'(BK_LPM_N1) + LPM_STAGES - 1;
   endfunction
 
   function automatic logic [BANK_W-1:0] bk_acl_node(input int level);
@@ -216,6 +244,10 @@ package bw_pkg;
 
   function automatic logic [BANK_W-1:0] bk_acl_hash(input int level);
     return BANK_W'(int'(BK_ACL_HASH0) + level);
+  endfunction
+
+  function automatic logic [BANK_W-1:0] bk_acl_desc(input int level);
+    return BANK_W'(int'(BK_ACL_DESC0) + level);
   endfunction
 
   function automatic logic [BANK_W-1:0] bk_acl_leaf(input int slot);
@@ -475,11 +507,25 @@ package bw_pkg;
     logic [15:0]  arg;    // prefix length or range upper bound
   } bw_pred_t;
 
+  // A pointer to a hash node names the node's hash descriptor, so that the
+  // hash row is formed while the node word is read.
   typedef struct packed {
-    logic             valid;
-    logic             leaf;   // idx names a leaf, else a node of the next level
-    logic [PTR_W-3:0] idx;
+    logic                   valid;
+    logic                   leaf;   // idx names a leaf, else a node of the next level
+    logic                   hash;   // the node is a hash node with descriptor desc
+    logic [ACL_DESC_AW-1:0] desc;   // descriptor of the level, address {version, desc}
+    logic [PTR_W-3:0]       idx;
   } bw_acl_ptr_t;
+
+  // Hash descriptor of one hash node, in the descriptor table of its level
+  // (flops, SECDED of its own). The node looks up field in the hash bank at
+  // base + (mix(crc(value) ^ seed) & (2^bits - 1)).
+  typedef struct packed {
+    logic [3:0]  field;
+    logic [4:0]  bits;
+    logic [15:0] base;
+    logic [31:0] seed;
+  } bw_acl_desc_t;
 
   typedef enum logic [1:0] {
     NODE_BIN  = 2'd0,  // child[p0]
@@ -487,16 +533,13 @@ package bw_pkg;
     NODE_HASH = 2'd2   // entry child on a hit, child[0] on a miss
   } bw_node_kind_e;
 
-  // ACL graph node, levels 0 to 7; a hash node keeps its field in pred0.field
-  // and finds its entry at hash_base + (crc32(value, hash_seed) & (2^hash_bits - 1))
+  // ACL graph node, levels 0 to 7. A hash node takes its hash parameters
+  // from the descriptor that its pointer names.
   typedef struct packed {
     logic [1:0]        kind;
     bw_pred_t          pred0;
     bw_pred_t          pred1;
     bw_acl_ptr_t [3:0] child;
-    logic [PTR_W-1:0]  hash_base;
-    logic [4:0]        hash_bits;
-    logic [31:0]       hash_seed;
   } bw_acl_node_t;
 
   typedef struct packed {
@@ -839,6 +882,10 @@ package bw_pkg;
     if (bank >= BK_ACL_NODE0 && bank < BK_ACL_HASH0) return $bits(bw_acl_node_t);
     if (bank >= BK_ACL_HASH0 && bank < BK_ACL_LEAF0) return $bits(bw_acl_hash_t);
     if (bank >= BK_ACL_LEAF0 && bank < BK_ECMP0) return $bits(bw_acl_rule_t);
+    if (bank >= BK_LPM_V6N1 && bank < BK_LPM_V6P1) return $bits(bw_lpm_walk_t);
+    if (bank >= BK_LPM_V6P1 && bank < BK_ACL_DESC0) return $bits(bw_lpm_pfx_t);
+    if (int'(bank) >= int'(BK_ACL_DESC0) && int'(bank) < int'(BK_ACL_DESC0) + ACL_LEVELS)
+      return $bits(bw_acl_desc_t);
     if (int'(bank) >= int'(BK_ECMP0) && int'(bank) < int'(BK_ECMP0) + ECMP_STAGES)
       return $bits(bw_member_word_t);
     return 0;
@@ -1305,6 +1352,10 @@ package bw_pkg;
     stages = (int'(cfg.ecmp_members) + ECMP_PER_STAGE - 1) / ECMP_PER_STAGE;
     if (bank == int'(BK_PROFILE)) return 2 * cfg.ports;
     if (bank == int'(BK_VRF)) return 2 << cfg.vrf_bits;
+    if (is_lpm_absent_bank(bank)) return 0;
+    if (is_lpm_v6_shallow_bank(bank)) return 1 << cfg.lpm_deep_aw;
+    if (bank >= int'(BK_ACL_DESC0) && bank < int'(BK_ACL_DESC0) + ACL_LEVELS)
+      return 2 << cfg.acl_desc_aw;
     if (bank == int'(BK_LPM_L0) || bank == int'(BK_LPM_L0P)) return 1 << (2 + cfg.vrf_bits + 8);
     if (bank == int'(BK_LPM_N1) || bank == int'(BK_LPM_P1)) return 1 << cfg.lpm_n1_aw;
     if (bank == int'(BK_LPM_N1) + 1 || bank == int'(BK_LPM_P1) + 1) return 1 << cfg.lpm_n2_aw;
