@@ -65,6 +65,7 @@ function automatic int bank_rows(int bank);
   if (bank >= BK_ACL_NODE0 && bank < BK_ACL_HASH0) return 1 << c.acl_node_aw;
   if (bank >= BK_ACL_HASH0 && bank < BK_ACL_LEAF0) return 1 << c.acl_hash_aw;
   if (bank >= BK_ACL_LEAF0 && bank < BK_ECMP0) return 1 << c.acl_leaf_aw;
+  if (bank >= BK_ACL_DESC0 && bank < BK_ACL_DESC0 + ACL_LEVELS) return 2 << c.acl_desc_aw;
   if (bank >= BK_ECMP0 && bank < BK_ECMP0 + bw_tables::member_stages()) return 2 * int'(c.ecmp_groups);
   return 0;
 endfunction
@@ -116,11 +117,20 @@ class bw_trie_image extends bw_image;
 endclass
 
 class bw_acl_image extends bw_image;
-  int          table_id;
-  bw_acl_ptr_t root;
-  int          nodes[ACL_LEVELS];
-  int          leaves;
-  int          slots;
+  int           table_id;
+  bw_acl_ptr_t  root;
+  int           nodes[ACL_LEVELS];
+  int           hash_nodes[ACL_LEVELS];
+  int           leaves;
+  int           slots;
+  int           reseeds;      // seeds tried after the first, over all hash nodes
+  int           left_out;     // values that no seed placed, on child 0
+
+  // hash descriptors of the graph, written to {version, index} of every
+  // version that uses it
+  int           desc_level[$];
+  int           desc_index[$];
+  bw_acl_desc_t desc_word[$];
 endclass
 
 // =============================================================================
@@ -151,9 +161,12 @@ class bw_builder;
   bw_acl_image       acl_img;
   int                leaf_memo[string];
   int                node_memo[string];
+  bit                desc_taken[ACL_LEVELS][int];  // indexes of the version being built
+  int                hash_seed_tries;               // seeds tried per hash node
 
   function new(bw_rng rng);
     this.rng = rng;
+    hash_seed_tries = 64;
     reset();
   endfunction
 
@@ -613,6 +626,230 @@ class bw_builder;
     return best_score < 0 ? -1 : best_score / 4096;
   endfunction
 
+  // ---------------------------------------------------------------------------
+  // Hash nodes
+  // ---------------------------------------------------------------------------
+
+  // the value a rule pins on a field, when it matches that value alone
+  static function bit exact_value(bw_acl_rule_t r, int field, output bit [127:0] value);
+    bw_rc_addr_t  a;
+    bw_rc_range_t g;
+    bw_rc_mask8_t m;
+    bit [7:0]     wmask;
+    value = '0;
+    case (field)
+      AF_SRC, AF_DST: begin
+        a = field == AF_SRC ? r.src : r.dst;
+        value = a.value;
+        return a.care && int'(a.len) >= 128;
+      end
+      AF_SPORT, AF_DPORT: begin
+        g = field == AF_SPORT ? r.sport : r.dport;
+        value = 128'(g.lo);
+        return g.care && g.lo == g.hi;
+      end
+      default: begin
+        m = mask_field(r, field);
+        wmask = 8'((1 << field_width(field)) - 1);
+        value = 128'(m.value & wmask);
+        return m.care && (m.mask & wmask) == wmask;
+      end
+    endcase
+  endfunction
+
+  // predicate that holds exactly on one value of a field
+  static function bw_pred_t value_pred(int field, bit [127:0] value);
+    bw_pred_t p;
+    p = '0;
+    p.field = 4'(field);
+    p.value = value;
+    if (field == AF_SRC || field == AF_DST) begin
+      p.op = PRED_PREFIX;
+      p.arg = 16'd128;
+    end else begin
+      p.op = PRED_EXACT;
+      p.arg = value[15:0];
+    end
+    return p;
+  endfunction
+
+  // Row of a value in the hash bank (ACL section 2.4): the CRC of the value,
+  // the seed, the mix of EM function 0, the mask and the base.
+  static function bit [31:0] acl_hash(bit [31:0] seed, bit [127:0] value);
+    logic [511:0] bits;
+    bits = '0;
+    bits[127:0] = value;
+    return em_mix(0, crc32_bits(CRC_POLY_H0, 32'h0, bits, 128) ^ seed);
+  endfunction
+
+  static function int acl_hash_row(bw_acl_desc_t d, bit [127:0] value);
+    longint mask;
+    mask = (longint'(1) << int'(d.bits)) - 1;
+    return int'((longint'(d.base) + (longint'(acl_hash(d.seed, value)) & mask)) &
+                ((longint'(1) << BW_CFG_BUILD.acl_hash_aw) - 1));
+  endfunction
+
+  // A field on which at least four values are pinned and fewer rules are
+  // loose than pinned; among several, the one with the fewest loose rules.
+  function int hash_field(int set[$]);
+    bit [127:0] values[$];
+    bit [127:0] value;
+    int         found[$];
+    int         loose;
+    int         best;
+    int         best_loose;
+    int         best_values;
+    best = -1;
+    best_loose = 0;
+    best_values = 0;
+    for (int f = AF_SRC; f <= AF_FLAGS; f++) begin
+      values.delete();
+      loose = 0;
+      foreach (set[i]) begin
+        if (!exact_value(acl_rules[set[i]], f, value)) begin
+          loose++;
+          continue;
+        end
+        found = values.find_first_index(x) with (x == value);
+        if (found.size() == 0) values.push_back(value);
+      end
+      if (values.size() < 4 || loose >= set.size() - loose) continue;
+      if (best < 0 || loose < best_loose || (loose == best_loose && values.size() > best_values)) begin
+        best = f;
+        best_loose = loose;
+        best_values = values.size();
+      end
+    end
+    return best;
+  endfunction
+
+  // lowest descriptor index of a level that the version being built leaves free
+  function int free_desc(int level);
+    for (int d = 0; d < (1 << BW_CFG_BUILD.acl_desc_aw); d++)
+      if (!desc_taken[level].exists(d)) return d;
+    return -1;
+  endfunction
+
+  // Hash node on a field. Each value gets its own row of a region of twice as
+  // many rows as values, under the first seed that places every value; when
+  // none of the seeds does, the best one is kept and the values that collide
+  // stay out of the table, their rules joining the loose ones on child 0.
+  function bw_acl_ptr_t acl_hash_node(int set[$], int level, int field);
+    bw_acl_ptr_t  ptr;
+    bw_acl_node_t node;
+    bw_acl_desc_t desc;
+    bw_acl_hash_t entry;
+    bit [127:0]   values[$];
+    int           members[$][$];
+    int           loose[$];
+    int           miss[$];
+    int           part[$];
+    int           rows[$];
+    int           taken[int];
+    int           found[$];
+    bit [127:0]   value;
+    bit [31:0]    seed;
+    bit [31:0]    best_seed;
+    int           best_collide;
+    int           collide;
+    int           bits;
+    int           index;
+    int           row;
+    int           bank;
+
+    // rules by pinned value
+    foreach (set[i]) begin
+      if (!exact_value(acl_rules[set[i]], field, value)) begin
+        loose.push_back(set[i]);
+        continue;
+      end
+      found = values.find_first_index(x) with (x == value);
+      if (found.size() == 0) begin
+        values.push_back(value);
+        members.push_back(part);
+        found.push_back(values.size() - 1);
+      end
+      members[found[0]].push_back(set[i]);
+    end
+
+    // seed search
+    bits = $clog2(values.size()) + 1;
+    desc = '0;
+    desc.field = 4'(field);
+    desc.bits = 5'(bits);
+    best_seed = '0;
+    best_collide = -1;
+    for (int t = 0; t < hash_seed_tries; t++) begin
+      seed = rng.next32();
+      desc.seed = seed;
+      taken.delete();
+      collide = 0;
+      foreach (values[v]) begin
+        row = acl_hash_row(desc, values[v]);
+        if (taken.exists(row)) collide++;
+        taken[row] = 1;
+      end
+      if (best_collide < 0 || collide < best_collide) begin
+        best_collide = collide;
+        best_seed = seed;
+      end
+      if (collide == 0) break;
+      acl_img.reseeds++;
+    end
+
+    bank = int'(bk_acl_hash(level));
+    desc.seed = best_seed;
+    desc.base = 16'(alloc(acl_img, bank, 1 << bits));
+    taken.delete();
+    miss = loose;
+    foreach (values[v]) begin
+      row = acl_hash_row(desc, values[v]);
+      if (taken.exists(row)) begin
+        foreach (members[v][m]) miss.push_back(members[v][m]);
+        acl_img.left_out++;
+        rows.push_back(-1);
+        continue;
+      end
+      taken[row] = 1;
+      rows.push_back(row);
+    end
+
+    // children: child 0 for a miss, an entry per placed value
+    node = '0;
+    node.kind = NODE_HASH;
+    node.child[0] = acl_tree(miss, level + 1);
+    index = alloc(acl_img, int'(bk_acl_node(level)), 1);
+    for (int r = int'(desc.base); r < int'(desc.base) + (1 << bits); r++)
+      if (!taken.exists(r)) write(bank, r, '0);
+    foreach (values[v]) begin
+      if (rows[v] < 0) continue;
+      part = members[v];
+      foreach (loose[i]) if (may_reach(acl_rules[loose[i]], value_pred(field, values[v]), 1'b1))
+        part.push_back(loose[i]);
+      entry = '0;
+      entry.valid = 1'b1;
+      entry.owner = PTR_W'(index);
+      entry.value = values[v];
+      entry.child = acl_tree(part, level + 1);
+      write(bank, rows[v], WORD_W'(entry), 1);
+    end
+    write(int'(bk_acl_node(level)), index, WORD_W'(node), 1);
+    acl_img.nodes[level]++;
+    acl_img.hash_nodes[level]++;
+
+    // descriptor of the version being built
+    ptr = '0;
+    ptr.valid = 1'b1;
+    ptr.hash = 1'b1;
+    ptr.desc = ACL_DESC_AW'(free_desc(level));
+    ptr.idx = (PTR_W - 2)'(index);
+    desc_taken[level][int'(ptr.desc)] = 1'b1;
+    acl_img.desc_level.push_back(level);
+    acl_img.desc_index.push_back(int'(ptr.desc));
+    acl_img.desc_word.push_back(desc);
+    return ptr;
+  endfunction
+
   function bw_acl_ptr_t acl_tree(int set[$], int level);
     bw_acl_ptr_t  ptr;
     bw_acl_node_t node;
@@ -625,6 +862,7 @@ class bw_builder;
     int           largest;
     string        sig;
     int           row;
+    int           field;
 
     if (set.size() <= ACL_SLOTS) return acl_leaf(set);
     ptr = '0;
@@ -634,6 +872,8 @@ class bw_builder;
              acl_img.table_id, ACL_LEVELS, set.size());
       return ptr;
     end
+    field = hash_field(set);
+    if (field >= 0 && free_desc(level) >= 0) return acl_hash_node(set, level, field);
 
     sets.push_back(set);
     if (pick_pred(sets, set.size(), p0) < 0) begin
@@ -1002,7 +1242,17 @@ class bw_builder;
       end
     end
 
-    // ACL graphs
+    // ACL graphs. The descriptor indexes of the graphs kept from the current
+    // version are taken first, so that a new graph takes only indexes that no
+    // other graph of the next version uses.
+    foreach (desc_taken[level]) desc_taken[level].delete();
+    for (int t = 0; t < 16; t++) begin
+      if (next.acl[t].size() == 0) continue;
+      sig = $sformatf("acl %0d %p", t, next.acl[t]);
+      if (!graphs.exists(sig)) continue;
+      foreach (graphs[sig].desc_level[i])
+        desc_taken[graphs[sig].desc_level[i]][graphs[sig].desc_index[i]] = 1'b1;
+    end
     for (int t = 0; t < 16; t++) begin
       roots[t] = '0;
       if (next.acl[t].size() == 0) continue;
@@ -1016,6 +1266,10 @@ class bw_builder;
       graph.last_epoch = next_epoch;
       users[next_epoch].push_back(graph);
       roots[t] = graph.root;
+      foreach (graph.desc_level[i])
+        write(int'(bk_acl_desc(graph.desc_level[i])),
+              (int'(nv) << BW_CFG_BUILD.acl_desc_aw) | graph.desc_index[i],
+              WORD_W'(graph.desc_word[i]));
     end
     retire(epoch, next_epoch);
 

@@ -651,7 +651,7 @@ class bw_scoreboard;
     if (bank <= BK_VRF) return 0;
     if (bank <= BK_LPM_RES || is_lpm_pfx_bank(bank)) return 1;
     if (bank <= BK_EM_FSTASH) return 2;
-    if (bank < BK_ACL_LEAF0) return 3;
+    if (bank < BK_ACL_LEAF0 || (bank >= BK_ACL_DESC0 && bank < BK_ACL_DESC0 + ACL_LEVELS)) return 3;
     if (bank < BK_ECMP0) return 4;
     return 5;
   endfunction
@@ -1333,6 +1333,7 @@ class bw_env;
     if (bank == BK_EM_HSTASH) return ECC_KIND_HSTASH;
     if (bank == BK_EM_FSTASH) return ECC_KIND_FSTASH;
     if (bank == BK_ACL_ROOT) return ECC_KIND_ACL_ROOT;
+    if (bank >= BK_ACL_DESC0 && bank < BK_ACL_DESC0 + ACL_LEVELS) return ECC_KIND_ACL_DESC;
     if (bank < BK_ACL_HASH0) return ECC_KIND_ACL_NODE;
     if (bank < BK_ACL_LEAF0) return ECC_KIND_ACL_HASH;
     if (bank < BK_ECMP0) return ECC_KIND_ACL_LEAF;

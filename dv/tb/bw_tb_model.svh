@@ -506,7 +506,8 @@ localparam int ECC_KIND_ACL_LEAF = 12;
 localparam int ECC_KIND_ECMP     = 13;
 localparam int ECC_KIND_LPM_L0P  = 14;
 localparam int ECC_KIND_LPM_PFX  = 15;
-localparam int ECC_KINDS         = 16;
+localparam int ECC_KIND_ACL_DESC = 16;
+localparam int ECC_KINDS         = 17;
 
 function automatic string ecc_kind_name(int kind);
   case (kind)
@@ -525,6 +526,7 @@ function automatic string ecc_kind_name(int kind);
     ECC_KIND_ACL_LEAF: return "ACL_LEAF";
     ECC_KIND_LPM_L0P:  return "LPM_L0P";
     ECC_KIND_LPM_PFX:  return "LPM_PFX";
+    ECC_KIND_ACL_DESC: return "ACL_DESC";
     default:           return "ECMP";
   endcase
 endfunction
@@ -601,26 +603,22 @@ class bw_ecc_paths;
     endcase
   endfunction
 
-  static function int acl_hash_row(bw_acl_node_t node, bit [127:0] value);
-    logic [511:0] bits;
-    bit [31:0]    crc;
-    bits = '0;
-    bits[127:0] = value;
-    crc = crc32_bits(CRC_POLY_H0, node.hash_seed, bits, 128);
-    return (int'(node.hash_base) + int'(crc & ((32'd1 << node.hash_bits) - 1))) &
-           ((1 << BW_CFG_BUILD.acl_hash_aw) - 1);
-  endfunction
-
-  // The walk ends at an uncorrectable root, node or hash entry.
+  // The walk ends at an uncorrectable root, node, descriptor or hash entry.
+  // A level reads the descriptor that a hash pointer names beside its node
+  // word, and its hash bank only when both are correctable and the field is
+  // valid.
   static function void acl(bw_builder b, bit version, int table_id, bw_acl_key_t k,
                            bw_ecc_view view, ref bw_ecc_read list[$]);
     bw_ecc_read   r;
     bw_acl_ptr_t  ptr;
     bw_acl_node_t node;
+    bw_acl_desc_t desc;
     bw_acl_hash_t entry;
     bit [127:0]   value;
     int           addr;
+    int           desc_addr;
     int           row;
+    bit           dbe;
 
     addr = int'({version, 4'(table_id)});
     r = add(list, BK_ACL_ROOT, addr);
@@ -628,14 +626,22 @@ class bw_ecc_paths;
     ptr = bw_acl_ptr_t'(b.stored(BK_ACL_ROOT, addr));
     for (int level = 0; level < ACL_LEVELS && ptr.valid && !ptr.leaf; level++) begin
       r = add(list, int'(bk_acl_node(level)), int'(ptr.idx));
-      if (view.at(int'(bk_acl_node(level)), int'(ptr.idx)) == ECC_DBE) return;
+      dbe = view.at(int'(bk_acl_node(level)), int'(ptr.idx)) == ECC_DBE;
+      desc = '0;
+      if (ptr.hash) begin
+        desc_addr = (int'(version) << BW_CFG_BUILD.acl_desc_aw) | int'(ptr.desc);
+        r = add(list, int'(bk_acl_desc(level)), desc_addr);
+        if (view.at(int'(bk_acl_desc(level)), desc_addr) == ECC_DBE) dbe = 1'b1;
+        desc = bw_acl_desc_t'(b.stored(int'(bk_acl_desc(level)), desc_addr));
+      end
+      if (dbe) return;
       node = bw_acl_node_t'(b.stored(int'(bk_acl_node(level)), int'(ptr.idx)));
       case (int'(node.kind))
         NODE_BIN:  ptr = node.child[int'(pred(node.pred0, k))];
         NODE_QUAD: ptr = node.child[2 * int'(pred(node.pred0, k)) + int'(pred(node.pred1, k))];
         NODE_HASH: begin
-          if (acl_field(k, int'(node.pred0.field), value)) begin
-            row = acl_hash_row(node, value);
+          if (acl_field(k, int'(desc.field), value)) begin
+            row = bw_builder::acl_hash_row(desc, value);
             r = add(list, int'(bk_acl_hash(level)), row);
             if (view.at(int'(bk_acl_hash(level)), row) == ECC_DBE) return;
             entry = bw_acl_hash_t'(b.stored(int'(bk_acl_hash(level)), row));

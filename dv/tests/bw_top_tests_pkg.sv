@@ -52,6 +52,9 @@ package bw_top_tests_pkg;
   typedef class bw_test_commit_writes;
   typedef class bw_test_scrub_load;
   typedef class bw_test_dst_window;
+  typedef class bw_test_acl_desc;
+  typedef class bw_test_readback_acl;
+  typedef class bw_test_acl_hash_commit;
 
   // Register offsets of the registers section
   localparam bit [11:0] R_ID             = 12'h000;
@@ -81,6 +84,257 @@ package bw_top_tests_pkg;
   localparam bit [31:0] ID_VALUE = 32'h4257_4143;
 
   localparam string EM_HASH_VECTORS = "dv/tests/cases/em_hash_vectors.txt";
+
+  // ===========================================================================
+  // ACL rules
+  // ===========================================================================
+
+  // a valid rule with every field a wildcard
+  function automatic bw_acl_rule_t acl_rule(int number, int action, int qos = 0, int nh = 0);
+    bw_acl_rule_t r;
+    r = '0;
+    r.valid = 1'b1;
+    r.rule = RULE_W'(number);
+    r.action = 3'(action);
+    r.qos = QOS_W'(qos);
+    r.nh = NH_W'(nh);
+    return r;
+  endfunction
+
+  // the rule with a prefix constraint on an address field
+  function automatic bw_acl_rule_t acl_prefix(bw_acl_rule_t r, int field, bit [127:0] value, int len);
+    bw_rc_addr_t a;
+    a.care = 1'b1;
+    a.len = 8'(len);
+    a.value = prefix_bits(value, len);
+    if (field == AF_SRC) r.src = a;
+    else r.dst = a;
+    return r;
+  endfunction
+
+  // the rule with a masked constraint on one of the narrow fields
+  function automatic bw_acl_rule_t acl_masked(bw_acl_rule_t r, int field, int value, int mask);
+    bw_rc_mask8_t m;
+    m.care = 1'b1;
+    m.value = 8'(value);
+    m.mask = 8'(mask);
+    case (field)
+      AF_PROTO:    r.proto = m;
+      AF_DSCP:     r.dscp = m;
+      AF_TCPFLAGS: r.tcp_flags = m;
+      AF_INPORT:   r.inport = m;
+      default:     r.flags = m;
+    endcase
+    return r;
+  endfunction
+
+  // the rule with a port range
+  function automatic bw_acl_rule_t acl_ports(bw_acl_rule_t r, int field, int low, int high);
+    bw_rc_range_t g;
+    g.care = 1'b1;
+    g.lo = 16'(low);
+    g.hi = 16'(high);
+    if (field == AF_SPORT) r.sport = g;
+    else r.dport = g;
+    return r;
+  endfunction
+
+  // the rule with a constraint that one value of the field alone meets
+  function automatic bw_acl_rule_t acl_pinned(bw_acl_rule_t r, int field, bit [127:0] value);
+    case (field)
+      AF_SRC, AF_DST:     return acl_prefix(r, field, value, 128);
+      AF_SPORT, AF_DPORT: return acl_ports(r, field, int'(value[15:0]), int'(value[15:0]));
+      default:            return acl_masked(r, field, int'(value[7:0]), 8'hFF);
+    endcase
+  endfunction
+
+  // ===========================================================================
+  // ACL table with a hash node on every level
+  // ===========================================================================
+
+  // The rules of level k pin the fields of levels 0 to k - 1 to the chain
+  // values and their own field to other values, so that the builder makes a
+  // hash node on field k of every level, each reached through the entry of
+  // the chain value above it. A rule with no constraint lies under all of
+  // them and is what a header off the chain finds. The chain key is an IPv4
+  // TCP header, whose addresses are pinned as /128 values.
+  class bw_acl_chain;
+    localparam int SIDE = 3;   // rules off the chain on levels 0 to 6
+    localparam int LAST = 9;   // rules of level 7, the chain value among them
+
+    int         fields[ACL_LEVELS];
+    bw_rng      rng;
+    int         table_id;
+    int         ports[$];      // ports on the table: the chain port, the side ports, one more
+    bit [127:0] chain[ACL_LEVELS];
+    bit [127:0] side[ACL_LEVELS][$];
+    int         rules;
+
+    function new(bw_rng rng);
+      this.rng = rng;
+      fields = '{AF_DST, AF_SRC, AF_PROTO, AF_SPORT, AF_DSCP, AF_INPORT, AF_TCPFLAGS, AF_DPORT};
+    endfunction
+
+    // a value of the field that is neither the chain value nor a side value
+    function bit [127:0] other(int level);
+      bit [127:0] value;
+      int         found[$];
+      do begin
+        case (fields[level])
+          AF_SRC, AF_DST: value = {rng.next32(), 96'h0};
+          AF_PROTO:       value = 128'(rng.chance(50) ? 50 : 89);
+          AF_DSCP:        value = 128'(rng.range(0, 63));
+          AF_INPORT:      value = 128'(ports[$]);
+          AF_TCPFLAGS:    value = 128'(rng.range(0, 255));
+          default:        value = 128'(rng.range(1, 65535));
+        endcase
+        found = side[level].find_first_index(x) with (x == value);
+      end while (value == chain[level] || found.size() != 0);
+      return value;
+    endfunction
+
+    // the rules on table table_id of t, and every port of the list on it
+    function void make(bw_tables t, bw_table_gen tgen, int table_id, int first_port);
+      bw_acl_rule_t r;
+      int           count;
+      this.table_id = table_id;
+      ports.delete();
+      for (int p = first_port; p < first_port + SIDE + 2; p++) ports.push_back(p);
+      chain = '{default: '0};
+      chain[0] = {rng.next32(), 96'h0};
+      chain[1] = {rng.next32(), 96'h0};
+      chain[2] = 128'd6;
+      chain[3] = 128'(rng.range(1024, 65535));
+      chain[4] = 128'(rng.range(0, 63));
+      chain[5] = 128'(ports[0]);
+      chain[6] = 128'(rng.range(1, 255));
+      chain[7] = 128'(rng.range(1, 65535));
+      foreach (side[k]) side[k].delete();
+      for (int k = 0; k < ACL_LEVELS; k++) begin
+        count = k == ACL_LEVELS - 1 ? LAST - 1 : SIDE;
+        for (int i = 0; i < count; i++) begin
+          if (fields[k] == AF_PROTO) side[k].push_back(i == 0 ? 128'd17 : i == 1 ? 128'd47 : 128'd132);
+          else if (fields[k] == AF_INPORT) side[k].push_back(128'(ports[1 + i]));
+          else side[k].push_back(other(k));
+        end
+      end
+
+      t.acl[table_id].delete();
+      for (int k = 0; k < ACL_LEVELS; k++) begin
+        foreach (side[k][i]) begin
+          r = acl_rule(100 + 10 * k + i, tgen.random_action(), rng.range(0, 7), rng.range(1, 65535));
+          for (int j = 0; j < k; j++) r = acl_pinned(r, fields[j], chain[j]);
+          r = acl_pinned(r, fields[k], side[k][i]);
+          t.acl[table_id].push_back(r);
+        end
+      end
+      r = acl_rule(100 + 10 * ACL_LEVELS, tgen.random_action(), rng.range(0, 7), rng.range(1, 65535));
+      foreach (chain[j]) r = acl_pinned(r, fields[j], chain[j]);
+      t.acl[table_id].push_back(r);
+      t.acl[table_id].push_back(acl_rule(4000, tgen.random_action(), rng.range(0, 7),
+                                         rng.range(1, 65535)));
+      rules = t.acl[table_id].size();
+      foreach (ports[i]) begin
+        t.profile[ports[i]].acl_en = 1'b1;
+        t.profile[ports[i]].acl_table = ACL_TBL_W'(table_id);
+        t.profile[ports[i]].inner_key = 1'b0;
+      end
+    endfunction
+
+    // A header on the chain down to level depth, which there takes a side
+    // value (way 0), a value of no rule (way 1) or, on the source port level,
+    // no ports at all as a non-first fragment (way 2). Depth ACL_LEVELS
+    // follows the whole chain.
+    function bw_hdr_spec header(int depth, int way);
+      bw_hdr_spec s;
+      bit [127:0] value[ACL_LEVELS];
+      value = chain;
+      if (depth < ACL_LEVELS)
+        value[depth] = way == 0 ? side[depth][rng.range(0, side[depth].size() - 1)] : other(depth);
+      s = new();
+      s.port = int'(value[5]);
+      s.ipv6 = 1'b0;
+      s.dst = value[0];
+      s.src = value[1];
+      s.proto = value[2][7:0];
+      s.sport = value[3][15:0];
+      s.dscp = value[4][5:0];
+      s.tcp_flags = value[6][7:0];
+      s.dport = value[7][15:0];
+      s.payload = 16;
+      if (way == 2 && depth == 3) begin
+        s.sport = chain[3][15:0];
+        s.frag_off = rng.range(1, 400);
+        s.frag_mf = rng.chance(50);
+      end
+      return s;
+    endfunction
+
+    // a header of random depth and way
+    function bw_hdr_spec any_header();
+      int depth;
+      int way;
+      depth = rng.range(0, ACL_LEVELS);
+      way = rng.range(0, 1);
+      if (depth == 3 && rng.chance(30)) way = 2;
+      return header(depth, way);
+    endfunction
+  endclass
+
+  // Words of the stored graph of an ACL table that hold a pointer to a hash
+  // node, as {bank, row} keys, and the level of the node each one names
+  function automatic void hash_parents(bw_builder builder, bit version, int table_id,
+                                       ref longint keys[$], ref int levels[$]);
+    bw_acl_ptr_t  ptr;
+    bw_acl_node_t node;
+    bw_acl_hash_t entry;
+    bw_acl_desc_t desc;
+    bw_acl_ptr_t  todo[$];
+    int           depth[$];
+    int           level;
+    int           bank;
+    keys.delete();
+    levels.delete();
+    ptr = bw_acl_ptr_t'(builder.stored(BK_ACL_ROOT, int'({version, 4'(table_id)})));
+    if (ptr.valid && !ptr.leaf && ptr.hash) begin
+      keys.push_back(bw_builder::key(BK_ACL_ROOT, int'({version, 4'(table_id)})));
+      levels.push_back(0);
+    end
+    todo.push_back(ptr);
+    depth.push_back(0);
+    while (todo.size() != 0) begin
+      ptr = todo.pop_front();
+      level = depth.pop_front();
+      if (!ptr.valid || ptr.leaf || level >= ACL_LEVELS) continue;
+      node = bw_acl_node_t'(builder.stored(int'(bk_acl_node(level)), int'(ptr.idx)));
+      if (ptr.hash) begin
+        bank = int'(bk_acl_hash(level));
+        desc = bw_acl_desc_t'(builder.stored(int'(bk_acl_desc(level)),
+                                             (int'(version) << BW_CFG_BUILD.acl_desc_aw) |
+                                             int'(ptr.desc)));
+        for (int row = int'(desc.base); row < int'(desc.base) + (1 << int'(desc.bits)); row++) begin
+          entry = bw_acl_hash_t'(builder.stored(bank, row));
+          if (!entry.valid || entry.owner != PTR_W'(ptr.idx)) continue;
+          if (entry.child.valid && !entry.child.leaf && entry.child.hash) begin
+            keys.push_back(bw_builder::key(bank, row));
+            levels.push_back(level + 1);
+          end
+          todo.push_back(entry.child);
+          depth.push_back(level + 1);
+        end
+      end
+      for (int c = 0; c < 4; c++) begin
+        if (c > 0 && ptr.hash) break;
+        if (c > 1 && int'(node.kind) == NODE_BIN) break;
+        if (node.child[c].valid && !node.child[c].leaf && node.child[c].hash) begin
+          keys.push_back(bw_builder::key(int'(bk_acl_node(level)), int'(ptr.idx)));
+          levels.push_back(level + 1);
+        end
+        todo.push_back(node.child[c]);
+        depth.push_back(level + 1);
+      end
+    end
+  endfunction
 
   // ===========================================================================
   // Base test
@@ -142,6 +396,9 @@ package bw_top_tests_pkg;
         "commit_writes":     begin bw_test_commit_writes t = new(); test = t; end
         "scrub_load":        begin bw_test_scrub_load  t = new(); test = t; end
         "dst_past_window":   begin bw_test_dst_window  t = new(); test = t; end
+        "acl_desc_flips":    begin bw_test_acl_desc    t = new(); test = t; end
+        "readback_acl":      begin bw_test_readback_acl t = new(); test = t; end
+        "acl_hash_commit":   begin bw_test_acl_hash_commit t = new(); test = t; end
         default:             test = null;
       endcase
       if (test != null) test.attach(name, env);
@@ -283,15 +540,7 @@ package bw_top_tests_pkg;
 
     // rule on a range of destination ports, every other field a wildcard
     function bw_acl_rule_t dport_rule(int rule, bw_action_e action, int low, int high);
-      bw_acl_rule_t r;
-      r = '0;
-      r.valid = 1'b1;
-      r.rule = RULE_W'(rule);
-      r.action = action;
-      r.dport.care = 1'b1;
-      r.dport.lo = 16'(low);
-      r.dport.hi = 16'(high);
-      return r;
+      return acl_ports(acl_rule(rule, action), AF_DPORT, low, high);
     endfunction
 
     function bw_em_host_t host_route(int vrf, bit ipv6, bit [127:0] dst, int id);
@@ -1310,7 +1559,6 @@ package bw_top_tests_pkg;
 
     virtual task body();
       bw_tables     t;
-      bw_acl_rule_t r;
       bw_em_host_t  h;
       bw_prefix_t   p;
       bw_hdr_spec   s;
@@ -1358,32 +1606,9 @@ package bw_top_tests_pkg;
       t.prefixes.push_back(p);
       // a port rule, a destination rule and a family rule
       t.acl[3].delete();
-      r = '0;
-      r.valid = 1'b1;
-      r.rule = 10;
-      r.action = ACT_DENY;
-      r.dport.care = 1'b1;
-      r.dport.lo = 443;
-      r.dport.hi = 443;
-      t.acl[3].push_back(r);
-      r = '0;
-      r.valid = 1'b1;
-      r.rule = 20;
-      r.action = ACT_MIRROR;
-      r.qos = 5;
-      r.dst.care = 1'b1;
-      r.dst.len = PREFIX_LEN;
-      r.dst.value = prefix_bits(dst, PREFIX_LEN);
-      t.acl[3].push_back(r);
-      r = '0;
-      r.valid = 1'b1;
-      r.rule = 30;
-      r.action = ACT_PERMIT;
-      r.qos = 3;
-      r.flags.care = 1'b1;
-      r.flags.value = 8'h02;
-      r.flags.mask = 8'h02;
-      t.acl[3].push_back(r);
+      t.acl[3].push_back(acl_pinned(acl_rule(10, ACT_DENY), AF_DPORT, 128'd443));
+      t.acl[3].push_back(acl_prefix(acl_rule(20, ACT_MIRROR, 5), AF_DST, dst, PREFIX_LEN));
+      t.acl[3].push_back(acl_masked(acl_rule(30, ACT_PERMIT, 3), AF_FLAGS, 8'h02, 8'h02));
       env.load(t);
       env.hdr.gap_pct = 20;
       env.mon.stall_pct = 10;
@@ -3637,43 +3862,24 @@ package bw_top_tests_pkg;
 
   class bw_test_ecc_all extends bw_top_test;
     localparam int HASH_TABLE = 15;
-    localparam int HASH_RULES = 6;
+    localparam int HASH_PORT = 40;
 
-    bw_tables   t;
-    bw_hdr_item pool[$];
-    longint     pool_words[int][$];
-    int         hash_ports[$];
-    bit [15:0]  hash_values[$];
-    bit         version;
-    int         chain_port;
-    bit [127:0] chain_dst[2];
+    bw_tables    t;
+    bw_hdr_item  pool[$];
+    longint      pool_words[int][$];
+    bw_acl_chain hash_chain;
+    bit          version;
+    int          chain_port;
+    bit [127:0]  chain_dst[2];
 
     // -------------------------------------------------------------------------
-    // Tables with a hash node
+    // Tables with a hash node on every ACL level
     // -------------------------------------------------------------------------
 
-    function void make_tables();
-      bw_acl_rule_t r;
+    virtual function void make_tables();
       t = tgen.make(150, 100, 60, 40, 24);
-      for (int i = 0; i < HASH_RULES; i++) begin
-        r = '0;
-        r.valid = 1'b1;
-        r.rule = RULE_W'(300 + i);
-        r.action = 3'(tgen.random_action());
-        r.qos = 3'(env.rng.range(0, 7));
-        r.nh = NH_W'(env.rng.range(1, 65535));
-        r.dport.care = 1'b1;
-        r.dport.lo = 16'(env.rng.range(1, 65535));
-        r.dport.hi = r.dport.lo;
-        hash_values.push_back(r.dport.lo);
-        t.acl[HASH_TABLE].push_back(r);
-      end
-      for (int p = 40; p < 46; p++) begin
-        t.profile[p].acl_en = 1'b1;
-        t.profile[p].acl_table = ACL_TBL_W'(HASH_TABLE);
-        t.profile[p].inner_key = 1'b0;
-        hash_ports.push_back(p);
-      end
+      hash_chain = new(env.rng);
+      hash_chain.make(t, tgen, HASH_TABLE, HASH_PORT);
 
       // a path through every trie level of both families
       chain_port = 3;
@@ -3684,82 +3890,19 @@ package bw_top_tests_pkg;
       end
     endfunction
 
-    // The table builder makes no hash nodes, so the graph of HASH_TABLE is
-    // written here: one level-0 hash node on the destination port, one leaf
-    // per placed value, and the values that collide in a leaf on child 0.
+    // Loaded as one version. The hash nodes must be there, one on every
+    // level, or the descriptor banks would go unread.
     task load_tables();
-      bw_image      img;
-      bw_cmd        commit;
-      bw_acl_node_t node;
-      bw_acl_hash_t entry;
-      bw_acl_ptr_t  ptr;
-      bw_acl_rule_t rule;
-      bw_acl_rule_t missed[$];
-      int           taken[int];
-      int           epoch;
-      int           node_row;
-      int           leaf;
-      int           row;
-      bit           nv;
-
-      epoch = env.builder.build(t);
-      if (env.builder.build_fail != 0) $fatal(1, "table builder failed");
-      commit = env.builder.out.pop_back();
-      nv = epoch[0];
-      img = new();
-      node = '0;
-      node.kind = NODE_HASH;
-      node.pred0.field = 4'(AF_DPORT);
-      node.hash_bits = 5'd3;
-      node.hash_seed = env.rng.next32();
-      node.hash_base = PTR_W'(env.builder.alloc(img, BK_ACL_HASH0, 8));
-      node_row = env.builder.alloc(img, BK_ACL_NODE0, 1);
-      for (int r = 0; r < 8; r++)
-        env.builder.write(int'(bk_acl_hash(0)), int'(node.hash_base) + r, '0, 1);
-      foreach (t.acl[HASH_TABLE][i]) begin
-        rule = t.acl[HASH_TABLE][i];
-        row = bw_ecc_paths::acl_hash_row(node, 128'(rule.dport.lo));
-        if (taken.exists(row)) begin
-          missed.push_back(rule);
-          continue;
-        end
-        taken[row] = 1;
-        leaf = env.builder.alloc(img, BK_ACL_LEAF0, 1);
-        for (int s = 0; s < ACL_SLOTS; s++)
-          env.builder.write(int'(bk_acl_leaf(s)), leaf, s == 0 ? WORD_W'(rule) : '0, 1);
-        entry = '0;
-        entry.valid = 1'b1;
-        entry.owner = PTR_W'(node_row);
-        entry.value = 128'(rule.dport.lo);
-        entry.child.valid = 1'b1;
-        entry.child.leaf = 1'b1;
-        entry.child.idx = (PTR_W - 2)'(leaf);
-        env.builder.write(int'(bk_acl_hash(0)), row, WORD_W'(entry), 1);
-      end
-      if (missed.size() != 0) begin
-        leaf = env.builder.alloc(img, BK_ACL_LEAF0, 1);
-        for (int s = 0; s < ACL_SLOTS; s++)
-          env.builder.write(int'(bk_acl_leaf(s)), leaf,
-                            s < missed.size() ? WORD_W'(missed[s]) : '0, 1);
-        node.child[0].valid = 1'b1;
-        node.child[0].leaf = 1'b1;
-        node.child[0].idx = (PTR_W - 2)'(leaf);
-      end
-      env.builder.write(int'(bk_acl_node(0)), node_row, WORD_W'(node), 1);
-      ptr = '0;
-      ptr.valid = 1'b1;
-      ptr.idx = (PTR_W - 2)'(node_row);
-      env.builder.write(BK_ACL_ROOT, int'({nv, 4'(HASH_TABLE)}), WORD_W'(ptr));
-      env.builder.out.push_back(commit);
-      $display("ecc_all: epoch %0d, %0d table writes, hash node row %0d base %0d, %0d values collide",
-               epoch, env.builder.writes, node_row, node.hash_base, missed.size());
-
-      env.sb.versions[epoch] = t;
-      env.builder.drain_probe();
-      env.send_commands();
-      env.commit_started = longint'(env.vif.cycle);
-      env.commit_finish(epoch);
-      version = nv;
+      longint keys[$];
+      int     levels[$];
+      env.load(t);
+      version = env.builder.epoch[0];
+      hash_parents(env.builder, version, HASH_TABLE, keys, levels);
+      $display("ecc_all: epoch %0d, hash nodes of table %0d on levels %p", env.builder.epoch,
+               HASH_TABLE, levels);
+      for (int level = 0; level < ACL_LEVELS; level++)
+        if (levels.find_first_index(x) with (x == level).size() == 0)
+          fail($sformatf("the graph of table %0d has no hash node on level %0d", HASH_TABLE, level));
     endtask
 
     // -------------------------------------------------------------------------
@@ -3794,15 +3937,8 @@ package bw_top_tests_pkg;
                   env.rng.range(1, 65535), env.rng.range(1, 65535));
         add_pool(s);
       end
-      for (int i = 0; i < count / 8; i++) begin
-        s = plain(hash_ports[env.rng.range(0, hash_ports.size() - 1)], env.rng.chance(30),
-                  '0, '0, env.rng.chance(50) ? 6 : 17, env.rng.range(1, 65535),
-                  env.rng.chance(80) ? int'(hash_values[env.rng.range(0, HASH_RULES - 1)])
-                                     : env.rng.range(1, 65535));
-        s.src = tgen.random_addr(s.ipv6);
-        s.dst = tgen.random_addr(s.ipv6);
-        add_pool(s);
-      end
+      for (int i = 0; i < count / 8; i++) add_pool(hash_chain.any_header());
+      for (int i = 0; i < ACL_LEVELS; i++) add_pool(hash_chain.header(ACL_LEVELS, 0));
     endfunction
 
     function void offer_pool(int index);
@@ -3973,6 +4109,31 @@ package bw_top_tests_pkg;
           end
           words.delete();
         end
+      end
+    endtask
+
+    // The descriptor word of the hash node of every ACL level
+    task directed_acl_desc();
+      longint words[$];
+      int     found[$];
+      int     bank;
+      int     pick;
+      for (int level = 0; level < ACL_LEVELS; level++) begin
+        bank = int'(bk_acl_desc(level));
+        found.delete();
+        words.delete();
+        foreach (pool_words[i])
+          foreach (pool_words[i][j])
+            if (int'(pool_words[i][j] >> 32) == bank) begin
+              found.push_back(i);
+              words.push_back(pool_words[i][j]);
+            end
+        if (found.size() == 0) begin
+          fail($sformatf("directed descriptors: no header of the pool reads bank %0d", bank));
+          continue;
+        end
+        pick = env.rng.range(0, found.size() - 1);
+        directed_word($sformatf("directed descriptor bank %0d", bank), found[pick], words[pick]);
       end
     endtask
 
@@ -4542,6 +4703,22 @@ package bw_top_tests_pkg;
     // Body
     // -------------------------------------------------------------------------
 
+    // no count and no log entry before the first flip
+    task clean_start();
+      int entries;
+      bit overflow;
+      env.reg_write(R_IRQ_ENABLE, 32'h78);
+      env.reg_write(R_IRQ_STATUS, 32'h7F);
+      env.ecc_read_counts(env.count_sbe, env.count_dbe);
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (env.count_sbe[b] != 0 || env.count_dbe[b] != 0)
+          fail($sformatf("bank %0d counts sbe %0d dbe %0d before any flip",
+                         b, env.count_sbe[b], env.count_dbe[b]));
+      end
+      env.ecc_drain_log("start", entries, overflow);
+      if (entries != 0) fail($sformatf("%0d log entries before any flip", entries));
+    endtask
+
     virtual task body();
       int        headers;
       int        flips;
@@ -4560,20 +4737,10 @@ package bw_top_tests_pkg;
       env.hdr.gap_pct = 20;
       env.mon.stall_pct = 15;
 
-      // clean start
-      env.reg_write(R_IRQ_ENABLE, 32'h78);
-      env.reg_write(R_IRQ_STATUS, 32'h7F);
-      env.ecc_read_counts(env.count_sbe, env.count_dbe);
-      for (int b = 0; b < NUM_BANKS; b++) begin
-        if (env.count_sbe[b] != 0 || env.count_dbe[b] != 0)
-          fail($sformatf("bank %0d counts sbe %0d dbe %0d before any flip",
-                         b, env.count_sbe[b], env.count_dbe[b]));
-      end
-      env.ecc_drain_log("start", entries, overflow);
-      if (entries != 0) fail($sformatf("%0d log entries before any flip", entries));
-
+      clean_start();
       for (int k = 0; k < ECC_KINDS; k++) directed(k);
       directed_trie();
+      directed_acl_desc();
       two_words(ECC_KIND_EM_HOST);
       two_words(ECC_KIND_HSTASH);
       two_words(ECC_KIND_FSTASH);
@@ -4592,7 +4759,8 @@ package bw_top_tests_pkg;
       segment("random EM host", kinds, headers, flips);
       kinds = '{ECC_KIND_EM_FLOW, ECC_KIND_FSTASH};
       segment("random EM flow", kinds, headers, flips);
-      kinds = '{ECC_KIND_ACL_ROOT, ECC_KIND_ACL_NODE, ECC_KIND_ACL_HASH, ECC_KIND_ACL_LEAF};
+      kinds = '{ECC_KIND_ACL_ROOT, ECC_KIND_ACL_NODE, ECC_KIND_ACL_HASH, ECC_KIND_ACL_LEAF,
+                ECC_KIND_ACL_DESC};
       segment("random ACL", kinds, headers, flips);
       kinds = '{ECC_KIND_ECMP};
       segment("random ECMP", kinds, headers, flips);
@@ -4604,6 +4772,360 @@ package bw_top_tests_pkg;
       for (int k = 0; k < ECC_KINDS; k++)
         $display("ecc_all: %-10s %11d %5d %14d %12d %15d", ecc_kind_name(k), env.flips_single[k],
                  env.flips_double[k], hits[k], env.log_checked[k], env.counts_checked[k]);
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Flips in the hash descriptors and the pointers to hash nodes
+  // ===========================================================================
+
+  // The tables of top_ecc_all_banks and a table whose hash node lies under a
+  // binary or quaternary node. Each word is swept under traffic: every code
+  // bit flipped alone and restored, then pairs of bits, each state held for
+  // longer than a flight so that the model gives every header one state.
+  class bw_test_acl_desc extends bw_test_ecc_all;
+    localparam int SPLIT_TABLE = 14;
+    localparam int SPLIT_PORT = 48;
+    localparam int SPLIT_PINNED = 10;
+    localparam int SPLIT_LOOSE = 12;
+
+    bit [127:0] split_dst[2];
+    bit [15:0]  split_ports[$];
+    int         positions;
+    int         doubles;
+
+    virtual function void make_tables();
+      super.make_tables();
+      split_table();
+    endfunction
+
+    // Ten rules on exact destination ports under one /16 and twelve rules on
+    // /24s under another. No field qualifies for a hash on level 0, where
+    // the ten port rules outnumber the others only below a split on the
+    // destination.
+    function void split_table();
+      bit [127:0] dst;
+      bit [15:0]  port;
+      int         found[$];
+      t.acl[SPLIT_TABLE].delete();
+      split_dst[0] = {16'(env.rng.next32()), 112'h0};
+      do split_dst[1] = {16'(env.rng.next32()), 112'h0}; while (split_dst[1] == split_dst[0]);
+      split_ports.delete();
+      for (int i = 0; i < SPLIT_PINNED; i++) begin
+        do begin
+          port = 16'(env.rng.range(1, 65535));
+          found = split_ports.find_first_index(x) with (x == port);
+        end while (found.size() != 0);
+        split_ports.push_back(port);
+        t.acl[SPLIT_TABLE].push_back(acl_pinned(acl_prefix(acl_rule(500 + i, tgen.random_action(),
+            env.rng.range(0, 7), env.rng.range(1, 65535)), AF_DST, split_dst[0], 16), AF_DPORT,
+            128'(port)));
+      end
+      for (int i = 0; i < SPLIT_LOOSE; i++) begin
+        dst = split_dst[1];
+        dst[111:104] = 8'(17 * i + 3);
+        t.acl[SPLIT_TABLE].push_back(acl_prefix(acl_rule(600 + i, tgen.random_action(),
+            env.rng.range(0, 7), env.rng.range(1, 65535)), AF_DST, dst, 24));
+      end
+      for (int p = SPLIT_PORT; p < SPLIT_PORT + 4; p++) begin
+        t.profile[p].acl_en = 1'b1;
+        t.profile[p].acl_table = ACL_TBL_W'(SPLIT_TABLE);
+        t.profile[p].inner_key = 1'b0;
+      end
+    endfunction
+
+    function bw_hdr_spec split_header();
+      bit [127:0] dst;
+      int         dport;
+      dst = tgen.random_addr(1'b0);
+      dport = env.rng.range(1, 65535);
+      if (env.rng.chance(60)) begin
+        dst[127:112] = split_dst[0][127:112];
+        if (env.rng.chance(75)) dport = int'(split_ports[env.rng.range(0, SPLIT_PINNED - 1)]);
+      end else begin
+        dst[127:104] = {split_dst[1][127:112], 8'(17 * env.rng.range(0, SPLIT_LOOSE - 1) + 3)};
+      end
+      return plain(SPLIT_PORT + env.rng.range(0, 3), 1'b0, tgen.random_addr(1'b0), dst, 6,
+                   env.rng.range(1024, 65535), dport);
+    endfunction
+
+    // pool headers that read one word
+    function void word_readers(longint key, output int found[$]);
+      int match[$];
+      found.delete();
+      foreach (pool_words[i]) begin
+        match = pool_words[i].find_first_index(x) with (x == key);
+        if (match.size() != 0) found.push_back(i);
+      end
+    endfunction
+
+    // Every code bit of the word alone, or count of them at random, then
+    // pairs of bits, under a stream of headers most of which read the word.
+    // Single flips must leave every result unchanged, pairs must punt the
+    // readers with the bank of the model, and the log must name the word
+    // once for each kind.
+    task sweep(string label, longint key, int count, int pairs);
+      int        found[$];
+      int        bits[$];
+      int        bank;
+      int        addr;
+      int        width;
+      int        gap;
+      int        first;
+      int        second;
+      int        entries;
+      int        want;
+      int        log_first;
+      int        remembered[$];
+      longint    recent[$];
+      bit        flowing;
+
+      bank = int'(key >> 32);
+      addr = int'(key & 32'hFFFF_FFFF);
+      width = bw_env::code_width(bank);
+      word_readers(key, found);
+      if (found.size() == 0) begin
+        fail($sformatf("%s: no header of the pool reads bank %0d address %0d", label, bank, addr));
+        return;
+      end
+      for (int b = 0; b < width; b++) bits.push_back(b);
+      bits.shuffle();
+      if (count > 0 && count < width) bits = bits[0:count-1];
+      $display("acl_desc: %s: bank %0d address %0d, %0d of %0d code bits alone, %0d pairs, %0d readers",
+               label, bank, addr, bits.size(), width, pairs, found.size());
+
+      watch_start(log_first, recent);
+      gap = (bw_scoreboard::FLIGHT + 10 > 80) ? bw_scoreboard::FLIGHT + 10 : 80;
+      flowing = 1;
+      fork
+        begin
+          foreach (bits[i]) begin
+            env.flip_word(bank, addr, '{bits[i]});
+            env.wait_cycles(gap);
+            env.flip_word(bank, addr, '{bits[i]});
+            env.wait_cycles(gap);
+          end
+          for (int d = 0; d < pairs; d++) begin
+            first = env.rng.range(0, width - 1);
+            second = (first + env.rng.range(1, width - 1)) % width;
+            env.flip_word(bank, addr, '{first, second});
+            env.wait_cycles(gap);
+            env.flip_word(bank, addr, '{first, second});
+            env.wait_cycles(gap);
+          end
+          flowing = 0;
+        end
+        while (flowing) begin
+          if (env.hdr.queue.size() < 6)
+            offer_pool(env.rng.chance(75) ? found[env.rng.range(0, found.size() - 1)] :
+                                            env.rng.range(0, pool.size() - 1));
+          @(posedge env.vif.clk);
+        end
+      join
+      quiesce();
+      if (bits.size() != 0) expect_seen(label, bank, 0);
+      if (pairs != 0) expect_seen(label, bank, 1);
+      settle(label, entries);
+
+      want = 0;
+      remembered = recent.find_first_index(x) with (x == bw_env::log_pair(1'b0, key));
+      if (bits.size() != 0 && remembered.size() == 0) want++;
+      remembered = recent.find_first_index(x) with (x == bw_env::log_pair(1'b1, key));
+      if (pairs != 0 && remembered.size() == 0) want++;
+      if (entries != want)
+        fail($sformatf("%s: %0d log entries, expected %0d for bank %0d address %0d", label,
+                       entries, want, bank, addr));
+      for (int e = env.log_seen.size() - entries; e < env.log_seen.size(); e++)
+        if (env.log_seen[e] != key)
+          fail($sformatf("%s: log entry names bank %0d address %0d", label,
+                         int'(env.log_seen[e] >> 32), int'(env.log_seen[e] & 32'hFFFF_FFFF)));
+      check_complete(label, log_first, recent, 1'b0);
+      env.unflip_all();
+    endtask
+
+    virtual task body();
+      longint keys[$];
+      int     levels[$];
+      longint split_keys[$];
+      int     split_levels[$];
+      longint words[$];
+      int     kinds[$];
+      int     headers;
+      int     flips;
+      int     nodes;
+      int     bank;
+
+      if (!$value$plusargs("positions=%d", positions)) positions = 0;
+      if (!$value$plusargs("pairs=%d", doubles)) doubles = 6;
+      if (!$value$plusargs("headers=%d", headers)) headers = 1500;
+      if (!$value$plusargs("flips=%d", flips)) flips = 24;
+      env.flip_trace = $test$plusargs("flip_trace");
+      make_tables();
+      load_tables();
+      traffic.t = t;
+      make_pool(300);
+      for (int i = 0; i < 150; i++) add_pool(split_header());
+      env.hdr.gap_pct = 20;
+      env.mon.stall_pct = 15;
+      clean_start();
+
+      // descriptor of the hash node of every level, read by the whole chain
+      for (int level = 0; level < ACL_LEVELS; level++) begin
+        bank = int'(bk_acl_desc(level));
+        words.delete();
+        foreach (pool_words[i])
+          foreach (pool_words[i][j])
+            if (int'(pool_words[i][j] >> 32) == bank) begin
+              words.push_back(pool_words[i][j]);
+              break;
+            end
+        if (words.size() == 0) begin
+          fail($sformatf("no header of the pool reads descriptor bank %0d", bank));
+          continue;
+        end
+        sweep($sformatf("descriptor of level %0d", level), words[env.rng.range(0, words.size() - 1)],
+              positions, doubles);
+      end
+
+      // The root names the level-0 hash node and a hash entry of each level
+      // names the node below it. The root word is swept whole.
+      hash_parents(env.builder, version, HASH_TABLE, keys, levels);
+      foreach (keys[i]) begin
+        if (levels[i] == 0)
+          sweep("root naming the level-0 hash node", keys[i], 0, doubles);
+        else if (levels[i] % 3 == 1)
+          sweep($sformatf("hash entry naming the level-%0d hash node", levels[i]), keys[i],
+                positions > 0 ? positions : 48, doubles);
+      end
+
+      // node words that name a hash node
+      hash_parents(env.builder, version, SPLIT_TABLE, split_keys, split_levels);
+      nodes = 0;
+      foreach (split_keys[i]) begin
+        if (bw_env::bank_kind(int'(split_keys[i] >> 32)) != ECC_KIND_ACL_NODE) continue;
+        nodes++;
+        if (nodes > 2) break;
+        sweep($sformatf("node naming the level-%0d hash node", split_levels[i]), split_keys[i],
+              positions > 0 ? positions : 48, doubles);
+      end
+      $display("acl_desc: table %0d has %0d hash nodes, on levels %p", SPLIT_TABLE,
+               split_levels.size(), split_levels);
+      if (nodes == 0)
+        fail($sformatf("no binary or quaternary node of table %0d names a hash node", SPLIT_TABLE));
+
+      // random flips in the descriptor banks, on lookup paths or anywhere
+      kinds = '{ECC_KIND_ACL_DESC};
+      segment("random ACL_DESC", kinds, headers, flips);
+      $display("acl_desc: %0d single and %0d double flips in the descriptor banks",
+               env.flips_single[ECC_KIND_ACL_DESC], env.flips_double[ECC_KIND_ACL_DESC]);
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Read-back of the hash descriptors
+  // ===========================================================================
+
+  // Every descriptor row of both versions that the builder wrote, and the
+  // hash entries and node words of the chain, read through the command port
+  // under traffic.
+  class bw_test_readback_acl extends bw_test_readback_mixed;
+    virtual task body();
+      bw_tables    t;
+      bw_tables    next;
+      bw_acl_chain hash_chain;
+      int          rows[int][$];
+      int          order_bank[$];
+      int          order_row[$];
+      int          mismatches;
+      int          descriptors;
+
+      t = sized_tables();
+      hash_chain = new(env.rng);
+      hash_chain.make(t, tgen, 15, 40);
+      load_traffic(t);
+      next = t.copy();
+      hash_chain.make(next, tgen, 14, 48);
+      load_traffic(next);
+      env.hdr.gap_pct = 30;
+      env.mon.stall_pct = 10;
+
+      foreach (env.builder.shadow[k]) rows[int'(k >> 32)].push_back(int'(k & 32'hFFFF_FFFF));
+      descriptors = 0;
+      for (int level = 0; level < ACL_LEVELS; level++) begin
+        if (!rows.exists(int'(bk_acl_desc(level)))) begin
+          fail($sformatf("readback_acl: no descriptor written to bank %0d", bk_acl_desc(level)));
+          continue;
+        end
+        foreach (rows[int'(bk_acl_desc(level))][i]) begin
+          order_bank.push_back(int'(bk_acl_desc(level)));
+          order_row.push_back(rows[int'(bk_acl_desc(level))][i]);
+          descriptors++;
+          if (rows.exists(int'(bk_acl_hash(level))) && i < rows[int'(bk_acl_hash(level))].size()) begin
+            order_bank.push_back(int'(bk_acl_hash(level)));
+            order_row.push_back(rows[int'(bk_acl_hash(level))][i]);
+          end
+          if (rows.exists(int'(bk_acl_node(level))) && i < rows[int'(bk_acl_node(level))].size()) begin
+            order_bank.push_back(int'(bk_acl_node(level)));
+            order_row.push_back(rows[int'(bk_acl_node(level))][i]);
+          end
+        end
+      end
+      read_back("readback_acl", order_bank, order_row, mismatches);
+      $display("readback_acl: %0d reads, %0d of them descriptors of both versions, %0d wrong",
+               order_bank.size(), descriptors, mismatches);
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Commits under hash lookups
+  // ===========================================================================
+
+  // Headers on two hash chains flow without a pause while four versions are
+  // committed. Each version builds one chain table again with new values, so
+  // its hash nodes take new rows, seeds and descriptor indexes, while the
+  // other chain's graph and descriptors carry over.
+  class bw_test_acl_hash_commit extends bw_top_test;
+    virtual task body();
+      bw_tables    t;
+      bw_tables    next;
+      bw_acl_chain chains[2];
+      bw_acl_chain fresh;
+      int          headers;
+      int          epochs[$];
+      longint      keys[$];
+      int          levels[$];
+
+      if (!$value$plusargs("headers=%d", headers)) headers = 600;
+      t = small_tables();
+      foreach (chains[c]) begin
+        chains[c] = new(env.rng);
+        chains[c].make(t, tgen, 14 + c, 40 + 8 * c);
+      end
+      load_traffic(t);
+      env.hdr.gap_pct = 10;
+      env.mon.stall_pct = 10;
+
+      for (int v = 0; v < 4; v++) begin
+        for (int i = 0; i < headers; i++)
+          env.offer(env.rng.chance(80) ? chains[env.rng.range(0, 1)].any_header() : traffic.next());
+        env.wait_cycles(headers / 4);
+        next = t.copy();
+        fresh = new(env.rng);
+        fresh.make(next, tgen, 14 + v % 2, 40 + 8 * (v % 2));
+        chains[v % 2] = fresh;
+        env.load(next);
+        epochs.push_back(env.builder.epoch);
+        for (int c = 0; c < 2; c++) begin
+          hash_parents(env.builder, env.builder.epoch[0], 14 + c, keys, levels);
+          if (keys.size() < ACL_LEVELS)
+            fail($sformatf("epoch %0d: table %0d has %0d pointers to hash nodes, expected %0d",
+                           env.builder.epoch, 14 + c, keys.size(), ACL_LEVELS));
+        end
+        t = next;
+        traffic.t = t;
+      end
+      env.drain_results();
+      $display("acl_hash_commit: epochs %p committed under traffic on hash chains", epochs);
     endtask
   endclass
 
