@@ -186,7 +186,18 @@ the builder last wrote there.
 Each ACL table becomes a decision tree of binary and quaternary nodes over
 prefix, range and exact predicates, with rules replicated where they span
 both sides and leaves of up to eight rules. Identical leaves and nodes of
-one level are merged. Hash nodes are not generated. EM entries are placed
+one level are merged. A set in which at least four values of one field are
+pinned by exact constraints, and fewer rules leave that field loose than
+pin it, becomes a hash node on the field with the fewest loose rules. The
+node gets a region of twice as many hash rows as values, rounded up to a
+power of two, and up to 64 random seeds are tried until every value has a
+row of its own. Values that still collide stay out of the table and their
+rules join the loose ones on child 0. Unused rows of the region are written
+empty, so that no entry left there by an earlier node can hit. A hash node
+takes the lowest descriptor index of its level that no other graph of the
+version being built uses. When every index is taken, the set is split as
+any other. The descriptors of every graph of a version are written to
+{version, index} of the descriptor banks ahead of the roots. EM entries are placed
 in a free way of either choice bucket or in the stash and carry live bits.
 An entry used by the current version is never rewritten except for its
 other live bit. ECMP member words, VRF words, ACL roots and profiles are
@@ -407,8 +418,11 @@ top_ecc_trie_walk                      MIN      A double-bit flip in the walk wo
                                                 word counts one correctable error and the
                                                 result word none
 top_ecc_all_banks                      MIN      Single and double flips in every bank
-top_ecc_all_banks_max                  MAX      kind and in the walk and prefix arrays of
-                                                every trie level, one header at a time
+top_ecc_all_banks_max                  MAX      kind, in the walk and prefix arrays of
+                                                every trie level and in the hash
+                                                descriptor of every ACL level (ACL
+                                                table 15 has a hash node on each), one
+                                                header at a time
                                                 and under traffic, results, per-bank
                                                 counts, log rules and ECC interrupt
                                                 causes against the model, log
@@ -431,6 +445,31 @@ top_ecc_log_order_max                  MAX      As top_ecc_log_order, and a sing
                                                 word in member stage 0 beside a
                                                 double-bit word in stage 1 of one group
                                                 (BW_CFG_MIN has one member stage)
+top_acl_desc_flips                     MIN      The tables of top_ecc_all_banks, whose       32
+top_acl_desc_flips_max                 MAX      ACL table 15 has a hash node on each of
+                                                levels 0 to 7, and a table whose hash
+                                                node lies under a binary or quaternary
+                                                node. Under traffic on the hash paths,
+                                                every code bit of the descriptor of each
+                                                level flipped alone and restored, then
+                                                pairs of bits. The same for the root that
+                                                names the level-0 hash node, hash entries
+                                                and node words that name a hash node, and
+                                                random flips in the descriptor banks.
+                                                Single flips leave every result as the
+                                                model gives it, pairs punt with the bank
+                                                of the model, and counts and log entries
+                                                follow the model (``_max``: 16 bits of a
+                                                word at random and four pairs)
+top_acl_hash_commit                    MIN      Two ACL tables with a hash node on every
+top_acl_hash_commit_max                MAX      level, four commits each building one of
+                                                them again with new values, rows, seeds
+                                                and descriptor indexes while headers on
+                                                both hash paths flow without a pause
+top_readback_acl                       MIN      Every descriptor row of both versions
+top_readback_acl_max                   MAX      written by the builder, with hash entries
+                                                and node words of the same levels, read
+                                                through the command port under traffic
 top_cmd_errors                         MIN      SLVERR for bad size, burst, window and
                                                 strobes, and malformed commands dropped
                                                 with no side effect

@@ -702,6 +702,19 @@ package bw_top_tests_pkg;
                        env.sb.lat_min, env.sb.lat_max, when, expected));
     endtask
 
+    // The ACL branch alone, from the bank latencies, against the pipeline
+    // point of the package and the limit
+    function void check_acl_branch();
+      int cycles;
+      cycles = acl_branch_cycles();
+      $display("latency: ACL branch %0d cycles (walk from T_KEY %0d, package T_ACL_DONE %0d), limit 64",
+               cycles, t_key(BW_CFG_BUILD), t_acl_done(BW_CFG_BUILD));
+      if (cycles > 64) fail($sformatf("the ACL branch takes %0d cycles, over 64", cycles));
+      if (cycles != t_acl_done(BW_CFG_BUILD) + 2)
+        fail($sformatf("the ACL branch takes %0d cycles by the bank latencies, the package gives %0d",
+                       cycles, t_acl_done(BW_CFG_BUILD) + 2));
+    endfunction
+
     virtual task body();
       bw_tables t;
       int       expected;
@@ -721,6 +734,7 @@ package bw_top_tests_pkg;
       env.drain_results();
       check_fixed("back to back", expected);
       if (expected == 0) fail("no +expect_latency given, the build's latency is not checked");
+      check_acl_branch();
     endtask
   endclass
 
@@ -752,17 +766,43 @@ package bw_top_tests_pkg;
     end
     if (bank >= BK_EM_H0 && bank <= BK_EM_FSTASH) return t_lookup(c);
     if (bank == BK_ACL_ROOT) return t_key(c);
-    if (bank >= BK_ACL_NODE0 && bank < BK_ACL_LEAF0) begin
+    // a level reads its descriptor beside its node and its hash bank once the
+    // descriptor is corrected and the row registered
+    if ((bank >= BK_ACL_NODE0 && bank < BK_ACL_LEAF0) ||
+        (bank >= BK_ACL_DESC0 && bank < BK_ACL_DESC0 + ACL_LEVELS)) begin
       cycle = t_key(c) + bank_access(BK_ACL_ROOT) + 1;
       for (int k = 0; k < ACL_LEVELS; k++) begin
-        if (bank == bk_acl_node(k)) return cycle;
-        cycle += bank_access(bk_acl_node(k)) + 1;
-        if (bank == bk_acl_hash(k)) return cycle;
-        cycle += bank_access(bk_acl_hash(k)) + 1;
+        if (bank == bk_acl_node(k) || bank == bk_acl_desc(k)) return cycle;
+        if (bank == bk_acl_hash(k)) return cycle + bank_access(bk_acl_desc(k)) + 1;
+        cycle += acl_level_span(k);
       end
     end
     if (bank >= BK_ACL_LEAF0 && bank < BK_ECMP0) return t_bucket(c);
     return t_ecmp(c);
+  endfunction
+
+  // Cycles of ACL level k from its node read to the next level's: the node
+  // word, its predicates and the child select, or the descriptor, the hash
+  // read and the entry compare, whichever is longer (ACL section 3.1).
+  function automatic int acl_level_span(int level);
+    int node;
+    int hash;
+    node = bank_access(bk_acl_node(level)) + 2;
+    hash = bank_access(bk_acl_desc(level)) + bank_access(bk_acl_hash(level)) + 2;
+    return node > hash ? node : hash;
+  endfunction
+
+  // Cycle of the ACL result's m_res_tvalid if it were the last to arrive,
+  // from T_KEY and the bank latencies of the build (ACL section 3.1)
+  function automatic int acl_branch_cycles();
+    int walk;
+    int leaf;
+    walk = bank_access(BK_ACL_ROOT) + 2;
+    for (int k = 0; k < ACL_LEVELS; k++) walk += acl_level_span(k);
+    leaf = bank_access(bk_acl_leaf(0));
+    for (int s = 1; s < ACL_SLOTS; s++)
+      if (bank_access(bk_acl_leaf(s)) > leaf) leaf = bank_access(bk_acl_leaf(s));
+    return t_key(BW_CFG_BUILD) + walk + leaf + 5 + 2;
   endfunction
 
   // cycles from the slot of a scrub read to its return on scrub_ret_i
