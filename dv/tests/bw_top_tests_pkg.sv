@@ -4812,6 +4812,9 @@ package bw_top_tests_pkg;
       for (int k = 0; k < ECC_KINDS; k++)
         $display("ecc_all: %-10s %11d %5d %14d %12d %15d", ecc_kind_name(k), env.flips_single[k],
                  env.flips_double[k], hits[k], env.log_checked[k], env.counts_checked[k]);
+      for (int level = 0; level < ACL_LEVELS; level++)
+        if (env.sb.ecc_hits[bk_acl_desc(level)] == 0)
+          fail($sformatf("no header read a damaged word of descriptor bank %0d", bk_acl_desc(level)));
     endtask
   endclass
 

@@ -569,8 +569,7 @@ says otherwise.
   (`dv/tb/bw_port_if.sv`, `dv/netlist/tb_netlist_reset.sv`) spell the 12-bit
   register address width as a number; slang reports a reference to an
   automatic variable in `dv/unit/csr_stats/tb_csr_stats.sv` (line 543),
-  which Verilator accepts; the rule set-up of top_dst_past_window repeats
-  that of the other ACL tests instead of sharing a builder. The design
+  which Verilator accepts. The design
   assertions that call the package latency functions from initial blocks
   in `bw_top.sv` and `bw_lpm.sv` give every test build a large C++
   function.
