@@ -603,10 +603,12 @@ class bw_ecc_paths;
     endcase
   endfunction
 
-  // The walk ends at an uncorrectable root, node, descriptor or hash entry.
-  // A level reads the descriptor that a hash pointer names beside its node
-  // word, and its hash bank only when both are correctable and the field is
-  // valid.
+  // The walk ends at an uncorrectable root, node, descriptor or hash entry
+  // (ACL sections 2.4 and 4). A pointer with hash set reads its descriptor
+  // beside the node word, and the entry of the descriptor's field when the
+  // descriptor is intact and the field valid, whatever the node kind and even
+  // when the node word is damaged. The node kind alone selects the child, and
+  // a hash node reached without the flag takes child 0.
   static function void acl(bw_builder b, bit version, int table_id, bw_acl_key_t k,
                            bw_ecc_view view, ref bw_ecc_read list[$]);
     bw_ecc_read   r;
@@ -619,6 +621,7 @@ class bw_ecc_paths;
     int           desc_addr;
     int           row;
     bit           dbe;
+    bit           hit;
 
     addr = int'({version, 4'(table_id)});
     r = add(list, BK_ACL_ROOT, addr);
@@ -627,31 +630,26 @@ class bw_ecc_paths;
     for (int level = 0; level < ACL_LEVELS && ptr.valid && !ptr.leaf; level++) begin
       r = add(list, int'(bk_acl_node(level)), int'(ptr.idx));
       dbe = view.at(int'(bk_acl_node(level)), int'(ptr.idx)) == ECC_DBE;
-      desc = '0;
+      hit = 1'b0;
       if (ptr.hash) begin
         desc_addr = (int'(version) << BW_CFG_BUILD.acl_desc_aw) | int'(ptr.desc);
         r = add(list, int'(bk_acl_desc(level)), desc_addr);
-        if (view.at(int'(bk_acl_desc(level)), desc_addr) == ECC_DBE) dbe = 1'b1;
         desc = bw_acl_desc_t'(b.stored(int'(bk_acl_desc(level)), desc_addr));
+        if (view.at(int'(bk_acl_desc(level)), desc_addr) == ECC_DBE) return;
+        if (acl_field(k, int'(desc.field), value)) begin
+          row = bw_builder::acl_hash_row(desc, value);
+          r = add(list, int'(bk_acl_hash(level)), row);
+          if (view.at(int'(bk_acl_hash(level)), row) == ECC_DBE) dbe = 1'b1;
+          entry = bw_acl_hash_t'(b.stored(int'(bk_acl_hash(level)), row));
+          hit = entry.valid && entry.owner == PTR_W'(ptr.idx) && entry.value == value;
+        end
       end
       if (dbe) return;
       node = bw_acl_node_t'(b.stored(int'(bk_acl_node(level)), int'(ptr.idx)));
       case (int'(node.kind))
         NODE_BIN:  ptr = node.child[int'(pred(node.pred0, k))];
         NODE_QUAD: ptr = node.child[2 * int'(pred(node.pred0, k)) + int'(pred(node.pred1, k))];
-        NODE_HASH: begin
-          if (acl_field(k, int'(desc.field), value)) begin
-            row = bw_builder::acl_hash_row(desc, value);
-            r = add(list, int'(bk_acl_hash(level)), row);
-            if (view.at(int'(bk_acl_hash(level)), row) == ECC_DBE) return;
-            entry = bw_acl_hash_t'(b.stored(int'(bk_acl_hash(level)), row));
-            if (entry.valid && entry.owner == PTR_W'(ptr.idx) && entry.value == value)
-              ptr = entry.child;
-            else ptr = node.child[0];
-          end else begin
-            ptr = node.child[0];
-          end
-        end
+        NODE_HASH: ptr = hit ? entry.child : node.child[0];
         default:   ptr = '0;
       endcase
     end

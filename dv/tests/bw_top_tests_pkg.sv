@@ -766,15 +766,15 @@ package bw_top_tests_pkg;
     end
     if (bank >= BK_EM_H0 && bank <= BK_EM_FSTASH) return t_lookup(c);
     if (bank == BK_ACL_ROOT) return t_key(c);
-    // a level reads its descriptor beside its node and its hash bank once the
-    // descriptor is corrected and the row registered
+    // a level reads its descriptor beside its node and its hash bank so that
+    // the entry is corrected in time for the next level's read
     if ((bank >= BK_ACL_NODE0 && bank < BK_ACL_LEAF0) ||
         (bank >= BK_ACL_DESC0 && bank < BK_ACL_DESC0 + ACL_LEVELS)) begin
       cycle = t_key(c) + bank_access(BK_ACL_ROOT) + 1;
       for (int k = 0; k < ACL_LEVELS; k++) begin
         if (bank == bk_acl_node(k) || bank == bk_acl_desc(k)) return cycle;
-        if (bank == bk_acl_hash(k)) return cycle + bank_access(bk_acl_desc(k)) + 1;
         cycle += acl_level_span(k);
+        if (bank == bk_acl_hash(k)) return cycle - bank_access(bk_acl_hash(k)) - 1;
       end
     end
     if (bank >= BK_ACL_LEAF0 && bank < BK_ECMP0) return t_bucket(c);
