@@ -333,7 +333,11 @@ top_latency                            MIN      Acceptance to ``m_res_tvalid`` a
 top_latency_default                    DEFAULT  cycles, isolated and back to back, the
 top_latency_max                        MAX      same for every header and equal to the
                                                 build's latency given in
-                                                ``+expect_latency``
+                                                ``+expect_latency``. The ACL branch
+                                                alone, from T_KEY and the bank
+                                                latencies by the formula of ACL section
+                                                3.1, is reported, at most 64 and equal
+                                                to T_ACL_DONE + 2 of ``bw_pkg``
 top_throughput                         MIN      20,000 headers offered every cycle, one      5, 6
 top_throughput_max                     MAX      table write offered per 16 cycles with
 top_throughput_commits                 MIN      commits in between and the scrubber on,
