@@ -6096,6 +6096,7 @@ package bw_top_tests_pkg;
       if (bank == BK_PROFILE || bank == BK_VRF || bank == BK_LPM_L0 || bank == BK_LPM_L0P ||
           bank == BK_ACL_ROOT) return 1;
       if (bank >= BK_EM_H0 && bank <= BK_EM_FSTASH) return 1;
+      if (bank >= BK_ACL_DESC0 && bank < BK_ACL_DESC0 + ACL_LEVELS) return 1;
       return bank >= BK_ECMP0 && bank < BK_ECMP0 + ECMP_STAGES;
     endfunction
 
