@@ -35,120 +35,147 @@ module bw_lpm #(
   localparam int WALK_W = $bits(bw_lpm_walk_t);
   localparam int PREFIX_W = $bits(bw_lpm_pfx_t);
   localparam int RESULT_W = $bits(bw_lpm_res_word_t);
-  localparam int LEVELS = LPM_STAGES + 1;
   localparam int RET_W = $bits(rd_ret_t);
   localparam int RET_PARTS = 5;
   localparam int RET_PART_W = (RET_W + RET_PARTS - 1) / RET_PARTS;
 
-  // Bank sources in bank order: the walk arrays and the result array, then
-  // the prefix arrays
-  localparam int RES_SOURCE = LEVELS;
-  localparam int PREFIX_SOURCE = LEVELS + 1;
-  localparam int SOURCES = 2 * LEVELS + 1;
+  // ===========================================================================
+  // Geometry and timing of the two walks
+  // ===========================================================================
 
-  function automatic int node_aw(input int stage);
+  function automatic int node_aw(input int stage, input logic ipv6);
+    if (ipv6) return CFG.lpm_deep_aw;
     case (stage)
       1:       return CFG.lpm_n1_aw;
       2:       return CFG.lpm_n2_aw;
-      3:       return CFG.lpm_n3_aw;
-      default: return CFG.lpm_deep_aw;
+      default: return CFG.lpm_n3_aw;
     endcase
   endfunction
 
-  function automatic int level_depth(input int level);
-    return (level == 0) ? (1 << L0_AW) : (1 << node_aw(level));
-  endfunction
-
-  // cycles from the access of a level to its walk decode
-  function automatic int walk_cycles(input int level);
-    return tbl_lat(lpm_walk_bank(level), level_depth(level), (level == 0) ? L0_WALK_W : WALK_W, 1);
+  // cycles from the access of a level to its walk decode, none for the
+  // last stage of a family
+  function automatic int walk_cycles(input int level, input logic ipv6);
+    if (level == 0) return tbl_lat(int'(BK_LPM_L0), 1 << L0_AW, L0_WALK_W, 1);
+    if (level >= lpm_last_stage(ipv6)) return 0;
+    return tbl_lat(int'(bk_lpm_node(level, ipv6)), 1 << node_aw(level, ipv6), WALK_W, 1);
   endfunction
 
   // cycles from the access of a level to its prefix decode
-  function automatic int prefix_cycles(input int level);
-    return
-        lpm_pfx_lat(lpm_pfx_bank(level), level_depth(level), (level == 0) ? L0_PREFIX_W : PREFIX_W);
+  function automatic int prefix_cycles(input int level, input logic ipv6);
+    if (level == 0) return lpm_pfx_lat(int'(BK_LPM_L0P), 1 << L0_AW, L0_PREFIX_W);
+    return lpm_pfx_lat(int'(bk_lpm_pfx(level, ipv6)), 1 << node_aw(level, ipv6), PREFIX_W);
   endfunction
 
-  // cycles the best match follows the walk
-  function automatic int match_lag();
+  // cycles the best match of a walk follows it
+  function automatic int match_lag(input logic ipv6);
     int lag;
     lag = 0;
-    for (int level = 0; level < LEVELS; level++) begin
-      if (prefix_cycles(level) - walk_cycles(level) > lag) begin
-        lag = prefix_cycles(level) - walk_cycles(level);
+    for (int level = 0; level <= lpm_last_stage(ipv6); level++) begin
+      if (prefix_cycles(level, ipv6) - walk_cycles(level, ipv6) > lag) begin
+        lag = prefix_cycles(level, ipv6) - walk_cycles(level, ipv6);
       end
     end
     return lag;
   endfunction
 
-  function automatic int access_cycle(input int level);
+  function automatic int access_cycle(input int level, input logic ipv6);
     int cycle;
     cycle = 0;
     for (int k = 0; k < level; k++) begin
-      cycle += walk_cycles(k);
+      cycle += walk_cycles(k, ipv6);
     end
     return cycle;
   endfunction
 
+  // cycle in which the best match of a walk is complete
+  function automatic int match_done(input logic ipv6);
+    return access_cycle(lpm_last_stage(ipv6), ipv6) + match_lag(ipv6);
+  endfunction
+
+  function automatic int meet_cycle();
+    return (match_done(1'b1) > match_done(1'b0)) ? match_done(1'b1) : match_done(1'b0);
+  endfunction
+
   // first level whose cycles differ from those of bw_pkg, -1 for none
   function automatic int level_off();
-    for (int level = 0; level < LEVELS; level++) begin
-      if (walk_cycles(
-              level
-          ) != lpm_walk_cycles(
-              CFG, level
-          ) || prefix_cycles(
-              level
-          ) != lpm_pfx_cycles(
-              CFG, level
-          )) begin
-        return level;
+    for (int f = 0; f < 2; f++) begin
+      for (int level = 0; level <= lpm_last_stage(1'(f)); level++) begin
+        if (walk_cycles(
+                level, 1'(f)
+            ) != lpm_walk_cycles(
+                CFG, level, 1'(f)
+            ) || prefix_cycles(
+                level, 1'(f)
+            ) != lpm_pfx_cycles(
+                CFG, level, 1'(f)
+            )) begin
+          return level;
+        end
       end
     end
     return -1;
   endfunction
 
-  function automatic int bank_of(input int source);
-    if (source < PREFIX_SOURCE) return int'(BK_LPM_L0) + source;
-    return int'(BK_LPM_L0P) + source - PREFIX_SOURCE;
+  // ===========================================================================
+  // Bank sources
+  // ===========================================================================
+
+  // The unit's arrays in bank order: walk arrays, the result array, prefix
+  // arrays, then the IPv6 arrays of stages 1 to 3
+  function automatic logic unit_bank(input int bank);
+    return (is_lpm_walk_bank(bank) || is_lpm_pfx_bank(bank) || bank == int'(BK_LPM_RES)) &&
+        !is_lpm_absent_bank(bank);
   endfunction
 
-  localparam int LAG = match_lag();
-  localparam int L0_CYCLES = walk_cycles(0);
-  localparam int L0P_CYCLES = prefix_cycles(0);
-  localparam int L0P_HOLD = L0_CYCLES + LAG - L0P_CYCLES;
+  function automatic int source_count();
+    int count;
+    count = 0;
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      if (unit_bank(bank)) count++;
+    end
+    return count;
+  endfunction
+
+  function automatic int bank_of(input int source);
+    int count;
+    count = 0;
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      if (unit_bank(bank)) begin
+        if (count == source) return bank;
+        count++;
+      end
+    end
+    return int'(BK_NONE);
+  endfunction
+
+  function automatic int source_of(input int bank);
+    int count;
+    count = 0;
+    for (int b = 0; b < bank; b++) begin
+      if (unit_bank(b)) count++;
+    end
+    return count;
+  endfunction
+
+  localparam int SOURCES = source_count();
+  localparam int LAG_V4 = match_lag(1'b0);
+  localparam int LAG_V6 = match_lag(1'b1);
+  localparam int MEET = meet_cycle();
+  localparam int L0_CYCLES = walk_cycles(0, 1'b0);
+  localparam int L0P_CYCLES = prefix_cycles(0, 1'b0);
   localparam bw_stages_t L0P_ST = tbl_stages(int'(BK_LPM_L0P), 1 << L0_AW, L0_PREFIX_W, 1);
   localparam int RES_LAT = tbl_lat(int'(BK_LPM_RES), 1 << RES_AW, RESULT_W, 1);
-  localparam int UNIT_LAT = access_cycle(LEVELS) + LAG + RES_LAT + 1;
+  localparam int UNIT_LAT = MEET + RES_LAT + 1;
 
   // ===========================================================================
   // Bank events, indexed by source
   // ===========================================================================
 
-  logic     [SOURCES-1:0] bank_done;
-  rd_ret_t                bank_ret  [SOURCES];
-  logic     [SOURCES-1:0] bank_sbe;
-  logic     [SOURCES-1:0] bank_dbe;
-  logic     [ ADDR_W-1:0] bank_addr [SOURCES];
-
-  // ===========================================================================
-  // Walk and best match between levels, index 0 leaves level 0
-  // ===========================================================================
-
-  bw_slot_t               walk_slot [ LEVELS];
-  logic                   walk      [ LEVELS];
-  logic     [  PTR_W-1:0] walk_addr [ LEVELS];
-  logic     [  CNT_W-1:0] walk_count[ LEVELS];
-  logic     [  CHUNK-1:0] walk_bits [ LEVELS];
-  logic                   walk_ipv6 [ LEVELS];
-  logic     [      127:0] walk_dst  [ LEVELS];
-  bw_err_t                walk_err  [ LEVELS];
-  logic     [  TAG_W-1:0] walk_tag  [ LEVELS];
-  logic                   best_v    [ LEVELS];
-  logic     [  PTR_W-1:0] best      [ LEVELS];
-  bw_err_t                best_err  [ LEVELS];
-  logic     [  TAG_W-1:0] best_tag  [ LEVELS];
+  logic    [SOURCES-1:0] bank_done;
+  rd_ret_t               bank_ret  [SOURCES];
+  logic    [SOURCES-1:0] bank_sbe;
+  logic    [SOURCES-1:0] bank_dbe;
+  logic    [ ADDR_W-1:0] bank_addr [SOURCES];
 
   // ===========================================================================
   // Lookup tag
@@ -156,7 +183,7 @@ module bw_lpm #(
 
   // The tag numbers the slots in entry order and only feeds the assertions,
   // so synthesis ties it off.
-  logic     [  TAG_W-1:0] tag;
+  logic    [  TAG_W-1:0] tag;
 
 `ifndef SYNTHESIS
   always_ff @(posedge clk or negedge rst_n) begin
@@ -214,11 +241,11 @@ module bw_lpm #(
       .rdata_o   (l0_rdata),
       .sbe_o     (l0_sbe),
       .dbe_o     (l0_dbe),
-      .done_o    (bank_done[0]),
-      .rd_ret_o  (bank_ret[0]),
-      .err_sbe_o (bank_sbe[0]),
-      .err_dbe_o (bank_dbe[0]),
-      .err_addr_o(bank_addr[0])
+      .done_o    (bank_done[source_of(int'(BK_LPM_L0))]),
+      .rd_ret_o  (bank_ret[source_of(int'(BK_LPM_L0))]),
+      .err_sbe_o (bank_sbe[source_of(int'(BK_LPM_L0))]),
+      .err_dbe_o (bank_dbe[source_of(int'(BK_LPM_L0))]),
+      .err_addr_o(bank_addr[source_of(int'(BK_LPM_L0))])
   );
 
   bw_tbl_bank #(
@@ -238,11 +265,11 @@ module bw_lpm #(
       .rdata_o   (l0p_rdata),
       .sbe_o     (l0p_sbe),
       .dbe_o     (l0p_dbe),
-      .done_o    (bank_done[PREFIX_SOURCE]),
-      .rd_ret_o  (bank_ret[PREFIX_SOURCE]),
-      .err_sbe_o (bank_sbe[PREFIX_SOURCE]),
-      .err_dbe_o (bank_dbe[PREFIX_SOURCE]),
-      .err_addr_o(bank_addr[PREFIX_SOURCE])
+      .done_o    (bank_done[source_of(int'(BK_LPM_L0P))]),
+      .rd_ret_o  (bank_ret[source_of(int'(BK_LPM_L0P))]),
+      .err_sbe_o (bank_sbe[source_of(int'(BK_LPM_L0P))]),
+      .err_dbe_o (bank_dbe[source_of(int'(BK_LPM_L0P))]),
+      .err_addr_o(bank_addr[source_of(int'(BK_LPM_L0P))])
   );
 
   // ===========================================================================
@@ -296,46 +323,28 @@ module bw_lpm #(
   assign l0_dbe_dec    = l0_dbe[0];
   assign l0_word_dec   = bw_lpm_l0_walk_t'(l0_rdata[0]);
 
-  // Walk decode in the cycle the word arrives. Stage 1 stops the walk of an
-  // uncorrectable word, and its child row has no rank.
-  assign walk_slot[0]  = l0_line[L0_CYCLES-1].slot;
-  assign walk[0]       = l0_lookup_dec && l0_word_dec.child_v;
-  assign walk_addr[0]  = l0_word_dec.child;
-  assign walk_count[0] = '0;
-  assign walk_bits[0]  = '0;
-  assign walk_ipv6[0]  = l0_carry_dec.ipv6;
-  assign walk_dst[0]   = l0_carry_dec.dst;
-
-  always_comb begin
-    walk_err[0] = '0;
-    if (l0_lookup_dec && l0_dbe_dec) begin
-      walk_err[0].dbe  = 1'b1;
-      walk_err[0].bank = BK_LPM_L0;
-    end
-  end
-
   // ===========================================================================
   // Level 0 prefix
   // ===========================================================================
 
   typedef struct packed {
     logic             rd;
+    logic             ipv6;
     logic [TAG_W-1:0] tag;
   } l0_read_t;
 
   typedef struct packed {
     logic             hit;
     logic             dbe;
+    logic             ipv6;
     logic [TAG_W-1:0] tag;
   } l0_match_t;
 
-  l0_read_t                   l0p_line      [L0P_CYCLES];
-  logic                       l0p_rd_dec;
-  logic                       l0p_dbe_dec;
-  bw_lpm_l0_pfx_t             l0p_word_dec;
-  l0_match_t                  l0p_match_dec;
-  l0_match_t                  l0p_match;
-  logic           [PTR_W-1:0] l0p_res;
+  l0_read_t       l0p_line      [L0P_CYCLES];
+  logic           l0p_rd_dec;
+  logic           l0p_dbe_dec;
+  bw_lpm_l0_pfx_t l0p_word_dec;
+  l0_match_t      l0p_match_dec;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -343,7 +352,7 @@ module bw_lpm #(
         l0p_line[i] <= '0;
       end
     end else begin
-      l0p_line[0] <= '{rd: l0_lookup, tag: tag};
+      l0p_line[0] <= '{rd: l0_lookup, ipv6: keys_i.route_key.ipv6, tag: tag};
       for (int i = 1; i < L0P_CYCLES; i++) begin
         l0p_line[i] <= l0p_line[i-1];
       end
@@ -373,173 +382,320 @@ module bw_lpm #(
   assign l0p_match_dec = '{
           hit: l0p_rd_dec && !l0p_dbe_dec && l0p_word_dec.best_v,
           dbe: l0p_rd_dec && l0p_dbe_dec,
+          ipv6: l0p_line[L0P_CYCLES-1].ipv6,
           tag: l0p_line[L0P_CYCLES-1].tag
       };
 
-  // Prefix match to the first merge cycle
-  if (L0P_HOLD == 0) begin : g_l0p_now
-    assign l0p_match = l0p_match_dec;
-    assign l0p_res   = l0p_word_dec.best_res;
-  end else begin : g_l0p_hold
-    l0_match_t l0p_hold[L0P_HOLD];
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        for (int i = 0; i < L0P_HOLD; i++) begin
-          l0p_hold[i] <= '0;
-        end
-      end else begin
-        l0p_hold[0] <= l0p_match_dec;
-        for (int i = 1; i < L0P_HOLD; i++) begin
-          l0p_hold[i] <= l0p_hold[i-1];
-        end
-      end
-    end
-
-    bw_delay #(
-        .data_t(logic [PTR_W-1:0]),
-        .CYCLES(L0P_HOLD)
-    ) u_l0p_res (
-        .clk (clk),
-        .din (l0p_word_dec.best_res),
-        .dout(l0p_res)
-    );
-
-    assign l0p_match = l0p_hold[L0P_HOLD-1];
-  end
-
-  assign best_v[0] = l0p_match.hit;
-  assign best[0]   = l0p_res;
-
-  always_comb begin
-    best_err[0] = '0;
-    if (l0p_match.dbe) begin
-      best_err[0].dbe  = 1'b1;
-      best_err[0].bank = BK_LPM_L0P;
-    end
-  end
-
-  // Level 0 tags
-`ifndef SYNTHESIS
-  assign walk_tag[0] = l0_line[L0_CYCLES-1].tag;
-  assign best_tag[0] = l0p_match.tag;
-`else
-  assign walk_tag[0] = '0;
-  assign best_tag[0] = '0;
-`endif
-
   // ===========================================================================
-  // Node stages 1 to 15
+  // The two walks
   // ===========================================================================
 
-  for (genvar s = 1; s <= LPM_STAGES; s++) begin : g_stage
-    localparam int AW = node_aw(s);
-
-    logic unused_addr;
-
-    assign unused_addr = ^walk_addr[s-1][PTR_W-1:AW];
-
-    bw_lpm_stage #(
-        .STAGE   (s),
-        .DEPTH   (1 << AW),
-        .LAG     (LAG),
-        .mop_t   (mop_t),
-        .rd_ret_t(rd_ret_t)
-    ) u_stage (
-        .clk              (clk),
-        .rst_n            (rst_n),
-        .init_i           (init_i),
-        .mop_i            (mop_i),
-        .walk_done_o      (bank_done[s]),
-        .walk_rd_ret_o    (bank_ret[s]),
-        .walk_err_sbe_o   (bank_sbe[s]),
-        .walk_err_dbe_o   (bank_dbe[s]),
-        .walk_err_addr_o  (bank_addr[s]),
-        .prefix_done_o    (bank_done[PREFIX_SOURCE+s]),
-        .prefix_rd_ret_o  (bank_ret[PREFIX_SOURCE+s]),
-        .prefix_err_sbe_o (bank_sbe[PREFIX_SOURCE+s]),
-        .prefix_err_dbe_o (bank_dbe[PREFIX_SOURCE+s]),
-        .prefix_err_addr_o(bank_addr[PREFIX_SOURCE+s]),
-        .slot_i           (walk_slot[s-1]),
-        .walk_i           (walk[s-1]),
-        .addr_i           (walk_addr[s-1][AW-1:0]),
-        .rank_count_i     (walk_count[s-1]),
-        .rank_bits_i      (walk_bits[s-1]),
-        .ipv6_i           (walk_ipv6[s-1]),
-        .dst_i            (walk_dst[s-1]),
-        .err_i            (walk_err[s-1]),
-        .tag_i            (walk_tag[s-1]),
-        .best_v_i         (best_v[s-1]),
-        .best_i           (best[s-1]),
-        .best_err_i       (best_err[s-1]),
-        .best_tag_i       (best_tag[s-1]),
-        .slot_o           (walk_slot[s]),
-        .walk_o           (walk[s]),
-        .addr_o           (walk_addr[s]),
-        .rank_count_o     (walk_count[s]),
-        .rank_bits_o      (walk_bits[s]),
-        .ipv6_o           (walk_ipv6[s]),
-        .dst_o            (walk_dst[s]),
-        .err_o            (walk_err[s]),
-        .tag_o            (walk_tag[s]),
-        .best_v_o         (best_v[s]),
-        .best_o           (best[s]),
-        .best_err_o       (best_err[s]),
-        .best_tag_o       (best_tag[s])
-    );
-  end
-
-  // The last stage never has a child, and its key is spent
-  logic unused_tail;
-
-  assign unused_tail = ^{walk[LPM_STAGES],
-                         walk_addr[LPM_STAGES],
-                         walk_count[LPM_STAGES],
-                         walk_bits[LPM_STAGES],
-                         walk_ipv6[LPM_STAGES],
-                         walk_dst[LPM_STAGES],
-                         best[LPM_STAGES][PTR_W-1:RES_AW]};
-
-  // ===========================================================================
-  // Walk end to the result access
-  // ===========================================================================
-
+  // Ends of the walks at the meeting cycle: the walk state and the best
+  // match of each family
   typedef struct packed {
     bw_slot_t         slot;
+    logic             ipv6;
     bw_err_t          err;
     logic [TAG_W-1:0] tag;
   } tail_t;
 
-  tail_t tail_in;
-  tail_t tail;
+  typedef struct packed {
+    logic             best_v;
+    bw_err_t          err;
+    logic [TAG_W-1:0] tag;
+  } match_t;
 
-  assign tail_in = '{
-          slot: walk_slot[LPM_STAGES],
-          err: walk_err[LPM_STAGES],
-          tag: walk_tag[LPM_STAGES]
-      };
+  tail_t              meet_tail [2];
+  match_t             meet_match[2];
+  logic   [PTR_W-1:0] meet_best [2];
 
-  // the walk waits LAG cycles for the best match of its last level
-  if (LAG == 0) begin : g_tail_now
-    assign tail = tail_in;
-  end else begin : g_tail_wait
-    tail_t tail_line[LAG];
+  for (genvar f = 0; f < 2; f++) begin : g_walk
+    localparam logic FAMILY = 1'(f);
+    localparam int LAST = lpm_last_stage(FAMILY);
+    localparam int LAG = match_lag(FAMILY);
+    localparam int WAIT = MEET - match_done(FAMILY);
+    localparam int L0P_HOLD = L0_CYCLES + LAG - L0P_CYCLES;
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        for (int i = 0; i < LAG; i++) begin
-          tail_line[i] <= '0;
-        end
-      end else begin
-        tail_line[0] <= tail_in;
-        for (int i = 1; i < LAG; i++) begin
-          tail_line[i] <= tail_line[i-1];
-        end
+    // Walk and best match between levels, index 0 leaves level 0. The last
+    // stage passes the walk state through, which Verilator takes for a loop
+    // unless the error arrays are split.
+    bw_slot_t             walk_slot [LAST+1];
+    logic                 walk      [LAST+1];
+    logic     [PTR_W-1:0] walk_addr [LAST+1];
+    logic     [CNT_W-1:0] walk_count[LAST+1];
+    logic     [CHUNK-1:0] walk_bits [LAST+1];
+    logic                 walk_ipv6 [LAST+1];
+    logic     [    127:0] walk_dst  [LAST+1];
+    bw_err_t              walk_err  [LAST+1]  /* verilator split_var */;
+    logic     [TAG_W-1:0] walk_tag  [LAST+1];
+    logic                 best_v    [LAST+1];
+    logic     [PTR_W-1:0] best      [LAST+1];
+    bw_err_t              best_err  [LAST+1]  /* verilator split_var */;
+    logic     [TAG_W-1:0] best_tag  [LAST+1];
+
+    // =========================================================================
+    // Level 0 of the family
+    // =========================================================================
+
+    // Stage 1 stops the walk of an uncorrectable word, and its child row has
+    // no rank. A lookup of the other family leaves this walk empty.
+    logic                 mine;
+
+    assign mine          = l0_carry_dec.ipv6 == FAMILY;
+    assign walk_slot[0]  = l0_line[L0_CYCLES-1].slot;
+    assign walk[0]       = l0_lookup_dec && mine && l0_word_dec.child_v;
+    assign walk_addr[0]  = l0_word_dec.child;
+    assign walk_count[0] = '0;
+    assign walk_bits[0]  = '0;
+    assign walk_ipv6[0]  = l0_carry_dec.ipv6;
+    assign walk_dst[0]   = l0_carry_dec.dst;
+
+    always_comb begin
+      walk_err[0] = '0;
+      if (l0_lookup_dec && mine && l0_dbe_dec) begin
+        walk_err[0].dbe  = 1'b1;
+        walk_err[0].bank = BK_LPM_L0;
       end
     end
 
-    assign tail = tail_line[LAG-1];
+    // level-0 prefix match to the first merge cycle of this walk
+    l0_match_t             l0p_match;
+    logic      [PTR_W-1:0] l0p_res;
+
+    if (L0P_HOLD == 0) begin : g_l0p_now
+      assign l0p_match = l0p_match_dec;
+      assign l0p_res   = l0p_word_dec.best_res;
+    end else begin : g_l0p_hold
+      l0_match_t l0p_hold[L0P_HOLD];
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          for (int i = 0; i < L0P_HOLD; i++) begin
+            l0p_hold[i] <= '0;
+          end
+        end else begin
+          l0p_hold[0] <= l0p_match_dec;
+          for (int i = 1; i < L0P_HOLD; i++) begin
+            l0p_hold[i] <= l0p_hold[i-1];
+          end
+        end
+      end
+
+      bw_delay #(
+          .data_t(logic [PTR_W-1:0]),
+          .CYCLES(L0P_HOLD)
+      ) u_l0p_res (
+          .clk (clk),
+          .din (l0p_word_dec.best_res),
+          .dout(l0p_res)
+      );
+
+      assign l0p_match = l0p_hold[L0P_HOLD-1];
+    end
+
+    assign best_v[0] = l0p_match.hit && l0p_match.ipv6 == FAMILY;
+    assign best[0]   = l0p_res;
+
+    always_comb begin
+      best_err[0] = '0;
+      if (l0p_match.dbe && l0p_match.ipv6 == FAMILY) begin
+        best_err[0].dbe  = 1'b1;
+        best_err[0].bank = BK_LPM_L0P;
+      end
+    end
+
+`ifndef SYNTHESIS
+    assign walk_tag[0] = l0_line[L0_CYCLES-1].tag;
+    assign best_tag[0] = l0p_match.tag;
+`else
+    assign walk_tag[0] = '0;
+    assign best_tag[0] = '0;
+`endif
+
+    // =========================================================================
+    // Node stages, the last one without a walk array
+    // =========================================================================
+
+    for (genvar s = 1; s <= LAST; s++) begin : g_stage
+      localparam bit WALK = s < LAST;
+      localparam int AW = node_aw(s, FAMILY);
+      localparam int WALK_SOURCE = source_of(int'(bk_lpm_node(s, FAMILY)));
+      localparam int PREFIX_SOURCE = source_of(int'(bk_lpm_pfx(s, FAMILY)));
+
+      logic                 walk_done;
+      rd_ret_t              walk_ret;
+      logic                 walk_sbe;
+      logic                 walk_dbe;
+      logic    [ADDR_W-1:0] walk_err_addr;
+      logic                 unused_addr;
+
+      assign unused_addr = ^walk_addr[s-1][PTR_W-1:AW];
+
+      bw_lpm_stage #(
+          .STAGE   (s),
+          .IPV6    (FAMILY),
+          .WALK    (WALK),
+          .DEPTH   (1 << AW),
+          .LAG     (LAG),
+          .mop_t   (mop_t),
+          .rd_ret_t(rd_ret_t)
+      ) u_stage (
+          .clk              (clk),
+          .rst_n            (rst_n),
+          .init_i           (init_i),
+          .mop_i            (mop_i),
+          .walk_done_o      (walk_done),
+          .walk_rd_ret_o    (walk_ret),
+          .walk_err_sbe_o   (walk_sbe),
+          .walk_err_dbe_o   (walk_dbe),
+          .walk_err_addr_o  (walk_err_addr),
+          .prefix_done_o    (bank_done[PREFIX_SOURCE]),
+          .prefix_rd_ret_o  (bank_ret[PREFIX_SOURCE]),
+          .prefix_err_sbe_o (bank_sbe[PREFIX_SOURCE]),
+          .prefix_err_dbe_o (bank_dbe[PREFIX_SOURCE]),
+          .prefix_err_addr_o(bank_addr[PREFIX_SOURCE]),
+          .slot_i           (walk_slot[s-1]),
+          .walk_i           (walk[s-1]),
+          .addr_i           (walk_addr[s-1][AW-1:0]),
+          .rank_count_i     (walk_count[s-1]),
+          .rank_bits_i      (walk_bits[s-1]),
+          .ipv6_i           (walk_ipv6[s-1]),
+          .dst_i            (walk_dst[s-1]),
+          .err_i            (walk_err[s-1]),
+          .tag_i            (walk_tag[s-1]),
+          .best_v_i         (best_v[s-1]),
+          .best_i           (best[s-1]),
+          .best_err_i       (best_err[s-1]),
+          .best_tag_i       (best_tag[s-1]),
+          .slot_o           (walk_slot[s]),
+          .walk_o           (walk[s]),
+          .addr_o           (walk_addr[s]),
+          .rank_count_o     (walk_count[s]),
+          .rank_bits_o      (walk_bits[s]),
+          .ipv6_o           (walk_ipv6[s]),
+          .dst_o            (walk_dst[s]),
+          .err_o            (walk_err[s]),
+          .tag_o            (walk_tag[s]),
+          .best_v_o         (best_v[s]),
+          .best_o           (best[s]),
+          .best_err_o       (best_err[s]),
+          .best_tag_o       (best_tag[s])
+      );
+
+      if (WALK) begin : g_walk_source
+        assign bank_done[WALK_SOURCE] = walk_done;
+        assign bank_ret[WALK_SOURCE]  = walk_ret;
+        assign bank_sbe[WALK_SOURCE]  = walk_sbe;
+        assign bank_dbe[WALK_SOURCE]  = walk_dbe;
+        assign bank_addr[WALK_SOURCE] = walk_err_addr;
+      end else begin : g_no_walk
+        logic unused_walk;
+
+        assign unused_walk = ^{walk_done, walk_ret, walk_sbe, walk_dbe, walk_err_addr};
+      end
+    end
+
+    // The last stage has no child, and its key is spent
+    logic unused_tail;
+
+    assign unused_tail = ^{walk[LAST],
+                           walk_addr[LAST],
+                           walk_count[LAST],
+                           walk_bits[LAST],
+                           walk_dst[LAST]};
+
+    // =========================================================================
+    // Walk end to the meeting cycle
+    // =========================================================================
+
+    // The walk state waits LAG cycles for the best match of its last level,
+    // and both wait WAIT cycles for the other walk.
+    tail_t  tail_in;
+    match_t match_in;
+
+    assign tail_in = '{
+            slot: walk_slot[LAST],
+            ipv6: walk_ipv6[LAST],
+            err: walk_err[LAST],
+            tag: walk_tag[LAST]
+        };
+    assign match_in = '{best_v: best_v[LAST], err: best_err[LAST], tag: best_tag[LAST]};
+
+    if (LAG + WAIT == 0) begin : g_tail_now
+      assign meet_tail[f] = tail_in;
+    end else begin : g_tail_wait
+      tail_t tail_line[LAG+WAIT];
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          for (int i = 0; i < LAG + WAIT; i++) begin
+            tail_line[i] <= '0;
+          end
+        end else begin
+          tail_line[0] <= tail_in;
+          for (int i = 1; i < LAG + WAIT; i++) begin
+            tail_line[i] <= tail_line[i-1];
+          end
+        end
+      end
+
+      assign meet_tail[f] = tail_line[LAG+WAIT-1];
+    end
+
+    if (WAIT == 0) begin : g_match_now
+      assign meet_match[f] = match_in;
+      assign meet_best[f]  = best[LAST];
+    end else begin : g_match_wait
+      match_t match_line[WAIT];
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          for (int i = 0; i < WAIT; i++) begin
+            match_line[i] <= '0;
+          end
+        end else begin
+          match_line[0] <= match_in;
+          for (int i = 1; i < WAIT; i++) begin
+            match_line[i] <= match_line[i-1];
+          end
+        end
+      end
+
+      bw_delay #(
+          .data_t(logic [PTR_W-1:0]),
+          .CYCLES(WAIT)
+      ) u_best (
+          .clk (clk),
+          .din (best[LAST]),
+          .dout(meet_best[f])
+      );
+
+      assign meet_match[f] = match_line[WAIT-1];
+    end
+
+    if (L0P_HOLD < 0) begin : g_l0p_hold_check
+      $error("bw_lpm: level-0 prefix decodes %0d cycles after the merge of walk %0d", -L0P_HOLD, f);
+    end
   end
+
+  // ===========================================================================
+  // Meeting cycle
+  // ===========================================================================
+
+  // The slot, its family and the walk state come from the IPv6 walk, which
+  // every slot passes. The other family's walk carries nothing for a lookup.
+  logic               meet_ipv6;
+  tail_t              tail;
+  match_t             match;
+  logic   [PTR_W-1:0] match_best;
+  logic               unused_meet;
+
+  assign meet_ipv6 = meet_tail[1].ipv6;
+  assign tail = meet_ipv6 ? meet_tail[1] : meet_tail[0];
+  assign match = meet_ipv6 ? meet_match[1] : meet_match[0];
+  assign match_best = meet_ipv6 ? meet_best[1] : meet_best[0];
+  assign unused_meet = ^{meet_tail[0].slot, meet_tail[0].ipv6, tail.slot, tail.ipv6, tail.tag,
+                         match.tag, match_best[PTR_W-1:RES_AW]};
 
   // ===========================================================================
   // Result array
@@ -555,10 +711,10 @@ module bw_lpm #(
   bw_lpm_res_word_t                     res_word;
   logic                                 unused_res;
 
-  // walk banks are numbered below prefix banks
-  assign res_slot   = tail.slot;
-  assign res_err    = tail.err.dbe ? tail.err : best_err[LPM_STAGES];
-  assign res_lookup = best_v[LPM_STAGES] && !res_err.dbe;
+  // an uncorrectable walk word names its bank ahead of any prefix word
+  assign res_slot   = meet_tail[1].slot;
+  assign res_err    = tail.err.dbe ? tail.err : match.err;
+  assign res_lookup = match.best_v && !res_err.dbe;
   assign res_go     = res_slot.maint && res_slot.mask[BK_LPM_RES];
   assign res_word   = bw_lpm_res_word_t'(res_rdata[0]);
   assign unused_res = res_sbe[0];
@@ -576,15 +732,15 @@ module bw_lpm #(
       .mop_i     (mop_i),
       .mnt_go_i  (res_go),
       .lk_en_i   (res_lookup),
-      .lk_addr_i (best[LPM_STAGES][RES_AW-1:0]),
+      .lk_addr_i (match_best[RES_AW-1:0]),
       .rdata_o   (res_rdata),
       .sbe_o     (res_sbe),
       .dbe_o     (res_dbe),
-      .done_o    (bank_done[RES_SOURCE]),
-      .rd_ret_o  (bank_ret[RES_SOURCE]),
-      .err_sbe_o (bank_sbe[RES_SOURCE]),
-      .err_dbe_o (bank_dbe[RES_SOURCE]),
-      .err_addr_o(bank_addr[RES_SOURCE])
+      .done_o    (bank_done[source_of(int'(BK_LPM_RES))]),
+      .rd_ret_o  (bank_ret[source_of(int'(BK_LPM_RES))]),
+      .err_sbe_o (bank_sbe[source_of(int'(BK_LPM_RES))]),
+      .err_dbe_o (bank_dbe[source_of(int'(BK_LPM_RES))]),
+      .err_addr_o(bank_addr[source_of(int'(BK_LPM_RES))])
   );
 
   // Result read
@@ -694,7 +850,8 @@ module bw_lpm #(
   for (genvar p = 0; p < RET_PARTS; p++) begin : g_ret
     bw_lpm_ret #(
         .rd_ret_t(rd_ret_t),
-        .PARTS   (RET_PARTS)
+        .PARTS   (RET_PARTS),
+        .SOURCES (SOURCES)
     ) u_ret (
         .valid_i(ret_valid),
         .ret_i  (ret_slice[p]),
@@ -740,10 +897,6 @@ module bw_lpm #(
     $error("bw_lpm: level %0d cycles differ from lpm_walk_cycles or lpm_pfx_cycles", level_off());
   end
 
-  if (L0P_HOLD < 0) begin : g_l0p_hold_check
-    $error("bw_lpm: level-0 prefix decodes %0d cycles after its merge", -L0P_HOLD);
-  end
-
   // ===========================================================================
   // Assertions
   // ===========================================================================
@@ -777,23 +930,53 @@ module bw_lpm #(
 
   // the best match and the prefix errors meet the walk of their own lookup
   property p_best_on_header;
-    @(posedge clk) disable iff (!rst_n) (best_v[LPM_STAGES] || best_err[LPM_STAGES].dbe) |->
-        res_slot.hdr;
+    @(posedge clk) disable iff (!rst_n) (match.best_v || match.err.dbe) |-> res_slot.hdr;
   endproperty
   a_best_on_header :
   assert property (p_best_on_header);
 
-  property p_best_own_lookup;
-    @(posedge clk) disable iff (!rst_n) res_slot.hdr |-> (tail.tag == best_tag[LPM_STAGES]);
+  for (genvar f = 0; f < 2; f++) begin : g_walk_check
+    property p_best_own_lookup;
+      @(posedge clk) disable iff (!rst_n) res_slot.hdr |-> (meet_tail[f].tag == meet_match[f].tag);
+    endproperty
+    a_best_own_lookup :
+    assert property (p_best_own_lookup);
+
+    // the walk of the other family carries nothing for a lookup
+    property p_other_walk_empty;
+      @(posedge clk) disable iff (!rst_n) (meet_ipv6 != 1'(f)) |->
+          !(meet_match[f].best_v || meet_match[f].err.dbe || meet_tail[f].err.dbe);
+    endproperty
+    a_other_walk_empty :
+    assert property (p_other_walk_empty);
+  end
+
+  // both walks of a slot meet in one cycle
+  property p_walks_meet;
+    @(posedge clk) disable iff (!rst_n) meet_tail[0].tag == meet_tail[1].tag;
   endproperty
-  a_best_own_lookup :
-  assert property (p_best_own_lookup);
+  a_walks_meet :
+  assert property (p_walks_meet);
 
   initial begin
     assert (CFG.vrf_bits <= VRF_W)
     else $fatal(1, "bw_lpm: %0d VRF bits exceed the key", CFG.vrf_bits);
-    assert (LAG == lpm_lag(CFG))
-    else $fatal(1, "bw_lpm: the best match lags %0d cycles, lpm_lag is %0d", LAG, lpm_lag(CFG));
+    assert (LAG_V4 == lpm_lag(CFG, 1'b0) && LAG_V6 == lpm_lag(CFG, 1'b1))
+    else
+      $fatal(
+          1,
+          "bw_lpm: the best matches lag %0d and %0d cycles, lpm_lag gives %0d and %0d",
+          LAG_V4,
+          LAG_V6,
+          lpm_lag(
+              CFG, 1'b0
+          ),
+          lpm_lag(
+              CFG, 1'b1
+          )
+      );
+    assert (MEET == lpm_meet(CFG))
+    else $fatal(1, "bw_lpm: the walks meet at cycle %0d, lpm_meet is %0d", MEET, lpm_meet(CFG));
     assert (UNIT_LAT == lat_lpm(CFG))
     else $fatal(1, "bw_lpm: stages add up to %0d cycles, lat_lpm is %0d", UNIT_LAT, lat_lpm(CFG));
   end

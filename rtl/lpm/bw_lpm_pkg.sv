@@ -16,7 +16,7 @@ package bw_lpm_pkg;
   localparam int CNT_W     = 8;
   localparam int OFFSET_W  = CNT_W + 1;
   localparam int INT_W     = CHUNKS * CHUNK - 1;
-  localparam int V4_STAGES = 3;
+  localparam int V4_STAGES = bw_pkg::LPM_V4_STAGES;
   localparam int TAG_W     = 4;    // lookup tag of the alignment assertions
   // verilog_format: on
 

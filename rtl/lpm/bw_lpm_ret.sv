@@ -2,15 +2,14 @@
 // bw_lpm_ret.sv : one bit slice of the LPM read return merge
 // =============================================================================
 
-// Sources are in bank order, the walk arrays and the result array, then the
-// prefix arrays. Every source is a bank return register, and a source enters
-// the merge only while its valid bit is set, as in the merge of whole
-// returns. The merged slice leaves the unit without a register, as the
+// Sources are the unit's arrays in bank order. Every source is a bank return
+// register, and a source enters the merge only while its valid bit is set,
+// as in the merge of whole returns. The merged slice leaves the unit without a register, as the
 // whole return did before the split.
 module bw_lpm_ret #(
     parameter  type rd_ret_t = bw_pkg::bw_rd_ret_t,
     parameter  int  PARTS    = 5,
-    localparam int  SOURCES  = 2 * bw_pkg::LPM_STAGES + 3,
+    parameter  int  SOURCES  = 37,
     localparam int  PART_W   = ($bits(rd_ret_t) + PARTS - 1) / PARTS
 ) (
     input  logic [SOURCES-1:0]             valid_i,

@@ -4,6 +4,7 @@
 
 module bw_lpm_stage_prefix #(
     parameter  int  STAGE       = 1,
+    parameter  bit  IPV6        = 1'b0,
     parameter  int  DEPTH       = 2048,
     parameter  int  WALK_CYCLES = 2,
     parameter  int  LAG         = 0,
@@ -45,7 +46,7 @@ module bw_lpm_stage_prefix #(
   import bw_pkg::*;
   import bw_lpm_pkg::*;
 
-  localparam logic [BANK_W-1:0] BANK = bk_lpm_pfx(STAGE);
+  localparam logic [BANK_W-1:0] BANK = bk_lpm_pfx(STAGE, IPV6);
   localparam int PREFIX_W = $bits(bw_lpm_pfx_t);
   localparam int LAT = tbl_lat(int'(BANK), DEPTH, PREFIX_W, 1);
   localparam bw_stages_t ST = tbl_stages(int'(BANK), DEPTH, PREFIX_W, 1);
@@ -285,42 +286,54 @@ module bw_lpm_stage_prefix #(
     logic [TAG_W-1:0] tag;
   } best_ctrl_t;
 
-  best_ctrl_t             best_line [WALK_CYCLES];
-  logic       [PTR_W-1:0] best_in;
-  logic                   best_v_in;
-  bw_err_t                err_in;
+  logic    [PTR_W-1:0] best_in;
+  logic                best_v_in;
+  bw_err_t             err_in;
+  logic    [TAG_W-1:0] tag_in;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int i = 0; i < WALK_CYCLES; i++) begin
-        best_line[i] <= '0;
-      end
-    end else begin
-      best_line[0] <= '{best_v: best_v_i, err: err_i, tag: best_tag_i};
-      for (int i = 1; i < WALK_CYCLES; i++) begin
-        best_line[i] <= best_line[i-1];
+  // A stage without a walk array ends its walk at the access, so the best
+  // match of the shallower levels merges as it arrives.
+  if (WALK_CYCLES == 0) begin : g_best_now
+    assign best_in   = best_i;
+    assign best_v_in = best_v_i;
+    assign err_in    = err_i;
+    assign tag_in    = best_tag_i;
+  end else begin : g_best_wait
+    best_ctrl_t best_line[WALK_CYCLES];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        for (int i = 0; i < WALK_CYCLES; i++) begin
+          best_line[i] <= '0;
+        end
+      end else begin
+        best_line[0] <= '{best_v: best_v_i, err: err_i, tag: best_tag_i};
+        for (int i = 1; i < WALK_CYCLES; i++) begin
+          best_line[i] <= best_line[i-1];
+        end
       end
     end
+
+    bw_delay #(
+        .data_t(logic [PTR_W-1:0]),
+        .CYCLES(WALK_CYCLES)
+    ) u_best (
+        .clk (clk),
+        .din (best_i),
+        .dout(best_in)
+    );
+
+    assign best_v_in = best_line[WALK_CYCLES-1].best_v;
+    assign err_in    = best_line[WALK_CYCLES-1].err;
+    assign tag_in    = best_line[WALK_CYCLES-1].tag;
   end
-
-  bw_delay #(
-      .data_t(logic [PTR_W-1:0]),
-      .CYCLES(WALK_CYCLES)
-  ) u_best (
-      .clk (clk),
-      .din (best_i),
-      .dout(best_in)
-  );
-
-  assign best_v_in = best_line[WALK_CYCLES-1].best_v;
-  assign err_in    = best_line[WALK_CYCLES-1].err;
 
   // ===========================================================================
   // Merge
   // ===========================================================================
 
-  assign best_v_o  = best_v_in || match.hit;
-  assign best_o    = match.hit ? match_res : best_in;
+  assign best_v_o = best_v_in || match.hit;
+  assign best_o   = match.hit ? match_res : best_in;
 
   // the shallowest uncorrectable prefix word names the bank
   always_comb begin
@@ -338,7 +351,7 @@ module bw_lpm_stage_prefix #(
   // The tags only feed the assertions, so synthesis ties the output off and
   // drops the tag registers.
 `ifndef SYNTHESIS
-  assign best_tag_o = best_line[WALK_CYCLES-1].tag;
+  assign best_tag_o = tag_in;
 `else
   assign best_tag_o = '0;
 `endif

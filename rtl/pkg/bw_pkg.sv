@@ -203,6 +203,7 @@ package bw_pkg;
 
   localparam int NUM_BANKS = 84;
   localparam int LPM_V6_SHALLOW = 3;  // stages with IPv6 arrays of their own
+  localparam int LPM_V4_STAGES = 3;  // an IPv4 walk ends at this stage
 
   // Walk array of stage 1 to 15 of a family. Stages 4 to 15 are IPv6 only
   // and keep the bank numbers 6 to 17.
@@ -1064,6 +1065,11 @@ package bw_pkg;
       int'(BK_LPM_L0P):       return '{addr: 2'd0, read: 2'd0, ecc: 1'b1};
       int'(BK_LPM_P1) + 1:    return '{addr: 2'd2, read: 2'd1, ecc: 1'b0};
       int'(BK_LPM_P1) + 2:    return '{addr: 2'd1, read: 2'd1, ecc: 1'b1};
+      int'(BK_LPM_P1):        return '{addr: 2'd0, read: 2'd2, ecc: 1'b1};
+      int'(BK_LPM_V6N1):      return '{addr: 2'd1, read: 2'd1, ecc: 1'b0};
+      int'(BK_LPM_V6N1) + 2:  return '{addr: 2'd2, read: 2'd0, ecc: 1'b1};
+      int'(BK_LPM_V6P1):      return '{addr: 2'd0, read: 2'd1, ecc: 1'b1};
+      int'(BK_LPM_V6P1) + 1:  return '{addr: 2'd2, read: 2'd2, ecc: 1'b0};
       int'(BK_EM_H0):         return '{addr: 2'd1, read: 2'd1, ecc: 1'b0};
       int'(BK_EM_H1):         return '{addr: 2'd1, read: 2'd1, ecc: 1'b0};
       int'(BK_EM_F0):         return '{addr: 2'd0, read: 2'd1, ecc: 1'b0};
@@ -1097,7 +1103,10 @@ package bw_pkg;
   // Trie walk and prefix arrays (implementation section 6.1.6.4). A node walk
   // array is decoded in the cycle its word arrives and its rank add sits
   // after the address stage, so every trie array has that stage, also when
-  // it is kept in flops.
+  // it is kept in flops. The IPv4 prefix arrays of 256 macros and more take
+  // a third read stage from the IPv4 walk's spare cycles, so that the
+  // register ahead of SECDED can sit beside the decoder instead of at the
+  // mux across groups.
   localparam bw_stages_t LPM_A1 = '{addr: 2'd1, read: 2'd0, ecc: 1'b0};
 
   // node walk arrays of stages 1 to 15
@@ -1121,7 +1130,7 @@ package bw_pkg;
     end else if (is_lpm_walk_bank(bank)) begin
       st = lpm_node_walk_stages(macros);
     end else if (macros >= 256) begin
-      st = '{addr: 2'd1, read: 2'd2, ecc: 1'b1};
+      st = '{addr: 2'd1, read: 2'd3, ecc: 1'b1};
     end else if (macros >= 48 || tiles >= 64) begin
       st.read = 2'd1;
     end
@@ -1174,65 +1183,90 @@ package bw_pkg;
     return 2;
   endfunction
 
-  // walk and prefix arrays of trie level 0 to 15
-  function automatic int lpm_walk_bank(input int level);
-    return int'(BK_LPM_L0) + level;
+  // last trie stage of a family, whose walk array is left out
+  function automatic int lpm_last_stage(input logic ipv6);
+    return ipv6 ? LPM_STAGES : LPM_V4_STAGES;
   endfunction
 
-  function automatic int lpm_pfx_bank(input int level);
-    return int'(BK_LPM_L0P) + level;
+  // walk and prefix arrays of trie level 0 to 15 of a family
+  function automatic int lpm_walk_bank(input int level, input logic ipv6);
+    if (level == 0) return int'(BK_LPM_L0);
+    return int'(bk_lpm_node(level, ipv6));
   endfunction
 
-  // cycles from the access of a walk word to that of the next level, which
-  // the decode addresses in the cycle the word arrives
-  function automatic int lpm_walk_cycles(input bw_cfg_t cfg, input int level);
+  function automatic int lpm_pfx_bank(input int level, input logic ipv6);
+    if (level == 0) return int'(BK_LPM_L0P);
+    return int'(bk_lpm_pfx(level, ipv6));
+  endfunction
+
+  // Cycles from the access of a walk word to that of the next level, which
+  // the decode addresses in the cycle the word arrives. The last stage of a
+  // family has no walk array, and its walk ends at the access.
+  function automatic int lpm_walk_cycles(input bw_cfg_t cfg, input int level, input logic ipv6);
     int bank;
-    bank = lpm_walk_bank(level);
+    if (level >= lpm_last_stage(ipv6)) return 0;
+    bank = lpm_walk_bank(level, ipv6);
     return tbl_lat(bank, bank_ram_rows(cfg, bank), bank_width(BANK_W'(bank)), 1);
   endfunction
 
   // cycles from the access of a prefix word to its match cycle
-  function automatic int lpm_pfx_cycles(input bw_cfg_t cfg, input int level);
+  function automatic int lpm_pfx_cycles(input bw_cfg_t cfg, input int level, input logic ipv6);
     int bank;
-    bank = lpm_pfx_bank(level);
+    bank = lpm_pfx_bank(level, ipv6);
     return lpm_pfx_lat(bank, bank_ram_rows(cfg, bank), bank_width(BANK_W'(bank)));
   endfunction
 
-  // Rows of one macro tile of the walk array of node stage 1 to 15. The
-  // rank add stays inside such a block.
-  function automatic int lpm_tile_rows(input bw_cfg_t cfg, input int level);
-    int bank;
-    bank = lpm_walk_bank(level);
-    return secded_tile_rows(bank_ram_rows(cfg, bank), bank_width(BANK_W'(bank)));
+  // Rows of one macro tile of a trie array, the span of the rank add. The
+  // walk and prefix arrays of a stage are read at the row after the same
+  // add, so their tiles must have the same rows.
+  function automatic int lpm_tile_rows(input int depth, input int width);
+    return secded_tile_rows(depth, width);
   endfunction
 
-  // The best match travels this many cycles behind the walk. The match of
-  // a level is taken in the cycle its walk decodes plus the lag, so the lag
-  // covers the slowest prefix array relative to its own walk array.
-  function automatic int lpm_lag(input bw_cfg_t cfg);
+  // access cycle of a level of a family, counted from the level-0 access
+  function automatic int lpm_access_cycle(input bw_cfg_t cfg, input int level, input logic ipv6);
+    int cycle;
+    cycle = 0;
+    for (int k = 0; k < level; k++) begin
+      cycle += lpm_walk_cycles(cfg, k, ipv6);
+    end
+    return cycle;
+  endfunction
+
+  // The best match of a walk travels this many cycles behind it. The match
+  // of a level is taken in the cycle its walk decodes plus the lag, so the
+  // lag covers the slowest prefix array relative to its own walk array.
+  function automatic int lpm_lag(input bw_cfg_t cfg, input logic ipv6);
     int lag;
     lag = 0;
-    for (int level = 0; level <= LPM_STAGES; level++) begin
-      if (lpm_pfx_cycles(cfg, level) - lpm_walk_cycles(cfg, level) > lag) begin
-        lag = lpm_pfx_cycles(cfg, level) - lpm_walk_cycles(cfg, level);
+    for (int level = 0; level <= lpm_last_stage(ipv6); level++) begin
+      if (lpm_pfx_cycles(cfg, level, ipv6) - lpm_walk_cycles(cfg, level, ipv6) > lag) begin
+        lag = lpm_pfx_cycles(cfg, level, ipv6) - lpm_walk_cycles(cfg, level, ipv6);
       end
     end
     return lag;
   endfunction
 
+  // cycle in which the best match of a walk is complete
+  function automatic int lpm_walk_done(input bw_cfg_t cfg, input logic ipv6);
+    return lpm_access_cycle(cfg, lpm_last_stage(ipv6), ipv6) + lpm_lag(cfg, ipv6);
+  endfunction
+
+  // Both walks meet in this cycle, the access of the result array
+  function automatic int lpm_meet(input bw_cfg_t cfg);
+    return (lpm_walk_done(cfg, 1'b1) > lpm_walk_done(cfg, 1'b0)) ? lpm_walk_done(cfg, 1'b1) :
+        lpm_walk_done(cfg, 1'b0);
+  endfunction
+
+  // cycles the match and error state of a walk wait for the other walk
+  function automatic int lpm_meet_wait(input bw_cfg_t cfg, input logic ipv6);
+    return lpm_meet(cfg) - lpm_walk_done(cfg, ipv6);
+  endfunction
+
+  // the meeting cycle, then the result read and the output register
   function automatic int lat_lpm(input bw_cfg_t cfg);
-    int cycles;
-    // walk levels, the lag of the best match, then the result read and the
-    // output register
-    cycles = 0;
-    for (int level = 0; level <= LPM_STAGES; level++) begin
-      cycles += lpm_walk_cycles(cfg, level);
-    end
-    cycles += lpm_lag(cfg);
-    cycles += tbl_lat(
-        int'(BK_LPM_RES), bank_ram_rows(cfg, int'(BK_LPM_RES)), bank_width(BK_LPM_RES), 1
-    ) + 1;
-    return cycles;
+    return lpm_meet(cfg) + tbl_lat(int'(BK_LPM_RES), bank_ram_rows(cfg, int'(BK_LPM_RES)),
+                                   bank_width(BK_LPM_RES), 1) + 1;
   endfunction
 
   function automatic int lat_ecmp(input bw_cfg_t cfg);
