@@ -50,7 +50,7 @@ module bw_lpm_pnr_stage #(
   import bw_pkg::*;
 
   localparam int BACK_AW = CFG.lpm_n2_aw;
-  localparam int LAG = lpm_lag(CFG);
+  localparam int LAG = lpm_lag(CFG, 1'b0);
 
   // ===========================================================================
   // Input registers
@@ -133,6 +133,8 @@ module bw_lpm_pnr_stage #(
 
   bw_lpm_stage #(
       .STAGE(1),
+      .IPV6 (1'b0),
+      .WALK (1'b1),
       .DEPTH(FRONT_DEPTH),
       .LAG  (LAG)
   ) u_front (
@@ -198,6 +200,8 @@ module bw_lpm_pnr_stage #(
 
   bw_lpm_stage #(
       .STAGE(2),
+      .IPV6 (1'b0),
+      .WALK (1'b1),
       .DEPTH(1 << BACK_AW),
       .LAG  (LAG)
   ) u_back (

@@ -5,7 +5,8 @@
 module bw_lpm_pnr_node #(
     parameter  bw_pkg::bw_cfg_t CFG   = bw_pkg::BW_CFG_DEFAULT,
     parameter  int              STAGE = 1,
-    localparam int              BANK  = int'(bw_pkg::bk_lpm_node(STAGE)),
+    parameter  bit              IPV6  = 1'b0,
+    localparam int              BANK  = int'(bw_pkg::bk_lpm_pfx(STAGE, IPV6)),
     localparam int              DEPTH = bw_pkg::bank_ram_rows(CFG, BANK),
     localparam int              AW    = $clog2(DEPTH),
     localparam int              TAG_W = bw_lpm_pkg::TAG_W
@@ -54,8 +55,10 @@ module bw_lpm_pnr_node #(
 
   bw_lpm_stage #(
       .STAGE   (STAGE),
+      .IPV6    (IPV6),
+      .WALK    (STAGE < bw_pkg::lpm_last_stage(IPV6)),
       .DEPTH   (DEPTH),
-      .LAG     (bw_pkg::lpm_lag(CFG)),
+      .LAG     (bw_pkg::lpm_lag(CFG, IPV6)),
       .mop_t   (bw_pkg::bw_mop_t),
       .rd_ret_t(bw_pkg::bw_rd_ret_t)
   ) u_stage (
