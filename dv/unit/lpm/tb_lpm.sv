@@ -9,7 +9,6 @@ module tb_lpm;
 
   localparam bw_cfg_t CFG = BW_CFG_BUILD;
   localparam int LEVELS = LPM_STAGES + 1;
-  localparam int LPM_BANKS = 2 * LEVELS + 1;
   localparam int RING = 128;
   localparam int WATCHDOG = 3000000;
 
@@ -23,31 +22,73 @@ module tb_lpm;
   // functions, and g++ took some 20 minutes on the C++ of the initial
   // processes.
 
-  // Operation queue k serves the walk arrays and the result array (banks 2
-  // to 18), then the prefix arrays (banks 54 to 69).
+  // walk and prefix arrays of both families and the result array, without
+  // the two walk arrays that are left out
+  function automatic bit in_unit(input int bank);
+    return (is_lpm_walk_bank(bank) || is_lpm_pfx_bank(bank) || bank == int'(BK_LPM_RES)) &&
+        !is_lpm_absent_bank(bank);
+  endfunction
+
+  function automatic int unit_banks();
+    int count;
+    count = 0;
+    for (int bank = 0; bank < NUM_BANKS; bank++) if (in_unit(bank)) count++;
+    return count;
+  endfunction
+
+  localparam int LPM_BANKS = unit_banks();
+
+  // Operation queue k serves the k-th bank of the unit in bank order
+  int bank_list[LPM_BANKS];
+  int queue_index[BANKS];
+
   function automatic int queue_bank(input int k);
-    if (k <= LEVELS) return int'(BK_LPM_L0) + k;
-    return int'(BK_LPM_L0P) + k - LEVELS - 1;
+    return bank_list[k];
   endfunction
 
   function automatic int queue_of(input int bank);
-    if (bank >= int'(BK_LPM_L0P)) return bank - int'(BK_LPM_L0P) + LEVELS + 1;
-    return bank - int'(BK_LPM_L0);
+    return queue_index[bank];
   endfunction
 
-  function automatic bit in_unit(input int bank);
-    return (bank >= int'(BK_LPM_L0) && bank <= int'(BK_LPM_RES)) || is_lpm_pfx_bank(bank);
+  function automatic void make_bank_list();
+    int k;
+    k = 0;
+    for (int bank = 0; bank < BANKS; bank++) begin
+      queue_index[bank] = -1;
+      if (bank < NUM_BANKS && in_unit(bank)) begin
+        bank_list[k]      = bank;
+        queue_index[bank] = k;
+        k++;
+      end
+    end
   endfunction
 
   // trie level of a walk or prefix array, LEVELS for the result array
   function automatic int level_of(input int bank);
     if (bank == int'(BK_LPM_RES)) return LEVELS;
+    if (bank >= int'(BK_LPM_V6P1)) return bank - int'(BK_LPM_V6P1) + 1;
+    if (bank >= int'(BK_LPM_V6N1)) return bank - int'(BK_LPM_V6N1) + 1;
     if (is_lpm_pfx_bank(bank)) return bank - int'(BK_LPM_L0P);
     return bank - int'(BK_LPM_L0);
   endfunction
 
+  // family of an array, -1 for level 0 and the result array
+  function automatic int family_of(input int bank);
+    if (bank == int'(BK_LPM_RES) || level_of(bank) == 0) return -1;
+    if (is_lpm_v6_shallow_bank(bank) || level_of(bank) > V4_STAGES) return 1;
+    return 0;
+  endfunction
+
   function automatic bit is_pfx(input int bank);
     return is_lpm_pfx_bank(bank);
+  endfunction
+
+  // the array of the same level and family in the other kind
+  function automatic int pair_of(input int bank);
+    int family;
+    family = (family_of(bank) < 0) ? 0 : family_of(bank);
+    if (is_pfx(bank)) return lpm_walk_bank(level_of(bank), 1'(family));
+    return lpm_pfx_bank(level_of(bank), 1'(family));
   endfunction
 
   function automatic string bank_name(input int bank);
@@ -55,7 +96,8 @@ module tb_lpm;
     if (bank == int'(BK_LPM_RES)) return "LPM_RES";
     if (bank == int'(BK_LPM_L0)) return "LPM_L0";
     if (bank == int'(BK_LPM_L0P)) return "LPM_L0P";
-    return $sformatf("LPM_%s%0d", is_pfx(bank) ? "P" : "N", level_of(bank));
+    return $sformatf("LPM_%s%s%0d", is_lpm_v6_shallow_bank(bank) ? "V6" : "", is_pfx(bank) ? "P" : "N",
+                     level_of(bank));
   endfunction
 
   // cycles from a bank access to its corrected word
@@ -79,31 +121,54 @@ module tb_lpm;
     return bank_lat(bank) + (bank_stages(bank).ecc ? 0 : 1);
   endfunction
 
-  // cycles the best match follows the walk
-  function automatic int match_lag();
+  // Walk cycles of a level of a family. The walk of a family ends at the
+  // access of its last stage, which has no walk array.
+  function automatic int walk_cycles(input int level, input bit ipv6);
+    /* verilator no_inline_task */
+    if (level >= last_stage(ipv6)) return 0;
+    return level_cycles(lpm_walk_bank(level, ipv6));
+  endfunction
+
+  // cycles the best match of a family's walk follows it
+  function automatic int match_lag(input bit ipv6);
     /* verilator no_inline_task */
     int lag;
     int slower;
     lag = 0;
-    for (int level = 0; level < LEVELS; level++) begin
-      slower = level_cycles(int'(BK_LPM_L0P) + level) - level_cycles(int'(BK_LPM_L0) + level);
+    for (int level = 0; level <= last_stage(ipv6); level++) begin
+      slower = level_cycles(lpm_pfx_bank(level, ipv6)) - walk_cycles(level, ipv6);
       if (slower > lag) lag = slower;
     end
     return lag;
   endfunction
 
-  // Bank access cycle, counted from the cycle the slot enters. The prefix
-  // array of a level is accessed with its walk array, and the result array
-  // after the walk and the lag of the best match.
-  function automatic int access_cycle(input int bank);
+  function automatic int level_access(input int level, input bit ipv6);
     /* verilator no_inline_task */
     int at;
     at = 0;
-    for (int level = 0; level < level_of(bank); level++) begin
-      at += level_cycles(int'(BK_LPM_L0) + level);
-    end
-    if (bank == int'(BK_LPM_RES)) at += match_lag();
+    for (int k = 0; k < level; k++) at += walk_cycles(k, ipv6);
     return at;
+  endfunction
+
+  // The walks meet in the cycle the later best match is complete, which is
+  // the access of the result array
+  function automatic int meet_cycle();
+    /* verilator no_inline_task */
+    int done4;
+    int done6;
+    done4 = level_access(V4_STAGES, 1'b0) + match_lag(1'b0);
+    done6 = level_access(LPM_STAGES, 1'b1) + match_lag(1'b1);
+    return (done4 > done6) ? done4 : done6;
+  endfunction
+
+  // Bank access cycle, counted from the cycle the slot enters. The prefix
+  // array of a level is accessed with its walk array, in the walk of its
+  // family, and the result array at the meeting cycle.
+  function automatic int access_cycle(input int bank);
+    /* verilator no_inline_task */
+    if (bank == int'(BK_LPM_RES)) return meet_cycle();
+    if (family_of(bank) < 0) return 0;
+    return level_access(level_of(bank), 1'(family_of(bank)));
   endfunction
 
   function automatic int unit_latency();
@@ -268,9 +333,7 @@ module tb_lpm;
   int                         dbe_addr    [    BANKS];
   int                         late_reads;
   int                         late_hits;
-  int                         late_level;
-  int                         late_row;
-  bit                         late_lost;
+  int                         ops_bank    [    BANKS];
 
   // stimulus knobs
   int                         maint_pct;
@@ -283,6 +346,9 @@ module tb_lpm;
   bw_route_key_t              queued      [        $];
   scripted_t                  script      [        $];
   int                         swaps;
+  bit                         alternate;
+  bit                         next_ipv6;
+  int                         family_lookups[2];
 
   task automatic fail(input string msg);
     errors++;
@@ -343,8 +409,8 @@ module tb_lpm;
   // Row of the next level that a walk word of the key's path leads to, from
   // the data bits of the word as read, or -1 when it ends the walk. The sum
   // of child_base, the chunk count and the set bits below the stride value
-  // wraps within the walk tile of the next stage (depth and tile are the
-  // rows of that stage).
+  // wraps within the tile of the next stage (depth and tile are the rows of
+  // that stage).
   function automatic int decode_next(input int level, input bw_route_key_t key,
                                      input bit [WORD_W-1:0] data, input int depth,
                                      input int tile);
@@ -355,7 +421,7 @@ module tb_lpm;
     int              chunk;
     int              rank;
     int              base;
-    if (level >= (key.ipv6 ? LPM_STAGES : V4_STAGES)) return -1;
+    if (level >= last_stage(key.ipv6)) return -1;
     if (level == 0) begin
       top = bw_lpm_l0_walk_t'(data[$bits(bw_lpm_l0_walk_t)-1:0]);
       if (!top.child_v) return -1;
@@ -373,37 +439,24 @@ module tb_lpm;
 
   function automatic int next_row(input int level, input bw_route_key_t key,
                                   input bit [WORD_W-1:0] data);
-    return decode_next(level, key, data, builder.node_depth[level+1], builder.tile_rows[level+1]);
+    return decode_next(level, key, data, builder.node_depth[key.ipv6][level+1],
+                       builder.tile_rows[key.ipv6][level+1]);
   endfunction
 
-  // A word of the banks of a level that is damaged for this slot
-  function automatic bit level_damaged(input int entry, input int level);
-    int bank;
-    int addr;
-    foreach (bad_kind[name]) begin
-      void'($sscanf(name, "%d/%d", bank, addr));
-      if ((bank == lpm_walk_bank(level) || bank == lpm_pfx_bank(level)) &&
-          word_state(entry, bank, addr) != CLEAN)
-        return 1'b1;
-    end
-    return 1'b0;
-  endfunction
-
-  // The walk reads the walk and prefix words of level 0 and of every node
-  // on the path, and stops after the first uncorrectable walk word. An
-  // emptied walk word ends the walk, so only prefixes up to its level count,
-  // and an emptied prefix word takes the prefixes of its level out. An
-  // uncorrectable word of either kind punts the lookup with the lowest such
-  // bank, and the result word is read only when no read word was
+  // The walk of the key's family reads the walk and prefix words of level 0
+  // and of every node on the path, the last stage's prefix word alone, and
+  // stops after the first uncorrectable walk word. An emptied walk word ends
+  // the walk, so only prefixes up to its level count, and an emptied prefix
+  // word takes the prefixes of its level out. The shallowest uncorrectable
+  // walk word punts the lookup, else the shallowest uncorrectable prefix
+  // word, and the result word is read only when no read word was
   // uncorrectable. With record set, the error events of the reads are noted.
   //
-  // The level after an uncorrectable walk word is still read at the row
-  // that the word's data bits decode to, both words and nothing deeper. Only
-  // a word written with poison has known data bits. A walk word damaged by
-  // backdoor flips has them wherever the flips fell in the code word, so a
-  // damaged word in the level after it sets late_lost. The model names the
-  // damaged walk word in late_level and late_row, and step() notes the
-  // reads after it.
+  // The level after an uncorrectable walk word is still read, at the row
+  // that the word's data bits decode to, both words and nothing deeper. A
+  // word written with poison keeps the data bits it was written with, and a
+  // word with two flipped bits reads its stored bits with the flipped data
+  // bits inverted, so bad_data holds the bits of every uncorrectable word.
   function automatic expect_t model(input bw_slot_t slot, input bw_route_key_t key,
                                     input int entry, input bit record);
     expect_t               e;
@@ -416,7 +469,8 @@ module tb_lpm;
     int                    walk_state;
     int                    pfx_state;
     int                    state;
-    int                    dbe_bank;
+    int                    walk_dbe;
+    int                    pfx_dbe;
     bit                    stop;
     bit   [LPM_STAGES:0]   skip;
     bw_route_t             route;
@@ -433,35 +487,33 @@ module tb_lpm;
     limit    = 129;
     skip     = '0;
     stop     = 1'b0;
-    dbe_bank = -1;
-    last     = key.ipv6 ? LPM_STAGES : V4_STAGES;
+    walk_dbe = -1;
+    pfx_dbe  = -1;
+    last     = last_stage(key.ipv6);
     for (int level = 0; level <= last && !stop; level++) begin
       row = level_row(slot.version, key, level);
       if (row < 0) break;
-      walk_bank  = lpm_walk_bank(level);
-      pfx_bank   = lpm_pfx_bank(level);
-      walk_state = word_state(entry, walk_bank, row);
+      walk_bank = (level < last) ? lpm_walk_bank(level, key.ipv6) : -1;
+      pfx_bank  = lpm_pfx_bank(level, key.ipv6);
+      walk_state = (walk_bank >= 0) ? word_state(entry, walk_bank, row) : CLEAN;
       pfx_state  = word_state(entry, pfx_bank, row);
       if (record) begin
-        note_read(entry, walk_bank, row, walk_state);
+        if (walk_bank >= 0) note_read(entry, walk_bank, row, walk_state);
         note_read(entry, pfx_bank, row, pfx_state);
       end
-      if (pfx_state == DBE && (dbe_bank < 0 || pfx_bank < dbe_bank)) dbe_bank = pfx_bank;
+      if (pfx_state == DBE && pfx_dbe < 0) pfx_dbe = pfx_bank;
       if (cut_word.exists(word_name(pfx_bank, row))) skip[level] = 1'b1;
       if (walk_state == DBE) begin
-        if (dbe_bank < 0 || walk_bank < dbe_bank) dbe_bank = walk_bank;
-        stop = 1'b1;
-        if (record && level < last) begin
-          late_level = level;
-          late_row   = row;
-        end
-      end else if (cut_word.exists(word_name(walk_bank, row))) begin
+        walk_dbe = walk_bank;
+        stop     = 1'b1;
+        if (record) late_read(entry, key, level, row);
+      end else if (walk_bank >= 0 && cut_word.exists(word_name(walk_bank, row))) begin
         limit = (level == 0) ? STRIDE + 1 : STRIDE * (level + 1);
         stop  = 1'b1;
       end
     end
-    if (dbe_bank >= 0) begin
-      e.err = '{dbe: 1'b1, bank: BANK_W'(dbe_bank)};
+    if (walk_dbe >= 0 || pfx_dbe >= 0) begin
+      e.err = '{dbe: 1'b1, bank: BANK_W'((walk_dbe >= 0) ? walk_dbe : pfx_dbe)};
       return e;
     end
 
@@ -491,17 +543,21 @@ module tb_lpm;
     int    next;
     int    walk_state;
     int    pfx_state;
-    name = word_name(lpm_walk_bank(level), row);
+    int    walk_bank;
+    int    pfx_bank;
+    name = word_name(lpm_walk_bank(level, key.ipv6), row);
     if (!bad_data.exists(name)) begin
-      if (level_damaged(entry, level + 1)) late_lost = 1'b1;
+      fail($sformatf("the data bits of uncorrectable word %s are not known", name));
       return;
     end
     next = next_row(level, key, bad_data[name]);
     if (next < 0) return;
-    walk_state = word_state(entry, lpm_walk_bank(level + 1), next);
-    pfx_state  = word_state(entry, lpm_pfx_bank(level + 1), next);
-    note_read(entry, lpm_walk_bank(level + 1), next, walk_state);
-    note_read(entry, lpm_pfx_bank(level + 1), next, pfx_state);
+    walk_bank  = (level + 1 < last_stage(key.ipv6)) ? lpm_walk_bank(level + 1, key.ipv6) : -1;
+    pfx_bank   = lpm_pfx_bank(level + 1, key.ipv6);
+    walk_state = (walk_bank >= 0) ? word_state(entry, walk_bank, next) : CLEAN;
+    pfx_state  = word_state(entry, pfx_bank, next);
+    if (walk_bank >= 0) note_read(entry, walk_bank, next, walk_state);
+    note_read(entry, pfx_bank, next, pfx_state);
     late_reads++;
     if (walk_state != CLEAN || pfx_state != CLEAN) late_hits++;
   endfunction
@@ -523,12 +579,12 @@ module tb_lpm;
     pfx0   = bw_lpm_l0_pfx_t'(stored(int'(BK_LPM_L0P), row));
     $display("  level 0 row %0d: child %b/%0d best %b/%0d", row, walk0.child_v, walk0.child,
              pfx0.best_v, pfx0.best_res);
-    last = want.key.ipv6 ? LPM_STAGES : V4_STAGES;
+    last = last_stage(want.key.ipv6);
     for (int s = 1; s <= last; s++) begin
       row = level_row(want.slot.version, want.key, s);
       if (row < 0) break;
-      walk = bw_lpm_walk_t'(stored(int'(bk_lpm_node(s)), row));
-      pfx  = bw_lpm_pfx_t'(stored(int'(bk_lpm_pfx(s)), row));
+      walk = (s < last) ? bw_lpm_walk_t'(stored(lpm_walk_bank(s, want.key.ipv6), row)) : '0;
+      pfx  = bw_lpm_pfx_t'(stored(lpm_pfx_bank(s, want.key.ipv6), row));
       $display("  stage %0d row %0d: %0d children from %0d, %0d prefixes from result %0d", s, row,
                $countones(walk.ext_bmp), walk.child_base, $countones(pfx.int_bmp), pfx.res_base);
     end
@@ -563,6 +619,16 @@ module tb_lpm;
     int            pick;
 
     if (queued.size() > 0) return queued.pop_front();
+    if (alternate) begin
+      next_ipv6 = !next_ipv6;
+      repeat (200) begin
+        key = prefix_key(version);
+        if (key.ipv6 == next_ipv6) break;
+      end
+      if (key.ipv6 != next_ipv6) fail("no prefix of the family to look up");
+      family_lookups[key.ipv6]++;
+      return key;
+    end
     roll = $urandom_range(99);
     if (targets.size() > 0 && roll < target_pct) begin
       pick = $urandom_range(targets.size() - 1);
@@ -761,14 +827,8 @@ module tb_lpm;
       slot.version = 1'($urandom());
     end
     slot_in                 = slot;
-    late_level              = -1;
     e                       = model(slot, keys.route_key, cycle, 1'b1);
     expect_ring[cycle%RING] = e;
-    if (late_level >= 0) late_read(cycle, keys.route_key, late_level, late_row);
-    if (late_lost) begin
-      fail("a lookup reads the level after a flipped walk word, which holds a damaged word");
-      late_lost = 1'b0;
-    end
     if (e.hit) hits++;
     if (e.err.dbe) err_lookups++;
 
@@ -815,6 +875,7 @@ module tb_lpm;
       if (done_ring[cycle%RING][queue_bank(k)]) begin
         fifo_level[k]--;
         ops_done++;
+        ops_bank[queue_bank(k)]++;
       end
     end
     done_ring[cycle%RING] = '0;
@@ -1028,12 +1089,11 @@ module tb_lpm;
     $display("version %0d loaded: %0d words", version, builder.image.size() - from);
   endtask
 
-  // Reads of both arrays of every level at rows that hold a node, the
-  // result array, and random words. With every set, each written word of
-  // the unit is read once.
+  // Reads of the walk and prefix arrays of both families at rows that hold a
+  // node, of the result array, and of random words. With every set, each
+  // written word of the unit is read once.
   task automatic phase_read_back(input int per_level, input bit every = 1'b0);
     int rows  [int] [$];
-    int count [int];
     int bank;
     int addr;
     int total;
@@ -1042,8 +1102,8 @@ module tb_lpm;
       rows[bank].push_back(addr);
     end
     total = 0;
-    for (int level = 0; level < LEVELS; level++) begin
-      bank = lpm_walk_bank(level);
+    for (int k = 0; k < LPM_BANKS; k++) begin
+      bank = queue_bank(k);
       if (!rows.exists(bank)) begin
         fail($sformatf("no word of %s to read back", bank_name(bank)));
         continue;
@@ -1052,32 +1112,8 @@ module tb_lpm;
       foreach (rows[bank][i]) begin
         if (!every && i >= per_level) break;
         queue_read(bank, rows[bank][i]);
-        queue_read(lpm_pfx_bank(level), rows[bank][i]);
-        total += 2;
+        total++;
       end
-    end
-
-    // prefix rows without a walk word to pair with, and the result array
-    foreach (rows[b]) begin
-      if (b == int'(BK_LPM_RES)) begin
-        rows[b].shuffle();
-        foreach (rows[b][i]) begin
-          if (!every && i >= per_level) break;
-          queue_read(b, rows[b][i]);
-          total++;
-        end
-      end else if (is_pfx(b)) begin
-        foreach (rows[b][i]) begin
-          if (!shadow.exists(word_name(lpm_walk_bank(level_of(b)), rows[b][i]))) begin
-            queue_read(b, rows[b][i]);
-            total++;
-          end
-        end
-      end
-    end
-    foreach (pending[k]) count[queue_bank(k)] = pending[k].size();
-    for (int k = 0; k < LPM_BANKS; k++) begin
-      if (count[queue_bank(k)] == 0) fail($sformatf("no read of %s", bank_name(queue_bank(k))));
     end
     maint_pct = 50;
     hdr_pct   = 50;
@@ -1105,19 +1141,22 @@ module tb_lpm;
   endfunction
 
   // Words read by a lookup of a key on clean tables, as bank/row pairs:
-  // both words of every level it reaches, then its result word
+  // both words of every level it reaches, the last stage's prefix word
+  // alone, then its result word
   function automatic void key_words(input int version, input bw_route_key_t key,
                                     output int banks[$], output int rows[$]);
     int best;
     int last;
     int row;
-    last = key.ipv6 ? LPM_STAGES : V4_STAGES;
+    last = last_stage(key.ipv6);
     for (int level = 0; level <= last; level++) begin
       row = level_row(version, key, level);
       if (row < 0) break;
-      banks.push_back(lpm_walk_bank(level));
-      rows.push_back(row);
-      banks.push_back(lpm_pfx_bank(level));
+      if (level < last) begin
+        banks.push_back(lpm_walk_bank(level, key.ipv6));
+        rows.push_back(row);
+      end
+      banks.push_back(lpm_pfx_bank(level, key.ipv6));
       rows.push_back(row);
     end
     best = tables[version].longest(key.vrf, key.ipv6, key.dst);
@@ -1159,18 +1198,33 @@ module tb_lpm;
     end
   endfunction
 
+  // Data bits of a stored word with two flipped code bits, which the SECDED
+  // decoder passes on uncorrected. The data bits are the low bits of the
+  // code word.
+  function automatic bit [WORD_W-1:0] flipped_data(input int bank, input int row,
+                                                   input bit [1023:0] mask);
+    bit [WORD_W-1:0] data;
+    data = stored(bank, row);
+    for (int i = 0; i < bank_width(BANK_W'(bank)); i++) data[i] = data[i] ^ mask[i];
+    return data;
+  endfunction
+
   // Damage a word through the backdoor and tell the reference. Callers drain
   // the pipeline first.
   task automatic damage(input int bank, input int row, input bit [1023:0] mask);
+    string name;
     if (hdr_pct != 0 || script.size() != 0) fail("a word is damaged while lookups are issued");
     flip(bank, row, mask);
-    bad_kind[word_name(bank, row)] = ($countones(mask) == 1) ? SBE : DBE;
+    name           = word_name(bank, row);
+    bad_kind[name] = ($countones(mask) == 1) ? SBE : DBE;
+    if (bad_kind[name] == DBE) bad_data[name] = flipped_data(bank, row, mask);
   endtask
 
   task automatic repair(input int bank, input int row, input bit [1023:0] mask);
     if (hdr_pct != 0 || script.size() != 0) fail("a word is repaired while lookups are issued");
     flip(bank, row, mask);
     bad_kind.delete(word_name(bank, row));
+    bad_data.delete(word_name(bank, row));
   endtask
 
   // Single-bit errors on target paths are corrected and reported, on lookups
@@ -1284,6 +1338,7 @@ module tb_lpm;
   // when the walk does not reach that level
   function automatic string walk_word(input int version, input bw_route_key_t key, input int bank);
     int row;
+    if (family_of(bank) >= 0 && family_of(bank) != int'(key.ipv6)) return "";
     row = level_row(version, key, level_of(bank));
     if (row < 0) return "";
     return word_name(bank, row);
@@ -1305,15 +1360,13 @@ module tb_lpm;
 
   // A word on a lookup path is emptied and written back, each time between
   // two lookups of it, on every walk and prefix array with access stages and
-  // on both arrays of stage 2. The walk words of stage 15 steer nothing,
-  // because every walk ends there, so that array is left out.
+  // on the arrays of stage 2 of both families.
   task automatic phase_swap();
     int banks    [$];
     int saved_pct;
-    for (int level = 0; level < LEVELS; level++) begin
-      if ((bank_lat(lpm_walk_bank(level)) > 1 || level == 2) && level < LPM_STAGES)
-        banks.push_back(lpm_walk_bank(level));
-      if (bank_lat(lpm_pfx_bank(level)) > 1 || level == 2) banks.push_back(lpm_pfx_bank(level));
+    for (int k = 0; k < LPM_BANKS; k++) begin
+      if (queue_bank(k) == int'(BK_LPM_RES)) continue;
+      if (bank_lat(queue_bank(k)) > 1 || level_of(queue_bank(k)) == 2) banks.push_back(queue_bank(k));
     end
     saved_pct = maint_pct;
     maint_pct = 0;
@@ -1382,14 +1435,83 @@ module tb_lpm;
   // A double-bit flip damages a word on the path of one key while lookups of
   // that key enter every cycle, and a second flip repairs it WINDOW cycles
   // later. Exactly the lookups whose array access lies after the first edge
-  // and not after the second report the bank. Every walk and prefix array
-  // with a latency above 1 is covered, and the result array always.
+  // and not after the second report the bank. A single-bit flip in the same
+  // window is corrected and reported by exactly those lookups.
+  task automatic flight_round(input int bank, input int flips);
+    bw_route_key_t          key;
+    string                  name;
+    bit            [1023:0] mask;
+    int                     row;
+    int                     version;
+    int                     flip_on;
+    int                     flip_off;
+    int                     damaged_before;
+    bit                     found;
+    found = 1'b0;
+    repeat (2000) begin
+      version = pick_version();
+      key     = prefix_key(version);
+      name    = flight_word(version, key, bank);
+      if (name != "") begin
+        found = 1'b1;
+        break;
+      end
+    end
+    if (!found) begin
+      fail($sformatf("no lookup reads a word of %s", bank_name(bank)));
+      return;
+    end
+    void'($sscanf(name, "%d/%d", bank, row));
+
+    // lookups entering from the next cycle on, the first damaged one 8 cycles ahead
+    flip_on        = cycle + 7 + array_cycle(bank);
+    flip_off       = flip_on + WINDOW;
+    mask           = bit_mask(bank, flips);
+    bad_kind[name] = (flips == 1) ? SBE : DBE;
+    bad_on[name]   = flip_on;
+    bad_off[name]  = flip_off;
+    if (flips == 2) bad_data[name] = flipped_data(bank, row, mask);
+    flip_plan.push_back('{at: flip_on, bank: bank, row: row, mask: mask});
+    flip_plan.push_back('{at: flip_off, bank: bank, row: row, mask: mask});
+    damaged_before = err_lookups;
+    clear_events();
+    repeat (2 * WINDOW + 16) script.push_back('{maint: 1'b0, version: 1'(version), key: key});
+    while (script.size() > 0 || flip_plan.size() > 0) @(posedge clk);
+    drain();
+
+    if (err_lookups - damaged_before != ((flips == 2) ? WINDOW : 0)) begin
+      fail($sformatf("%s: the reference damaged %0d lookups with %0d flips", bank_name(bank),
+                     err_lookups - damaged_before, flips));
+    end
+    if (flips == 2 && (dbe_seen[bank] != WINDOW || dbe_addr[bank] != row)) begin
+      fail($sformatf("%s row %0d: %0d dbe events at row %0d, expected %0d", bank_name(bank), row,
+                     dbe_seen[bank], dbe_addr[bank], WINDOW));
+    end
+    if (flips == 1 && sbe_seen[bank] != WINDOW) begin
+      fail($sformatf("%s row %0d: %0d sbe events, expected %0d", bank_name(bank), row,
+                     sbe_seen[bank], WINDOW));
+    end
+    for (int b = 0; b < BANKS; b++) begin
+      if ((b != bank || flips == 1) && dbe_seen[b] != 0)
+        fail($sformatf("dbe event from bank %0d", b));
+    end
+    bad_kind.delete(name);
+    bad_on.delete(name);
+    bad_off.delete(name);
+    bad_data.delete(name);
+    $display("%0d flips in flight: %s row %0d, array access %0d cycles after entry", flips,
+             bank_name(bank), row, array_cycle(bank));
+  endtask
+
+  // Every walk and prefix array with a latency above 1, every IPv6 array of
+  // stages 1 to 3, and the result array always
   task automatic phase_flight();
     int banks[$];
     int saved_maint;
     int saved_hdr;
     for (int k = 0; k < LPM_BANKS; k++) begin
-      if (bank_lat(queue_bank(k)) > 1 || queue_bank(k) == int'(BK_LPM_RES))
+      if (bank_lat(queue_bank(k)) > 1 || queue_bank(k) == int'(BK_LPM_RES) ||
+          is_lpm_v6_shallow_bank(queue_bank(k)))
         banks.push_back(queue_bank(k));
     end
     saved_maint = maint_pct;
@@ -1398,67 +1520,70 @@ module tb_lpm;
     hdr_pct     = 0;
     drain();
     foreach (banks[i]) begin
-      bw_route_key_t          key;
-      string                  name;
-      bit            [1023:0] mask;
-      int                     bank;
-      int                     row;
-      int                     version;
-      int                     flip_on;
-      int                     flip_off;
-      int                     damaged_before;
-      bit                     found;
-      bank  = banks[i];
-      found = 1'b0;
-      repeat (2000) begin
-        version = pick_version();
-        key     = prefix_key(version);
-        name    = flight_word(version, key, bank);
-        if (name != "") begin
-          found = 1'b1;
-          break;
-        end
-      end
-      if (!found) begin
-        fail($sformatf("no lookup reads a word of %s", bank_name(bank)));
-        continue;
-      end
-      void'($sscanf(name, "%d/%d", bank, row));
-
-      // lookups entering from the next cycle on, the first damaged one 8 cycles ahead
-      flip_on        = cycle + 7 + array_cycle(bank);
-      flip_off       = flip_on + WINDOW;
-      mask           = bit_mask(bank, 2);
-      bad_kind[name] = DBE;
-      bad_on[name]   = flip_on;
-      bad_off[name]  = flip_off;
-      flip_plan.push_back('{at: flip_on, bank: bank, row: row, mask: mask});
-      flip_plan.push_back('{at: flip_off, bank: bank, row: row, mask: mask});
-      damaged_before = err_lookups;
-      clear_events();
-      repeat (2 * WINDOW + 16) script.push_back('{maint: 1'b0, version: 1'(version), key: key});
-      while (script.size() > 0 || flip_plan.size() > 0) @(posedge clk);
-      drain();
-
-      if (err_lookups - damaged_before != WINDOW) begin
-        fail($sformatf("%s: the reference damaged %0d lookups, expected %0d", bank_name(bank),
-                       err_lookups - damaged_before, WINDOW));
-      end
-      if (dbe_seen[bank] != WINDOW || dbe_addr[bank] != row) begin
-        fail($sformatf("%s row %0d: %0d dbe events at row %0d, expected %0d", bank_name(bank), row,
-                       dbe_seen[bank], dbe_addr[bank], WINDOW));
-      end
-      for (int b = 0; b < BANKS; b++) begin
-        if (b != bank && dbe_seen[b] != 0) fail($sformatf("dbe event from bank %0d", b));
-      end
-      bad_kind.delete(name);
-      bad_on.delete(name);
-      bad_off.delete(name);
-      $display("flips in flight: %s row %0d, array access %0d cycles after entry", bank_name(bank),
-               row, array_cycle(bank));
+      flight_round(banks[i], 2);
+      flight_round(banks[i], 1);
     end
     maint_pct = saved_maint;
     hdr_pct   = saved_hdr;
+  endtask
+
+  // A key whose walk reaches the last stage with a node of the family in
+  // both versions, or the deepest such key found
+  function automatic bw_route_key_t deep_walk_key(input bit ipv6);
+    bw_route_key_t key;
+    bw_route_key_t deepest;
+    int            depth;
+    int            best_depth;
+    best_depth = -1;
+    repeat (2000) begin
+      key = prefix_key(0);
+      if (key.ipv6 != ipv6) continue;
+      depth = path_depth(0, key);
+      if (path_depth(1, key) < depth) depth = path_depth(1, key);
+      if (depth > best_depth) begin
+        best_depth = depth;
+        deepest    = key;
+      end
+      if (depth >= (ipv6 ? V4_STAGES + 1 : V4_STAGES)) break;
+    end
+    return deepest;
+  endfunction
+
+  // A commit while both walks are in flight: IPv4 and IPv6 lookups that
+  // reach deep levels alternate on every cycle, the first half on version 0
+  // and the rest on version 1, so that the slots of both versions and both
+  // families share the pipeline at the commit. Version 1 is then retired and
+  // rewritten, with lookups of version 0 around its writes.
+  task automatic phase_commit(input int rounds);
+    bw_route_key_t keys4[$];
+    bw_route_key_t keys6[$];
+    int            depth4;
+    int            depth6;
+    for (int n = 0; n < 8; n++) begin
+      keys4.push_back(deep_walk_key(1'b0));
+      keys6.push_back(deep_walk_key(1'b1));
+    end
+    depth4 = path_depth(0, keys4[0]);
+    depth6 = path_depth(0, keys6[0]);
+    for (int n = 0; n < rounds; n++) begin
+      int issued;
+      hdr_pct   = 0;
+      maint_pct = 0;
+      drain();
+      issued = lookups;
+      for (int k = 0; k < 2 * latency; k++) begin
+        bw_route_key_t key;
+        key = (k % 2 == 0) ? keys4[$urandom_range(7)] : keys6[$urandom_range(7)];
+        script.push_back('{maint: 1'b0, version: 1'(k >= latency), key: key});
+      end
+      while (script.size() > 0) @(posedge clk);
+      drain();
+      if (lookups - issued != 2 * latency) fail("commit round lost lookups");
+    end
+    $display("commit with both walks in flight: %0d rounds, IPv4 walks to level %0d, IPv6 to level %0d",
+             rounds, depth4, depth6);
+    if (depth4 < 2 || depth6 < V4_STAGES + 1)
+      fail("the commit rounds do not reach the deep levels of both walks");
   endtask
 
   // ===========================================================================
@@ -1483,24 +1608,23 @@ module tb_lpm;
   // of a key punts its lookups with that prefix bank. The walk goes on, which
   // a single-bit flip in the deepest walk word shows by its events, and the
   // result word is not read, so a single-bit flip there raises no event. In
-  // every fourth round a deeper walk word is uncorrectable instead, which
-  // stops the walk there and is named, being the lower bank. That walk word
-  // lies at or below the level of the match, because the walk may read the
-  // next level at a row decoded from the damaged word, and the flipped
-  // prefix word of the match level must stay out of that read.
+  // every fourth round a walk word below the damaged prefix word is
+  // uncorrectable instead, which stops the walk there and is named, because
+  // a walk error goes ahead of a prefix error. The walk then reads the next
+  // level at the row decoded from the damaged word, which the reference
+  // predicts, whatever other flipped word lies there.
   task automatic phase_prefix_dbe(input int rounds);
     for (int n = 0; n < rounds; n++) begin
       bw_route_key_t              key;
       bw_slot_t                   slot;
       expect_t                    clean;
       expect_t                    want;
-      int                         banks     [$];
-      int                         rows      [$];
       int                         fb        [$];
       int                         fr        [$];
       bit            [1023:0]     fm        [$];
       int                         best_level;
       int                         reached;
+      int                         deepest;
       int                         level;
       int                         deeper;
       int                         named;
@@ -1510,19 +1634,20 @@ module tb_lpm;
         fail("no key with a match at stage 2 or deeper");
         continue;
       end
-      key_words(0, key, banks, rows);
-      reached  = (banks.size() - 1) / 2 - 1;
+      reached  = path_depth(0, key);
+      deepest  = (reached < last_stage(key.ipv6)) ? reached : last_stage(key.ipv6) - 1;
       level    = $urandom_range(best_level - 1);
       walk_dbe = (n % 4 == 3);
-      deeper   = $urandom_range(reached, walk_dbe ? best_level : level + 1);
-      named    = walk_dbe ? lpm_walk_bank(deeper) : lpm_pfx_bank(level);
+      deeper   = (level + 1 <= deepest) ? $urandom_range(level + 1, deepest) : deepest;
+      named    = walk_dbe ? lpm_walk_bank(deeper, key.ipv6) : lpm_pfx_bank(level, key.ipv6);
 
       // the damaged prefix word, then single-bit flips on the words after it
-      fb = '{lpm_pfx_bank(level), lpm_pfx_bank(best_level), int'(BK_LPM_RES)};
-      fr = '{rows[2*level], rows[2*best_level], rows[banks.size()-1]};
+      fb = '{lpm_pfx_bank(level, key.ipv6), lpm_pfx_bank(best_level, key.ipv6), int'(BK_LPM_RES)};
+      fr = '{level_row(0, key, level), level_row(0, key, best_level),
+             builder.res_row[prefix_name(0, tables[0].list[tables[0].longest(key.vrf, key.ipv6, key.dst)])]};
       fm = '{bit_mask(fb[0], 2), bit_mask(fb[1], 1), bit_mask(fb[2], 1)};
-      fb.push_back(walk_dbe ? lpm_walk_bank(deeper) : lpm_walk_bank(reached));
-      fr.push_back(walk_dbe ? rows[2*deeper] : rows[2*reached]);
+      fb.push_back(lpm_walk_bank(walk_dbe ? deeper : deepest, key.ipv6));
+      fr.push_back(level_row(0, key, walk_dbe ? deeper : deepest));
       fm.push_back(bit_mask(fb[3], walk_dbe ? 2 : 1));
 
       // the premise on clean tables: a hit from a level below the damaged one
@@ -1548,9 +1673,9 @@ module tb_lpm;
       if (dbe_seen[named] != 8) begin
         fail($sformatf("%0d dbe events from %s, expected 8", dbe_seen[named], bank_name(named)));
       end
-      if (!walk_dbe && sbe_seen[lpm_walk_bank(reached)] != 8) begin
+      if (!walk_dbe && sbe_seen[fb[3]] != 8) begin
         fail($sformatf("%0d sbe events from %s behind the damaged prefix word, expected 8",
-                       sbe_seen[lpm_walk_bank(reached)], bank_name(lpm_walk_bank(reached))));
+                       sbe_seen[fb[3]], bank_name(fb[3])));
       end
       if (sbe_seen[int'(BK_LPM_RES)] != 0) fail("the result word was read behind an uncorrectable word");
       foreach (fb[i]) repair(fb[i], fr[i], fm[i]);
@@ -1561,8 +1686,8 @@ module tb_lpm;
       repeat (4) script.push_back('{maint: 1'b0, version: 1'b0, key: key});
       run(200);
       $display("prefix dbe: %s key, %s row %0d above a match at level %0d, walk to level %0d, %s named",
-               key.ipv6 ? "IPv6" : "IPv4", bank_name(lpm_pfx_bank(level)), rows[2*level],
-               best_level, reached, bank_name(named));
+               key.ipv6 ? "IPv6" : "IPv4", bank_name(fb[0]), fr[0], best_level, reached,
+               bank_name(named));
     end
   endtask
 
@@ -1573,7 +1698,7 @@ module tb_lpm;
   // Deepest level that the walk of a key reaches on clean tables
   function automatic int path_depth(input int version, input bw_route_key_t key);
     int last;
-    last = key.ipv6 ? LPM_STAGES : V4_STAGES;
+    last = last_stage(key.ipv6);
     for (int level = 1; level <= last; level++) begin
       if (level_row(version, key, level) < 0) return level - 1;
     end
@@ -1633,25 +1758,29 @@ module tb_lpm;
     return WORD_W'(node);
   endfunction
 
-  // A walk word on the path of a key is written with poison, so that it is
-  // uncorrectable with the data bits the test chose, and the level after it
-  // is damaged at the row those bits decode to (or, when they end the walk,
-  // at the row of the clean path). Every lookup of the key must report the
-  // damaged words of that level, and none when the walk ends. Keys that
-  // share the path above the damaged word then look up the other stride
-  // values of its node.
+  // A walk word on the path of a key is made uncorrectable: written with
+  // poison and the data bits the test chose, or, in every fifth round, with
+  // two code bits flipped through the backdoor, so that its data bits are
+  // wherever the flips fell. The level after it is damaged at the row those
+  // bits decode to (or, when they end the walk, at the row of the clean
+  // path). Every lookup of the key must report the damaged words of that
+  // level, and none when the walk ends. Keys that share the path above the
+  // damaged word then look up the other stride values of its node.
   task automatic phase_late(input int rounds);
     int hit_rounds;
     int end_rounds;
     int hit_lookups;
+    int flip_rounds;
     hit_rounds  = 0;
     end_rounds  = 0;
     hit_lookups = 0;
+    flip_rounds = 0;
     for (int n = 0; n < rounds; n++) begin
       bw_route_key_t              key;
       bit            [WORD_W-1:0] clean;
       bit            [WORD_W-1:0] bad;
       bit            [  1023:0]   fm          [$];
+      bit            [  1023:0]   word_mask;
       int                         fb          [$];
       int                         fr          [$];
       int                         level;
@@ -1662,6 +1791,7 @@ module tb_lpm;
       int                         kind;
       int                         which;
       int                         hits_before;
+      int                         bank;
       bit                         found;
 
       found = 1'b0;
@@ -1682,20 +1812,29 @@ module tb_lpm;
       // the damaged walk word and the row its data bits lead to
       level = $urandom_range(reached - 1);
       row   = level_row(0, key, level);
-      kind  = n % 4;
+      bank  = lpm_walk_bank(level, key.ipv6);
+      kind  = n % 5;
       if (level == 0 && kind == 2) kind = 1;
-      clean = stored(lpm_walk_bank(level), row);
-      bad   = late_data(level, key, clean, kind, builder.node_depth[level+1]);
-      next  = next_row(level, key, bad);
-      if ((next < 0) != (kind == 3)) fail($sformatf("round %0d: the decoded row is %0d", n, next));
+      clean = stored(bank, row);
+      if (kind == 4) begin
+        word_mask = bit_mask(bank, 2);
+        bad       = flipped_data(bank, row, word_mask);
+      end else begin
+        bad = late_data(level, key, clean, kind, builder.node_depth[key.ipv6][level+1]);
+      end
+      next = next_row(level, key, bad);
+      if (kind != 4 && (next < 0) != (kind == 3))
+        fail($sformatf("round %0d: the decoded row is %0d", n, next));
       if (kind == 0 && next != level_row(0, key, level + 1))
         fail($sformatf("round %0d: the clean word decodes to row %0d", n, next));
       target = (next >= 0) ? next : level_row(0, key, level + 1);
 
-      // one or both words of the next level, one or two bits each
+      // one or both words of the next level, one or two bits each, the
+      // prefix word alone in the last stage
       which = $urandom_range(2);
-      if (which != 1) fb.push_back(lpm_walk_bank(level + 1));
-      if (which != 0) fb.push_back(lpm_pfx_bank(level + 1));
+      if (level + 1 == last_stage(key.ipv6)) which = 1;
+      if (which != 1) fb.push_back(lpm_walk_bank(level + 1, key.ipv6));
+      if (which != 0) fb.push_back(lpm_pfx_bank(level + 1, key.ipv6));
       foreach (fb[i]) begin
         fr.push_back(target);
         fm.push_back(bit_mask(fb[i], $urandom_range(1, 2)));
@@ -1704,8 +1843,13 @@ module tb_lpm;
       hdr_pct   = 0;
       maint_pct = 0;
       drain();
-      queue_write(lpm_walk_bank(level), row, bad, CUT_NONE, 1'b1);
-      bind_alone();
+      if (kind == 4) begin
+        damage(bank, row, word_mask);
+        flip_rounds++;
+      end else begin
+        queue_write(bank, row, bad, CUT_NONE, 1'b1);
+        bind_alone();
+      end
       foreach (fb[i]) damage(fb[i], fr[i], fm[i]);
 
       // the key alone
@@ -1713,9 +1857,8 @@ module tb_lpm;
       hits_before = late_hits;
       repeat (8) script.push_back('{maint: 1'b0, version: 1'b0, key: key});
       drain();
-      if (dbe_seen[lpm_walk_bank(level)] != 8)
-        fail($sformatf("%0d dbe events from %s, expected 8", dbe_seen[lpm_walk_bank(level)],
-                       bank_name(lpm_walk_bank(level))));
+      if (dbe_seen[bank] != 8)
+        fail($sformatf("%0d dbe events from %s, expected 8", dbe_seen[bank], bank_name(bank)));
       foreach (fb[i]) begin
         int seen;
         int want_count;
@@ -1723,9 +1866,8 @@ module tb_lpm;
         want_count = (next >= 0) ? 8 : 0;
         if (seen != want_count || sbe_seen[fb[i]] + dbe_seen[fb[i]] != want_count)
           fail($sformatf("%s row %0d behind %s row %0d: %0d sbe and %0d dbe events, expected %0d %s",
-                         bank_name(fb[i]), target, bank_name(lpm_walk_bank(level)), row,
-                         sbe_seen[fb[i]], dbe_seen[fb[i]], want_count,
-                         ($countones(fm[i]) == 1) ? "sbe" : "dbe"));
+                         bank_name(fb[i]), target, bank_name(bank), row, sbe_seen[fb[i]],
+                         dbe_seen[fb[i]], want_count, ($countones(fm[i]) == 1) ? "sbe" : "dbe"));
       end
       if (next >= 0) begin
         hit_rounds++;
@@ -1749,26 +1891,31 @@ module tb_lpm;
       drain();
 
       foreach (fb[i]) repair(fb[i], fr[i], fm[i]);
-      queue_write(lpm_walk_bank(level), row, clean);
-      bind_alone();
+      if (kind == 4) begin
+        repair(bank, row, word_mask);
+      end else begin
+        queue_write(bank, row, clean);
+        bind_alone();
+      end
       if (bad_kind.num() != 0) fail("damaged words left after the repair");
       target_pct  = 0;
       invalid_pct = 6;
       hdr_pct     = 90;
       maint_pct   = 30;
       run(200);
-      $display("late read: %s key, %s row %0d %s, %s",
-               key.ipv6 ? "IPv6" : "IPv4", bank_name(lpm_walk_bank(level)), row,
+      $display("late read: %s key, %s row %0d %s, %s", key.ipv6 ? "IPv6" : "IPv4", bank_name(bank),
+               row,
                (kind == 0) ? "as built" : (kind == 1) ? "other child row" :
-               (kind == 2) ? "other rank" : "no child",
+               (kind == 2) ? "other rank" : (kind == 3) ? "no child" : "two flipped bits",
                (next >= 0) ? $sformatf("level %0d read at row %0d", level + 1, next) :
                              $sformatf("walk ends, level %0d row %0d not read", level + 1, target));
     end
     drain();
-    $display("late reads: %0d rounds onto damaged words, %0d rounds ending the walk, %0d lookups of the key reporting them, %0d late reads in all, %0d onto damaged words",
-             hit_rounds, end_rounds, hit_lookups, late_reads, late_hits);
+    $display("late reads: %0d rounds onto damaged words, %0d rounds ending the walk, %0d rounds with flipped bits, %0d lookups of the key reporting them, %0d late reads in all, %0d onto damaged words",
+             hit_rounds, end_rounds, flip_rounds, hit_lookups, late_reads, late_hits);
     if (hit_rounds < rounds / 2) fail($sformatf("only %0d rounds read a damaged word late", hit_rounds));
     if (end_rounds == 0) fail("no round ends the walk at the damaged word");
+    if (flip_rounds == 0) fail("no round flips the bits of a walk word");
   endtask
 
   // ===========================================================================
@@ -1817,8 +1964,12 @@ module tb_lpm;
     for (int i = from; i < builder.image.size(); i++) begin
       word_t w;
       w    = builder.image[i];
-      name = $sformatf("%0d/%0d", level_of(w.bank), w.addr);
-      if (w.bank == int'(BK_LPM_RES)) begin
+      name = $sformatf("%0d/%0d", is_pfx(w.bank) ? w.bank : pair_of(w.bank), w.addr);
+
+      // results and the prefix words of the last stages, which no published
+      // word reaches yet, in bulk
+      if (w.bank == int'(BK_LPM_RES) || (is_pfx(w.bank) && level_of(w.bank) > 0 &&
+                                         level_of(w.bank) == last_stage(1'(family_of(w.bank))))) begin
         queue_write(w.bank, w.addr, w.data);
       end else if (is_pfx(w.bank)) begin
         pfx_words[name] = w;
@@ -1853,6 +2004,58 @@ module tb_lpm;
     drain();
     version_ok[1] = 1'b1;
     $display("split writes: %0d rows of version 1 written word by word", pairs);
+  endtask
+
+  // ===========================================================================
+  // Both families on alternate cycles
+  // ===========================================================================
+
+  // Every slot that carries no maintenance operation carries a header, and
+  // the headers alternate between IPv4 and IPv6. Version 1 is loaded between
+  // them, so that maintenance slots write the stage 1 to 3 arrays of both
+  // families, and then the live words of those arrays are written again
+  // with their own data while both versions are looked up.
+  task automatic phase_mixed();
+    int banks[$];
+    int written[int];
+    int rewrites;
+    for (int k = 0; k < LPM_BANKS; k++) begin
+      if (level_of(queue_bank(k)) >= 1 && level_of(queue_bank(k)) <= V4_STAGES)
+        banks.push_back(queue_bank(k));
+    end
+    foreach (banks[i]) written[banks[i]] = ops_bank[banks[i]];
+    alternate   = 1'b1;
+    invalid_pct = 0;
+    phase_load(1, 100);
+    foreach (banks[i]) begin
+      if (ops_bank[banks[i]] == written[banks[i]])
+        fail($sformatf("no write to %s between the headers", bank_name(banks[i])));
+      written[banks[i]] = ops_bank[banks[i]];
+    end
+
+    rewrites = 0;
+    foreach (shadow[n]) begin
+      int bank;
+      int addr;
+      void'($sscanf(n, "%d/%d", bank, addr));
+      if (level_of(bank) >= 1 && level_of(bank) <= V4_STAGES && $urandom_range(3) == 0) begin
+        queue_write(bank, addr, shadow[n]);
+        rewrites++;
+      end
+    end
+    maint_pct = 20;
+    hdr_pct   = 100;
+    while (!ops_idle()) @(posedge clk);
+    run(2000);
+    drain();
+    foreach (banks[i]) begin
+      if (ops_bank[banks[i]] == written[banks[i]])
+        fail($sformatf("no rewrite of %s between the headers", bank_name(banks[i])));
+    end
+    alternate = 1'b0;
+    $display("alternate families: %0d IPv4 and %0d IPv6 lookups, %0d live words written again",
+             family_lookups[0], family_lookups[1], rewrites);
+    if (family_lookups[0] < 1000 || family_lookups[1] < 1000) fail("too few lookups of a family");
   endtask
 
   // ===========================================================================
@@ -1969,9 +2172,8 @@ module tb_lpm;
 
   task automatic phase_edges();
     lpm_edge_plan plan;
-    builder          = new(CFG, 1'b1);
-    builder.last_ext = 1'b1;
-    plan             = new(builder, vrf_a);
+    builder = new(CFG, 1'b1);
+    plan    = new(builder, vrf_a);
     plan.make();
     tables[0] = plan.routes;
     $display("edge plan: %0d prefixes, %0d lookups", plan.routes.list.size(), plan.keys.size());
@@ -2010,7 +2212,7 @@ module tb_lpm;
 
     foreach (plan.blocks[i]) begin
       block = plan.blocks[i];
-      tile  = builder.tile_rows[block.stage+1];
+      tile  = builder.tile_rows[block.ipv6][block.stage+1];
       key       = '0;
       key.valid = 1'b1;
       key.vrf   = block.vrf;
@@ -2082,20 +2284,34 @@ module tb_lpm;
   // geometry functions were inlined at each call into several megabytes of
   // C++.
   localparam int PKG_LAT = lat_lpm(CFG);
-  localparam int PKG_LAG = lpm_lag(CFG);
+  localparam int PKG_LAG_V4 = lpm_lag(CFG, 1'b0);
+  localparam int PKG_LAG_V6 = lpm_lag(CFG, 1'b1);
 
   task automatic show_schedule();
-    string line;
-    for (int level = 0; level < LEVELS; level++) begin
-      $display("level %2d: access %3d, walk LAT %0d D %0d, prefix LAT %0d D %0d", level,
-               access_cycle(lpm_walk_bank(level)), bank_lat(lpm_walk_bank(level)),
-               level_cycles(lpm_walk_bank(level)), bank_lat(lpm_pfx_bank(level)),
-               level_cycles(lpm_pfx_bank(level)));
+    int walk_bank;
+    for (int f = 0; f < 2; f++) begin
+      for (int level = (f == 0) ? 0 : 1; level <= last_stage(1'(f)); level++) begin
+        walk_bank = lpm_walk_bank(level, 1'(f));
+        if (level < last_stage(1'(f))) begin
+          $display("%s level %2d: access %3d, %-9s LAT %0d D %0d, %-9s LAT %0d D %0d",
+                   (level == 0) ? "both" : f ? "IPv6" : "IPv4", level, access_cycle(walk_bank),
+                   bank_name(walk_bank), bank_lat(walk_bank), walk_cycles(level, 1'(f)),
+                   bank_name(lpm_pfx_bank(level, 1'(f))), bank_lat(lpm_pfx_bank(level, 1'(f))),
+                   level_cycles(lpm_pfx_bank(level, 1'(f))));
+        end else begin
+          $display("%s level %2d: access %3d, no walk array, %-9s LAT %0d D %0d",
+                   f ? "IPv6" : "IPv4", level, access_cycle(lpm_pfx_bank(level, 1'(f))),
+                   bank_name(lpm_pfx_bank(level, 1'(f))), bank_lat(lpm_pfx_bank(level, 1'(f))),
+                   level_cycles(lpm_pfx_bank(level, 1'(f))));
+        end
+      end
     end
-    $display("result: access %0d, LAT %0d; lag %0d, unit latency %0d", access_cycle(int'(BK_LPM_RES)),
-             bank_lat(int'(BK_LPM_RES)), match_lag(), latency);
+    $display("result: access %0d, LAT %0d; lag IPv4 %0d IPv6 %0d, unit latency %0d",
+             access_cycle(int'(BK_LPM_RES)), bank_lat(int'(BK_LPM_RES)), match_lag(1'b0),
+             match_lag(1'b1), latency);
     if (latency != PKG_LAT) fail($sformatf("lat_lpm gives %0d", PKG_LAT));
-    if (match_lag() != PKG_LAG) fail($sformatf("lpm_lag gives %0d", PKG_LAG));
+    if (match_lag(1'b0) != PKG_LAG_V4 || match_lag(1'b1) != PKG_LAG_V6)
+      fail($sformatf("lpm_lag gives %0d and %0d", PKG_LAG_V4, PKG_LAG_V6));
   endtask
 
   task automatic start_tables();
@@ -2115,6 +2331,7 @@ module tb_lpm;
     if (!$value$plusargs("lookups=%d", length)) length = 20000;
     void'($urandom(seed));
 
+    make_bank_list();
     latency        = unit_latency();
     out_lag        = latency - 1;
     cycle          = 0;
@@ -2127,7 +2344,9 @@ module tb_lpm;
     swaps          = 0;
     late_reads     = 0;
     late_hits      = 0;
-    late_lost      = 1'b0;
+    alternate      = 1'b0;
+    next_ipv6      = 1'b0;
+    family_lookups = '{0, 0};
     rr_bank        = 0;
     read_busy      = 1'b0;
     slot_alone     = 1'b0;
@@ -2146,6 +2365,7 @@ module tb_lpm;
     foreach (dbe_ring[i]) dbe_ring[i] = '0;
     foreach (addr_ring[i, b]) addr_ring[i][b] = 0;
     foreach (fifo_level[k]) fifo_level[k] = 0;
+    foreach (ops_bank[b]) ops_bank[b] = 0;
     plan_req = 1'b0;
     clear_events();
 
@@ -2168,6 +2388,11 @@ module tb_lpm;
       phase_load(0, 0);
       phase_load(1, 60);
       phase_flight();
+      phase_commit(4);
+    end else if (mode == "mixed") begin
+      start_tables();
+      phase_load(0, 0);
+      phase_mixed();
     end else if (mode == "prefix_dbe") begin
       start_tables();
       phase_load(0, 0);

@@ -60,12 +60,18 @@ package tb_lpm_pkg;
     return row;
   endfunction
 
-  // Rows of one macro tile of the walk array of a node stage, the span that
-  // the rank add of a walk reaches from child_base
-  function automatic int walk_tile_rows(input bw_cfg_t cfg, input int stage);
+  // last stage of a family, which has a prefix array only
+  function automatic int last_stage(input bit ipv6);
+    return ipv6 ? LPM_STAGES : V4_STAGES;
+  endfunction
+
+  // Rows of one macro tile of the arrays of a node stage, the span that the
+  // rank add of a walk reaches from child_base. The prefix array is taken,
+  // because the last stage of a family has no walk array.
+  function automatic int stage_tile_rows(input bw_cfg_t cfg, input int stage, input bit ipv6);
     int bank;
-    bank = int'(bk_lpm_node(stage));
-    return secded_tile_rows(bank_ram_rows(cfg, bank), bank_width(BANK_W'(bank)));
+    bank = int'(bk_lpm_pfx(stage, ipv6));
+    return lpm_tile_rows(bank_ram_rows(cfg, bank), bank_width(BANK_W'(bank)));
   endfunction
 
   // ===========================================================================
@@ -133,9 +139,9 @@ package tb_lpm_pkg;
 
   class lpm_builder;
     int    vrf_bits;
-    int    node_depth       [LPM_STAGES+1];
-    int    tile_rows        [LPM_STAGES+1];
-    int    node_used        [LPM_STAGES+1];
+    int    node_depth       [2][LPM_STAGES+1];
+    int    tile_rows        [2][LPM_STAGES+1];
+    int    node_used        [2][LPM_STAGES+1];
     int    res_depth;
     int    res_used;
     int    l0_used;
@@ -152,30 +158,26 @@ package tb_lpm_pkg;
     int    row_at[string];
     int    kids_at[string];
     int    res_at[string];
-    bit    last_ext;
     bit    taken[int][int];
 
     function new(input bw_cfg_t cfg, input bit keep);
       vrf_bits   = int'(cfg.vrf_bits);
       keep_image = keep;
       overflow   = 1'b0;
-      for (int s = 1; s <= LPM_STAGES; s++) begin
-        case (s)
-          1:       node_depth[s] = 1 << cfg.lpm_n1_aw;
-          2:       node_depth[s] = 1 << cfg.lpm_n2_aw;
-          3:       node_depth[s] = 1 << cfg.lpm_n3_aw;
-          default: node_depth[s] = 1 << cfg.lpm_deep_aw;
-        endcase
-        node_used[s] = 0;
-        tile_rows[s] = walk_tile_rows(cfg, s);
+      // IPv6 nodes of every stage have the deep geometry
+      for (int f = 0; f < 2; f++) begin
+        for (int s = 0; s <= LPM_STAGES; s++) begin
+          node_depth[f][s] = 0;
+          tile_rows[f][s]  = 0;
+          node_used[f][s]  = 0;
+          if (s == 0 || s > last_stage(1'(f))) continue;
+          node_depth[f][s] = bank_ram_rows(cfg, int'(bk_lpm_pfx(s, 1'(f))));
+          tile_rows[f][s]  = stage_tile_rows(cfg, s, 1'(f));
+        end
       end
-      node_depth[0] = 0;
-      tile_rows[0]  = 0;
-      node_used[0]  = 0;
-      res_depth     = 1 << cfg.lpm_res_aw;
-      res_used      = 0;
-      l0_used       = 0;
-      last_ext      = 1'b0;
+      res_depth = 1 << cfg.lpm_res_aw;
+      res_used  = 0;
+      l0_used   = 0;
     endfunction
 
     // Rows are tracked only for images that are kept, so that the sizing
@@ -198,22 +200,26 @@ package tb_lpm_pkg;
       end
     endfunction
 
-    function bit in_tile(input int stage, input int first, input int count);
-      return first % tile_rows[stage] + count <= tile_rows[stage];
+    function bit in_tile(input int stage, input bit ipv6, input int first, input int count);
+      return first % tile_rows[ipv6][stage] + count <= tile_rows[ipv6][stage];
     endfunction
 
-    // Blocks are allocated upwards, each inside one walk tile, and step over
-    // rows the test has placed
-    function int alloc_node(input int stage, input int count);
+    // Blocks are allocated upwards in the stage's arrays of the family, each
+    // inside one tile, and step over rows the test has placed. Rows are
+    // claimed in the prefix array, which every stage has.
+    function int alloc_node(input int stage, input bit ipv6, input int count);
       int first;
-      first = node_used[stage];
-      while (!in_tile(stage, first, count) || !rows_free(int'(bk_lpm_node(stage)), first, count)) begin
-        if (!in_tile(stage, first, count)) first += tile_rows[stage] - first % tile_rows[stage];
+      int bank;
+      bank  = int'(bk_lpm_pfx(stage, ipv6));
+      first = node_used[ipv6][stage];
+      while (!in_tile(stage, ipv6, first, count) || !rows_free(bank, first, count)) begin
+        if (!in_tile(stage, ipv6, first, count))
+          first += tile_rows[ipv6][stage] - first % tile_rows[ipv6][stage];
         else first++;
       end
-      node_used[stage] = first + count;
-      if (node_used[stage] > node_depth[stage]) overflow = 1'b1;
-      claim(int'(bk_lpm_node(stage)), first, count, node_depth[stage]);
+      node_used[ipv6][stage] = first + count;
+      if (node_used[ipv6][stage] > node_depth[ipv6][stage]) overflow = 1'b1;
+      claim(bank, first, count, node_depth[ipv6][stage]);
       return first;
     endfunction
 
@@ -228,14 +234,15 @@ package tb_lpm_pkg;
     endfunction
 
     // A stage-1 node by its own name, a child block by the parent's name
-    function int place_node(input int stage, input int count, input string name);
+    function int place_node(input int stage, input bit ipv6, input int count, input string name);
       int first;
       if (stage == 1 ? !row_at.exists(name) : !kids_at.exists(name))
-        return alloc_node(stage, count);
+        return alloc_node(stage, ipv6, count);
       first = (stage == 1) ? row_at[name] : kids_at[name];
-      if (!in_tile(stage, first, count))
-        $fatal(1, "builder: block of %0d rows at N%0d row %0d crosses a walk tile", count, stage, first);
-      claim(int'(bk_lpm_node(stage)), first, count, node_depth[stage]);
+      if (!in_tile(stage, ipv6, first, count))
+        $fatal(1, "builder: block of %0d rows at stage %0d row %0d crosses a tile", count, stage,
+               first);
+      claim(int'(bk_lpm_pfx(stage, ipv6)), first, count, node_depth[ipv6][stage]);
       return first;
     endfunction
 
@@ -317,7 +324,7 @@ package tb_lpm_pkg;
           bit [127:0] path;
           path         = '0;
           path[127-:8] = 8'(top);
-          row          = place_node(1, 1, node_name(version, vrf, ipv6, 1, path));
+          row          = place_node(1, ipv6, 1, node_name(version, vrf, ipv6, 1, path));
           walk.child_v = 1'b1;
           walk.child   = PTR_W'(row);
           build_node(version, routes, vrf, ipv6, 1, row, path, by_top[top]);
@@ -385,9 +392,8 @@ package tb_lpm_pkg;
 
       // Children, contiguous in the next stage
       if (kids.num() > 0) begin
-        if (stage >= (ipv6 ? LPM_STAGES : V4_STAGES))
-          $fatal(1, "builder: child below the last stage");
-        base            = place_node(stage + 1, kids.num(), name);
+        if (stage >= last_stage(ipv6)) $fatal(1, "builder: child below the last stage");
+        base            = place_node(stage + 1, ipv6, kids.num(), name);
         walk.child_base = PTR_W'(base);
         rank            = 0;
         for (int v = 0; v < (1 << STRIDE); v++) begin
@@ -402,13 +408,6 @@ package tb_lpm_pkg;
         end
       end
 
-      // The walk must stop after the last stage of the family whatever
-      // ext_bmp holds, so these bits point at rows that hold prefixes
-      if (last_ext && stage == (ipv6 ? LPM_STAGES : V4_STAGES)) begin
-        walk.ext_bmp    = '1;
-        walk.child_base = (stage < LPM_STAGES) ? PTR_W'(node_depth[stage+1] - 256) : '0;
-      end
-
       // Chunk counts
       int_bits = {1'b0, held.int_bmp};
       for (int c = 1; c < CHUNKS; c++) begin
@@ -416,9 +415,10 @@ package tb_lpm_pkg;
         walk.ext_cnt[c] = walk.ext_cnt[c-1] + 8'($countones(walk.ext_bmp[(c-1)*CHUNK+:CHUNK]));
       end
 
-      // walk word and prefix word at one row of the stage
-      emit(int'(bk_lpm_node(stage)), row, WORD_W'(walk));
-      emit(int'(bk_lpm_pfx(stage)), row, WORD_W'(held));
+      // walk word and prefix word at one row of the stage, the prefix word
+      // alone in the last stage of the family
+      if (stage < last_stage(ipv6)) emit(int'(bk_lpm_node(stage, ipv6)), row, WORD_W'(walk));
+      emit(int'(bk_lpm_pfx(stage, ipv6)), row, WORD_W'(held));
       if (keep_image) node_row[name] = row;
     endfunction
 
@@ -427,9 +427,10 @@ package tb_lpm_pkg;
       return rows_written.exists(bank) ? rows_written[bank] : 0;
     endfunction
 
-    // Rows of the walk and the prefix array of every level, from the words
-    // written to each. A level uses the same rows in both arrays, so a
-    // difference is returned as a failure.
+    // Rows of the walk and the prefix array of every level of both
+    // families, from the words written to each. A level uses the same rows
+    // in both arrays, so a difference is returned as a failure. The last
+    // stage of a family has no walk array.
     function bit report(input string title);
       int walk_rows;
       int pfx_rows;
@@ -437,17 +438,25 @@ package tb_lpm_pkg;
       bit same;
       same = 1'b1;
       $display("%s", title);
-      $display("  %-8s %10s %10s %10s %7s", "level", "walk rows", "pfx rows", "rows", "fill");
-      for (int s = 0; s <= LPM_STAGES; s++) begin
-        walk_rows = rows_of(lpm_walk_bank(s), s > 0);
-        pfx_rows  = rows_of(lpm_pfx_bank(s), s > 0);
-        depth     = (s == 0) ? 1 << (vrf_bits + 10) : node_depth[s];
-        if (walk_rows != pfx_rows) same = 1'b0;
-        $display("  %-8s %10d %10d %10d %6.1f%%", (s == 0) ? "L0" : $sformatf("N%0d", s), walk_rows,
-                 pfx_rows, depth, 100.0 * real'(walk_rows) / real'(depth));
+      $display("  %-8s %6s %6s %6s %10s %10s %10s %7s", "level", "family", "walk", "prefix",
+               "walk rows", "pfx rows", "rows", "fill");
+      for (int f = 0; f < 2; f++) begin
+        for (int s = (f == 0) ? 0 : 1; s <= last_stage(1'(f)); s++) begin
+          bit walk_present;
+          walk_present = s < last_stage(1'(f));
+          walk_rows    = walk_present ? rows_of(lpm_walk_bank(s, 1'(f)), s > 0) : 0;
+          pfx_rows     = rows_of(lpm_pfx_bank(s, 1'(f)), s > 0);
+          depth        = (s == 0) ? 1 << (vrf_bits + 10) : node_depth[f][s];
+          if (walk_present && walk_rows != pfx_rows) same = 1'b0;
+          $display("  %-8s %6s %6s %6d %10s %10d %10d %6.1f%%",
+                   (s == 0) ? "L0" : $sformatf("N%0d", s), (s == 0) ? "both" : f ? "IPv6" : "IPv4",
+                   walk_present ? $sformatf("%0d", lpm_walk_bank(s, 1'(f))) : "none",
+                   lpm_pfx_bank(s, 1'(f)), walk_present ? $sformatf("%0d", walk_rows) : "-",
+                   pfx_rows, depth, 100.0 * real'(pfx_rows) / real'(depth));
+        end
       end
-      $display("  %-8s %10d %10s %10d %6.1f%%", "RES", res_used, "", res_depth,
-               100.0 * real'(res_used) / real'(res_depth));
+      $display("  %-8s %6s %6d %6s %10d %10s %10d %6.1f%%", "RES", "both", int'(BK_LPM_RES), "",
+               res_used, "", res_depth, 100.0 * real'(res_used) / real'(res_depth));
       return same;
     endfunction
   endclass
@@ -634,7 +643,7 @@ package tb_lpm_pkg;
       int            last;
       string         name;
 
-      last  = ipv6 ? LPM_STAGES : V4_STAGES;
+      last  = last_stage(ipv6);
       trunk = trunk_path(ipv6, stage);
       foreach (bytes[b]) bytes[b] = 8'(b);
       bytes.shuffle();
@@ -684,10 +693,13 @@ package tb_lpm_pkg;
         // child block may not cross a walk tile, and the middle row starts
         // one in every bank that has more than one.
         if (int_kind == INT_FULL && res_gap > 0) builder.res_at[name] = builder.res_depth - res_gap;
-        if (int_kind == INT_FULL && stage == 1) builder.row_at[name] = builder.node_depth[1] - 1;
-        if (ext_kind == EXT_ALL) builder.kids_at[name] = builder.node_depth[stage+1] - 256;
-        if (ext_kind == EXT_EDGE) builder.kids_at[name] = builder.node_depth[stage+1] / 2 - 2 * CHUNKS;
-        if (ext_kind == EXT_ALT_EVEN) builder.kids_at[name] = builder.node_depth[stage+1] / 2;
+        if (int_kind == INT_FULL && stage == 1)
+          builder.row_at[name] = builder.node_depth[ipv6][1] - 1;
+        if (ext_kind == EXT_ALL) builder.kids_at[name] = builder.node_depth[ipv6][stage+1] - 256;
+        if (ext_kind == EXT_EDGE)
+          builder.kids_at[name] = builder.node_depth[ipv6][stage+1] / 2 - 2 * CHUNKS;
+        if (ext_kind == EXT_ALT_EVEN)
+          builder.kids_at[name] = builder.node_depth[ipv6][stage+1] / 2;
 
         node(ipv6, stage, path, int_kind, len, ext_kind);
       end
@@ -752,7 +764,7 @@ package tb_lpm_pkg;
       bit [7:0]   first;
       bit [7:0]   second;
 
-      tile     = builder.tile_rows[stage+1];
+      tile     = builder.tile_rows[ipv6][stage+1];
       edge_row = k * tile;
       trunk    = trunk_path(ipv6, stage);
       first    = 8'($urandom());
@@ -764,7 +776,7 @@ package tb_lpm_pkg;
       node(ipv6, stage, path, INT_SPARSE, 0, EXT_EDGE);
       lookups(ipv6, stage, path, EXT_EDGE);
 
-      if (edge_row < builder.node_depth[stage+1]) begin
+      if (edge_row < builder.node_depth[ipv6][stage+1]) begin
         path                               = trunk;
         path[127-STRIDE*(stage-1)-:STRIDE] = second;
         note_block(ipv6, stage, path, EXT_ALT_ODD, edge_row, 1'b1);
@@ -774,18 +786,16 @@ package tb_lpm_pkg;
       vrf++;
     endfunction
 
-    // Every node stage with children, in both families. IPv4 takes the
-    // middle tile boundary of N2 and N3 and IPv6 the one above it, or the
-    // top of the bank when there is none. Banks of a single tile are left
+    // Every node stage with children, in both families, at the middle tile
+    // boundary of the child stage's arrays. Arrays of a single tile are left
     // out.
     function void make_tiles();
       int tiles;
       for (int f = 0; f < 2; f++) begin
-        for (int stage = 1; stage < (f ? LPM_STAGES : V4_STAGES); stage++) begin
-          tiles = builder.node_depth[stage+1] / builder.tile_rows[stage+1];
+        for (int stage = 1; stage < last_stage(1'(f)); stage++) begin
+          tiles = builder.node_depth[f][stage+1] / builder.tile_rows[f][stage+1];
           if (tiles < 2) continue;
-          if (f == 1 && stage < V4_STAGES) tile_group(1'b1, stage, tiles / 2 + 1);
-          else tile_group(1'(f), stage, tiles / 2);
+          tile_group(1'(f), stage, tiles / 2);
         end
       end
     endfunction
