@@ -35,16 +35,19 @@ module bw_acl_walk #(
   localparam int KEY_LAG = t_lookup(CFG) - t_key(CFG);
   localparam int KEY_WAIT = ROOT_LAT + 1 - KEY_LAG;
 
-  // Root read and pointer register, then per level the node read, the
-  // predicate cycle, the hash read and the child select, as in bw_acl_level,
+  // Root read and pointer register, then per level the node path or the
+  // descriptor, row and hash path, whichever is longer, as in bw_acl_level,
   // then the output register.
   function automatic int walk_cycles();
     int cycles;
+    int node_path;
+    int hash_path;
     cycles = ROOT_LAT + 2;
     for (int k = 0; k < ACL_LEVELS; k++) begin
-      cycles += tbl_lat(int'(bk_acl_node(k)), 2 ** CFG.acl_node_aw, $bits(bw_acl_node_t), 1);
-      cycles += tbl_lat(int'(bk_acl_hash(k)), 2 ** CFG.acl_hash_aw, $bits(bw_acl_hash_t), 1);
-      cycles += 2;
+      node_path = tbl_lat(int'(bk_acl_node(k)), 2 ** CFG.acl_node_aw, $bits(bw_acl_node_t), 1) + 2;
+      hash_path = tbl_lat(int'(bk_acl_desc(k)), 2 << CFG.acl_desc_aw, $bits(bw_acl_desc_t), 1) +
+          tbl_lat(int'(bk_acl_hash(k)), 2 ** CFG.acl_hash_aw, $bits(bw_acl_hash_t), 1) + 2;
+      cycles += (node_path > hash_path) ? node_path : hash_path;
     end
     return cycles;
   endfunction
@@ -214,6 +217,7 @@ module bw_acl_walk #(
 
   logic        [ACL_LEVELS-1:0]             node_done;
   logic        [ACL_LEVELS-1:0]             hash_done;
+  logic        [ACL_LEVELS-1:0]             desc_done;
   rd_ret_t     [ACL_LEVELS-1:0]             level_ret;
   logic        [ACL_LEVELS-1:0]             node_err_sbe;
   logic        [ACL_LEVELS-1:0]             node_err_dbe;
@@ -221,6 +225,9 @@ module bw_acl_walk #(
   logic        [ACL_LEVELS-1:0]             hash_err_sbe;
   logic        [ACL_LEVELS-1:0]             hash_err_dbe;
   logic        [ACL_LEVELS-1:0][ADDR_W-1:0] hash_err_addr;
+  logic        [ACL_LEVELS-1:0]             desc_err_sbe;
+  logic        [ACL_LEVELS-1:0]             desc_err_dbe;
+  logic        [ACL_LEVELS-1:0][ADDR_W-1:0] desc_err_addr;
 
   assign level_slot[0] = root_slot_q;
   assign level_key[0]  = key_j;
@@ -240,6 +247,7 @@ module bw_acl_walk #(
         .mop_i          (mop_i),
         .node_done_o    (node_done[k]),
         .hash_done_o    (hash_done[k]),
+        .desc_done_o    (desc_done[k]),
         .rd_ret_o       (level_ret[k]),
         .node_sbe_o     (node_err_sbe[k]),
         .node_dbe_o     (node_err_dbe[k]),
@@ -247,6 +255,9 @@ module bw_acl_walk #(
         .hash_sbe_o     (hash_err_sbe[k]),
         .hash_dbe_o     (hash_err_dbe[k]),
         .hash_err_addr_o(hash_err_addr[k]),
+        .desc_sbe_o     (desc_err_sbe[k]),
+        .desc_dbe_o     (desc_err_dbe[k]),
+        .desc_err_addr_o(desc_err_addr[k]),
         .slot_i         (level_slot[k]),
         .key_i          (level_key[k]),
         .err_i          (level_err[k]),
@@ -308,6 +319,7 @@ module bw_acl_walk #(
     for (int k = 0; k < ACL_LEVELS; k++) begin
       done_o[bk_acl_node(k)] = node_done[k];
       done_o[bk_acl_hash(k)] = hash_done[k];
+      done_o[bk_acl_desc(k)] = desc_done[k];
     end
   end
 
@@ -354,6 +366,7 @@ module bw_acl_walk #(
   logic                         root_named;
   logic        [ACL_LEVELS-1:0] node_named;
   logic        [ACL_LEVELS-1:0] hash_named;
+  logic        [ACL_LEVELS-1:0] desc_named;
 
   // A root event arrives with the pointer register, so a lookup dropped at
   // the key join reports nothing. Maintenance reads always report.
@@ -362,12 +375,13 @@ module bw_acl_walk #(
   assign root_evt_dbe  = root_err_dbe && root_evt_kept;
 
   // uncorrectable banks first
-  assign evt_any_dbe   = root_evt_dbe || (|node_err_dbe) || (|hash_err_dbe);
+  assign evt_any_dbe   = root_evt_dbe || (|node_err_dbe) || (|hash_err_dbe) || (|desc_err_dbe);
   assign root_named    = evt_any_dbe ? root_evt_dbe : root_evt_sbe;
   assign node_named    = evt_any_dbe ? node_err_dbe : node_err_sbe;
   assign hash_named    = evt_any_dbe ? hash_err_dbe : hash_err_sbe;
+  assign desc_named    = evt_any_dbe ? desc_err_dbe : desc_err_sbe;
 
-  // root, then node banks, then hash banks is ascending bank order
+  // root, node, hash, then descriptor banks is ascending bank order
   always_comb begin
     evt                  = '0;
     evt.sbe[BK_ACL_ROOT] = root_evt_sbe;
@@ -377,6 +391,14 @@ module bw_acl_walk #(
       evt.dbe[bk_acl_node(k)] = node_err_dbe[k];
       evt.sbe[bk_acl_hash(k)] = hash_err_sbe[k];
       evt.dbe[bk_acl_hash(k)] = hash_err_dbe[k];
+      evt.sbe[bk_acl_desc(k)] = desc_err_sbe[k];
+      evt.dbe[bk_acl_desc(k)] = desc_err_dbe[k];
+    end
+    for (int k = ACL_LEVELS - 1; k >= 0; k--) begin
+      if (desc_named[k]) begin
+        evt.bank = bk_acl_desc(k);
+        evt.addr = desc_err_addr[k];
+      end
     end
     for (int k = ACL_LEVELS - 1; k >= 0; k--) begin
       if (hash_named[k]) begin
@@ -408,6 +430,10 @@ module bw_acl_walk #(
   logic unused_root_sbe;
   assign unused_root_sbe = root_sbe;
 
+  // a hash flag and descriptor on the last pointer steer nothing
+  logic unused_last;
+  assign unused_last = ^{last_ptr.hash, last_ptr.desc};
+
   // the bundle carries the keys of every lookup
   logic unused_keys;
   assign unused_keys = ^keys_i;
@@ -424,6 +450,16 @@ module bw_acl_walk #(
     assert (WALK_CYCLES == lat_acl_walk(CFG))
     else
       $fatal(1, "bw_acl_walk: %0d cycles against lat_acl_walk %0d", WALK_CYCLES, lat_acl_walk(CFG));
+    assert (lat_acl_branch(CFG) <= LAT_BLOCK_LIMIT)
+    else
+      $fatal(
+          1,
+          "bw_acl_walk: ACL branch of %0d cycles over the limit of %0d",
+          lat_acl_branch(
+              CFG
+          ),
+          LAT_BLOCK_LIMIT
+      );
     assert (KEY_WAIT >= 0)
     else $fatal(1, "bw_acl_walk: keys arrive %0d cycles after the level-0 node read", -KEY_WAIT);
     assert (ROOT_ROWS == 2 ** (TABLE_AW + 1))

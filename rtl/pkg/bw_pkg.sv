@@ -1254,8 +1254,26 @@ package bw_pkg;
     return slowest + 1 + 2 + (levels + 1) / 2;
   endfunction
 
-  // Root read and pointer register, then per level the node read, the
-  // predicate cycle, the hash read and the child select, then the output
+  // Cycles of ACL level k, node access to the next level's. The node word is
+  // registered, its predicates are registered, and the child is selected. The
+  // hash descriptor is read beside the node, and the row is formed and
+  // registered in the cycle its corrected word arrives, so the hash read can
+  // start L_D + 1 cycles after the node read and overlap it.
+  function automatic int acl_level_cycles(input bw_cfg_t cfg, input int level);
+    int node_lat;
+    int hash_lat;
+    int desc_lat;
+    int bank;
+    bank     = int'(bk_acl_node(level));
+    node_lat = tbl_lat(bank, bank_ram_rows(cfg, bank), bank_width(BANK_W'(bank)), 1);
+    bank     = int'(bk_acl_hash(level));
+    hash_lat = tbl_lat(bank, bank_ram_rows(cfg, bank), bank_width(BANK_W'(bank)), 1);
+    bank     = int'(bk_acl_desc(level));
+    desc_lat = tbl_lat(bank, bank_ram_rows(cfg, bank), bank_width(BANK_W'(bank)), 1);
+    return (node_lat + 2 > desc_lat + hash_lat + 2) ? node_lat + 2 : desc_lat + hash_lat + 2;
+  endfunction
+
+  // Root read and pointer register, then the eight levels, then the output
   // register. The root is read beside the parse result at t_key, and the
   // keys join at the level-0 node read.
   function automatic int lat_acl_walk(input bw_cfg_t cfg);
@@ -1265,14 +1283,7 @@ package bw_pkg;
     cycles = 2 +
         tbl_lat(bank, bank_ram_rows(cfg, bank), bank_width(BANK_W'(bank)), bank_ram_cols(bank));
     for (int k = 0; k < ACL_LEVELS; k++) begin
-      bank = int'(bk_acl_node(k));
-      cycles += 2 + tbl_lat(
-          bank, bank_ram_rows(cfg, bank), bank_width(BANK_W'(bank)), bank_ram_cols(bank)
-      );
-      bank = int'(bk_acl_hash(k));
-      cycles += tbl_lat(
-          bank, bank_ram_rows(cfg, bank), bank_width(BANK_W'(bank)), bank_ram_cols(bank)
-      );
+      cycles += acl_level_cycles(cfg, k);
     end
     return cycles;
   endfunction
@@ -1339,6 +1350,15 @@ package bw_pkg;
 
   function automatic int t_acl_done(input bw_cfg_t cfg);
     return t_bucket(cfg) + lat_acl_bucket(cfg);
+  endfunction
+
+  // The ACL part of the block latency, the cycle of m_res_tvalid if the ACL
+  // result were the last to arrive, must stay within the block limit by
+  // itself at every build.
+  localparam int LAT_BLOCK_LIMIT = 64;
+
+  function automatic int lat_acl_branch(input bw_cfg_t cfg);
+    return t_acl_done(cfg) + 2;
   endfunction
 
   // ===========================================================================

@@ -10,6 +10,7 @@ rtl/ecc/bw_secded_enc.sv
 rtl/ecc/bw_secded_dec.sv
 rtl/infra/bw_bank_ret.sv
 rtl/ecc/bw_tbl_bank.sv
+rtl/key_build/bw_key_mix.sv
 rtl/acl_walk/bw_acl_level.sv
 rtl/acl_walk/bw_acl_walk_ret.sv
 rtl/acl_walk/bw_acl_walk.sv
