@@ -85,12 +85,52 @@ function automatic bit acl_pred_eval(bw_pkg::bw_pred_t p, bw_pkg::bw_acl_key_t k
   endcase
 endfunction
 
-function automatic int acl_hash_row(bw_pkg::bw_acl_node_t n, bit [127:0] value, int rows);
-  bit [31:0] crc;
+// Hash row of a hash node: the CRC of the key field with a zero initial
+// register, XOR the seed, the four-round mix of EM function 0, the row mask
+// and the base. Written from the specification, apart from the RTL.
+localparam bit [3:0] ACL_MIX_SBOX[16] = '{
+    4'hC, 4'h5, 4'h6, 4'hB, 4'h9, 4'h0, 4'hA, 4'hD,
+    4'h3, 4'hE, 4'hF, 4'h8, 4'h4, 4'h7, 4'h1, 4'h2
+};
+
+localparam bit [31:0] ACL_MIX_KEY[4] = '{
+    32'h243F_6A88, 32'h85A3_08D3, 32'h1319_8A2E, 32'h0370_7344
+};
+
+function automatic bit [31:0] acl_mix(bit [31:0] word);
+  bit [31:0] x;
+  bit [31:0] moved;
+  x = word;
+  for (int r = 0; r < 4; r++) begin
+    x ^= ACL_MIX_KEY[r];
+    for (int k = 0; k < 8; k++) x[4*k+:4] = ACL_MIX_SBOX[x[4*k+:4]];
+    moved     = '0;
+    moved[31] = x[31];
+    for (int i = 0; i < 31; i++) moved[(8*i)%31] = x[i];
+    x = moved;
+  end
+  return x;
+endfunction
+
+function automatic bit [31:0] acl_value_crc(bit [127:0] value);
+  return bw_pkg::crc32_bits(bw_pkg::CRC_POLY_H0, 32'h0, 512'(value), 128);
+endfunction
+
+function automatic int acl_row_of(bw_pkg::bw_acl_desc_t d, bit [31:0] hash, int rows);
   bit [31:0] mask;
-  crc  = bw_pkg::crc32_bits(bw_pkg::CRC_POLY_H0, n.hash_seed, 512'(value), 128);
-  mask = (n.hash_bits == 0) ? 32'h0 : (32'hFFFF_FFFF >> (32 - int'(n.hash_bits)));
-  return int'((64'(n.hash_base) + 64'(crc & mask)) % 64'(rows));
+  mask = (d.bits == 0) ? 32'h0 : (32'hFFFF_FFFF >> (32 - int'(d.bits)));
+  return int'((64'(d.base) + 64'(hash & mask)) % 64'(rows));
+endfunction
+
+function automatic int acl_hash_row(bw_pkg::bw_acl_desc_t d, bit [127:0] value, int rows);
+  return acl_row_of(d, acl_mix(acl_value_crc(value) ^ d.seed), rows);
+endfunction
+
+// The row of the earlier design, a CRC with the seed as its initial
+// register, kept only to compare seed searches against. It is affine in
+// seed and value, so two values that share a row share it under every seed.
+function automatic int acl_hash_row_affine(bw_pkg::bw_acl_desc_t d, bit [127:0] value, int rows);
+  return acl_row_of(d, bw_pkg::crc32_bits(bw_pkg::CRC_POLY_H0, d.seed, 512'(value), 128), rows);
 endfunction
 
 // =============================================================================
@@ -324,6 +364,17 @@ class acl_graph;
   bw_pkg::bw_acl_ptr_t  root_mem[int];
   int                   node_next[LEVELS];
   int                   hash_next[LEVELS];
+
+  // Hash descriptors. Each hash node owns one index of its level for the
+  // whole run, and every version that reaches it holds its descriptor at
+  // {version, index}.
+  int                   desc_aw;
+  int                   desc_slots;
+  int                   seed_tries    = 256;
+  bw_pkg::bw_acl_desc_t desc_of[LEVELS][int];
+  int                   desc_index[LEVELS][int];
+  int                   desc_owner[LEVELS][int];
+  bw_pkg::bw_acl_desc_t desc_mem[LEVELS][int];
   int                   leaf_next;
   int                   node_sig[LEVELS][string];
   int                   leaf_sig[string];
@@ -357,6 +408,9 @@ class acl_graph;
   int st_bin[LEVELS];
   int st_quad[LEVELS];
   int st_hash[LEVELS];
+  int st_reseeded[LEVELS];
+  int st_collided[LEVELS];
+  int st_desc_full[LEVELS];
   int st_entries[LEVELS];
   int st_new_leaves;
   int st_packed;
@@ -369,6 +423,8 @@ class acl_graph;
     node_rows = 1 << cfg.acl_node_aw;
     hash_rows = 1 << cfg.acl_hash_aw;
     leaf_rows = 1 << cfg.acl_leaf_aw;
+    desc_aw   = cfg.acl_desc_aw;
+    desc_slots = 1 << cfg.acl_desc_aw;
     rng       = source;
     leaf_next = 0;
     foreach (node_next[k]) begin
@@ -689,6 +745,7 @@ class acl_graph;
 
   function bw_pkg::bw_acl_ptr_t leaf_ptr(int idx);
     bw_pkg::bw_acl_ptr_t p;
+    p       = '0;
     p.valid = 1'b1;
     p.leaf  = 1'b1;
     p.idx   = 18'(idx);
@@ -697,10 +754,87 @@ class acl_graph;
 
   function bw_pkg::bw_acl_ptr_t node_ptr(int idx);
     bw_pkg::bw_acl_ptr_t p;
+    p       = '0;
     p.valid = 1'b1;
     p.leaf  = 1'b0;
     p.idx   = 18'(idx);
     return p;
+  endfunction
+
+  // pointer to a hash node, naming its descriptor
+  function bw_pkg::bw_acl_ptr_t hash_ptr(int level, int idx);
+    bw_pkg::bw_acl_ptr_t p;
+    p      = node_ptr(idx);
+    p.hash = 1'b1;
+    p.desc = bw_pkg::ACL_DESC_AW'(desc_index[level][idx]);
+    return p;
+  endfunction
+
+  // Gives a hash node a free descriptor index of its level, or returns 0
+  // when the level has none left.
+  function bit take_desc(int level, int idx, bw_pkg::bw_acl_desc_t d);
+    for (int i = 0; i < desc_slots; i++) begin
+      if (!desc_owner[level].exists(i)) begin
+        desc_owner[level][i]   = idx;
+        desc_index[level][idx] = i;
+        desc_of[level][idx]    = d;
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function int desc_row(bit version, int index);
+    return (int'(version) << desc_aw) | index;
+  endfunction
+
+  // Writes the descriptor of every hash node that a root reaches into the
+  // half of its version, ahead of the root write.
+  function void write_descs(bit version, bw_pkg::bw_acl_ptr_t root, int first_level = 0);
+    bit seen[LEVELS][int];
+    bw_pkg::bw_acl_ptr_t stack[$];
+    int levels[$];
+    stack.push_back(root);
+    levels.push_back(first_level);
+    while (stack.size() > 0) begin
+      bw_pkg::bw_acl_ptr_t ptr;
+      bw_pkg::bw_acl_node_t n;
+      int level;
+      int idx;
+      ptr   = stack.pop_back();
+      level = levels.pop_back();
+      idx   = int'(ptr.idx);
+      if (!ptr.valid || ptr.leaf || level >= LEVELS || seen[level].exists(idx)) continue;
+      seen[level][idx] = 1'b1;
+      n = node_mem[level][idx];
+      if (ptr.hash != (n.kind == bw_pkg::NODE_HASH)) begin
+        if (failure == "") failure = $sformatf("level %0d node %0d: hash flag and kind disagree", level, idx);
+      end
+      if (n.kind == bw_pkg::NODE_HASH) begin
+        int row;
+        row = desc_row(version, desc_index[level][idx]);
+        if (int'(ptr.desc) != desc_index[level][idx] && failure == "") begin
+          failure = $sformatf("level %0d node %0d reached with descriptor %0d", level, idx, ptr.desc);
+        end
+        if (!desc_mem[level].exists(row) || desc_mem[level][row] != desc_of[level][idx]) begin
+          desc_mem[level][row] = desc_of[level][idx];
+          emit(int'(bw_pkg::bk_acl_desc(level)), row, bw_pkg::WORD_W'(desc_of[level][idx]), 1'b0);
+        end
+        for (int r = 0; r < (1 << int'(desc_of[level][idx].bits)); r++) begin
+          int entry_row;
+          entry_row = (int'(desc_of[level][idx].base) + r) % hash_rows;
+          if (hash_mem[level].exists(entry_row) && hash_mem[level][entry_row].valid &&
+              int'(hash_mem[level][entry_row].owner) == idx) begin
+            stack.push_back(hash_mem[level][entry_row].child);
+            levels.push_back(level + 1);
+          end
+        end
+      end
+      foreach (n.child[i]) begin
+        stack.push_back(n.child[i]);
+        levels.push_back(level + 1);
+      end
+    end
   endfunction
 
   function string leaf_text(ref int ids[$]);
@@ -984,9 +1118,54 @@ class acl_graph;
   // Hash nodes
   // ---------------------------------------------------------------------------
 
-  // Exact values that collide stay out of the table, and their rules join
-  // the miss child, which every key without a table hit reaches. Seeds are
-  // fixed so that a rebuild of an unchanged rule set shares its nodes.
+  // Seed of a given attempt. The sequence is fixed, so that a rebuild of an
+  // unchanged rule set finds the same seed and shares its nodes.
+  function bit [31:0] hash_seed(int level, int field, int attempt);
+    return (32'(attempt + 1) * 32'h9E37_79B9) ^ 32'(level << 8) ^ 32'(field);
+  endfunction
+
+  // Tries the seeds in turn until every value has a row of its own, at most
+  // seed_tries of them. Returns the attempt that fitted, or -1 with the seed
+  // that placed the most weight. The affine row of the earlier design can be
+  // searched in the same way for comparison.
+  function int fit_seed(ref bit [127:0] values[$], ref int weight[$], input int level,
+                        input int field, inout bw_pkg::bw_acl_desc_t d, input bit affine = 1'b0);
+    bit [31:0] crc[$];
+    bit [31:0] best_seed;
+    int        best_placed;
+    foreach (values[i]) crc.push_back(acl_value_crc(values[i]));
+    best_placed = -1;
+    best_seed   = '0;
+    for (int attempt = 0; attempt < seed_tries; attempt++) begin
+      bit used[int];
+      int placed;
+      int fitted;
+      d.seed = hash_seed(level, field, attempt);
+      placed = 0;
+      fitted = 0;
+      foreach (values[i]) begin
+        int row;
+        row = affine ? acl_hash_row_affine(d, values[i], hash_rows) :
+                       acl_row_of(d, acl_mix(crc[i] ^ d.seed), hash_rows);
+        if (!used.exists(row)) begin
+          used[row] = 1'b1;
+          placed += weight[i];
+          fitted++;
+        end
+      end
+      if (fitted == values.size()) return attempt;
+      if (placed > best_placed) begin
+        best_placed = placed;
+        best_seed   = d.seed;
+      end
+    end
+    d.seed = best_seed;
+    return -1;
+  endfunction
+
+  // Exact values that still collide stay out of the table, and their rules
+  // join the miss child, which every key without a table hit reaches. A
+  // level without a free descriptor takes a node of another kind.
   function bit try_hash(ref int ids[$], input int level, input int field, input real bar,
                         input string path, input acl_region_t region,
                         output bw_pkg::bw_acl_ptr_t result);
@@ -997,8 +1176,9 @@ class acl_graph;
     int                   bits;
     int                   size;
     bw_pkg::bw_acl_node_t n;
-    bit [31:0]            best_seed;
-    int                   best_placed;
+    bw_pkg::bw_acl_desc_t d;
+    int                   weight[$];
+    int                   fitted;
     bit [127:0]           placed[$];
     int                   miss[$];
     int                   sizes[$];
@@ -1015,35 +1195,23 @@ class acl_graph;
     bits = $clog2(m) + 2;
     size = 1 << bits;
     if (hash_next[level] + size > hash_rows) return 1'b0;
-
-    // seed that places the most rules
-    foreach (exact[v]) values.push_back(v);
-    n           = '0;
-    n.kind      = bw_pkg::NODE_HASH;
-    n.pred0     = make_pred(field, bw_pkg::PRED_EXACT, '0, 0);
-    n.hash_base = bw_pkg::PTR_W'(hash_next[level]);
-    n.hash_bits = 5'(bits);
-    best_placed = -1;
-    best_seed   = '0;
-    for (int attempt = 0; attempt < 8; attempt++) begin
-      bit used[int];
-      int rules_placed;
-      n.hash_seed  = (32'(attempt + 1) * 32'h9E37_79B9) ^ 32'(level << 8) ^ 32'(field);
-      rules_placed = 0;
-      foreach (values[i]) begin
-        int row;
-        row = acl_hash_row(n, values[i], hash_rows);
-        if (!used.exists(row)) begin
-          used[row] = 1'b1;
-          rules_placed += exact[values[i]].size();
-        end
-      end
-      if (rules_placed > best_placed) begin
-        best_placed = rules_placed;
-        best_seed   = n.hash_seed;
-      end
+    if (desc_owner[level].num() >= desc_slots) begin
+      st_desc_full[level]++;
+      return 1'b0;
     end
-    n.hash_seed = best_seed;
+
+    foreach (exact[v]) begin
+      values.push_back(v);
+      weight.push_back(exact[v].size());
+    end
+    n         = '0;
+    n.kind    = bw_pkg::NODE_HASH;
+    n.pred0   = make_pred(field, bw_pkg::PRED_EXACT, '0, 0);
+    d         = '0;
+    d.field   = 4'(field);
+    d.bits    = 5'(bits);
+    d.base    = 16'(hash_next[level]);
+    fitted    = fit_seed(values, weight, level, field, d);
 
     // children
     miss = loose;
@@ -1051,7 +1219,7 @@ class acl_graph;
       bit used[int];
       foreach (values[i]) begin
         int row;
-        row = acl_hash_row(n, values[i], hash_rows);
+        row = acl_hash_row(d, values[i], hash_rows);
         if (used.exists(row)) begin
           foreach (exact[values[i]][j]) miss.push_back(exact[values[i]][j]);
         end else begin
@@ -1093,15 +1261,19 @@ class acl_graph;
       choice_at[path] = '{bw_pkg::NODE_HASH, n.pred0, n.pred0};
       build_children(sets, level + 1, path, regions, ptrs);
       n.child[0] = ptrs[0];
-      sig = $sformatf("H%0d:%h:%0d:%h", field, n.hash_seed, bits, n.child[0]);
+      sig = $sformatf("H%0d:%h:%0d:%h", field, d.seed, bits, n.child[0]);
       foreach (placed[i]) sig = {sig, $sformatf(",%h>%h", placed[i], ptrs[i+1])};
       ptr = place_node(level, n, sig, fresh);
+      if (fresh) void'(take_desc(level, int'(ptr.idx), d));
+      if (ptr.valid) ptr = hash_ptr(level, int'(ptr.idx));
       if (fresh) begin
+        if (fitted > 0) st_reseeded[level]++;
+        if (fitted < 0) st_collided[level]++;
         hash_next[level] += size;
         foreach (placed[i]) begin
           bw_pkg::bw_acl_hash_t e;
           int                   row;
-          row     = acl_hash_row(n, placed[i], hash_rows);
+          row     = acl_hash_row(d, placed[i], hash_rows);
           e.valid = 1'b1;
           e.owner = bw_pkg::PTR_W'(ptr.idx);
           e.value = placed[i];
@@ -1485,6 +1657,9 @@ class acl_graph;
       st_quad[k] = 0;
       st_hash[k] = 0;
       st_entries[k] = 0;
+      st_reseeded[k] = 0;
+      st_collided[k] = 0;
+      st_desc_full[k] = 0;
     end
     table_now = table_id;
     updating = last_rules.exists(table_id) && !deep;
@@ -1506,6 +1681,8 @@ class acl_graph;
     prune_set(ids, acl_region_all());
     if (ids.size() <= leaf_cap) root = make_leaf(ids);
     else root = build(ids, 0, $sformatf("%0d", table_id), acl_region_all());
+    if (failure != "") return 1'b0;
+    write_descs(version, root);
     if (failure != "") return 1'b0;
     set_root(version, table_id, root);
     survey(root);
@@ -1539,10 +1716,10 @@ class acl_graph;
     st_reach_node[level][idx] = 1'b1;
     n = node_mem[level][idx];
     foreach (n.child[i]) visit(n.child[i], level + 1);
-    if (n.kind == bw_pkg::NODE_HASH) begin
-      for (int r = 0; r < (1 << int'(n.hash_bits)); r++) begin
+    if (n.kind == bw_pkg::NODE_HASH && desc_of[level].exists(idx)) begin
+      for (int r = 0; r < (1 << int'(desc_of[level][idx].bits)); r++) begin
         int row;
-        row = (int'(n.hash_base) + r) % hash_rows;
+        row = (int'(desc_of[level][idx].base) + r) % hash_rows;
         if (hash_mem[level].exists(row) && hash_mem[level][row].valid &&
             int'(hash_mem[level][row].owner) == idx) begin
           visit(hash_mem[level][row].child, level + 1);
@@ -1576,6 +1753,12 @@ class acl_graph;
     line = "";
     for (int k = 0; k < LEVELS; k++) line = {line, $sformatf(" %0d", st_entries[k])};
     $display("%s: hash entries per level%s", name, line);
+    line = "";
+    for (int k = 0; k < LEVELS; k++) begin
+      line = {line, $sformatf(" %0d/%0d/%0d", st_reseeded[k], st_collided[k], st_desc_full[k])};
+    end
+    $display("%s: hash nodes reseeded/left colliding/refused for want of a descriptor per level%s",
+             name, line);
     $display("%s: %0d leaves (%0d new), %0d rule slots, replication %0.2f, %0d shared words",
              name, st_reach_leaf.num(), st_new_leaves, slots,
              real'(slots) / real'(rules.size() > 0 ? rules.size() : 1), st_shared);
@@ -1605,23 +1788,36 @@ class acl_graph;
     ptr = root_mem.exists(row) ? root_mem[row] : '0;
     for (int level = 0; level < LEVELS; level++) begin
       bw_pkg::bw_acl_node_t n;
+      bw_pkg::bw_acl_desc_t d;
+      bw_pkg::bw_acl_hash_t e;
+      bit [127:0]           value;
+      bit                   hash_rd;
+      int                   drow;
+      int                   r;
       if (ptr.valid && !ptr.leaf) begin
         path.push_back('{int'(bw_pkg::bk_acl_node(level)), int'(ptr.idx)});
         n = node_mem[level].exists(int'(ptr.idx)) ? node_mem[level][int'(ptr.idx)] : '0;
+        // As the hardware does: the pointer's hash flag reads the descriptor
+        // and the entry, and the node kind decides the child.
+        hash_rd = 1'b0;
+        if (ptr.hash) begin
+          drow = desc_row(version, int'(ptr.desc) % desc_slots);
+          path.push_back('{int'(bw_pkg::bk_acl_desc(level)), drow});
+          d = desc_mem[level].exists(drow) ? desc_mem[level][drow] : '0;
+          hash_rd = acl_key_valid(k, int'(d.field));
+        end
+        if (hash_rd) begin
+          value = acl_key_field(k, int'(d.field));
+          r     = acl_hash_row(d, value, hash_rows);
+          path.push_back('{int'(bw_pkg::bk_acl_hash(level)), r});
+          e = hash_mem[level].exists(r) ? hash_mem[level][r] : '0;
+        end
         case (n.kind)
           bw_pkg::NODE_BIN:  ptr = n.child[int'(acl_pred_eval(n.pred0, k))];
           bw_pkg::NODE_QUAD: ptr = n.child[{acl_pred_eval(n.pred0, k), acl_pred_eval(n.pred1, k)}];
           bw_pkg::NODE_HASH: begin
-            if (acl_key_valid(k, int'(n.pred0.field))) begin
-              bit [127:0] value;
-              bw_pkg::bw_acl_hash_t e;
-              int r;
-              value = acl_key_field(k, int'(n.pred0.field));
-              r     = acl_hash_row(n, value, hash_rows);
-              path.push_back('{int'(bw_pkg::bk_acl_hash(level)), r});
-              e = hash_mem[level].exists(r) ? hash_mem[level][r] : '0;
-              if (e.valid && e.owner == bw_pkg::PTR_W'(ptr.idx) && e.value == value) ptr = e.child;
-              else ptr = n.child[0];
+            if (hash_rd && e.valid && e.owner == bw_pkg::PTR_W'(ptr.idx) && e.value == value) begin
+              ptr = e.child;
             end else begin
               ptr = n.child[0];
             end

@@ -20,6 +20,21 @@ module tb_acl;
   localparam int      WRITE_HASH_LEVEL = 2;
   localparam int      WRITE_HASH_BITS  = 4;
 
+  // structured value sets of the hash_sets mode
+  typedef struct {
+    string      name;
+    int         field;
+    bit [127:0] values[$];
+  } value_set_t;
+
+  int sets_ports[$] = '{1024, 8080, 20000, 49152};
+  int sets_ports_len[$] = '{16, 24, 20, 24};
+  bit [31:0] sets_hosts[$] = '{32'h0A01_0200, 32'hC0A8_0700};
+  int sets_hosts_lo[$] = '{1, 33};
+  int sets_hosts_hi[$] = '{30, 62};
+  int sets_stride[$] = '{80, 1024, 5000, 32768};
+  int sets_stride_len[$] = '{24, 20, 16, 24};
+
   // ===========================================================================
   // Device under test
   // ===========================================================================
@@ -143,7 +158,7 @@ module tb_acl;
     damaged = 1'b0;
     leaf    = graph.walk(version, table_id, k, path);
     foreach (path[i]) begin
-      if (path[i].bank < int'(BK_ACL_LEAF0) && corrupt.exists(word_name(path[i])) &&
+      if (!is_kind(path[i].bank, "leaf") && corrupt.exists(word_name(path[i])) &&
           corrupt[word_name(path[i])] == 2) begin
         o.err.dbe  = 1'b1;
         o.err.bank = BANK_W'(path[i].bank);
@@ -423,9 +438,11 @@ module tb_acl;
   localparam int ENTRY_BITS = $bits(bw_acl_hash_t);
   localparam int RULE_BITS  = $bits(bw_acl_rule_t);
   localparam int PTR_BITS   = $bits(bw_acl_ptr_t);
+  localparam int DESC_BITS  = $bits(bw_acl_desc_t);
 
   function automatic int data_bits(int bank);
     if (bank == int'(BK_ACL_ROOT)) return PTR_BITS;
+    if (bank >= int'(BK_ACL_DESC0)) return DESC_BITS;
     if (bank < int'(BK_ACL_HASH0)) return NODE_BITS;
     if (bank < int'(BK_ACL_LEAF0)) return ENTRY_BITS;
     return RULE_BITS;
@@ -468,15 +485,28 @@ module tb_acl;
     corrupt.delete(word_name(w));
   endtask
 
+  function automatic bit is_kind(int bank, string kind);
+    case (kind)
+      "root":  return bank == int'(BK_ACL_ROOT);
+      "node":  return bank >= int'(BK_ACL_NODE0) && bank < int'(BK_ACL_HASH0);
+      "hash":  return bank >= int'(BK_ACL_HASH0) && bank < int'(BK_ACL_LEAF0);
+      "desc":  return bank >= int'(BK_ACL_DESC0) && bank < int'(BK_ACL_DESC0) + ACL_LEVELS;
+      default: return bank >= int'(BK_ACL_LEAF0) && bank < int'(BK_ECMP0);
+    endcase
+  endfunction
+
   // Damages one word of the given kind on the path of a traffic key, sends
-  // keys through it and repairs it.
-  task automatic inject(int table_id, string kind, int count, int keys);
+  // keys through it and repairs it. Every fourth key after the first is the
+  // damaged one's, the rest are traffic, and all are checked against the
+  // model. With must set, a kind missing from the sampled paths fails.
+  task automatic inject(int table_id, string kind, int count, int keys, bit must = 1'b0);
     bw_acl_rule_t rules[$];
     acl_word_t    path[$];
     acl_word_t    target;
     bw_acl_key_t  k;
     bit           found;
     bit           version;
+    int           through;
     version = 1'b0;
     rules   = row_rules[root_row(version, table_id)];
     found   = 1'b0;
@@ -486,13 +516,9 @@ module tb_acl;
       leaf = graph.walk(version, table_id, k, path);
       foreach (path[i]) begin
         bit want;
-        case (kind)
-          "root": want = path[i].bank == int'(BK_ACL_ROOT);
-          "node": want = path[i].bank >= int'(BK_ACL_NODE0) && path[i].bank < int'(BK_ACL_HASH0) &&
-                         rng.chance(50);
-          "hash": want = path[i].bank >= int'(BK_ACL_HASH0) && path[i].bank < int'(BK_ACL_LEAF0);
-          default: want = path[i].bank >= int'(BK_ACL_LEAF0) && rng.chance(30);
-        endcase
+        want = is_kind(path[i].bank, kind);
+        if (kind == "node") want = want && rng.chance(50);
+        if (kind == "leaf") want = want && rng.chance(30);
         if (want && !found) begin
           target = path[i];
           found  = 1'b1;
@@ -500,7 +526,8 @@ module tb_acl;
       end
     end
     if (!found) begin
-      $display("tb_acl: no %s word on the sampled paths, injection skipped", kind);
+      if (must) fail($sformatf("no %s word on the sampled paths", kind));
+      else $display("tb_acl: no %s word on the sampled paths, injection skipped", kind);
       return;
     end
     idle(LATENCY + 2);
@@ -517,8 +544,15 @@ module tb_acl;
       fail($sformatf("event from bank %0d for a lookup without acl_valid", target.bank));
     end
 
-    send(version, table_id, 1'b1, k);
-    for (int i = 1; i < keys; i++) send(version, table_id, 1'b1, traffic_key(rules));
+    through = 0;
+    for (int i = 0; i < keys; i++) begin
+      bw_acl_key_t next;
+      bw_acl_ptr_t leaf;
+      next = (i % 4 == 0) ? k : traffic_key(rules);
+      leaf = graph.walk(version, table_id, next, path);
+      foreach (path[w]) if (word_name(path[w]) == word_name(target)) through++;
+      send(version, table_id, 1'b1, next);
+    end
     idle(LATENCY + 4);
     if (count == 1 && !seen_sbe[target.bank]) fail($sformatf("no sbe event from bank %0d", target.bank));
     if (count == 2 && !seen_dbe[target.bank]) fail($sformatf("no dbe event from bank %0d", target.bank));
@@ -528,8 +562,8 @@ module tb_acl;
                      event_addr[target.bank], target.row));
     end
     unflip(target);
-    $display("tb_acl: %0d-bit error in %s word bank %0d row %0d checked", count, kind, target.bank,
-             target.row);
+    $display("tb_acl: %0d-bit error in %s word bank %0d row %0d checked, %0d of %0d lookups through it",
+             count, kind, target.bank, target.row, through, keys);
   endtask
 
   // ===========================================================================
@@ -557,8 +591,10 @@ module tb_acl;
     inject(table_id, "node", 2, 4);
     inject(table_id, "root", 2, 3);
     inject(table_id, "hash", 2, 3);
+    inject(table_id, "desc", 2, 40);
     inject(table_id, "leaf", 2, 3);
     inject(table_id, "node", 1, 3);
+    inject(table_id, "desc", 1, 40);
     inject(table_id, "leaf", 1, 3);
 
     if (versions < 2) return;
@@ -780,6 +816,8 @@ module tb_acl;
     end
     inject(table_id, "hash", 2, 3);
     inject(table_id, "hash", 1, 3);
+    inject(table_id, "desc", 1, 200, 1'b1);
+    inject(table_id, "desc", 2, 200, 1'b1);
   endtask
 
   // Rules 0 to level-1 hold the disjoint destination prefixes 0, 10, 110 and
@@ -973,6 +1011,7 @@ module tb_acl;
     int           row;
     bw_acl_node_t n;
     bw_acl_hash_t entry;
+    bw_acl_desc_t d;
     bw_acl_rule_t r;
     bw_acl_key_t  k;
     bw_acl_out_t  old_result;
@@ -992,13 +1031,17 @@ module tb_acl;
     n.kind        = NODE_HASH;
     n.pred0.field = 4'(AF_DPORT);
     n.child[0]    = graph.leaf_ptr(leaf_miss);
-    n.hash_base   = PTR_W'(graph.hash_next[WRITE_HASH_LEVEL]);
-    n.hash_bits   = 5'(WRITE_HASH_BITS);
-    n.hash_seed   = rng.next32();
+    d             = '0;
+    d.field       = 4'(AF_DPORT);
+    d.base        = 16'(graph.hash_next[WRITE_HASH_LEVEL]);
+    d.bits        = 5'(WRITE_HASH_BITS);
+    d.seed        = rng.next32();
     graph.hash_next[WRITE_HASH_LEVEL] += 1 << WRITE_HASH_BITS;
+    if (!graph.take_desc(WRITE_HASH_LEVEL, node2, d)) fail("no free descriptor on level 2");
     graph.write_node(WRITE_HASH_LEVEL, node2, n);
+    graph.write_descs(1'b0, graph.hash_ptr(WRITE_HASH_LEVEL, node2), WRITE_HASH_LEVEL);
 
-    row         = acl_hash_row(n, 128'(k.dport), graph.hash_rows);
+    row         = acl_hash_row(d, 128'(k.dport), graph.hash_rows);
     entry       = '0;
     entry.valid = 1'b1;
     entry.owner = PTR_W'(node2);
@@ -1007,7 +1050,7 @@ module tb_acl;
     graph.hash_mem[WRITE_HASH_LEVEL][row] = entry;
     graph.emit(int'(bk_acl_hash(WRITE_HASH_LEVEL)), row, WORD_W'(entry), 1'b0);
 
-    graph.write_node(1, node1, pass_node(graph.node_ptr(node2)));
+    graph.write_node(1, node1, pass_node(graph.hash_ptr(WRITE_HASH_LEVEL, node2)));
     graph.write_node(0, node0, pass_node(graph.node_ptr(node1)));
     graph.set_root(1'b0, table_id, graph.node_ptr(node0));
     leaf_checked[root_row(1'b0, table_id)] = 1'b1;
@@ -1046,6 +1089,213 @@ module tb_acl;
     graph.set_root(1'b0, table_id, graph.leaf_ptr(leaf_first));
     new_result = expect_acl(1'b0, table_id, 1'b1, k);
     bracket_write(table_id, k, old_result, new_result, int'(BK_ACL_ROOT), "root");
+  endtask
+
+  // A hash node reached by a pointer without its hash flag reads no
+  // descriptor and takes its miss child. A binary node reached by a pointer
+  // with the flag reads the descriptor and an entry, and its predicate
+  // still decides. Tables 13 to 15 hold the three cases, with results from
+  // the model.
+  task automatic kind_mismatch();
+    int           leaf_hit;
+    int           leaf_miss;
+    int           hash_node;
+    int           bin_node;
+    int           row;
+    bw_acl_node_t n;
+    bw_acl_hash_t entry;
+    bw_acl_desc_t d;
+    bw_acl_key_t  k;
+    bw_acl_key_t  other;
+    bw_acl_ptr_t  flagged;
+    int           seen[int];
+
+    leaf_hit  = wildcard_leaf(400);
+    leaf_miss = wildcard_leaf(500);
+    hash_node = graph.node_next[0]++;
+    bin_node  = graph.node_next[0]++;
+    k = gen.key_for(graph.leaf_mem[0][leaf_hit], 1'b0);
+    k.v[AF_DPORT] = 1'b1;
+
+    n             = '0;
+    n.kind        = NODE_HASH;
+    n.pred0.field = 4'(AF_DPORT);
+    n.child[0]    = graph.leaf_ptr(leaf_miss);
+    d             = '0;
+    d.field       = 4'(AF_DPORT);
+    d.base        = 16'(graph.hash_next[0]);
+    d.bits        = 5'(2);
+    d.seed        = rng.next32();
+    graph.hash_next[0] += 4;
+    if (!graph.take_desc(0, hash_node, d)) fail("no free descriptor on level 0");
+    graph.write_node(0, hash_node, n);
+    graph.write_descs(1'b0, graph.hash_ptr(0, hash_node));
+    row         = acl_hash_row(d, 128'(k.dport), graph.hash_rows);
+    entry       = '0;
+    entry.valid = 1'b1;
+    entry.owner = PTR_W'(hash_node);
+    entry.value = 128'(k.dport);
+    entry.child = graph.leaf_ptr(leaf_hit);
+    graph.hash_mem[0][row] = entry;
+    graph.emit(int'(bk_acl_hash(0)), row, WORD_W'(entry), 1'b0);
+
+    // the exact port decides the binary node, and the flag borrows the
+    // hash node's descriptor, whose entry belongs to another owner
+    n          = '0;
+    n.kind     = NODE_BIN;
+    n.pred0    = graph.make_pred(AF_DPORT, PRED_EXACT, 128'(k.dport), 0);
+    n.child[0] = graph.leaf_ptr(leaf_miss);
+    n.child[1] = graph.leaf_ptr(leaf_hit);
+    graph.write_node(0, bin_node, n);
+    flagged      = graph.node_ptr(bin_node);
+    flagged.hash = 1'b1;
+    flagged.desc = graph.hash_ptr(0, hash_node).desc;
+
+    graph.set_root(1'b0, 13, graph.hash_ptr(0, hash_node));
+    graph.set_root(1'b0, 14, graph.node_ptr(hash_node));
+    graph.set_root(1'b0, 15, flagged);
+    for (int t = 13; t <= 15; t++) leaf_checked[root_row(1'b0, t)] = 1'b1;
+    load();
+
+    other       = k;
+    other.dport = k.dport ^ 16'h0101;
+    for (int i = 0; i < 60; i++) begin
+      int          t;
+      bw_acl_key_t key;
+      bw_acl_out_t want;
+      bit          damaged;
+      t    = 13 + i % 3;
+      key  = (i % 6 < 3) ? k : other;
+      if (i % 12 == 11) key.v[AF_DPORT] = 1'b0;
+      want = expect_from_graph(1'b0, t, key, damaged);
+      seen[t * 1000 + int'(want.rule)] = 1;
+      send(1'b0, t, 1'b1, key);
+    end
+    idle(LATENCY + 4);
+    // Each table must give both leaves except table 14, whose hash node
+    // without a descriptor always takes the miss leaf.
+    if (!seen.exists(13 * 1000 + 400) || !seen.exists(13 * 1000 + 500)) fail("hash pointer case");
+    if (seen.exists(14 * 1000 + 400) || !seen.exists(14 * 1000 + 500)) fail("plain pointer case");
+    if (!seen.exists(15 * 1000 + 400) || !seen.exists(15 * 1000 + 500)) fail("flagged binary case");
+    $display("tb_acl: hash flag and node kind disagreement checked on tables 13 to 15");
+  endtask
+
+  // Structured value sets: blocks of consecutive ports, the hosts of one
+  // subnet and ports at a fixed stride. For each the seed search of the
+  // compiler runs with the row of this design and with the affine row of
+  // the earlier one, on the region size the compiler would give. Wherever
+  // the affine row fits no seed, the mix must fit one, and at least one set
+  // must show it. A set is then built into a hash node and looked up.
+  task automatic hash_sets();
+    value_set_t sets[$];
+    int         shown;
+    int         level;
+    level = 2;
+
+    foreach (sets_ports[i]) begin
+      value_set_t vs;
+      vs.name  = $sformatf("ports %0d to %0d", sets_ports[i], sets_ports[i] + sets_ports_len[i] - 1);
+      vs.field = AF_DPORT;
+      for (int j = 0; j < sets_ports_len[i]; j++) vs.values.push_back(128'(sets_ports[i] + j));
+      sets.push_back(vs);
+    end
+    foreach (sets_hosts[i]) begin
+      value_set_t vs;
+      vs.name  = $sformatf("hosts .%0d to .%0d of %0d.%0d.%0d.0/24", sets_hosts_lo[i],
+                           sets_hosts_hi[i], sets_hosts[i][31:24], sets_hosts[i][23:16],
+                           sets_hosts[i][15:8]);
+      vs.field = AF_DST;
+      for (int j = sets_hosts_lo[i]; j <= sets_hosts_hi[i]; j++) begin
+        vs.values.push_back({sets_hosts[i][31:8], 8'(j), 96'h0});
+      end
+      sets.push_back(vs);
+    end
+    foreach (sets_stride[i]) begin
+      value_set_t vs;
+      vs.name  = $sformatf("ports %0d + 512 k, k = 0 to %0d", sets_stride[i], sets_stride_len[i] - 1);
+      vs.field = AF_DPORT;
+      for (int j = 0; j < sets_stride_len[i]; j++) vs.values.push_back(128'(sets_stride[i] + 512 * j));
+      sets.push_back(vs);
+    end
+
+    shown = 0;
+    foreach (sets[i]) begin
+      bw_acl_desc_t d;
+      int           weight[$];
+      int           mix_try;
+      int           affine_try;
+      int           pairs[2];
+      bit [127:0]   values[$];
+      values = sets[i].values;
+      foreach (values[j]) weight.push_back(1);
+      d       = '0;
+      d.field = 4'(sets[i].field);
+      d.bits  = 5'($clog2(sets[i].values.size()) + 2);
+      d.base  = '0;
+      mix_try    = graph.fit_seed(values, weight, level, sets[i].field, d, 1'b0);
+      affine_try = graph.fit_seed(values, weight, level, sets[i].field, d, 1'b1);
+
+      // the affine row keeps its colliding pairs under every seed
+      for (int s = 0; s < 2; s++) begin
+        pairs[s] = 0;
+        d.seed   = graph.hash_seed(level, sets[i].field, s * 97);
+        foreach (sets[i].values[a]) begin
+          for (int b = a + 1; b < sets[i].values.size(); b++) begin
+            if (acl_hash_row_affine(d, sets[i].values[a], graph.hash_rows) ==
+                acl_hash_row_affine(d, sets[i].values[b], graph.hash_rows)) pairs[s]++;
+          end
+        end
+      end
+      if (pairs[0] != pairs[1]) fail($sformatf("%s: affine collisions depend on the seed", sets[i].name));
+
+      $display("tb_acl: %-40s %2d values in %3d rows: mix fits at attempt %0d, affine %s",
+               sets[i].name, sets[i].values.size(), 1 << int'(d.bits), mix_try,
+               affine_try < 0 ? $sformatf("fits no seed of %0d (%0d colliding pairs)",
+                                          graph.seed_tries, pairs[0]) :
+                                $sformatf("fits at attempt %0d", affine_try));
+      if (mix_try < 0) fail($sformatf("%s: no seed of %0d fits with the mix", sets[i].name,
+                                      graph.seed_tries));
+      if (affine_try < 0 && mix_try >= 0) shown++;
+    end
+    if (shown == 0) fail("no structured set where only the mix fits a seed");
+    $display("tb_acl: %0d of %0d structured sets fit only with the mix", shown, sets.size());
+
+    // one of them as a rule table: every exact port has its own entry
+    begin
+      bw_acl_rule_t rules[$];
+      int           stride_first;
+      stride_first = sets_ports.size() + sets_hosts.size();
+      foreach (sets[stride_first].values[j]) begin
+        bw_acl_rule_t r;
+        r              = gen.random_rule(j);
+        r.src          = '0;
+        r.dst          = '0;
+        r.sport        = '0;
+        r.proto        = '0;
+        r.dscp         = '0;
+        r.tcp_flags    = '0;
+        r.inport       = '0;
+        r.flags        = '0;
+        r.dport.care   = 1'b1;
+        r.dport.lo     = 16'(sets[stride_first].values[j]);
+        r.dport.hi     = 16'(sets[stride_first].values[j]);
+        rules.push_back(r);
+      end
+      graph.hash_bias = 8.0;
+      compile_table(rules, 1'b0, 6, "strided ports");
+      graph.hash_bias = 1.0;
+      if (graph.st_hash.sum() == 0) fail("strided ports built without a hash node");
+      if (graph.st_collided.sum() != 0) fail("strided ports left colliding values");
+      load();
+      for (int i = 0; i < 400; i++) begin
+        bw_acl_key_t k;
+        k = gen.key_for(rules[rng.range(0, rules.size() - 1)], rng.chance(20));
+        if (rng.chance(15)) k.dport = k.dport + 16'(rng.range(1, 3));
+        send(1'b0, 6, 1'b1, k);
+      end
+      inject(6, "desc", 1, 120, 1'b1);
+      inject(6, "desc", 2, 120, 1'b1);
+    end
   endtask
 
   // Writes and reads for the ECMP banks, past the FIFO depth, and slots
@@ -1140,6 +1390,9 @@ module tb_acl;
       for (int level = 4; level < ACL_LEVELS; level++) deep_hash(level + 1, level);
       for (int level = 1; level < 4; level++) deep_hash(level + 8, level);
       write_between(12);
+      kind_mismatch();
+    end else if (mode == "hash_sets") begin
+      hash_sets();
     end else begin
       random_rules(rule_count, lookup_count);
     end
