@@ -27,13 +27,15 @@ module bw_fv_bank #(
   import bw_pkg::*;
 
   // Banks of the stage test build with no stage, one address stage, two
-  // address stages, and a read stage with the correction stage
+  // address stages, and a read stage with the correction stage: the hash
+  // descriptors of ACL levels 0 and 1, the IPv6 walk array of trie stage 2
+  // and the IPv6 prefix array of stage 1
   function automatic int unit_bank(input int unit);
     case (unit)
-      0:       return int'(BK_LPM_N1);
-      1:       return int'(BK_PROFILE);
-      2:       return int'(BK_LPM_N1) + 1;
-      default: return int'(BK_VRF);
+      0:       return int'(bk_acl_desc(0));
+      1:       return int'(bk_acl_desc(1));
+      2:       return int'(bk_lpm_node(2, 1'b1));
+      default: return int'(bk_lpm_pfx(1, 1'b1));
     endcase
   endfunction
 

@@ -78,12 +78,14 @@ module bw_fv_version #(
 
   // Banks whose rows belong to one version or carry live bits per version,
   // taken from the bank tables of the interface specification and the LPM
-  // unit specification
+  // unit specification. The trie node arrays of both families are copy on
+  // write and stay out.
   function automatic logic shared_bank(input logic [BANK_W-1:0] bank);
     return (bank == BK_PROFILE) || (bank == BK_VRF) || (bank == BK_LPM_L0) ||
         (bank == BK_LPM_L0P) || (bank == BK_ACL_ROOT) ||
         (bank >= BK_EM_H0 && bank <= BK_EM_FSTASH) ||
-        (bank >= BK_ECMP0 && bank <= BANK_W'(int'(BK_ECMP0) + ECMP_STAGES - 1));
+        (bank >= BK_ECMP0 && bank <= BANK_W'(int'(BK_ECMP0) + ECMP_STAGES - 1)) ||
+        (bank >= BK_ACL_DESC0 && bank <= BANK_W'(int'(BK_ACL_DESC0) + ACL_LEVELS - 1));
   endfunction
 
   // ===========================================================================

@@ -77,10 +77,10 @@ module tb_fv_bank;
 
   function automatic logic [BANK_W-1:0] unit_bank(input int unit);
     case (unit)
-      0:       return BK_LPM_N1;
-      1:       return BK_PROFILE;
-      2:       return BANK_W'(int'(BK_LPM_N1) + 1);
-      default: return BK_VRF;
+      0:       return bk_acl_desc(0);
+      1:       return bk_acl_desc(1);
+      2:       return bk_lpm_node(2, 1'b1);
+      default: return bk_lpm_pfx(1, 1'b1);
     endcase
   endfunction
 

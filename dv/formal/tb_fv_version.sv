@@ -204,7 +204,9 @@ module tb_fv_version;
   // Banks that exist in the minimum build, and EM banks that can take a move
   // from each other
   function automatic logic [BANK_W-1:0] random_bank();
-    return BANK_W'($urandom_range(int'(BK_ECMP0)));
+    int bank;
+    do bank = $urandom_range(NUM_BANKS - 1); while (bank_op_depth(BW_CFG_MIN, bank) == 0);
+    return BANK_W'(bank);
   endfunction
 
   function automatic logic [127:0] header(input logic [7:0] opcode, input logic [BANK_W-1:0] bank,

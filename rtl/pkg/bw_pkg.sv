@@ -1071,6 +1071,10 @@ package bw_pkg;
       int'(BK_ACL_ROOT):      return '{addr: 2'd1, read: 2'd0, ecc: 1'b0};
       int'(BK_ACL_NODE0) + 1: return '{addr: 2'd1, read: 2'd1, ecc: 1'b0};
       int'(BK_ACL_HASH0) + 2: return '{addr: 2'd0, read: 2'd2, ecc: 1'b0};
+      int'(BK_LPM_V6N1) + 1:  return '{addr: 2'd2, read: 2'd0, ecc: 1'b0};
+      int'(BK_LPM_V6P1):      return '{addr: 2'd0, read: 2'd1, ecc: 1'b1};
+      int'(BK_LPM_V6P1) + 1:  return '{addr: 2'd1, read: 2'd2, ecc: 1'b0};
+      int'(BK_ACL_DESC0) + 1: return '{addr: 2'd1, read: 2'd0, ecc: 1'b0};
       default:                ;
     endcase
     if (bank >= int'(BK_ACL_LEAF0) && bank < int'(BK_ECMP0))

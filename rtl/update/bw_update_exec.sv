@@ -510,9 +510,9 @@ module bw_update_exec #(
   // Events
   // ===========================================================================
 
-  // Header fields that execution does not look at, and banks beyond the last
+  // Header fields that execution does not look at
   logic unused_fields;
-  assign unused_fields = ^{cmd.rsvd0, cmd.len, cmd.rsvd1, cmd.rsvd2, done_i[BANKS-1:NUM_BANKS]};
+  assign unused_fields = ^{cmd.rsvd0, cmd.len, cmd.rsvd1, cmd.rsvd2};
 
   assign commit_o      = commit;
   assign write_o       = push && (push_kind == MOP_WRITE);

@@ -25,6 +25,7 @@ module tb_ecc;
     cfg.lpm_n3_aw    = 1;
     cfg.lpm_deep_aw  = 1;
     cfg.lpm_res_aw   = 3;
+    cfg.acl_desc_aw  = 1;
     return cfg;
   endfunction
 
@@ -109,14 +110,14 @@ module tb_ecc;
       2:      return 2 ** (2 + CFG.vrf_bits + 8);
       3:      return 2 ** CFG.lpm_n1_aw;
       4:      return 2 ** CFG.lpm_n2_aw;
-      5:      return 2 ** CFG.lpm_n3_aw;
+      5, 17:  return 0;
       18:     return 2 ** CFG.lpm_res_aw;
       19, 20: return 4 * (2 ** CFG.em_host_aw);
       21, 22: return 4 * (2 ** CFG.em_flow_aw);
       23, 24: return CFG.em_stash;
       25:     return 2 * CFG.acl_tables;
       default: begin
-        if (bank >= 6 && bank <= 17) return 2 ** CFG.lpm_deep_aw;
+        if (bank >= 6 && bank <= 16) return 2 ** CFG.lpm_deep_aw;
         if (bank >= 26 && bank <= 33) return 2 ** CFG.acl_node_aw;
         if (bank >= 34 && bank <= 41) return 2 ** CFG.acl_hash_aw;
         if (bank >= 42 && bank <= 49) return 2 ** CFG.acl_leaf_aw;
@@ -126,6 +127,8 @@ module tb_ecc;
         if (bank == 56) return 2 ** CFG.lpm_n2_aw;
         if (bank == 57) return 2 ** CFG.lpm_n3_aw;
         if (bank >= 58 && bank <= 69) return 2 ** CFG.lpm_deep_aw;
+        if (bank >= 70 && bank <= 75) return 2 ** CFG.lpm_deep_aw;
+        if (bank >= 76 && bank <= 83) return 2 * (2 ** CFG.acl_desc_aw);
         return 0;
       end
     endcase
@@ -425,7 +428,6 @@ module tb_ecc;
   task automatic check_position();
     int n;
     int last_bank;
-    int absent;
     int outside[$];
     build_order();
     injected.delete();
@@ -468,13 +470,14 @@ module tb_ecc;
     repeat (40) @(posedge clk);
     responder_on = 1'b0;
 
-    // outside the build: an address past the end, then the lowest absent
-    // bank, the first code past the banks, the first past the slot mask and
+    // outside the build: an address past the end, then every absent bank,
+    // the first code past the banks, the first past the slot mask and
     // BK_NONE
     last_bank = order_bank[words_per_pass-1];
-    absent    = -1;
-    for (int b = NUM_BANKS - 1; b >= 0; b--) if (depth_of(b) == 0) absent = b;
-    outside = '{absent, NUM_BANKS, BANKS, (1 << BANK_W) - 1};
+    for (int b = 0; b < NUM_BANKS; b++) if (depth_of(b) == 0) outside.push_back(b);
+    outside.push_back(NUM_BANKS);
+    outside.push_back(BANKS);
+    outside.push_back((1 << BANK_W) - 1);
     for (int k = 0; k <= outside.size(); k++) begin
       if (k == 0) set_position(last_bank, depth_of(last_bank));
       else set_position(outside[k-1], 0);
@@ -762,8 +765,24 @@ module tb_ecc;
     want = '{'{dbe: 1'b0, bank: 2, addr: 'h44}, '{dbe: 1'b1, bank: 2, addr: 'h44}};
     order_expect("word logged correctable, then uncorrectable", want);
 
+    // the new banks: an IPv6 walk array and a descriptor bank of one source,
+    // then an IPv6 prefix array alone
+    events            = '0;
+    events[4].sbe[70] = 1'b1;
+    events[4].dbe[83] = 1'b1;
+    events[4].bank    = BANK_W'(83);
+    events[4].addr    = ADDR_W'('h3);
+    order_cycle(events, 1'b0);
+    events            = '0;
+    events[1].sbe[75] = 1'b1;
+    events[1].bank    = BANK_W'(75);
+    events[1].addr    = ADDR_W'('h1);
+    order_cycle(events, 1'b0);
+    want = '{'{dbe: 1'b1, bank: 83, addr: 'h3}, '{dbe: 1'b0, bank: 75, addr: 'h1}};
+    order_expect("descriptor bank over an IPv6 walk array, then an IPv6 prefix array", want);
+
     check_counts();
-    $display("log order: 3 directed cases, %0d failed checks", order_errors);
+    $display("log order: 4 directed cases, %0d failed checks", order_errors);
     repeats = 0;
   endtask
 

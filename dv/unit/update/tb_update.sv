@@ -185,7 +185,9 @@ module tb_update;
     return (WORD_W'(1) << bank_width(bank)) - WORD_W'(1);
   endfunction
 
-  // Stage at which each bank sits, in cycles after the slot is granted
+  // Stage at which each bank sits, in cycles after the slot is granted. The
+  // IPv6 arrays of trie stages 1 to 3 sit beside the IPv4 ones, and each
+  // hash descriptor bank beside the node bank of its level.
   function automatic int bank_delay(input int b);
     if (b <= 2) return 12 + b;
     if (b < int'(BK_LPM_RES)) return 14 + 2 * (b - 3);
@@ -195,6 +197,9 @@ module tb_update;
     if (b < int'(BK_ACL_HASH0)) return 16 + 4 * (b - int'(BK_ACL_NODE0));
     if (b < int'(BK_ACL_LEAF0)) return 17 + 4 * (b - int'(BK_ACL_HASH0));
     if (b < int'(BK_ECMP0)) return 48;
+    if (b >= int'(BK_LPM_V6N1) && b < int'(BK_LPM_V6P1)) return 13 + 2 * (b - int'(BK_LPM_V6N1));
+    if (b >= int'(BK_LPM_V6P1) && b < int'(BK_ACL_DESC0)) return 16 + 2 * (b - int'(BK_LPM_V6P1));
+    if (b >= int'(BK_ACL_DESC0)) return 16 + 4 * (b - int'(BK_ACL_DESC0));
     return 62;
   endfunction
 
@@ -703,9 +708,10 @@ module tb_update;
 
   task automatic test_write_read();
     logic [BANK_W-1:0] banks [$];
-    banks = '{BK_PROFILE, BK_VRF, BK_LPM_L0, BK_LPM_N1, bk_lpm_node(15), BK_LPM_RES, BK_EM_H0,
-              BK_EM_F1, BK_EM_HSTASH, BK_ACL_ROOT, bk_acl_node(7), bk_acl_hash(0),
-              bk_acl_leaf(3), BK_ECMP0};
+    banks = '{BK_PROFILE, BK_VRF, BK_LPM_L0, BK_LPM_N1, bk_lpm_node(14, 1'b1), BK_LPM_RES,
+              BK_EM_H0, BK_EM_F1, BK_EM_HSTASH, BK_ACL_ROOT, bk_acl_node(7), bk_acl_hash(0),
+              bk_acl_leaf(3), BK_ECMP0, bk_lpm_node(1, 1'b1), bk_lpm_node(3, 1'b1),
+              bk_lpm_pfx(2, 1'b1), bk_lpm_pfx(15, 1'b1), bk_acl_desc(0), bk_acl_desc(7)};
     foreach (banks[i]) begin
       add_write(banks[i], 20'(i % 3 + 1), random_word(banks[i]));
       add_write(banks[i], '0, random_word(banks[i]));
@@ -728,6 +734,14 @@ module tb_update;
     send_batch();
     sync();
     check_readback();
+    // the same between a descriptor bank and an IPv6 walk array
+    add_read(bk_acl_desc(7), 20'd1);
+    add_read(bk_lpm_node(1, 1'b1), 20'd1);
+    add_read(bk_acl_desc(0), 20'd1);
+    add_read(BK_PROFILE, '0);
+    send_batch();
+    sync();
+    check_readback();
   endtask
 
   task automatic test_malformed();
@@ -747,23 +761,40 @@ module tb_update;
     // one ECMP bank at four members
     batch.push_back(header(OP_READ, BK_ECMP0 + 7'd1, '0, 0));
     sync_error(ERR_BANK, base + 4);
+    // the walk arrays that no build has, IPv4 stage 3 and stage 15, with
+    // their data words dropped
+    batch.push_back(header(OP_WRITE, 7'd5, '0, bank_beats(7'd5)));
+    repeat (bank_beats(7'd5)) batch.push_back('1);
+    sync_error(ERR_BANK, base + 5);
+    batch.push_back(header(OP_READ, 7'd17, '0, 0));
+    sync_error(ERR_BANK, base + 6);
     batch.push_back(header(OP_WRITE, BK_PROFILE, 20'(2 * CFG.ports), bank_beats(BK_PROFILE)));
     batch.push_back('1);
-    sync_error(ERR_ADDR, base + 5);
-    batch.push_back(header(OP_WRITE, bk_lpm_node(1), '0, 5));
+    sync_error(ERR_ADDR, base + 7);
+    // the row past each new kind of bank
+    batch.push_back(header(OP_READ, bk_acl_desc(3), 20'(2 << CFG.acl_desc_aw), 0));
+    sync_error(ERR_ADDR, base + 8);
+    batch.push_back(header(OP_WRITE, bk_lpm_pfx(3, 1'b1), 20'(1 << CFG.lpm_deep_aw),
+                           bank_beats(bk_lpm_pfx(3, 1'b1))));
+    repeat (bank_beats(bk_lpm_pfx(3, 1'b1))) batch.push_back('1);
+    sync_error(ERR_ADDR, base + 9);
+    batch.push_back(header(OP_WRITE, bk_lpm_node(1, 1'b0), '0, 5));
     repeat (5) batch.push_back('1);
-    sync_error(ERR_LEN, base + 6);
+    sync_error(ERR_LEN, base + 10);
+    batch.push_back(header(OP_WRITE, bk_acl_desc(2), '0, 2));
+    repeat (2) batch.push_back('1);
+    sync_error(ERR_LEN, base + 11);
     batch.push_back(header(OP_COMMIT, '0, '0, 1));
     batch.push_back('1);
-    sync_error(ERR_LEN, base + 7);
+    sync_error(ERR_LEN, base + 12);
     batch.push_back(header(OP_MOVE, BK_EM_H0, '0, 0, BK_PROFILE, '0));
-    sync_error(ERR_MOVE, base + 8);
+    sync_error(ERR_MOVE, base + 13);
     batch.push_back(header(OP_MOVE, BK_EM_H0, '0, 0, BK_EM_F0, '0));
-    sync_error(ERR_MOVE, base + 9);
+    sync_error(ERR_MOVE, base + 14);
     batch.push_back(header(OP_MOVE, BK_EM_H0, '0, 0, BK_EM_HSTASH, 20'(CFG.em_stash)));
-    sync_error(ERR_MOVE, base + 10);
+    sync_error(ERR_MOVE, base + 15);
     batch.push_back(header(OP_MOVE, BK_EM_H0, '0, 0, BK_NONE, '0));
-    sync_error(ERR_MOVE, base + 11);
+    sync_error(ERR_MOVE, base + 16);
     // a good command after the dropped ones still decodes
     add_write(BK_VRF, 20'd7, random_word(BK_VRF));
     add_read(BK_VRF, 20'd7);
@@ -852,8 +883,9 @@ module tb_update;
     repeat (100) @(posedge clk);
     // writes of both bank classes proceed during the drain, the second commit waits
     batch.push_back(header(OP_COMMIT, '0, '0, 0));
-    add_write(bk_lpm_node(2), 20'd5, random_word(bk_lpm_node(2)));
+    add_write(bk_lpm_node(2, 1'b1), 20'd5, random_word(bk_lpm_node(2, 1'b1)));
     add_write(BK_PROFILE, 20'd5, random_word(BK_PROFILE));
+    add_write(bk_acl_desc(4), 20'd5, random_word(bk_acl_desc(4)));
     batch.push_back(header(OP_COMMIT, '0, '0, 0));
     send_batch();
     t = 0;
@@ -864,11 +896,14 @@ module tb_update;
     if (epoch != e + 1) fail("commit not taken");
     repeat (200) @(posedge clk);
     if (!status.drain_pending) fail("drain not pending with old headers in flight");
-    if (bank_word(key_of(bk_lpm_node(2), 20'd5)) !== expect_word(key_of(bk_lpm_node(2), 20'd5)))
+    if (bank_word(key_of(bk_lpm_node(2, 1'b1), 20'd5)) !==
+        expect_word(key_of(bk_lpm_node(2, 1'b1), 20'd5)))
       fail("copy-on-write write held by the drain");
     if (bank_word(key_of(BK_PROFILE, 20'd5)) !== expect_word(key_of(BK_PROFILE, 20'd5)))
       fail("version-addressed write held by the drain");
-    if (drain_writes < writes_before + 2) fail("writes during the drain not seen");
+    if (bank_word(key_of(bk_acl_desc(4), 20'd5)) !== expect_word(key_of(bk_acl_desc(4), 20'd5)))
+      fail("descriptor write held by the drain");
+    if (drain_writes < writes_before + 3) fail("writes during the drain not seen");
     if (epoch != e + 1) fail("second commit taken during the drain");
     if (int'(status.drain_wait) <= wait_before) fail("drain_wait did not count");
     hold_results = 1'b0;
@@ -908,6 +943,32 @@ module tb_update;
     sync();
     scrub_write_back(BK_EM_H1, 20'd8, scrub_ret.data, 1'b1);
     sync();
+
+    // a hash descriptor and an IPv6 walk word of stage 3, repaired and cancelled
+    scrub_new_bank(bk_acl_desc(5), 20'(1 << CFG.acl_desc_aw) + 20'd3);
+    scrub_new_bank(bk_lpm_node(3, 1'b1), 20'd77);
+    scrub_new_bank(bk_lpm_pfx(1, 1'b1), 20'd2);
+  endtask
+
+  task automatic scrub_new_bank(input logic [BANK_W-1:0] bank, input logic [ADDR_W-1:0] addr);
+    logic [WORD_W-1:0] w;
+    w = random_word(bank);
+    add_write(bank, addr, w);
+    send_batch();
+    sync();
+    scrub_rd_word(bank, addr);
+    if (scrub_ret.data !== w) fail($sformatf("scrub return of bank %0d wrong", bank));
+    scrub_write_back(bank, addr, w, 1'b0);
+    sync();
+    scrub_rd_word(bank, addr);
+    add_write(bank, addr, random_word(bank));
+    send_batch();
+    sync();
+    scrub_write_back(bank, addr, scrub_ret.data, 1'b1);
+    add_read(bank, addr);
+    send_batch();
+    sync();
+    check_readback();
   endtask
 
   task automatic scrub_rd_word(input logic [BANK_W-1:0] bank, input logic [ADDR_W-1:0] addr);
@@ -982,8 +1043,9 @@ module tb_update;
 
   task automatic test_random(input int rounds);
     logic [BANK_W-1:0] banks [$];
-    banks = '{BK_PROFILE, BK_VRF, BK_LPM_N1, bk_lpm_node(9), BK_LPM_RES, BK_EM_H0, BK_EM_H1,
-              BK_ACL_ROOT, bk_acl_hash(5), bk_acl_leaf(7), BK_ECMP0};
+    banks = '{BK_PROFILE, BK_VRF, BK_LPM_N1, bk_lpm_node(9, 1'b1), BK_LPM_RES, BK_EM_H0, BK_EM_H1,
+              BK_ACL_ROOT, bk_acl_hash(5), bk_acl_leaf(7), BK_ECMP0, bk_lpm_node(2, 1'b1),
+              bk_lpm_pfx(3, 1'b1), bk_acl_desc(1), bk_acl_desc(6)};
     headers_on = 1'b1;
     for (int r = 0; r < rounds; r++) begin
       grant_pct = 5 + $urandom_range(90);
