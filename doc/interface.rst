@@ -304,7 +304,10 @@ Bank    Name            Word                Rows (address)               Version
 0       PROFILE         bw_profile_t        2 x ports {v, port}          Version address
 1       VRF             bw_vrf_word_t       2 x 2^8 {v, vrf}             Version address
 2       LPM_L0          bw_lpm_l0_walk_t    2^18 {v, ipv6, vrf, dst8}    Version address
-3-17    LPM_N1..N15     bw_lpm_walk_t       per configuration            Copy on write
+3, 4    LPM_N1, N2      bw_lpm_walk_t       per configuration            Copy on write
+5       none            absent              0                            none
+6-16    LPM_N4..N14     bw_lpm_walk_t       per configuration            Copy on write
+17      none            absent              0                            none
 18      LPM_RES         bw_route_t          per configuration            Copy on write
 19, 20  EM_H0, EM_H1    bw_em_host_t        buckets x 4 {bucket, way}    Live bits
 21, 22  EM_F0, EM_F1    bw_em_flow_t        buckets x 4 {bucket, way}    Live bits
@@ -317,17 +320,28 @@ Bank    Name            Word                Rows (address)               Version
 50-53   ECMP0..3        bw_member_word_t    2 x 1,024 {v, group}         Version address
 54      LPM_L0P         bw_lpm_l0_pfx_t     2^18 {v, ipv6, vrf, dst8}    Version address
 55-69   LPM_P1..P15     bw_lpm_pfx_t        per configuration            Copy on write
+70-72   LPM_V6N1..V6N3  bw_lpm_walk_t       2^lpm_deep_aw                Copy on write
+73-75   LPM_V6P1..V6P3  bw_lpm_pfx_t        2^lpm_deep_aw                Copy on write
+76-83   ACL_DESC0..7    bw_acl_desc_t       2 x 2^acl_desc_aw {v, desc}  Version address
 ======  ==============  ==================  ===========================  ================
 
-Only the ECMP banks needed for the configuration's member count exist
-(ceil(members / 8)). Banks 54 to 69 are the trie prefix arrays of level 0
-and stages 1 to 15, and each has the rows of the walk array of its level
-(LPM section 3). Numbers 70 to 127 name no bank, and 127 (``BK_NONE``)
-stands for no bank inside the block. A command that names an absent bank
-is refused, and the scrubber skips it. Software writes the version that is
-not current, and writes copy-on-write words only into free space. The
-children of a trie node must lie inside one aligned walk tile of their
-stage (LPM section 6.1).
+Banks 2 to 17 and 54 to 69 are the trie walk and prefix arrays of level 0
+and stages 1 to 15 (LPM section 3). Stages 1 to 3 keep one walk array and
+one prefix array per family. The IPv4 arrays are banks 3, 4 and 55 to 57,
+and the IPv6 arrays are banks 70 to 75, with the rows of the deep arrays.
+Stages 4 to 15 hold IPv6 nodes only. The last walk level of each family
+steers nothing, so the IPv4 walk array of stage 3 (bank 5) and the walk
+array of stage 15 (bank 17) exist in no build. Every prefix array has the
+rows of its stage and family (2^lpm_n3_aw for bank 57 and 2^lpm_deep_aw for
+bank 69), whether or not its walk array exists. Banks 76 to 83 hold the hash descriptors of ACL levels
+0 to 7, addressed by the version and the descriptor index of a hash pointer
+(ACL section 3). Only the ECMP banks needed for the configuration's member
+count exist (ceil(members / 8)). Numbers 84 to 127 name no bank, and 127
+(``BK_NONE``) stands for no bank inside the block. A command that names an
+absent bank is refused, and the scrubber skips it. Software writes the
+version that is not current, and writes copy-on-write words only into free
+space. The children of a trie node must lie inside one aligned walk tile of
+their stage (LPM section 6.1).
 
 9. Commands, commits and drain
 ==============================
@@ -411,7 +425,8 @@ follows, and the epoch returns to 0.
 =============
 
 The registers are given in the register section. Software sees them through
-``sw/bw_regs.h``.
+``sw/bw_regs.h``, which also gives the bank numbers of section 8 and the
+bank count that CONFIG6 reports.
 
 13. Where requests meet
 =======================

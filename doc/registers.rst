@@ -48,6 +48,7 @@ Offset     Name             Access  Reset         Content
 0x03C      WRITES           RO      0x00000000    Table writes executed
 0x040      IRQ_STATUS       W1C     0x00000000    Interrupt causes
 0x044      IRQ_ENABLE       RW      0x00000000    Interrupt enables
+0x048      CONFIG6          RO      build         ACL descriptor address width, banks
 0x080      TOEPLITZ_KEY0    RW      0x6d5a56da    Key bytes 0 to 3
 0x084      TOEPLITZ_KEY1    RW      0x255b0ec2    Key bytes 4 to 7
 0x088      TOEPLITZ_KEY2    RW      0x4167253d    Key bytes 8 to 11
@@ -85,7 +86,10 @@ Offset     Name             Access  Reset         Content
 -----------------
 
 The CONFIG registers report the sizes of the build from ``bw_cfg_t``. Each
-field is the value of the struct member named in the table below.
+field is the value of the struct member named in the table below, except
+the bank count of CONFIG6, which is ``NUM_BANKS`` of ``bw_pkg`` (84). Bank
+numbers from 0 to one less than the count are listed in the interface
+specification, section 8, and the rows of each follow from these fields.
 
 ========  ======  ========================
 Register  Bits    Member
@@ -111,6 +115,8 @@ CONFIG5   7:0     acl_node_aw
 CONFIG5   15:8    acl_hash_aw
 CONFIG5   23:16   acl_leaf_aw
 CONFIG5   31:24   rb_queue_depth
+CONFIG6   7:0     acl_desc_aw
+CONFIG6   15:8    bank count (``NUM_BANKS``)
 ========  ======  ========================
 
 3.2 Version, control and status

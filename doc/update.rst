@@ -50,7 +50,7 @@ Port                   Dir    Type                     Description
 ``s_axi_*``            both   AXI4                     Command port, 128-bit data, ``AXI_AW`` = 16
 ``init_done_i``        in     logic                    Table initialization finished
 ``mslot_req_o``        out    logic                    A maintenance slot is wanted
-``mslot_mask_o``       out    logic [71:0]             Banks with an operation bound to that slot
+``mslot_mask_o``       out    logic [83:0]             Banks with an operation bound to that slot
 ``mslot_grant_i``      in     logic                    Admission issues the slot this cycle
 ``epoch_o``            out    logic [15:0]             Current epoch, version = ``epoch_o[0]``
 ``hdr_admit_i``        in     logic                    A header is admitted
@@ -58,7 +58,7 @@ Port                   Dir    Type                     Description
 ``res_push_i``         in     logic                    A result leaves final resolution
 ``res_version_i``      in     logic                    Its version
 ``mop_o``              out    ``bw_mop_t``             Table operation, at most one per cycle
-``done_i``             in     logic [71:0]             Bank executes an operation this cycle
+``done_i``             in     logic [83:0]             Bank executes an operation this cycle
 ``rd_ret_i``           in     ``bw_rd_ret_t``          Maintenance read return
 ``scrub_rd_i``         in     ``bw_scrub_rd_t``        Scrub read request, held until acknowledged
 ``scrub_rd_ack_o``     out    logic                    Scrub read bound this cycle
@@ -172,8 +172,9 @@ A malformed command is dropped together with its ``len`` data words,
 ``status_o.cmd_err_code`` records the reason and ``evt_o.cmd_err`` pulses.
 The checks are made in the order of the table, and the first failing one gives
 the code. Bank depths follow the configuration as given in the interface
-section, and an ECMP bank exists only below ceil(``CFG.ecmp_members`` / 8).
-The numbers 70 to 127 name no bank.
+section. An ECMP bank exists only below ceil(``CFG.ecmp_members`` / 8), and
+the trie walk arrays 5 and 17 exist in no build. Such a bank has depth zero
+and is refused like the numbers 84 to 127, which name no bank.
 
 ======  ===============  ====================================================
 Code    Name             Reason
@@ -456,15 +457,20 @@ Scenario                  Checks
 ========================  ======================================================
 ``test_first_cycle``      Readies low in reset, a write waiting at release
 ``test_before_init``      Commands queued, not executed, before ``init_done_i``
-``test_write_read``       Every bank class written and read back, reads to
-                          shallow and deep banks back to back
+``test_write_read``       Every bank class written and read back, the IPv6
+                          trie arrays and the hash descriptor banks among
+                          them, reads to shallow and deep banks back to back
 ``test_malformed``        Each error code, bank numbers past the last bank,
-                          dropped data words, recovery
+                          the absent walk arrays 5 and 17, the row past a
+                          descriptor bank and an IPv6 prefix array, dropped
+                          data words, recovery
 ``test_slverr``           WRAP, size, window, partial strobes, empty read-back
-``test_commit_drain``     Drain with held headers, copy-on-write and
-                          version-addressed writes proceed, a second commit
-                          waits, counters
-``test_scrub``            Write-back bound, write-back cancelled by a later write
+``test_commit_drain``     Drain with held headers, copy-on-write,
+                          version-addressed and descriptor writes proceed, a
+                          second commit waits, counters
+``test_scrub``            Write-back bound, write-back cancelled by a later
+                          write, both also on a descriptor bank and two IPv6
+                          trie arrays, each read back afterwards
 ``test_move``             Move under traffic, poisoned copy of a bad source
 ``test_random``           Random writes, reads, commits and moves under traffic
 ``test_reset_mid_burst``  Reset in mid-burst, then normal operation

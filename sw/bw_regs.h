@@ -27,6 +27,7 @@
 #define BW_REG_WRITES           0x03Cu
 #define BW_REG_IRQ_STATUS       0x040u
 #define BW_REG_IRQ_ENABLE       0x044u
+#define BW_REG_CONFIG6          0x048u
 #define BW_REG_TOEPLITZ_KEY(n)  (0x080u + 4u * (n))   /* n = 0 to 9 */
 #define BW_REG_ADMIT_LO         0x100u
 #define BW_REG_ADMIT_HI         0x104u
@@ -69,6 +70,38 @@
 #define BW_TOEPLITZ_KEY7_RESET  0x8030f20cu
 #define BW_TOEPLITZ_KEY8_RESET  0x6a42b73bu
 #define BW_TOEPLITZ_KEY9_RESET  0xbeac01fau
+
+/* =============================================================================
+ * Bank numbers, as ECC_LOG_HEAD, ECC_COUNT_SEL, SCRUB_POS and command words
+ * carry them
+ * ============================================================================= */
+
+#define BW_BANKS                84u
+#define BW_BANK_PROFILE         0u
+#define BW_BANK_VRF             1u
+#define BW_BANK_LPM_L0          2u
+#define BW_BANK_LPM_N(stage)    (2u + (stage))   /* stages 1, 2 (IPv4) and 4 to 14 */
+#define BW_BANK_LPM_RES         18u
+#define BW_BANK_EM_H0           19u
+#define BW_BANK_EM_H1           20u
+#define BW_BANK_EM_F0           21u
+#define BW_BANK_EM_F1           22u
+#define BW_BANK_EM_HSTASH       23u
+#define BW_BANK_EM_FSTASH       24u
+#define BW_BANK_ACL_ROOT        25u
+#define BW_BANK_ACL_NODE(level) (26u + (level))  /* level 0 to 7 */
+#define BW_BANK_ACL_HASH(level) (34u + (level))
+#define BW_BANK_ACL_LEAF(slot)  (42u + (slot))   /* slot 0 to 7 */
+#define BW_BANK_ECMP(stage)     (50u + (stage))  /* stage 0 to 3 */
+#define BW_BANK_LPM_L0P         54u
+#define BW_BANK_LPM_P(stage)    (54u + (stage))  /* stages 1 to 3 (IPv4) and 4 to 15 */
+#define BW_BANK_LPM_V6N(stage)  (69u + (stage))  /* stage 1 to 3 */
+#define BW_BANK_LPM_V6P(stage)  (72u + (stage))  /* stage 1 to 3 */
+#define BW_BANK_ACL_DESC(level) (76u + (level))  /* level 0 to 7 */
+
+/* walk arrays that no build has: IPv4 stage 3 and stage 15 */
+#define BW_BANK_ABSENT_V4N3     5u
+#define BW_BANK_ABSENT_N15      17u
 
 /* =============================================================================
  * Fields
@@ -127,6 +160,12 @@
 #define BW_CONFIG5_ACL_LEAF_AW_MASK     0x00FF0000u
 #define BW_CONFIG5_RB_QUEUE_SHIFT       24u
 #define BW_CONFIG5_RB_QUEUE_MASK        0xFF000000u
+
+/* CONFIG6 */
+#define BW_CONFIG6_ACL_DESC_AW_SHIFT    0u
+#define BW_CONFIG6_ACL_DESC_AW_MASK     0x000000FFu
+#define BW_CONFIG6_BANKS_SHIFT          8u
+#define BW_CONFIG6_BANKS_MASK           0x0000FF00u
 
 /* VERSION */
 #define BW_VERSION_MINOR_SHIFT          0u

@@ -73,6 +73,7 @@ module bw_csr_stats #(
   localparam logic [AXIL_AW-1:0] A_WRITES = 'h03C;
   localparam logic [AXIL_AW-1:0] A_IRQ_STATUS = 'h040;
   localparam logic [AXIL_AW-1:0] A_IRQ_ENABLE = 'h044;
+  localparam logic [AXIL_AW-1:0] A_CONFIG6 = 'h048;
   localparam logic [AXIL_AW-1:0] A_TKEY0 = 'h080;
   localparam logic [AXIL_AW-1:0] A_ADMIT_LO = 'h100;
   localparam logic [AXIL_AW-1:0] A_ADMIT_HI = 'h104;
@@ -143,6 +144,7 @@ module bw_csr_stats #(
   localparam logic [31:0] CONFIG5_VALUE = config_word(
       CFG.rb_queue_depth, CFG.acl_leaf_aw, CFG.acl_hash_aw, CFG.acl_node_aw
   );
+  localparam logic [31:0] CONFIG6_VALUE = config_word(0, 0, NUM_BANKS, CFG.acl_desc_aw);
 
   // ===========================================================================
   // AXI4-Lite channels
@@ -271,7 +273,7 @@ module bw_csr_stats #(
       A_SCRUB_POS:     sel_scrub_pos = 1'b1;
 
       // Writes to read-only registers are ignored and answered OKAY
-      A_ID, A_VERSION, A_CONFIG0, A_CONFIG1, A_CONFIG2, A_CONFIG3, A_CONFIG4, A_CONFIG5, A_STATUS, A_EPOCH,
+      A_ID, A_VERSION, A_CONFIG0, A_CONFIG1, A_CONFIG2, A_CONFIG3, A_CONFIG4, A_CONFIG5, A_CONFIG6, A_STATUS, A_EPOCH,
       A_SEQ_DONE, A_CMD_ERR, A_DRAIN_COUNT, A_DRAIN_WAIT, A_WRITES, A_ADMIT_LO, A_ADMIT_HI, A_RESULT_LO,
       A_RESULT_HI, A_MSLOT_LO, A_MSLOT_HI, A_ECC_LOG_HEAD, A_ECC_LOG_STATUS, A_ECC_COUNT, A_SCRUB_PASSES,
       A_RULE_CNT_LO, A_RULE_CNT_HI:
@@ -517,6 +519,7 @@ module bw_csr_stats #(
       A_CONFIG3:        rd_value = CONFIG3_VALUE;
       A_CONFIG4:        rd_value = CONFIG4_VALUE;
       A_CONFIG5:        rd_value = CONFIG5_VALUE;
+      A_CONFIG6:        rd_value = CONFIG6_VALUE;
       A_CTRL:           rd_value = {30'd0, scrub_en_o, admit_en_o};
       A_STATUS: begin
         rd_value[0]     = init_done_i;

@@ -21,6 +21,7 @@ module tb_csr_stats;
   localparam int R_CONFIG3 = 'h014;
   localparam int R_CONFIG4 = 'h018;
   localparam int R_CONFIG5 = 'h01C;
+  localparam int R_CONFIG6 = 'h048;
   localparam int R_CTRL = 'h020;
   localparam int R_STATUS = 'h024;
   localparam int R_EPOCH = 'h028;
@@ -48,7 +49,7 @@ module tb_csr_stats;
   localparam int R_RULE_CNT_LO = 'h304;
   localparam int R_RULE_CNT_HI = 'h308;
 
-  localparam int HOLES[9] = '{'h048, 'h07C, 'h0A8, 'h118, 'h1C8, 'h21C, 'h30C, 'h400, 'hFFC};
+  localparam int HOLES[9] = '{'h04C, 'h07C, 'h0A8, 'h118, 'h1C8, 'h21C, 'h30C, 'h400, 'hFFC};
   localparam int PAIRS[5] = '{200, 201, 300, 301, 302};
   localparam int POOL[5] = '{600, 601, 602, 603, 604};
 
@@ -360,6 +361,7 @@ module tb_csr_stats;
     rd_check(R_CONFIG3, {8'(CFG.lpm_deep_aw), 8'(CFG.lpm_n3_aw), 8'(CFG.lpm_n2_aw), 8'(CFG.lpm_n1_aw)});
     rd_check(R_CONFIG4, {8'(CFG.em_stash), 8'(CFG.em_flow_aw), 8'(CFG.em_host_aw), 8'(CFG.lpm_res_aw)});
     rd_check(R_CONFIG5, {8'(CFG.rb_queue_depth), 8'(CFG.acl_leaf_aw), 8'(CFG.acl_hash_aw), 8'(CFG.acl_node_aw)});
+    rd_check(R_CONFIG6, {16'd0, 8'd84, 8'(CFG.acl_desc_aw)});
     rd_check(R_CTRL, 32'h1);
     rd_check(R_IRQ_ENABLE, 32'h0);
     rd_check(R_IRQ_STATUS, 32'h0);

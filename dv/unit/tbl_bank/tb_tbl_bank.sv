@@ -8,9 +8,9 @@ module tb_tbl_bank;
   // The stage build holds the banks that BW_STAGE_TEST gives stages, the
   // plain build bank 21 without them.
 `ifdef BW_STAGE_TEST
-  localparam int BENCHES = 8;
-  localparam int BANKS[BENCHES] = '{0, 4, 1, 36, 2, 18, 126, 126};
-  localparam int COLUMNS[BENCHES] = '{1, 1, 1, 1, 1, 1, 1, 4};
+  localparam int BENCHES = 10;
+  localparam int BANKS[BENCHES] = '{0, 4, 1, 36, 2, 18, 126, 126, 74, 77};
+  localparam int COLUMNS[BENCHES] = '{1, 1, 1, 1, 1, 1, 1, 4, 1, 1};
 `else
   localparam int BENCHES = 2;
   localparam int BANKS[BENCHES] = '{21, 21};
