@@ -111,39 +111,45 @@ scrubber on a word (see the register map, section 3.6).
 ---------------
 
 The depth of each bank, in operation addresses, is given below. A bank with
-depth zero is absent and is skipped, and the numbers 70 to 127 name no bank.
-The function ``bank_depth`` in ``bw_ecc_scrub`` holds the same table.
+depth zero is absent and is skipped, and the numbers 84 to 127 name no bank.
+The walk arrays 5 and 17 are absent in every build. The scrubber takes its
+depths from ``bank_op_depth`` of ``bw_pkg``, which follows the same table.
 
-==================  ===========  ==============================================
-Bank                Ids          Depth
-==================  ===========  ==============================================
-PROFILE             0            2 x ports
-VRF                 1            2 x 2^vrf_bits
-LPM_L0              2            2^(2 + vrf_bits + 8)
-LPM node 1 to 3     3 to 5       2^lpm_n1_aw, 2^lpm_n2_aw, 2^lpm_n3_aw
-LPM node 4 to 15    6 to 17      2^lpm_deep_aw
-LPM_RES             18           2^lpm_res_aw
-EM host choice      19, 20       4 x 2^em_host_aw (address {bucket, way})
-EM flow choice      21, 22       4 x 2^em_flow_aw (address {bucket, way})
-EM stashes          23, 24       em_stash
-ACL_ROOT            25           2 x acl_tables
-ACL node            26 to 33     2^acl_node_aw
-ACL hash            34 to 41     2^acl_hash_aw
-ACL leaf            42 to 49     2^acl_leaf_aw
-ECMP stage s        50 + s       2 x ecmp_groups for s below ceil(ecmp_members / 8), else 0
-LPM_L0P             54           2^(2 + vrf_bits + 8)
-LPM prefix 1 to 3   55 to 57     2^lpm_n1_aw, 2^lpm_n2_aw, 2^lpm_n3_aw
-LPM prefix 4 to 15  58 to 69     2^lpm_deep_aw
-==================  ===========  ==============================================
+======================  ========  ==========================================================
+Bank                    Ids       Depth
+======================  ========  ==========================================================
+PROFILE                 0         2 x ports
+VRF                     1         2 x 2^vrf_bits
+LPM_L0                  2         2^(2 + vrf_bits + 8)
+LPM IPv4 node 1, 2      3, 4      2^lpm_n1_aw, 2^lpm_n2_aw
+LPM IPv4 node 3         5         0
+LPM node 4 to 14        6 to 16   2^lpm_deep_aw
+LPM node 15             17        0
+LPM_RES                 18        2^lpm_res_aw
+EM host choice          19, 20    4 x 2^em_host_aw (address {bucket, way})
+EM flow choice          21, 22    4 x 2^em_flow_aw (address {bucket, way})
+EM stashes              23, 24    em_stash
+ACL_ROOT                25        2 x acl_tables
+ACL node                26 to 33  2^acl_node_aw
+ACL hash                34 to 41  2^acl_hash_aw
+ACL leaf                42 to 49  2^acl_leaf_aw
+ECMP stage s            50 + s    2 x ecmp_groups for s below ceil(ecmp_members / 8), else 0
+LPM_L0P                 54        2^(2 + vrf_bits + 8)
+LPM IPv4 prefix 1 to 3  55 to 57  2^lpm_n1_aw, 2^lpm_n2_aw, 2^lpm_n3_aw
+LPM prefix 4 to 15      58 to 69  2^lpm_deep_aw
+LPM IPv6 node 1 to 3    70 to 72  2^lpm_deep_aw
+LPM IPv6 prefix 1 to 3  73 to 75  2^lpm_deep_aw
+ACL descriptor          76 to 83  2 x 2^acl_desc_aw (address {version, desc})
+======================  ========  ==========================================================
 
 The words in one pass are listed below for the shipped builds.
 
 ==============  ================
 Build           Words per pass
 ==============  ================
-BW_CFG_MIN      606,888
-BW_CFG_DEFAULT  971,432
-BW_CFG_MAX      1,745,576
+BW_CFG_MIN      608,168
+BW_CFG_DEFAULT  959,656
+BW_CFG_MAX      1,762,472
 ==============  ================
 
 4.3 Read return and walk cadence
@@ -163,26 +169,27 @@ The access cycles follow from the pipeline points of ``bw_pkg`` and the
 bank latencies of the build. They are counted from the cycle in which the
 slot is issued, as the pipeline points are counted from the cycle in which
 a header is accepted, and are listed in the following table. D(b) is the
-level latency of a trie walk bank (its LAT, LPM section 4.1), G
-the lag of the best match (``lpm_lag``), and a(k)
+level latency of a trie walk bank (its LAT, LPM section 4.1), and a(k)
 and h(k) are the node and hash read cycles of the ACL walk with t = t_key
-(ACL section 3.2).
+(ACL section 3.2). The two walks of the trie share level 0, so the IPv4 and
+IPv6 arrays of stage 1 are accessed in the same cycle.
 
-=====================  ================================================
+=====================  ====================================================================
 Bank                   A(b)
-=====================  ================================================
+=====================  ====================================================================
 PROFILE                LAT_ADMIT (1)
 VRF                    LAT_ADMIT + LAT(PROFILE) + 1
 LPM_L0                 t_lpm
-LPM walk node k        t_lpm + the sum of D over the walk banks before it
-LPM prefix level k     A of the walk bank of level k
-LPM_RES                t_lpm + the sum of D over the 16 walk banks + G
+LPM walk array         t_lpm + the sum of D over the walk arrays of its family before it
+LPM prefix array       A of the walk array of its level and family (57, 69: as if it existed)
+LPM_RES                t_lpm + lat_lpm - LAT(LPM_RES) - 1
 EM choice and stashes  t_lookup, the stashes with LAT 1
 ACL_ROOT               t_key
 ACL_NODEk, ACL_HASHk   a(k), h(k)
+ACL_DESCk              a(k), beside the node read
 ACL_LEAFj              t_bucket
 ECMP stage s           t_ecmp
-=====================  ================================================
+=====================  ====================================================================
 
 R(b) in the shipped builds is given below, as ``scrub_return`` of the
 top-level test package computes it from the functions of ``bw_pkg``. The
@@ -289,8 +296,10 @@ that word's own kind of error.
 5.2 Counters
 ------------
 
-Every bank has a 16-bit correctable count and a 16-bit uncorrectable count,
-which saturate at 65,535 and are cleared by reset only. A bank sets at most
+Every bank of the build has a 16-bit correctable count and a 16-bit
+uncorrectable count, which saturate at 65,535 and are cleared by reset only.
+A bank with depth zero (section 4.2) has no counters and reads zero, and no
+unit reports an error in it. A bank sets at most
 one bit in each mask per cycle, so it counts at most one correctable and one
 uncorrectable error per cycle however many entries of one read were in
 error. A read that finds both kinds in one bank counts one of each.

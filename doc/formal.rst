@@ -142,8 +142,9 @@ is after every table read of its lookup. The harness counts headers in
 flight per version from the admission outputs and the pipeline end, apart
 from the counters in ``bw_update``. The old version is the one that is not
 the low bit of the current epoch. A shared bank is one that is
-version-addressed or carries live bits (PROFILE, VRF, LPM_L0, ACL_ROOT, the
-EM banks and the ECMP banks).
+version-addressed or carries live bits (PROFILE, VRF, LPM_L0, LPM_L0P,
+ACL_ROOT, the EM banks, the ECMP banks and the ACL descriptor banks). The
+trie node arrays of both families are copy on write and are not shared.
 
 The proved properties are listed below.
 
@@ -188,17 +189,18 @@ The harness instantiates four ``bw_tbl_bank`` units in the flop build, each
 with a different set of access stages, and is read with ``BW_STAGE_TEST``
 defined so that ``test_stages`` of ``bw_pkg`` gives the small banks their
 stages. A build without the define stops at elaboration. The units are
-listed below. LAT is ``tbl_lat`` of the bank, the cycles from an access to
-its corrected word on ``rdata_o``.
+banks added for the IPv6 trie arrays and the ACL hash descriptors, and they
+are listed below. LAT is ``tbl_lat`` of the bank, the cycles from an access
+to its corrected word on ``rdata_o``.
 
-====  =======  ==============  ===========  ================  ===
-Unit  Bank ID  Address stages  Read stages  Correction stage  LAT
-====  =======  ==============  ===========  ================  ===
-0     3        0               0            No                1
-1     0        1               0            No                2
-2     4        2               0            No                3
-3     1        0               1            Yes               3
-====  =======  ==============  ===========  ================  ===
+====  =======  =========  ==============  ===========  ================  ===
+Unit  Bank ID  Table      Address stages  Read stages  Correction stage  LAT
+====  =======  =========  ==============  ===========  ================  ===
+0     76       ACL_DESC0  0               0            No                1
+1     77       ACL_DESC1  1               0            No                2
+2     71       LPM_V6N2   2               0            No                3
+3     73       LPM_V6P1   0               1            Yes               3
+====  =======  =========  ==============  ===========  ================  ===
 
 The harness runs the initialization sweep of ``bw_ecc`` from reset over a
 few rows past the bank depth. It keeps for each unit a reference queue of
@@ -334,18 +336,18 @@ other jobs shared it.
 ======================  ==============  =========================  ==========
 Task                    Engine          Result                     Time
 ======================  ==============  =========================  ==========
-``order prove``         abc pdr         Proved, unbounded          15 s
+``order prove``         abc pdr         Proved, unbounded          32 s
 ``order cover``         smtbmc yices    3 covers reached by        1 s
                                         step 16
 ``version prove``       smtbmc yices    Proved by k-induction      2 s
                                         at depth 4
-``version cover``       smtbmc yices    3 covers reached by        4 s
+``version cover``       smtbmc yices    3 covers reached by        7 s
                                         step 11
-``bank prove``          smtbmc yices    Proved by k-induction      13 s
+``bank prove``          smtbmc yices    Proved by k-induction      19 s
                                         at depth 2
-``bank cover_short``    smtbmc yices    8 covers of units 0 and    20 s
+``bank cover_short``    smtbmc yices    8 covers of units 0 and    23 s
                                         1 reached by step 12
-``bank cover_long``     smtbmc yices    8 covers of units 2 and    26 s
+``bank cover_long``     smtbmc yices    8 covers of units 2 and    33 s
                                         3 reached by step 13
 ======================  ==============  =========================  ==========
 
@@ -357,9 +359,10 @@ shared write after a commit. The bank covers are those of section 4.2. They
 are split into two tasks of two units each, because all sixteen in one task
 took 205 s.
 
-``bank prove`` took 13 s of wall time and 12 s of CPU time in that run,
-with a load average of 8 to 10 on the machine. Run alone on the same
-machine, it took 13 to 17 s of wall time and 13 to 17 s of CPU time. The
+The times above are those of the run with the descriptor and IPv6 banks as
+units, beside other simulations on the machine. Before, with banks 0, 1, 3
+and 4 as units, ``bank prove`` took 13 s of wall time and 12 s of CPU time
+with a load average of 8 to 10, and 13 to 17 s of each when run alone. The
 earlier proof at depth 6, without the last five helpers, took 106 to 120 s
 of wall time and 111 to 127 s of CPU time there, and 230 s of its 300 s
 limit in CI beside ``make test``.

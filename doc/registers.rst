@@ -218,7 +218,8 @@ Bank numbers are 7 bits wide in every register (interface specification,
 section 8). A write of any value with a nonzero strobe to ECC_LOG_POP removes
 the head entry and clears the overflow flag. ECC_COUNT follows a change of
 ECC_COUNT_SEL within two cycles, so it is valid for any read issued after the
-write response. ECC_COUNT reads zero for a bank number that names no bank.
+write response. ECC_COUNT reads zero for a bank number that names no bank and for a bank
+that the build leaves out.
 
 SCRUB_POS reads the word that the scrubber reads next, or the word it is
 working on. A write sets the position, and bytes without a strobe keep the

@@ -864,8 +864,8 @@ tbl_bank_stages_all        none     As tbl_bank_stages_a1 with two address
 tbl_bank_stages_all_cols4  none     As tbl_bank_stages_all with the four
                                     columns of tbl_bank_unit_cols4 and its
                                     directed lookups
-tbl_bank_stages_a1_r2      none     As tbl_bank_stages_a1 with one address
-                                    stage and two read stages (bank 74, the
+tbl_bank_stages_a2_r2      none     As tbl_bank_stages_a1 with two address
+                                    stages and two read stages (bank 74, the
                                     IPv6 prefix array of trie stage 2)
 tbl_bank_stages_desc       none     As tbl_bank_stages_a1 on bank 77, the hash
                                     descriptor bank of ACL level 1
@@ -901,7 +901,7 @@ tbl_bank_rank_stages       none     As tbl_bank_rank with two address stages,
                                     (bank 126)
 tbl_bank_rank_stages_c4    none     As tbl_bank_rank_stages with the four
                                     columns of tbl_bank_rank_cols4
-tbl_bank_rank_stages_v6    none     As tbl_bank_rank with one address stage
+tbl_bank_rank_stages_v6    none     As tbl_bank_rank with two address stages
                                     and two read stages (bank 74)
 tbl_bank_rank_macros_st    none     As tbl_bank_rank_stages in the macro build
 fifo_unit_flops            none     bw_fifo of 8 words of 32 bits, held in

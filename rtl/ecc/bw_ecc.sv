@@ -86,6 +86,7 @@ module bw_ecc #(
   logic log_dbe;
 
   bw_ecc_log #(
+      .CFG    (CFG),
       .SOURCES(SOURCES)
   ) u_log (
       .clk        (clk),

@@ -3,9 +3,10 @@
 // =============================================================================
 
 module bw_ecc_log #(
-    parameter int SOURCES   = 6,
-    parameter int LOG_DEPTH = 16,
-    parameter int RECENT    = 8
+    parameter bw_pkg::bw_cfg_t CFG       = bw_pkg::BW_CFG_DEFAULT,
+    parameter int              SOURCES   = 6,
+    parameter int              LOG_DEPTH = 16,
+    parameter int              RECENT    = 8
 ) (
     input  logic                                     clk,
     input  logic                                     rst_n,
@@ -90,20 +91,33 @@ module bw_ecc_log #(
   // Per-bank counters
   // ===========================================================================
 
+  // Banks that the build leaves out have no counter and read zero
+  function automatic logic [NUM_BANKS-1:0] present_banks(input bw_cfg_t cfg);
+    logic [NUM_BANKS-1:0] present;
+    for (int b = 0; b < NUM_BANKS; b++) present[b] = bank_op_depth(cfg, b) > 0;
+    return present;
+  endfunction
+
+  localparam logic [NUM_BANKS-1:0] PRESENT = present_banks(CFG);
+
   count_t [NUM_BANKS-1:0] counts;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      counts <= '0;
-    end else begin
-      for (int b = 0; b < NUM_BANKS; b++) begin
-        if (sbe_q[b] && counts[b].sbe != '1) begin
-          counts[b].sbe <= counts[b].sbe + 1'b1;
-        end
-        if (dbe_q[b] && counts[b].dbe != '1) begin
-          counts[b].dbe <= counts[b].dbe + 1'b1;
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_count
+    if (PRESENT[b]) begin : g_present
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          counts[b] <= '0;
+        end else begin
+          if (sbe_q[b] && counts[b].sbe != '1) begin
+            counts[b].sbe <= counts[b].sbe + 1'b1;
+          end
+          if (dbe_q[b] && counts[b].dbe != '1) begin
+            counts[b].dbe <= counts[b].dbe + 1'b1;
+          end
         end
       end
+    end else begin : g_absent
+      assign counts[b] = '0;
     end
   end
 
@@ -230,6 +244,12 @@ module bw_ecc_log #(
     endproperty
     a_masks_in_range :
     assert property (p_masks_in_range);
+
+    property p_masks_present;
+      @(posedge clk) disable iff (!rst_n) (erring[NUM_BANKS-1:0] & ~PRESENT) == '0;
+    endproperty
+    a_masks_present :
+    assert property (p_masks_present);
 
     for (genvar o = s + 1; o < SOURCES; o++) begin : g_pair
       property p_disjoint;

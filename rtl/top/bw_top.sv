@@ -687,6 +687,53 @@ module bw_top #(
   a_one_read_return :
   assert property (p_one_read_return);
 
+  // Each bank belongs to one unit, and a bank that the build leaves out
+  // (the walk arrays 5 and 17, ECMP banks past the members) executes nothing.
+  function automatic logic [BANKS-1:0] present_banks(input bw_cfg_t cfg);
+    logic [BANKS-1:0] present;
+    present = '0;
+    for (int b = 0; b < NUM_BANKS; b++) present[b] = bank_op_depth(cfg, b) > 0;
+    return present;
+  endfunction
+
+  localparam logic [BANKS-1:0] PRESENT_BANKS = present_banks(CFG);
+
+  logic [ECC_SOURCES-1:0][BANKS-1:0] done_unit;
+  logic [      BANKS-1:0]            done_seen;
+  logic [      BANKS-1:0]            done_twice;
+  logic [      BANKS-1:0]            error_seen;
+
+  assign done_unit = {done_ecmp, done_bucket, done_walk, done_em, done_lpm, done_kb};
+
+  always_comb begin
+    done_seen  = '0;
+    done_twice = '0;
+    error_seen = '0;
+    for (int u = 0; u < ECC_SOURCES; u++) begin
+      done_twice = done_twice | (done_seen & done_unit[u]);
+      done_seen  = done_seen | done_unit[u];
+      error_seen = error_seen | ecc_evt[u].sbe | ecc_evt[u].dbe;
+    end
+  end
+
+  property p_done_one_unit;
+    @(posedge clk) disable iff (!rst_sync_n) done_twice == '0;
+  endproperty
+  a_done_one_unit :
+  assert property (p_done_one_unit);
+
+  property p_done_present_bank;
+    @(posedge clk) disable iff (!rst_sync_n) (done_seen & ~PRESENT_BANKS) == '0;
+  endproperty
+  a_done_present_bank :
+  assert property (p_done_present_bank);
+
+  property p_ecc_present_bank;
+    @(posedge clk) disable iff (!rst_sync_n) (error_seen & ~PRESENT_BANKS) == '0;
+  endproperty
+  a_ecc_present_bank :
+  assert property (p_ecc_present_bank);
+
   property p_result_needs_header;
     @(posedge clk) disable iff (!rst_sync_n) res_valid == $past(
         ecmp_slot.hdr, LAT_FINAL

@@ -530,7 +530,8 @@ module tb_ecc;
         )) begin
           int b;
           b = (only_bank >= 0) ? only_bank : s + SOURCES * $urandom_range((NUM_BANKS - 1 - s) / SOURCES);
-          if (owner(b) != s) continue;
+          // banks the build leaves out report nothing
+          if (owner(b) != s || depth_of(b) == 0) continue;
           if ($urandom_range(3) == 0) evt[s].dbe[b] = 1'b1;
           else evt[s].sbe[b] = 1'b1;
         end
@@ -739,8 +740,8 @@ module tb_ecc;
     events[4].dbe[10]  = 1'b1;
     events[4].bank     = BANK_W'(10);
     events[4].addr     = ADDR_W'('h32);
-    events[5].dbe[5]   = 1'b1;
-    events[5].bank     = BANK_W'(5);
+    events[5].dbe[11]  = 1'b1;
+    events[5].bank     = BANK_W'(11);
     events[5].addr     = ADDR_W'('h33);
     order_cycle(events, 1'b0);
     want = '{'{dbe: 1'b1, bank: 10, addr: 'h32}};
