@@ -306,18 +306,35 @@ top_stage_write_between_lookups        MIN      With ``BW_STAGE_TEST``, a write 
                                                 to back. The header before the slot sees
                                                 the old word and the header after it the
                                                 new one
-top_readback_mixed_max                 MAX      Reads of 18 banks (four of them trie         20
+top_readback_mixed_max                 MAX      Reads of 21 banks (six of them trie          20
                                                 prefix arrays) with different access
                                                 cycles, queued back to back and
                                                 alternating, under traffic. Records come
                                                 back in command order with the words
                                                 written
-top_readback_trie                      MIN      Reads of both arrays of every trie level     20
-top_readback_trie_max                  MAX      at rows that hold a node or a level-0
+top_readback_trie                      MIN      Reads of every walk and prefix array of      20, 33
+top_readback_trie_max                  MAX      the trie, both families in stages 1 to 3,
+                                                at rows that hold a node or a level-0
                                                 row, the walk word and the prefix word of
                                                 a row back to back, and of the result
                                                 array, under traffic, checked as in
-                                                top_readback_mixed_max
+                                                top_readback_mixed_max. Fails when an
+                                                array is not read or a left-out walk
+                                                array is
+top_family_interleave                  MIN      IPv4 and IPv6 headers alternating on         33
+top_family_interleave_max              MAX      every admitted slot, against the
+                                                reference, while six versions that
+                                                rebuild tries of both families are
+                                                written and committed between them.
+                                                Fails when a stage 1 to 3 array of
+                                                either family is not written under
+                                                traffic or a family has no LPM route
+top_family_commit                      MIN      Five commits, each landing while headers     33
+                                                of both families are in their walks, old
+                                                and new versions giving some of those
+                                                headers different routes in each
+                                                family, every result against the version
+                                                it carries
 top_latency                            MIN      Acceptance to ``m_res_tvalid`` at most 64    18
 top_latency_default                    DEFAULT  cycles, isolated and back to back, the
 top_latency_max                        MAX      same for every header and equal to the

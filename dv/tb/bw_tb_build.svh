@@ -51,13 +51,8 @@ function automatic int bank_rows(int bank);
   c = BW_CFG_BUILD;
   if (bank == BK_PROFILE) return 2 * int'(c.ports);
   if (bank == BK_VRF) return 2 * (1 << c.vrf_bits);
-  if (is_lpm_pfx_bank(bank)) return bank_rows(bank - BK_LPM_L0P + BK_LPM_L0);
-  if (bank == BK_LPM_L0) return 1 << (2 + c.vrf_bits + 8);
-  if (bank == BK_LPM_N1) return 1 << c.lpm_n1_aw;
-  if (bank == BK_LPM_N1 + 1) return 1 << c.lpm_n2_aw;
-  if (bank == BK_LPM_N1 + 2) return 1 << c.lpm_n3_aw;
-  if (bank > BK_LPM_N1 + 2 && bank < BK_LPM_RES) return 1 << c.lpm_deep_aw;
-  if (bank == BK_LPM_RES) return 1 << c.lpm_res_aw;
+  if (is_lpm_walk_bank(bank) || is_lpm_pfx_bank(bank) || bank == BK_LPM_RES)
+    return bank_ram_rows(c, bank);
   if (bank == BK_EM_H0 || bank == BK_EM_H1) return 4 << c.em_host_aw;
   if (bank == BK_EM_F0 || bank == BK_EM_F1) return 4 << c.em_flow_aw;
   if (bank == BK_EM_HSTASH || bank == BK_EM_FSTASH) return int'(c.em_stash);
@@ -69,12 +64,111 @@ function automatic int bank_rows(int bank);
   return 0;
 endfunction
 
-// Rows of one macro tile of the walk array of a node stage. The walk adds the
-// rank of a child inside its tile only, so a child block never crosses one.
-function automatic int walk_tile_rows(int stage);
+// =============================================================================
+// Trie arrays of a family
+// =============================================================================
+
+// An IPv4 walk ends after stage 3 and an IPv6 walk after stage 15.
+localparam int TRIE_V4_STAGES = 3;
+
+function automatic int trie_last_stage(bit ipv6);
+  return ipv6 ? LPM_STAGES : TRIE_V4_STAGES;
+endfunction
+
+// The last node stage of a family has no walk array, because its nodes have
+// no children.
+function automatic bit trie_has_walk(int stage, bit ipv6);
+  return stage < trie_last_stage(ipv6);
+endfunction
+
+function automatic int trie_walk_bank(int stage, bit ipv6);
+  return int'(bk_lpm_node(stage, ipv6));
+endfunction
+
+function automatic int trie_pfx_bank(int stage, bit ipv6);
+  return int'(bk_lpm_pfx(stage, ipv6));
+endfunction
+
+// Rows of a node stage are allocated in its walk array, or in its prefix
+// array where the walk array is left out. Both arrays take the same row.
+function automatic int trie_alloc_bank(int stage, bit ipv6);
+  return trie_has_walk(stage, ipv6) ? trie_walk_bank(stage, ipv6) : trie_pfx_bank(stage, ipv6);
+endfunction
+
+// Rows of one macro tile of a node stage of a family. A child block stays
+// inside one, because the rank add does not carry past the tile.
+function automatic int trie_tile_rows(int stage, bit ipv6);
   int bank;
-  bank = int'(bk_lpm_node(stage));
+  bank = trie_alloc_bank(stage, ipv6);
   return secded_tile_rows(bank_ram_rows(BW_CFG_BUILD, bank), bank_width(BANK_W'(bank)));
+endfunction
+
+typedef int bw_int_q[$];
+
+// Every walk and prefix array of the build, in walk order, with the IPv4
+// arrays of a stage ahead of the IPv6 ones
+function automatic bw_int_q trie_arrays();
+  bw_int_q arrays;
+  arrays.push_back(BK_LPM_L0);
+  arrays.push_back(BK_LPM_L0P);
+  for (int s = 1; s <= LPM_STAGES; s++) begin
+    for (int f = 0; f < 2; f++) begin
+      if (s > trie_last_stage(f[0])) continue;
+      if (trie_has_walk(s, f[0])) arrays.push_back(trie_walk_bank(s, f[0]));
+      arrays.push_back(trie_pfx_bank(s, f[0]));
+    end
+  end
+  return arrays;
+endfunction
+
+// Level of a trie walk or prefix array, -1 for any other bank
+function automatic int trie_level(int bank);
+  if (bank == BK_LPM_L0 || bank == BK_LPM_L0P) return 0;
+  for (int s = 1; s <= LPM_STAGES; s++) begin
+    for (int f = 0; f < 2; f++) begin
+      if (bank == trie_walk_bank(s, f[0]) || bank == trie_pfx_bank(s, f[0])) return s;
+    end
+  end
+  return -1;
+endfunction
+
+// Family of a node stage array: 1 for the IPv6 arrays of stages 1 to 3 and
+// for stages 4 to 15, 0 for the IPv4 arrays, -1 for level 0 and others.
+function automatic int trie_family(int bank);
+  int level;
+  level = trie_level(bank);
+  if (level <= 0) return -1;
+  if (level > TRIE_V4_STAGES) return 1;
+  return (bank == trie_walk_bank(level, 1'b1) || bank == trie_pfx_bank(level, 1'b1)) ? 1 : 0;
+endfunction
+
+// The package leaves out exactly the walk arrays that the families do not
+// walk, and the walk and prefix arrays of a stage have tiles of equal rows.
+function automatic int trie_geometry_errors();
+  int errors;
+  errors = 0;
+  for (int s = 1; s <= LPM_STAGES; s++) begin
+    for (int f = 0; f < 2; f++) begin
+      if (s > TRIE_V4_STAGES && f == 0) continue;
+      if (is_lpm_absent_bank(trie_walk_bank(s, f[0])) == trie_has_walk(s, f[0])) begin
+        $display("ERROR: trie stage %0d family %0d: walk bank %0d absent %0b", s, f,
+                 trie_walk_bank(s, f[0]), is_lpm_absent_bank(trie_walk_bank(s, f[0])));
+        errors++;
+      end
+      if ((bank_ram_rows(BW_CFG_BUILD, trie_walk_bank(s, f[0])) == 0) == trie_has_walk(s, f[0])) begin
+        $display("ERROR: trie stage %0d family %0d: walk bank %0d has %0d rows", s, f,
+                 trie_walk_bank(s, f[0]), bank_ram_rows(BW_CFG_BUILD, trie_walk_bank(s, f[0])));
+        errors++;
+      end
+      if (trie_has_walk(s, f[0]) &&
+          secded_tile_rows(bank_ram_rows(BW_CFG_BUILD, trie_pfx_bank(s, f[0])),
+                           bank_width(BANK_W'(trie_pfx_bank(s, f[0])))) != trie_tile_rows(s, f[0])) begin
+        $display("ERROR: trie stage %0d family %0d: prefix tile differs from walk tile", s, f);
+        errors++;
+      end
+    end
+  end
+  return errors;
 endfunction
 
 // =============================================================================
@@ -144,6 +238,7 @@ class bw_builder;
   // per-build statistics
   int                writes;
   int                total_writes;
+  int                bank_writes[NUM_BANKS];
   int                build_fail;
 
   // ACL build scratch
@@ -154,6 +249,7 @@ class bw_builder;
 
   function new(bw_rng rng);
     this.rng = rng;
+    if (trie_geometry_errors() != 0) $fatal(1, "builder: trie arrays disagree with the package");
     reset();
   endfunction
 
@@ -171,6 +267,7 @@ class bw_builder;
     holding.delete();
     current = new();
     total_writes = 0;
+    foreach (bank_writes[b]) bank_writes[b] = 0;
   endfunction
 
   static function longint key(int bank, int addr);
@@ -202,6 +299,7 @@ class bw_builder;
     shadow[key(bank, addr)] = data;
     writes++;
     total_writes++;
+    bank_writes[bank]++;
   endfunction
 
   function void read(int bank, int addr);
@@ -302,8 +400,8 @@ class bw_builder;
   // LPM trie
   // ===========================================================================
 
-  // A node is a walk word and a prefix word at one row of its stage. Rows
-  // are allocated in the walk array and the prefix array takes the same.
+  // A node is a walk word and a prefix word at one row of its stage and
+  // family. The last stage of a family keeps only the prefix word.
   function void trie_node(bw_trie_image img, int stage, int row, bw_prefix_t list[$]);
     bw_lpm_walk_t node;
     bw_lpm_pfx_t  held;
@@ -330,7 +428,7 @@ class bw_builder;
         node.ext_bmp[stride] = 1'b1;
       end
     end
-    if (node.ext_bmp != 0 && (stage == LPM_STAGES || (!img.ipv6 && stage == 3)))
+    if (node.ext_bmp != 0 && !trie_has_walk(stage, img.ipv6))
       $fatal(1, "builder: prefix too long for stage %0d", stage);
 
     // results
@@ -350,7 +448,8 @@ class bw_builder;
     // children, deepest first, in one walk tile of the next stage
     count = $countones(node.ext_bmp);
     if (count != 0) begin
-      base = alloc(img, int'(bk_lpm_node(stage + 1)), count, walk_tile_rows(stage + 1));
+      base = alloc(img, trie_alloc_bank(stage + 1, img.ipv6), count,
+                   trie_tile_rows(stage + 1, img.ipv6));
       node.child_base = PTR_W'(base);
       rank = 0;
       for (int v = 0; v < 256; v++) begin
@@ -369,8 +468,8 @@ class bw_builder;
         if (node.ext_bmp[b]) node.ext_cnt[c]++;
       end
     end
-    write(int'(bk_lpm_node(stage)), row, WORD_W'(node), 1);
-    write(int'(bk_lpm_pfx(stage)), row, WORD_W'(held), 1);
+    if (trie_has_walk(stage, img.ipv6)) write(trie_walk_bank(stage, img.ipv6), row, WORD_W'(node), 1);
+    write(trie_pfx_bank(stage, img.ipv6), row, WORD_W'(held), 1);
   endfunction
 
   function bw_trie_image build_trie(bit [VRF_W-1:0] vrf, bit ipv6, bw_prefix_t list[$], string sig);
@@ -414,7 +513,7 @@ class bw_builder;
 
     for (int b = 0; b < 256; b++) begin
       if (deep[b].size() == 0) continue;
-      row = alloc(img, BK_LPM_N1, 1);
+      row = alloc(img, trie_alloc_bank(1, ipv6), 1);
       trie_node(img, 1, row, deep[b]);
       img.l0_walk[b].child_v = 1'b1;
       img.l0_walk[b].child = PTR_W'(row);
@@ -1065,8 +1164,9 @@ class bw_builder;
   // ===========================================================================
 
   // Words of a route lookup on the stored images, in walk order: the walk
-  // and prefix words of level 0 and of every node on the path, then the
-  // result word of the longest match. Which of them a header reads when some
+  // and prefix words of level 0 and of every node on the path (only the
+  // prefix word at the last stage of the family), then the result word of
+  // the longest match. Which of them a header reads when some
   // are uncorrectable is left to lpm_reads.
   function void lpm_path(bit version, bw_route_key_t k, ref int banks[$], ref int rows[$]);
     bw_lpm_l0_walk_t l0_walk;
@@ -1090,14 +1190,17 @@ class bw_builder;
     l0_pfx = bw_lpm_l0_pfx_t'(stored(BK_LPM_L0P, addr));
     best = l0_pfx.best_v ? int'(l0_pfx.best_res) : -1;
     addr = int'(l0_walk.child);
-    stages = k.ipv6 ? LPM_STAGES : bw_lpm_pkg::V4_STAGES;
+    stages = trie_last_stage(k.ipv6);
     for (int s = 1; s <= stages && l0_walk.child_v; s++) begin
-      banks.push_back(int'(bk_lpm_node(s)));
+      node = '0;
+      if (trie_has_walk(s, k.ipv6)) begin
+        banks.push_back(trie_walk_bank(s, k.ipv6));
+        rows.push_back(addr);
+        node = bw_lpm_walk_t'(stored(trie_walk_bank(s, k.ipv6), addr));
+      end
+      banks.push_back(trie_pfx_bank(s, k.ipv6));
       rows.push_back(addr);
-      banks.push_back(int'(bk_lpm_pfx(s)));
-      rows.push_back(addr);
-      node = bw_lpm_walk_t'(stored(int'(bk_lpm_node(s)), addr));
-      held = bw_lpm_pfx_t'(stored(int'(bk_lpm_pfx(s)), addr));
+      held = bw_lpm_pfx_t'(stored(trie_pfx_bank(s, k.ipv6), addr));
       stride = int'(k.dst[127-8*s-:8]);
       found = 1'b0;
       for (int l = 7; l >= 0 && !found; l--) begin

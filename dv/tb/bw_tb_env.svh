@@ -416,6 +416,8 @@ class bw_scoreboard;
   bit            verbose;
   bit            keep_results;
   bw_result_t    kept[int];
+  bw_hdr_item    kept_item[int];     // header and admission cycle of a kept result
+  longint        kept_cycle[int];
 
   // backdoor flips: bits flipped now, and the state of the word from each cycle on
   int            flip_bits[longint][$];
@@ -649,7 +651,7 @@ class bw_scoreboard;
   // the log is not part of this check.
   static function int ecc_unit(int bank);
     if (bank <= BK_VRF) return 0;
-    if (bank <= BK_LPM_RES || is_lpm_pfx_bank(bank)) return 1;
+    if (bank <= BK_LPM_RES || is_lpm_walk_bank(bank) || is_lpm_pfx_bank(bank)) return 1;
     if (bank <= BK_EM_FSTASH) return 2;
     if (bank < BK_ACL_LEAF0) return 3;
     if (bank < BK_ECMP0) return 4;
@@ -836,7 +838,11 @@ class bw_scoreboard;
       if (bank >= 0) bw_ref_model::apply_ecc(e, bank);
     end
 
-    if (keep_results) kept[a.item.serial] = got;
+    if (keep_results) begin
+      kept[a.item.serial] = got;
+      kept_item[a.item.serial] = a.item;
+      kept_cycle[a.item.serial] = a.cycle;
+    end
     diff = (got ^ e.result) & e.care;
     if (diff != 0 && alt != null && ((got ^ alt.result) & alt.care) == 0) begin
       e = alt;
@@ -1326,7 +1332,7 @@ class bw_env;
     if (bank == BK_LPM_L0P) return ECC_KIND_LPM_L0P;
     if (is_lpm_pfx_bank(bank)) return ECC_KIND_LPM_PFX;
     if (bank <= BK_LPM_L0) return bank;
-    if (bank < BK_LPM_RES) return ECC_KIND_LPM_NODE;
+    if (is_lpm_walk_bank(bank)) return ECC_KIND_LPM_NODE;
     if (bank == BK_LPM_RES) return ECC_KIND_LPM_RES;
     if (bank == BK_EM_H0 || bank == BK_EM_H1) return ECC_KIND_EM_HOST;
     if (bank == BK_EM_F0 || bank == BK_EM_F1) return ECC_KIND_EM_FLOW;

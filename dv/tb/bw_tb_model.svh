@@ -664,11 +664,12 @@ class bw_ecc_paths;
     int         level;
     int         next[2];
     if (count < 2 || !dbe[count-2] || !is_lpm_walk_bank(banks[count-2])) return;
-    level = banks[count-2] - int'(BK_LPM_L0);
-    if (level >= (ipv6 ? LPM_STAGES : bw_lpm_pkg::V4_STAGES)) return;
-    next = '{lpm_walk_bank(level + 1), lpm_pfx_bank(level + 1)};
+    level = trie_level(banks[count-2]);
+    if (level >= trie_last_stage(ipv6)) return;
+    next = '{trie_has_walk(level + 1, ipv6) ? trie_walk_bank(level + 1, ipv6) : -1,
+             trie_pfx_bank(level + 1, ipv6)};
     foreach (next[n]) begin
-      if (!view.banks[next[n]]) continue;
+      if (next[n] < 0 || !view.banks[next[n]]) continue;
       r = new();
       r.bank = next[n];
       r.maybe = 1'b1;

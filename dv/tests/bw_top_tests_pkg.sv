@@ -52,6 +52,8 @@ package bw_top_tests_pkg;
   typedef class bw_test_commit_writes;
   typedef class bw_test_scrub_load;
   typedef class bw_test_dst_window;
+  typedef class bw_test_family_interleave;
+  typedef class bw_test_family_commit;
 
   // Register offsets of the registers section
   localparam bit [11:0] R_ID             = 12'h000;
@@ -142,6 +144,8 @@ package bw_top_tests_pkg;
         "commit_writes":     begin bw_test_commit_writes t = new(); test = t; end
         "scrub_load":        begin bw_test_scrub_load  t = new(); test = t; end
         "dst_past_window":   begin bw_test_dst_window  t = new(); test = t; end
+        "family_interleave": begin bw_test_family_interleave t = new(); test = t; end
+        "family_commit":     begin bw_test_family_commit t = new(); test = t; end
         default:             test = null;
       endcase
       if (test != null) test.attach(name, env);
@@ -1731,15 +1735,16 @@ package bw_top_tests_pkg;
 
     // Single-bit errors on the whole path are corrected. Then each word of
     // the path alone takes a double-bit error, walk and prefix words of every
-    // level and the result word, and the headers on it must be punted.
+    // level (the last stage has only its prefix word) and the result word,
+    // and the headers on it must be punted.
     task sweep_path(string label, bit ipv6, bit [127:0] dst);
       int banks[$];
       int rows[$];
       int punts;
       path_of(ipv6, dst, banks, rows);
       $display("ecc: %s lookup path banks %p rows %p", label, banks, rows);
-      if (banks.size() != 2 * (ipv6 ? LPM_STAGES + 1 : 4) + 1)
-        fail($sformatf("%s: the path holds %0d words, not both words of every level and a result",
+      if (banks.size() != 2 * (trie_last_stage(ipv6) + 1))
+        fail($sformatf("%s: the path holds %0d words, not the words of every level and a result",
                        label, banks.size()));
 
       foreach (banks[i]) env.flip(banks[i], rows[i], 1);
@@ -1792,8 +1797,8 @@ package bw_top_tests_pkg;
 
   // A double-bit error in the prefix word of a level above the longest
   // match of a key punts the header with the bank of that prefix word. The
-  // walk goes on to the deepest level, whose walk word counts a single-bit
-  // error, and the result word, which also holds one, is not read.
+  // walk goes on to the deepest level, whose prefix word counts a
+  // single-bit error, and the result word, which also holds one, is not read.
   class bw_test_ecc_prefix extends bw_test_ecc;
     // the walk word of a level is damaged instead of its prefix word
     bit at_walk;
@@ -1823,7 +1828,7 @@ package bw_top_tests_pkg;
       string      counted_place;
 
       damaged_kind = at_walk ? "walk" : "prefix";
-      counted_kind = at_walk ? "prefix" : "walk";
+      counted_kind = at_walk ? "prefix" : "deepest prefix";
       counted_place = at_walk ? "beside" : "behind";
       last = banks.size() - 1;
       count_of(banks[counted], count_before);
@@ -1856,8 +1861,9 @@ package bw_top_tests_pkg;
     endtask
 
     // The damaged word of every level above the deepest, walk words at even
-    // and prefix words at odd path indices. The walk word tests need the
-    // match at the last level.
+    // and prefix words at odd path indices. The deepest level has only its
+    // prefix word, which counts the single-bit error behind a damaged prefix
+    // word. The walk word tests need the match at the last level.
     task punt(string label, bit ipv6, bit [127:0] dst);
       int banks[$];
       int rows[$];
@@ -1865,8 +1871,8 @@ package bw_top_tests_pkg;
       int deepest;
       path_of(ipv6, dst, banks, rows);
       last = banks.size() - 1;
-      deepest = last - 2;
-      if (banks[last] != BK_LPM_RES || (at_walk && deepest != 2 * (ipv6 ? LPM_STAGES : 3))) begin
+      deepest = last - 1;
+      if (banks[last] != BK_LPM_RES || (at_walk && deepest != 2 * trie_last_stage(ipv6))) begin
         fail($sformatf("%s: the key has no match%s", label, at_walk ? " at the last stage" : ""));
         return;
       end
@@ -3318,30 +3324,26 @@ package bw_top_tests_pkg;
     function void report_rows(string when);
       string text;
       int    count;
+      int    arrays[$];
       text = "";
-      for (int b = BK_LPM_L0; b <= BK_LPM_RES; b++) begin
-        count = 0;
-        if (b == BK_LPM_L0) begin
-          foreach (env.builder.shadow[k])
-            if (int'(k >> 32) == BK_LPM_L0 && env.builder.shadow[k] != 0) count++;
-        end else begin
-          foreach (env.builder.used[b][r]) if (env.builder.used[b][r]) count++;
-        end
-        text = {text, $sformatf(" %0d:%0d/%0d", b, count, bank_rows(b))};
-      end
 
-      // prefix arrays: written words at the rows in use of the walk array
-      for (int b = BK_LPM_L0P; b < BK_LPM_L0P + LPM_STAGES + 1; b++) begin
+      // Level 0 counts its written rows. A node array counts the rows its
+      // stage has allocated, which both words of a node share.
+      arrays = trie_arrays();
+      arrays.push_back(BK_LPM_RES);
+      foreach (arrays[i]) begin
+        int b;
+        int level;
+        int alloc_bank;
+        b = arrays[i];
+        level = trie_level(b);
         count = 0;
-        foreach (env.builder.shadow[k]) begin
-          int row;
-          if (int'(k >> 32) != b) continue;
-          row = int'(k & 32'hFFFF_FFFF);
-          if (b == BK_LPM_L0P) begin
-            if (env.builder.shadow[k] != 0 || env.builder.stored(BK_LPM_L0, row) != 0) count++;
-          end else if (env.builder.used[b - BK_LPM_L0P + BK_LPM_L0][row]) begin
-            count++;
-          end
+        if (b == BK_LPM_L0 || b == BK_LPM_L0P) begin
+          foreach (env.builder.shadow[k])
+            if (int'(k >> 32) == b && env.builder.shadow[k] != 0) count++;
+        end else begin
+          alloc_bank = b == BK_LPM_RES ? b : trie_alloc_bank(level, trie_family(b) == 1);
+          foreach (env.builder.used[alloc_bank][r]) if (env.builder.used[alloc_bank][r]) count++;
         end
         text = {text, $sformatf(" %0d:%0d/%0d", b, count, bank_rows(b))};
       end
@@ -3947,14 +3949,17 @@ package bw_top_tests_pkg;
       directed_word(label, index, key);
     endtask
 
-    // The same on a word of every walk and prefix array of the trie
+    // The same on a word of every walk and prefix array of the trie, those
+    // of both families in stages 1 to 3
     task directed_trie();
       longint words[$];
       int     found[$];
-      int     bank;
-      for (int level = 0; level <= LPM_STAGES; level++) begin
-        for (int array = 0; array < 2; array++) begin
-          bank = array == 0 ? lpm_walk_bank(level) : lpm_pfx_bank(level);
+      int     arrays[$];
+      arrays = trie_arrays();
+      foreach (arrays[n]) begin
+        int bank;
+        bank = arrays[n];
+        begin
           found.delete();
           foreach (pool_words[i])
             foreach (pool_words[i][j])
@@ -5447,10 +5452,12 @@ package bw_top_tests_pkg;
       env.hdr.gap_pct = 30;
       env.mon.stall_pct = 10;
 
-      banks = '{BK_LPM_L0, int'(bk_lpm_node(1)), BK_EM_H0, BK_PROFILE, int'(bk_ecmp(0)), BK_VRF,
-                int'(bk_lpm_node(2)), BK_EM_F1, BK_LPM_RES, BK_ACL_ROOT, int'(bk_acl_leaf(0)),
-                int'(bk_lpm_node(4)), BK_EM_H1, int'(bk_acl_node(1)), BK_LPM_L0P,
-                int'(bk_lpm_pfx(1)), int'(bk_lpm_pfx(2)), int'(bk_lpm_pfx(4))};
+      banks = '{BK_LPM_L0, int'(bk_lpm_node(1, 1'b0)), BK_EM_H0, BK_PROFILE, int'(bk_ecmp(0)),
+                BK_VRF, int'(bk_lpm_node(2, 1'b0)), BK_EM_F1, BK_LPM_RES, BK_ACL_ROOT,
+                int'(bk_acl_leaf(0)), int'(bk_lpm_node(4, 1'b1)), BK_EM_H1, int'(bk_acl_node(1)),
+                BK_LPM_L0P, int'(bk_lpm_pfx(1, 1'b0)), int'(bk_lpm_pfx(2, 1'b0)),
+                int'(bk_lpm_pfx(4, 1'b1)), int'(bk_lpm_node(1, 1'b1)), int'(bk_lpm_pfx(3, 1'b0)),
+                int'(bk_lpm_pfx(3, 1'b1))};
       foreach (env.builder.shadow[k]) rows[int'(k >> 32)].push_back(int'(k & 32'hFFFF_FFFF));
       foreach (banks[i]) begin
         latencies[bank_access(banks[i])] = 1;
@@ -5474,16 +5481,19 @@ package bw_top_tests_pkg;
     endtask
   endclass
 
-  // Both arrays of every trie level, at rows that hold a node or a level-0
-  // row, and the result array, read through the command port under traffic.
-  // A walk word and the prefix word of its row are read back to back.
+  // Every walk and prefix array of the trie, those of both families in
+  // stages 1 to 3, at rows that hold a node or a level-0 row, and the result
+  // array, read through the command port under traffic. A walk word and the
+  // prefix word of its row are read back to back. The last stage of a family
+  // has only its prefix array.
   class bw_test_readback_trie extends bw_test_readback_mixed;
     virtual task body();
       bw_tables t;
       int       rows[int][$];
       int       order_bank[$];
       int       order_row[$];
-      int       bank;
+      int       read_banks[int];
+      int       arrays[$];
       int       mismatches;
       int       per_level;
 
@@ -5497,19 +5507,35 @@ package bw_top_tests_pkg;
       env.mon.stall_pct = 10;
 
       foreach (env.builder.shadow[k]) rows[int'(k >> 32)].push_back(int'(k & 32'hFFFF_FFFF));
+
+      // rows of level 0 and of every node stage of each family
       for (int level = 0; level <= LPM_STAGES; level++) begin
-        bank = lpm_walk_bank(level);
-        if (!rows.exists(bank)) begin
-          fail($sformatf("readback_trie: no word written to bank %0d", bank));
-          continue;
-        end
-        rows[bank].shuffle();
-        foreach (rows[bank][i]) begin
-          if (i >= per_level) break;
-          order_bank.push_back(bank);
-          order_row.push_back(rows[bank][i]);
-          order_bank.push_back(lpm_pfx_bank(level));
-          order_row.push_back(rows[bank][i]);
+        for (int f = 0; f < 2; f++) begin
+          int walk;
+          int pfx;
+          int key_bank;
+          if (level == 0 && f == 1) continue;
+          if (level > 0 && level > trie_last_stage(f[0])) continue;
+          walk = level == 0 ? int'(BK_LPM_L0) :
+              (trie_has_walk(level, f[0]) ? trie_walk_bank(level, f[0]) : -1);
+          pfx = level == 0 ? int'(BK_LPM_L0P) : trie_pfx_bank(level, f[0]);
+          key_bank = walk >= 0 ? walk : pfx;
+          if (!rows.exists(key_bank)) begin
+            fail($sformatf("readback_trie: no word written to bank %0d", key_bank));
+            continue;
+          end
+          rows[key_bank].shuffle();
+          foreach (rows[key_bank][i]) begin
+            if (i >= per_level) break;
+            if (walk >= 0) begin
+              order_bank.push_back(walk);
+              order_row.push_back(rows[key_bank][i]);
+              read_banks[walk] = 1;
+            end
+            order_bank.push_back(pfx);
+            order_row.push_back(rows[key_bank][i]);
+            read_banks[pfx] = 1;
+          end
         end
       end
       rows[BK_LPM_RES].shuffle();
@@ -5517,9 +5543,17 @@ package bw_top_tests_pkg;
         order_bank.push_back(BK_LPM_RES);
         order_row.push_back(rows[BK_LPM_RES][i]);
       end
+
+      // every array of the build is read, the left-out walk arrays never
+      arrays = trie_arrays();
+      foreach (arrays[i])
+        if (!read_banks.exists(arrays[i]))
+          fail($sformatf("readback_trie: array bank %0d is not read", arrays[i]));
+      foreach (read_banks[b])
+        if (is_lpm_absent_bank(b)) fail($sformatf("readback_trie: absent bank %0d is read", b));
       read_back("readback_trie", order_bank, order_row, mismatches);
-      $display("readback_trie: %0d reads of both arrays of %0d levels and the result array, %0d wrong",
-               order_bank.size(), LPM_STAGES + 1, mismatches);
+      $display("readback_trie: %0d reads of %0d trie arrays and the result array, %0d wrong",
+               order_bank.size(), read_banks.size(), mismatches);
     endtask
   endclass
 
@@ -5733,6 +5767,314 @@ package bw_top_tests_pkg;
       if (env.hdr.accepted < span - (span + 15) / 16)
         fail($sformatf("%0d headers admitted in %0d cycles, at least %0d needed",
                        env.hdr.accepted, span, span - (span + 15) / 16));
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Both trie walks on every slot
+  // ===========================================================================
+
+  // Headers of the two families alternate on every admitted slot, while
+  // versions that rebuild tries of both families are written and committed
+  // between them. Every result is checked against the reference model.
+  class bw_test_family_interleave extends bw_top_test;
+    bw_tables t;
+    int       family_index[2][$];
+    int       loads;
+    bit       running;
+
+    // The stage 1 to 3 arrays of both families
+    function void shallow_arrays(output int banks[$]);
+      banks.delete();
+      for (int s = 1; s <= TRIE_V4_STAGES; s++) begin
+        for (int f = 0; f < 2; f++) begin
+          if (trie_has_walk(s, f[0])) banks.push_back(trie_walk_bank(s, f[0]));
+          banks.push_back(trie_pfx_bank(s, f[0]));
+        end
+      end
+    endfunction
+
+    function int vrf_pick();
+      return tgen.vrfs[env.rng.range(0, tgen.vrfs.size() - 1)];
+    endfunction
+
+    // Most lengths end in stages 1 to 3, so that every shallow array of both
+    // families holds nodes. Some IPv6 prefixes go deeper.
+    function bw_prefix_t family_prefix(bw_tables t, bit ipv6, int vrf);
+      bw_prefix_t p;
+      bw_prefix_t parent;
+      p.vrf = VRF_W'(vrf);
+      p.ipv6 = ipv6;
+      if (ipv6) p.len = env.rng.chance(65) ? env.rng.range(9, 32) : env.rng.range(33, 127);
+      else p.len = env.rng.chance(10) ? env.rng.range(1, 8) : env.rng.range(9, 31);
+      p.value = prefix_bits(tgen.random_addr(ipv6), p.len);
+      if (family_index[ipv6].size() != 0 && env.rng.chance(30)) begin
+        parent = t.prefixes[family_index[ipv6][env.rng.range(0, family_index[ipv6].size() - 1)]];
+        if (parent.len < (ipv6 ? 120 : 24) && int'(parent.vrf) == vrf) begin
+          p.len = parent.len + env.rng.range(1, 8);
+          p.value = prefix_bits(tgen.addr_in(parent.value, parent.len, ipv6), p.len);
+        end
+      end
+      p.route = tgen.random_route();
+      return p;
+    endfunction
+
+    function bit has_prefix(bw_tables t, bw_prefix_t p);
+      foreach (t.prefixes[i])
+        if (t.prefixes[i].vrf == p.vrf && t.prefixes[i].ipv6 == p.ipv6 &&
+            t.prefixes[i].len == p.len && t.prefixes[i].value == p.value) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    function void index_families(bw_tables t);
+      family_index[0].delete();
+      family_index[1].delete();
+      foreach (t.prefixes[i]) family_index[t.prefixes[i].ipv6].push_back(i);
+    endfunction
+
+    function void add_prefixes(bw_tables t, bit ipv6, int count, int vrf = -1);
+      bw_prefix_t p;
+      for (int n = 0; n < count; n++) begin
+        p = family_prefix(t, ipv6, vrf >= 0 ? vrf : vrf_pick());
+        if (has_prefix(t, p)) continue;
+        t.prefixes.push_back(p);
+        family_index[ipv6].push_back(t.prefixes.size() - 1);
+      end
+    endfunction
+
+    // ports keyed on the outer header with no ACL table, so that every
+    // result carries the route of its family's walk
+    function bw_tables family_tables(int per_family);
+      bw_tables t;
+      t = tgen.make(0, 8, 4, 0, 4);
+      for (int p = 0; p < 64; p++) begin
+        t.profile[p].inner_key = 1'b0;
+        t.profile[p].acl_en = 1'b0;
+        t.profile[p].def_action = ACT_PERMIT;
+      end
+      index_families(t);
+      for (int f = 0; f < 2; f++) add_prefixes(t, f[0], per_family);
+      return t;
+    endfunction
+
+    // A new version that rebuilds one trie of each family: routes change,
+    // prefixes come and go, and the share of changed routes sets how many
+    // headers in flight see a different result.
+    function bw_tables changed_family(bw_tables base, int route_pct);
+      bw_tables next;
+      int       vrf[2];
+      int       removed;
+      next = base.copy();
+      index_families(next);
+      for (int f = 0; f < 2; f++) begin
+        vrf[f] = vrf_pick();
+        foreach (next.prefixes[i])
+          if (next.prefixes[i].ipv6 == f[0] &&
+              (int'(next.prefixes[i].vrf) == vrf[f] || env.rng.chance(route_pct)))
+            if (env.rng.chance(route_pct)) next.prefixes[i].route = tgen.random_route();
+        add_prefixes(next, f[0], 4, vrf[f]);
+      end
+      removed = 0;
+      for (int i = next.prefixes.size() - 1; i >= 0 && removed < 2; i--) begin
+        if (int'(next.prefixes[i].vrf) == vrf[next.prefixes[i].ipv6] && env.rng.chance(20)) begin
+          next.prefixes.delete(i);
+          removed++;
+        end
+      end
+      index_families(next);
+      return next;
+    endfunction
+
+    // a header on a prefix of the family, now and then on no prefix at all
+    function bw_hdr_spec family_header(bit ipv6);
+      bw_prefix_t p;
+      bit [127:0] dst;
+      int         port;
+      if (family_index[ipv6].size() != 0 && env.rng.chance(85)) begin
+        p = t.prefixes[family_index[ipv6][env.rng.range(0, family_index[ipv6].size() - 1)]];
+        dst = tgen.addr_in(p.value, p.len, ipv6);
+        port = traffic.port_for_vrf(int'(p.vrf));
+      end else begin
+        dst = tgen.random_addr(ipv6);
+        port = env.rng.range(0, 63);
+      end
+      return plain(port, ipv6, tgen.random_addr(ipv6), dst, env.rng.chance(50) ? 6 : 17,
+                   env.rng.range(1024, 65535), env.rng.range(1, 1023));
+    endfunction
+
+    // IPv4 then IPv6, kept a few headers ahead of admission
+    task feed();
+      while (running) begin
+        if (env.hdr.queue.size() < 16) begin
+          env.offer(family_header(1'b0));
+          env.offer(family_header(1'b1));
+        end
+        @(posedge env.vif.clk);
+      end
+    endtask
+
+    task run_loads(int count, int route_pct);
+      bw_tables next;
+      running = 1;
+      fork
+        begin
+          for (int k = 0; k < count; k++) begin
+            env.wait_cycles(env.rng.range(40, 160));
+            next = changed_family(t, route_pct);
+            env.load(next);
+            t = next;
+            traffic.t = next;
+            index_families(t);
+          end
+          env.wait_cycles(200);
+          running = 0;
+        end
+        feed();
+      join
+      env.drain_results();
+    endtask
+
+    // Admitted headers alternate between the families, back to back except
+    // where a maintenance slot took the cycle
+    function void check_alternation(string label, int first_serial);
+      int     back_to_back;
+      int     gaps;
+      int     same;
+      int     hits[2];
+      int     lookups[2];
+      longint last_cycle;
+      int     last_family;
+      back_to_back = 0;
+      gaps = 0;
+      same = 0;
+      hits = '{0, 0};
+      lookups = '{0, 0};
+      last_family = -1;
+      foreach (env.sb.kept[serial]) begin
+        int f;
+        if (serial < first_serial || !env.sb.kept_item.exists(serial)) continue;
+        f = env.sb.kept_item[serial].spec.ipv6;
+        lookups[f]++;
+        if (env.sb.kept[serial].route_src == SRC_LPM) hits[f]++;
+        if (last_family >= 0) begin
+          if (f == last_family) same++;
+          if (env.sb.kept_cycle[serial] == last_cycle + 1) back_to_back++;
+          else gaps++;
+        end
+        last_family = f;
+        last_cycle = env.sb.kept_cycle[serial];
+      end
+      $display("%s: %0d IPv4 and %0d IPv6 headers, %0d and %0d LPM routes, %0d back to back, %0d gaps, %0d family repeats",
+               label, lookups[0], lookups[1], hits[0], hits[1], back_to_back, gaps, same);
+      if (same != 0) fail($sformatf("%s: %0d admitted headers followed one of their own family", label, same));
+      if (hits[0] == 0 || hits[1] == 0) fail($sformatf("%s: a family has no LPM route", label));
+      if (back_to_back < 4 * gaps)
+        fail($sformatf("%s: %0d back-to-back admissions against %0d gaps", label, back_to_back, gaps));
+      if (gaps == 0) fail($sformatf("%s: no slot between headers carried maintenance", label));
+    endfunction
+
+    virtual task body();
+      int banks[$];
+      int written[NUM_BANKS];
+      int first;
+      if (!$value$plusargs("loads=%d", loads)) loads = 6;
+      t = family_tables(BW_CFG_BUILD.lpm_deep_aw >= 12 ? 300 : 120);
+      load_traffic(t);
+      index_families(t);
+      env.sb.keep_results = 1;
+      env.hdr.gap_pct = 0;
+      env.mon.stall_pct = 0;
+      foreach (written[b]) written[b] = env.builder.bank_writes[b];
+      first = env.serial;
+      run_loads(loads, 30);
+
+      shallow_arrays(banks);
+      foreach (banks[i]) begin
+        $display("family_interleave: bank %0d, %0d words written under traffic", banks[i],
+                 env.builder.bank_writes[banks[i]] - written[banks[i]]);
+        if (env.builder.bank_writes[banks[i]] == written[banks[i]])
+          fail($sformatf("bank %0d was not written under traffic", banks[i]));
+      end
+      check_alternation("family_interleave", first);
+      if (env.sb.epoch_seen.size() < loads)
+        fail($sformatf("traffic spanned only %0d epochs", env.sb.epoch_seen.size()));
+    endtask
+  endclass
+
+  // Each commit lands while headers of both families walk their tries, and
+  // the versions on either side give some of those headers different routes.
+  class bw_test_family_commit extends bw_test_family_interleave;
+    virtual task body();
+      int     epochs[$];
+      int     in_flight;
+      int     differ[2];
+      int     first;
+      if (!$value$plusargs("loads=%d", loads)) loads = 5;
+      t = family_tables(120);
+      load_traffic(t);
+      index_families(t);
+      env.sb.keep_results = 1;
+      env.hdr.gap_pct = 0;
+      env.mon.stall_pct = 0;
+      first = env.serial;
+      run_loads(loads, 60);
+      check_alternation("family_commit", first);
+
+      foreach (env.sb.epoch_seen[e]) epochs.push_back(e);
+      epochs.sort();
+      in_flight = 0;
+      differ = '{0, 0};
+      for (int n = 1; n < epochs.size(); n++) begin
+        int     old_epoch;
+        int     new_epoch;
+        int     first_new;
+        longint commit_cycle;
+        bit     old_seen[2];
+        bit     new_seen[2];
+        old_epoch = epochs[n-1];
+        new_epoch = epochs[n];
+        first_new = -1;
+        foreach (env.sb.kept[serial])
+          if (serial >= first && int'(env.sb.kept[serial].epoch) == new_epoch) begin
+            first_new = serial;
+            break;
+          end
+        if (first_new < 0) continue;
+        commit_cycle = env.sb.kept_cycle[first_new];
+
+        // Old-version headers admitted in the last 8 cycles before the first
+        // new-version one are in their walks when it enters.
+        old_seen = '{0, 0};
+        new_seen = '{0, 0};
+        foreach (env.sb.kept[serial]) begin
+          int       f;
+          bw_expect was;
+          bw_expect now;
+          if (serial < first || !env.sb.kept_item.exists(serial)) continue;
+          f = env.sb.kept_item[serial].spec.ipv6;
+          if (int'(env.sb.kept[serial].epoch) == old_epoch &&
+              env.sb.kept_cycle[serial] >= commit_cycle - 8)
+            old_seen[f] = 1;
+          if (int'(env.sb.kept[serial].epoch) == new_epoch &&
+              env.sb.kept_cycle[serial] <= commit_cycle + 8)
+            new_seen[f] = 1;
+          if (int'(env.sb.kept[serial].epoch) == old_epoch &&
+              env.sb.kept_cycle[serial] >= commit_cycle - bw_scoreboard::FLIGHT) begin
+            was = env.sb.model.predict(env.sb.kept_item[serial], env.sb.versions[old_epoch]);
+            now = env.sb.model.predict(env.sb.kept_item[serial], env.sb.versions[new_epoch]);
+            if (((was.result ^ now.result) & was.care) != 0) differ[f]++;
+          end
+        end
+        $display("family_commit: epoch %0d to %0d at admission cycle %0d, old IPv4 %0b IPv6 %0b, new IPv4 %0b IPv6 %0b",
+                 old_epoch, new_epoch, commit_cycle, old_seen[0], old_seen[1], new_seen[0],
+                 new_seen[1]);
+        if (old_seen[0] && old_seen[1] && new_seen[0] && new_seen[1]) in_flight++;
+      end
+      $display("family_commit: %0d of %0d commits with both walks in flight, %0d IPv4 and %0d IPv6 headers in flight whose route the commit changes",
+               in_flight, loads, differ[0], differ[1]);
+      if (in_flight < loads) fail($sformatf("only %0d of %0d commits landed with both walks in flight", in_flight, loads));
+      if (differ[0] == 0 || differ[1] == 0)
+        fail("no header in flight at a commit has a result that the commit changes in each family");
     endtask
   endclass
 
