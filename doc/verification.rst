@@ -335,11 +335,17 @@ top_family_commit                      MIN      Five commits, each landing while
                                                 headers different routes in each
                                                 family, every result against the version
                                                 it carries
-top_latency                            MIN      Acceptance to ``m_res_tvalid`` at most 64    18
+top_latency                            MIN      Acceptance to ``m_res_tvalid`` at most 64    18, 31
 top_latency_default                    DEFAULT  cycles, isolated and back to back, the
 top_latency_max                        MAX      same for every header and equal to the
-                                                build's latency given in
-                                                ``+expect_latency``
+                                                build's latency by the formulas of the
+                                                LPM and ECMP specifications from the
+                                                stage rules and bank geometry, the
+                                                later of the route path and the ACL
+                                                branch. The route path and the ACL
+                                                branch are each reported and at most
+                                                64, and LAT_LPM and LAT_ECMP of
+                                                ``bw_pkg`` equal the formulas
 top_throughput                         MIN      20,000 headers offered every cycle, one      5, 6
 top_throughput_max                     MAX      table write offered per 16 cycles with
 top_throughput_commits                 MIN      commits in between and the scrubber on,

@@ -437,9 +437,162 @@ package bw_top_tests_pkg;
   // Targets
   // ===========================================================================
 
+  // ===========================================================================
+  // Latency of the build by the specification
+  // ===========================================================================
+
+  // Access stages of a bank by the geometry rule of the implementation
+  // document (section 6.1.4): an address stage from 48 macros when the bank
+  // is two or more macros wide, a read stage from 96 macros or 64 tiles, a
+  // correction stage from 256 macros, two of each from 512, none in flops.
+  function automatic bw_stages_t spec_geometry_stages(int bank);
+    /* verilator no_inline_task */
+    int         depth;
+    int         width;
+    int         cols;
+    int         kind;
+    int         macros;
+    int         tiles;
+    bw_stages_t st;
+    depth  = bank_ram_rows(BW_CFG_BUILD, bank);
+    cols   = bank_ram_cols(bank);
+    width  = cols * secded_w(bank_width(BANK_W'(bank)));
+    kind   = sram_kind(depth, width, cols);
+    macros = sram_macros(kind, depth, width, cols);
+    tiles  = sram_tiles(kind, depth);
+    st     = '{addr: 2'd0, read: 2'd0, ecc: 1'b0};
+    if (depth * width <= SRAM_FLOP_BITS) return st;
+    if (macros >= 512) return '{addr: 2'd2, read: 2'd2, ecc: 1'b1};
+    if (macros >= 48 && macros >= 2 * tiles) st.addr = 2'd1;
+    if (macros >= 96 || tiles >= 64) st.read = 2'd1;
+    if (macros >= 256) st.ecc = 1'b1;
+    return st;
+  endfunction
+
+  // Stages of a trie array (LPM specification, section 4.2). Every array has
+  // the address stage. The level-0 walk array adds a read stage from 64
+  // tiles, a node walk array a read and a correction stage from 256 macros,
+  // and a prefix array a read stage from 48 macros or 64 tiles, or two read
+  // stages and correction from 256 macros, three read stages for an IPv4
+  // prefix array.
+  function automatic bw_stages_t spec_trie_stages(int bank);
+    /* verilator no_inline_task */
+    int         depth;
+    int         width;
+    int         kind;
+    int         macros;
+    int         tiles;
+    bw_stages_t st;
+    depth  = bank_ram_rows(BW_CFG_BUILD, bank);
+    width  = secded_w(bank_width(BANK_W'(bank)));
+    kind   = sram_kind(depth, width, 1);
+    macros = sram_macros(kind, depth, width, 1);
+    tiles  = sram_tiles(kind, depth);
+    st     = '{addr: 2'd1, read: 2'd0, ecc: 1'b0};
+    if (bank == BK_LPM_L0) begin
+      if (tiles >= 64) st.read = 2'd1;
+    end else if (is_lpm_walk_bank(bank)) begin
+      if (macros >= 256) st = '{addr: 2'd1, read: 2'd2, ecc: 1'b1};
+    end else if (macros >= 256) begin
+      st = '{addr: 2'd1, read: trie_family(bank) == 0 ? 2'd3 : 2'd2, ecc: 1'b1};
+    end else if (macros >= 48 || tiles >= 64) begin
+      st.read = 2'd1;
+    end
+    return st;
+  endfunction
+
+  function automatic int spec_bank_lat(int bank);
+    /* verilator no_inline_task */
+    bw_stages_t st;
+    st = (is_lpm_walk_bank(bank) || is_lpm_pfx_bank(bank)) ? spec_trie_stages(bank) :
+        spec_geometry_stages(bank);
+    return 1 + int'(st.addr) + int'(st.read) + int'(st.ecc);
+  endfunction
+
+  // Level latency D(w) of a walk array. The last stage of a family has no
+  // walk array, and its walk ends at the access.
+  function automatic int spec_walk_cycles(int level, bit ipv6);
+    /* verilator no_inline_task */
+    if (level >= trie_last_stage(ipv6)) return 0;
+    return spec_bank_lat(level == 0 ? int'(BK_LPM_L0) : trie_walk_bank(level, ipv6));
+  endfunction
+
+  // Level latency D(p) of a prefix array: LAT + 1, or LAT with correction
+  function automatic int spec_pfx_cycles(int level, bit ipv6);
+    /* verilator no_inline_task */
+    int bank;
+    bank = level == 0 ? int'(BK_LPM_L0P) : trie_pfx_bank(level, ipv6);
+    return spec_bank_lat(bank) + (spec_trie_stages(bank).ecc ? 0 : 1);
+  endfunction
+
+  // access cycle A(w) of a level of a family, from the level-0 access
+  function automatic int spec_trie_access(int level, bit ipv6);
+    /* verilator no_inline_task */
+    int cycle;
+    cycle = 0;
+    for (int k = 0; k < level; k++) cycle += spec_walk_cycles(k, ipv6);
+    return cycle;
+  endfunction
+
+  // lag G of a family's best match behind its walk
+  function automatic int spec_trie_lag(bit ipv6);
+    /* verilator no_inline_task */
+    int lag;
+    lag = 0;
+    for (int level = 0; level <= trie_last_stage(ipv6); level++)
+      if (spec_pfx_cycles(level, ipv6) - spec_walk_cycles(level, ipv6) > lag)
+        lag = spec_pfx_cycles(level, ipv6) - spec_walk_cycles(level, ipv6);
+    return lag;
+  endfunction
+
+  // the two walks meet at the access of the result array
+  function automatic int spec_trie_meet();
+    /* verilator no_inline_task */
+    int done[2];
+    for (int f = 0; f < 2; f++)
+      done[f] = spec_trie_access(trie_last_stage(f[0]), f[0]) + spec_trie_lag(f[0]);
+    return done[0] > done[1] ? done[0] : done[1];
+  endfunction
+
+  function automatic int spec_lat_lpm();
+    /* verilator no_inline_task */
+    return spec_trie_meet() + spec_bank_lat(BK_LPM_RES) + 1;
+  endfunction
+
+  // L + 3 + T of the ECMP specification (section 5)
+  function automatic int spec_lat_ecmp();
+    /* verilator no_inline_task */
+    int members;
+    int stages;
+    int leaves;
+    int depth;
+    int slowest;
+    members = int'(BW_CFG_BUILD.ecmp_members);
+    stages = (members + ECMP_PER_STAGE - 1) / ECMP_PER_STAGE;
+    leaves = stages * (members < ECMP_PER_STAGE ? members : ECMP_PER_STAGE);
+    depth = 1;
+    while ((1 << depth) < leaves) depth++;
+    slowest = 1;
+    for (int k = 0; k < stages; k++)
+      if (spec_bank_lat(bk_ecmp(k)) > slowest) slowest = spec_bank_lat(bk_ecmp(k));
+    return slowest + 3 + (depth + 1) / 2;
+  endfunction
+
+  // Block latency: the route path ends at the ECMP result, and the later of
+  // it and the ACL result, which the package gives, sets final resolution.
+  function automatic int spec_route_latency();
+    /* verilator no_inline_task */
+    return LAT_ADMIT + LAT_PARSE + 1 + spec_lat_lpm() + spec_lat_ecmp() + 2;
+  endfunction
+
+  function automatic int acl_branch_latency();
+    /* verilator no_inline_task */
+    return t_acl_done(BW_CFG_BUILD) + 2;
+  endfunction
+
   class bw_test_latency extends bw_top_test;
-    // The latency of the build is the fixed latency that the specification
-    // gives for it, passed in +expect_latency. The limit holds in every build.
+    // The latency of the build is the later of the route path and the ACL
+    // branch. Both must be within the limit on their own.
     task check_fixed(string when, int expected);
       $display("latency: %s, acceptance to m_res_tvalid %0d to %0d cycles, build figure %0d, limit 64",
                when, env.sb.lat_min, env.sb.lat_max, expected);
@@ -452,15 +605,51 @@ package bw_top_tests_pkg;
       if (env.sb.lat_min != env.sb.lat_max)
         fail($sformatf("latency varies from %0d to %0d cycles %s without backpressure",
                        env.sb.lat_min, env.sb.lat_max, when));
-      if (expected > 0 && (env.sb.lat_min != expected || env.sb.lat_max != expected))
+      if (env.sb.lat_min != expected || env.sb.lat_max != expected)
         fail($sformatf("latency %0d to %0d cycles %s, the build's figure is %0d",
                        env.sb.lat_min, env.sb.lat_max, when, expected));
     endtask
 
+    // the terms of the route path, the trie walks first
+    function int report_terms();
+      int route;
+      int acl;
+      int expected;
+      int listed;
+      for (int f = 0; f < 2; f++) begin
+        string levels;
+        levels = "";
+        for (int level = 0; level <= trie_last_stage(f[0]); level++)
+          levels = {levels, $sformatf(" %0d/%0d", spec_walk_cycles(level, f[0]),
+                                      spec_pfx_cycles(level, f[0]))};
+        $display("latency: %s walk D(w)/D(p) of levels 0 to %0d:%s, last access %0d, lag %0d",
+                 f ? "IPv6" : "IPv4", trie_last_stage(f[0]), levels,
+                 spec_trie_access(trie_last_stage(f[0]), f[0]), spec_trie_lag(f[0]));
+      end
+      route = spec_route_latency();
+      acl = acl_branch_latency();
+      expected = route > acl ? route : acl;
+      $display("latency: LAT_LPM %0d (bw_pkg %0d), LAT_ECMP %0d (bw_pkg %0d), route path %0d, ACL branch %0d, block %0d (bw_pkg %0d)",
+               spec_lat_lpm(), lat_lpm(BW_CFG_BUILD), spec_lat_ecmp(), lat_ecmp(BW_CFG_BUILD),
+               route, acl, expected, t_final(BW_CFG_BUILD) + 2);
+      if (acl > 64) fail($sformatf("the ACL branch takes %0d cycles, above 64", acl));
+      if (route > 64) fail($sformatf("the route path takes %0d cycles, above 64", route));
+      if (spec_lat_lpm() != lat_lpm(BW_CFG_BUILD))
+        fail($sformatf("bw_pkg gives LAT_LPM %0d, the specification %0d", lat_lpm(BW_CFG_BUILD),
+                       spec_lat_lpm()));
+      if (spec_lat_ecmp() != lat_ecmp(BW_CFG_BUILD))
+        fail($sformatf("bw_pkg gives LAT_ECMP %0d, the specification %0d", lat_ecmp(BW_CFG_BUILD),
+                       spec_lat_ecmp()));
+      // the figure of the interface specification's table, when given
+      if ($value$plusargs("expect_latency=%d", listed) && listed != expected)
+        fail($sformatf("the table figure %0d differs from the formula's %0d", listed, expected));
+      return expected;
+    endfunction
+
     virtual task body();
       bw_tables t;
       int       expected;
-      if (!$value$plusargs("expect_latency=%d", expected)) expected = 0;
+      expected = report_terms();
       t = small_tables();
       load_traffic(t);
       env.mon.stall_pct = 0;
@@ -475,7 +664,6 @@ package bw_top_tests_pkg;
       for (int i = 0; i < 300; i++) env.offer(traffic.next());
       env.drain_results();
       check_fixed("back to back", expected);
-      if (expected == 0) fail("no +expect_latency given, the build's latency is not checked");
     endtask
   endclass
 
@@ -495,15 +683,12 @@ package bw_top_tests_pkg;
     c = BW_CFG_BUILD;
     if (bank == BK_PROFILE) return LAT_ADMIT;
     if (bank == BK_VRF) return LAT_ADMIT + bank_access(BK_PROFILE) + 1;
-    // a prefix array is accessed beside the walk array of its level, and the
-    // result array after the last walk level and the lag
-    if (is_lpm_walk_bank(bank) || is_lpm_pfx_bank(bank) || bank == BK_LPM_RES) begin
-      cycle = t_lpm(c);
-      for (int level = 0; level <= LPM_STAGES; level++) begin
-        if (bank == lpm_walk_bank(level) || bank == lpm_pfx_bank(level)) return cycle;
-        cycle += lpm_walk_cycles(c, level);
-      end
-      return cycle + lpm_lag(c);
+    // a prefix array is accessed beside the walk array of its level and
+    // family, and the result array where the two walks meet
+    if (bank == BK_LPM_RES) return t_lpm(c) + lpm_meet(c);
+    if (is_lpm_walk_bank(bank) || is_lpm_pfx_bank(bank)) begin
+      cycle = trie_family(bank);
+      return t_lpm(c) + lpm_access_cycle(c, trie_level(bank), cycle == 1);
     end
     if (bank >= BK_EM_H0 && bank <= BK_EM_FSTASH) return t_lookup(c);
     if (bank == BK_ACL_ROOT) return t_key(c);
@@ -4609,6 +4794,23 @@ package bw_top_tests_pkg;
       for (int k = 0; k < ECC_KINDS; k++)
         $display("ecc_all: %-10s %11d %5d %14d %12d %15d", ecc_kind_name(k), env.flips_single[k],
                  env.flips_double[k], hits[k], env.log_checked[k], env.counts_checked[k]);
+
+      // every trie array of the build was read damaged, a left-out one never
+      begin
+        int    arrays[$];
+        string text;
+        arrays = trie_arrays();
+        text = "";
+        foreach (arrays[i]) begin
+          text = {text, $sformatf(" %0d:%0d", arrays[i], env.sb.ecc_hits[arrays[i]])};
+          if (env.sb.ecc_hits[arrays[i]] == 0)
+            fail($sformatf("no header read a damaged word of trie array bank %0d", arrays[i]));
+        end
+        $display("ecc_all: damaged reads by trie array (bank:reads)%s", text);
+        for (int b = 0; b < NUM_BANKS; b++)
+          if (is_lpm_absent_bank(b) && env.sb.ecc_hits[b] != 0)
+            fail($sformatf("%0d damaged reads of the left-out bank %0d", env.sb.ecc_hits[b], b));
+      end
     endtask
   endclass
 
