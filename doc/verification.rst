@@ -431,7 +431,10 @@ top_ecc_trie_walk                      MIN      A double-bit flip in the walk wo
                                                 result word none
 top_ecc_all_banks                      MIN      Single and double flips in every bank
 top_ecc_all_banks_max                  MAX      kind and in the walk and prefix arrays of
-                                                every trie level, one header at a time
+                                                every trie level, those of both families
+                                                in stages 1 to 3 included and the
+                                                left-out walk arrays never read or
+                                                counted, one header at a time
                                                 and under traffic, results, per-bank
                                                 counts, log rules and ECC interrupt
                                                 causes against the model, log
