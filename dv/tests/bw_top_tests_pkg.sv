@@ -2165,6 +2165,14 @@ package bw_top_tests_pkg;
         words.push_back('0);
         words.push_back('0);
       end
+
+      // the left-out walk arrays, at row 0, which the arrays of the same
+      // stage hold
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (!is_lpm_absent_bank(b)) continue;
+        words.push_back(bw_cmd::header(OP_WRITE, b, 0, bank_beats(BANK_W'(b)), 0));
+        for (int beat = 0; beat < bank_beats(BANK_W'(b)); beat++) words.push_back(~128'h0);
+      end
       opcodes.delete();
       env.axi.write_burst(16'h0000, words, opcodes, resp);
       expect_resp("burst of malformed commands", resp, 2'b00);
@@ -2172,6 +2180,15 @@ package bw_top_tests_pkg;
       // nothing changed: rows read back as written and lookups unchanged
       banks = '{BK_PROFILE, BK_PROFILE, BK_PROFILE};
       rows = '{9, int'({~env.builder.epoch[0], 6'd9}), int'({env.builder.epoch[0], 6'd9})};
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (!is_lpm_absent_bank(b)) continue;
+        banks.push_back(trie_pfx_bank(trie_level(b), trie_family(b) == 1));
+        rows.push_back(0);
+        if (trie_level(b) <= TRIE_V4_STAGES) begin
+          banks.push_back(trie_walk_bank(trie_level(b), 1'b1));
+          rows.push_back(0);
+        end
+      end
       env.check_rows(banks, rows);
       env.load(tgen.mutate(t, 3));
       traffic.t = env.sb.versions[env.builder.epoch];
