@@ -306,23 +306,46 @@ top_stage_write_between_lookups        MIN      With ``BW_STAGE_TEST``, a write 
                                                 to back. The header before the slot sees
                                                 the old word and the header after it the
                                                 new one
-top_readback_mixed_max                 MAX      Reads of 18 banks (four of them trie         20
+top_readback_mixed_max                 MAX      Reads of 21 banks (six of them trie          20
                                                 prefix arrays) with different access
                                                 cycles, queued back to back and
                                                 alternating, under traffic. Records come
                                                 back in command order with the words
                                                 written
-top_readback_trie                      MIN      Reads of both arrays of every trie level     20
-top_readback_trie_max                  MAX      at rows that hold a node or a level-0
+top_readback_trie                      MIN      Reads of every walk and prefix array of      20, 33
+top_readback_trie_max                  MAX      the trie, both families in stages 1 to 3,
+                                                at rows that hold a node or a level-0
                                                 row, the walk word and the prefix word of
                                                 a row back to back, and of the result
                                                 array, under traffic, checked as in
-                                                top_readback_mixed_max
-top_latency                            MIN      Acceptance to ``m_res_tvalid`` at most 64    18
+                                                top_readback_mixed_max. Fails when an
+                                                array is not read or a left-out walk
+                                                array is
+top_family_interleave                  MIN      IPv4 and IPv6 headers alternating on         33
+top_family_interleave_max              MAX      every admitted slot, against the
+                                                reference, while six versions that
+                                                rebuild tries of both families are
+                                                written and committed between them.
+                                                Fails when a stage 1 to 3 array of
+                                                either family is not written under
+                                                traffic or a family has no LPM route
+top_family_commit                      MIN      Five commits, each landing while headers     33
+                                                of both families are in their walks, old
+                                                and new versions giving some of those
+                                                headers different routes in each
+                                                family, every result against the version
+                                                it carries
+top_latency                            MIN      Acceptance to ``m_res_tvalid`` at most 64    18, 31
 top_latency_default                    DEFAULT  cycles, isolated and back to back, the
 top_latency_max                        MAX      same for every header and equal to the
-                                                build's latency given in
-                                                ``+expect_latency``
+                                                build's latency by the formulas of the
+                                                LPM and ECMP specifications from the
+                                                stage rules and bank geometry, the
+                                                later of the route path and the ACL
+                                                branch. The route path and the ACL
+                                                branch are each reported and at most
+                                                64, and LAT_LPM and LAT_ECMP of
+                                                ``bw_pkg`` equal the formulas
 top_throughput                         MIN      20,000 headers offered every cycle, one      5, 6
 top_throughput_max                     MAX      table write offered per 16 cycles with
 top_throughput_commits                 MIN      commits in between and the scrubber on,
@@ -408,7 +431,10 @@ top_ecc_trie_walk                      MIN      A double-bit flip in the walk wo
                                                 result word none
 top_ecc_all_banks                      MIN      Single and double flips in every bank
 top_ecc_all_banks_max                  MAX      kind and in the walk and prefix arrays of
-                                                every trie level, one header at a time
+                                                every trie level, those of both families
+                                                in stages 1 to 3 included and the
+                                                left-out walk arrays never read or
+                                                counted, one header at a time
                                                 and under traffic, results, per-bank
                                                 counts, log rules and ECC interrupt
                                                 causes against the model, log
