@@ -24,8 +24,9 @@ the table and, for every key that reaches the leaf, the lowest-numbered rule
 of the table that matches the key is stored there.
 
 A header takes exactly one path. It reads the root word of its version and
-table, one node per level until the pointer becomes a leaf or invalid, at
-most one hash entry per hash node, and the eight rule words of its leaf.
+table, one node per level until the pointer becomes a leaf or invalid, the
+descriptor and at most one hash entry of each hash node, and the eight rule
+words of its leaf.
 
 2. Words
 ========
@@ -41,8 +42,15 @@ Field  Bits  Meaning
 =====  ====  ==============================================================
 valid  1     Pointer in use. An invalid pointer ends the walk with no leaf
 leaf   1     idx names a leaf row, else a node of the next level
+hash   1     The node is a hash node whose descriptor is desc
+desc   5     Descriptor index in the next level's descriptor bank, below
+             2^acl_desc_aw
 idx    18    Row in the leaf banks or in the next level's node bank
 =====  ====  ==============================================================
+
+A pointer to a hash node carries the node's descriptor index, so that the
+level can read the descriptor and form the hash row while the node word is
+read (section 3.2). hash and desc are ignored in a leaf pointer.
 
 The root bank (ACL_ROOT, 2 x 16 rows) holds one pointer per version and
 table at address {version, acl_table}. The root pointer names a level-0 node
@@ -101,28 +109,73 @@ PRED_RANGE   value[15:0] <= field <= arg, for fields of at most 16 bits.
 PRED_EXACT   field == value[w-1:0]
 ===========  ==============================================================
 
-2.4 Hash node and entry
------------------------
+2.4 Hash node, descriptor and entry
+-----------------------------------
 
-A hash node looks up the field pred0.field of the key (zero-extended to 128
-bits, value v) in the hash bank of its level (ACL_HASH0 to ACL_HASH7). The
-pred0 operation, value and arg are not used. The row read is
+A hash node looks up one key field in the hash bank of its level
+(ACL_HASH0 to ACL_HASH7). Its hash parameters are not in the node word but
+in its descriptor (``bw_acl_desc_t``), stored in the descriptor bank of its
+level (ACL_DESC0 to ACL_DESC7) at address {version, desc}, where version is
+the header's version and desc comes from the pointer that reached the node.
+The descriptor fields are given below.
+
+=====  ====  ==============================================================
+Field  Bits  Meaning
+=====  ====  ==============================================================
+field  4     Key field looked up (``bw_acl_field_e``)
+bits   5     log2 of the rows of the node's region
+base   16    First row of the region, low acl_hash_aw bits used
+seed   32    Seed of the row hash
+=====  ====  ==============================================================
+
+With v the key field zero-extended to 128 bits, the row read is
 
 ::
 
-    crc = crc32_bits(CRC_POLY_H0, hash_seed, v, 128)
-    row = (hash_base + (crc & (2^hash_bits - 1))) mod 2^acl_hash_aw
+    crc = crc32_bits(CRC_POLY_H0, 32'h0, v, 128)
+    x   = crc ^ seed
+    row = (base + (mix0(x) & (2^bits - 1))) mod 2^acl_hash_aw
 
-where crc32_bits is the bw_pkg function (polynomial 0x04C11DB7, MSB first,
-the 32-bit seed as the initial register, no reflection, no final
-inversion). The entry (``bw_acl_hash_t``) hits when valid is set, owner
-equals the node's own row (the idx of the pointer that reached it,
-zero-extended to 20 bits) and value equals v. A hit continues at the entry's
-child and a miss at child[0]. When the field is invalid, no entry is read
-and the walk continues at child[0].
+crc32_bits is the ``bw_pkg`` function (polynomial 0x04C11DB7, MSB first, no
+reflection, no final inversion), here with a zero initial register. mix0 is
+function 0 of the four-round EM bucket mix (``bw_key_mix``). Each round XORs
+the round key, replaces each of the eight nibbles through the PRESENT S-box
+(C, 5, 6, B, 9, 0, A, D, 3, E, F, 8, 4, 7, 1, 2 for inputs 0 to 15) and moves
+bit i to bit (8 i) mod 31, bit 31 staying in place. The round keys are
+0x243F6A88, 0x85A308D3, 0x13198A2E and 0x03707344.
+
+The row is non-linear in the seed and the value, so values that share a row
+under one seed are spread again by another. A CRC with the seed as its
+initial register, the row of the earlier design, is affine in both, and a
+collision found under one seed holds under every seed.
+
+The entry (``bw_acl_hash_t``) hits when valid is set, owner equals the node's
+own row (the idx of the pointer that reached it, zero-extended to 20 bits)
+and value equals v. A hit continues at the entry's child and a miss at
+child[0]. When the descriptor's field is invalid in the key, or its id is
+above 8, no entry is read and the walk continues at child[0]. The pred0 and
+pred1 words of a hash node are not used.
+
+The node kind decides the child, and the pointer's hash flag decides which
+words are read. Software sets hash in every pointer to a hash node and in no
+other, and then the two agree. When they do not, the hardware behaves as
+listed below.
+
+==========================  ================================================
+Case                        Behaviour
+==========================  ================================================
+NODE_HASH, hash clear       No descriptor or entry is read. The walk
+                            continues at child[0]
+NODE_BIN or NODE_QUAD,      The descriptor and, for a valid field, an entry
+hash set                    are read and checked, and the predicates select
+                            the child as usual
+==========================  ================================================
 
 Because of the owner check, hash nodes of one level may share rows. The
-graph compiler gives each hash node its own region.
+graph compiler gives each hash node its own region. A descriptor belongs to
+the version half in which it is written, so a hash node shared by both
+versions has the same descriptor at the same index in both halves, and it is
+written before the root that first reaches the node in that version.
 
 2.5 Rule
 --------
@@ -157,25 +210,30 @@ other fields are zero, and final resolution applies the profile default.
 Every bank stores its word with a SECDED code of secded_w(k) bits for k
 data bits. The word widths are given below.
 
-=========  ==========  ==========
-Word       Data bits   Code bits
-=========  ==========  ==========
-Root       20          26
-Node       439         449
-Hash       169         178
-Rule       460         470
-=========  ==========  ==========
+==========  ==========  ==========
+Word        Data bits   Code bits
+==========  ==========  ==========
+Root        26          32
+Node        406         416
+Hash        175         184
+Descriptor  57          64
+Rule        460         470
+==========  ==========  ==========
 
 The bank depths and the total storage of each build are given below. There
-are eight node, eight hash and eight leaf banks.
+are eight node, eight hash, eight descriptor and eight leaf banks.
 
-=======  ============  ============  ============  =========  =========  =========
-Build    Node rows     Hash rows     Leaf rows     Node       Hash       Leaf
-=======  ============  ============  ============  =========  =========  =========
-MIN      1,024         1,024         1,024         3.68 Mb    1.46 Mb    3.85 Mb
-DEFAULT  4,096         4,096         4,096         14.71 Mb   5.83 Mb    15.40 Mb
-MAX      8,192         8,192         16,384        29.43 Mb   11.67 Mb   61.60 Mb
-=======  ============  ============  ============  =========  =========  =========
+=======  ==========  ==========  ==========  ========  ========  ========  ==========
+Build    Node rows   Hash rows   Leaf rows   Node      Hash      Leaf      Descriptor
+=======  ==========  ==========  ==========  ========  ========  ========  ==========
+MIN      1,024       1,024       1,024       3.41 Mb   1.51 Mb   3.85 Mb   0.016 Mb
+DEFAULT  4,096       4,096       4,096       13.63 Mb  6.03 Mb   15.40 Mb  0.033 Mb
+MAX      8,192       8,192       16,384      27.26 Mb  12.06 Mb  61.60 Mb  0.033 Mb
+=======  ==========  ==========  ==========  ========  ========  ========  ==========
+
+A descriptor bank holds 2 x 2^acl_desc_aw rows (32 at BW_CFG_MIN, 64 at
+BW_CFG_DEFAULT and BW_CFG_MAX), at most 4,096 bits with its code, so the RAM
+wrapper keeps it in flops.
 
 The leaf banks of BW_CFG_MAX hold 16,384 rows (acl_leaf_aw = 14), twice the
 node rows, so that two versions of 4,096 rules fit while an update is
@@ -192,24 +250,27 @@ Every bank has an access latency L fixed at elaboration by its geometry
 (``tbl_lat`` in ``bw_pkg``). A lookup or maintenance operation that accesses
 the bank in cycle t has its corrected word in cycle t + L. L is 1 for a bank
 without address, read or correction stages. The latencies used below are
-L_R of the root bank, L_N(k) and L_H(k) of the node and hash banks of level
-k, and L_L of the leaf banks. The eight leaf banks are read in one cycle and
-have the same geometry, so they share one latency. The bucket checks this when
-simulation starts.
+L_R of the root bank, L_N(k), L_D(k) and L_H(k) of the node, descriptor and
+hash banks of level k, and L_L of the leaf banks. The eight leaf banks are
+read in one cycle and have the same geometry, so they share one latency.
+The bucket checks this when simulation starts.
 
 Only the cycles between an access and its corrected word grow with L. The
 lookup state that travels beside an access (slot, key, pointer, error and
 the read flags) is delayed by exactly L cycles, and every other stage keeps
-its cycle. The unit latencies are therefore
+its cycle. A level takes the longer of its node path and its hash path,
+so the unit latencies are
 
 ::
 
-    LAT_ACL_WALK   = L_R + 2 + sum over k = 0..7 of (L_N(k) + L_H(k) + 2)
+    P(k)           = max(L_N(k) + 2, L_D(k) + L_H(k) + 2)
+    LAT_ACL_WALK   = L_R + 2 + sum over k = 0..7 of P(k)
     LAT_ACL_BUCKET = L_L + 5
 
-which ``lat_acl_walk`` and ``lat_acl_bucket`` compute from the bank
-geometry. ``bw_acl_walk`` and ``bw_acl_bucket`` stop when simulation starts if
-their own stage counts differ from these functions.
+which ``acl_level_cycles``, ``lat_acl_walk`` and ``lat_acl_bucket`` compute
+from the bank geometry. ``bw_acl_level``, ``bw_acl_walk`` and
+``bw_acl_bucket`` stop when simulation starts if their own stage counts
+differ from these functions.
 
 The walk starts at T_KEY (cycle 11), beside the parse result, because the
 root read needs only the profile word. The keys follow at T_LOOKUP and join
@@ -219,42 +280,48 @@ at the level-0 node read (section 3.2). The ACL result is therefore ready at
 
     T_ACL_DONE = T_KEY + LAT_ACL_WALK + LAT_ACL_BUCKET
 
-and the ACL part of the block latency is T_ACL_DONE + 2.
+and the ACL part of the block latency (``lat_acl_branch``) is
+T_ACL_DONE + 2. It must stay within the block limit of 64 cycles
+(``LAT_BLOCK_LIMIT``) at every build by itself, whatever the LPM and ECMP
+take, and ``bw_acl_walk`` stops at elaboration when it does not.
 
 The latencies of each build are given below. The stage test build
 (``+define+BW_STAGE_TEST``) gives the root bank one address stage (L_R = 2),
 the level-1 node bank one address and one read stage (L_N(1) = 3), the
 level-2 hash bank two read stages (L_H(2) = 3) and every leaf bank one read
 stage and the correction register (L_L = 3). The other ACL banks of that
-build have L = 1.
+build have L = 1, so P(1) = 5 and P(2) = 6.
 
-==========================  ============  ==============  ==========
-Build                       LAT_ACL_WALK  LAT_ACL_BUCKET  T_ACL_DONE
-==========================  ============  ==============  ==========
-MIN, DEFAULT                35            6               52
-MAX                         43            9               63
-MIN with BW_STAGE_TEST      40            8               59
-==========================  ============  ==============  ==========
+==========================  ============  ==============  ==========  ========
+Build                       LAT_ACL_WALK  LAT_ACL_BUCKET  T_ACL_DONE  ACL part
+==========================  ============  ==============  ==========  ========
+MIN, DEFAULT                35            6               52          54
+MAX                         35            9               55          57
+MIN with BW_STAGE_TEST      39            8               58          60
+==========================  ============  ==============  ==========  ========
 
-At BW_CFG_MIN and BW_CFG_DEFAULT every ACL bank has L = 1. At BW_CFG_MAX the
-node banks (48 macros) take one address stage (L_N = 2) by the stage rule of
-section 6.1.4 of the implementation document. The leaf banks (104 macros)
-take one address stage and two read stages (L_L = 4), one read stage more
-than the rule gives, because the read through the mux across tile groups
-and SECDED does not meet the period in one cycle (same section). The ACL
-result of that build is still ready ten cycles before the ECMP result, so
-the extra cycle does not reach the block latency.
+Every node, descriptor and hash bank of the shipped builds has L = 1, and
+every level takes four cycles. The descriptor banks are flops. At
+BW_CFG_MAX the node bank (416-bit code words, 8,192 rows) is 44 macros of
+2,048 x 39 bits, below the 48 macros from which the stage rule of section
+6.1.4 of the implementation document adds an address stage. A level keeps
+four cycles with L_N up to 2, so such a stage would cost no latency. The
+leaf banks (104 macros) take one address stage and two read stages
+(L_L = 4), one read stage more than the rule gives, because the read
+through the mux across tile groups and SECDED does not meet the period in
+one cycle (same section).
 
 3.2 Walk
 --------
 
 The cycles of ``bw_acl_walk`` are given below relative to the cycle t in
 which slot_i and profile_i are valid (T_KEY). keys_i is valid in cycle
-t + 2 (T_LOOKUP), after the exception check of the key build. Level k starts
-its node read in cycle a(k) and its hash read in cycle h(k), with
-a(0) = t + L_R + 1, h(k) = a(k) + L_N(k) + 1 and
-a(k + 1) = h(k) + L_H(k) + 1. With every L equal to 1, a level takes four
-cycles.
+t + 2 (T_LOOKUP), after the exception check of the key build. Level k reads
+its node and its descriptor in cycle a(k) and its hash bank in cycle h(k),
+with a(0) = t + L_R + 1, a(k + 1) = a(k) + P(k) and
+h(k) = a(k + 1) - L_H(k) - 1. The hash row is registered in cycle
+a(k) + L_D(k) + 1 and waits in registers until h(k) when the node path is
+the longer one.
 
 ==================  ============================================================
 Cycle               Work
@@ -264,12 +331,18 @@ t                   Root read at {version, acl_table} of profile_i when
 t+L_R               Root word corrected and registered
 a(0)                acl_valid and the key join, delayed L_R - 1 cycles
                     from keys_i. Level 0 node read
-a(k)                Level k node read at its idx
-a(k)+L_N(k)         Node word corrected and registered. Key-field CRC terms
-                    formed
-h(k)                Predicates evaluated, hash row computed, hash bank read
+a(k)                Level k node read at idx, and descriptor read at
+                    {version, desc} when the pointer has hash set. CRCs of
+                    the nine key fields registered
+a(k)+L_D(k)         Descriptor corrected. CRC of its field selected, seed
+                    XOR, mix, mask and base add. Row and read flag
+                    registered
+a(k)+L_N(k)         Node word corrected and registered
+a(k)+L_N(k)+1       Predicates evaluated and registered
+h(k)                Hash bank read at the row
 h(k)+L_H(k)         Hash entry corrected and registered
-a(k+1)              Entry compare and child select. Level k+1 node read
+a(k+1)              Entry compare and child select. Level k+1 node and
+                    descriptor read
 a(8)                Level 7 child select into the output register
 a(8)+1              walk_o and slot_o valid, t + LAT_ACL_WALK
 ==================  ============================================================
@@ -281,8 +354,10 @@ its read are dropped, so it reads no further word and reports nothing. A
 maintenance read of the root always reports its events.
 
 A level reads its node bank only for a header whose pointer is valid and not
-a leaf, and its hash bank only for a hash node on a valid field. Leaf and
-invalid pointers pass through the remaining levels unchanged.
+a leaf, its descriptor bank only when that pointer also has hash set, and
+its hash bank only when the descriptor is intact and names a valid field of
+the key. Leaf and invalid pointers pass through the remaining levels
+unchanged.
 
 A maintenance slot travels with the lookups, so it executes its operation in
 bank b in the cycle of that bank's lookup access, listed below. A header
@@ -294,6 +369,7 @@ Bank               Access cycle
 =================  ============================================================
 ACL_ROOT           t
 ACL_NODEk          a(k)
+ACL_DESCk          a(k)
 ACL_HASHk          h(k)
 ACL_LEAFj          t + LAT_ACL_WALK (cycle u of the bucket)
 =================  ============================================================
@@ -328,9 +404,15 @@ remain in the unit.
 4. Errors
 =========
 
-An uncorrectable word ends the lookup there. A damaged root, node or hash
-entry makes the pointer invalid, so the header reads no further word of the
-walk and has no leaf. err carries dbe and the bank of that word.
+An uncorrectable word ends the lookup there. A damaged root, node,
+descriptor or hash entry makes the pointer invalid, so the header reads no
+further word of the walk and has no leaf. err carries dbe and the bank of
+that word, and final resolution punts the header with the code of an
+uncorrectable word (interface section 10). Every word a lookup reads is
+checked, also a descriptor or an entry that the node kind then ignores
+(section 2.4). Within one level a damaged descriptor stops the hash read,
+and when the node word and the descriptor are both damaged, err names the
+lower bank, the node bank.
 
 All eight rule words of a leaf are read and checked, empty slots included.
 A damaged rule word takes no part in the select, and err is set with the
@@ -338,7 +420,9 @@ lowest leaf bank that returned a damaged word. Because the walk banks are
 numbered below the leaf banks, a walk error is never replaced. The header is
 punted whatever the select found.
 
-A single-bit error is corrected and reported only through ecc_evt_o. A bank
+A single-bit error is corrected and reported only through ecc_evt_o. A
+corrected descriptor forms the row, so a single flip in the seed or the
+field never reads a wrong row. A bank
 raises its event L + 1 cycles after the access, and the unit registers the
 events of its banks into one ecc_evt_o, which names the bank and address given
 by the rule of the ECC section (section 5.1). Banks with different latencies
@@ -350,9 +434,9 @@ cycles after the access. This relies on the rule that only one maintenance
 read is in flight in the whole block (interface section 9.2). Two returns
 therefore never meet in one cycle, even from banks of different latency.
 
-The merge is made in three bit slices of 267 bits, the last one padded
-with zeros, and each slice is a module of its own. ``bw_acl_walk_ret`` takes
-the root bank and the eight levels of the walk, and ``bw_acl_bucket_ret``
+The merge is made in three bit slices, the last one padded with zeros, and
+each slice is a module of its own. ``bw_acl_walk_ret`` takes the root bank
+and the eight levels of the walk (node, descriptor and hash banks), and ``bw_acl_bucket_ret``
 the eight leaf banks. The slices hold no register, so ``rd_ret_o`` is valid
 in the same cycle as from a single merge. They are split for the layout,
 where one merge of every bank's full return would give a design more than
@@ -362,8 +446,10 @@ where one merge of every bank's full return would give a design more than
 ==========
 
 Node, hash and leaf words are written copy-on-write. Software builds a new
-graph in rows that no version uses, sharing unchanged nodes and leaves, and
-then writes the root of the version that is not current. The root write
+graph in rows that no version uses, sharing unchanged nodes and leaves,
+writes the descriptor of every hash node that the new graph reaches into the
+half of the version that is not current, and then writes that version's
+root. The root write
 must be issued after every word of the new graph, so that any header
 admitted after the root's maintenance slot finds every word in place.
 
@@ -381,10 +467,14 @@ of the key build and clears only the valid bit of the level-0 pointer, so
 it meets the node read enable through one AND gate and the level-0 address
 is still taken from the pointer register.
 
-In the hash index cycle the key-field CRC terms come from registers, so the
-path is the 32-input parity of the seed term, a 9-way select, the mask and a
-13-bit add into the hash bank address. The 128-bit entry compare is made
-from registers in the child-select cycle, ahead of the next node address.
+In the row cycle the corrected descriptor selects one of the nine key-field
+CRCs, which were registered in the access cycle, so the path is the SECDED
+correction of the 64-bit descriptor code out of its flops, a 9-way select,
+the seed XOR, the four mix rounds (key inverters, eight 4-input S-box
+functions and wiring each), the mask and a 13-bit add into the row
+register. The row register alone drives the hash bank address. The 128-bit
+entry compare is made from registers in the child-select cycle, ahead of
+the next node and descriptor addresses.
 
 7. Verification
 ===============
@@ -413,8 +503,17 @@ below.
   cheapest first predicates. On level 7 the search goes on until all four
   children fit in a leaf.
 * A field with at least four exact values and fewer loose rules than exact
-  ones becomes a hash node when that is cheaper. Colliding values stay out
-  of the table and their rules join child[0].
+  ones becomes a hash node when that is cheaper and its level has a free
+  descriptor index. The region of m values has 2^(ceil(log2 m) + 2) rows.
+  Seeds are tried in a fixed sequence, at most 256 of them, until every
+  value has a row of its own. When none fits, the seed that places the most
+  rules is kept, and the colliding values stay out of the table and their
+  rules join child[0].
+* Each hash node keeps one descriptor index of its level for the whole run,
+  so a level holds at most 2^acl_desc_aw hash nodes over both versions, and
+  a level with no index left takes a node of another kind. Before a root is
+  written, the descriptor of every hash node that it reaches is written into
+  that version's half, unless the same word is already there.
 * Every position of the graph has a region, the box of key values that the
   predicates on its path allow. A rule that matches no key of the region is
   dropped there, and so is a rule whose keys in the region all match a rule
@@ -450,11 +549,19 @@ acl_unit_rules512_min      MIN         512 random rules, as rules512
 acl_unit_directed          DEFAULT     Eight-level graph, double-bit error in
                                        each rule slot of a leaf and in two at
                                        once, full leaf, tied rule numbers, hash
-                                       node with fragments, a hash node on
-                                       each of levels 1 to 7, writes between
-                                       two lookups
+                                       node with fragments and single and
+                                       double flips in its descriptor, a hash
+                                       node on each of levels 1 to 7, writes
+                                       between two lookups, hash flag and node
+                                       kind disagreement
+acl_unit_directed_seed3    DEFAULT     As directed on seed 3
+acl_unit_directed_seed4    DEFAULT     As directed on seed 4
 acl_unit_stages_min        MIN         As rules512 in the stage test build
 acl_unit_directed_stages   MIN         As directed in the stage test build
+acl_unit_hash_sets         DEFAULT     Seed search on structured value sets
+                                       with the mixed and the affine row, a
+                                       strided port table as a hash node, and
+                                       flips in its descriptor
 =========================  ==========  =========================================
 
 The testbench drives keys_i two cycles after slot_i and profile_i, as the
@@ -462,12 +569,20 @@ key build does. Random traffic aims at rule boundaries (block edges, range
 ends and the values just outside) and includes non-first fragments, invalid
 fields, headers without an ACL lookup (half of them with acl_en set) and
 headers on an empty table. Double-bit errors are injected through the
-``bw_sim_pkg`` backdoor into a root, node, hash and leaf word on a lookup
-path, and single-bit errors into a node and a leaf word. Two lookups with
-acl_en set and acl_valid clear are first sent through each damaged word,
-and they must raise no event. The second version replaces about 4 % of the rules and is loaded
-while version-0 traffic runs. Random graphs rarely contain hash nodes, so
-hash entries are checked by the port table of the directed test. The same
+``bw_sim_pkg`` backdoor into a root, node, hash, descriptor and leaf word
+on a lookup path, and single-bit errors into a node, descriptor and leaf
+word. Two lookups with acl_en set and acl_valid clear are first sent through
+each damaged word, and they must raise no event. Then the key of the
+damaged path and traffic keys follow, one in four on that path, and every
+result is checked against the model, which stops a walk at the first damaged
+word it reads. A single flip must leave every lookup right and raise a
+correctable event, and a double flip must punt the lookups through it with
+the damaged bank and raise an uncorrectable event naming its row. The
+second version replaces about 4 % of the rules and is loaded while
+version-0 traffic runs. Random graphs rarely contain hash nodes, so hash
+entries and descriptors are checked by the port table of the directed test,
+whose hash node is the root, so every lookup reads its descriptor, and by
+the strided port table of the hash_sets test. The same
 test places one hash node on each of levels 1 to 7 under a chain of
 destination prefixes that are peeled off one per level, and sends keys that
 hit its entries, miss them, and lack the port.
@@ -480,6 +595,13 @@ header ahead of the slot must get the result of the old word and the header
 behind it the result of the new word, both taken from the model, and the two
 results must differ. In the stage test build every one of these banks has
 stages (section 3.1).
+
+Tables 13 to 15 of the directed test reach one hash node through a pointer
+with hash set, the same node through a pointer without it, and a binary
+node on the destination port through a pointer with hash set and the hash
+node's descriptor. Keys with the port of the hash entry, another port and no
+port are checked against the model, and the second table must always take
+the miss child (section 2.4).
 
 7.2 Build statistics
 --------------------
@@ -521,3 +643,42 @@ An update of 4 % of the rules writes 2,300 to 3,000 leaves, because each
 changed rule leaves or enters every leaf that holds it. The largest pair of
 versions takes 7,869 rows, 96 % of 8,192, which leaves no margin for other
 rule sets, so the leaf banks of BW_CFG_MAX hold 16,384 rows (section 2.6).
+
+7.3 Structured value sets
+-------------------------
+
+``acl_unit_hash_sets`` runs the seed search of the compiler on the value
+sets below, once with the row of section 2.4 and once with the affine row
+of the earlier design (a CRC with the seed as its initial register), on the
+region the compiler would give (2^(ceil(log2 m) + 2) rows) and the same 256
+seeds. The affine row lives only in the testbench. For each set the test
+also counts the colliding pairs of the affine row under two seeds, and they
+must be equal. Every set must fit with the mix, and at least one set must
+fit only with the mix. The results of seed 7 are given below, as the first
+attempt that gives every value a row of its own.
+
+===================================  ======  ====  ===========  ====================
+Set                                  Values  Rows  Mixed row    Affine row
+===================================  ======  ====  ===========  ====================
+Ports 1024 to 1039                   16      64    attempt 8    attempt 0
+Ports 8080 to 8103                   24      128   attempt 14   attempt 0
+Ports 20000 to 20019                 20      128   attempt 1    attempt 0
+Ports 49152 to 49175                 24      128   attempt 0    attempt 0
+Hosts .1 to .30 of 10.1.2.0/24       30      128   attempt 22   attempt 0
+Hosts .33 to .62 of 192.168.7.0/24   30      128   attempt 5    attempt 0
+Ports 80 + 512 k, k = 0 to 23        24      128   attempt 0    none, 8 pairs collide
+Ports 1024 + 512 k, k = 0 to 19      20      128   attempt 1    none, 4 pairs collide
+Ports 5000 + 512 k, k = 0 to 15      16      64    attempt 11   none, 1 pair collides
+Ports 32768 + 512 k, k = 0 to 23     24      128   attempt 8    none, 8 pairs collide
+===================================  ======  ====  ===========  ====================
+
+A block of consecutive ports or the consecutive hosts of a subnet span few
+enough value bits that the affine row, a linear map on them, keeps them
+apart in a region four times their number, and the first seed fits. Ports
+at a stride of 512 differ only in bits 9 and up, on which the low row bits
+of the CRC are linearly dependent, so the affine row puts pairs of values in
+one row under every seed and the compiler could only leave them out of the
+table. The mixed row fits every set by attempt 22. The test then builds the first strided set as a rule table, whose
+root becomes a hash node with all 24 values in the table, checks 400
+lookups against the rule list, and flips one and then two bits of the
+node's descriptor under lookups (section 7.1).

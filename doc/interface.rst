@@ -46,6 +46,7 @@ VRFs                              256          256              256
 ACL tables                        16           16               16
 ACL rules (rated)                 512          2,048            4,096
 ACL node and hash rows            1,024        4,096            8,192
+ACL hash descriptors per level    16           32               32
 ACL leaf rows                     1,024        4,096            16,384
 EM entries, host plus flow        1,024        8,192            16,384
 EM buckets per choice bank        128          1,024            2,048
@@ -317,12 +318,13 @@ Bank    Name            Word                Rows (address)               Version
 50-53   ECMP0..3        bw_member_word_t    2 x 1,024 {v, group}         Version address
 54      LPM_L0P         bw_lpm_l0_pfx_t     2^18 {v, ipv6, vrf, dst8}    Version address
 55-69   LPM_P1..P15     bw_lpm_pfx_t        per configuration            Copy on write
+76-83   ACL_DESC0..7    bw_acl_desc_t       2 x 2^acl_desc_aw {v, desc}  Version address
 ======  ==============  ==================  ===========================  ================
 
 Only the ECMP banks needed for the configuration's member count exist
 (ceil(members / 8)). Banks 54 to 69 are the trie prefix arrays of level 0
 and stages 1 to 15, and each has the rows of the walk array of its level
-(LPM section 3). Numbers 70 to 127 name no bank, and 127 (``BK_NONE``)
+(LPM section 3). Numbers 84 to 127 name no bank, and 127 (``BK_NONE``)
 stands for no bank inside the block. A command that names an absent bank
 is refused, and the scrubber skips it. Software writes the version that is
 not current, and writes copy-on-write words only into free space. The
@@ -379,8 +381,9 @@ An uncorrectable word read by a header's lookup punts that header with code
 16 and the bank number. The words that a header reads are: its profile and
 VRF words, and, for each valid key, the two LPM level-0 words, both words of
 the trie nodes on its path and its result word, both EM buckets of each valid EM key with the
-stashes, the ACL root, the nodes and hash entries on its path and the eight
-rule words of its leaf, and for an ECMP route the member words of its group.
+stashes, the ACL root, the nodes, hash descriptors and hash entries on its
+path and the eight rule words of its leaf, and for an ECMP route the member
+words of its group.
 A header with an applied exception reads only its profile and VRF words.
 
 After reset every bank is cleared in parallel to the all-zero word with valid
