@@ -53,6 +53,7 @@ module bw_acl_walk #(
   endfunction
 
   localparam int WALK_CYCLES = walk_cycles();
+  localparam int BRANCH_LAT = lat_acl_branch(CFG);
 
   localparam int RET_W = $bits(rd_ret_t);
   localparam int RET_PARTS = 3;
@@ -445,21 +446,19 @@ module bw_acl_walk #(
   // Assertions
   // ===========================================================================
 
+  // The ACL branch alone must fit the block limit at every build, so this
+  // check holds in synthesis and layout too.
+  if (BRANCH_LAT > LAT_BLOCK_LIMIT) begin : g_branch_limit
+    $error(
+        "bw_acl_walk: ACL branch of %0d cycles over the limit of %0d", BRANCH_LAT, LAT_BLOCK_LIMIT
+    );
+  end
+
 `ifndef SYNTHESIS
   initial begin
     assert (WALK_CYCLES == lat_acl_walk(CFG))
     else
       $fatal(1, "bw_acl_walk: %0d cycles against lat_acl_walk %0d", WALK_CYCLES, lat_acl_walk(CFG));
-    assert (lat_acl_branch(CFG) <= LAT_BLOCK_LIMIT)
-    else
-      $fatal(
-          1,
-          "bw_acl_walk: ACL branch of %0d cycles over the limit of %0d",
-          lat_acl_branch(
-              CFG
-          ),
-          LAT_BLOCK_LIMIT
-      );
     assert (KEY_WAIT >= 0)
     else $fatal(1, "bw_acl_walk: keys arrive %0d cycles after the level-0 node read", -KEY_WAIT);
     assert (ROOT_ROWS == 2 ** (TABLE_AW + 1))

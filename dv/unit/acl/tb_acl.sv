@@ -1354,6 +1354,10 @@ module tb_acl;
     if (!$value$plusargs("versions=%d", versions)) versions = 2;
     $display("tb_acl: mode %s, %0d rules, node rows %0d, seed %0d", mode, rule_count,
              1 << CFG.acl_node_aw, seed);
+    $display("tb_acl: ACL walk %0d, bucket %0d, T_ACL_DONE %0d, ACL part of the block latency %0d of %0d cycles",
+             lat_acl_walk(CFG), lat_acl_bucket(CFG), t_acl_done(CFG), lat_acl_branch(CFG),
+             LAT_BLOCK_LIMIT);
+    if (lat_acl_branch(CFG) > LAT_BLOCK_LIMIT) fail("ACL branch over the block limit");
     rng   = new(64'(seed));
     gen   = new(rng);
     graph = new(CFG, rng);
