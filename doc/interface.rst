@@ -46,6 +46,7 @@ VRFs                              256          256              256
 ACL tables                        16           16               16
 ACL rules (rated)                 512          2,048            4,096
 ACL node and hash rows            1,024        4,096            8,192
+ACL hash descriptors per level    16           32               32
 ACL leaf rows                     1,024        4,096            16,384
 EM entries, host plus flow        1,024        8,192            16,384
 EM buckets per choice bank        128          1,024            2,048
@@ -323,26 +324,7 @@ Bank    Name            Word                Rows (address)               Version
 70-72   LPM_V6N1..V6N3  bw_lpm_walk_t       2^lpm_deep_aw                Copy on write
 73-75   LPM_V6P1..V6P3  bw_lpm_pfx_t        2^lpm_deep_aw                Copy on write
 76-83   ACL_DESC0..7    bw_acl_desc_t       2 x 2^acl_desc_aw {v, desc}  Version address
-======  ==============  ==================  ===========================  ================
-
-Banks 2 to 17 and 54 to 69 are the trie walk and prefix arrays of level 0
-and stages 1 to 15 (LPM section 3). Stages 1 to 3 keep one walk array and
-one prefix array per family. The IPv4 arrays are banks 3, 4 and 55 to 57,
-and the IPv6 arrays are banks 70 to 75, with the rows of the deep arrays.
-Stages 4 to 15 hold IPv6 nodes only. The last walk level of each family
-steers nothing, so the IPv4 walk array of stage 3 (bank 5) and the walk
-array of stage 15 (bank 17) exist in no build. Every prefix array has the
-rows of its stage and family (2^lpm_n3_aw for bank 57 and 2^lpm_deep_aw for
-bank 69), whether or not its walk array exists. Banks 76 to 83 hold the hash descriptors of ACL levels
-0 to 7, addressed by the version and the descriptor index of a hash pointer
-(ACL section 3). Only the ECMP banks needed for the configuration's member
-count exist (ceil(members / 8)). Numbers 84 to 127 name no bank, and 127
-(``BK_NONE``) stands for no bank inside the block. A command that names an
-absent bank is refused, and the scrubber skips it. Software writes the
-version that is not current, and writes copy-on-write words only into free
-space. The children of a trie node must lie inside one aligned walk tile of
-their stage (LPM section 6.1).
-
+======  ==============  ==================  ===========================  =========
 9. Commands, commits and drain
 ==============================
 
@@ -393,8 +375,9 @@ An uncorrectable word read by a header's lookup punts that header with code
 16 and the bank number. The words that a header reads are: its profile and
 VRF words, and, for each valid key, the two LPM level-0 words, both words of
 the trie nodes on its path and its result word, both EM buckets of each valid EM key with the
-stashes, the ACL root, the nodes and hash entries on its path and the eight
-rule words of its leaf, and for an ECMP route the member words of its group.
+stashes, the ACL root, the nodes, hash descriptors and hash entries on its
+path and the eight rule words of its leaf, and for an ECMP route the member
+words of its group.
 A header with an applied exception reads only its profile and VRF words.
 
 After reset every bank is cleared in parallel to the all-zero word with valid
