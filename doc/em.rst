@@ -66,7 +66,7 @@ Port             Dir    Type                  Description
 ``rst_n``        in     logic                 Asynchronous reset, active low
 ``init_i``       in     ``bw_init_t``         Bank and stash clear after reset
 ``mop_i``        in     ``bw_mop_t``          Maintenance operation broadcast
-``done_o``       out    logic [71:0]          Bank executes an operation this cycle
+``done_o``       out    logic [83:0]          Bank executes an operation this cycle
 ``rd_ret_o``     out    ``bw_rd_ret_t``       Maintenance read return, zero when idle
 ``ecc_evt_o``    out    ``bw_ecc_evt_t``      Corrected and uncorrectable bank reads
 ``slot_i``       in     ``bw_slot_t``         Slot entering the unit (at ``T_LOOKUP``)

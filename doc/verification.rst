@@ -787,9 +787,10 @@ ecc_unit_scrub             own      The scrubber against banks that answer
                                     the pass count, SCRUB_FIXED pulses, no read
                                     while disabled, eight passes
 ecc_unit_log               own      Error log and counters against a reference
-                                    log. Three directed order cases
+                                    log. Four directed order cases
                                     (uncorrectable source first, kind part of
-                                    the remembered word), the repeat filter,
+                                    the remembered word, a descriptor bank and
+                                    IPv6 trie arrays), the repeat filter,
                                     overflow and the pops that clear it, 20,000
                                     cycles of random events and 90,000 cycles
                                     of events on one bank. Log level and head,
@@ -801,9 +802,10 @@ ecc_unit_position          own      SCRUB_POS written at 40 words, the last of
                                     outstanding, taken after that read. The
                                     next read and the position must name the
                                     written word. An address past the end of
-                                    the last bank, the lowest absent bank,
-                                    bank numbers 70 and 72 and BK_NONE restart
-                                    the walk at the first word
+                                    the last bank, every absent bank (the walk
+                                    arrays 5 and 17 among them), bank number
+                                    84 and BK_NONE restart the walk at the
+                                    first word
 ecc_unit_all_seed2         own      The initialization, scrubber, log and
                                     position checks in one run on seed 2
 csr_stats_unit             DEFAULT  bw_csr_stats through its AXI4-Lite port.     10
