@@ -1857,6 +1857,15 @@ stages of this table with the rank add beside each group, from
 ``lpm_array_stages`` of ``bw_pkg`` (LPM section 4.2), so the walk takes 42
 cycles at BW_CFG_MAX.
 
+With the family arrays of LPM section 1, the IPv6 arrays of stages 1 to 3
+have the deep geometry (72 and 72 macros, A1 and A1 R1) and the IPv6 walk
+takes 3 + 14 x 2 = 31 cycles to its last access. The IPv4 prefix arrays of
+288 macros take A1 R3 E1, a read stage more than the placed A1 R2 E1, from
+the IPv4 walk's spare cycles, and LAT_LPM is 38 at BW_CFG_MAX. Neither
+change has a placed figure. The RTL takes the child bit from the corrected
+walk word, not from the raw bitmap and syndrome of ``walk_deep2_local``, so
+the deep loop of the RTL is to be placed in that form.
+
 6.2 Units laid out as submodules
 --------------------------------
 

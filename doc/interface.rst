@@ -52,8 +52,8 @@ EM buckets per choice bank        128          1,024            2,048
 EM stash entries per table        4            4                4
 ECMP groups                       1,024        1,024            1,024
 ECMP members per group            4            16               32
-LPM node rows, stages 1, 2, 3     2K, 4K, 4K   16K, 32K, 32K    64K each
-LPM node rows, stages 4 to 15     1,024        4,096            16,384
+LPM IPv4 node rows, stages 1-3    2K, 4K, 4K   16K, 32K, 32K    64K each
+LPM IPv6 node rows, each stage    1,024        4,096            16,384
 LPM result rows                   8,192        65,536           131,072
 Result FIFO entries               128          128              128
 Command queue words               64           64               64
@@ -304,7 +304,8 @@ Bank    Name            Word                Rows (address)               Version
 0       PROFILE         bw_profile_t        2 x ports {v, port}          Version address
 1       VRF             bw_vrf_word_t       2 x 2^8 {v, vrf}             Version address
 2       LPM_L0          bw_lpm_l0_walk_t    2^18 {v, ipv6, vrf, dst8}    Version address
-3-17    LPM_N1..N15     bw_lpm_walk_t       per configuration            Copy on write
+3, 4    LPM_N1, N2      bw_lpm_walk_t       per configuration            Copy on write
+6-16    LPM_N4..N14     bw_lpm_walk_t       per configuration            Copy on write
 18      LPM_RES         bw_route_t          per configuration            Copy on write
 19, 20  EM_H0, EM_H1    bw_em_host_t        buckets x 4 {bucket, way}    Live bits
 21, 22  EM_F0, EM_F1    bw_em_flow_t        buckets x 4 {bucket, way}    Live bits
@@ -317,17 +318,23 @@ Bank    Name            Word                Rows (address)               Version
 50-53   ECMP0..3        bw_member_word_t    2 x 1,024 {v, group}         Version address
 54      LPM_L0P         bw_lpm_l0_pfx_t     2^18 {v, ipv6, vrf, dst8}    Version address
 55-69   LPM_P1..P15     bw_lpm_pfx_t        per configuration            Copy on write
+70-72   LPM_V6N1..N3    bw_lpm_walk_t       per configuration            Copy on write
+73-75   LPM_V6P1..P3    bw_lpm_pfx_t        per configuration            Copy on write
 ======  ==============  ==================  ===========================  ================
 
 Only the ECMP banks needed for the configuration's member count exist
 (ceil(members / 8)). Banks 54 to 69 are the trie prefix arrays of level 0
 and stages 1 to 15, and each has the rows of the walk array of its level
-(LPM section 3). Numbers 70 to 127 name no bank, and 127 (``BK_NONE``)
-stands for no bank inside the block. A command that names an absent bank
+(LPM section 3). Stages 1 to 3 hold IPv4 nodes in banks 3, 4 and 55 to 57
+and IPv6 nodes in banks 70 to 75, and stages 4 to 15 hold IPv6 nodes only.
+Banks 5 and 17, the walk arrays of the last stage of each family, are left
+out, and so the IPv4 stage-3 and the stage-15 nodes have a prefix word only.
+Numbers 76 to 127 name no trie bank, and 127 (``BK_NONE``) stands for no
+bank inside the block. A command that names an absent bank
 is refused, and the scrubber skips it. Software writes the version that is
 not current, and writes copy-on-write words only into free space. The
-children of a trie node must lie inside one aligned walk tile of their
-stage (LPM section 6.1).
+children of a trie node must lie inside one aligned tile of the arrays of
+their stage and family (LPM section 6.1).
 
 9. Commands, commits and drain
 ==============================

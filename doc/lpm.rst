@@ -11,16 +11,32 @@ Bilgewater-ACL LPM Unit
 
 ``bw_lpm`` finds the longest prefix that covers a route key in a
 VRF-aware tree-bitmap trie. The trie has a direct level 0 indexed by
-{version, family, VRF, first address byte}, fifteen node stages of stride 8
-and a result array. Every level keeps each entry as two words at one row in
-two arrays of its own, a walk word that steers the walk and a prefix word
-that names the longest prefix held in the entry. Each array is a
-``bw_tbl_bank`` of its own, so a header reads at most one word from each of
-the 33 banks and the walk is a fixed chain of registers. Only walk words are
-on the serial chain. The prefix match of each level is resolved beside the
-walk and the best match follows the walk a fixed number of cycles behind it. IPv4 keys use node stages 1 to 3 (prefixes up to /31)
-and IPv6 keys use stages 1 to 15 (up to /127). Host routes (/32 and /128)
-are held in the EM tables, not in the trie.
+{version, family, VRF, first address byte}, node stages of stride 8 and a
+result array. IPv4 keys use node stages 1 to 3 (prefixes up to /31) and
+IPv6 keys use stages 1 to 15 (up to /127). Host routes (/32 and /128) are
+held in the EM tables, not in the trie.
+
+Every level keeps each entry as two words at one row in two arrays of its
+own, a walk word that steers the walk and a prefix word that names the
+longest prefix held in the entry. Stages 1 to 3 have a walk array and a
+prefix array for each family. The IPv6 arrays of those stages have the
+geometry of stages 4 to 15, which hold IPv6 nodes only. The last stage of
+each family (stage 3 for IPv4, stage 15) has a prefix array only, because
+its walk words would have no children. Each array is a ``bw_tbl_bank`` of
+its own, so the unit has 37 banks and a header reads at most one word from
+each.
+
+Two walks run side by side on every slot, one per family, and level 0 is
+shared by both. The IPv4 walk covers level 0 and the IPv4 arrays of stages
+1 to 3, and the IPv6 walk covers level 0, the IPv6 arrays of stages 1 to 3
+and stages 4 to 15. A header walks only in the walk of its family, and
+every slot passes both, so that each array sees at most one access a cycle
+at a fixed offset from the slot's entry and maintenance slots reach every
+array in slot order. Only walk words are on the serial chain of a walk.
+The prefix match of each level is resolved beside the walk, and the best
+match follows its walk a fixed number of cycles behind it. The IPv4 walk is
+much shorter, so its best match and error state wait in a delay line, and
+both walks meet in one fixed cycle at the result read.
 
 The unit accepts one slot every cycle and never stalls. Its latency
 LAT_LPM from ``slot_i`` and ``keys_i`` to ``slot_o`` and ``lpm_o`` follows
@@ -29,9 +45,10 @@ Nodes and results are copy-on-write and only level 0 is version-addressed,
 so a commit changes the trie a header sees by switching its level-0 rows.
 
 The requirements ask for one SRAM bank per trie stage. Each stage here has
-two arrays, which are two banks for maintenance, scrubbing, the error log and
-read-back. Both belong to that stage alone and each is read at most once per
-lookup, so the walk keeps one access per level and stage.
+two to four arrays, which are banks of their own for maintenance,
+scrubbing, the error log and read-back. All belong to that stage alone and
+each is read at most once per lookup, so the walk keeps one access per
+level and stage.
 
 2. Ports
 ========
@@ -46,9 +63,9 @@ clk            in     logic                Clock
 rst_n          in     logic                Asynchronous reset, active low
 init_i         in     bw_init_t            Bank clear after reset, to every bank
 mop_i          in     mop_t                Maintenance operation broadcast
-done_o         out    logic [71:0]         Bit b set in the cycle bank b executes an operation
+done_o         out    logic [83:0]         Bit b set in the cycle bank b executes an operation
 rd_ret_o       out    rd_ret_t             Maintenance read return, zero when idle
-ecc_evt_o      out    bw_ecc_evt_t         Corrected and uncorrectable errors of the 33 banks
+ecc_evt_o      out    bw_ecc_evt_t         Corrected and uncorrectable errors of the 37 banks
 slot_i         in     bw_slot_t            Slot entering the unit
 keys_i         in     keys_t               Key bundle, only ``route_key`` is used
 slot_o         out    bw_slot_t            ``slot_i`` delayed by LAT_LPM cycles
@@ -65,25 +82,29 @@ The banks of the unit are listed below. Rows are 2 to the power of the
 configuration field in the last column. A maintenance operation addresses
 the bank row directly.
 
-======  =========  ===================  ===================================  ====================
-Bank    Name       Word                 Address                              Rows (log2)
-======  =========  ===================  ===================================  ====================
-2       LPM_L0     bw_lpm_l0_walk_t     {version, ipv6, vrf, dst[127:120]}   2 + vrf_bits + 8
-3       LPM_N1     bw_lpm_walk_t        node row                             lpm_n1_aw
-4       LPM_N2     bw_lpm_walk_t        node row                             lpm_n2_aw
-5       LPM_N3     bw_lpm_walk_t        node row                             lpm_n3_aw
-6-17    LPM_N4-15  bw_lpm_walk_t        node row                             lpm_deep_aw
-18      LPM_RES    bw_lpm_res_word_t    result index                         lpm_res_aw
-54      LPM_L0P    bw_lpm_l0_pfx_t      {version, ipv6, vrf, dst[127:120]}   2 + vrf_bits + 8
-55      LPM_P1     bw_lpm_pfx_t         node row                             lpm_n1_aw
-56      LPM_P2     bw_lpm_pfx_t         node row                             lpm_n2_aw
-57      LPM_P3     bw_lpm_pfx_t         node row                             lpm_n3_aw
-58-69   LPM_P4-15  bw_lpm_pfx_t         node row                             lpm_deep_aw
-======  =========  ===================  ===================================  ====================
+======  ============  ===================  ===================================  ====================
+Bank    Name          Word                 Address                              Rows (log2)
+======  ============  ===================  ===================================  ====================
+2       LPM_L0        bw_lpm_l0_walk_t     {version, ipv6, vrf, dst[127:120]}   2 + vrf_bits + 8
+3       LPM_N1        bw_lpm_walk_t        IPv4 node row                        lpm_n1_aw
+4       LPM_N2        bw_lpm_walk_t        IPv4 node row                        lpm_n2_aw
+6-16    LPM_N4-14     bw_lpm_walk_t        IPv6 node row                        lpm_deep_aw
+18      LPM_RES       bw_lpm_res_word_t    result index                         lpm_res_aw
+54      LPM_L0P       bw_lpm_l0_pfx_t      {version, ipv6, vrf, dst[127:120]}   2 + vrf_bits + 8
+55      LPM_P1        bw_lpm_pfx_t         IPv4 node row                        lpm_n1_aw
+56      LPM_P2        bw_lpm_pfx_t         IPv4 node row                        lpm_n2_aw
+57      LPM_P3        bw_lpm_pfx_t         IPv4 node row                        lpm_n3_aw
+58-69   LPM_P4-15     bw_lpm_pfx_t         IPv6 node row                        lpm_deep_aw
+70-72   LPM_V6N1-3    bw_lpm_walk_t        IPv6 node row                        lpm_deep_aw
+73-75   LPM_V6P1-3    bw_lpm_pfx_t         IPv6 node row                        lpm_deep_aw
+======  ============  ===================  ===================================  ====================
 
 The walk array and the prefix array of a level have the same rows, and an
-entry of the level is the pair of words at one row. Banks LPM_L0 and LPM_Nn
-are the walk arrays, and LPM_L0P and LPM_Pn the prefix arrays.
+entry of the level is the pair of words at one row. Banks LPM_L0, LPM_Nn
+and LPM_V6Nn are the walk arrays, and LPM_L0P, LPM_Pn and LPM_V6Pn the
+prefix arrays. Bank numbers 5 and 17 would be the IPv4 walk array of stage
+3 and the walk array of stage 15. No build has them, so an operation that
+names them reaches no array of the unit.
 
 4. Pipeline
 ===========
@@ -124,27 +145,38 @@ A(LPM_RES) + LAT(LPM_RES)                       Result word registered in the ou
 LAT_LPM                                         ``slot_o`` and ``lpm_o`` valid
 ===============================  =============  ===================================================
 
-The walk order is LPM_L0, LPM_N1 to LPM_N15 and LPM_RES, and A(LPM_L0) is 0.
-A(w) is the sum of LAT over the walk arrays before w.
+The IPv4 walk order is LPM_L0, LPM_N1, LPM_N2 and LPM_P3, and the IPv6
+walk order LPM_L0, LPM_V6N1 to LPM_V6N3, LPM_N4 to LPM_N14 and LPM_P15.
+A(LPM_L0) is 0, and the access cycle of a level of a family is the sum of
+LAT over the walk arrays before it in that family's order. The last stage
+of a family has no walk array, so its walk ends in its access cycle E(f)
+and its walk level latency is 0. The decode before it drives only its
+prefix array, with the rank add in that array.
 
 The prefix array of a level is accessed in the same cycle as its walk array,
 at the same address and under the same enable. Its word is registered and
 decoded a cycle after it leaves the bank, or decoded in that cycle from the
 correction register of a bank that has one. The level latency D(p) of a
 prefix array p is therefore LAT(p) + 1, or LAT(p) with a correction stage
-(``lpm_pfx_cycles``). The best match follows the walk G cycles behind it,
-where the lag G is the largest D(p) - D(w) over the 16 levels, and 0 when no
-prefix array is slower than its walk array (``lpm_lag``). The match of a
-level is formed and merged into the best match in cycle A(w) + D(w) + G,
-from the prefix word register when D(p) = D(w) + G and from a delay line
-otherwise.
+(``lpm_pfx_cycles``). The best match of family f follows its walk G(f)
+cycles behind it, where the lag G(f) is the largest D(p) - D(w) over the
+levels of that family, D(w) being 0 for its last stage (``lpm_lag``). The
+match of a level is formed and merged into the best match in cycle A(w) +
+D(w) + G(f), from the prefix word register when D(p) = D(w) + G(f) and from
+a delay line otherwise.
 
-The result array is accessed in cycle A(LPM_RES) = G plus the sum of LAT
-over the 16 walk arrays, and it always registers its word in the output
-registers, so LAT_LPM is that sum plus G + LAT(LPM_RES) + 1. ``lat_lpm`` in
-``bw_pkg`` gives it from the geometry of each bank, and ``bw_lpm`` checks at
-elaboration that its own level latencies are those of ``bw_pkg`` and
-that its stages add up to ``lat_lpm``.
+The best match of family f is complete in cycle E(f) + G(f), and the walks
+meet in the later of the two, M (``lpm_meet``). The best match, its errors
+and the walk errors of the other walk wait M - E(f) - G(f) cycles in a delay
+line (``lpm_meet_wait``), which is the IPv4 walk's at every build. In cycle M
+the slot selects the walk of its family. The walk of the other family has
+carried nothing for it, because level 0 passes its child, its match and its
+errors only to the walk of the slot's family. The result array is accessed
+in cycle M, and it always registers its word in the output registers, so
+LAT_LPM is M + LAT(LPM_RES) + 1. ``lat_lpm`` in ``bw_pkg`` gives it from
+the geometry of each bank, and ``bw_lpm`` checks at elaboration that its own
+level latencies are those of ``bw_pkg`` and that its stages add up to
+``lat_lpm``.
 
 4.2 Latency of each build
 -------------------------
@@ -156,44 +188,69 @@ placed at BW_CFG_MAX (section 6.1.6.4 of the implementation document) and
 are given by ``lpm_array_stages``. The rule is listed in the following
 table (A address, R read, E correction).
 
-======================  ==================================================
-Array                   Stages
-======================  ==================================================
-Walk, level 0           A1, and R1 from 64 tiles
-Walk, stages 1 to 15    A1, or A1 R2 E1 from 256 macros
-Prefix, every level     A1, or A1 R1 from 48 macros or 64 tiles, or A1 R2
-                        E1 from 256 macros
-======================  ==================================================
+==========================  ==================================================
+Array                       Stages
+==========================  ==================================================
+Walk, level 0               A1, and R1 from 64 tiles
+Walk, stages 1 to 14        A1, or A1 R2 E1 from 256 macros
+Prefix, every level         A1, or A1 R1 from 48 macros or 64 tiles, or A1 R3
+                            E1 from 256 macros
+==========================  ==================================================
 
 Every trie array has the address stage, also where it is kept in flops,
-because the rank add follows that register. Only the stage test build
-below departs from the rule. The result array takes the stages of
-``geometry_stages``.
+because the rank add follows that register. Only the IPv4 arrays of stages 1
+to 3 reach 256 macros, at BW_CFG_MAX. Their prefix arrays take a third read
+stage, which the IPv4 walk pays from its spare cycles. With two read stages
+the stage-1 prefix array missed by 468 ps from the last read register through
+SECDED into the correction stage. The third read register can be placed
+beside the decoder. The stage count has no placed figure yet. The result
+array takes the stages of ``geometry_stages``.
+
+The walk decode takes the child bit from the corrected walk word. The deep
+walk loop met two cycles a level (+67 ps) with the child bit taken from the
+raw bitmap and flipped where the syndrome names it, so the loop of the RTL
+form, with SECDED of the whole word ahead of the child bit, has to be placed
+before that figure applies to the unit.
 
 The bank latencies LAT of each level are given below as walk array / prefix
 array, with the banks that have a correction stage marked E, together with
-the lag and the unit latency. The values are those of ``tbl_lat``,
-``lpm_lag`` and ``lat_lpm`` for each build.
+the lags, the meeting cycle M and the unit latency. A dash marks an array
+that is left out. The values are those of ``tbl_lat``, ``lpm_lag``,
+``lpm_meet`` and ``lat_lpm`` for each build.
 
-=========================  =======  =========  =========  =========  =========  ======  ===  =======
-Build                      L0/L0P   N1/P1      N2/P2      N3/P3      N4-15      RES     G    LAT_LPM
-=========================  =======  =========  =========  =========  =========  ======  ===  =======
-BW_CFG_MIN                 3 / 3    2 / 2      2 / 2      2 / 2      2 / 2      1       1    36
-BW_CFG_DEFAULT             3 / 3    2 / 3      2 / 3      2 / 3      2 / 2      1       2    37
-BW_CFG_MAX                 3 / 3    5 E / 5 E  5 E / 5 E  5 E / 5 E  2 / 3      2       2    47
-BW_CFG_MIN, stage test     3 / 3    1 / 1      3 / 4      1 / 4 E    1 / 1      3 E     3    28
-=========================  =======  =========  =========  =========  =========  ======  ===  =======
+===============  =====  =========  =========  =========  ========  ========  =====  ====  ====  ==  =======
+Build            L0     IPv4 N1/P1 IPv4 N2/P2 IPv4 P3    IPv6 1-3  N4-14     P15    RES   G     M   LAT_LPM
+===============  =====  =========  =========  =========  ========  ========  =====  ====  ====  ==  =======
+BW_CFG_MIN       3 / 3  2 / 2      2 / 2      - / 2      2 / 2     2 / 2     2      1     3, 3  34  36
+BW_CFG_DEFAULT   3 / 3  2 / 3      2 / 3      - / 3      2 / 2     2 / 2     2      1     4, 3  34  36
+BW_CFG_MAX       3 / 3  5 E / 6 E  5 E / 6 E  - / 6 E    2 / 3     2 / 3     3      2     6, 4  35  38
+===============  =====  =========  =========  =========  ========  ========  =====  ====  ====  ==  =======
+
+G lists the IPv4 lag and then the IPv6 lag. Before the split of stages 1 to
+3 by family, LAT_LPM was 36, 37 and 47 at BW_CFG_MIN, BW_CFG_DEFAULT and
+BW_CFG_MAX. At BW_CFG_MAX the IPv4 best match is complete in cycle 19 and
+waits 16 cycles for the IPv6 walk.
 
 The stage test build (``+define+BW_STAGE_TEST``) gives every bank that
 ``geometry_stages`` leaves without a stage the stages of ``test_stages``,
 the trie arrays of BW_CFG_MIN included, so that simulation sees walk arrays
-with no stage, two address stages or a read stage and prefix arrays slower
-than their walk arrays by different amounts. In that build LPM_N5 has LAT 2
-and LPM_P5 LAT 1, and the other deep banks have LAT 1. LPM_L0 and LPM_L0P
-keep the stages of the rule. The level latencies D of that build are 3, 1,
-3, 1, 1, 2 and then 1 for the walk arrays of levels 0 to 15, and 4, 2, 5, 4
-and then 2 for the prefix arrays, which sets G to 3. The match of LPM_P3
-waits no cycle, that of LPM_P2 one and that of LPM_P5 three.
+with no stage, two address stages or a read stage, prefix arrays slower
+than their walk arrays by different amounts, and stages on the IPv4 arrays
+and the IPv6 arrays of stages 1 to 3. The latencies of that build are given
+below, walk array / prefix array. The deep arrays not listed have LAT 1,
+and LPM_L0, LPM_L0P keep the stages of the rule.
+
+========================  =========================================================
+Levels                    LAT
+========================  =========================================================
+L0                        3 / 3
+IPv4 N1, N2, P3           1 / 4 E, 3 / 4, - / 4 E
+IPv6 V6N1, V6N2, V6N3     3 / 3 E, 1 / 5, 4 E / 1
+N5, RES                   2 / 1, 3 E
+========================  =========================================================
+
+The lags are 4 (IPv4) and 5 (IPv6), the IPv4 best match is complete in
+cycle 11 and the IPv6 best match in cycle 28, which is M, and LAT_LPM is 32.
 
 4.3 Maintenance
 ---------------
@@ -208,12 +265,12 @@ operations take effect in the order of their access cycles. A lookup in
 the slot before a write reads the old word and a lookup in the slot after
 it reads the new word.
 
-The read returns of the 33 banks are merged without priority. Banks sit at
+The read returns of the 37 banks are merged without priority. Banks sit at
 different depths, so reads bound in different slots could return in the
 same cycle. This is avoided because only one maintenance read is in flight
 in the whole block (Table Update, section 5.2). A return enters the merge
 only while its valid bit is set. The merge is split in five bit slices of
-160 bits (``bw_lpm_ret``), each of which takes the valid bits of all 33
+160 bits (``bw_lpm_ret``), each of which takes the valid bits of all 37
 returns, so that no layout design of the unit receives every bank's whole
 return (section 6.2 of the implementation document). The slices have no
 register, so a return still leaves in cycle A(b) + LAT(b) + 1.
@@ -244,10 +301,12 @@ length 8 is held only in level 0.
 6.1 Node words
 --------------
 
-A node of stage s (1 to 15) belongs to one path of 8s address bits and holds
-the prefixes of lengths 8s to 8s + 7 on that path. It is stored as a walk
-word in LPM_Ns and a prefix word in LPM_Ps at the same row, with the fields
-below.
+A node of stage s belongs to one path of 8s address bits and holds the
+prefixes of lengths 8s to 8s + 7 on that path. It is stored as a walk word
+and a prefix word at the same row of the two arrays of its stage and family
+(LPM_Ns and LPM_Ps for IPv4, LPM_V6Ns and LPM_V6Ps for IPv6 at stages 1 to
+3, LPM_Ns and LPM_Ps for IPv6 at stages 4 to 15), with the fields below. A
+node of the last stage of its family has no walk word.
 
 =======  ==========  ======  ===========================================================
 Word     Field       Bits    Meaning
@@ -275,21 +334,22 @@ and are not checked. int_cnt[0] and ext_cnt[0] are zero.
 
 The whole child block of a node of stage s, rows child_base to child_base +
 n - 1 for n children, must lie inside one aligned block of T(s + 1) rows of
-stage s + 1. T follows the macro tile of the walk array of that stage. It is
-the smaller of the bank rows and ``sram_tile_depth`` in ``bw_pkg`` for those
-rows and the 350-bit coded walk word (``secded_w`` of the 340-bit
-``bw_lpm_walk_t``). The walk
-adds the rank of a child to the low log2 T bits of child_base only, so a
-block that crossed a tile boundary would wrap to the start of its tile. The
-hardware does not check the rule. Result blocks are not affected.
+the arrays of stage s + 1 of its family. T follows the macro tile of those
+arrays. It is ``lpm_tile_rows`` in ``bw_pkg`` for the rows and the word width
+of the array, the smaller of the rows and ``sram_tile_depth`` of the coded
+word. The walk array and the prefix array of a stage have tiles of the same
+rows, which ``bw_lpm_stage`` checks at elaboration, so T is that of the
+prefix array, which every stage has. The walk adds the rank of a child to
+the low log2 T bits of child_base only, so a block that crossed a tile
+boundary would wrap to the start of its tile. The hardware does not check
+the rule. Result blocks are not affected.
 
-T and the bank rows of each node stage are given below as T / rows. A
-stage-1 node is a single row named by its level-0 word, so the rule binds
-the child blocks in stages 2 to 15. The stage test build has the tiles of
-BW_CFG_MIN.
+T and the rows of each node stage are given below as T / rows. A stage-1
+node is a single row named by its level-0 word, so the rule binds the child
+blocks in stages 2 to 15. The stage test build has the tiles of BW_CFG_MIN.
 
 ===============  ===============  ===============  ===============
-Build            LPM_N1           LPM_N2, LPM_N3   LPM_N4-15
+Build            IPv4 stage 1     IPv4 stages 2-3  IPv6 stages 1-15
 ===============  ===============  ===============  ===============
 BW_CFG_MIN       2,048 / 2,048    2,048 / 4,096    256 / 1,024
 BW_CFG_DEFAULT   2,048 / 16,384   2,048 / 32,768   2,048 / 4,096
@@ -313,18 +373,16 @@ node is as follows.
    longest prefix of this node. Its result index is res_base +
    int_cnt[i >> 5] + the number of set int_bmp bits of chunk i >> 5 below i.
    It replaces the best index found at level 0 or an earlier stage.
-3. An IPv4 walk ends after stage 3 and an IPv6 walk after stage 15, whatever
-   ext_bmp holds.
+3. An IPv4 walk ends at stage 3 and an IPv6 walk at stage 15. Those stages
+   have no walk word, so only step 2 applies there.
 
 A level reads its prefix word exactly when it reads its walk word. Level 0
 reads both words of its row for every header with a valid route key, and
 stage s reads both words of the row that the walk reached.
 
-The row of step 1 is formed by both banks of stage s + 1 (section 4.1),
+The row of step 1 is formed by the banks of stage s + 1 (section 4.1),
 which add the count and the set bits below v after their address stage,
-beside each tile group. A function of ``bw_pkg`` gives T of each node
-stage for the build (section 6.1). The walk array and the prefix array of a stage
-have tiles of the same rows, which ``bw_lpm_stage`` checks at elaboration.
+beside each tile group.
 
 Result indexes are formed in 20 bits and the result bank uses the low
 address bits. Software must keep every child and result inside the
@@ -349,7 +407,7 @@ hit        A best index was found, no word that the header read was
            uncorrectable, and the result word has its valid bit set
 route      The result word when hit is set, zero otherwise
 err.dbe    A word that the header read was uncorrectable
-err.bank   The lowest-numbered bank of such a word, zero when err.dbe is
+err.bank   The bank of such a word by the rule below, zero when err.dbe is
            clear
 =========  ================================================================
 
@@ -365,11 +423,12 @@ errors are reported on ``ecc_evt_o``. Their contents do not reach
 ``lpm_o``.
 
 An uncorrectable prefix word does not stop the walk, but it punts the
-header even when a deeper level then replaces that level's match. Walk banks
-have lower numbers than prefix banks, so err.bank names the walk bank of the
-shallowest uncorrectable walk word when the walk met one, and otherwise the
-prefix bank of the shallowest level with an uncorrectable prefix word. hit
-is then clear. A single-bit error is corrected and reported only on
+header even when a deeper level then replaces that level's match. err.bank
+names the walk bank of the shallowest uncorrectable walk word when the walk
+met one, and otherwise the prefix bank of the shallowest level with an
+uncorrectable prefix word. hit is then clear. The IPv6 arrays of stages 1 to
+3 have higher numbers than the deeper arrays, so the bank number does not
+give the order. A single-bit error is corrected and reported only on
 ``ecc_evt_o``.
 
 A slot that is not a header, or a header whose route key is invalid, reads
@@ -383,19 +442,26 @@ its row after the rank add.
 8. Table building
 =================
 
-Software builds each version of a VRF's table as follows.
+Software builds each version of a VRF's table as follows. Nodes of the two
+families never share an array in stages 1 to 3. An IPv4 node of stage s
+takes a row of LPM_Ns and LPM_Ps (LPM_P3 alone at stage 3), an IPv6 node of
+stages 1 to 3 a row of LPM_V6Ns and LPM_V6Ps, and an IPv6 node of stage 4 to
+15 a row of LPM_Ns and LPM_Ps (LPM_P15 alone at stage 15). The family is an
+address bit of level 0, so a level-0 child names a row of its own family's
+stage-1 arrays. A node never moves between families.
 
 1. Write every prefix of length 0 to 8 to its own result word and set
    best_v and best_res in the prefix words of the 256 level-0 rows it covers,
    keeping the longest prefix of each row.
-2. For every first byte with a longer prefix, allocate a stage-1 node and set
-   child_v and child in the walk word of its level-0 row.
+2. For every first byte with a longer prefix, allocate a stage-1 node in the
+   arrays of the family and set child_v and child in the walk word of its
+   level-0 row.
 3. For every node, allocate its children as one block inside one aligned
-   block of T rows of the next stage (section 6.1) and its results as one
-   block in the result array, and fill the counts.
-4. Write both words of every new node and the new results into free rows,
-   then write both words of the level-0 rows of the version that is not
-   current, and commit.
+   block of T rows of the next stage of its family (section 6.1) and its
+   results as one block in the result array, and fill the counts.
+4. Write both words of every new node (the prefix word alone in the last
+   stage of the family) and the new results into free rows, then write both
+   words of the level-0 rows of the version that is not current, and commit.
 
 The two words of a node can be written in one maintenance slot or in two,
 in either order, because neither is reachable before the commit that

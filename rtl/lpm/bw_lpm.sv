@@ -418,20 +418,20 @@ module bw_lpm #(
 
     // Walk and best match between levels, index 0 leaves level 0. The last
     // stage passes the walk state through, which Verilator takes for a loop
-    // unless the error arrays are split.
-    bw_slot_t             walk_slot [LAST+1];
-    logic                 walk      [LAST+1];
-    logic     [PTR_W-1:0] walk_addr [LAST+1];
-    logic     [CNT_W-1:0] walk_count[LAST+1];
-    logic     [CHUNK-1:0] walk_bits [LAST+1];
-    logic                 walk_ipv6 [LAST+1];
-    logic     [    127:0] walk_dst  [LAST+1];
+    // unless the arrays are split.
+    bw_slot_t             walk_slot [LAST+1]  /* verilator split_var */;
+    logic                 walk      [LAST+1]  /* verilator split_var */;
+    logic     [PTR_W-1:0] walk_addr [LAST+1]  /* verilator split_var */;
+    logic     [CNT_W-1:0] walk_count[LAST+1]  /* verilator split_var */;
+    logic     [CHUNK-1:0] walk_bits [LAST+1]  /* verilator split_var */;
+    logic                 walk_ipv6 [LAST+1]  /* verilator split_var */;
+    logic     [    127:0] walk_dst  [LAST+1]  /* verilator split_var */;
     bw_err_t              walk_err  [LAST+1]  /* verilator split_var */;
-    logic     [TAG_W-1:0] walk_tag  [LAST+1];
-    logic                 best_v    [LAST+1];
-    logic     [PTR_W-1:0] best      [LAST+1];
+    logic     [TAG_W-1:0] walk_tag  [LAST+1]  /* verilator split_var */;
+    logic                 best_v    [LAST+1]  /* verilator split_var */;
+    logic     [PTR_W-1:0] best      [LAST+1]  /* verilator split_var */;
     bw_err_t              best_err  [LAST+1]  /* verilator split_var */;
-    logic     [TAG_W-1:0] best_tag  [LAST+1];
+    logic     [TAG_W-1:0] best_tag  [LAST+1]  /* verilator split_var */;
 
     // =========================================================================
     // Level 0 of the family

@@ -93,11 +93,14 @@ module tb_lpm;
 
   function automatic string bank_name(input int bank);
     /* verilator no_inline_task */
+    string family;
+    string kind;
     if (bank == int'(BK_LPM_RES)) return "LPM_RES";
     if (bank == int'(BK_LPM_L0)) return "LPM_L0";
     if (bank == int'(BK_LPM_L0P)) return "LPM_L0P";
-    return $sformatf("LPM_%s%s%0d", is_lpm_v6_shallow_bank(bank) ? "V6" : "", is_pfx(bank) ? "P" : "N",
-                     level_of(bank));
+    family = is_lpm_v6_shallow_bank(bank) ? "V6" : "";
+    kind   = is_pfx(bank) ? "P" : "N";
+    return {"LPM_", family, kind, $sformatf("%0d", level_of(bank))};
   endfunction
 
   // cycles from a bank access to its corrected word
@@ -547,7 +550,8 @@ module tb_lpm;
     int    pfx_bank;
     name = word_name(lpm_walk_bank(level, key.ipv6), row);
     if (!bad_data.exists(name)) begin
-      fail($sformatf("the data bits of uncorrectable word %s are not known", name));
+      errors++;
+      $display("ERROR cycle %0d: the data bits of uncorrectable word %s are not known", cycle, name);
       return;
     end
     next = next_row(level, key, bad_data[name]);
@@ -625,7 +629,10 @@ module tb_lpm;
         key = prefix_key(version);
         if (key.ipv6 == next_ipv6) break;
       end
-      if (key.ipv6 != next_ipv6) fail("no prefix of the family to look up");
+      if (key.ipv6 != next_ipv6) begin
+        errors++;
+        $display("ERROR cycle %0d: no prefix of the family to look up", cycle);
+      end
       family_lookups[key.ipv6]++;
       return key;
     end
