@@ -335,9 +335,9 @@ and are not checked. int_cnt[0] and ext_cnt[0] are zero.
 The whole child block of a node of stage s, rows child_base to child_base +
 n - 1 for n children, must lie inside one aligned block of T(s + 1) rows of
 the arrays of stage s + 1 of its family. T follows the macro tile of those
-arrays. It is ``lpm_tile_rows`` in ``bw_pkg`` for the rows and the word width
-of the array, the smaller of the rows and ``sram_tile_depth`` of the coded
-word. The walk array and the prefix array of a stage have tiles of the same
+arrays. A function of ``bw_pkg`` gives it from the rows and the word width
+of the array, as the smaller of the rows and ``sram_tile_depth`` of the
+coded word. The walk array and the prefix array of a stage have tiles of the same
 rows, which ``bw_lpm_stage`` checks at elaboration, so T is that of the
 prefix array, which every stage has. The walk adds the rank of a child to
 the low log2 T bits of child_base only, so a block that crossed a tile
@@ -483,44 +483,50 @@ builder counts the rows written in the walk array and in the prefix array of
 each level, and both arrays of every level use the same rows. For a node
 stage the count is the highest row written plus one, so it includes the rows
 that the tile rule of section 6.1 leaves free below a tile boundary. The
-rows used are given below.
+rows used are given below. The last stage of each family has a prefix array
+only.
 
-================  ===========  ===============  ===============
-Banks             Rows         Uniform lengths  Mixed lengths
-================  ===========  ===============  ===============
-LPM_L0, LPM_L0P   262,144      512              512
-LPM_N1, LPM_P1    65,536       512              512
-LPM_N2, LPM_P2    65,536       27,831           32,526
-LPM_N3, LPM_P3    65,536       19,197           29,644
-LPM_N4, LPM_P4    16,384       6,477            8,192
-LPM_N5, LPM_P5    16,384       5,930            7,220
-LPM_N6, LPM_P6    16,384       5,396            6,229
-LPM_N7, LPM_P7    16,384       4,856            1,553
-LPM_N8, LPM_P8    16,384       4,321            921
-LPM_N9, LPM_P9    16,384       3,773            756
-LPM_N10, LPM_P10  16,384       3,198            664
-LPM_N11, LPM_P11  16,384       2,721            557
-LPM_N12, LPM_P12  16,384       2,160            455
-LPM_N13, LPM_P13  16,384       1,622            344
-LPM_N14, LPM_P14  16,384       1,075            226
-LPM_N15, LPM_P15  16,384       541              116
-LPM_RES           131,072      40,960           40,960
-================  ===========  ===============  ===============
+=====================  ===========  ===============  ===============
+Banks                  Rows         Uniform lengths  Mixed lengths
+=====================  ===========  ===============  ===============
+LPM_L0, LPM_L0P        262,144      512              512
+LPM_N1, LPM_P1         65,536       256              256
+LPM_N2, LPM_P2         65,536       20,707           24,751
+LPM_P3                 65,536       12,203           21,458
+LPM_V6N1, LPM_V6P1     16,384       256              256
+LPM_V6N2, LPM_V6P2     16,384       7,144            7,801
+LPM_V6N3, LPM_V6P3     16,384       6,994            8,187
+LPM_N4, LPM_P4         16,384       6,477            8,192
+LPM_N5, LPM_P5         16,384       5,930            7,220
+LPM_N6, LPM_P6         16,384       5,396            6,229
+LPM_N7, LPM_P7         16,384       4,856            1,553
+LPM_N8, LPM_P8         16,384       4,321            921
+LPM_N9, LPM_P9         16,384       3,773            756
+LPM_N10, LPM_P10       16,384       3,198            664
+LPM_N11, LPM_P11       16,384       2,721            557
+LPM_N12, LPM_P12       16,384       2,160            455
+LPM_N13, LPM_P13       16,384       1,622            344
+LPM_N14, LPM_P14       16,384       1,075            226
+LPM_P15                16,384       541              116
+LPM_RES                131,072      40,960           40,960
+=====================  ===========  ===============  ===============
 
-Both tables fit. The fullest banks for the mixed table are LPM_N2 and
-LPM_N3 at 50 and 45 percent, and LPM_N4 at 50 percent, because every IPv6
-prefix of /32 or longer has a stage-4 node of its own. Random addresses share
-few paths, so these tables are close to the worst case for node count. A
-routing table with real address clustering uses fewer nodes. Copy-on-write
-needs free rows for the nodes and results that change between commits, which
-is the margin left in each bank.
+Both tables fit. The fullest arrays for the mixed table are LPM_V6N3,
+LPM_N4 and their prefix arrays at 50 percent, because every IPv6 prefix of
+/32 or longer has a stage-4 node of its own, and LPM_N2 at 38 percent. An
+IPv6 level holds at most 8,192 nodes of a version, half of the deep arrays.
+Random addresses share few paths, so these tables are close to the worst
+case for node count. A routing table with real address clustering uses
+fewer nodes. Copy-on-write needs free rows for the nodes and results that
+change between commits, which is the margin left in each array.
 
 10. Verification
 ================
 
 The unit testbench ``dv/unit/lpm/tb_lpm.sv`` builds trie images with its
-own builder (``tb_lpm_pkg.sv``), writes both words of every node and of
-every level-0 row through ``mop_i`` in maintenance slots, and checks every
+own builder (``tb_lpm_pkg.sv``), which allocates the nodes of each family
+by section 8, writes the words of every node and of every level-0 row
+through ``mop_i`` in maintenance slots, and checks every
 output against a linear longest-prefix search of the prefix list. It honors
 MOP_FIFO_DEPTH per bank and checks ``done_o`` and ``rd_ret_o`` against the
 access cycles of section 4, which it forms from the bank latencies of the
@@ -550,16 +556,21 @@ lpm_split_write_min       BW_CFG_MIN      The two words of a row in two slots
 lpm_split_write_stage     BW_CFG_MIN      As above with the stage test banks
 lpm_readback_min          BW_CFG_MIN      Every written word read back
 lpm_readback_stage        BW_CFG_MIN      As above with the stage test banks
-lpm_tile_edges_min        BW_CFG_MIN      Child blocks against walk tile boundaries
+lpm_tile_edges_min        BW_CFG_MIN      Child blocks against tile boundaries     
 lpm_tile_edges_max        BW_CFG_MAX      As above at the largest depths
 lpm_late_read_min         BW_CFG_MIN      Reads one level past an uncorrectable walk word
 lpm_late_read_stage       BW_CFG_MIN      As above with the stage test banks
 lpm_late_read_max         BW_CFG_MAX      As above at the largest depths
+lpm_mixed_min             BW_CFG_MIN      Families alternating, writes between them
+lpm_mixed_stage           BW_CFG_MIN      As above with the stage test banks
+lpm_mixed_max             BW_CFG_MAX      As above at the largest depths
+lpm_flight_min            BW_CFG_MIN      Flips in flight and commits, every array
 lpm_sizing_max            (builder only)  Section 9
 ========================  ==============  ==========================================
 
-In the stage test build the walk and prefix arrays of levels 2, 3 and 5
-have different stages, and the best match follows the walk by 3 cycles.
+In the stage test build the walk and prefix arrays of several levels of
+both families have different stages, and the best matches follow the walks
+by 4 and 5 cycles.
 
 Each walk test holds prefixes of every length on a shared address, random
 prefixes half of which overlap, and routes with the valid bit clear. It
@@ -570,55 +581,64 @@ a path, a node walk word and a prefix word on a lookup path through the
 ``bw_sim_pkg`` backdoor. Invalid keys, non-header slots and keys of other
 VRFs are mixed in throughout.
 
-On every walk and prefix array with a latency above 1, and on both arrays of
-stage 2, a walk test also clears a word on the path of a key and later
+On every walk and prefix array with a latency above 1, and on the arrays of
+stage 2 of both families, a walk test also clears a word on the path of a key and later
 writes it back. Each write is bound in a maintenance slot between two
 lookups of that key in the adjacent slots. The reference gives the first
 lookup the result of the old word and the second that of the new word. A
 cleared walk word ends the walk after its level, and a cleared prefix word
 takes the prefixes of its level out. The key is chosen so that the two
-results differ. The walk array of stage 15 is left out, because no walk
-continues past it.
+results differ.
 
 The flight tests damage a word on the path of one key with a double-bit
 flip and repair it 3 cycles later, while lookups of that key enter in
-every cycle, on every walk and prefix array with a latency above 1 and on
-the result array. A flip acts on the array at the end of its cycle, and a
-lookup reads the array at the end of cycle A(b) plus the address stages of
-the bank, so exactly 3 lookups must report the bank, each with its error
-event.
+every cycle, on every walk and prefix array with a latency above 1, on the
+IPv6 arrays of stages 1 to 3 and on the result array. A flip acts on the
+array at the end of its cycle, and a lookup reads the array at the end of
+cycle A(b) plus the address stages of the bank, so exactly 3 lookups must
+report the bank, each with its error event. A single-bit flip of the same
+word for 3 cycles must then give exactly 3 correctable events and no error.
+The flight tests end with four commits while both walks are in flight: IPv4
+and IPv6 lookups that reach deep levels alternate in every slot, version 0
+for one unit latency and version 1 for the next.
+
+The mixed tests give every slot without a maintenance operation a header
+and alternate the family of the headers. Version 1 is loaded between them,
+so that maintenance slots write the stage 1 to 3 arrays of both families,
+and then a quarter of the live words of those arrays are written again with
+their own data under the same traffic. The test fails when an array of
+stages 1 to 3 takes no write in either phase.
 
 The prefix error tests damage the prefix word of a level above the longest
 match of a key with two bits, the deepest walk word of its path and the
 result word with one bit each. Every lookup of the key must report the
 prefix bank without a hit, the walk word its correctable error, and the
-result word no event. In every fourth round a walk word at or below the
-level of the match takes the double-bit flip instead, and its bank is
-reported. A walk word above that level is not used, because the level
-after a damaged walk word is read at a row decoded from it.
+result word no event. In every fourth round a walk word below the damaged
+prefix word takes the double-bit flip instead, and its bank is reported. In
+every other such round it lies just above the level of the match, so that
+the lookups read the flipped prefix word of that level one level past the
+damaged walk word, and the test fails when none of them does.
 
-The late read tests write a walk word on the path of a key with
-``mop.poison`` set, so that the word is uncorrectable and its data bits are
-those the test chose. They are the word as built, another child row,
-another count or bitmap bit below the key's stride value, or a cleared
-child bit for it. The reference decodes these bits by section 6.2 and
-reads both words of the next level at the decoded row, with their error
-events. One or both of those words are damaged with one or two bits, and
-each of 8 lookups of the key must report them, or report nothing from that
-level when the data bits end the walk. Keys that share the path down to
-the damaged word then look up the other stride values of its node. Each
-test runs 24 rounds and fails when fewer than half of them read a damaged
-word late or none of them ends the walk.
+The late read tests make a walk word on the path of a key uncorrectable.
+In four rounds of five it is written with ``mop.poison`` set and data bits
+that the test chose: the word as built, another child row, another count or
+bitmap bit below the key's stride value, or a cleared child bit for it. In
+the fifth, two of its code bits are flipped through the backdoor. The
+SECDED decoder passes the data bits of a word with two errors unchanged,
+and the data bits are the low bits of the code word, so the reference knows
+the data bits in every round. It decodes them by section 6.2 and reads the
+words of the next level at the decoded row, with their error events. One or
+both of those words are damaged with one or two bits, and each of 8
+lookups of the key must report them, or report nothing from that level when
+the data bits end the walk. Keys that share the path down to the damaged
+word then look up the other stride values of its node. Each test runs 24
+rounds and fails when fewer than half of them read a damaged word late,
+none of them ends the walk, or none flips the bits.
 
-A walk word damaged by backdoor flips cannot be decoded by the reference,
-because the position of the data bits in the code word is not specified.
-The testbench therefore reports an error for any lookup that reads the level
-after such a word while that level holds a damaged word, so that no test
-can place one there unnoticed.
-
-The split write tests write the results of version 1 and then each node
-and level-0 row as its two words, each alone in a maintenance slot between
-lookups of version 0, walk word first for every other row. After the first
+The split write tests write the results of version 1 and the prefix words
+of the last stages, and then each node and level-0 row as its two words,
+each alone in a maintenance slot between lookups of version 0, walk word
+first for every other row. After the first
 word of every eighth row the other array is read at that row and must hold
 its earlier word. Version 1 is looked up once every row is written.
 
@@ -626,15 +646,12 @@ The decode edge tests look up every stride value in nodes that make each
 int_bmp bit the longest match, in nodes with all 256 children, none, or
 children at the first and last bit of every chunk, and in blocks placed at
 the top of their banks and on either side of the middle row, down to stage 3
-for IPv4 and stage 15 for IPv6. Nodes of those last stages have every
-ext_bmp bit set, which the walk must ignore.
+for IPv4 and stage 15 for IPv6.
 
-The tile edge tests place, for every node stage s + 1 whose walk array has
-more than one tile, one child block of 16 children that ends on the last
-row of a tile and one of 136 children that starts on the first row of the
-next tile (section 6.1). IPv4 takes the middle tile boundary of LPM_N2 and
-LPM_N3. IPv6 takes the boundary above it, or the top of the bank when there
-is none, in which case only the block that ends there is built. Each child
+The tile edge tests place, for every node stage s + 1 of each family whose
+arrays have more than one tile, one child block of 16 children that ends on
+the last row of a tile and one of 136 children that starts on the first row
+of the next tile (section 6.1), at the middle tile boundary of the arrays. Each child
 holds the prefix of its whole path, and every stride value of both parents
 is looked up twice, so the first and the last child of every block are
 reached. The testbench checks from the built image that each block sits at

@@ -672,7 +672,7 @@ lpm_split_write_min        MIN      Version 1 written under lookups of version  
                                     between them, then both versions looked up
 lpm_split_write_stage      MIN      As lpm_split_write_min with the stage test   2
                                     banks
-lpm_readback_min           MIN      Every written word of the 33 banks read      20
+lpm_readback_min           MIN      Every written word of the 37 banks read      20
                                     back under lookups, each return checked at
                                     the access cycle of its bank
 lpm_readback_stage         MIN      As lpm_readback_min with the stage test      20
@@ -694,6 +694,14 @@ lpm_late_read_min          MIN      A walk word on the path of a key written    
 lpm_late_read_stage        MIN      As lpm_late_read_min with the stage test     29
                                     banks
 lpm_late_read_max          MAX      As lpm_late_read_min at the largest depths   29
+lpm_mixed_min              MIN      IPv4 and IPv6 headers alternating in every   33
+                                    slot without an operation, while
+                                    maintenance slots write the stage 1 to 3
+                                    arrays of both families
+lpm_mixed_stage            MIN      As lpm_mixed_min with the stage test banks   33
+lpm_mixed_max              MAX      As lpm_mixed_min at the largest depths       33
+lpm_flight_min             MIN      As lpm_flight_max, then commits while both   33
+                                    walks are in flight
 lpm_sizing_max             none     The testbench trie builder alone, sizing
                                     the BW_CFG_MAX table of the LPM unit,
                                     section 9

@@ -1621,6 +1621,8 @@ module tb_lpm;
   // level at the row decoded from the damaged word, which the reference
   // predicts, whatever other flipped word lies there.
   task automatic phase_prefix_dbe(input int rounds);
+    int past_hits;
+    past_hits = 0;
     for (int n = 0; n < rounds; n++) begin
       bw_route_key_t              key;
       bw_slot_t                   slot;
@@ -1635,6 +1637,7 @@ module tb_lpm;
       int                         level;
       int                         deeper;
       int                         named;
+      int                         late_before;
       bit                         walk_dbe;
 
       if (!deep_key(n % 3 != 0, key, best_level)) begin
@@ -1643,9 +1646,13 @@ module tb_lpm;
       end
       reached  = path_depth(0, key);
       deepest  = (reached < last_stage(key.ipv6)) ? reached : last_stage(key.ipv6) - 1;
-      level    = $urandom_range(best_level - 1);
+      level    = (n % 8 == 3) ? $urandom_range(best_level - 2) : $urandom_range(best_level - 1);
       walk_dbe = (n % 4 == 3);
       deeper   = (level + 1 <= deepest) ? $urandom_range(level + 1, deepest) : deepest;
+
+      // every other such round reads the flipped prefix word of the match
+      // level one level past the damaged walk word
+      if (n % 8 == 3) deeper = best_level - 1;
       named    = walk_dbe ? lpm_walk_bank(deeper, key.ipv6) : lpm_pfx_bank(level, key.ipv6);
 
       // the damaged prefix word, then single-bit flips on the words after it
@@ -1675,6 +1682,7 @@ module tb_lpm;
       end
 
       clear_events();
+      late_before = late_hits;
       repeat (8) script.push_back('{maint: 1'b0, version: 1'b0, key: key});
       drain();
       if (dbe_seen[named] != 8) begin
@@ -1692,10 +1700,13 @@ module tb_lpm;
       maint_pct = 30;
       repeat (4) script.push_back('{maint: 1'b0, version: 1'b0, key: key});
       run(200);
-      $display("prefix dbe: %s key, %s row %0d above a match at level %0d, walk to level %0d, %s named",
+      if (n % 8 == 3) past_hits += late_hits - late_before;
+      $display("prefix dbe: %s key, %s row %0d above a match at level %0d, walk to level %0d, %s named, %0d lookups read a damaged word past it",
                key.ipv6 ? "IPv6" : "IPv4", bank_name(fb[0]), fr[0], best_level, reached,
-               bank_name(named));
+               bank_name(named), late_hits - late_before);
     end
+    if (rounds > 3 && past_hits == 0)
+      fail("no lookup reads the flipped prefix word one level past the damaged walk word");
   endtask
 
   // ===========================================================================
