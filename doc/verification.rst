@@ -306,23 +306,46 @@ top_stage_write_between_lookups        MIN      With ``BW_STAGE_TEST``, a write 
                                                 to back. The header before the slot sees
                                                 the old word and the header after it the
                                                 new one
-top_readback_mixed_max                 MAX      Reads of 18 banks (four of them trie         20
+top_readback_mixed_max                 MAX      Reads of 21 banks (six of them trie          20
                                                 prefix arrays) with different access
                                                 cycles, queued back to back and
                                                 alternating, under traffic. Records come
                                                 back in command order with the words
                                                 written
-top_readback_trie                      MIN      Reads of both arrays of every trie level     20
-top_readback_trie_max                  MAX      at rows that hold a node or a level-0
+top_readback_trie                      MIN      Reads of every walk and prefix array of      20, 33
+top_readback_trie_max                  MAX      the trie, both families in stages 1 to 3,
+                                                at rows that hold a node or a level-0
                                                 row, the walk word and the prefix word of
                                                 a row back to back, and of the result
                                                 array, under traffic, checked as in
-                                                top_readback_mixed_max
-top_latency                            MIN      Acceptance to ``m_res_tvalid`` at most 64    18
+                                                top_readback_mixed_max. Fails when an
+                                                array is not read or a left-out walk
+                                                array is
+top_family_interleave                  MIN      IPv4 and IPv6 headers alternating on         33
+top_family_interleave_max              MAX      every admitted slot, against the
+                                                reference, while six versions that
+                                                rebuild tries of both families are
+                                                written and committed between them.
+                                                Fails when a stage 1 to 3 array of
+                                                either family is not written under
+                                                traffic or a family has no LPM route
+top_family_commit                      MIN      Five commits, each landing while headers     33
+                                                of both families are in their walks, old
+                                                and new versions giving some of those
+                                                headers different routes in each
+                                                family, every result against the version
+                                                it carries
+top_latency                            MIN      Acceptance to ``m_res_tvalid`` at most 64    18, 31
 top_latency_default                    DEFAULT  cycles, isolated and back to back, the
 top_latency_max                        MAX      same for every header and equal to the
-                                                build's latency given in
-                                                ``+expect_latency``
+                                                build's latency by the formulas of the
+                                                LPM and ECMP specifications from the
+                                                stage rules and bank geometry, the
+                                                later of the route path and the ACL
+                                                branch. The route path and the ACL
+                                                branch are each reported and at most
+                                                64, and LAT_LPM and LAT_ECMP of
+                                                ``bw_pkg`` equal the formulas
 top_throughput                         MIN      20,000 headers offered every cycle, one      5, 6
 top_throughput_max                     MAX      table write offered per 16 cycles with
 top_throughput_commits                 MIN      commits in between and the scrubber on,
@@ -408,7 +431,10 @@ top_ecc_trie_walk                      MIN      A double-bit flip in the walk wo
                                                 result word none
 top_ecc_all_banks                      MIN      Single and double flips in every bank
 top_ecc_all_banks_max                  MAX      kind and in the walk and prefix arrays of
-                                                every trie level, one header at a time
+                                                every trie level, those of both families
+                                                in stages 1 to 3 included and the
+                                                left-out walk arrays never read or
+                                                counted, one header at a time
                                                 and under traffic, results, per-bank
                                                 counts, log rules and ECC interrupt
                                                 causes against the model, log
@@ -795,9 +821,10 @@ ecc_unit_scrub             own      The scrubber against banks that answer
                                     the pass count, SCRUB_FIXED pulses, no read
                                     while disabled, eight passes
 ecc_unit_log               own      Error log and counters against a reference
-                                    log. Three directed order cases
+                                    log. Four directed order cases
                                     (uncorrectable source first, kind part of
-                                    the remembered word), the repeat filter,
+                                    the remembered word, a descriptor bank and
+                                    IPv6 trie arrays), the repeat filter,
                                     overflow and the pops that clear it, 20,000
                                     cycles of random events and 90,000 cycles
                                     of events on one bank. Log level and head,
@@ -809,9 +836,10 @@ ecc_unit_position          own      SCRUB_POS written at 40 words, the last of
                                     outstanding, taken after that read. The
                                     next read and the position must name the
                                     written word. An address past the end of
-                                    the last bank, the lowest absent bank,
-                                    bank numbers 70 and 72 and BK_NONE restart
-                                    the walk at the first word
+                                    the last bank, every absent bank (the walk
+                                    arrays 5 and 17 among them), bank number
+                                    84 and BK_NONE restart the walk at the
+                                    first word
 ecc_unit_all_seed2         own      The initialization, scrubber, log and
                                     position checks in one run on seed 2
 csr_stats_unit             DEFAULT  bw_csr_stats through its AXI4-Lite port.     10
@@ -872,6 +900,11 @@ tbl_bank_stages_all        none     As tbl_bank_stages_a1 with two address
 tbl_bank_stages_all_cols4  none     As tbl_bank_stages_all with the four
                                     columns of tbl_bank_unit_cols4 and its
                                     directed lookups
+tbl_bank_stages_a2_r2      none     As tbl_bank_stages_a1 with two address
+                                    stages and two read stages (bank 74, the
+                                    IPv6 prefix array of trie stage 2)
+tbl_bank_stages_desc       none     As tbl_bank_stages_a1 on bank 77, the hash
+                                    descriptor bank of ACL level 1
 tbl_bank_rank              none     As tbl_bank_unit in the rank build
                                     (BW_RANK_TEST, 8-bit count and 32 rank
                                     bits) on 2,600 rows, two tiles of the
@@ -904,6 +937,8 @@ tbl_bank_rank_stages       none     As tbl_bank_rank with two address stages,
                                     (bank 126)
 tbl_bank_rank_stages_c4    none     As tbl_bank_rank_stages with the four
                                     columns of tbl_bank_rank_cols4
+tbl_bank_rank_stages_v6    none     As tbl_bank_rank with two address stages
+                                    and two read stages (bank 74)
 tbl_bank_rank_macros_st    none     As tbl_bank_rank_stages in the macro build
 fifo_unit_flops            none     bw_fifo of 8 words of 32 bits, held in
                                     flops, against a queue. 200,000 cycles with
