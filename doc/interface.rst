@@ -53,8 +53,8 @@ EM buckets per choice bank        128          1,024            2,048
 EM stash entries per table        4            4                4
 ECMP groups                       1,024        1,024            1,024
 ECMP members per group            4            16               32
-LPM node rows, stages 1, 2, 3     2K, 4K, 4K   16K, 32K, 32K    64K each
-LPM node rows, stages 4 to 15     1,024        4,096            16,384
+LPM IPv4 node rows, stages 1-3    2K, 4K, 4K   16K, 32K, 32K    64K each
+LPM IPv6 node rows, each stage    1,024        4,096            16,384
 LPM result rows                   8,192        65,536           131,072
 Result FIFO entries               128          128              128
 Command queue words               64           64               64
@@ -324,7 +324,22 @@ Bank    Name            Word                Rows (address)               Version
 70-72   LPM_V6N1..V6N3  bw_lpm_walk_t       2^lpm_deep_aw                Copy on write
 73-75   LPM_V6P1..V6P3  bw_lpm_pfx_t        2^lpm_deep_aw                Copy on write
 76-83   ACL_DESC0..7    bw_acl_desc_t       2 x 2^acl_desc_aw {v, desc}  Version address
-======  ==============  ==================  ===========================  =========
+======  ==============  ==================  ===========================  ================
+
+Only the ECMP banks needed for the configuration's member count exist
+(ceil(members / 8)). Banks 54 to 69 are the trie prefix arrays of level 0
+and stages 1 to 15, and each has the rows of the walk array of its level
+(LPM section 3). Stages 1 to 3 hold IPv4 nodes in banks 3, 4 and 55 to 57
+and IPv6 nodes in banks 70 to 75, and stages 4 to 15 hold IPv6 nodes only.
+Banks 5 and 17, the walk arrays of the last stage of each family, are left
+out, and so the IPv4 stage-3 and the stage-15 nodes have a prefix word only.
+Numbers 84 to 126 name no bank, and 127 (``BK_NONE``) stands for no bank
+inside the block. A command that names an absent bank is refused, and the
+scrubber skips it. Software writes the version that is not current, and
+writes copy-on-write words only into free space. The children of a trie
+node must lie inside one aligned tile of the arrays of their stage and
+family (LPM section 6.1).
+
 9. Commands, commits and drain
 ==============================
 
