@@ -617,10 +617,11 @@ Rules    Build    Nodes per level 0 to 7               Leaves  Slots   Replicati
 4,096    MAX      1, 4, 16, 63, 226, 612, 1398, 2311   5,268   40,096  9.79
 =======  =======  ===================================  ======  ======  ===========
 
-The second version of the 512-rule set writes 77 new leaves and that of the
-2,048-rule set 812, so two versions of 2,048 rules take 2,413 of the 4,096
+The second version of the 512-rule set writes 69 new leaves and that of the
+2,048-rule set 747, so two versions of 2,048 rules take 2,348 of the 4,096
 leaf rows. The 512-rule test at BW_CFG_MIN builds the same graphs and takes
-254 of 1,024 rows.
+246 of 1,024 rows. Random rules give no hash node, so these builds have
+none.
 
 The leaf rows taken by the four 4,096-rule tests are given below. Both
 versions of every seed use all eight levels. Rebuilt subtrees are those of
@@ -630,19 +631,20 @@ counted.
 =====  ==============  ==============  ===========  =================
 Seed   Version 0 rows  Version 1 rows  Both         Subtrees rebuilt
 =====  ==============  ==============  ===========  =================
-1      5,268           2,334           7,602        0 and 3
-2      4,701           2,326           7,027        0 and 6
-3      4,714           2,413           7,127        3 and 6
-4      4,849           3,020           7,869        0 and 24
+1      5,268           1,818           7,086        0 and 3
+2      4,701           2,266           6,967        0 and 3
+3      4,714           2,119           6,833        3 and 0
+4      4,849           2,359           7,208        0 and 3
 =====  ==============  ==============  ===========  =================
 
 Replication grows with the rule count. A rule with a wildcard destination
 (3 % of the random rules) is copied into every destination region, and a
 rule with a wildcard source into every source split below its destination.
-An update of 4 % of the rules writes 2,300 to 3,000 leaves, because each
+An update of 4 % of the rules writes 1,800 to 2,400 leaves, because each
 changed rule leaves or enters every leaf that holds it. The largest pair of
-versions takes 7,869 rows, 96 % of 8,192, which leaves no margin for other
-rule sets, so the leaf banks of BW_CFG_MAX hold 16,384 rows (section 2.6).
+versions takes 7,208 rows, 88 % of 8,192, which leaves little margin for
+other rule sets, so the leaf banks of BW_CFG_MAX hold 16,384 rows
+(section 2.6).
 
 7.3 Structured value sets
 -------------------------
