@@ -191,10 +191,12 @@ ACL_LEAFj              t_bucket
 ECMP stage s           t_ecmp
 =====================  ====================================================================
 
-R(b) in the shipped builds is given below, as ``scrub_return`` of the
-top-level test package computes it from the functions of ``bw_pkg``. The
-ACL node and hash rows give R for level k, and the LPM node rows give R for
-the walk array LPM_Nk and the prefix array LPM_Pk of stage k.
+R(b) in the shipped builds is given below, from the functions of
+``bw_pkg`` (``lpm_access_cycle`` and ``lpm_meet`` for the trie) and the
+level period of the ACL section, max(L_N + 2, L_D + L_H + 2). The IPv6 rows
+give R for the walk and prefix arrays of stage k of that family, which are
+LPM_V6N1 to V6N3 and LPM_V6P1 to V6P3 for k up to 3 and LPM_Nk and LPM_Pk
+above. The ACL rows give R for level k.
 
 =====================  ==============  ==============  ==============
 Bank                   BW_CFG_MIN      BW_CFG_DEFAULT  BW_CFG_MAX
@@ -202,17 +204,17 @@ Bank                   BW_CFG_MIN      BW_CFG_DEFAULT  BW_CFG_MAX
 PROFILE                4               4               4
 VRF                    6               6               6
 LPM_L0, LPM_L0P        17              17              17
-LPM_N1, N2, N3         19, 21, 23      19, 21, 23      22, 27, 32
-LPM_Nk, k = 4 to 15    25 + 2 (k - 4)  25 + 2 (k - 4)  34 + 2 (k - 4)
-LPM_P1, P2, P3         19, 21, 23      20, 22, 24      22, 27, 32
-LPM_Pk, k = 4 to 15    25 + 2 (k - 4)  25 + 2 (k - 4)  35 + 2 (k - 4)
-LPM_RES                49              50              60
+IPv4 LPM_N1, N2        19, 21          19, 21          22, 27
+IPv4 LPM_P1, P2, P3    19, 21, 23      20, 22, 24      23, 28, 33
+IPv6 walk, stage k     17 + 2k         17 + 2k         17 + 2k
+IPv6 prefix, stage k   17 + 2k         17 + 2k         18 + 2k
+LPM_RES                49              49              51
 EM choice and stashes  16              16              16
 ACL_ROOT               14              14              14
-ACL_NODEk              16 + 4k         16 + 4k         17 + 5k
-ACL_HASHk              18 + 4k         18 + 4k         19 + 5k
-ACL_LEAFj              49              49              60
-ECMP stage s           51              52              62
+ACL_NODEk, ACL_DESCk   16 + 4k         16 + 4k         16 + 4k
+ACL_HASHk              18 + 4k         18 + 4k         18 + 4k
+ACL_LEAFj              49              49              52
+ECMP stage s           51              51              53
 =====================  ==============  ==============  ==============
 
 The scrubber requests the next read two cycles after a clean return, and a
@@ -385,13 +387,13 @@ leaf bank with a read stage takes a second one (``acl_leaf_stages``) and the
 walk and prefix arrays of the trie take the stages of ``lpm_array_stages``
 in every build (LPM section 4.2). The other banks that have stages in the
 shipped builds are listed in the following table. Every other bank has LAT
-= 1.
+= 1, the ACL node banks too since the hash parameters moved out of the node
+word into the descriptor banks, which are kept in flops.
 
 ==============  ==========================  ======  =======  ====  ==========  ===
 Build           Banks (ids)                 Macros  Address  Read  Correction  LAT
 ==============  ==========================  ======  =======  ====  ==========  ===
 BW_CFG_MAX      LPM_RES (18)                64      0        1     0           2
-BW_CFG_MAX      ACL node banks (26 to 33)   48      1        0     0           2
 BW_CFG_MAX      ACL leaf banks (42 to 49)   104     1        2     0           4
 ==============  ==========================  ======  =======  ====  ==========  ===
 
