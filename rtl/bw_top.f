@@ -28,6 +28,7 @@ rtl/key_build/bw_key_build.sv
 rtl/lpm/bw_lpm_pkg.sv
 rtl/lpm/bw_lpm_stage_prefix.sv
 rtl/lpm/bw_lpm_stage.sv
+rtl/lpm/bw_lpm_walk.sv
 rtl/lpm/bw_lpm_ret.sv
 rtl/lpm/bw_lpm.sv
 rtl/em/bw_em_stash.sv

@@ -413,268 +413,83 @@ module bw_lpm #(
     localparam logic FAMILY = 1'(f);
     localparam int LAST = lpm_last_stage(FAMILY);
     localparam int LAG = match_lag(FAMILY);
-    localparam int WAIT = MEET - match_done(FAMILY);
-    localparam int L0P_HOLD = L0_CYCLES + LAG - L0P_CYCLES;
 
-    // Walk and best match between levels, index 0 leaves level 0. The last
-    // stage passes the walk state through, which Verilator takes for a loop
-    // unless the arrays are split.
-    bw_slot_t             walk_slot [LAST+1]  /* verilator split_var */;
-    logic                 walk      [LAST+1]  /* verilator split_var */;
-    logic     [PTR_W-1:0] walk_addr [LAST+1]  /* verilator split_var */;
-    logic     [CNT_W-1:0] walk_count[LAST+1]  /* verilator split_var */;
-    logic     [CHUNK-1:0] walk_bits [LAST+1]  /* verilator split_var */;
-    logic                 walk_ipv6 [LAST+1]  /* verilator split_var */;
-    logic     [    127:0] walk_dst  [LAST+1]  /* verilator split_var */;
-    bw_err_t              walk_err  [LAST+1]  /* verilator split_var */;
-    logic     [TAG_W-1:0] walk_tag  [LAST+1]  /* verilator split_var */;
-    logic                 best_v    [LAST+1]  /* verilator split_var */;
-    logic     [PTR_W-1:0] best      [LAST+1]  /* verilator split_var */;
-    bw_err_t              best_err  [LAST+1]  /* verilator split_var */;
-    logic     [TAG_W-1:0] best_tag  [LAST+1]  /* verilator split_var */;
+    logic    [  LAST-1:1] walk_done;
+    rd_ret_t              walk_ret    [1:LAST-1];
+    logic    [  LAST-1:1] walk_sbe;
+    logic    [  LAST-1:1] walk_dbe;
+    logic    [ADDR_W-1:0] walk_addr   [1:LAST-1];
+    logic    [    LAST:1] prefix_done;
+    rd_ret_t              prefix_ret  [  1:LAST];
+    logic    [    LAST:1] prefix_sbe;
+    logic    [    LAST:1] prefix_dbe;
+    logic    [ADDR_W-1:0] prefix_addr [  1:LAST];
 
-    // =========================================================================
-    // Level 0 of the family
-    // =========================================================================
+    bw_lpm_walk #(
+        .CFG     (CFG),
+        .IPV6    (FAMILY),
+        .LAG     (LAG),
+        .WAIT    (MEET - match_done(FAMILY)),
+        .L0P_HOLD(L0_CYCLES + LAG - L0P_CYCLES),
+        .mop_t   (mop_t),
+        .rd_ret_t(rd_ret_t)
+    ) u_walk (
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .init_i           (init_i),
+        .mop_i            (mop_i),
+        .walk_done_o      (walk_done),
+        .walk_rd_ret_o    (walk_ret),
+        .walk_err_sbe_o   (walk_sbe),
+        .walk_err_dbe_o   (walk_dbe),
+        .walk_err_addr_o  (walk_addr),
+        .prefix_done_o    (prefix_done),
+        .prefix_rd_ret_o  (prefix_ret),
+        .prefix_err_sbe_o (prefix_sbe),
+        .prefix_err_dbe_o (prefix_dbe),
+        .prefix_err_addr_o(prefix_addr),
+        .l0_slot_i        (l0_line[L0_CYCLES-1].slot),
+        .l0_lookup_i      (l0_lookup_dec),
+        .l0_ipv6_i        (l0_carry_dec.ipv6),
+        .l0_dst_i         (l0_carry_dec.dst),
+        .l0_child_v_i     (l0_word_dec.child_v),
+        .l0_child_i       (l0_word_dec.child),
+        .l0_dbe_i         (l0_dbe_dec),
+        .l0_tag_i         (l0_line[L0_CYCLES-1].tag),
+        .l0p_hit_i        (l0p_match_dec.hit),
+        .l0p_dbe_i        (l0p_match_dec.dbe),
+        .l0p_ipv6_i       (l0p_match_dec.ipv6),
+        .l0p_tag_i        (l0p_match_dec.tag),
+        .l0p_res_i        (l0p_word_dec.best_res),
+        .slot_o           (meet_tail[f].slot),
+        .ipv6_o           (meet_tail[f].ipv6),
+        .err_o            (meet_tail[f].err),
+        .tag_o            (meet_tail[f].tag),
+        .best_v_o         (meet_match[f].best_v),
+        .best_o           (meet_best[f]),
+        .best_err_o       (meet_match[f].err),
+        .best_tag_o       (meet_match[f].tag)
+    );
 
-    // Stage 1 stops the walk of an uncorrectable word, and its child row has
-    // no rank. A lookup of the other family leaves this walk empty.
-    logic                 mine;
-
-    assign mine          = l0_carry_dec.ipv6 == FAMILY;
-    assign walk_slot[0]  = l0_line[L0_CYCLES-1].slot;
-    assign walk[0]       = l0_lookup_dec && mine && l0_word_dec.child_v;
-    assign walk_addr[0]  = l0_word_dec.child;
-    assign walk_count[0] = '0;
-    assign walk_bits[0]  = '0;
-    assign walk_ipv6[0]  = l0_carry_dec.ipv6;
-    assign walk_dst[0]   = l0_carry_dec.dst;
-
-    always_comb begin
-      walk_err[0] = '0;
-      if (l0_lookup_dec && mine && l0_dbe_dec) begin
-        walk_err[0].dbe  = 1'b1;
-        walk_err[0].bank = BK_LPM_L0;
-      end
-    end
-
-    // level-0 prefix match to the first merge cycle of this walk
-    l0_match_t             l0p_match;
-    logic      [PTR_W-1:0] l0p_res;
-
-    if (L0P_HOLD == 0) begin : g_l0p_now
-      assign l0p_match = l0p_match_dec;
-      assign l0p_res   = l0p_word_dec.best_res;
-    end else begin : g_l0p_hold
-      l0_match_t l0p_hold[L0P_HOLD];
-
-      always_ff @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          for (int i = 0; i < L0P_HOLD; i++) begin
-            l0p_hold[i] <= '0;
-          end
-        end else begin
-          l0p_hold[0] <= l0p_match_dec;
-          for (int i = 1; i < L0P_HOLD; i++) begin
-            l0p_hold[i] <= l0p_hold[i-1];
-          end
-        end
-      end
-
-      bw_delay #(
-          .data_t(logic [PTR_W-1:0]),
-          .CYCLES(L0P_HOLD)
-      ) u_l0p_res (
-          .clk (clk),
-          .din (l0p_word_dec.best_res),
-          .dout(l0p_res)
-      );
-
-      assign l0p_match = l0p_hold[L0P_HOLD-1];
-    end
-
-    assign best_v[0] = l0p_match.hit && l0p_match.ipv6 == FAMILY;
-    assign best[0]   = l0p_res;
-
-    always_comb begin
-      best_err[0] = '0;
-      if (l0p_match.dbe && l0p_match.ipv6 == FAMILY) begin
-        best_err[0].dbe  = 1'b1;
-        best_err[0].bank = BK_LPM_L0P;
-      end
-    end
-
-`ifndef SYNTHESIS
-    assign walk_tag[0] = l0_line[L0_CYCLES-1].tag;
-    assign best_tag[0] = l0p_match.tag;
-`else
-    assign walk_tag[0] = '0;
-    assign best_tag[0] = '0;
-`endif
-
-    // =========================================================================
-    // Node stages, the last one without a walk array
-    // =========================================================================
-
-    for (genvar s = 1; s <= LAST; s++) begin : g_stage
-      localparam bit WALK = s < LAST;
-      localparam int AW = node_aw(s, FAMILY);
-      localparam int WALK_SOURCE = source_of(int'(bk_lpm_node(s, FAMILY)));
+    // bank events of the family's arrays, by source
+    for (genvar s = 1; s <= LAST; s++) begin : g_source
       localparam int PREFIX_SOURCE = source_of(int'(bk_lpm_pfx(s, FAMILY)));
 
-      logic                 walk_done;
-      rd_ret_t              walk_ret;
-      logic                 walk_sbe;
-      logic                 walk_dbe;
-      logic    [ADDR_W-1:0] walk_err_addr;
-      logic                 unused_addr;
+      assign bank_done[PREFIX_SOURCE] = prefix_done[s];
+      assign bank_ret[PREFIX_SOURCE]  = prefix_ret[s];
+      assign bank_sbe[PREFIX_SOURCE]  = prefix_sbe[s];
+      assign bank_dbe[PREFIX_SOURCE]  = prefix_dbe[s];
+      assign bank_addr[PREFIX_SOURCE] = prefix_addr[s];
 
-      assign unused_addr = ^walk_addr[s-1][PTR_W-1:AW];
+      if (s < LAST) begin : g_walk_source
+        localparam int WALK_SOURCE = source_of(int'(bk_lpm_node(s, FAMILY)));
 
-      bw_lpm_stage #(
-          .STAGE   (s),
-          .IPV6    (FAMILY),
-          .WALK    (WALK),
-          .DEPTH   (1 << AW),
-          .LAG     (LAG),
-          .mop_t   (mop_t),
-          .rd_ret_t(rd_ret_t)
-      ) u_stage (
-          .clk              (clk),
-          .rst_n            (rst_n),
-          .init_i           (init_i),
-          .mop_i            (mop_i),
-          .walk_done_o      (walk_done),
-          .walk_rd_ret_o    (walk_ret),
-          .walk_err_sbe_o   (walk_sbe),
-          .walk_err_dbe_o   (walk_dbe),
-          .walk_err_addr_o  (walk_err_addr),
-          .prefix_done_o    (bank_done[PREFIX_SOURCE]),
-          .prefix_rd_ret_o  (bank_ret[PREFIX_SOURCE]),
-          .prefix_err_sbe_o (bank_sbe[PREFIX_SOURCE]),
-          .prefix_err_dbe_o (bank_dbe[PREFIX_SOURCE]),
-          .prefix_err_addr_o(bank_addr[PREFIX_SOURCE]),
-          .slot_i           (walk_slot[s-1]),
-          .walk_i           (walk[s-1]),
-          .addr_i           (walk_addr[s-1][AW-1:0]),
-          .rank_count_i     (walk_count[s-1]),
-          .rank_bits_i      (walk_bits[s-1]),
-          .ipv6_i           (walk_ipv6[s-1]),
-          .dst_i            (walk_dst[s-1]),
-          .err_i            (walk_err[s-1]),
-          .tag_i            (walk_tag[s-1]),
-          .best_v_i         (best_v[s-1]),
-          .best_i           (best[s-1]),
-          .best_err_i       (best_err[s-1]),
-          .best_tag_i       (best_tag[s-1]),
-          .slot_o           (walk_slot[s]),
-          .walk_o           (walk[s]),
-          .addr_o           (walk_addr[s]),
-          .rank_count_o     (walk_count[s]),
-          .rank_bits_o      (walk_bits[s]),
-          .ipv6_o           (walk_ipv6[s]),
-          .dst_o            (walk_dst[s]),
-          .err_o            (walk_err[s]),
-          .tag_o            (walk_tag[s]),
-          .best_v_o         (best_v[s]),
-          .best_o           (best[s]),
-          .best_err_o       (best_err[s]),
-          .best_tag_o       (best_tag[s])
-      );
-
-      if (WALK) begin : g_walk_source
-        assign bank_done[WALK_SOURCE] = walk_done;
-        assign bank_ret[WALK_SOURCE]  = walk_ret;
-        assign bank_sbe[WALK_SOURCE]  = walk_sbe;
-        assign bank_dbe[WALK_SOURCE]  = walk_dbe;
-        assign bank_addr[WALK_SOURCE] = walk_err_addr;
-      end else begin : g_no_walk
-        logic unused_walk;
-
-        assign unused_walk = ^{walk_done, walk_ret, walk_sbe, walk_dbe, walk_err_addr};
+        assign bank_done[WALK_SOURCE] = walk_done[s];
+        assign bank_ret[WALK_SOURCE]  = walk_ret[s];
+        assign bank_sbe[WALK_SOURCE]  = walk_sbe[s];
+        assign bank_dbe[WALK_SOURCE]  = walk_dbe[s];
+        assign bank_addr[WALK_SOURCE] = walk_addr[s];
       end
-    end
-
-    // The last stage has no child, and its key is spent
-    logic unused_tail;
-
-    assign unused_tail = ^{walk[LAST],
-                           walk_addr[LAST],
-                           walk_count[LAST],
-                           walk_bits[LAST],
-                           walk_dst[LAST]};
-
-    // =========================================================================
-    // Walk end to the meeting cycle
-    // =========================================================================
-
-    // The walk state waits LAG cycles for the best match of its last level,
-    // and both wait WAIT cycles for the other walk.
-    tail_t  tail_in;
-    match_t match_in;
-
-    assign tail_in = '{
-            slot: walk_slot[LAST],
-            ipv6: walk_ipv6[LAST],
-            err: walk_err[LAST],
-            tag: walk_tag[LAST]
-        };
-    assign match_in = '{best_v: best_v[LAST], err: best_err[LAST], tag: best_tag[LAST]};
-
-    if (LAG + WAIT == 0) begin : g_tail_now
-      assign meet_tail[f] = tail_in;
-    end else begin : g_tail_wait
-      tail_t tail_line[LAG+WAIT];
-
-      always_ff @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          for (int i = 0; i < LAG + WAIT; i++) begin
-            tail_line[i] <= '0;
-          end
-        end else begin
-          tail_line[0] <= tail_in;
-          for (int i = 1; i < LAG + WAIT; i++) begin
-            tail_line[i] <= tail_line[i-1];
-          end
-        end
-      end
-
-      assign meet_tail[f] = tail_line[LAG+WAIT-1];
-    end
-
-    if (WAIT == 0) begin : g_match_now
-      assign meet_match[f] = match_in;
-      assign meet_best[f]  = best[LAST];
-    end else begin : g_match_wait
-      match_t match_line[WAIT];
-
-      always_ff @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          for (int i = 0; i < WAIT; i++) begin
-            match_line[i] <= '0;
-          end
-        end else begin
-          match_line[0] <= match_in;
-          for (int i = 1; i < WAIT; i++) begin
-            match_line[i] <= match_line[i-1];
-          end
-        end
-      end
-
-      bw_delay #(
-          .data_t(logic [PTR_W-1:0]),
-          .CYCLES(WAIT)
-      ) u_best (
-          .clk (clk),
-          .din (best[LAST]),
-          .dout(meet_best[f])
-      );
-
-      assign meet_match[f] = match_line[WAIT-1];
-    end
-
-    if (L0P_HOLD < 0) begin : g_l0p_hold_check
-      $error("bw_lpm: level-0 prefix decodes %0d cycles after the merge of walk %0d", -L0P_HOLD, f);
     end
   end
 

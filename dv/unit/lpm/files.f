@@ -15,6 +15,7 @@ rtl/ecc/bw_tbl_bank.sv
 rtl/lpm/bw_lpm_pkg.sv
 rtl/lpm/bw_lpm_stage_prefix.sv
 rtl/lpm/bw_lpm_stage.sv
+rtl/lpm/bw_lpm_walk.sv
 rtl/lpm/bw_lpm_ret.sv
 rtl/lpm/bw_lpm.sv
 dv/unit/lpm/tb_lpm_pkg.sv
