@@ -762,6 +762,13 @@ acl_unit_directed          DEFAULT  An eight-level graph, a double-bit error in
                                     adjacent slots (ACL unit, section 7.1)
 acl_unit_directed_seed3    DEFAULT  As acl_unit_directed on seed 3
 acl_unit_directed_seed4    DEFAULT  As acl_unit_directed on seed 4
+acl_unit_hash_sets         DEFAULT  Seed search of the ACL graph compiler on      30
+                                    port blocks, subnet hosts and strided
+                                    ports with the mixed row and the affine
+                                    row of the earlier design, a strided port
+                                    table as a hash node, and single and
+                                    double flips in its descriptor under
+                                    lookups (ACL unit, section 7.3)
 ecmp_members4_seed1        MIN      The cases of ECMP member selection, section  17
                                     7, with 4 members (random groups, member
                                     limit, removal of a next hop, ties, shares
