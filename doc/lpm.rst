@@ -245,11 +245,11 @@ Levels                    LAT
 ========================  =========================================================
 L0                        3 / 3
 IPv4 N1, N2, P3           1 / 4 E, 3 / 4, - / 4 E
-IPv6 V6N1, V6N2, V6N3     3 / 3 E, 1 / 5, 4 E / 1
+IPv6 V6N1, V6N2, V6N3     3 / 3 E, 3 / 5, 4 E / 1
 N5, RES                   2 / 1, 3 E
 ========================  =========================================================
 
-The lags are 4 (IPv4) and 5 (IPv6), the IPv4 best match is complete in
+The lags are 4 (IPv4) and 3 (IPv6), the IPv4 best match is complete in
 cycle 11 and the IPv6 best match in cycle 28, which is M, and LAT_LPM is 32.
 
 4.3 Maintenance
@@ -570,7 +570,7 @@ lpm_sizing_max            (builder only)  Section 9
 
 In the stage test build the walk and prefix arrays of several levels of
 both families have different stages, and the best matches follow the walks
-by 4 and 5 cycles.
+by 4 and 3 cycles.
 
 Each walk test holds prefixes of every length on a shared address, random
 prefixes half of which overlap, and routes with the valid bit clear. It
