@@ -300,7 +300,7 @@ module bw_fv_bank #(
         ((rdata[0] == '0) && (sbe == '0) && (dbe == '0)));
 
     // Helper invariants that make the properties above inductive. The bank
-    // FIFO holds the reference queue, and every swept row of the array holds
+    // queue holds the reference queue, and every swept row of the array holds
     // the code of its shadow word once the writes in the address stages land.
     localparam int ADDR_STAGES = int'(unit_stages(u).addr);
     localparam int CODE_W = secded_w(DATA_W);
@@ -322,11 +322,21 @@ module bw_fv_bank #(
       );
     end
 
+    // The head register holds the first operation and the FIFO behind it
+    // the others.
+    localparam int BEHIND = FIFO_DEPTH - 1;
+
     always_comb begin
-      queue_ok = (32'(u_bank.fifo_count) == 32'(level[u])) && (int'(level[u]) <= FIFO_DEPTH) &&
-          (int'(u_bank.u_fifo.wr_ptr) == (int'(u_bank.u_fifo.rd_ptr) + int'(level[u])) % FIFO_DEPTH);
-      for (int i = 0; i < FIFO_DEPTH; i++) begin
-        slot = (int'(u_bank.u_fifo.rd_ptr) + i) % FIFO_DEPTH;
+      queue_ok = (int'(level[u]) <= FIFO_DEPTH) && (u_bank.head_valid == (level[u] != '0)) &&
+          (int'(u_bank.fifo_count) == ((level[u] != '0) ? int'(level[u]) - 1 : 0)) &&
+          (int'(u_bank.u_fifo.wr_ptr) ==
+           (int'(u_bank.u_fifo.rd_ptr) + int'(u_bank.fifo_count)) % BEHIND);
+      if (level[u] != '0) begin
+        queue_ok = queue_ok && (u_bank.head_kind == queue[0].kind) &&
+            (u_bank.head_addr == ADDR_W'(queue[0].row)) && (u_bank.head_code[0] == queue_code[0]);
+      end
+      for (int i = 1; i < FIFO_DEPTH; i++) begin
+        slot = (int'(u_bank.u_fifo.rd_ptr) + i - 1) % BEHIND;
         if (i < int'(level[u])) begin
           queue_ok = queue_ok && (u_bank.u_fifo.g_flops.store[slot].kind == queue[i].kind) &&
               (u_bank.u_fifo.g_flops.store[slot].addr == ADDR_W'(queue[i].row)) &&

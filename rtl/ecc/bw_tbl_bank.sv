@@ -47,22 +47,35 @@ module bw_tbl_bank #(
   } op_t;
 
   // ===========================================================================
-  // Operation FIFO
+  // Operation queue
   // ===========================================================================
 
-  op_t                               push_op;
-  op_t                               op;
-  logic                              fifo_push;
-  logic                              fifo_empty;
-  logic                              fifo_full;
-  logic [$clog2(FIFO_DEPTH + 1)-1:0] fifo_count;
-  logic                              unused_count;
+  // The head of the queue is a register in front of the FIFO, and its check
+  // bits have one copy for each macro column. The write data then reach the
+  // macro data pins from flops placed beside them instead of through the
+  // FIFO read mux, whose short paths missed hold at the fast corner.
+  localparam int COPIES = (COLS > 1 && DEPTH * COLS * CODE_W > SRAM_FLOP_BITS) ? COLS : 1;
 
-  assign unused_count = ^fifo_count;
+  op_t                                       push_op;
+  op_t                                       next_op;
+  op_t                                       fifo_head;
+  logic                                      push;
+  logic                                      head_valid;
+  logic                                      head_free;
+  logic                                      head_load;
+  logic [                   1:0]             head_kind;
+  logic [            ADDR_W-1:0]             head_addr;
+  logic [            COPIES-1:0][CODE_W-1:0] head_code;
+  logic                                      fifo_push;
+  logic                                      fifo_pop;
+  logic                                      fifo_empty;
+  logic                                      fifo_full;
+  logic [$clog2(FIFO_DEPTH)-1:0]             fifo_count;
+  logic                                      fifo_idle;
 
-  // Words are encoded on their way into the FIFO, so that the head reaches
-  // the address stage copies through no more than the FIFO's read mux.
-  assign fifo_push    = mop_i.valid && (mop_i.bank == BANK_W'(BANK));
+  // Words are encoded on their way into the queue, so that the head holds
+  // the code that the macros take.
+  assign push         = mop_i.valid && (mop_i.bank == BANK_W'(BANK));
   assign push_op.kind = mop_i.kind;
   assign push_op.addr = mop_i.addr;
 
@@ -74,20 +87,54 @@ module bw_tbl_bank #(
       .code  (push_op.code)
   );
 
+  // An operation into an empty queue goes straight to the head. A FIFO in
+  // RAM counts the words still in flight to its head, so the head waits for
+  // them and keeps the order.
+  assign fifo_idle = (fifo_count == '0);
+  assign head_free = !head_valid || mnt_go_i;
+  assign head_load = head_free && (!fifo_empty || (fifo_idle && push));
+  assign fifo_pop  = head_free && !fifo_empty;
+  assign fifo_push = push && !(head_free && fifo_idle);
+  assign next_op   = fifo_empty ? push_op : fifo_head;
+
   bw_fifo #(
       .data_t(op_t),
-      .DEPTH (FIFO_DEPTH)
+      .DEPTH (FIFO_DEPTH - 1)
   ) u_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
       .push     (fifo_push),
       .push_data(push_op),
-      .pop      (mnt_go_i),
-      .head     (op),
+      .pop      (fifo_pop),
+      .head     (fifo_head),
       .empty    (fifo_empty),
       .full     (fifo_full),
       .count    (fifo_count)
   );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_valid <= 1'b0;
+    end else if (head_free) begin
+      head_valid <= !fifo_empty || (fifo_idle && push);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (head_load) begin
+      head_kind <= next_op.kind;
+      head_addr <= next_op.addr;
+    end
+  end
+
+  for (genvar c = 0; c < COPIES; c++) begin : g_head_code
+    (* keep *)
+    always_ff @(posedge clk) begin
+      if (head_load) begin
+        head_code[c] <= next_op.code;
+      end
+    end
+  end
 
   assign done_o = mnt_go_i;
 
@@ -103,9 +150,9 @@ module bw_tbl_bank #(
   logic [COLS*CODE_W-1:0] wdata;
   logic [COLS*CODE_W-1:0] rcode;
 
-  assign row       = mnt_go_i ? LK_W'(op.addr[CB+:AW]) : lk_addr_i;
-  assign col       = (COLS > 1) ? op.addr[CW-1:0] : '0;
-  assign mnt_write = mnt_go_i && (op.kind == MOP_WRITE);
+  assign row       = mnt_go_i ? LK_W'(head_addr[CB+:AW]) : lk_addr_i;
+  assign col       = (COLS > 1) ? head_addr[CW-1:0] : '0;
+  assign mnt_write = mnt_go_i && (head_kind == MOP_WRITE);
   assign en        = lk_en_i || mnt_go_i;
 
   always_comb begin
@@ -115,7 +162,11 @@ module bw_tbl_bank #(
     end
   end
 
-  assign wdata = {COLS{op.code}};
+  for (genvar c = 0; c < COLS; c++) begin : g_wdata
+    localparam int COPY = (COPIES > 1) ? c : 0;
+
+    assign wdata[c*CODE_W+:CODE_W] = head_code[COPY];
+  end
 
   bw_sram_1rw #(
       .DEPTH      (DEPTH),
@@ -235,8 +286,8 @@ module bw_tbl_bank #(
       .clk       (clk),
       .rst_n     (rst_n),
       .mnt_go_i  (mnt_go_i),
-      .kind_i    (op.kind),
-      .addr_i    (op.addr),
+      .kind_i    (head_kind),
+      .addr_i    (head_addr),
       .sel_i     (col),
       .rdata_i   (rdata_o),
       .sbe_i     (sbe_o),
@@ -252,18 +303,28 @@ module bw_tbl_bank #(
   // Assertions
   // ===========================================================================
 
+  if (FIFO_DEPTH < 2) begin : g_depth_check
+    $error("bw_tbl_bank: FIFO_DEPTH %0d leaves no FIFO behind the head register", FIFO_DEPTH);
+  end
+
 `ifndef SYNTHESIS
   property p_go_has_op;
-    @(posedge clk) disable iff (!rst_n) mnt_go_i |-> !fifo_empty;
+    @(posedge clk) disable iff (!rst_n) mnt_go_i |-> head_valid;
   endproperty
   a_go_has_op :
   assert property (p_go_has_op);
 
   property p_no_overflow;
-    @(posedge clk) disable iff (!rst_n) fifo_push |-> !fifo_full;
+    @(posedge clk) disable iff (!rst_n) push |-> !(head_valid && fifo_full);
   endproperty
   a_no_overflow :
   assert property (p_no_overflow);
+
+  property p_head_first;
+    @(posedge clk) disable iff (!rst_n) !head_valid |-> fifo_empty;
+  endproperty
+  a_head_first :
+  assert property (p_head_first);
 
   property p_one_user;
     @(posedge clk) disable iff (!rst_n) !(mnt_go_i && lk_en_i);
@@ -288,7 +349,7 @@ module bw_tbl_bank #(
   assert property (p_read_known);
 
   property p_row_range;
-    @(posedge clk) disable iff (!rst_n) mnt_go_i |-> (int'(op.addr) >> CB) < DEPTH;
+    @(posedge clk) disable iff (!rst_n) mnt_go_i |-> (int'(head_addr) >> CB) < DEPTH;
   endproperty
   a_row_range :
   assert property (p_row_range);
