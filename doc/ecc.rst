@@ -338,6 +338,13 @@ execute in the order of their access cycles. A write in access cycle t is
 seen by a lookup accessed in cycle t + 1 and not by one accessed in cycle
 t - 1, whatever the stages of the bank.
 
+The head of the operation queue is a register in front of the FIFO. It takes
+the next operation in the cycle its predecessor leaves, or an operation
+pushed into an empty queue directly, so an operation reaches the head in the
+cycle after its push, as through the FIFO alone. A bank in macros with
+several columns keeps one copy of the head's check bits for each column, and
+each copy drives the write data of its column's macros.
+
 6.2 Access stages
 -----------------
 

@@ -2471,6 +2471,25 @@ in 32 minutes at a peak of 17.7 GB. Hold repair runs against the slow
 corner's parasitics before routing, and the routed fast corner still
 differs by a few picoseconds at the macro data pins.
 
+The hold miss is closed in the design. Every failing endpoint was a macro
+data pin, and each check bit reached its pins in all four macro columns
+through one net after the FIFO read mux and the row clear gate, so the hold
+buffers that repair put on that net delayed every column alike. The head of the bank's
+operation queue is now a register in front of the FIFO, and its check bits
+have one copy for each macro column of a bank in macros
+(``rtl/ecc/bw_tbl_bank.sv``). Each data pin is then driven by its own flop
+through the row clear gate of ``bw_sram_1rw``, with the whole period of
+setup slack, so repair can delay it alone. The head takes the next
+operation in the cycle its predecessor leaves, so an operation is at the
+head and its write reaches the macros in the same cycles as before: the
+order against the lookups of the neighbouring slots (``doc/ecc.rst``
+section 6.1) and every latency are unchanged, as the bank proofs of ``make
+formal`` and the bank and EM unit tests check. The FIFO behind the head is
+one entry shorter, so the queue holds ``MOP_FIFO_DEPTH`` operations as
+before. The choice bank gains 1,005 flops for the three further copies.
+The 40 ps hold margin stays, because the last run ended 44.8 ps below the
+margin that repair had reached before routing.
+
 The worst setup path of the flow choice bank runs from a macro through the
 SECDED decode of its word to the ``sbe_o`` port in the cycle of the read,
 the path on which the ACL bucket bank failed by 406 ps (below). The LPM node

@@ -342,8 +342,10 @@ endif
 
 # The flow choice bank passed setup after routing but missed hold at the
 # fast corner by 16 ps, from the operation FIFO into the macro data inputs,
-# after repair to a margin of zero before routing. It repairs hold to a
-# margin of 40 ps instead.
+# after repair to a margin of zero before routing, and by 4.8 ps after
+# repair to a margin of 40 ps. Its write data now leave the head register
+# of the operation queue, one copy beside each macro column
+# (rtl/ecc/bw_tbl_bank.sv), and the margin stays.
 ifeq ($(DESIGN_NAME),bw_em_pnr_flow_choice)
 export HOLD_SLACK_MARGIN = 40
 endif

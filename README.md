@@ -462,7 +462,9 @@ says otherwise.
   corner, by 16 ps in the second run and by 4.8 ps (-7.1 ps in all) in the
   third, its best figure, with hold repaired to a 40 ps margin, from the
   operation FIFO into the macro data inputs (doc/implementation.rst
-  sections 6 and 7).
+  sections 6 and 7). Its write data now leave a register with one copy
+  beside each macro column, with order and latency unchanged, and the bank
+  has not been laid out again.
   The ACL bucket bank (bw_acl_bucket_pnr_bank:0) is a missed layout after
   three attempts: with the stock macro placer, detailed placement found no
   site for three wire buffers that repair put over the macro cluster after
