@@ -157,19 +157,48 @@ longer than the estimate. The EM host table measured 280 to 504 ps
 estimate. The LPM node stages measured 790 to 1,137 ps (section 7), and
 against the estimate 4,000 and more endpoints of a stage failed hold. The
 node stages and the level-0 bank that feeds them are therefore laid out
-against a clock budget instead. ``syn/config.mk`` gives them the earliest
-and the latest insertion delay of the budget (``BW_BUDGET_INSERTION_MIN``
-818 ps and ``BW_BUDGET_INSERTION_MAX`` 1,137 ps, the figures of node stage
-15 at the slow corner), and ``syn/bw_top.sdc`` then takes the designs
-beside them to launch their inputs and capture their outputs anywhere
-between the two. Their port delays are listed in the following table.
+against a clock budget instead.
+
+The budget first took the neighbours of a stage to launch its inputs and
+capture its outputs anywhere between 818 and 1,137 ps, the earliest and
+the latest sink of node stage 15. Hold repair then had to cover a window
+of 319 ps, as wide as the stage's own tree, and stages 1 and 15 failed it
+(section 7). The budget is now one clock latency with a skew between
+neighbours, and it is a requirement on the top-level tree, which must meet
+it as follows:
+
+* Every LPM design with a tree of its own over macro rows (the designs of
+  ``BW_BUDGET_DESIGNS`` in ``syn/config.mk``) receives the clock at its
+  pin with the same delay, and its own tree takes its sinks to 1,000 ps
+  after that pin (``BW_BUDGET_INSERTION``), a figure inside the 818 to
+  1,137 ps of the node stage trees.
+* The top-level tree delays the clock pin of every other design beside
+  them, whose own tree is shorter, so that its sinks reach the same
+  latency.
+* The sinks of two neighbouring designs differ by at most 80 ps
+  (``BW_BUDGET_SKEW``).
+
+The skew figure is what a balanced tree reaches on each side of a
+boundary. Clock tree synthesis balanced the unit layouts of flops alone to
+within 20 ps (``bw_ecc``), 25 ps (``bw_result_fifo``) and 39 ps
+(``bw_route_sel``), and the budget gives each of the two trees at a
+boundary the largest of these, rounded up to 40 ps. ``syn/bw_top.sdc`` then
+takes each neighbour to launch the inputs and capture the outputs of a
+design 40 ps before or after the budget latency, so hold repair covers a
+window of 80 ps. The spread of the design's own tree stays in its layout,
+where the propagated clock times it. The port delays of the designs with
+the budget are listed in the following table.
 
 =================  ====================  ====================
 Port direction     Maximum               Minimum
 =================  ====================  ====================
-Input              1,832 ps              957 ps
-Output             -123 ps               -1,081 ps
+Input              1,735 ps              1,099 ps
+Output             -265 ps               -984 ps
 =================  ====================  ====================
+
+The layouts of node stages 1 and 15 in section 7 were made with the window
+of 818 to 1,137 ps, whose port delays were 1,832 and 957 ps at the inputs
+and -123 and -1,081 ps at the outputs.
 
 The synthesis runs of sections 4 and 5 span the first three estimates, and
 the sections do not record which estimate each run used. The estimate
@@ -2533,7 +2562,10 @@ after 38 minutes at a peak of 1.3 GB.
 A stage that passes needs a clock tree balanced across the stages and the
 designs beside them, which a layout of one design cannot give, or a
 narrower budget from such a tree. Neither was tried, nor port delays from
-the placed figures of the neighbouring designs (section 6.2). Stages 2 to 4
+the placed figures of the neighbouring designs (section 6.2). The
+budget of section 2 is now such a narrower budget, one latency of 1,000 ps
+with 80 ps of skew between neighbours, and no stage has been laid out
+against it. Stages 2 to 4
 and the level-0 bank were not run, because they take the same port delays
 and clock trees over 12 to 36 macros.
 

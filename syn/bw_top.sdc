@@ -19,18 +19,21 @@ set in_delay_min   [expr {0.05 * $clk_period + $clk_insertion}]
 set out_delay_max  [expr {0.25 * $clk_period}]
 set out_delay_min  [expr {0.02 * $clk_period}]
 
-# A design whose own clock tree is far longer than the estimate (the LPM node
-# stages) is laid out against a clock budget from syn/config.mk instead. The
-# top-level tree is taken to delay the clock of each neighbouring design to
-# the same latency, so the neighbours launch its inputs and capture its
-# outputs between the earliest and the latest insertion delay of the budget.
-if {[info exists ::env(BW_BUDGET_INSERTION_MIN)] && $::env(BW_BUDGET_INSERTION_MIN) ne ""} {
-  set budget_min     $::env(BW_BUDGET_INSERTION_MIN)
-  set budget_max     $::env(BW_BUDGET_INSERTION_MAX)
-  set in_delay_max   [expr {0.25 * $clk_period + $budget_max}]
-  set in_delay_min   [expr {0.05 * $clk_period + $budget_min}]
-  set out_delay_max  [expr {0.25 * $clk_period - $budget_min}]
-  set out_delay_min  [expr {0.02 * $clk_period - $budget_max}]
+# A design whose own clock tree is far longer than the estimate (the LPM
+# designs) is laid out against a clock budget from syn/config.mk instead.
+# The top-level tree must bring the sinks of every such design to one
+# latency, BW_BUDGET_INSERTION, with at most BW_BUDGET_SKEW between the
+# sinks of two neighbouring designs. Each neighbour then launches the
+# inputs and captures the outputs of the design at that latency, early or
+# late by half the skew, so hold repair covers the skew and not the spread
+# of the design's own tree.
+if {[info exists ::env(BW_BUDGET_INSERTION)] && $::env(BW_BUDGET_INSERTION) ne ""} {
+  set budget_early   [expr {$::env(BW_BUDGET_INSERTION) - 0.5 * $::env(BW_BUDGET_SKEW)}]
+  set budget_late    [expr {$::env(BW_BUDGET_INSERTION) + 0.5 * $::env(BW_BUDGET_SKEW)}]
+  set in_delay_max   [expr {0.25 * $clk_period + $budget_late}]
+  set in_delay_min   [expr {0.05 * $clk_period + $budget_early}]
+  set out_delay_max  [expr {0.25 * $clk_period - $budget_early}]
+  set out_delay_min  [expr {0.02 * $clk_period - $budget_late}]
 }
 
 create_clock -name clk -period $clk_period [get_ports clk]

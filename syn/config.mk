@@ -353,12 +353,20 @@ endif
 # The clock tree of an LPM node stage reached 818 ps at a macro and 1,137 ps
 # at a flop of node stage 15 (slow corner, after clock tree synthesis), more
 # than twice the estimate of syn/bw_top.sdc, and hold repair against that
-# estimate added 9,706 to 13,869 buffers. The node stages and the level-0
-# bank that feeds them are therefore laid out against that range as a clock
-# budget, which the stages beside them share.
-ifneq ($(filter $(DESIGN_NAME),bw_lpm_pnr_node bw_lpm_pnr_l0_bank),)
-export BW_BUDGET_INSERTION_MIN = 818
-export BW_BUDGET_INSERTION_MAX = 1137
+# estimate added 9,706 to 13,869 buffers. Laid out against that whole range
+# as the neighbours' clock, stages 1 and 15 then failed hold repair by 186
+# and 343 ps. The LPM designs with such trees are therefore laid out against
+# a clock budget (syn/bw_top.sdc, doc/implementation.rst section 2), which
+# the top-level tree must meet. It takes the sinks of every LPM design to
+# one latency, 1,000 ps after the clock pin of a design with such a tree,
+# inside the 818 to 1,137 ps of the node stage trees, with at most 80 ps
+# between the sinks of two neighbouring designs. That skew is twice the
+# 39 ps that clock tree synthesis reached in a unit layout of flops alone
+# (bw_route_sel), one share for the tree on each side.
+BW_BUDGET_DESIGNS = bw_lpm_pnr_node bw_lpm_pnr_l0_bank
+ifneq ($(filter $(DESIGN_NAME),$(BW_BUDGET_DESIGNS)),)
+export BW_BUDGET_INSERTION = 1000
+export BW_BUDGET_SKEW      = 80
 endif
 
 # -----------------------------------------------------------------------------

@@ -455,7 +455,11 @@ says otherwise.
   synthesis (+0.75 ps), but hold repair left 1,239 endpoints failing, the
   worst by 343 ps at `rank_bits_o[21]`, its best figure, and it was stopped in the extra
   iterations of global routing after 48 minutes. Stage 1 with the budget met setup after clock tree synthesis (+2.4 ps), but hold repair stopped at -186 ps (`walk_o`) and detailed placement found no site for 747 of its 889 hold buffers. A stage needs a clock tree balanced with
-  the designs beside it, which a layout of one design cannot give. LPM
+  the designs beside it, which a layout of one design cannot give. The
+  budget is now one latency of 1,000 ps with at most 80 ps of skew between
+  neighbouring designs, a requirement on the top-level tree
+  (doc/implementation.rst section 2), and no stage has been laid out
+  against it. LPM
   stages 2 to 4 and the level-0 bank were not run. The EM host table
   passes in its second run. The EM flow choice bank is a missed layout after three runs: every net
   routed with no violation and setup met, but hold fails at the fast
