@@ -231,12 +231,19 @@ build have L = 1.
 ==========================  ============  ==============  ==========
 Build                       LAT_ACL_WALK  LAT_ACL_BUCKET  T_ACL_DONE
 ==========================  ============  ==============  ==========
-MIN, DEFAULT                35            6               52
+MIN, DEFAULT                35            7               53
 MAX                         43            9               63
 MIN with BW_STAGE_TEST      40            8               59
 ==========================  ============  ==============  ==========
 
-At BW_CFG_MIN and BW_CFG_DEFAULT every ACL bank has L = 1. At BW_CFG_MAX the
+At BW_CFG_MIN and BW_CFG_DEFAULT every ACL bank but the leaf banks has
+L = 1. The leaf banks (8 macros at BW_CFG_MIN, 26 at BW_CFG_DEFAULT) have no
+read stage and take the correction register (L_L = 2), because their word
+and flags would otherwise leave the bank's layout straight from SECDED in
+the cycle of the macro read, a path that missed the period by 406 ps at
+BW_CFG_MIN (section 7 of the implementation document). The ACL result is
+then ready in the cycle of the ECMP result at BW_CFG_MIN and two cycles
+ahead of it at BW_CFG_DEFAULT, so the block latency does not change. At BW_CFG_MAX the
 node banks (48 macros) take one address stage (L_N = 2) by the stage rule of
 section 6.1.4 of the implementation document. The leaf banks (104 macros)
 take one address stage and two read stages (L_L = 4), one read stage more

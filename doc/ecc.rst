@@ -204,7 +204,7 @@ EM choice and stashes  16              16              16
 ACL_ROOT               14              14              14
 ACL_NODEk              16 + 4k         16 + 4k         17 + 5k
 ACL_HASHk              18 + 4k         18 + 4k         19 + 5k
-ACL_LEAFj              49              49              60
+ACL_LEAFj              50              50              60
 ECMP stage s           51              52              62
 =====================  ==============  ==============  ==============
 
@@ -379,8 +379,9 @@ Output                                         Cycle
 
 The flop build and the macro build have the same latency. The stage counts
 follow the macro count of the bank (``geometry_stages``), except that an ACL
-leaf bank with a read stage takes a second one (``acl_leaf_stages``) and the
-walk and prefix arrays of the trie take the stages of ``lpm_array_stages``
+leaf bank with a read stage takes a second one and an ACL leaf bank in
+macros without a read stage takes the correction stage
+(``acl_leaf_stages``), and that the walk and prefix arrays of the trie take the stages of ``lpm_array_stages``
 in every build (LPM section 4.2). The other banks that have stages in the
 shipped builds are listed in the following table. Every other bank has LAT
 = 1.
@@ -388,6 +389,8 @@ shipped builds are listed in the following table. Every other bank has LAT
 ==============  ==========================  ======  =======  ====  ==========  ===
 Build           Banks (ids)                 Macros  Address  Read  Correction  LAT
 ==============  ==========================  ======  =======  ====  ==========  ===
+BW_CFG_MIN      ACL leaf banks (42 to 49)   8       0        0     1           2
+BW_CFG_DEFAULT  ACL leaf banks (42 to 49)   26      0        0     1           2
 BW_CFG_MAX      LPM_RES (18)                64      0        1     0           2
 BW_CFG_MAX      ACL node banks (26 to 33)   48      1        0     0           2
 BW_CFG_MAX      ACL leaf banks (42 to 49)   104     1        2     0           4

@@ -2605,6 +2605,17 @@ endpoints, the worst into ``sbe_o``, whose path runs from a macro through
 the SECDED decode of the bank word to the port in the cycle of the read.
 That run was stopped in detailed routing, after 65 minutes, to free the
 machine for the final checks, so its routed figures were not taken. The
+leaf banks of BW_CFG_MIN and BW_CFG_DEFAULT now take the correction
+register (``acl_leaf_stages`` in ``bw_pkg``, ``doc/acl.rst`` section 3.1),
+so the corrected word and its flags leave the bank from flops and no path
+runs from a macro through SECDED to a port in one cycle. The path of that
+run now ends at the correction register, without the 695 ps output delay
+of the port, which leaves it about +289 ps before the register's setup
+time by the figures of that run. ``lat_acl_bucket`` grows from 6 to 7
+cycles in both builds, and the ACL result is ready in cycle 53, the cycle
+of the ECMP result at BW_CFG_MIN and two cycles ahead of it at
+BW_CFG_DEFAULT, so T_FINAL does not change. The bank has not been laid out
+with the register. The
 ACL walk level (``bw_acl_walk_pnr_level:0``, 12 macros of
 256x256, in rows with 12 um channels at 40 percent) passed global routing
 after extra iterations, and its repair had -325 ps left into the write

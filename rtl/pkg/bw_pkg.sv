@@ -1086,11 +1086,18 @@ package bw_pkg;
   // from the group select through the mux across groups and SECDED
   // (implementation section 6.1.4), so they register the mux output in a
   // second read stage. The ACL branch of that build ends ten cycles ahead
-  // of the ECMP branch and absorbs the cycle.
-  function automatic bw_stages_t acl_leaf_stages(input int bank, input bw_stages_t st);
+  // of the ECMP branch and absorbs the cycle. A leaf bank in macros without
+  // a read stage takes the correction register instead, because its word
+  // and flags otherwise leave the bank's layout straight from SECDED, which
+  // missed the period by 406 ps at BW_CFG_MIN (implementation section 7).
+  function automatic bw_stages_t acl_leaf_stages(input int bank, input bw_stages_t st,
+                                                 input bit in_macros);
     bw_stages_t leaf;
     leaf = st;
-    if (bank >= int'(BK_ACL_LEAF0) && bank < int'(BK_ECMP0) && st.read == 2'd1) leaf.read = 2'd2;
+    if (bank >= int'(BK_ACL_LEAF0) && bank < int'(BK_ECMP0)) begin
+      if (st.read == 2'd1) leaf.read = 2'd2;
+      else if (st.read == 2'd0 && in_macros) leaf.ecc = 1'b1;
+    end
     return leaf;
   endfunction
 
@@ -1137,10 +1144,10 @@ package bw_pkg;
                                             input int cols);
     bw_stages_t st;
     st = geometry_stages(depth, cols * secded_w(data_w), cols);
-    st = acl_leaf_stages(bank, st);
 `ifdef BW_STAGE_TEST
     if (st == NO_STAGES) return test_stages(bank);
 `endif
+    st = acl_leaf_stages(bank, st, depth * cols * secded_w(data_w) > SRAM_FLOP_BITS);
     if (is_lpm_walk_bank(bank) || is_lpm_pfx_bank(bank)) begin
       st = lpm_array_stages(bank, depth, data_w);
     end

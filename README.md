@@ -478,7 +478,9 @@ says otherwise.
   routing passed, but repair left -406 ps of setup slack over 462
   endpoints, the worst from a macro through the SECDED decode to `sbe_o`.
   That run was stopped in detailed routing to free the machine for the
-  final checks. The ACL walk level (bw_acl_walk_pnr_level:0) passed global routing
+  final checks. The leaf banks of BW_CFG_MIN and BW_CFG_DEFAULT now take the
+  correction register, one cycle of the ACL branch that the ECMP branch
+  covers, and the bank has not been laid out with it. The ACL walk level (bw_acl_walk_pnr_level:0) passed global routing
   in two runs. With 12 um channels at 40 percent its repair had -325 ps
   left into a macro's write data when it was stopped for the same reason,
   and with 30 um channels at 25 percent it had +97 ps and its router was
