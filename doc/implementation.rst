@@ -1917,8 +1917,11 @@ flow entry type) stands for all three.
 A submodule that its unit repeats has one wrapper, which takes the number
 of the instance as a parameter. The flow passes that parameter beside
 ``CFG`` as a top-level parameter, with its value from the make variable
-``BW_INDEX`` (``syn/config.mk``). The wrappers are listed in the following
-table.
+``BW_INDEX`` (``syn/config.mk``). A wrapper with two index parameters takes
+both values in ``BW_INDEX``, joined by an underscore in the order that
+``BW_INDEX_PARAM`` lists them, and its run is named after both (an entry
+``design:4_1`` runs in ``design_4_1``). The wrappers are listed in the
+following table.
 
 ==========================  =========  ===========  ==============================
 Wrapper                     Parameter  Values       Instance in the unit

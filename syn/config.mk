@@ -165,15 +165,18 @@ BW_INDEX_PARAM.bw_acl_walk_pnr_level  = LEVEL
 BW_INDEX_PARAM.bw_acl_bucket_pnr_bank = SLOT
 
 # Such a wrapper takes its instance from BW_INDEX (make pnr with an entry
-# design:index). The run keeps the wrapper's module name, and its folders
-# and reports are named after the instance (bw_lpm_pnr_node_4).
-BW_INDEX       ?=
-BW_INDEX_PARAM  = $(BW_INDEX_PARAM.$(DESIGN_NAME))
+# design:index). A wrapper with several index parameters takes their values
+# in the order listed, joined by underscores (STAGE IPV6 as 4_1). The run
+# keeps the wrapper's module name, and its folders and reports are named
+# after the instance (bw_lpm_pnr_node_4).
+BW_INDEX        ?=
+BW_INDEX_PARAM   = $(BW_INDEX_PARAM.$(DESIGN_NAME))
+BW_INDEX_VALUES  = $(subst _, ,$(BW_INDEX))
 ifneq ($(BW_INDEX_PARAM),)
-ifeq ($(BW_INDEX),)
-$(error $(DESIGN_NAME) needs BW_INDEX, the value of its parameter $(BW_INDEX_PARAM))
+ifneq ($(words $(BW_INDEX_VALUES)),$(words $(BW_INDEX_PARAM)))
+$(error $(DESIGN_NAME) needs BW_INDEX, the values of its parameters $(BW_INDEX_PARAM) joined by underscores)
 endif
-export VERILOG_TOP_PARAMS += $(BW_INDEX_PARAM) $(BW_INDEX)
+export VERILOG_TOP_PARAMS += $(subst @, ,$(join $(addsuffix @,$(BW_INDEX_PARAM)),$(BW_INDEX_VALUES)))
 export DESIGN_NICKNAME     = $(DESIGN_NAME)_$(BW_INDEX)
 else ifneq ($(BW_INDEX),)
 $(error $(DESIGN_NAME) has no index parameter for BW_INDEX $(BW_INDEX))
