@@ -231,7 +231,9 @@ Parameter               Value  Note
 ``DEPTH``               4      Rows of each bank
 ``DATA_W``              8      Data bits, 13 with the check bits
 ``COLS``                1      One word per row
-``FIFO_DEPTH``          2      Operation FIFO entries of each bank
+``FIFO_DEPTH``          3      Operations queued in each bank, the head
+                               register and two FIFO entries, so that a
+                               push can meet a pop with the FIFO occupied
 ``SWEEP_ROWS``          6      Rows of the initialization sweep
 Build                   Flops  No ``BW_MACROS``
 Induction depth         2      ``depth`` of task ``prove``, also the steps
@@ -275,9 +277,10 @@ its line entry.
 ==============================  =============================================
 Helper                          Statement
 ==============================  =============================================
-``a_queue_matches_fifo``        The count, write pointer and queued
-                                operations of the bank FIFO equal the
-                                reference queue
+``a_queue_matches_fifo``        The head register holds the first
+                                operation of the reference queue, and the
+                                count, write pointer and entries of the
+                                FIFO behind it hold the others
 ``a_sweep_state``               During the sweep exactly the rows below the
                                 sweep row are written, and a row not written
                                 since the sweep is zero in the shadow
@@ -393,10 +396,13 @@ that is not current.
 The bank proof covers the flop build with one word per row. The macro
 build, whose address stages are copied per tile group and whose read
 stages pass a two-level read mux, is not part of it, and neither are
-column writes (``COLS`` above 1), two read stages and the stages of the
+column writes (``COLS`` above 1) with the copies of the head's check
+bits, two read stages and the stages of the
 largest banks (two address and two read stages with correction). The
-sweep covers 6 rows instead of the tile depth, and the FIFO holds 2
-operations instead of 4. With 8 rows per bank the induction did not finish
+sweep covers 6 rows instead of the tile depth, and the queue holds 3
+operations instead of 4. With 2, the FIFO behind the head register has one
+entry, and a push into an occupied FIFO while the head leaves, the case
+that decides the order of the queue, cannot occur. With 8 rows per bank the induction did not finish
 in 10 minutes, so that size is not run. The bank ID of an operation is free, but the
 lookups and maintenance starts that ``bw_top`` derives from the slot
 pipeline are free inputs here, so the proof says nothing about when a

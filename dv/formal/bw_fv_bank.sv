@@ -5,7 +5,7 @@
 module bw_fv_bank #(
     parameter  int DEPTH      = 4,
     parameter  int DATA_W     = 8,
-    parameter  int FIFO_DEPTH = 2,
+    parameter  int FIFO_DEPTH = 3,
     parameter  int SWEEP_ROWS = DEPTH + 2,
     localparam int UNITS      = 4,
     localparam int AW         = $clog2(DEPTH),

@@ -8,7 +8,7 @@ module tb_fv_bank;
 
   localparam int DEPTH = 4;
   localparam int DATA_W = 8;
-  localparam int FIFO_DEPTH = 2;
+  localparam int FIFO_DEPTH = 3;
   localparam int UNITS = 4;
   localparam int AW = $clog2(DEPTH);
   localparam int LEVEL_W = $clog2(FIFO_DEPTH + 1);
