@@ -171,8 +171,9 @@ PNR_UNITS   ?= bw_resolve bw_result_fifo bw_admit bw_route_sel bw_ecc bw_ecmp bw
 # The units above 40,000 cells at BW_CFG_MIN are laid out as these designs
 # (doc/implementation.rst section 6.2), smallest first by estimated cells and
 # the level-0 bank with its 256 macros last. An entry design:index lays out
-# the instance of a wrapper given by its index parameter, in a folder and
-# under a report name of its own (bw_lpm_pnr_node:4 in bw_lpm_pnr_node_4).
+# the instance of a wrapper given by its index parameters (their values
+# joined by underscores), in a folder and under a report name of its own
+# (bw_lpm_pnr_node:4 in bw_lpm_pnr_node_4).
 # Instances that differ only in a bank number or a bit select are laid out
 # once, so not every instance has an entry.
 # make pnr PNR_UNITS='$(PNR_SUBMODULES)'
