@@ -392,9 +392,10 @@ says otherwise.
   (+81 ps) and the 65,536-row array of stages 1 to 3 fails by 468 ps from
   its last read register through the syndrome into its correction stage.
   The ACL branch alone
-  gives 54, 54 and 65 cycles (doc/acl.rst section 3.1), one over the
+  gives 55, 55 and 65 cycles (doc/acl.rst section 3.1), one over the
   target at BW_CFG_MAX since the leaf banks take a second read stage
-  there (64 before).
+  there (64 before). At BW_CFG_MIN and BW_CFG_DEFAULT the leaf banks take
+  the correction register (54 before).
   The cycles recovered are the profile and VRF reads during the parse, the
   LPM keyed one cycle before the other branches, the ECMP maximum tree at
   two levels a cycle, the decode of every trie walk word in the cycle in
