@@ -1886,6 +1886,15 @@ stages of this table with the rank add beside each group, from
 ``lpm_array_stages`` of ``bw_pkg`` (LPM section 4.2), so the walk takes 42
 cycles at BW_CFG_MAX.
 
+With the family arrays of LPM section 1, the IPv6 arrays of stages 1 to 3
+have the deep geometry (72 and 72 macros, A1 and A1 R1) and the IPv6 walk
+takes 3 + 14 x 2 = 31 cycles to its last access. The IPv4 prefix arrays of
+288 macros take A1 R3 E1, a read stage more than the placed A1 R2 E1, from
+the IPv4 walk's spare cycles, and LAT_LPM is 38 at BW_CFG_MAX. Neither
+change has a placed figure. The RTL takes the child bit from the corrected
+walk word, not from the raw bitmap and syndrome of ``walk_deep2_local``, so
+the deep loop of the RTL is to be placed in that form.
+
 6.2 Units laid out as submodules
 --------------------------------
 
@@ -2616,7 +2625,7 @@ run now ends at the correction register, without the 695 ps output delay
 of the port, which leaves it about +289 ps before the register's setup
 time by the figures of that run. ``lat_acl_bucket`` grows from 6 to 7
 cycles in both builds, and the ACL result is ready in cycle 53, the cycle
-of the ECMP result at BW_CFG_MIN and two cycles ahead of it at
+of the ECMP result at BW_CFG_MIN and one cycle ahead of it at
 BW_CFG_DEFAULT, so T_FINAL does not change. The bank has not been laid out
 with the register. The
 ACL walk level (``bw_acl_walk_pnr_level:0``, 12 macros of

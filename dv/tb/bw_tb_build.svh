@@ -51,13 +51,8 @@ function automatic int bank_rows(int bank);
   c = BW_CFG_BUILD;
   if (bank == BK_PROFILE) return 2 * int'(c.ports);
   if (bank == BK_VRF) return 2 * (1 << c.vrf_bits);
-  if (is_lpm_pfx_bank(bank)) return bank_rows(bank - BK_LPM_L0P + BK_LPM_L0);
-  if (bank == BK_LPM_L0) return 1 << (2 + c.vrf_bits + 8);
-  if (bank == BK_LPM_N1) return 1 << c.lpm_n1_aw;
-  if (bank == BK_LPM_N1 + 1) return 1 << c.lpm_n2_aw;
-  if (bank == BK_LPM_N1 + 2) return 1 << c.lpm_n3_aw;
-  if (bank > BK_LPM_N1 + 2 && bank < BK_LPM_RES) return 1 << c.lpm_deep_aw;
-  if (bank == BK_LPM_RES) return 1 << c.lpm_res_aw;
+  if (is_lpm_walk_bank(bank) || is_lpm_pfx_bank(bank) || bank == BK_LPM_RES)
+    return bank_ram_rows(c, bank);
   if (bank == BK_EM_H0 || bank == BK_EM_H1) return 4 << c.em_host_aw;
   if (bank == BK_EM_F0 || bank == BK_EM_F1) return 4 << c.em_flow_aw;
   if (bank == BK_EM_HSTASH || bank == BK_EM_FSTASH) return int'(c.em_stash);
@@ -65,16 +60,116 @@ function automatic int bank_rows(int bank);
   if (bank >= BK_ACL_NODE0 && bank < BK_ACL_HASH0) return 1 << c.acl_node_aw;
   if (bank >= BK_ACL_HASH0 && bank < BK_ACL_LEAF0) return 1 << c.acl_hash_aw;
   if (bank >= BK_ACL_LEAF0 && bank < BK_ECMP0) return 1 << c.acl_leaf_aw;
+  if (bank >= BK_ACL_DESC0 && bank < BK_ACL_DESC0 + ACL_LEVELS) return 2 << c.acl_desc_aw;
   if (bank >= BK_ECMP0 && bank < BK_ECMP0 + bw_tables::member_stages()) return 2 * int'(c.ecmp_groups);
   return 0;
 endfunction
 
-// Rows of one macro tile of the walk array of a node stage. The walk adds the
-// rank of a child inside its tile only, so a child block never crosses one.
-function automatic int walk_tile_rows(int stage);
+// =============================================================================
+// Trie arrays of a family
+// =============================================================================
+
+// An IPv4 walk ends after stage 3 and an IPv6 walk after stage 15.
+localparam int TRIE_V4_STAGES = 3;
+
+function automatic int trie_last_stage(bit ipv6);
+  return ipv6 ? LPM_STAGES : TRIE_V4_STAGES;
+endfunction
+
+// The last node stage of a family has no walk array, because its nodes have
+// no children.
+function automatic bit trie_has_walk(int stage, bit ipv6);
+  return stage < trie_last_stage(ipv6);
+endfunction
+
+function automatic int trie_walk_bank(int stage, bit ipv6);
+  return int'(bk_lpm_node(stage, ipv6));
+endfunction
+
+function automatic int trie_pfx_bank(int stage, bit ipv6);
+  return int'(bk_lpm_pfx(stage, ipv6));
+endfunction
+
+// Rows of a node stage are allocated in its walk array, or in its prefix
+// array where the walk array is left out. Both arrays take the same row.
+function automatic int trie_alloc_bank(int stage, bit ipv6);
+  return trie_has_walk(stage, ipv6) ? trie_walk_bank(stage, ipv6) : trie_pfx_bank(stage, ipv6);
+endfunction
+
+// Rows of one macro tile of a node stage of a family. A child block stays
+// inside one, because the rank add does not carry past the tile.
+function automatic int trie_tile_rows(int stage, bit ipv6);
   int bank;
-  bank = int'(bk_lpm_node(stage));
+  bank = trie_alloc_bank(stage, ipv6);
   return secded_tile_rows(bank_ram_rows(BW_CFG_BUILD, bank), bank_width(BANK_W'(bank)));
+endfunction
+
+typedef int bw_int_q[$];
+
+// Every walk and prefix array of the build, in walk order, with the IPv4
+// arrays of a stage ahead of the IPv6 ones
+function automatic bw_int_q trie_arrays();
+  bw_int_q arrays;
+  arrays.push_back(BK_LPM_L0);
+  arrays.push_back(BK_LPM_L0P);
+  for (int s = 1; s <= LPM_STAGES; s++) begin
+    for (int f = 0; f < 2; f++) begin
+      if (s > trie_last_stage(f[0])) continue;
+      if (trie_has_walk(s, f[0])) arrays.push_back(trie_walk_bank(s, f[0]));
+      arrays.push_back(trie_pfx_bank(s, f[0]));
+    end
+  end
+  return arrays;
+endfunction
+
+// Level of a trie walk or prefix array, -1 for any other bank
+function automatic int trie_level(int bank);
+  if (bank == BK_LPM_L0 || bank == BK_LPM_L0P) return 0;
+  for (int s = 1; s <= LPM_STAGES; s++) begin
+    for (int f = 0; f < 2; f++) begin
+      if (bank == trie_walk_bank(s, f[0]) || bank == trie_pfx_bank(s, f[0])) return s;
+    end
+  end
+  return -1;
+endfunction
+
+// Family of a node stage array: 1 for the IPv6 arrays of stages 1 to 3 and
+// for stages 4 to 15, 0 for the IPv4 arrays, -1 for level 0 and others.
+function automatic int trie_family(int bank);
+  int level;
+  level = trie_level(bank);
+  if (level <= 0) return -1;
+  if (level > TRIE_V4_STAGES) return 1;
+  return (bank == trie_walk_bank(level, 1'b1) || bank == trie_pfx_bank(level, 1'b1)) ? 1 : 0;
+endfunction
+
+// The package leaves out exactly the walk arrays that the families do not
+// walk, and the walk and prefix arrays of a stage have tiles of equal rows.
+function automatic int trie_geometry_errors();
+  int errors;
+  errors = 0;
+  for (int s = 1; s <= LPM_STAGES; s++) begin
+    for (int f = 0; f < 2; f++) begin
+      if (s > TRIE_V4_STAGES && f == 0) continue;
+      if (is_lpm_absent_bank(trie_walk_bank(s, f[0])) == trie_has_walk(s, f[0])) begin
+        $display("ERROR: trie stage %0d family %0d: walk bank %0d absent %0b", s, f,
+                 trie_walk_bank(s, f[0]), is_lpm_absent_bank(trie_walk_bank(s, f[0])));
+        errors++;
+      end
+      if ((bank_ram_rows(BW_CFG_BUILD, trie_walk_bank(s, f[0])) == 0) == trie_has_walk(s, f[0])) begin
+        $display("ERROR: trie stage %0d family %0d: walk bank %0d has %0d rows", s, f,
+                 trie_walk_bank(s, f[0]), bank_ram_rows(BW_CFG_BUILD, trie_walk_bank(s, f[0])));
+        errors++;
+      end
+      if (trie_has_walk(s, f[0]) &&
+          secded_tile_rows(bank_ram_rows(BW_CFG_BUILD, trie_pfx_bank(s, f[0])),
+                           bank_width(BANK_W'(trie_pfx_bank(s, f[0])))) != trie_tile_rows(s, f[0])) begin
+        $display("ERROR: trie stage %0d family %0d: prefix tile differs from walk tile", s, f);
+        errors++;
+      end
+    end
+  end
+  return errors;
 endfunction
 
 // =============================================================================
@@ -116,11 +211,20 @@ class bw_trie_image extends bw_image;
 endclass
 
 class bw_acl_image extends bw_image;
-  int          table_id;
-  bw_acl_ptr_t root;
-  int          nodes[ACL_LEVELS];
-  int          leaves;
-  int          slots;
+  int           table_id;
+  bw_acl_ptr_t  root;
+  int           nodes[ACL_LEVELS];
+  int           hash_nodes[ACL_LEVELS];
+  int           leaves;
+  int           slots;
+  int           reseeds;      // seeds tried after the first, over all hash nodes
+  int           left_out;     // values that no seed placed, on child 0
+
+  // hash descriptors of the graph, written to {version, index} of every
+  // version that uses it
+  int           desc_level[$];
+  int           desc_index[$];
+  bw_acl_desc_t desc_word[$];
 endclass
 
 // =============================================================================
@@ -144,6 +248,7 @@ class bw_builder;
   // per-build statistics
   int                writes;
   int                total_writes;
+  int                bank_writes[NUM_BANKS];
   int                build_fail;
 
   // ACL build scratch
@@ -151,9 +256,13 @@ class bw_builder;
   bw_acl_image       acl_img;
   int                leaf_memo[string];
   int                node_memo[string];
+  bit                desc_taken[ACL_LEVELS][int];  // indexes of the version being built
+  int                hash_seed_tries;               // seeds tried per hash node
 
   function new(bw_rng rng);
     this.rng = rng;
+    hash_seed_tries = 64;
+    if (trie_geometry_errors() != 0) $fatal(1, "builder: trie arrays disagree with the package");
     reset();
   endfunction
 
@@ -171,6 +280,7 @@ class bw_builder;
     holding.delete();
     current = new();
     total_writes = 0;
+    foreach (bank_writes[b]) bank_writes[b] = 0;
   endfunction
 
   static function longint key(int bank, int addr);
@@ -202,6 +312,7 @@ class bw_builder;
     shadow[key(bank, addr)] = data;
     writes++;
     total_writes++;
+    bank_writes[bank]++;
   endfunction
 
   function void read(int bank, int addr);
@@ -302,8 +413,8 @@ class bw_builder;
   // LPM trie
   // ===========================================================================
 
-  // A node is a walk word and a prefix word at one row of its stage. Rows
-  // are allocated in the walk array and the prefix array takes the same.
+  // A node is a walk word and a prefix word at one row of its stage and
+  // family. The last stage of a family keeps only the prefix word.
   function void trie_node(bw_trie_image img, int stage, int row, bw_prefix_t list[$]);
     bw_lpm_walk_t node;
     bw_lpm_pfx_t  held;
@@ -330,7 +441,7 @@ class bw_builder;
         node.ext_bmp[stride] = 1'b1;
       end
     end
-    if (node.ext_bmp != 0 && (stage == LPM_STAGES || (!img.ipv6 && stage == 3)))
+    if (node.ext_bmp != 0 && !trie_has_walk(stage, img.ipv6))
       $fatal(1, "builder: prefix too long for stage %0d", stage);
 
     // results
@@ -350,7 +461,8 @@ class bw_builder;
     // children, deepest first, in one walk tile of the next stage
     count = $countones(node.ext_bmp);
     if (count != 0) begin
-      base = alloc(img, int'(bk_lpm_node(stage + 1)), count, walk_tile_rows(stage + 1));
+      base = alloc(img, trie_alloc_bank(stage + 1, img.ipv6), count,
+                   trie_tile_rows(stage + 1, img.ipv6));
       node.child_base = PTR_W'(base);
       rank = 0;
       for (int v = 0; v < 256; v++) begin
@@ -369,8 +481,8 @@ class bw_builder;
         if (node.ext_bmp[b]) node.ext_cnt[c]++;
       end
     end
-    write(int'(bk_lpm_node(stage)), row, WORD_W'(node), 1);
-    write(int'(bk_lpm_pfx(stage)), row, WORD_W'(held), 1);
+    if (trie_has_walk(stage, img.ipv6)) write(trie_walk_bank(stage, img.ipv6), row, WORD_W'(node), 1);
+    write(trie_pfx_bank(stage, img.ipv6), row, WORD_W'(held), 1);
   endfunction
 
   function bw_trie_image build_trie(bit [VRF_W-1:0] vrf, bit ipv6, bw_prefix_t list[$], string sig);
@@ -414,7 +526,7 @@ class bw_builder;
 
     for (int b = 0; b < 256; b++) begin
       if (deep[b].size() == 0) continue;
-      row = alloc(img, BK_LPM_N1, 1);
+      row = alloc(img, trie_alloc_bank(1, ipv6), 1);
       trie_node(img, 1, row, deep[b]);
       img.l0_walk[b].child_v = 1'b1;
       img.l0_walk[b].child = PTR_W'(row);
@@ -613,6 +725,230 @@ class bw_builder;
     return best_score < 0 ? -1 : best_score / 4096;
   endfunction
 
+  // ---------------------------------------------------------------------------
+  // Hash nodes
+  // ---------------------------------------------------------------------------
+
+  // the value a rule pins on a field, when it matches that value alone
+  static function bit exact_value(bw_acl_rule_t r, int field, output bit [127:0] value);
+    bw_rc_addr_t  a;
+    bw_rc_range_t g;
+    bw_rc_mask8_t m;
+    bit [7:0]     wmask;
+    value = '0;
+    case (field)
+      AF_SRC, AF_DST: begin
+        a = field == AF_SRC ? r.src : r.dst;
+        value = a.value;
+        return a.care && int'(a.len) >= 128;
+      end
+      AF_SPORT, AF_DPORT: begin
+        g = field == AF_SPORT ? r.sport : r.dport;
+        value = 128'(g.lo);
+        return g.care && g.lo == g.hi;
+      end
+      default: begin
+        m = mask_field(r, field);
+        wmask = 8'((1 << field_width(field)) - 1);
+        value = 128'(m.value & wmask);
+        return m.care && (m.mask & wmask) == wmask;
+      end
+    endcase
+  endfunction
+
+  // predicate that holds exactly on one value of a field
+  static function bw_pred_t value_pred(int field, bit [127:0] value);
+    bw_pred_t p;
+    p = '0;
+    p.field = 4'(field);
+    p.value = value;
+    if (field == AF_SRC || field == AF_DST) begin
+      p.op = PRED_PREFIX;
+      p.arg = 16'd128;
+    end else begin
+      p.op = PRED_EXACT;
+      p.arg = value[15:0];
+    end
+    return p;
+  endfunction
+
+  // Row of a value in the hash bank (ACL section 2.4): the CRC of the value,
+  // the seed, the mix of EM function 0, the mask and the base.
+  static function bit [31:0] acl_hash(bit [31:0] seed, bit [127:0] value);
+    logic [511:0] bits;
+    bits = '0;
+    bits[127:0] = value;
+    return em_mix(0, crc32_bits(CRC_POLY_H0, 32'h0, bits, 128) ^ seed);
+  endfunction
+
+  static function int acl_hash_row(bw_acl_desc_t d, bit [127:0] value);
+    longint mask;
+    mask = (longint'(1) << int'(d.bits)) - 1;
+    return int'((longint'(d.base) + (longint'(acl_hash(d.seed, value)) & mask)) &
+                ((longint'(1) << BW_CFG_BUILD.acl_hash_aw) - 1));
+  endfunction
+
+  // A field on which at least four values are pinned and fewer rules are
+  // loose than pinned; among several, the one with the fewest loose rules.
+  function int hash_field(int set[$]);
+    bit [127:0] values[$];
+    bit [127:0] value;
+    int         found[$];
+    int         loose;
+    int         best;
+    int         best_loose;
+    int         best_values;
+    best = -1;
+    best_loose = 0;
+    best_values = 0;
+    for (int f = AF_SRC; f <= AF_FLAGS; f++) begin
+      values.delete();
+      loose = 0;
+      foreach (set[i]) begin
+        if (!exact_value(acl_rules[set[i]], f, value)) begin
+          loose++;
+          continue;
+        end
+        found = values.find_first_index(x) with (x == value);
+        if (found.size() == 0) values.push_back(value);
+      end
+      if (values.size() < 4 || loose >= set.size() - loose) continue;
+      if (best < 0 || loose < best_loose || (loose == best_loose && values.size() > best_values)) begin
+        best = f;
+        best_loose = loose;
+        best_values = values.size();
+      end
+    end
+    return best;
+  endfunction
+
+  // lowest descriptor index of a level that the version being built leaves free
+  function int free_desc(int level);
+    for (int d = 0; d < (1 << BW_CFG_BUILD.acl_desc_aw); d++)
+      if (!desc_taken[level].exists(d)) return d;
+    return -1;
+  endfunction
+
+  // Hash node on a field. Each value gets its own row of a region of twice as
+  // many rows as values, under the first seed that places every value; when
+  // none of the seeds does, the best one is kept and the values that collide
+  // stay out of the table, their rules joining the loose ones on child 0.
+  function bw_acl_ptr_t acl_hash_node(int set[$], int level, int field);
+    bw_acl_ptr_t  ptr;
+    bw_acl_node_t node;
+    bw_acl_desc_t desc;
+    bw_acl_hash_t entry;
+    bit [127:0]   values[$];
+    int           members[$][$];
+    int           loose[$];
+    int           miss[$];
+    int           part[$];
+    int           rows[$];
+    int           taken[int];
+    int           found[$];
+    bit [127:0]   value;
+    bit [31:0]    seed;
+    bit [31:0]    best_seed;
+    int           best_collide;
+    int           collide;
+    int           bits;
+    int           index;
+    int           row;
+    int           bank;
+
+    // rules by pinned value
+    foreach (set[i]) begin
+      if (!exact_value(acl_rules[set[i]], field, value)) begin
+        loose.push_back(set[i]);
+        continue;
+      end
+      found = values.find_first_index(x) with (x == value);
+      if (found.size() == 0) begin
+        values.push_back(value);
+        members.push_back(part);
+        found.push_back(values.size() - 1);
+      end
+      members[found[0]].push_back(set[i]);
+    end
+
+    // seed search
+    bits = $clog2(values.size()) + 1;
+    desc = '0;
+    desc.field = 4'(field);
+    desc.bits = 5'(bits);
+    best_seed = '0;
+    best_collide = -1;
+    for (int t = 0; t < hash_seed_tries; t++) begin
+      seed = rng.next32();
+      desc.seed = seed;
+      taken.delete();
+      collide = 0;
+      foreach (values[v]) begin
+        row = acl_hash_row(desc, values[v]);
+        if (taken.exists(row)) collide++;
+        taken[row] = 1;
+      end
+      if (best_collide < 0 || collide < best_collide) begin
+        best_collide = collide;
+        best_seed = seed;
+      end
+      if (collide == 0) break;
+      acl_img.reseeds++;
+    end
+
+    bank = int'(bk_acl_hash(level));
+    desc.seed = best_seed;
+    desc.base = 16'(alloc(acl_img, bank, 1 << bits));
+    taken.delete();
+    miss = loose;
+    foreach (values[v]) begin
+      row = acl_hash_row(desc, values[v]);
+      if (taken.exists(row)) begin
+        foreach (members[v][m]) miss.push_back(members[v][m]);
+        acl_img.left_out++;
+        rows.push_back(-1);
+        continue;
+      end
+      taken[row] = 1;
+      rows.push_back(row);
+    end
+
+    // children: child 0 for a miss, an entry per placed value
+    node = '0;
+    node.kind = NODE_HASH;
+    node.child[0] = acl_tree(miss, level + 1);
+    index = alloc(acl_img, int'(bk_acl_node(level)), 1);
+    for (int r = int'(desc.base); r < int'(desc.base) + (1 << bits); r++)
+      if (!taken.exists(r)) write(bank, r, '0);
+    foreach (values[v]) begin
+      if (rows[v] < 0) continue;
+      part = members[v];
+      foreach (loose[i]) if (may_reach(acl_rules[loose[i]], value_pred(field, values[v]), 1'b1))
+        part.push_back(loose[i]);
+      entry = '0;
+      entry.valid = 1'b1;
+      entry.owner = PTR_W'(index);
+      entry.value = values[v];
+      entry.child = acl_tree(part, level + 1);
+      write(bank, rows[v], WORD_W'(entry), 1);
+    end
+    write(int'(bk_acl_node(level)), index, WORD_W'(node), 1);
+    acl_img.nodes[level]++;
+    acl_img.hash_nodes[level]++;
+
+    // descriptor of the version being built
+    ptr = '0;
+    ptr.valid = 1'b1;
+    ptr.hash = 1'b1;
+    ptr.desc = ACL_DESC_AW'(free_desc(level));
+    ptr.idx = (PTR_W - 2)'(index);
+    desc_taken[level][int'(ptr.desc)] = 1'b1;
+    acl_img.desc_level.push_back(level);
+    acl_img.desc_index.push_back(int'(ptr.desc));
+    acl_img.desc_word.push_back(desc);
+    return ptr;
+  endfunction
+
   function bw_acl_ptr_t acl_tree(int set[$], int level);
     bw_acl_ptr_t  ptr;
     bw_acl_node_t node;
@@ -625,6 +961,7 @@ class bw_builder;
     int           largest;
     string        sig;
     int           row;
+    int           field;
 
     if (set.size() <= ACL_SLOTS) return acl_leaf(set);
     ptr = '0;
@@ -634,6 +971,8 @@ class bw_builder;
              acl_img.table_id, ACL_LEVELS, set.size());
       return ptr;
     end
+    field = hash_field(set);
+    if (field >= 0 && free_desc(level) >= 0) return acl_hash_node(set, level, field);
 
     sets.push_back(set);
     if (pick_pred(sets, set.size(), p0) < 0) begin
@@ -1002,7 +1341,17 @@ class bw_builder;
       end
     end
 
-    // ACL graphs
+    // ACL graphs. The descriptor indexes of the graphs kept from the current
+    // version are taken first, so that a new graph takes only indexes that no
+    // other graph of the next version uses.
+    foreach (desc_taken[level]) desc_taken[level].delete();
+    for (int t = 0; t < 16; t++) begin
+      if (next.acl[t].size() == 0) continue;
+      sig = $sformatf("acl %0d %p", t, next.acl[t]);
+      if (!graphs.exists(sig)) continue;
+      foreach (graphs[sig].desc_level[i])
+        desc_taken[graphs[sig].desc_level[i]][graphs[sig].desc_index[i]] = 1'b1;
+    end
     for (int t = 0; t < 16; t++) begin
       roots[t] = '0;
       if (next.acl[t].size() == 0) continue;
@@ -1016,6 +1365,10 @@ class bw_builder;
       graph.last_epoch = next_epoch;
       users[next_epoch].push_back(graph);
       roots[t] = graph.root;
+      foreach (graph.desc_level[i])
+        write(int'(bk_acl_desc(graph.desc_level[i])),
+              (int'(nv) << BW_CFG_BUILD.acl_desc_aw) | graph.desc_index[i],
+              WORD_W'(graph.desc_word[i]));
     end
     retire(epoch, next_epoch);
 
@@ -1065,8 +1418,9 @@ class bw_builder;
   // ===========================================================================
 
   // Words of a route lookup on the stored images, in walk order: the walk
-  // and prefix words of level 0 and of every node on the path, then the
-  // result word of the longest match. Which of them a header reads when some
+  // and prefix words of level 0 and of every node on the path (only the
+  // prefix word at the last stage of the family), then the result word of
+  // the longest match. Which of them a header reads when some
   // are uncorrectable is left to lpm_reads.
   function void lpm_path(bit version, bw_route_key_t k, ref int banks[$], ref int rows[$]);
     bw_lpm_l0_walk_t l0_walk;
@@ -1090,14 +1444,17 @@ class bw_builder;
     l0_pfx = bw_lpm_l0_pfx_t'(stored(BK_LPM_L0P, addr));
     best = l0_pfx.best_v ? int'(l0_pfx.best_res) : -1;
     addr = int'(l0_walk.child);
-    stages = k.ipv6 ? LPM_STAGES : bw_lpm_pkg::V4_STAGES;
+    stages = trie_last_stage(k.ipv6);
     for (int s = 1; s <= stages && l0_walk.child_v; s++) begin
-      banks.push_back(int'(bk_lpm_node(s)));
+      node = '0;
+      if (trie_has_walk(s, k.ipv6)) begin
+        banks.push_back(trie_walk_bank(s, k.ipv6));
+        rows.push_back(addr);
+        node = bw_lpm_walk_t'(stored(trie_walk_bank(s, k.ipv6), addr));
+      end
+      banks.push_back(trie_pfx_bank(s, k.ipv6));
       rows.push_back(addr);
-      banks.push_back(int'(bk_lpm_pfx(s)));
-      rows.push_back(addr);
-      node = bw_lpm_walk_t'(stored(int'(bk_lpm_node(s)), addr));
-      held = bw_lpm_pfx_t'(stored(int'(bk_lpm_pfx(s)), addr));
+      held = bw_lpm_pfx_t'(stored(trie_pfx_bank(s, k.ipv6), addr));
       stride = int'(k.dst[127-8*s-:8]);
       found = 1'b0;
       for (int l = 7; l >= 0 && !found; l--) begin

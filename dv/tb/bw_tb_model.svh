@@ -506,7 +506,8 @@ localparam int ECC_KIND_ACL_LEAF = 12;
 localparam int ECC_KIND_ECMP     = 13;
 localparam int ECC_KIND_LPM_L0P  = 14;
 localparam int ECC_KIND_LPM_PFX  = 15;
-localparam int ECC_KINDS         = 16;
+localparam int ECC_KIND_ACL_DESC = 16;
+localparam int ECC_KINDS         = 17;
 
 function automatic string ecc_kind_name(int kind);
   case (kind)
@@ -525,6 +526,7 @@ function automatic string ecc_kind_name(int kind);
     ECC_KIND_ACL_LEAF: return "ACL_LEAF";
     ECC_KIND_LPM_L0P:  return "LPM_L0P";
     ECC_KIND_LPM_PFX:  return "LPM_PFX";
+    ECC_KIND_ACL_DESC: return "ACL_DESC";
     default:           return "ECMP";
   endcase
 endfunction
@@ -601,26 +603,25 @@ class bw_ecc_paths;
     endcase
   endfunction
 
-  static function int acl_hash_row(bw_acl_node_t node, bit [127:0] value);
-    logic [511:0] bits;
-    bit [31:0]    crc;
-    bits = '0;
-    bits[127:0] = value;
-    crc = crc32_bits(CRC_POLY_H0, node.hash_seed, bits, 128);
-    return (int'(node.hash_base) + int'(crc & ((32'd1 << node.hash_bits) - 1))) &
-           ((1 << BW_CFG_BUILD.acl_hash_aw) - 1);
-  endfunction
-
-  // The walk ends at an uncorrectable root, node or hash entry.
+  // The walk ends at an uncorrectable root, node, descriptor or hash entry
+  // (ACL sections 2.4 and 4). A pointer with hash set reads its descriptor
+  // beside the node word, and the entry of the descriptor's field when the
+  // descriptor is intact and the field valid, whatever the node kind and even
+  // when the node word is damaged. The node kind alone selects the child, and
+  // a hash node reached without the flag takes child 0.
   static function void acl(bw_builder b, bit version, int table_id, bw_acl_key_t k,
                            bw_ecc_view view, ref bw_ecc_read list[$]);
     bw_ecc_read   r;
     bw_acl_ptr_t  ptr;
     bw_acl_node_t node;
+    bw_acl_desc_t desc;
     bw_acl_hash_t entry;
     bit [127:0]   value;
     int           addr;
+    int           desc_addr;
     int           row;
+    bit           dbe;
+    bit           hit;
 
     addr = int'({version, 4'(table_id)});
     r = add(list, BK_ACL_ROOT, addr);
@@ -628,24 +629,27 @@ class bw_ecc_paths;
     ptr = bw_acl_ptr_t'(b.stored(BK_ACL_ROOT, addr));
     for (int level = 0; level < ACL_LEVELS && ptr.valid && !ptr.leaf; level++) begin
       r = add(list, int'(bk_acl_node(level)), int'(ptr.idx));
-      if (view.at(int'(bk_acl_node(level)), int'(ptr.idx)) == ECC_DBE) return;
+      dbe = view.at(int'(bk_acl_node(level)), int'(ptr.idx)) == ECC_DBE;
+      hit = 1'b0;
+      if (ptr.hash) begin
+        desc_addr = (int'(version) << BW_CFG_BUILD.acl_desc_aw) | int'(ptr.desc);
+        r = add(list, int'(bk_acl_desc(level)), desc_addr);
+        desc = bw_acl_desc_t'(b.stored(int'(bk_acl_desc(level)), desc_addr));
+        if (view.at(int'(bk_acl_desc(level)), desc_addr) == ECC_DBE) return;
+        if (acl_field(k, int'(desc.field), value)) begin
+          row = bw_builder::acl_hash_row(desc, value);
+          r = add(list, int'(bk_acl_hash(level)), row);
+          if (view.at(int'(bk_acl_hash(level)), row) == ECC_DBE) dbe = 1'b1;
+          entry = bw_acl_hash_t'(b.stored(int'(bk_acl_hash(level)), row));
+          hit = entry.valid && entry.owner == PTR_W'(ptr.idx) && entry.value == value;
+        end
+      end
+      if (dbe) return;
       node = bw_acl_node_t'(b.stored(int'(bk_acl_node(level)), int'(ptr.idx)));
       case (int'(node.kind))
         NODE_BIN:  ptr = node.child[int'(pred(node.pred0, k))];
         NODE_QUAD: ptr = node.child[2 * int'(pred(node.pred0, k)) + int'(pred(node.pred1, k))];
-        NODE_HASH: begin
-          if (acl_field(k, int'(node.pred0.field), value)) begin
-            row = acl_hash_row(node, value);
-            r = add(list, int'(bk_acl_hash(level)), row);
-            if (view.at(int'(bk_acl_hash(level)), row) == ECC_DBE) return;
-            entry = bw_acl_hash_t'(b.stored(int'(bk_acl_hash(level)), row));
-            if (entry.valid && entry.owner == PTR_W'(ptr.idx) && entry.value == value)
-              ptr = entry.child;
-            else ptr = node.child[0];
-          end else begin
-            ptr = node.child[0];
-          end
-        end
+        NODE_HASH: ptr = hit ? entry.child : node.child[0];
         default:   ptr = '0;
       endcase
     end
@@ -664,11 +668,12 @@ class bw_ecc_paths;
     int         level;
     int         next[2];
     if (count < 2 || !dbe[count-2] || !is_lpm_walk_bank(banks[count-2])) return;
-    level = banks[count-2] - int'(BK_LPM_L0);
-    if (level >= (ipv6 ? LPM_STAGES : bw_lpm_pkg::V4_STAGES)) return;
-    next = '{lpm_walk_bank(level + 1), lpm_pfx_bank(level + 1)};
+    level = trie_level(banks[count-2]);
+    if (level >= trie_last_stage(ipv6)) return;
+    next = '{trie_has_walk(level + 1, ipv6) ? trie_walk_bank(level + 1, ipv6) : -1,
+             trie_pfx_bank(level + 1, ipv6)};
     foreach (next[n]) begin
-      if (!view.banks[next[n]]) continue;
+      if (next[n] < 0 || !view.banks[next[n]]) continue;
       r = new();
       r.bank = next[n];
       r.maybe = 1'b1;

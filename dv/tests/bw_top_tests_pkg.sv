@@ -52,6 +52,11 @@ package bw_top_tests_pkg;
   typedef class bw_test_commit_writes;
   typedef class bw_test_scrub_load;
   typedef class bw_test_dst_window;
+  typedef class bw_test_acl_desc;
+  typedef class bw_test_readback_acl;
+  typedef class bw_test_acl_hash_commit;
+  typedef class bw_test_family_interleave;
+  typedef class bw_test_family_commit;
 
   // Register offsets of the registers section
   localparam bit [11:0] R_ID             = 12'h000;
@@ -81,6 +86,257 @@ package bw_top_tests_pkg;
   localparam bit [31:0] ID_VALUE = 32'h4257_4143;
 
   localparam string EM_HASH_VECTORS = "dv/tests/cases/em_hash_vectors.txt";
+
+  // ===========================================================================
+  // ACL rules
+  // ===========================================================================
+
+  // a valid rule with every field a wildcard
+  function automatic bw_acl_rule_t acl_rule(int number, int action, int qos = 0, int nh = 0);
+    bw_acl_rule_t r;
+    r = '0;
+    r.valid = 1'b1;
+    r.rule = RULE_W'(number);
+    r.action = 3'(action);
+    r.qos = QOS_W'(qos);
+    r.nh = NH_W'(nh);
+    return r;
+  endfunction
+
+  // the rule with a prefix constraint on an address field
+  function automatic bw_acl_rule_t acl_prefix(bw_acl_rule_t r, int field, bit [127:0] value, int len);
+    bw_rc_addr_t a;
+    a.care = 1'b1;
+    a.len = 8'(len);
+    a.value = prefix_bits(value, len);
+    if (field == AF_SRC) r.src = a;
+    else r.dst = a;
+    return r;
+  endfunction
+
+  // the rule with a masked constraint on one of the narrow fields
+  function automatic bw_acl_rule_t acl_masked(bw_acl_rule_t r, int field, int value, int mask);
+    bw_rc_mask8_t m;
+    m.care = 1'b1;
+    m.value = 8'(value);
+    m.mask = 8'(mask);
+    case (field)
+      AF_PROTO:    r.proto = m;
+      AF_DSCP:     r.dscp = m;
+      AF_TCPFLAGS: r.tcp_flags = m;
+      AF_INPORT:   r.inport = m;
+      default:     r.flags = m;
+    endcase
+    return r;
+  endfunction
+
+  // the rule with a port range
+  function automatic bw_acl_rule_t acl_ports(bw_acl_rule_t r, int field, int low, int high);
+    bw_rc_range_t g;
+    g.care = 1'b1;
+    g.lo = 16'(low);
+    g.hi = 16'(high);
+    if (field == AF_SPORT) r.sport = g;
+    else r.dport = g;
+    return r;
+  endfunction
+
+  // the rule with a constraint that one value of the field alone meets
+  function automatic bw_acl_rule_t acl_pinned(bw_acl_rule_t r, int field, bit [127:0] value);
+    case (field)
+      AF_SRC, AF_DST:     return acl_prefix(r, field, value, 128);
+      AF_SPORT, AF_DPORT: return acl_ports(r, field, int'(value[15:0]), int'(value[15:0]));
+      default:            return acl_masked(r, field, int'(value[7:0]), 8'hFF);
+    endcase
+  endfunction
+
+  // ===========================================================================
+  // ACL table with a hash node on every level
+  // ===========================================================================
+
+  // The rules of level k pin the fields of levels 0 to k - 1 to the chain
+  // values and their own field to other values, so that the builder makes a
+  // hash node on field k of every level, each reached through the entry of
+  // the chain value above it. A rule with no constraint lies under all of
+  // them and is what a header off the chain finds. The chain key is an IPv4
+  // TCP header, whose addresses are pinned as /128 values.
+  class bw_acl_chain;
+    localparam int SIDE = 3;   // rules off the chain on levels 0 to 6
+    localparam int LAST = 9;   // rules of level 7, the chain value among them
+
+    int         fields[ACL_LEVELS];
+    bw_rng      rng;
+    int         table_id;
+    int         ports[$];      // ports on the table: the chain port, the side ports, one more
+    bit [127:0] chain[ACL_LEVELS];
+    bit [127:0] side[ACL_LEVELS][$];
+    int         rules;
+
+    function new(bw_rng rng);
+      this.rng = rng;
+      fields = '{AF_DST, AF_SRC, AF_PROTO, AF_SPORT, AF_DSCP, AF_INPORT, AF_TCPFLAGS, AF_DPORT};
+    endfunction
+
+    // a value of the field that is neither the chain value nor a side value
+    function bit [127:0] other(int level);
+      bit [127:0] value;
+      int         found[$];
+      do begin
+        case (fields[level])
+          AF_SRC, AF_DST: value = {rng.next32(), 96'h0};
+          AF_PROTO:       value = 128'(rng.chance(50) ? 50 : 89);
+          AF_DSCP:        value = 128'(rng.range(0, 63));
+          AF_INPORT:      value = 128'(ports[$]);
+          AF_TCPFLAGS:    value = 128'(rng.range(0, 255));
+          default:        value = 128'(rng.range(1, 65535));
+        endcase
+        found = side[level].find_first_index(x) with (x == value);
+      end while (value == chain[level] || found.size() != 0);
+      return value;
+    endfunction
+
+    // the rules on table table_id of t, and every port of the list on it
+    function void make(bw_tables t, bw_table_gen tgen, int table_id, int first_port);
+      bw_acl_rule_t r;
+      int           count;
+      this.table_id = table_id;
+      ports.delete();
+      for (int p = first_port; p < first_port + SIDE + 2; p++) ports.push_back(p);
+      chain = '{default: '0};
+      chain[0] = {rng.next32(), 96'h0};
+      chain[1] = {rng.next32(), 96'h0};
+      chain[2] = 128'd6;
+      chain[3] = 128'(rng.range(1024, 65535));
+      chain[4] = 128'(rng.range(0, 63));
+      chain[5] = 128'(ports[0]);
+      chain[6] = 128'(rng.range(1, 255));
+      chain[7] = 128'(rng.range(1, 65535));
+      foreach (side[k]) side[k].delete();
+      for (int k = 0; k < ACL_LEVELS; k++) begin
+        count = k == ACL_LEVELS - 1 ? LAST - 1 : SIDE;
+        for (int i = 0; i < count; i++) begin
+          if (fields[k] == AF_PROTO) side[k].push_back(i == 0 ? 128'd17 : i == 1 ? 128'd47 : 128'd132);
+          else if (fields[k] == AF_INPORT) side[k].push_back(128'(ports[1 + i]));
+          else side[k].push_back(other(k));
+        end
+      end
+
+      t.acl[table_id].delete();
+      for (int k = 0; k < ACL_LEVELS; k++) begin
+        foreach (side[k][i]) begin
+          r = acl_rule(100 + 10 * k + i, tgen.random_action(), rng.range(0, 7), rng.range(1, 65535));
+          for (int j = 0; j < k; j++) r = acl_pinned(r, fields[j], chain[j]);
+          r = acl_pinned(r, fields[k], side[k][i]);
+          t.acl[table_id].push_back(r);
+        end
+      end
+      r = acl_rule(100 + 10 * ACL_LEVELS, tgen.random_action(), rng.range(0, 7), rng.range(1, 65535));
+      foreach (chain[j]) r = acl_pinned(r, fields[j], chain[j]);
+      t.acl[table_id].push_back(r);
+      t.acl[table_id].push_back(acl_rule(4000, tgen.random_action(), rng.range(0, 7),
+                                         rng.range(1, 65535)));
+      rules = t.acl[table_id].size();
+      foreach (ports[i]) begin
+        t.profile[ports[i]].acl_en = 1'b1;
+        t.profile[ports[i]].acl_table = ACL_TBL_W'(table_id);
+        t.profile[ports[i]].inner_key = 1'b0;
+      end
+    endfunction
+
+    // A header on the chain down to level depth, which there takes a side
+    // value (way 0), a value of no rule (way 1) or, on the source port level,
+    // no ports at all as a non-first fragment (way 2). Depth ACL_LEVELS
+    // follows the whole chain.
+    function bw_hdr_spec header(int depth, int way);
+      bw_hdr_spec s;
+      bit [127:0] value[ACL_LEVELS];
+      value = chain;
+      if (depth < ACL_LEVELS)
+        value[depth] = way == 0 ? side[depth][rng.range(0, side[depth].size() - 1)] : other(depth);
+      s = new();
+      s.port = int'(value[5]);
+      s.ipv6 = 1'b0;
+      s.dst = value[0];
+      s.src = value[1];
+      s.proto = value[2][7:0];
+      s.sport = value[3][15:0];
+      s.dscp = value[4][5:0];
+      s.tcp_flags = value[6][7:0];
+      s.dport = value[7][15:0];
+      s.payload = 16;
+      if (way == 2 && depth == 3) begin
+        s.sport = chain[3][15:0];
+        s.frag_off = rng.range(1, 400);
+        s.frag_mf = rng.chance(50);
+      end
+      return s;
+    endfunction
+
+    // a header of random depth and way
+    function bw_hdr_spec any_header();
+      int depth;
+      int way;
+      depth = rng.range(0, ACL_LEVELS);
+      way = rng.range(0, 1);
+      if (depth == 3 && rng.chance(30)) way = 2;
+      return header(depth, way);
+    endfunction
+  endclass
+
+  // Words of the stored graph of an ACL table that hold a pointer to a hash
+  // node, as {bank, row} keys, and the level of the node each one names
+  function automatic void hash_parents(bw_builder builder, bit version, int table_id,
+                                       ref longint keys[$], ref int levels[$]);
+    bw_acl_ptr_t  ptr;
+    bw_acl_node_t node;
+    bw_acl_hash_t entry;
+    bw_acl_desc_t desc;
+    bw_acl_ptr_t  todo[$];
+    int           depth[$];
+    int           level;
+    int           bank;
+    keys.delete();
+    levels.delete();
+    ptr = bw_acl_ptr_t'(builder.stored(BK_ACL_ROOT, int'({version, 4'(table_id)})));
+    if (ptr.valid && !ptr.leaf && ptr.hash) begin
+      keys.push_back(bw_builder::key(BK_ACL_ROOT, int'({version, 4'(table_id)})));
+      levels.push_back(0);
+    end
+    todo.push_back(ptr);
+    depth.push_back(0);
+    while (todo.size() != 0) begin
+      ptr = todo.pop_front();
+      level = depth.pop_front();
+      if (!ptr.valid || ptr.leaf || level >= ACL_LEVELS) continue;
+      node = bw_acl_node_t'(builder.stored(int'(bk_acl_node(level)), int'(ptr.idx)));
+      if (ptr.hash) begin
+        bank = int'(bk_acl_hash(level));
+        desc = bw_acl_desc_t'(builder.stored(int'(bk_acl_desc(level)),
+                                             (int'(version) << BW_CFG_BUILD.acl_desc_aw) |
+                                             int'(ptr.desc)));
+        for (int row = int'(desc.base); row < int'(desc.base) + (1 << int'(desc.bits)); row++) begin
+          entry = bw_acl_hash_t'(builder.stored(bank, row));
+          if (!entry.valid || entry.owner != PTR_W'(ptr.idx)) continue;
+          if (entry.child.valid && !entry.child.leaf && entry.child.hash) begin
+            keys.push_back(bw_builder::key(bank, row));
+            levels.push_back(level + 1);
+          end
+          todo.push_back(entry.child);
+          depth.push_back(level + 1);
+        end
+      end
+      for (int c = 0; c < 4; c++) begin
+        if (c > 0 && ptr.hash) break;
+        if (c > 1 && int'(node.kind) == NODE_BIN) break;
+        if (node.child[c].valid && !node.child[c].leaf && node.child[c].hash) begin
+          keys.push_back(bw_builder::key(int'(bk_acl_node(level)), int'(ptr.idx)));
+          levels.push_back(level + 1);
+        end
+        todo.push_back(node.child[c]);
+        depth.push_back(level + 1);
+      end
+    end
+  endfunction
 
   // ===========================================================================
   // Base test
@@ -142,6 +398,11 @@ package bw_top_tests_pkg;
         "commit_writes":     begin bw_test_commit_writes t = new(); test = t; end
         "scrub_load":        begin bw_test_scrub_load  t = new(); test = t; end
         "dst_past_window":   begin bw_test_dst_window  t = new(); test = t; end
+        "acl_desc_flips":    begin bw_test_acl_desc    t = new(); test = t; end
+        "readback_acl":      begin bw_test_readback_acl t = new(); test = t; end
+        "acl_hash_commit":   begin bw_test_acl_hash_commit t = new(); test = t; end
+        "family_interleave": begin bw_test_family_interleave t = new(); test = t; end
+        "family_commit":     begin bw_test_family_commit t = new(); test = t; end
         default:             test = null;
       endcase
       if (test != null) test.attach(name, env);
@@ -283,15 +544,7 @@ package bw_top_tests_pkg;
 
     // rule on a range of destination ports, every other field a wildcard
     function bw_acl_rule_t dport_rule(int rule, bw_action_e action, int low, int high);
-      bw_acl_rule_t r;
-      r = '0;
-      r.valid = 1'b1;
-      r.rule = RULE_W'(rule);
-      r.action = action;
-      r.dport.care = 1'b1;
-      r.dport.lo = 16'(low);
-      r.dport.hi = 16'(high);
-      return r;
+      return acl_ports(acl_rule(rule, action), AF_DPORT, low, high);
     endfunction
 
     function bw_em_host_t host_route(int vrf, bit ipv6, bit [127:0] dst, int id);
@@ -433,9 +686,162 @@ package bw_top_tests_pkg;
   // Targets
   // ===========================================================================
 
+  // ===========================================================================
+  // Latency of the build by the specification
+  // ===========================================================================
+
+  // Access stages of a bank by the geometry rule of the implementation
+  // document (section 6.1.4): an address stage from 48 macros when the bank
+  // is two or more macros wide, a read stage from 96 macros or 64 tiles, a
+  // correction stage from 256 macros, two of each from 512, none in flops.
+  function automatic bw_stages_t spec_geometry_stages(int bank);
+    /* verilator no_inline_task */
+    int         depth;
+    int         width;
+    int         cols;
+    int         kind;
+    int         macros;
+    int         tiles;
+    bw_stages_t st;
+    depth  = bank_ram_rows(BW_CFG_BUILD, bank);
+    cols   = bank_ram_cols(bank);
+    width  = cols * secded_w(bank_width(BANK_W'(bank)));
+    kind   = sram_kind(depth, width, cols);
+    macros = sram_macros(kind, depth, width, cols);
+    tiles  = sram_tiles(kind, depth);
+    st     = '{addr: 2'd0, read: 2'd0, ecc: 1'b0};
+    if (depth * width <= SRAM_FLOP_BITS) return st;
+    if (macros >= 512) return '{addr: 2'd2, read: 2'd2, ecc: 1'b1};
+    if (macros >= 48 && macros >= 2 * tiles) st.addr = 2'd1;
+    if (macros >= 96 || tiles >= 64) st.read = 2'd1;
+    if (macros >= 256) st.ecc = 1'b1;
+    return st;
+  endfunction
+
+  // Stages of a trie array (LPM specification, section 4.2). Every array has
+  // the address stage. The level-0 walk array adds a read stage from 64
+  // tiles, a node walk array a read and a correction stage from 256 macros,
+  // and a prefix array a read stage from 48 macros or 64 tiles, or two read
+  // stages and correction from 256 macros, three read stages for an IPv4
+  // prefix array.
+  function automatic bw_stages_t spec_trie_stages(int bank);
+    /* verilator no_inline_task */
+    int         depth;
+    int         width;
+    int         kind;
+    int         macros;
+    int         tiles;
+    bw_stages_t st;
+    depth  = bank_ram_rows(BW_CFG_BUILD, bank);
+    width  = secded_w(bank_width(BANK_W'(bank)));
+    kind   = sram_kind(depth, width, 1);
+    macros = sram_macros(kind, depth, width, 1);
+    tiles  = sram_tiles(kind, depth);
+    st     = '{addr: 2'd1, read: 2'd0, ecc: 1'b0};
+    if (bank == BK_LPM_L0) begin
+      if (tiles >= 64) st.read = 2'd1;
+    end else if (is_lpm_walk_bank(bank)) begin
+      if (macros >= 256) st = '{addr: 2'd1, read: 2'd2, ecc: 1'b1};
+    end else if (macros >= 256) begin
+      st = '{addr: 2'd1, read: trie_family(bank) == 0 ? 2'd3 : 2'd2, ecc: 1'b1};
+    end else if (macros >= 48 || tiles >= 64) begin
+      st.read = 2'd1;
+    end
+    return st;
+  endfunction
+
+  function automatic int spec_bank_lat(int bank);
+    /* verilator no_inline_task */
+    bw_stages_t st;
+    st = (is_lpm_walk_bank(bank) || is_lpm_pfx_bank(bank)) ? spec_trie_stages(bank) :
+        spec_geometry_stages(bank);
+    return 1 + int'(st.addr) + int'(st.read) + int'(st.ecc);
+  endfunction
+
+  // Level latency D(w) of a walk array. The last stage of a family has no
+  // walk array, and its walk ends at the access.
+  function automatic int spec_walk_cycles(int level, bit ipv6);
+    /* verilator no_inline_task */
+    if (level >= trie_last_stage(ipv6)) return 0;
+    return spec_bank_lat(level == 0 ? int'(BK_LPM_L0) : trie_walk_bank(level, ipv6));
+  endfunction
+
+  // Level latency D(p) of a prefix array: LAT + 1, or LAT with correction
+  function automatic int spec_pfx_cycles(int level, bit ipv6);
+    /* verilator no_inline_task */
+    int bank;
+    bank = level == 0 ? int'(BK_LPM_L0P) : trie_pfx_bank(level, ipv6);
+    return spec_bank_lat(bank) + (spec_trie_stages(bank).ecc ? 0 : 1);
+  endfunction
+
+  // access cycle A(w) of a level of a family, from the level-0 access
+  function automatic int spec_trie_access(int level, bit ipv6);
+    /* verilator no_inline_task */
+    int cycle;
+    cycle = 0;
+    for (int k = 0; k < level; k++) cycle += spec_walk_cycles(k, ipv6);
+    return cycle;
+  endfunction
+
+  // lag G of a family's best match behind its walk
+  function automatic int spec_trie_lag(bit ipv6);
+    /* verilator no_inline_task */
+    int lag;
+    lag = 0;
+    for (int level = 0; level <= trie_last_stage(ipv6); level++)
+      if (spec_pfx_cycles(level, ipv6) - spec_walk_cycles(level, ipv6) > lag)
+        lag = spec_pfx_cycles(level, ipv6) - spec_walk_cycles(level, ipv6);
+    return lag;
+  endfunction
+
+  // the two walks meet at the access of the result array
+  function automatic int spec_trie_meet();
+    /* verilator no_inline_task */
+    int done[2];
+    for (int f = 0; f < 2; f++)
+      done[f] = spec_trie_access(trie_last_stage(f[0]), f[0]) + spec_trie_lag(f[0]);
+    return done[0] > done[1] ? done[0] : done[1];
+  endfunction
+
+  function automatic int spec_lat_lpm();
+    /* verilator no_inline_task */
+    return spec_trie_meet() + spec_bank_lat(BK_LPM_RES) + 1;
+  endfunction
+
+  // L + 3 + T of the ECMP specification (section 5)
+  function automatic int spec_lat_ecmp();
+    /* verilator no_inline_task */
+    int members;
+    int stages;
+    int leaves;
+    int depth;
+    int slowest;
+    members = int'(BW_CFG_BUILD.ecmp_members);
+    stages = (members + ECMP_PER_STAGE - 1) / ECMP_PER_STAGE;
+    leaves = stages * (members < ECMP_PER_STAGE ? members : ECMP_PER_STAGE);
+    depth = 1;
+    while ((1 << depth) < leaves) depth++;
+    slowest = 1;
+    for (int k = 0; k < stages; k++)
+      if (spec_bank_lat(bk_ecmp(k)) > slowest) slowest = spec_bank_lat(bk_ecmp(k));
+    return slowest + 3 + (depth + 1) / 2;
+  endfunction
+
+  // Block latency: the route path ends at the ECMP result, and the later of
+  // it and the ACL result sets final resolution.
+  function automatic int spec_route_latency();
+    /* verilator no_inline_task */
+    return LAT_ADMIT + LAT_PARSE + 1 + spec_lat_lpm() + spec_lat_ecmp() + 2;
+  endfunction
+
+  function automatic int acl_branch_latency();
+    /* verilator no_inline_task */
+    return acl_branch_cycles();
+  endfunction
+
   class bw_test_latency extends bw_top_test;
-    // The latency of the build is the fixed latency that the specification
-    // gives for it, passed in +expect_latency. The limit holds in every build.
+    // The latency of the build is the later of the route path and the ACL
+    // branch. Both must be within the limit on their own.
     task check_fixed(string when, int expected);
       $display("latency: %s, acceptance to m_res_tvalid %0d to %0d cycles, build figure %0d, limit 64",
                when, env.sb.lat_min, env.sb.lat_max, expected);
@@ -448,15 +854,54 @@ package bw_top_tests_pkg;
       if (env.sb.lat_min != env.sb.lat_max)
         fail($sformatf("latency varies from %0d to %0d cycles %s without backpressure",
                        env.sb.lat_min, env.sb.lat_max, when));
-      if (expected > 0 && (env.sb.lat_min != expected || env.sb.lat_max != expected))
+      if (env.sb.lat_min != expected || env.sb.lat_max != expected)
         fail($sformatf("latency %0d to %0d cycles %s, the build's figure is %0d",
                        env.sb.lat_min, env.sb.lat_max, when, expected));
     endtask
 
+    // the terms of the route path, the trie walks first
+    function int report_terms();
+      int route;
+      int acl;
+      int expected;
+      int listed;
+      for (int f = 0; f < 2; f++) begin
+        string levels;
+        levels = "";
+        for (int level = 0; level <= trie_last_stage(f[0]); level++)
+          levels = {levels, $sformatf(" %0d/%0d", spec_walk_cycles(level, f[0]),
+                                      spec_pfx_cycles(level, f[0]))};
+        $display("latency: %s walk D(w)/D(p) of levels 0 to %0d:%s, last access %0d, lag %0d",
+                 f ? "IPv6" : "IPv4", trie_last_stage(f[0]), levels,
+                 spec_trie_access(trie_last_stage(f[0]), f[0]), spec_trie_lag(f[0]));
+      end
+      route = spec_route_latency();
+      acl = acl_branch_latency();
+      expected = route > acl ? route : acl;
+      $display("latency: LAT_LPM %0d (bw_pkg %0d), LAT_ECMP %0d (bw_pkg %0d), route path %0d, ACL branch %0d, block %0d (bw_pkg %0d)",
+               spec_lat_lpm(), lat_lpm(BW_CFG_BUILD), spec_lat_ecmp(), lat_ecmp(BW_CFG_BUILD),
+               route, acl, expected, t_final(BW_CFG_BUILD) + 2);
+      if (acl > 64) fail($sformatf("the ACL branch takes %0d cycles, above 64", acl));
+      if (acl != lat_acl_branch(BW_CFG_BUILD))
+        fail($sformatf("the ACL branch takes %0d cycles by the bank latencies, bw_pkg gives %0d",
+                       acl, lat_acl_branch(BW_CFG_BUILD)));
+      if (route > 64) fail($sformatf("the route path takes %0d cycles, above 64", route));
+      if (spec_lat_lpm() != lat_lpm(BW_CFG_BUILD))
+        fail($sformatf("bw_pkg gives LAT_LPM %0d, the specification %0d", lat_lpm(BW_CFG_BUILD),
+                       spec_lat_lpm()));
+      if (spec_lat_ecmp() != lat_ecmp(BW_CFG_BUILD))
+        fail($sformatf("bw_pkg gives LAT_ECMP %0d, the specification %0d", lat_ecmp(BW_CFG_BUILD),
+                       spec_lat_ecmp()));
+      // the figure of the interface specification's table, when given
+      if ($value$plusargs("expect_latency=%d", listed) && listed != expected)
+        fail($sformatf("the table figure %0d differs from the formula's %0d", listed, expected));
+      return expected;
+    endfunction
+
     virtual task body();
       bw_tables t;
       int       expected;
-      if (!$value$plusargs("expect_latency=%d", expected)) expected = 0;
+      expected = report_terms();
       t = small_tables();
       load_traffic(t);
       env.mon.stall_pct = 0;
@@ -471,7 +916,7 @@ package bw_top_tests_pkg;
       for (int i = 0; i < 300; i++) env.offer(traffic.next());
       env.drain_results();
       check_fixed("back to back", expected);
-      if (expected == 0) fail("no +expect_latency given, the build's latency is not checked");
+
     endtask
   endclass
 
@@ -491,29 +936,52 @@ package bw_top_tests_pkg;
     c = BW_CFG_BUILD;
     if (bank == BK_PROFILE) return LAT_ADMIT;
     if (bank == BK_VRF) return LAT_ADMIT + bank_access(BK_PROFILE) + 1;
-    // a prefix array is accessed beside the walk array of its level, and the
-    // result array after the last walk level and the lag
-    if (is_lpm_walk_bank(bank) || is_lpm_pfx_bank(bank) || bank == BK_LPM_RES) begin
-      cycle = t_lpm(c);
-      for (int level = 0; level <= LPM_STAGES; level++) begin
-        if (bank == lpm_walk_bank(level) || bank == lpm_pfx_bank(level)) return cycle;
-        cycle += lpm_walk_cycles(c, level);
-      end
-      return cycle + lpm_lag(c);
+    // a prefix array is accessed beside the walk array of its level and
+    // family, and the result array where the two walks meet
+    if (bank == BK_LPM_RES) return t_lpm(c) + lpm_meet(c);
+    if (is_lpm_walk_bank(bank) || is_lpm_pfx_bank(bank)) begin
+      cycle = trie_family(bank);
+      return t_lpm(c) + lpm_access_cycle(c, trie_level(bank), cycle == 1);
     end
     if (bank >= BK_EM_H0 && bank <= BK_EM_FSTASH) return t_lookup(c);
     if (bank == BK_ACL_ROOT) return t_key(c);
-    if (bank >= BK_ACL_NODE0 && bank < BK_ACL_LEAF0) begin
+    // a level reads its descriptor beside its node and its hash bank so that
+    // the entry is corrected in time for the next level's read
+    if ((bank >= BK_ACL_NODE0 && bank < BK_ACL_LEAF0) ||
+        (bank >= BK_ACL_DESC0 && bank < BK_ACL_DESC0 + ACL_LEVELS)) begin
       cycle = t_key(c) + bank_access(BK_ACL_ROOT) + 1;
       for (int k = 0; k < ACL_LEVELS; k++) begin
-        if (bank == bk_acl_node(k)) return cycle;
-        cycle += bank_access(bk_acl_node(k)) + 1;
-        if (bank == bk_acl_hash(k)) return cycle;
-        cycle += bank_access(bk_acl_hash(k)) + 1;
+        if (bank == bk_acl_node(k) || bank == bk_acl_desc(k)) return cycle;
+        cycle += acl_level_span(k);
+        if (bank == bk_acl_hash(k)) return cycle - bank_access(bk_acl_hash(k)) - 1;
       end
     end
     if (bank >= BK_ACL_LEAF0 && bank < BK_ECMP0) return t_bucket(c);
     return t_ecmp(c);
+  endfunction
+
+  // Cycles of ACL level k from its node read to the next level's: the node
+  // word, its predicates and the child select, or the descriptor, the hash
+  // read and the entry compare, whichever is longer (ACL section 3.1).
+  function automatic int acl_level_span(int level);
+    int node;
+    int hash;
+    node = bank_access(bk_acl_node(level)) + 2;
+    hash = bank_access(bk_acl_desc(level)) + bank_access(bk_acl_hash(level)) + 2;
+    return node > hash ? node : hash;
+  endfunction
+
+  // Cycle of the ACL result's m_res_tvalid if it were the last to arrive,
+  // from T_KEY and the bank latencies of the build (ACL section 3.1)
+  function automatic int acl_branch_cycles();
+    int walk;
+    int leaf;
+    walk = bank_access(BK_ACL_ROOT) + 2;
+    for (int k = 0; k < ACL_LEVELS; k++) walk += acl_level_span(k);
+    leaf = bank_access(bk_acl_leaf(0));
+    for (int s = 1; s < ACL_SLOTS; s++)
+      if (bank_access(bk_acl_leaf(s)) > leaf) leaf = bank_access(bk_acl_leaf(s));
+    return t_key(BW_CFG_BUILD) + walk + leaf + 5 + 2;
   endfunction
 
   // cycles from the slot of a scrub read to its return on scrub_ret_i
@@ -1310,7 +1778,6 @@ package bw_top_tests_pkg;
 
     virtual task body();
       bw_tables     t;
-      bw_acl_rule_t r;
       bw_em_host_t  h;
       bw_prefix_t   p;
       bw_hdr_spec   s;
@@ -1358,32 +1825,9 @@ package bw_top_tests_pkg;
       t.prefixes.push_back(p);
       // a port rule, a destination rule and a family rule
       t.acl[3].delete();
-      r = '0;
-      r.valid = 1'b1;
-      r.rule = 10;
-      r.action = ACT_DENY;
-      r.dport.care = 1'b1;
-      r.dport.lo = 443;
-      r.dport.hi = 443;
-      t.acl[3].push_back(r);
-      r = '0;
-      r.valid = 1'b1;
-      r.rule = 20;
-      r.action = ACT_MIRROR;
-      r.qos = 5;
-      r.dst.care = 1'b1;
-      r.dst.len = PREFIX_LEN;
-      r.dst.value = prefix_bits(dst, PREFIX_LEN);
-      t.acl[3].push_back(r);
-      r = '0;
-      r.valid = 1'b1;
-      r.rule = 30;
-      r.action = ACT_PERMIT;
-      r.qos = 3;
-      r.flags.care = 1'b1;
-      r.flags.value = 8'h02;
-      r.flags.mask = 8'h02;
-      t.acl[3].push_back(r);
+      t.acl[3].push_back(acl_pinned(acl_rule(10, ACT_DENY), AF_DPORT, 128'd443));
+      t.acl[3].push_back(acl_prefix(acl_rule(20, ACT_MIRROR, 5), AF_DST, dst, PREFIX_LEN));
+      t.acl[3].push_back(acl_masked(acl_rule(30, ACT_PERMIT, 3), AF_FLAGS, 8'h02, 8'h02));
       env.load(t);
       env.hdr.gap_pct = 20;
       env.mon.stall_pct = 10;
@@ -1731,15 +2175,16 @@ package bw_top_tests_pkg;
 
     // Single-bit errors on the whole path are corrected. Then each word of
     // the path alone takes a double-bit error, walk and prefix words of every
-    // level and the result word, and the headers on it must be punted.
+    // level (the last stage has only its prefix word) and the result word,
+    // and the headers on it must be punted.
     task sweep_path(string label, bit ipv6, bit [127:0] dst);
       int banks[$];
       int rows[$];
       int punts;
       path_of(ipv6, dst, banks, rows);
       $display("ecc: %s lookup path banks %p rows %p", label, banks, rows);
-      if (banks.size() != 2 * (ipv6 ? LPM_STAGES + 1 : 4) + 1)
-        fail($sformatf("%s: the path holds %0d words, not both words of every level and a result",
+      if (banks.size() != 2 * (trie_last_stage(ipv6) + 1))
+        fail($sformatf("%s: the path holds %0d words, not the words of every level and a result",
                        label, banks.size()));
 
       foreach (banks[i]) env.flip(banks[i], rows[i], 1);
@@ -1792,8 +2237,8 @@ package bw_top_tests_pkg;
 
   // A double-bit error in the prefix word of a level above the longest
   // match of a key punts the header with the bank of that prefix word. The
-  // walk goes on to the deepest level, whose walk word counts a single-bit
-  // error, and the result word, which also holds one, is not read.
+  // walk goes on to the deepest level, whose prefix word counts a
+  // single-bit error, and the result word, which also holds one, is not read.
   class bw_test_ecc_prefix extends bw_test_ecc;
     // the walk word of a level is damaged instead of its prefix word
     bit at_walk;
@@ -1823,7 +2268,7 @@ package bw_top_tests_pkg;
       string      counted_place;
 
       damaged_kind = at_walk ? "walk" : "prefix";
-      counted_kind = at_walk ? "prefix" : "walk";
+      counted_kind = at_walk ? "prefix" : "deepest prefix";
       counted_place = at_walk ? "beside" : "behind";
       last = banks.size() - 1;
       count_of(banks[counted], count_before);
@@ -1856,8 +2301,9 @@ package bw_top_tests_pkg;
     endtask
 
     // The damaged word of every level above the deepest, walk words at even
-    // and prefix words at odd path indices. The walk word tests need the
-    // match at the last level.
+    // and prefix words at odd path indices. The deepest level has only its
+    // prefix word, which counts the single-bit error behind a damaged prefix
+    // word. The walk word tests need the match at the last level.
     task punt(string label, bit ipv6, bit [127:0] dst);
       int banks[$];
       int rows[$];
@@ -1865,8 +2311,8 @@ package bw_top_tests_pkg;
       int deepest;
       path_of(ipv6, dst, banks, rows);
       last = banks.size() - 1;
-      deepest = last - 2;
-      if (banks[last] != BK_LPM_RES || (at_walk && deepest != 2 * (ipv6 ? LPM_STAGES : 3))) begin
+      deepest = last - 1;
+      if (banks[last] != BK_LPM_RES || (at_walk && deepest != 2 * trie_last_stage(ipv6))) begin
         fail($sformatf("%s: the key has no match%s", label, at_walk ? " at the last stage" : ""));
         return;
       end
@@ -1974,6 +2420,14 @@ package bw_top_tests_pkg;
         words.push_back('0);
         words.push_back('0);
       end
+
+      // the left-out walk arrays, at row 0, which the arrays of the same
+      // stage hold
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (!is_lpm_absent_bank(b)) continue;
+        words.push_back(bw_cmd::header(OP_WRITE, b, 0, bank_beats(BANK_W'(b)), 0));
+        for (int beat = 0; beat < bank_beats(BANK_W'(b)); beat++) words.push_back(~128'h0);
+      end
       opcodes.delete();
       env.axi.write_burst(16'h0000, words, opcodes, resp);
       expect_resp("burst of malformed commands", resp, 2'b00);
@@ -1981,6 +2435,15 @@ package bw_top_tests_pkg;
       // nothing changed: rows read back as written and lookups unchanged
       banks = '{BK_PROFILE, BK_PROFILE, BK_PROFILE};
       rows = '{9, int'({~env.builder.epoch[0], 6'd9}), int'({env.builder.epoch[0], 6'd9})};
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (!is_lpm_absent_bank(b)) continue;
+        banks.push_back(trie_pfx_bank(trie_level(b), trie_family(b) == 1));
+        rows.push_back(0);
+        if (trie_level(b) <= TRIE_V4_STAGES) begin
+          banks.push_back(trie_walk_bank(trie_level(b), 1'b1));
+          rows.push_back(0);
+        end
+      end
       env.check_rows(banks, rows);
       env.load(tgen.mutate(t, 3));
       traffic.t = env.sb.versions[env.builder.epoch];
@@ -3318,30 +3781,26 @@ package bw_top_tests_pkg;
     function void report_rows(string when);
       string text;
       int    count;
+      int    arrays[$];
       text = "";
-      for (int b = BK_LPM_L0; b <= BK_LPM_RES; b++) begin
-        count = 0;
-        if (b == BK_LPM_L0) begin
-          foreach (env.builder.shadow[k])
-            if (int'(k >> 32) == BK_LPM_L0 && env.builder.shadow[k] != 0) count++;
-        end else begin
-          foreach (env.builder.used[b][r]) if (env.builder.used[b][r]) count++;
-        end
-        text = {text, $sformatf(" %0d:%0d/%0d", b, count, bank_rows(b))};
-      end
 
-      // prefix arrays: written words at the rows in use of the walk array
-      for (int b = BK_LPM_L0P; b < BK_LPM_L0P + LPM_STAGES + 1; b++) begin
+      // Level 0 counts its written rows. A node array counts the rows its
+      // stage has allocated, which both words of a node share.
+      arrays = trie_arrays();
+      arrays.push_back(BK_LPM_RES);
+      foreach (arrays[i]) begin
+        int b;
+        int level;
+        int alloc_bank;
+        b = arrays[i];
+        level = trie_level(b);
         count = 0;
-        foreach (env.builder.shadow[k]) begin
-          int row;
-          if (int'(k >> 32) != b) continue;
-          row = int'(k & 32'hFFFF_FFFF);
-          if (b == BK_LPM_L0P) begin
-            if (env.builder.shadow[k] != 0 || env.builder.stored(BK_LPM_L0, row) != 0) count++;
-          end else if (env.builder.used[b - BK_LPM_L0P + BK_LPM_L0][row]) begin
-            count++;
-          end
+        if (b == BK_LPM_L0 || b == BK_LPM_L0P) begin
+          foreach (env.builder.shadow[k])
+            if (int'(k >> 32) == b && env.builder.shadow[k] != 0) count++;
+        end else begin
+          alloc_bank = b == BK_LPM_RES ? b : trie_alloc_bank(level, trie_family(b) == 1);
+          foreach (env.builder.used[alloc_bank][r]) if (env.builder.used[alloc_bank][r]) count++;
         end
         text = {text, $sformatf(" %0d:%0d/%0d", b, count, bank_rows(b))};
       end
@@ -3637,43 +4096,24 @@ package bw_top_tests_pkg;
 
   class bw_test_ecc_all extends bw_top_test;
     localparam int HASH_TABLE = 15;
-    localparam int HASH_RULES = 6;
+    localparam int HASH_PORT = 40;
 
-    bw_tables   t;
-    bw_hdr_item pool[$];
-    longint     pool_words[int][$];
-    int         hash_ports[$];
-    bit [15:0]  hash_values[$];
-    bit         version;
-    int         chain_port;
-    bit [127:0] chain_dst[2];
+    bw_tables    t;
+    bw_hdr_item  pool[$];
+    longint      pool_words[int][$];
+    bw_acl_chain hash_chain;
+    bit          version;
+    int          chain_port;
+    bit [127:0]  chain_dst[2];
 
     // -------------------------------------------------------------------------
-    // Tables with a hash node
+    // Tables with a hash node on every ACL level
     // -------------------------------------------------------------------------
 
-    function void make_tables();
-      bw_acl_rule_t r;
+    virtual function void make_tables();
       t = tgen.make(150, 100, 60, 40, 24);
-      for (int i = 0; i < HASH_RULES; i++) begin
-        r = '0;
-        r.valid = 1'b1;
-        r.rule = RULE_W'(300 + i);
-        r.action = 3'(tgen.random_action());
-        r.qos = 3'(env.rng.range(0, 7));
-        r.nh = NH_W'(env.rng.range(1, 65535));
-        r.dport.care = 1'b1;
-        r.dport.lo = 16'(env.rng.range(1, 65535));
-        r.dport.hi = r.dport.lo;
-        hash_values.push_back(r.dport.lo);
-        t.acl[HASH_TABLE].push_back(r);
-      end
-      for (int p = 40; p < 46; p++) begin
-        t.profile[p].acl_en = 1'b1;
-        t.profile[p].acl_table = ACL_TBL_W'(HASH_TABLE);
-        t.profile[p].inner_key = 1'b0;
-        hash_ports.push_back(p);
-      end
+      hash_chain = new(env.rng);
+      hash_chain.make(t, tgen, HASH_TABLE, HASH_PORT);
 
       // a path through every trie level of both families
       chain_port = 3;
@@ -3684,82 +4124,19 @@ package bw_top_tests_pkg;
       end
     endfunction
 
-    // The table builder makes no hash nodes, so the graph of HASH_TABLE is
-    // written here: one level-0 hash node on the destination port, one leaf
-    // per placed value, and the values that collide in a leaf on child 0.
+    // Loaded as one version. The hash nodes must be there, one on every
+    // level, or the descriptor banks would go unread.
     task load_tables();
-      bw_image      img;
-      bw_cmd        commit;
-      bw_acl_node_t node;
-      bw_acl_hash_t entry;
-      bw_acl_ptr_t  ptr;
-      bw_acl_rule_t rule;
-      bw_acl_rule_t missed[$];
-      int           taken[int];
-      int           epoch;
-      int           node_row;
-      int           leaf;
-      int           row;
-      bit           nv;
-
-      epoch = env.builder.build(t);
-      if (env.builder.build_fail != 0) $fatal(1, "table builder failed");
-      commit = env.builder.out.pop_back();
-      nv = epoch[0];
-      img = new();
-      node = '0;
-      node.kind = NODE_HASH;
-      node.pred0.field = 4'(AF_DPORT);
-      node.hash_bits = 5'd3;
-      node.hash_seed = env.rng.next32();
-      node.hash_base = PTR_W'(env.builder.alloc(img, BK_ACL_HASH0, 8));
-      node_row = env.builder.alloc(img, BK_ACL_NODE0, 1);
-      for (int r = 0; r < 8; r++)
-        env.builder.write(int'(bk_acl_hash(0)), int'(node.hash_base) + r, '0, 1);
-      foreach (t.acl[HASH_TABLE][i]) begin
-        rule = t.acl[HASH_TABLE][i];
-        row = bw_ecc_paths::acl_hash_row(node, 128'(rule.dport.lo));
-        if (taken.exists(row)) begin
-          missed.push_back(rule);
-          continue;
-        end
-        taken[row] = 1;
-        leaf = env.builder.alloc(img, BK_ACL_LEAF0, 1);
-        for (int s = 0; s < ACL_SLOTS; s++)
-          env.builder.write(int'(bk_acl_leaf(s)), leaf, s == 0 ? WORD_W'(rule) : '0, 1);
-        entry = '0;
-        entry.valid = 1'b1;
-        entry.owner = PTR_W'(node_row);
-        entry.value = 128'(rule.dport.lo);
-        entry.child.valid = 1'b1;
-        entry.child.leaf = 1'b1;
-        entry.child.idx = (PTR_W - 2)'(leaf);
-        env.builder.write(int'(bk_acl_hash(0)), row, WORD_W'(entry), 1);
-      end
-      if (missed.size() != 0) begin
-        leaf = env.builder.alloc(img, BK_ACL_LEAF0, 1);
-        for (int s = 0; s < ACL_SLOTS; s++)
-          env.builder.write(int'(bk_acl_leaf(s)), leaf,
-                            s < missed.size() ? WORD_W'(missed[s]) : '0, 1);
-        node.child[0].valid = 1'b1;
-        node.child[0].leaf = 1'b1;
-        node.child[0].idx = (PTR_W - 2)'(leaf);
-      end
-      env.builder.write(int'(bk_acl_node(0)), node_row, WORD_W'(node), 1);
-      ptr = '0;
-      ptr.valid = 1'b1;
-      ptr.idx = (PTR_W - 2)'(node_row);
-      env.builder.write(BK_ACL_ROOT, int'({nv, 4'(HASH_TABLE)}), WORD_W'(ptr));
-      env.builder.out.push_back(commit);
-      $display("ecc_all: epoch %0d, %0d table writes, hash node row %0d base %0d, %0d values collide",
-               epoch, env.builder.writes, node_row, node.hash_base, missed.size());
-
-      env.sb.versions[epoch] = t;
-      env.builder.drain_probe();
-      env.send_commands();
-      env.commit_started = longint'(env.vif.cycle);
-      env.commit_finish(epoch);
-      version = nv;
+      longint keys[$];
+      int     levels[$];
+      env.load(t);
+      version = env.builder.epoch[0];
+      hash_parents(env.builder, version, HASH_TABLE, keys, levels);
+      $display("ecc_all: epoch %0d, hash nodes of table %0d on levels %p", env.builder.epoch,
+               HASH_TABLE, levels);
+      for (int level = 0; level < ACL_LEVELS; level++)
+        if (levels.find_first_index(x) with (x == level).size() == 0)
+          fail($sformatf("the graph of table %0d has no hash node on level %0d", HASH_TABLE, level));
     endtask
 
     // -------------------------------------------------------------------------
@@ -3794,15 +4171,8 @@ package bw_top_tests_pkg;
                   env.rng.range(1, 65535), env.rng.range(1, 65535));
         add_pool(s);
       end
-      for (int i = 0; i < count / 8; i++) begin
-        s = plain(hash_ports[env.rng.range(0, hash_ports.size() - 1)], env.rng.chance(30),
-                  '0, '0, env.rng.chance(50) ? 6 : 17, env.rng.range(1, 65535),
-                  env.rng.chance(80) ? int'(hash_values[env.rng.range(0, HASH_RULES - 1)])
-                                     : env.rng.range(1, 65535));
-        s.src = tgen.random_addr(s.ipv6);
-        s.dst = tgen.random_addr(s.ipv6);
-        add_pool(s);
-      end
+      for (int i = 0; i < count / 8; i++) add_pool(hash_chain.any_header());
+      for (int i = 0; i < ACL_LEVELS; i++) add_pool(hash_chain.header(ACL_LEVELS, 0));
     endfunction
 
     function void offer_pool(int index);
@@ -3947,14 +4317,17 @@ package bw_top_tests_pkg;
       directed_word(label, index, key);
     endtask
 
-    // The same on a word of every walk and prefix array of the trie
+    // The same on a word of every walk and prefix array of the trie, those
+    // of both families in stages 1 to 3
     task directed_trie();
       longint words[$];
       int     found[$];
-      int     bank;
-      for (int level = 0; level <= LPM_STAGES; level++) begin
-        for (int array = 0; array < 2; array++) begin
-          bank = array == 0 ? lpm_walk_bank(level) : lpm_pfx_bank(level);
+      int     arrays[$];
+      arrays = trie_arrays();
+      foreach (arrays[n]) begin
+        int bank;
+        bank = arrays[n];
+        begin
           found.delete();
           foreach (pool_words[i])
             foreach (pool_words[i][j])
@@ -3973,6 +4346,31 @@ package bw_top_tests_pkg;
           end
           words.delete();
         end
+      end
+    endtask
+
+    // The descriptor word of the hash node of every ACL level
+    task directed_acl_desc();
+      longint words[$];
+      int     found[$];
+      int     bank;
+      int     pick;
+      for (int level = 0; level < ACL_LEVELS; level++) begin
+        bank = int'(bk_acl_desc(level));
+        found.delete();
+        words.delete();
+        foreach (pool_words[i])
+          foreach (pool_words[i][j])
+            if (int'(pool_words[i][j] >> 32) == bank) begin
+              found.push_back(i);
+              words.push_back(pool_words[i][j]);
+            end
+        if (found.size() == 0) begin
+          fail($sformatf("directed descriptors: no header of the pool reads bank %0d", bank));
+          continue;
+        end
+        pick = env.rng.range(0, found.size() - 1);
+        directed_word($sformatf("directed descriptor bank %0d", bank), found[pick], words[pick]);
       end
     endtask
 
@@ -4542,6 +4940,22 @@ package bw_top_tests_pkg;
     // Body
     // -------------------------------------------------------------------------
 
+    // no count and no log entry before the first flip
+    task clean_start();
+      int entries;
+      bit overflow;
+      env.reg_write(R_IRQ_ENABLE, 32'h78);
+      env.reg_write(R_IRQ_STATUS, 32'h7F);
+      env.ecc_read_counts(env.count_sbe, env.count_dbe);
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (env.count_sbe[b] != 0 || env.count_dbe[b] != 0)
+          fail($sformatf("bank %0d counts sbe %0d dbe %0d before any flip",
+                         b, env.count_sbe[b], env.count_dbe[b]));
+      end
+      env.ecc_drain_log("start", entries, overflow);
+      if (entries != 0) fail($sformatf("%0d log entries before any flip", entries));
+    endtask
+
     virtual task body();
       int        headers;
       int        flips;
@@ -4560,20 +4974,10 @@ package bw_top_tests_pkg;
       env.hdr.gap_pct = 20;
       env.mon.stall_pct = 15;
 
-      // clean start
-      env.reg_write(R_IRQ_ENABLE, 32'h78);
-      env.reg_write(R_IRQ_STATUS, 32'h7F);
-      env.ecc_read_counts(env.count_sbe, env.count_dbe);
-      for (int b = 0; b < NUM_BANKS; b++) begin
-        if (env.count_sbe[b] != 0 || env.count_dbe[b] != 0)
-          fail($sformatf("bank %0d counts sbe %0d dbe %0d before any flip",
-                         b, env.count_sbe[b], env.count_dbe[b]));
-      end
-      env.ecc_drain_log("start", entries, overflow);
-      if (entries != 0) fail($sformatf("%0d log entries before any flip", entries));
-
+      clean_start();
       for (int k = 0; k < ECC_KINDS; k++) directed(k);
       directed_trie();
+      directed_acl_desc();
       two_words(ECC_KIND_EM_HOST);
       two_words(ECC_KIND_HSTASH);
       two_words(ECC_KIND_FSTASH);
@@ -4592,7 +4996,8 @@ package bw_top_tests_pkg;
       segment("random EM host", kinds, headers, flips);
       kinds = '{ECC_KIND_EM_FLOW, ECC_KIND_FSTASH};
       segment("random EM flow", kinds, headers, flips);
-      kinds = '{ECC_KIND_ACL_ROOT, ECC_KIND_ACL_NODE, ECC_KIND_ACL_HASH, ECC_KIND_ACL_LEAF};
+      kinds = '{ECC_KIND_ACL_ROOT, ECC_KIND_ACL_NODE, ECC_KIND_ACL_HASH, ECC_KIND_ACL_LEAF,
+                ECC_KIND_ACL_DESC};
       segment("random ACL", kinds, headers, flips);
       kinds = '{ECC_KIND_ECMP};
       segment("random ECMP", kinds, headers, flips);
@@ -4604,6 +5009,380 @@ package bw_top_tests_pkg;
       for (int k = 0; k < ECC_KINDS; k++)
         $display("ecc_all: %-10s %11d %5d %14d %12d %15d", ecc_kind_name(k), env.flips_single[k],
                  env.flips_double[k], hits[k], env.log_checked[k], env.counts_checked[k]);
+      for (int level = 0; level < ACL_LEVELS; level++)
+        if (env.sb.ecc_hits[bk_acl_desc(level)] == 0)
+          fail($sformatf("no header read a damaged word of descriptor bank %0d", bk_acl_desc(level)));
+
+      // every trie array of the build was read damaged, a left-out one never
+      begin
+        int    arrays[$];
+        string text;
+        arrays = trie_arrays();
+        text = "";
+        foreach (arrays[i]) begin
+          text = {text, $sformatf(" %0d:%0d", arrays[i], env.sb.ecc_hits[arrays[i]])};
+          if (env.sb.ecc_hits[arrays[i]] == 0)
+            fail($sformatf("no header read a damaged word of trie array bank %0d", arrays[i]));
+        end
+        $display("ecc_all: damaged reads by trie array (bank:reads)%s", text);
+        for (int b = 0; b < NUM_BANKS; b++)
+          if (is_lpm_absent_bank(b) && env.sb.ecc_hits[b] != 0)
+            fail($sformatf("%0d damaged reads of the left-out bank %0d", env.sb.ecc_hits[b], b));
+      end
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Flips in the hash descriptors and the pointers to hash nodes
+  // ===========================================================================
+
+  // The tables of top_ecc_all_banks and a table whose hash node lies under a
+  // binary or quaternary node. Each word is swept under traffic: every code
+  // bit flipped alone and restored, then pairs of bits, each state held for
+  // longer than a flight so that the model gives every header one state.
+  class bw_test_acl_desc extends bw_test_ecc_all;
+    localparam int SPLIT_TABLE = 14;
+    localparam int SPLIT_PORT = 48;
+    localparam int SPLIT_PINNED = 10;
+    localparam int SPLIT_LOOSE = 12;
+
+    bit [127:0] split_dst[2];
+    bit [15:0]  split_ports[$];
+    int         positions;
+    int         doubles;
+
+    virtual function void make_tables();
+      super.make_tables();
+      split_table();
+    endfunction
+
+    // Ten rules on exact destination ports under one /16 and twelve rules on
+    // /24s under another. No field qualifies for a hash on level 0, where
+    // the ten port rules outnumber the others only below a split on the
+    // destination.
+    function void split_table();
+      bit [127:0] dst;
+      bit [15:0]  port;
+      int         found[$];
+      t.acl[SPLIT_TABLE].delete();
+      split_dst[0] = {16'(env.rng.next32()), 112'h0};
+      do split_dst[1] = {16'(env.rng.next32()), 112'h0}; while (split_dst[1] == split_dst[0]);
+      split_ports.delete();
+      for (int i = 0; i < SPLIT_PINNED; i++) begin
+        do begin
+          port = 16'(env.rng.range(1, 65535));
+          found = split_ports.find_first_index(x) with (x == port);
+        end while (found.size() != 0);
+        split_ports.push_back(port);
+        t.acl[SPLIT_TABLE].push_back(acl_pinned(acl_prefix(acl_rule(500 + i, tgen.random_action(),
+            env.rng.range(0, 7), env.rng.range(1, 65535)), AF_DST, split_dst[0], 16), AF_DPORT,
+            128'(port)));
+      end
+      for (int i = 0; i < SPLIT_LOOSE; i++) begin
+        dst = split_dst[1];
+        dst[111:104] = 8'(17 * i + 3);
+        t.acl[SPLIT_TABLE].push_back(acl_prefix(acl_rule(600 + i, tgen.random_action(),
+            env.rng.range(0, 7), env.rng.range(1, 65535)), AF_DST, dst, 24));
+      end
+      for (int p = SPLIT_PORT; p < SPLIT_PORT + 4; p++) begin
+        t.profile[p].acl_en = 1'b1;
+        t.profile[p].acl_table = ACL_TBL_W'(SPLIT_TABLE);
+        t.profile[p].inner_key = 1'b0;
+      end
+    endfunction
+
+    function bw_hdr_spec split_header();
+      bit [127:0] dst;
+      int         dport;
+      dst = tgen.random_addr(1'b0);
+      dport = env.rng.range(1, 65535);
+      if (env.rng.chance(60)) begin
+        dst[127:112] = split_dst[0][127:112];
+        if (env.rng.chance(75)) dport = int'(split_ports[env.rng.range(0, SPLIT_PINNED - 1)]);
+      end else begin
+        dst[127:104] = {split_dst[1][127:112], 8'(17 * env.rng.range(0, SPLIT_LOOSE - 1) + 3)};
+      end
+      return plain(SPLIT_PORT + env.rng.range(0, 3), 1'b0, tgen.random_addr(1'b0), dst, 6,
+                   env.rng.range(1024, 65535), dport);
+    endfunction
+
+    // pool headers that read one word
+    function void word_readers(longint key, output int found[$]);
+      int match[$];
+      found.delete();
+      foreach (pool_words[i]) begin
+        match = pool_words[i].find_first_index(x) with (x == key);
+        if (match.size() != 0) found.push_back(i);
+      end
+    endfunction
+
+    // Every code bit of the word alone, or count of them at random, then
+    // pairs of bits, under a stream of headers most of which read the word.
+    // Single flips must leave every result unchanged, pairs must punt the
+    // readers with the bank of the model, and the log must name the word
+    // once for each kind.
+    task sweep(string label, longint key, int count, int pairs);
+      int        found[$];
+      int        bits[$];
+      int        bank;
+      int        addr;
+      int        width;
+      int        gap;
+      int        first;
+      int        second;
+      int        entries;
+      int        want;
+      int        log_first;
+      int        remembered[$];
+      longint    recent[$];
+      bit        flowing;
+
+      bank = int'(key >> 32);
+      addr = int'(key & 32'hFFFF_FFFF);
+      width = bw_env::code_width(bank);
+      word_readers(key, found);
+      if (found.size() == 0) begin
+        fail($sformatf("%s: no header of the pool reads bank %0d address %0d", label, bank, addr));
+        return;
+      end
+      for (int b = 0; b < width; b++) bits.push_back(b);
+      bits.shuffle();
+      if (count > 0 && count < width) bits = bits[0:count-1];
+      $display("acl_desc: %s: bank %0d address %0d, %0d of %0d code bits alone, %0d pairs, %0d readers",
+               label, bank, addr, bits.size(), width, pairs, found.size());
+
+      watch_start(log_first, recent);
+      gap = (bw_scoreboard::FLIGHT + 10 > 80) ? bw_scoreboard::FLIGHT + 10 : 80;
+      flowing = 1;
+      fork
+        begin
+          foreach (bits[i]) begin
+            env.flip_word(bank, addr, '{bits[i]});
+            env.wait_cycles(gap);
+            env.flip_word(bank, addr, '{bits[i]});
+            env.wait_cycles(gap);
+          end
+          for (int d = 0; d < pairs; d++) begin
+            first = env.rng.range(0, width - 1);
+            second = (first + env.rng.range(1, width - 1)) % width;
+            env.flip_word(bank, addr, '{first, second});
+            env.wait_cycles(gap);
+            env.flip_word(bank, addr, '{first, second});
+            env.wait_cycles(gap);
+          end
+          flowing = 0;
+        end
+        while (flowing) begin
+          if (env.hdr.queue.size() < 6)
+            offer_pool(env.rng.chance(75) ? found[env.rng.range(0, found.size() - 1)] :
+                                            env.rng.range(0, pool.size() - 1));
+          @(posedge env.vif.clk);
+        end
+      join
+      quiesce();
+      if (bits.size() != 0) expect_seen(label, bank, 0);
+      if (pairs != 0) expect_seen(label, bank, 1);
+      settle(label, entries);
+
+      want = 0;
+      remembered = recent.find_first_index(x) with (x == bw_env::log_pair(1'b0, key));
+      if (bits.size() != 0 && remembered.size() == 0) want++;
+      remembered = recent.find_first_index(x) with (x == bw_env::log_pair(1'b1, key));
+      if (pairs != 0 && remembered.size() == 0) want++;
+      if (entries != want)
+        fail($sformatf("%s: %0d log entries, expected %0d for bank %0d address %0d", label,
+                       entries, want, bank, addr));
+      for (int e = env.log_seen.size() - entries; e < env.log_seen.size(); e++)
+        if (env.log_seen[e] != key)
+          fail($sformatf("%s: log entry names bank %0d address %0d", label,
+                         int'(env.log_seen[e] >> 32), int'(env.log_seen[e] & 32'hFFFF_FFFF)));
+      check_complete(label, log_first, recent, 1'b0);
+      env.unflip_all();
+    endtask
+
+    virtual task body();
+      longint keys[$];
+      int     levels[$];
+      longint split_keys[$];
+      int     split_levels[$];
+      longint words[$];
+      int     kinds[$];
+      int     headers;
+      int     flips;
+      int     nodes;
+      int     bank;
+
+      if (!$value$plusargs("positions=%d", positions)) positions = 0;
+      if (!$value$plusargs("pairs=%d", doubles)) doubles = 6;
+      if (!$value$plusargs("headers=%d", headers)) headers = 1500;
+      if (!$value$plusargs("flips=%d", flips)) flips = 24;
+      env.flip_trace = $test$plusargs("flip_trace");
+      make_tables();
+      load_tables();
+      traffic.t = t;
+      make_pool(300);
+      for (int i = 0; i < 150; i++) add_pool(split_header());
+      env.hdr.gap_pct = 20;
+      env.mon.stall_pct = 15;
+      clean_start();
+
+      // descriptor of the hash node of every level, read by the whole chain
+      for (int level = 0; level < ACL_LEVELS; level++) begin
+        bank = int'(bk_acl_desc(level));
+        words.delete();
+        foreach (pool_words[i])
+          foreach (pool_words[i][j])
+            if (int'(pool_words[i][j] >> 32) == bank) begin
+              words.push_back(pool_words[i][j]);
+              break;
+            end
+        if (words.size() == 0) begin
+          fail($sformatf("no header of the pool reads descriptor bank %0d", bank));
+          continue;
+        end
+        sweep($sformatf("descriptor of level %0d", level), words[env.rng.range(0, words.size() - 1)],
+              positions, doubles);
+      end
+
+      // The root names the level-0 hash node and a hash entry of each level
+      // names the node below it. The root word is swept whole.
+      hash_parents(env.builder, version, HASH_TABLE, keys, levels);
+      foreach (keys[i]) begin
+        if (levels[i] == 0)
+          sweep("root naming the level-0 hash node", keys[i], 0, doubles);
+        else if (levels[i] % 3 == 1)
+          sweep($sformatf("hash entry naming the level-%0d hash node", levels[i]), keys[i],
+                positions > 0 ? positions : 48, doubles);
+      end
+
+      // node words that name a hash node
+      hash_parents(env.builder, version, SPLIT_TABLE, split_keys, split_levels);
+      nodes = 0;
+      foreach (split_keys[i]) begin
+        if (bw_env::bank_kind(int'(split_keys[i] >> 32)) != ECC_KIND_ACL_NODE) continue;
+        nodes++;
+        if (nodes > 2) break;
+        sweep($sformatf("node naming the level-%0d hash node", split_levels[i]), split_keys[i],
+              positions > 0 ? positions : 48, doubles);
+      end
+      $display("acl_desc: table %0d has %0d hash nodes, on levels %p", SPLIT_TABLE,
+               split_levels.size(), split_levels);
+      if (nodes == 0)
+        fail($sformatf("no binary or quaternary node of table %0d names a hash node", SPLIT_TABLE));
+
+      // random flips in the descriptor banks, on lookup paths or anywhere
+      kinds = '{ECC_KIND_ACL_DESC};
+      segment("random ACL_DESC", kinds, headers, flips);
+      $display("acl_desc: %0d single and %0d double flips in the descriptor banks",
+               env.flips_single[ECC_KIND_ACL_DESC], env.flips_double[ECC_KIND_ACL_DESC]);
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Read-back of the hash descriptors
+  // ===========================================================================
+
+  // Every descriptor row of both versions that the builder wrote, and the
+  // hash entries and node words of the chain, read through the command port
+  // under traffic.
+  class bw_test_readback_acl extends bw_test_readback_mixed;
+    virtual task body();
+      bw_tables    t;
+      bw_tables    next;
+      bw_acl_chain hash_chain;
+      int          rows[int][$];
+      int          order_bank[$];
+      int          order_row[$];
+      int          mismatches;
+      int          descriptors;
+
+      t = sized_tables();
+      hash_chain = new(env.rng);
+      hash_chain.make(t, tgen, 15, 40);
+      load_traffic(t);
+      next = t.copy();
+      hash_chain.make(next, tgen, 14, 48);
+      load_traffic(next);
+      env.hdr.gap_pct = 30;
+      env.mon.stall_pct = 10;
+
+      foreach (env.builder.shadow[k]) rows[int'(k >> 32)].push_back(int'(k & 32'hFFFF_FFFF));
+      descriptors = 0;
+      for (int level = 0; level < ACL_LEVELS; level++) begin
+        if (!rows.exists(int'(bk_acl_desc(level)))) begin
+          fail($sformatf("readback_acl: no descriptor written to bank %0d", bk_acl_desc(level)));
+          continue;
+        end
+        foreach (rows[int'(bk_acl_desc(level))][i]) begin
+          order_bank.push_back(int'(bk_acl_desc(level)));
+          order_row.push_back(rows[int'(bk_acl_desc(level))][i]);
+          descriptors++;
+          if (rows.exists(int'(bk_acl_hash(level))) && i < rows[int'(bk_acl_hash(level))].size()) begin
+            order_bank.push_back(int'(bk_acl_hash(level)));
+            order_row.push_back(rows[int'(bk_acl_hash(level))][i]);
+          end
+          if (rows.exists(int'(bk_acl_node(level))) && i < rows[int'(bk_acl_node(level))].size()) begin
+            order_bank.push_back(int'(bk_acl_node(level)));
+            order_row.push_back(rows[int'(bk_acl_node(level))][i]);
+          end
+        end
+      end
+      read_back("readback_acl", order_bank, order_row, mismatches);
+      $display("readback_acl: %0d reads, %0d of them descriptors of both versions, %0d wrong",
+               order_bank.size(), descriptors, mismatches);
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Commits under hash lookups
+  // ===========================================================================
+
+  // Headers on two hash chains flow without a pause while four versions are
+  // committed. Each version builds one chain table again with new values, so
+  // its hash nodes take new rows, seeds and descriptor indexes, while the
+  // other chain's graph and descriptors carry over.
+  class bw_test_acl_hash_commit extends bw_top_test;
+    virtual task body();
+      bw_tables    t;
+      bw_tables    next;
+      bw_acl_chain chains[2];
+      bw_acl_chain fresh;
+      int          headers;
+      int          epochs[$];
+      longint      keys[$];
+      int          levels[$];
+
+      if (!$value$plusargs("headers=%d", headers)) headers = 600;
+      t = small_tables();
+      foreach (chains[c]) begin
+        chains[c] = new(env.rng);
+        chains[c].make(t, tgen, 14 + c, 40 + 8 * c);
+      end
+      load_traffic(t);
+      env.hdr.gap_pct = 10;
+      env.mon.stall_pct = 10;
+
+      for (int v = 0; v < 4; v++) begin
+        for (int i = 0; i < headers; i++)
+          env.offer(env.rng.chance(80) ? chains[env.rng.range(0, 1)].any_header() : traffic.next());
+        env.wait_cycles(headers / 4);
+        next = t.copy();
+        fresh = new(env.rng);
+        fresh.make(next, tgen, 14 + v % 2, 40 + 8 * (v % 2));
+        chains[v % 2] = fresh;
+        env.load(next);
+        epochs.push_back(env.builder.epoch);
+        for (int c = 0; c < 2; c++) begin
+          hash_parents(env.builder, env.builder.epoch[0], 14 + c, keys, levels);
+          if (keys.size() < ACL_LEVELS)
+            fail($sformatf("epoch %0d: table %0d has %0d pointers to hash nodes, expected %0d",
+                           env.builder.epoch, 14 + c, keys.size(), ACL_LEVELS));
+        end
+        t = next;
+        traffic.t = t;
+      end
+      env.drain_results();
+      $display("acl_hash_commit: epochs %p committed under traffic on hash chains", epochs);
     endtask
   endclass
 
@@ -5447,10 +6226,12 @@ package bw_top_tests_pkg;
       env.hdr.gap_pct = 30;
       env.mon.stall_pct = 10;
 
-      banks = '{BK_LPM_L0, int'(bk_lpm_node(1)), BK_EM_H0, BK_PROFILE, int'(bk_ecmp(0)), BK_VRF,
-                int'(bk_lpm_node(2)), BK_EM_F1, BK_LPM_RES, BK_ACL_ROOT, int'(bk_acl_leaf(0)),
-                int'(bk_lpm_node(4)), BK_EM_H1, int'(bk_acl_node(1)), BK_LPM_L0P,
-                int'(bk_lpm_pfx(1)), int'(bk_lpm_pfx(2)), int'(bk_lpm_pfx(4))};
+      banks = '{BK_LPM_L0, int'(bk_lpm_node(1, 1'b0)), BK_EM_H0, BK_PROFILE, int'(bk_ecmp(0)),
+                BK_VRF, int'(bk_lpm_node(2, 1'b0)), BK_EM_F1, BK_LPM_RES, BK_ACL_ROOT,
+                int'(bk_acl_leaf(0)), int'(bk_lpm_node(4, 1'b1)), BK_EM_H1, int'(bk_acl_node(1)),
+                BK_LPM_L0P, int'(bk_lpm_pfx(1, 1'b0)), int'(bk_lpm_pfx(2, 1'b0)),
+                int'(bk_lpm_pfx(4, 1'b1)), int'(bk_lpm_node(1, 1'b1)), int'(bk_lpm_pfx(3, 1'b0)),
+                int'(bk_lpm_pfx(3, 1'b1))};
       foreach (env.builder.shadow[k]) rows[int'(k >> 32)].push_back(int'(k & 32'hFFFF_FFFF));
       foreach (banks[i]) begin
         latencies[bank_access(banks[i])] = 1;
@@ -5474,16 +6255,19 @@ package bw_top_tests_pkg;
     endtask
   endclass
 
-  // Both arrays of every trie level, at rows that hold a node or a level-0
-  // row, and the result array, read through the command port under traffic.
-  // A walk word and the prefix word of its row are read back to back.
+  // Every walk and prefix array of the trie, those of both families in
+  // stages 1 to 3, at rows that hold a node or a level-0 row, and the result
+  // array, read through the command port under traffic. A walk word and the
+  // prefix word of its row are read back to back. The last stage of a family
+  // has only its prefix array.
   class bw_test_readback_trie extends bw_test_readback_mixed;
     virtual task body();
       bw_tables t;
       int       rows[int][$];
       int       order_bank[$];
       int       order_row[$];
-      int       bank;
+      int       read_banks[int];
+      int       arrays[$];
       int       mismatches;
       int       per_level;
 
@@ -5497,19 +6281,35 @@ package bw_top_tests_pkg;
       env.mon.stall_pct = 10;
 
       foreach (env.builder.shadow[k]) rows[int'(k >> 32)].push_back(int'(k & 32'hFFFF_FFFF));
+
+      // rows of level 0 and of every node stage of each family
       for (int level = 0; level <= LPM_STAGES; level++) begin
-        bank = lpm_walk_bank(level);
-        if (!rows.exists(bank)) begin
-          fail($sformatf("readback_trie: no word written to bank %0d", bank));
-          continue;
-        end
-        rows[bank].shuffle();
-        foreach (rows[bank][i]) begin
-          if (i >= per_level) break;
-          order_bank.push_back(bank);
-          order_row.push_back(rows[bank][i]);
-          order_bank.push_back(lpm_pfx_bank(level));
-          order_row.push_back(rows[bank][i]);
+        for (int f = 0; f < 2; f++) begin
+          int walk;
+          int pfx;
+          int key_bank;
+          if (level == 0 && f == 1) continue;
+          if (level > 0 && level > trie_last_stage(f[0])) continue;
+          walk = level == 0 ? int'(BK_LPM_L0) :
+              (trie_has_walk(level, f[0]) ? trie_walk_bank(level, f[0]) : -1);
+          pfx = level == 0 ? int'(BK_LPM_L0P) : trie_pfx_bank(level, f[0]);
+          key_bank = walk >= 0 ? walk : pfx;
+          if (!rows.exists(key_bank)) begin
+            fail($sformatf("readback_trie: no word written to bank %0d", key_bank));
+            continue;
+          end
+          rows[key_bank].shuffle();
+          foreach (rows[key_bank][i]) begin
+            if (i >= per_level) break;
+            if (walk >= 0) begin
+              order_bank.push_back(walk);
+              order_row.push_back(rows[key_bank][i]);
+              read_banks[walk] = 1;
+            end
+            order_bank.push_back(pfx);
+            order_row.push_back(rows[key_bank][i]);
+            read_banks[pfx] = 1;
+          end
         end
       end
       rows[BK_LPM_RES].shuffle();
@@ -5517,9 +6317,17 @@ package bw_top_tests_pkg;
         order_bank.push_back(BK_LPM_RES);
         order_row.push_back(rows[BK_LPM_RES][i]);
       end
+
+      // every array of the build is read, the left-out walk arrays never
+      arrays = trie_arrays();
+      foreach (arrays[i])
+        if (!read_banks.exists(arrays[i]))
+          fail($sformatf("readback_trie: array bank %0d is not read", arrays[i]));
+      foreach (read_banks[b])
+        if (is_lpm_absent_bank(b)) fail($sformatf("readback_trie: absent bank %0d is read", b));
       read_back("readback_trie", order_bank, order_row, mismatches);
-      $display("readback_trie: %0d reads of both arrays of %0d levels and the result array, %0d wrong",
-               order_bank.size(), LPM_STAGES + 1, mismatches);
+      $display("readback_trie: %0d reads of %0d trie arrays and the result array, %0d wrong",
+               order_bank.size(), read_banks.size(), mismatches);
     endtask
   endclass
 
@@ -5531,6 +6339,7 @@ package bw_top_tests_pkg;
       if (bank == BK_PROFILE || bank == BK_VRF || bank == BK_LPM_L0 || bank == BK_LPM_L0P ||
           bank == BK_ACL_ROOT) return 1;
       if (bank >= BK_EM_H0 && bank <= BK_EM_FSTASH) return 1;
+      if (bank >= BK_ACL_DESC0 && bank < BK_ACL_DESC0 + ACL_LEVELS) return 1;
       return bank >= BK_ECMP0 && bank < BK_ECMP0 + ECMP_STAGES;
     endfunction
 
@@ -5733,6 +6542,314 @@ package bw_top_tests_pkg;
       if (env.hdr.accepted < span - (span + 15) / 16)
         fail($sformatf("%0d headers admitted in %0d cycles, at least %0d needed",
                        env.hdr.accepted, span, span - (span + 15) / 16));
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Both trie walks on every slot
+  // ===========================================================================
+
+  // Headers of the two families alternate on every admitted slot, while
+  // versions that rebuild tries of both families are written and committed
+  // between them. Every result is checked against the reference model.
+  class bw_test_family_interleave extends bw_top_test;
+    bw_tables t;
+    int       family_index[2][$];
+    int       loads;
+    bit       running;
+
+    // The stage 1 to 3 arrays of both families
+    function void shallow_arrays(output int banks[$]);
+      banks.delete();
+      for (int s = 1; s <= TRIE_V4_STAGES; s++) begin
+        for (int f = 0; f < 2; f++) begin
+          if (trie_has_walk(s, f[0])) banks.push_back(trie_walk_bank(s, f[0]));
+          banks.push_back(trie_pfx_bank(s, f[0]));
+        end
+      end
+    endfunction
+
+    function int vrf_pick();
+      return tgen.vrfs[env.rng.range(0, tgen.vrfs.size() - 1)];
+    endfunction
+
+    // Most lengths end in stages 1 to 3, so that every shallow array of both
+    // families holds nodes. Some IPv6 prefixes go deeper.
+    function bw_prefix_t family_prefix(bw_tables t, bit ipv6, int vrf);
+      bw_prefix_t p;
+      bw_prefix_t parent;
+      p.vrf = VRF_W'(vrf);
+      p.ipv6 = ipv6;
+      if (ipv6) p.len = env.rng.chance(65) ? env.rng.range(9, 32) : env.rng.range(33, 127);
+      else p.len = env.rng.chance(10) ? env.rng.range(1, 8) : env.rng.range(9, 31);
+      p.value = prefix_bits(tgen.random_addr(ipv6), p.len);
+      if (family_index[ipv6].size() != 0 && env.rng.chance(30)) begin
+        parent = t.prefixes[family_index[ipv6][env.rng.range(0, family_index[ipv6].size() - 1)]];
+        if (parent.len < (ipv6 ? 120 : 24) && int'(parent.vrf) == vrf) begin
+          p.len = parent.len + env.rng.range(1, 8);
+          p.value = prefix_bits(tgen.addr_in(parent.value, parent.len, ipv6), p.len);
+        end
+      end
+      p.route = tgen.random_route();
+      return p;
+    endfunction
+
+    function bit has_prefix(bw_tables t, bw_prefix_t p);
+      foreach (t.prefixes[i])
+        if (t.prefixes[i].vrf == p.vrf && t.prefixes[i].ipv6 == p.ipv6 &&
+            t.prefixes[i].len == p.len && t.prefixes[i].value == p.value) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    function void index_families(bw_tables t);
+      family_index[0].delete();
+      family_index[1].delete();
+      foreach (t.prefixes[i]) family_index[t.prefixes[i].ipv6].push_back(i);
+    endfunction
+
+    function void add_prefixes(bw_tables t, bit ipv6, int count, int vrf = -1);
+      bw_prefix_t p;
+      for (int n = 0; n < count; n++) begin
+        p = family_prefix(t, ipv6, vrf >= 0 ? vrf : vrf_pick());
+        if (has_prefix(t, p)) continue;
+        t.prefixes.push_back(p);
+        family_index[ipv6].push_back(t.prefixes.size() - 1);
+      end
+    endfunction
+
+    // ports keyed on the outer header with no ACL table, so that every
+    // result carries the route of its family's walk
+    function bw_tables family_tables(int per_family);
+      bw_tables t;
+      t = tgen.make(0, 8, 4, 0, 4);
+      for (int p = 0; p < 64; p++) begin
+        t.profile[p].inner_key = 1'b0;
+        t.profile[p].acl_en = 1'b0;
+        t.profile[p].def_action = ACT_PERMIT;
+      end
+      index_families(t);
+      for (int f = 0; f < 2; f++) add_prefixes(t, f[0], per_family);
+      return t;
+    endfunction
+
+    // A new version that rebuilds one trie of each family: routes change,
+    // prefixes come and go, and the share of changed routes sets how many
+    // headers in flight see a different result.
+    function bw_tables changed_family(bw_tables base, int route_pct);
+      bw_tables next;
+      int       vrf[2];
+      int       removed;
+      next = base.copy();
+      index_families(next);
+      for (int f = 0; f < 2; f++) begin
+        vrf[f] = vrf_pick();
+        foreach (next.prefixes[i])
+          if (next.prefixes[i].ipv6 == f[0] &&
+              (int'(next.prefixes[i].vrf) == vrf[f] || env.rng.chance(route_pct)))
+            if (env.rng.chance(route_pct)) next.prefixes[i].route = tgen.random_route();
+        add_prefixes(next, f[0], 4, vrf[f]);
+      end
+      removed = 0;
+      for (int i = next.prefixes.size() - 1; i >= 0 && removed < 2; i--) begin
+        if (int'(next.prefixes[i].vrf) == vrf[next.prefixes[i].ipv6] && env.rng.chance(20)) begin
+          next.prefixes.delete(i);
+          removed++;
+        end
+      end
+      index_families(next);
+      return next;
+    endfunction
+
+    // a header on a prefix of the family, now and then on no prefix at all
+    function bw_hdr_spec family_header(bit ipv6);
+      bw_prefix_t p;
+      bit [127:0] dst;
+      int         port;
+      if (family_index[ipv6].size() != 0 && env.rng.chance(85)) begin
+        p = t.prefixes[family_index[ipv6][env.rng.range(0, family_index[ipv6].size() - 1)]];
+        dst = tgen.addr_in(p.value, p.len, ipv6);
+        port = traffic.port_for_vrf(int'(p.vrf));
+      end else begin
+        dst = tgen.random_addr(ipv6);
+        port = env.rng.range(0, 63);
+      end
+      return plain(port, ipv6, tgen.random_addr(ipv6), dst, env.rng.chance(50) ? 6 : 17,
+                   env.rng.range(1024, 65535), env.rng.range(1, 1023));
+    endfunction
+
+    // IPv4 then IPv6, kept a few headers ahead of admission
+    task feed();
+      while (running) begin
+        if (env.hdr.queue.size() < 16) begin
+          env.offer(family_header(1'b0));
+          env.offer(family_header(1'b1));
+        end
+        @(posedge env.vif.clk);
+      end
+    endtask
+
+    task run_loads(int count, int route_pct);
+      bw_tables next;
+      running = 1;
+      fork
+        begin
+          for (int k = 0; k < count; k++) begin
+            env.wait_cycles(env.rng.range(40, 160));
+            next = changed_family(t, route_pct);
+            env.load(next);
+            t = next;
+            traffic.t = next;
+            index_families(t);
+          end
+          env.wait_cycles(200);
+          running = 0;
+        end
+        feed();
+      join
+      env.drain_results();
+    endtask
+
+    // Admitted headers alternate between the families, back to back except
+    // where a maintenance slot took the cycle
+    function void check_alternation(string label, int first_serial);
+      int     back_to_back;
+      int     gaps;
+      int     same;
+      int     hits[2];
+      int     lookups[2];
+      longint last_cycle;
+      int     last_family;
+      back_to_back = 0;
+      gaps = 0;
+      same = 0;
+      hits = '{0, 0};
+      lookups = '{0, 0};
+      last_family = -1;
+      foreach (env.sb.kept[serial]) begin
+        int f;
+        if (serial < first_serial || !env.sb.kept_item.exists(serial)) continue;
+        f = env.sb.kept_item[serial].spec.ipv6;
+        lookups[f]++;
+        if (env.sb.kept[serial].route_src == SRC_LPM) hits[f]++;
+        if (last_family >= 0) begin
+          if (f == last_family) same++;
+          if (env.sb.kept_cycle[serial] == last_cycle + 1) back_to_back++;
+          else gaps++;
+        end
+        last_family = f;
+        last_cycle = env.sb.kept_cycle[serial];
+      end
+      $display("%s: %0d IPv4 and %0d IPv6 headers, %0d and %0d LPM routes, %0d back to back, %0d gaps, %0d family repeats",
+               label, lookups[0], lookups[1], hits[0], hits[1], back_to_back, gaps, same);
+      if (same != 0) fail($sformatf("%s: %0d admitted headers followed one of their own family", label, same));
+      if (hits[0] == 0 || hits[1] == 0) fail($sformatf("%s: a family has no LPM route", label));
+      if (back_to_back < 4 * gaps)
+        fail($sformatf("%s: %0d back-to-back admissions against %0d gaps", label, back_to_back, gaps));
+      if (gaps == 0) fail($sformatf("%s: no slot between headers carried maintenance", label));
+    endfunction
+
+    virtual task body();
+      int banks[$];
+      int written[NUM_BANKS];
+      int first;
+      if (!$value$plusargs("loads=%d", loads)) loads = 6;
+      t = family_tables(BW_CFG_BUILD.lpm_deep_aw >= 12 ? 300 : 120);
+      load_traffic(t);
+      index_families(t);
+      env.sb.keep_results = 1;
+      env.hdr.gap_pct = 0;
+      env.mon.stall_pct = 0;
+      foreach (written[b]) written[b] = env.builder.bank_writes[b];
+      first = env.serial;
+      run_loads(loads, 30);
+
+      shallow_arrays(banks);
+      foreach (banks[i]) begin
+        $display("family_interleave: bank %0d, %0d words written under traffic", banks[i],
+                 env.builder.bank_writes[banks[i]] - written[banks[i]]);
+        if (env.builder.bank_writes[banks[i]] == written[banks[i]])
+          fail($sformatf("bank %0d was not written under traffic", banks[i]));
+      end
+      check_alternation("family_interleave", first);
+      if (env.sb.epoch_seen.size() < loads)
+        fail($sformatf("traffic spanned only %0d epochs", env.sb.epoch_seen.size()));
+    endtask
+  endclass
+
+  // Each commit lands while headers of both families walk their tries, and
+  // the versions on either side give some of those headers different routes.
+  class bw_test_family_commit extends bw_test_family_interleave;
+    virtual task body();
+      int     epochs[$];
+      int     in_flight;
+      int     differ[2];
+      int     first;
+      if (!$value$plusargs("loads=%d", loads)) loads = 5;
+      t = family_tables(120);
+      load_traffic(t);
+      index_families(t);
+      env.sb.keep_results = 1;
+      env.hdr.gap_pct = 0;
+      env.mon.stall_pct = 0;
+      first = env.serial;
+      run_loads(loads, 60);
+      check_alternation("family_commit", first);
+
+      foreach (env.sb.epoch_seen[e]) epochs.push_back(e);
+      epochs.sort();
+      in_flight = 0;
+      differ = '{0, 0};
+      for (int n = 1; n < epochs.size(); n++) begin
+        int     old_epoch;
+        int     new_epoch;
+        int     first_new;
+        longint commit_cycle;
+        bit     old_seen[2];
+        bit     new_seen[2];
+        old_epoch = epochs[n-1];
+        new_epoch = epochs[n];
+        first_new = -1;
+        foreach (env.sb.kept[serial])
+          if (serial >= first && int'(env.sb.kept[serial].epoch) == new_epoch) begin
+            first_new = serial;
+            break;
+          end
+        if (first_new < 0) continue;
+        commit_cycle = env.sb.kept_cycle[first_new];
+
+        // Old-version headers admitted in the last 8 cycles before the first
+        // new-version one are in their walks when it enters.
+        old_seen = '{0, 0};
+        new_seen = '{0, 0};
+        foreach (env.sb.kept[serial]) begin
+          int       f;
+          bw_expect was;
+          bw_expect now;
+          if (serial < first || !env.sb.kept_item.exists(serial)) continue;
+          f = env.sb.kept_item[serial].spec.ipv6;
+          if (int'(env.sb.kept[serial].epoch) == old_epoch &&
+              env.sb.kept_cycle[serial] >= commit_cycle - 8)
+            old_seen[f] = 1;
+          if (int'(env.sb.kept[serial].epoch) == new_epoch &&
+              env.sb.kept_cycle[serial] <= commit_cycle + 8)
+            new_seen[f] = 1;
+          if (int'(env.sb.kept[serial].epoch) == old_epoch &&
+              env.sb.kept_cycle[serial] >= commit_cycle - bw_scoreboard::FLIGHT) begin
+            was = env.sb.model.predict(env.sb.kept_item[serial], env.sb.versions[old_epoch]);
+            now = env.sb.model.predict(env.sb.kept_item[serial], env.sb.versions[new_epoch]);
+            if (((was.result ^ now.result) & was.care) != 0) differ[f]++;
+          end
+        end
+        $display("family_commit: epoch %0d to %0d at admission cycle %0d, old IPv4 %0b IPv6 %0b, new IPv4 %0b IPv6 %0b",
+                 old_epoch, new_epoch, commit_cycle, old_seen[0], old_seen[1], new_seen[0],
+                 new_seen[1]);
+        if (old_seen[0] && old_seen[1] && new_seen[0] && new_seen[1]) in_flight++;
+      end
+      $display("family_commit: %0d of %0d commits with both walks in flight, %0d IPv4 and %0d IPv6 headers in flight whose route the commit changes",
+               in_flight, loads, differ[0], differ[1]);
+      if (in_flight < loads) fail($sformatf("only %0d of %0d commits landed with both walks in flight", in_flight, loads));
+      if (differ[0] == 0 || differ[1] == 0)
+        fail("no header in flight at a commit has a result that the commit changes in each family");
     endtask
   endclass
 
