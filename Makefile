@@ -173,7 +173,7 @@ PNR_UNITS   ?= bw_resolve bw_result_fifo bw_admit bw_route_sel bw_ecc bw_ecmp bw
 # the level-0 bank with its 256 macros last. An entry design:index lays out
 # the instance of a wrapper given by its index parameters (their values
 # joined by underscores), in a folder and under a report name of its own
-# (bw_lpm_pnr_node:4 in bw_lpm_pnr_node_4).
+# (bw_lpm_pnr_node:4_1, IPv6 stage 4, in bw_lpm_pnr_node_4_1).
 # Instances that differ only in a bank number or a bit select are laid out
 # once, so not every instance has an entry.
 # make pnr PNR_UNITS='$(PNR_SUBMODULES)'
@@ -186,8 +186,8 @@ PNR_SUBMODULES := bw_acl_bucket_key bw_lpm_pnr_result_bank bw_em_ret bw_update_p
                   bw_hdr_parse_pnr_step:5 bw_update_axi bw_hdr_parse_pnr_step:4 \
                   bw_acl_bucket_pnr_bank:0 bw_hdr_parse_pnr_step:3 bw_em_pnr_flow_stash \
                   bw_em_pnr_flow_choice:0 bw_hdr_parse_pnr_step:2 bw_update_exec bw_hdr_parse_pnr_step:1 \
-                  bw_lpm_pnr_node:1 bw_lpm_pnr_node:2 bw_lpm_pnr_node:3 bw_lpm_pnr_node:15 \
-                  bw_lpm_pnr_node:4 bw_acl_walk_pnr_level:0 bw_em_pnr_host bw_lpm_pnr_l0_bank
+                  bw_lpm_pnr_node:1_0 bw_lpm_pnr_node:2_0 bw_lpm_pnr_node:3_0 bw_lpm_pnr_node:15_1 \
+                  bw_lpm_pnr_node:1_1 bw_acl_walk_pnr_level:0 bw_em_pnr_host bw_lpm_pnr_l0_bank
 PNR_WORK    := $(CURDIR)/$(BUILD)/pnr
 PNR_CORES   ?= 8
 # The detailed router peaks lower with jemalloc than with the C library's

@@ -1932,16 +1932,17 @@ both values in ``BW_INDEX``, joined by an underscore in the order that
 ``design:4_1`` runs in ``design_4_1``). The wrappers are listed in the
 following table.
 
-==========================  =========  ===========  ==============================
+==========================  =========  ===========  ========================================
 Wrapper                     Parameter  Values       Instance in the unit
-==========================  =========  ===========  ==============================
+==========================  =========  ===========  ========================================
 ``bw_hdr_parse_pnr_step``   STEP       1 to 8       ``g_step[STEP].u_step``
-``bw_lpm_pnr_node``         STAGE      1 to 15      ``g_stage[STAGE].u_stage``
+``bw_lpm_pnr_node``         STAGE,     1 to 3, 0;   ``g_walk[IPV6].g_stage[STAGE].u_stage``
+                            IPV6       1 to 15, 1
 ``bw_em_pnr_flow_choice``   CHOICE     0, 1         ``u_flow.u_choice0``,
                                                     ``u_flow.u_choice1``
 ``bw_acl_walk_pnr_level``   LEVEL      0 to 7       ``g_level[LEVEL].u_level``
 ``bw_acl_bucket_pnr_bank``  SLOT       0 to 7       ``g_bank[SLOT].u_bank``
-==========================  =========  ===========  ==============================
+==========================  =========  ===========  ========================================
 
 ``PNR_SUBMODULES`` in the Makefile lists the layouts, smallest first by
 estimated cells and the level-0 bank last, and ``make pnr
@@ -1949,9 +1950,11 @@ PNR_UNITS='$(PNR_SUBMODULES)'`` runs them one by one. An entry
 ``design:index`` lays out one instance of a wrapper. Its work folder and
 its reports are named after the instance, while its netlist keeps the
 module name of the wrapper. For example, ``make pnr
-PNR_UNITS=bw_lpm_pnr_node:4`` lays out node stage 4 in
-``build/pnr/bw_lpm_pnr_node_4``, and ``syn/report.py`` reads its results
-there under the name ``bw_lpm_pnr_node_4``.
+PNR_UNITS=bw_lpm_pnr_node:4_1`` lays out IPv6 node stage 4 in
+``build/pnr/bw_lpm_pnr_node_4_1``, and ``syn/report.py`` reads its results
+there under the name ``bw_lpm_pnr_node_4_1``. The stand-ins, port counts
+and figures of the LPM designs below are those of the RTL before the walks
+of the two families were split, whose stage wrapper had STAGE alone.
 
 Instances that differ only in a bank number or in a bit select are laid out
 once, and one of them stands for the others, as listed in the following

@@ -159,7 +159,7 @@ endif
 
 # Index parameter of each wrapper of several instances
 BW_INDEX_PARAM.bw_hdr_parse_pnr_step  = STEP
-BW_INDEX_PARAM.bw_lpm_pnr_node        = STAGE
+BW_INDEX_PARAM.bw_lpm_pnr_node        = STAGE IPV6
 BW_INDEX_PARAM.bw_em_pnr_flow_choice  = CHOICE
 BW_INDEX_PARAM.bw_acl_walk_pnr_level  = LEVEL
 BW_INDEX_PARAM.bw_acl_bucket_pnr_bank = SLOT
@@ -168,7 +168,7 @@ BW_INDEX_PARAM.bw_acl_bucket_pnr_bank = SLOT
 # design:index). A wrapper with several index parameters takes their values
 # in the order listed, joined by underscores (STAGE IPV6 as 4_1). The run
 # keeps the wrapper's module name, and its folders and reports are named
-# after the instance (bw_lpm_pnr_node_4).
+# after the instance (bw_lpm_pnr_node_4_1).
 BW_INDEX        ?=
 BW_INDEX_PARAM   = $(BW_INDEX_PARAM.$(DESIGN_NAME))
 BW_INDEX_VALUES  = $(subst _, ,$(BW_INDEX))
