@@ -56,7 +56,8 @@ UNITS = {
     "bw_lpm": {
         "wrapper": "bw_lpm_pnr_glue",
         "parts": [
-            (r"u_unit\.g_stage\[(\d+)\]\.u_stage", "bw_lpm_pnr_node"),
+            # index STAGE_IPV6, in the order of the wrapper's parameters
+            (r"u_unit\.g_walk\[(?P<i1>\d+)\]\.g_stage\[(?P<i0>\d+)\]\.u_stage", "bw_lpm_pnr_node"),
             (r"u_unit\.u_l0_bank", "bw_lpm_pnr_l0_bank"),
             # the level-0 prefix bank has the rows and width of the walk bank
             (r"u_unit\.u_l0p_bank", "bw_lpm_pnr_l0_bank"),
@@ -135,7 +136,7 @@ def flow_settings(design, index, config):
     command = ["make", "--no-print-directory", "-s", "-f", os.path.join(ROOT, "syn", "config.mk"), "-f", "-",
                f"DESIGN_NAME={design}", f"BW_CONFIG={config}", "settings"]
     if index is not None:
-        command.append(f"BW_INDEX={index}")
+        command.append("BW_INDEX=" + "_".join(str(value) for value in index))
     text = subprocess.run(command, input="settings:\n" + rules, capture_output=True, text=True,
                           check=True).stdout
     settings = {}
@@ -146,9 +147,19 @@ def flow_settings(design, index, config):
 
 
 def split_entry(entry):
-    """Design and index of an entry of PNR_SUBMODULES (bw_lpm_pnr_node:4)."""
+    """Design and index of an entry of PNR_SUBMODULES (bw_lpm_pnr_node:4_1),
+    the index as a tuple of the values of the wrapper's index parameters."""
     design, _, index = entry.partition(":")
-    return design, (int(index) if index else None)
+    return design, (tuple(int(value) for value in index.split("_")) if index else None)
+
+
+def match_index(match):
+    """Index tuple of an instance path, from groups i0, i1 ... where the
+    pattern names them, else from its groups in order."""
+    named = match.groupdict()
+    if named:
+        return tuple(int(named[f"i{k}"]) for k in range(len(named)))
+    return tuple(int(group) for group in match.groups()) if match.groups() else None
 
 
 # -----------------------------------------------------------------------------
@@ -377,10 +388,12 @@ def stand_ins(parts, entries):
         if index is None or indices == [None]:
             layouts[path] = design
             continue
-        below = [value for value in indices if value is not None and value <= index]
+        # the first value at or below the instance's, the others equal
+        below = [value for value in indices
+                 if value is not None and value[1:] == index[1:] and value[0] <= index[0]]
         if not below:
             raise RuntimeError(f"{path}: no layout of {design} at or below index {index}")
-        layouts[path] = f"{design}:{max(below)}"
+        layouts[path] = f"{design}:" + "_".join(str(value) for value in max(below))
     return layouts
 
 
@@ -398,7 +411,7 @@ def analyse_unit(unit, spec, entries, designs, config, libs, work):
             match = re.fullmatch(pattern, path)
             if match:
                 keep.append(module)
-                parts[path] = (design, int(match.group(1)) if match.groups() else None)
+                parts[path] = (design, match_index(match))
     out = os.path.join(work, f"{unit}.unit.json")
     script = yosys_script(settings, wrapper, libs, out, keep=keep)
     peak = max(peak, run_yosys(script, os.path.join(work, f"{unit}.unit.log"), os.environ.copy()))

@@ -39,11 +39,12 @@ ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)
 # -----------------------------------------------------------------------------
 
 # Per wrapper: the parent module, the unit instance that holds it, the
-# instance name inside the unit ({} takes the index) and the number of
-# instances that one netlist stands for.
+# instance name inside the unit ({} takes the index, {0} and {1} the values
+# of an index of two parameters) and the number of instances that one
+# netlist stands for.
 WRAPPERS = {
     "bw_hdr_parse_pnr_step": ("bw_hdr_parse", "u_hdr_parse", "g_step[{}].u_step", 1),
-    "bw_lpm_pnr_node": ("bw_lpm", "u_lpm", "g_stage[{}].u_stage", 1),
+    "bw_lpm_pnr_node": ("bw_lpm", "u_lpm", "g_walk[{1}].g_stage[{0}].u_stage", 1),
     "bw_lpm_pnr_l0_bank": ("bw_lpm", "u_lpm", "u_l0_bank", 1),
     "bw_lpm_pnr_result_bank": ("bw_lpm", "u_lpm", "u_res_bank", 1),
     "bw_em_pnr_host": ("bw_em", "u_em", "u_host", 1),
@@ -139,8 +140,8 @@ def main():
         files = [line for line in flist if line.endswith(f"/{design}.sv")]
         if design in WRAPPERS:
             parent, unit, instance, count = WRAPPERS[design]
-            if ("{}" in instance) != bool(index):
-                fail(f"{entry}: {design} {'needs an' if '{}' in instance else 'takes no'} index")
+            if ("{" in instance) != bool(index):
+                fail(f"{entry}: {design} {'needs an' if '{' in instance else 'takes no'} index")
         elif index:
             fail(f"{entry}: {design} has no index parameter")
         elif not files:
@@ -162,7 +163,7 @@ def main():
         copy = os.path.join(opts.out, f"{run}.v")
         with open(copy, "w") as handle:
             handle.write(renamed(text, design, run))
-        cells = pattern(f"{parent}$bw_top.{unit}") + "/" + pattern(instance.format(index))
+        cells = pattern(f"{parent}$bw_top.{unit}") + "/" + pattern(instance.format(*index.split("_")))
         read.append(f"read_verilog -lib {copy}")
         substitute.append(f"select -assert-count {count} {cells}")
         substitute.append(f"chtype -set {run} {cells}")

@@ -321,9 +321,9 @@ def rebuild(work, netlist, flist_path, macro_libs, out, cuts, groups, glue):
         # Laid-out instances retyped to the netlist, renamed after its run
         if design in WRAPPERS:
             _, _, instance, count = WRAPPERS[design]
-            if ("{}" in instance) != bool(index):
-                fail(f"{entry}: {design} {'needs an' if '{}' in instance else 'takes no'} index")
-            cells = pattern(f"{instance_prefix}.{instance.format(index)}")
+            if ("{" in instance) != bool(index):
+                fail(f"{entry}: {design} {'needs an' if '{' in instance else 'takes no'} index")
+            cells = pattern(f"{instance_prefix}.{instance.format(*index.split('_'))}")
         else:
             count = REPEATED.get(design, 1)
             cells = f"t:{design}$*"
