@@ -295,7 +295,7 @@ build have L = 1, so P(1) = 5 and P(2) = 6.
 ==========================  ============  ==============  ==========  ========
 Build                       LAT_ACL_WALK  LAT_ACL_BUCKET  T_ACL_DONE  ACL part
 ==========================  ============  ==============  ==========  ========
-MIN, DEFAULT                35            6               52          54
+MIN, DEFAULT                35            7               53          55
 MAX                         35            9               55          57
 MIN with BW_STAGE_TEST      39            8               58          60
 ==========================  ============  ==============  ==========  ========
@@ -310,6 +310,15 @@ leaf banks (104 macros) take one address stage and two read stages
 (L_L = 4), one read stage more than the rule gives, because the read
 through the mux across tile groups and SECDED does not meet the period in
 one cycle (same section).
+
+At BW_CFG_MIN and BW_CFG_DEFAULT the leaf banks (8 macros at BW_CFG_MIN, 26
+at BW_CFG_DEFAULT) have no read stage and take the correction register
+(L_L = 2), because their word and flags would otherwise leave the bank's
+layout straight from SECDED in the cycle of the macro read, a path that
+missed the period by 406 ps at BW_CFG_MIN (section 7 of the implementation
+document). The ACL result is then ready in the cycle of the ECMP result at
+BW_CFG_MIN and one cycle ahead of it at BW_CFG_DEFAULT, so the block latency
+does not change.
 
 3.2 Walk
 --------

@@ -392,9 +392,10 @@ says otherwise.
   (+81 ps) and the 65,536-row array of stages 1 to 3 fails by 468 ps from
   its last read register through the syndrome into its correction stage.
   The ACL branch alone
-  gives 54, 54 and 65 cycles (doc/acl.rst section 3.1), one over the
+  gives 55, 55 and 65 cycles (doc/acl.rst section 3.1), one over the
   target at BW_CFG_MAX since the leaf banks take a second read stage
-  there (64 before).
+  there (64 before). At BW_CFG_MIN and BW_CFG_DEFAULT the leaf banks take
+  the correction register (54 before).
   The cycles recovered are the profile and VRF reads during the parse, the
   LPM keyed one cycle before the other branches, the ECMP maximum tree at
   two levels a cycle, the decode of every trie walk word in the cycle in
@@ -455,14 +456,20 @@ says otherwise.
   synthesis (+0.75 ps), but hold repair left 1,239 endpoints failing, the
   worst by 343 ps at `rank_bits_o[21]`, its best figure, and it was stopped in the extra
   iterations of global routing after 48 minutes. Stage 1 with the budget met setup after clock tree synthesis (+2.4 ps), but hold repair stopped at -186 ps (`walk_o`) and detailed placement found no site for 747 of its 889 hold buffers. A stage needs a clock tree balanced with
-  the designs beside it, which a layout of one design cannot give. LPM
+  the designs beside it, which a layout of one design cannot give. The
+  budget is now one latency of 1,000 ps with at most 80 ps of skew between
+  neighbouring designs, a requirement on the top-level tree
+  (doc/implementation.rst section 2), and no stage has been laid out
+  against it. LPM
   stages 2 to 4 and the level-0 bank were not run. The EM host table
   passes in its second run. The EM flow choice bank is a missed layout after three runs: every net
   routed with no violation and setup met, but hold fails at the fast
   corner, by 16 ps in the second run and by 4.8 ps (-7.1 ps in all) in the
   third, its best figure, with hold repaired to a 40 ps margin, from the
   operation FIFO into the macro data inputs (doc/implementation.rst
-  sections 6 and 7).
+  sections 6 and 7). Its write data now leave a register with one copy
+  beside each macro column, with order and latency unchanged, and the bank
+  has not been laid out again.
   The ACL bucket bank (bw_acl_bucket_pnr_bank:0) is a missed layout after
   three attempts: with the stock macro placer, detailed placement found no
   site for three wire buffers that repair put over the macro cluster after
@@ -472,7 +479,9 @@ says otherwise.
   routing passed, but repair left -406 ps of setup slack over 462
   endpoints, the worst from a macro through the SECDED decode to `sbe_o`.
   That run was stopped in detailed routing to free the machine for the
-  final checks. The ACL walk level (bw_acl_walk_pnr_level:0) passed global routing
+  final checks. The leaf banks of BW_CFG_MIN and BW_CFG_DEFAULT now take the
+  correction register, one cycle of the ACL branch that the ECMP branch
+  covers, and the bank has not been laid out with it. The ACL walk level (bw_acl_walk_pnr_level:0) passed global routing
   in two runs. With 12 um channels at 40 percent its repair had -325 ps
   left into a macro's write data when it was stopped for the same reason,
   and with 30 um channels at 25 percent it had +97 ps and its router was
