@@ -57,7 +57,7 @@ UNITS = {
         "wrapper": "bw_lpm_pnr_glue",
         "parts": [
             # index STAGE_IPV6, in the order of the wrapper's parameters
-            (r"u_unit\.g_walk\[(?P<i1>\d+)\]\.g_stage\[(?P<i0>\d+)\]\.u_stage", "bw_lpm_pnr_node"),
+            (r"u_unit\.g_walk\[(?P<i1>\d+)\]\.u_walk\.g_stage\[(?P<i0>\d+)\]\.u_stage", "bw_lpm_pnr_node"),
             (r"u_unit\.u_l0_bank", "bw_lpm_pnr_l0_bank"),
             # the level-0 prefix bank has the rows and width of the walk bank
             (r"u_unit\.u_l0p_bank", "bw_lpm_pnr_l0_bank"),

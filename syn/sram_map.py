@@ -48,6 +48,9 @@ GROUPS = [
     ("bw_ecmp", "ECMP member", 50, 53),
     ("bw_lpm", "LPM_L0P", 54, 54),
     ("bw_lpm", "LPM prefix", 55, 69),
+    ("bw_lpm", "LPM IPv6 node 1-3", 70, 72),
+    ("bw_lpm", "LPM IPv6 prefix 1-3", 73, 75),
+    ("bw_acl_walk", "ACL descriptor", 76, 83),
 ]
 
 

@@ -44,7 +44,7 @@ ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)
 # netlist stands for.
 WRAPPERS = {
     "bw_hdr_parse_pnr_step": ("bw_hdr_parse", "u_hdr_parse", "g_step[{}].u_step", 1),
-    "bw_lpm_pnr_node": ("bw_lpm", "u_lpm", "g_walk[{1}].g_stage[{0}].u_stage", 1),
+    "bw_lpm_pnr_node": ("bw_lpm", "u_lpm", "g_walk[{1}].u_walk.g_stage[{0}].u_stage", 1),
     "bw_lpm_pnr_l0_bank": ("bw_lpm", "u_lpm", "u_l0_bank", 1),
     "bw_lpm_pnr_result_bank": ("bw_lpm", "u_lpm", "u_res_bank", 1),
     "bw_em_pnr_host": ("bw_em", "u_em", "u_host", 1),
