@@ -15,7 +15,8 @@ and the architecture alone. The review worked concrete cases through it
 mid-operation) and recomputed its budgets. A second reading of the
 architecture against the requirements found further cases. Findings 28
 and 29 came with the move of the walk's rank add beside the macro tiles of
-the walk arrays. Each finding that held is
+the walk arrays, and findings 30 to 33 with the family arrays of trie
+stages 1 to 3 and the shorter ACL level. Each finding that held is
 listed below with its severity, the fix now in the design and the test or
 run that covers it.
 
@@ -199,8 +200,7 @@ is a line of ``dv/tests.list``.
      - The stages of each bank are fixed at elaboration by its geometry and
        the unit latencies follow from them, so each build is one
        fixed-latency pipeline with its own latency.
-     - top_latency, top_latency_default, top_latency_max (fails: 68
-       cycles at BW_CFG_MAX against 64, a known failure of the README),
+     - top_latency, top_latency_default, top_latency_max,
        make lpm-stage (placed level-0 bank and LPM stage)
    * - 19
      - Holding every write after a commit until the previous version has
@@ -286,8 +286,7 @@ is a line of ``dv/tests.list``.
      - Low
      - The latency of every build is a function of the bank geometry in
        ``bw_pkg`` and is measured against 64 cycles at each build.
-     - top_latency, top_latency_default, top_latency_max (fails: 68
-       cycles at BW_CFG_MAX against 64, a known failure of the README)
+     - top_latency, top_latency_default, top_latency_max
    * - 28
      - With the rank add of a walk address done inside one macro tile of
        the next walk array, a child block that crosses a tile boundary
@@ -308,3 +307,49 @@ is a line of ``dv/tests.list``.
        not read.
      - top_ecc_trie_walk, top_ecc_trie_walk_max, top_ecc_trie,
        lpm_late_read_min, lpm_late_read_stage, lpm_late_read_max
+   * - 30
+     - The ACL hash row was a CRC with the node's seed as its initial
+       register, affine in seed and value, so two values that collide under
+       one seed collide under every seed. A structured value set (a block
+       of ports, the hosts of a subnet) whose collisions exceed its region
+       could not be placed by reseeding.
+     - High
+     - The row is a seeded non-linear mix of the field's CRC (ACL section
+       2.4), and the graph compilers of both testbenches try further seeds
+       until the values fit.
+     - acl_unit_hash_sets, acl_unit_rules4096, acl_unit_rules4096_seed2,
+       acl_unit_rules4096_seed3, acl_unit_rules4096_seed4; the new row on
+       random 4,096-rule sets: not checked (random rule sets build no hash
+       node)
+   * - 31
+     - Carrying only the node kind and field in the pointer leaves the seed,
+       base and mask in the node word, so the hash read still waits for it
+       and the maximum build stays at 65 cycles.
+     - Medium
+     - Every parameter of the row is in the level's descriptor table, which
+       the pointer indexes and which is read beside the node bank, so the
+       row is registered during the node read.
+     - top_latency, top_latency_default, top_latency_max (each also checks
+       the ACL branch alone against 64), make lpm-stage (the level loop
+       placed at BW_CFG_MAX)
+   * - 32
+     - Forming the row in the node word's arrival cycle either uses an
+       uncorrected word, so a single-bit error skips a deny rule, or puts
+       the whole node's SECDED, the mix and the add in one cycle.
+     - Medium
+     - The descriptor has SECDED of its own and is corrected before the
+       row is formed. An uncorrectable descriptor punts the header with the
+       ACL's code.
+     - top_acl_desc_flips, top_acl_desc_flips_max, acl_unit_directed,
+       acl_unit_hash_sets, top_ecc_all_banks, top_ecc_all_banks_max
+   * - 33
+     - The last walk level of each family (IPv4 stage 3, stage 15) has no
+       children, so its walk array would be written, scrubbed and read
+       without steering anything.
+     - Medium
+     - Those two walk arrays exist in no build. The decode before each of
+       them addresses only the stage's prefix array, and commands that
+       name them are refused.
+     - lpm_sizing_max, lpm_mixed_max, top_family_interleave_max,
+       update_unit_seed1, make capacity (the full-load trie run at
+       BW_CFG_MAX)
