@@ -47,6 +47,25 @@ module tb_model_check;
     endcase
   endfunction
 
+  // Hash node: descriptor at {version, desc}, entry at the mixed row, miss
+  // child child[0] (ACL section 2.4)
+  function automatic bw_acl_ptr_t hash_child(bw_builder b, bit version, int level, bw_acl_ptr_t ptr,
+                                             bw_acl_node_t node, bw_acl_key_t k);
+    bw_acl_desc_t desc;
+    bw_acl_hash_t entry;
+    bit [127:0]   value;
+    bit           valid;
+    if (!ptr.hash) return node.child[0];
+    desc = bw_acl_desc_t'(b.stored(int'(bk_acl_desc(level)),
+                                   (int'(version) << BW_CFG_BUILD.acl_desc_aw) | int'(ptr.desc)));
+    if (int'(desc.field) >= ACL_FIELDS) return node.child[0];
+    value = field_value(k, int'(desc.field), valid);
+    if (!valid) return node.child[0];
+    entry = bw_acl_hash_t'(b.stored(int'(bk_acl_hash(level)), bw_builder::acl_hash_row(desc, value)));
+    if (entry.valid && entry.owner == PTR_W'(ptr.idx) && entry.value == value) return entry.child;
+    return node.child[0];
+  endfunction
+
   function automatic int acl_walk(bw_builder b, bit version, int table_id, bw_acl_key_t k);
     bw_acl_ptr_t  ptr;
     bw_acl_node_t node;
@@ -56,6 +75,10 @@ module tb_model_check;
     ptr = bw_acl_ptr_t'(b.stored(BK_ACL_ROOT, int'({version, 4'(table_id)})));
     for (int level = 0; level < ACL_LEVELS && ptr.valid && !ptr.leaf; level++) begin
       node = bw_acl_node_t'(b.stored(int'(bk_acl_node(level)), int'(ptr.idx)));
+      if (int'(node.kind) == NODE_HASH) begin
+        ptr = hash_child(b, version, level, ptr, node, k);
+        continue;
+      end
       index = int'(node.kind) == NODE_QUAD ? 2 * int'(pred_eval(node.pred0, k)) + int'(pred_eval(node.pred1, k))
                                            : int'(pred_eval(node.pred0, k));
       ptr = node.child[index];
