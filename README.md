@@ -42,7 +42,7 @@ branches. The ACL walk reads its root word beside the parse result, so its
 first cycles overlap the 2 of the key build. A large table bank adds access
 stages, so the LPM, ACL and ECMP take more cycles in the larger builds. The
 latency from header acceptance to result without backpressure is 55 cycles
-at BW_CFG_MIN, 57 at BW_CFG_DEFAULT and 68 at BW_CFG_MAX.
+at BW_CFG_MIN, 56 at BW_CFG_DEFAULT and 59 at BW_CFG_MAX.
 
 ## Features
 
@@ -312,7 +312,7 @@ says otherwise.
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
-| Latency, acceptance to result, no backpressure | at most 64 cycles at every build | 55 at BW_CFG_MIN, 57 at BW_CFG_DEFAULT, 68 at BW_CFG_MAX (missed, see the known issues) | `make test` (top_latency, top_latency_default, top_latency_max) |
+| Latency, acceptance to result, no backpressure | at most 64 cycles at every build | 55 at BW_CFG_MIN, 56 at BW_CFG_DEFAULT, 59 at BW_CFG_MAX; the ACL branch alone 55, 55 and 57; the LPM 36, 36 and 38 | `make test` (top_latency, top_latency_default, top_latency_max) |
 | Admission ratio, 20,000 headers offered every cycle, writes offered at one per 16 cycles with commits, scrubber on (cycles counted from the first to the last admission) | at least 15/16 (0.9375) | 0.9375 (20,000 headers in 21,333 cycles), 8 commits, at BW_CFG_MAX 0.9375 with 13 commits | `make test` (top_throughput, top_throughput_max) |
 | Table writes executed during that run | at least one per 16 cycles of the window, less one | 1,333 in 21,336 cycles (1,332 needed), at BW_CFG_MAX 1,333, with a commit every 15 writes 1,333 and 138 commits | `make test` (top_throughput, top_throughput_max, top_throughput_commits) |
 | Scrubber walk during that run, read from SCRUB_POS | every word whose bound fits in the window less an allowance for the commands of the window, less one word, at R(b) + 18 cycles per clean word and R(b) + 34 per repaired word, R(b) being the scrub read return of bank b, and no position held longer than its stay bound plus the allowance of the commands around it (doc/ecc.rst section 4.3, doc/verification.rst section 5) | 665 words in 21,328 cycles (553 needed) and a longest stay of 23 cycles (limit 46) with a commit every 15 writes, 150 words (88 needed) and 2,534 cycles (limit 2,745) with trie rebuilds, at BW_CFG_MAX 272 words (193 needed) and 4,100 cycles (limit 4,394) | `make test` (top_throughput_commits, top_throughput, top_throughput_max) |
@@ -364,52 +364,20 @@ says otherwise.
   each slot carries one of those writes and the scrubber waits. In
   top_throughput_max a trie rebuild held it on one level-0 word for 4,100
   cycles, within the allowance of the test for those writes.
-- Missed target: the 64-cycle latency at BW_CFG_MAX, 68 cycles, measured
-  by top_latency_max, which fails and is listed in
-  `dv/known_failures.list`. BW_CFG_MIN (55 cycles) and BW_CFG_DEFAULT (57)
-  meet it. Each trie level keeps its walk and prefix words in two
-  arrays, only the walk words are on the serial chain, and the best match
-  follows the walk by a lag of the build (doc/lpm.rst sections 1 and 4).
-  The trie arrays take the stages of the walk loops placed alone at
-  BW_CFG_MAX (`make walk-place`, doc/implementation.rst section 6.1.6):
-  each level decodes its walk word in the cycle it leaves the bank, the
-  rank add sits beside each tile group after the address stage, and the
-  walk enable no longer waits for the uncorrectable flag. The LPM takes 47
-  cycles at BW_CFG_MAX (54 before): 3 for level 0, 5 for each of stages 1
-  to 3 and 2 for each of stages 4 to 15, then the lag of 2 and the result
-  read. The deep loop placed in this form, with the child bit taken from
-  the raw bitmap and its syndrome, meets at 2 cycles (+67 ps). The LPM
-  stage RTL takes the child bit from the corrected word, which gives the
-  same bit but not the placed structure, and the unit has not been placed
-  in this form. The same loop at stages 1 to 3 fails at 3 and 4 cycles
-  (-870 and -918 ps) into the macro addresses, because the rank add of a
-  group drives 72 macros across the die, so those stages keep 5 cycles
-  (+139 ps without the local add). This is the second attempt at the
-  latency after the split into walk and prefix words (75 cycles), and
-  the miss stands at 68. The prefix arrays take one read stage more than
-  the rule of doc/implementation.rst section 6.1.4 gave them. Placed alone
-  with it (`make bank-place`, section 6.1.6.2), the 16,384-row array meets
-  (+81 ps) and the 65,536-row array of stages 1 to 3 fails by 468 ps from
-  its last read register through the syndrome into its correction stage.
-  The ACL branch alone
-  gives 55, 55 and 65 cycles (doc/acl.rst section 3.1), one over the
-  target at BW_CFG_MAX since the leaf banks take a second read stage
-  there (64 before). At BW_CFG_MIN and BW_CFG_DEFAULT the leaf banks take
-  the correction register (54 before).
-  The cycles recovered are the profile and VRF reads during the parse, the
-  LPM keyed one cycle before the other branches, the ECMP maximum tree at
-  two levels a cycle, the decode of every trie walk word in the cycle in
-  which it leaves its bank, and route selection
-  settled a cycle ahead except for the LPM hit, so that ECMP reads its
-  member banks in the cycle of the LPM result. On the ACL branch the
-  root word is read beside the parse result, two cycles before the keys. After this second attempt
-  the remaining options change the timing closure or the trie: reading
-  level 0 from the key select of the key build (one cycle, left out
-  because the select would then share a cycle with the address
-  distribution to the tile groups of a 256-macro bank, which no placed run
-  covers) and a trie with fewer levels at the larger builds. Fewer stages
-  are not open either: the banks placed with their stages still fail on
-  three sizes (the next entry). The miss is listed after two attempts.
+- The 64-cycle latency is now met at every build: 55 cycles at
+  BW_CFG_MIN, 56 at BW_CFG_DEFAULT and 59 at BW_CFG_MAX (top_latency,
+  top_latency_default, top_latency_max, which work out the expected figure
+  from the stage rules and the unit formulas of the specification). Trie
+  stages 1 to 3 keep an IPv4 and an IPv6 array each, and two walks run side
+  by side (doc/lpm.rst), so an IPv6 lookup walks arrays of the deep
+  geometry at two cycles a level and the LPM takes 38 cycles at BW_CFG_MAX
+  (47 before). The ACL level reads the hash descriptor beside its node word
+  (doc/acl.rst), and the ACL branch alone takes at most 57 cycles. Three
+  parts of this rest on figures that no placement of the RTL's own form
+  has given yet, each listed below: the IPv4 prefix arrays of 65,536 rows
+  with three read stages, the deep walk loop with the child bit taken from
+  the corrected word, and the ACL level loop with the descriptor read and
+  the mix in the cycle before the hash read.
 - bank_prove and bank_cover_short of `make formal` meet their 300-second
   limit alone (17 and 23 s) but bank_cover_short passed that limit beside
   other builds on a loaded machine. The builds that
