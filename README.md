@@ -597,8 +597,9 @@ says otherwise.
   generate range or a constant table), which `make mutants` now checks
   before it runs the test. M34 left when the scrubber's own table of bank
   depths, which held its line, gave way to `bank_op_depth` of the package.
-  Of the rows drawn to replace them (M31, M32, M34,
-  M35, M36, M37), M32 widens a zero pad beyond the register it feeds, so it
+  M20 left when the hash read of the ACL level moved into the descriptor
+  pipeline and its line changed. Of the rows drawn to replace them (M31,
+  M32, M34, M35, M36, M37, M38), M32 widens a zero pad beyond the register it feeds, so it
   cannot change any signal. `make mutants` runs the proofs of M32 and M18 in
   place of their tests. M18 is proved at BW_CFG_MIN, BW_CFG_DEFAULT and
   BW_CFG_MAX under the invariant that the scrub walk stands on a bank of the
