@@ -1121,7 +1121,9 @@ package bw_pkg;
     end else if (is_lpm_walk_bank(bank)) begin
       st = lpm_node_walk_stages(macros);
     end else if (macros >= 256) begin
-      st = '{addr: 2'd1, read: 2'd2, ecc: 1'b1};
+      // The last read register reaches the syndrome of the 288-macro prefix
+      // array 468 ps late, so a third read stage takes that wire.
+      st = '{addr: 2'd1, read: 2'd3, ecc: 1'b1};
     end else if (macros >= 48 || tiles >= 64) begin
       st.read = 2'd1;
     end
