@@ -364,7 +364,9 @@ bank-place: flow-check
 # checks. WALK_PLACE_LOOPS lists folder:level:cycles entries, the level 0, 1
 # (node stages 1 to 3) or 4 (stages 4 to 15) and 2 to 5 cycles a level, and
 # folder:level:cycles:1 builds a node loop of 2 to 4 cycles with the rank add
-# beside each tile group (doc/implementation.rst section 6.1.6).
+# beside each tile group (doc/implementation.rst section 6.1.6), which takes
+# the child bit from the raw bitmap and its syndrome, or from the corrected
+# word as bw_lpm_stage does with folder:level:cycles:1:0.
 WALK_PLACE_DESIGN      := bw_lpm_pnr_walk
 WALK_PLACE_CONFIG      ?= BW_CFG_MAX
 WALK_PLACE_LOOPS       ?= walk_deep2:4:2 walk_deep2_local:4:2:1 walk_node1_3:1:3 walk_level0_3:0:3
@@ -376,14 +378,15 @@ WALK_PLACE_WORK        := $(CURDIR)/$(BUILD)/walk_place/$(shell echo $(WALK_PLAC
 walk-place: flow-check
 	@case "$(WALK_PLACE_REPAIR)" in 0|1) ;; *) echo "WALK_PLACE_REPAIR must be 0 or 1"; exit 1 ;; esac
 	@for entry in $(WALK_PLACE_LOOPS); do \
-	  case $$entry in [a-z]*:[014]:[2-5]|[a-z]*:[014]:[2-5]:0|[a-z]*:[14]:[2-4]:1) ;; *) echo "walk-place: $$entry is not folder:level:cycles[:local]"; exit 1 ;; esac; \
+	  case $$entry in [a-z]*:[014]:[2-5]|[a-z]*:[014]:[2-5]:0|[a-z]*:[14]:[2-4]:1|[a-z]*:[14]:[2-4]:1:[01]) ;; *) echo "walk-place: $$entry is not folder:level:cycles[:local[:raw]]"; exit 1 ;; esac; \
 	done
 	@status=0; design=$(WALK_PLACE_DESIGN); for entry in $(WALK_PLACE_LOOPS); do \
-	  set -- $$(echo $$entry | tr : ' '); name=$$1; level=$$2; cycles=$$3; local=$${4:-0}; \
+	  set -- $$(echo $$entry | tr : ' '); name=$$1; level=$$2; cycles=$$3; local=$${4:-0}; raw=$${5:-1}; \
 	  case $$local in 1) variant=", rank add beside each tile group" ;; *) variant= ;; esac; \
+	  case $$raw in 0) variant="$$variant, child bit from the corrected word" ;; esac; \
 	  work=$(WALK_PLACE_WORK)/$$name; \
 	  logs=$$work/logs/asap7/$$design/base; \
-	  flow="$(FLOW) WORK_HOME=$$work BW_CONFIG=$(WALK_PLACE_CONFIG) DESIGN_NAME=$$design BW_WALK_LEVEL=$$level BW_WALK_CYCLES=$$cycles BW_WALK_LOCAL=$$local NUM_CORES=$(WALK_PLACE_CORES)"; \
+	  flow="$(FLOW) WORK_HOME=$$work BW_CONFIG=$(WALK_PLACE_CONFIG) DESIGN_NAME=$$design BW_WALK_LEVEL=$$level BW_WALK_CYCLES=$$cycles BW_WALK_LOCAL=$$local BW_WALK_RAW_CHILD=$$raw NUM_CORES=$(WALK_PLACE_CORES)"; \
 	  mkdir -p $$work; \
 	  rm -f $$work/walk_place.txt $$logs/bw_placed_time.log $$work/reports/asap7/$$design/base/bw_placed.rpt*; \
 	  set -- $$($$flow print-BW_MACRO_CHANNEL print-BW_MACRO_GAP print-MACRO_PLACE_HALO | sed 's/^[^:]*: //'); \

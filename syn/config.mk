@@ -474,16 +474,19 @@ endif
 # bw_lpm_pnr_walk holds the walk array of one trie level with the decode that
 # addresses it again, in BW_WALK_CYCLES (2 to 5) cycles a level. BW_WALK_LEVEL is 0
 # for the level-0 geometry, 1 for node stages 1 to 3 and 4 for stages 4 to
-# 15, and BW_WALK_LOCAL=1 moves the rank add beside each tile group. The
-# settings and the floorplan rule are those of bw_bank_pnr.
+# 15, and BW_WALK_LOCAL=1 moves the rank add beside each tile group, where
+# BW_WALK_RAW_CHILD=0 takes the child bit from the corrected word instead of
+# the raw bitmap and its syndrome. The settings and the floorplan rule are
+# those of bw_bank_pnr.
 ifeq ($(DESIGN_NAME),bw_lpm_pnr_walk)
 ifeq ($(and $(BW_WALK_LEVEL),$(BW_WALK_CYCLES)),)
 $(error bw_lpm_pnr_walk needs BW_WALK_LEVEL and BW_WALK_CYCLES)
 endif
 BW_WALK_LOCAL ?= 0
+BW_WALK_RAW_CHILD ?= 1
 export VERILOG_FILES         += $(BW_ROOT)/syn/lpm/bw_lpm_pnr_walk.sv
 export VERILOG_TOP_PARAMS    += LEVEL $(BW_WALK_LEVEL) CYCLES $(BW_WALK_CYCLES) \
-                                LOCAL_RANK $(BW_WALK_LOCAL)
+                                LOCAL_RANK $(BW_WALK_LOCAL) RAW_CHILD $(BW_WALK_RAW_CHILD)
 # The loop is a few thousand gates, so ABC maps it with its speed script. The
 # area script, kept for the large LPM designs, left 47 gates, most of them of
 # single drive, on the worst path of the first deep loop run.

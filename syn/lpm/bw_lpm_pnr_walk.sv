@@ -7,6 +7,7 @@ module bw_lpm_pnr_walk #(
     parameter  int              LEVEL      = 4,
     parameter  int              CYCLES     = 2,
     parameter  bit              LOCAL_RANK = 1'b0,
+    parameter  bit              RAW_CHILD  = 1'b1,
     localparam int              BANK       = int'(bw_pkg::BK_LPM_L0) + LEVEL,
     localparam int              DEPTH      = bw_pkg::bank_ram_rows(CFG, BANK),
     localparam int              AW         = $clog2(DEPTH),
@@ -286,30 +287,36 @@ module bw_lpm_pnr_walk #(
 
     assign node = node_walk_t'(word);
 
-    // The child bit is taken from the raw bitmap and flipped where the
-    // syndrome names it, so that it skips the correction of the whole word.
-    // The syndrome of bit v is looked up a cycle ahead with the key selects.
-    localparam int EXT_LOW = DATA_W - CHUNKS * CHUNK;
-    localparam logic [CHUNKS*CHUNK-1:0][SYNDROME_W-1:0] EXT_SYNDROME = ext_syndromes();
+    if (RAW_CHILD) begin : g_raw_child
+      // The child bit is taken from the raw bitmap and flipped where the
+      // syndrome names it, so that it skips the correction of the whole
+      // word. The syndrome of bit v is looked up a cycle ahead with the key
+      // selects.
+      localparam int EXT_LOW = DATA_W - CHUNKS * CHUNK;
+      localparam logic [CHUNKS*CHUNK-1:0][SYNDROME_W-1:0] EXT_SYNDROME = ext_syndromes();
 
-    logic [SYNDROME_W-1:0] ext_syndrome_dec;
-    logic [SYNDROME_W-1:0] syndrome;
-    logic                  parity_error;
-    logic                  child_raw;
+      logic [SYNDROME_W-1:0] ext_syndrome_dec;
+      logic [SYNDROME_W-1:0] syndrome;
+      logic                  parity_error;
+      logic                  child_raw;
 
-    always_ff @(posedge clk) begin
-      ext_syndrome_dec <= EXT_SYNDROME[stride_q];
+      always_ff @(posedge clk) begin
+        ext_syndrome_dec <= EXT_SYNDROME[stride_q];
+      end
+
+      for (genvar j = 0; j < SYNDROME_W; j++) begin : g_syndrome
+        localparam logic [DATA_W-1:0] COVER = check_cover(j);
+
+        assign syndrome[j] = rcode[DATA_W+j] ^ (^(rcode[DATA_W-1:0] & COVER));
+      end
+
+      assign parity_error = ^rcode;
+      assign child_raw    = |(rcode[EXT_LOW+:CHUNKS*CHUNK] & ext_pos_dec);
+      assign child        = child_raw ^ (parity_error && syndrome == ext_syndrome_dec);
+    end else begin : g_corrected_child
+      // corrected word, as bw_lpm_stage takes it
+      assign child = |(node.ext_bmp & ext_pos_dec);
     end
-
-    for (genvar j = 0; j < SYNDROME_W; j++) begin : g_syndrome
-      localparam logic [DATA_W-1:0] COVER = check_cover(j);
-
-      assign syndrome[j] = rcode[DATA_W+j] ^ (^(rcode[DATA_W-1:0] & COVER));
-    end
-
-    assign parity_error = ^rcode;
-    assign child_raw    = |(rcode[EXT_LOW+:CHUNKS*CHUNK] & ext_pos_dec);
-    assign child        = child_raw ^ (parity_error && syndrome == ext_syndrome_dec);
 
     // The uncorrectable flag stops the walk one level late, so that it stays
     // off the group enables. The level after a bad word is still read at the
@@ -479,6 +486,10 @@ module bw_lpm_pnr_walk #(
 
   if (CYCLES < 2 || CYCLES > 5) begin : g_bad_cycles
     $error("bw_lpm_pnr_walk: %0d cycles a level, only 2 to 5 are built", CYCLES);
+  end
+
+  if (!RAW_CHILD && !LOCAL_RANK) begin : g_bad_child
+    $error("bw_lpm_pnr_walk: only the local rank add has a choice of child bit");
   end
 
   if (LOCAL_RANK && !LOCAL_OK) begin : g_bad_local
