@@ -284,7 +284,9 @@ boundary-delays:
 # LPM_STAGE_REPAIR_ARGS) and times the design again. Detailed placement,
 # which only legalizes, is left out to save its run time. The flow steps
 # resume from their last result, and syn/report.py checks every report and
-# log of the run (syn/config.mk, doc/implementation.rst section 6.1).
+# log of the run (syn/config.mk, doc/implementation.rst section 6.1). The
+# ACL level loop bw_acl_pnr_loop runs through the same steps with
+# LPM_STAGE_DESIGNS=bw_acl_pnr_loop.
 LPM_STAGE_CONFIG      ?= BW_CFG_MAX
 LPM_STAGE_DESIGNS     ?= bw_lpm_pnr_stage bw_lpm_pnr_l0
 LPM_STAGE_CORES       ?= 4
@@ -298,7 +300,7 @@ lpm-stage: flow-check
 	  work=$(LPM_STAGE_WORK)/$$design; \
 	  logs=$$work/logs/asap7/$$design/base; \
 	  flow="$(FLOW) WORK_HOME=$$work BW_CONFIG=$(LPM_STAGE_CONFIG) DESIGN_NAME=$$design NUM_CORES=$(LPM_STAGE_CORES)"; \
-	  case $$design in bw_lpm_pnr_l0) optional=result ;; *) optional= ;; esac; \
+	  case $$design in bw_lpm_pnr_l0|bw_acl_pnr_loop) optional=result ;; *) optional= ;; esac; \
 	  rm -f $$work/lpm_stage.txt $$logs/bw_placed_time.log $$work/reports/asap7/$$design/base/bw_placed.rpt*; \
 	  $$flow $$work/results/asap7/$$design/base/3_4_place_resized.odb \
 	  && $(SYNTH_TIME) -o $$logs/bw_placed_time.log \

@@ -515,3 +515,26 @@ export BW_MACRO_BLOCK = $(word 1,$(BW_WALK_PLAN))
 export CORE_AREA      = $(wordlist 2,5,$(BW_WALK_PLAN))
 export DIE_AREA       = $(wordlist 6,9,$(BW_WALK_PLAN))
 endif
+
+# -----------------------------------------------------------------------------
+# ACL level loop placed alone (make lpm-stage)
+# -----------------------------------------------------------------------------
+
+# bw_acl_pnr_loop holds one ACL level whose child select addresses the level
+# again, between input and output registers. It is synthesized with the
+# settings of bw_acl_walk, its banks are placed in rows as in the layout of
+# bw_acl_walk_pnr_level, and the placement settings are those of the LPM
+# designs above.
+ifeq ($(DESIGN_NAME),bw_acl_pnr_loop)
+export VERILOG_FILES         += $(BW_ROOT)/syn/acl/bw_acl_pnr_loop.sv
+export ABC_AREA               = 1
+export MACRO_PLACEMENT_TCL    = $(BW_ROOT)/syn/macro_row.tcl
+export BW_MACRO_CHANNEL       = 30
+export CORE_UTILIZATION       = 25
+export REMOVE_ABC_BUFFERS     = 1
+export GPL_ROUTABILITY_DRIVEN = 0
+export PDN_TCL                = $(BW_ROOT)/syn/pdn_rails.tcl
+export GLOBAL_PLACEMENT_ARGS  = -bin_grid_count 256
+export GPL_TIMING_DRIVEN      = 0
+export SKIP_REPORT_METRICS    = 1
+endif
