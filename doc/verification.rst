@@ -186,7 +186,18 @@ the builder last wrote there.
 Each ACL table becomes a decision tree of binary and quaternary nodes over
 prefix, range and exact predicates, with rules replicated where they span
 both sides and leaves of up to eight rules. Identical leaves and nodes of
-one level are merged. Hash nodes are not generated. EM entries are placed
+one level are merged. A set in which at least four values of one field are
+pinned by exact constraints, and fewer rules leave that field loose than
+pin it, becomes a hash node on the field with the fewest loose rules. The
+node gets a region of twice as many hash rows as values, rounded up to a
+power of two, and up to 64 random seeds are tried until every value has a
+row of its own. Values that still collide stay out of the table and their
+rules join the loose ones on child 0. Unused rows of the region are written
+empty, so that no entry left there by an earlier node can hit. A hash node
+takes the lowest descriptor index of its level that no other graph of the
+version being built uses. When every index is taken, the set is split as
+any other. The descriptors of every graph of a version are written to
+{version, index} of the descriptor banks ahead of the roots. EM entries are placed
 in a free way of either choice bucket or in the stash and carry live bits.
 An entry used by the current version is never rewritten except for its
 other live bit. ECMP member words, VRF words, ACL roots and profiles are
@@ -306,23 +317,49 @@ top_stage_write_between_lookups        MIN      With ``BW_STAGE_TEST``, a write 
                                                 to back. The header before the slot sees
                                                 the old word and the header after it the
                                                 new one
-top_readback_mixed_max                 MAX      Reads of 18 banks (four of them trie         20
+top_readback_mixed_max                 MAX      Reads of 21 banks (six of them trie          20
                                                 prefix arrays) with different access
                                                 cycles, queued back to back and
                                                 alternating, under traffic. Records come
                                                 back in command order with the words
                                                 written
-top_readback_trie                      MIN      Reads of both arrays of every trie level     20
-top_readback_trie_max                  MAX      at rows that hold a node or a level-0
+top_readback_trie                      MIN      Reads of every walk and prefix array of      20, 33
+top_readback_trie_max                  MAX      the trie, both families in stages 1 to 3,
+                                                at rows that hold a node or a level-0
                                                 row, the walk word and the prefix word of
                                                 a row back to back, and of the result
                                                 array, under traffic, checked as in
-                                                top_readback_mixed_max
-top_latency                            MIN      Acceptance to ``m_res_tvalid`` at most 64    18
+                                                top_readback_mixed_max. Fails when an
+                                                array is not read or a left-out walk
+                                                array is
+top_family_interleave                  MIN      IPv4 and IPv6 headers alternating on         33
+top_family_interleave_max              MAX      every admitted slot, against the
+                                                reference, while six versions that
+                                                rebuild tries of both families are
+                                                written and committed between them.
+                                                Fails when a stage 1 to 3 array of
+                                                either family is not written under
+                                                traffic or a family has no LPM route
+top_family_commit                      MIN      Five commits, each landing while headers     33
+                                                of both families are in their walks, old
+                                                and new versions giving some of those
+                                                headers different routes in each
+                                                family, every result against the version
+                                                it carries
+top_latency                            MIN      Acceptance to ``m_res_tvalid`` at most 64    18, 31
 top_latency_default                    DEFAULT  cycles, isolated and back to back, the
 top_latency_max                        MAX      same for every header and equal to the
-                                                build's latency given in
-                                                ``+expect_latency``
+                                                build's latency by the formulas of the
+                                                LPM and ECMP specifications from the
+                                                stage rules and bank geometry, the
+                                                later of the route path and the ACL
+                                                branch. The route path and the ACL
+                                                branch are each reported and at most
+                                                64, the ACL branch from T_KEY and the
+                                                bank latencies by the formula of ACL
+                                                section 3.1, and LAT_LPM, LAT_ECMP and
+                                                the ACL branch of ``bw_pkg`` equal the
+                                                formulas
 top_throughput                         MIN      20,000 headers offered every cycle, one      5, 6
 top_throughput_max                     MAX      table write offered per 16 cycles with
 top_throughput_commits                 MIN      commits in between and the scrubber on,
@@ -408,7 +445,12 @@ top_ecc_trie_walk                      MIN      A double-bit flip in the walk wo
                                                 result word none
 top_ecc_all_banks                      MIN      Single and double flips in every bank
 top_ecc_all_banks_max                  MAX      kind and in the walk and prefix arrays of
-                                                every trie level, one header at a time
+                                                every trie level, those of both families
+                                                in stages 1 to 3 included and the
+                                                left-out walk arrays never read or
+                                                counted, and in the hash descriptor of
+                                                every ACL level (ACL table 15 has a hash
+                                                node on each), one header at a time
                                                 and under traffic, results, per-bank
                                                 counts, log rules and ECC interrupt
                                                 causes against the model, log
@@ -431,6 +473,31 @@ top_ecc_log_order_max                  MAX      As top_ecc_log_order, and a sing
                                                 word in member stage 0 beside a
                                                 double-bit word in stage 1 of one group
                                                 (BW_CFG_MIN has one member stage)
+top_acl_desc_flips                     MIN      The tables of top_ecc_all_banks, whose       32
+top_acl_desc_flips_max                 MAX      ACL table 15 has a hash node on each of
+                                                levels 0 to 7, and a table whose hash
+                                                node lies under a binary or quaternary
+                                                node. Under traffic on the hash paths,
+                                                every code bit of the descriptor of each
+                                                level flipped alone and restored, then
+                                                pairs of bits. The same for the root that
+                                                names the level-0 hash node, hash entries
+                                                and node words that name a hash node, and
+                                                random flips in the descriptor banks.
+                                                Single flips leave every result as the
+                                                model gives it, pairs punt with the bank
+                                                of the model, and counts and log entries
+                                                follow the model (``_max``: 16 bits of a
+                                                word at random and four pairs)
+top_acl_hash_commit                    MIN      Two ACL tables with a hash node on every
+top_acl_hash_commit_max                MAX      level, four commits each building one of
+                                                them again with new values, rows, seeds
+                                                and descriptor indexes while headers on
+                                                both hash paths flow without a pause
+top_readback_acl                       MIN      Every descriptor row of both versions
+top_readback_acl_max                   MAX      written by the builder, with hash entries
+                                                and node words of the same levels, read
+                                                through the command port under traffic
 top_cmd_errors                         MIN      SLVERR for bad size, burst, window and
                                                 strobes, and malformed commands dropped
                                                 with no side effect
@@ -672,7 +739,7 @@ lpm_split_write_min        MIN      Version 1 written under lookups of version  
                                     between them, then both versions looked up
 lpm_split_write_stage      MIN      As lpm_split_write_min with the stage test   2
                                     banks
-lpm_readback_min           MIN      Every written word of the 33 banks read      20
+lpm_readback_min           MIN      Every written word of the 37 banks read      20
                                     back under lookups, each return checked at
                                     the access cycle of its bank
 lpm_readback_stage         MIN      As lpm_readback_min with the stage test      20
@@ -694,6 +761,14 @@ lpm_late_read_min          MIN      A walk word on the path of a key written    
 lpm_late_read_stage        MIN      As lpm_late_read_min with the stage test     29
                                     banks
 lpm_late_read_max          MAX      As lpm_late_read_min at the largest depths   29
+lpm_mixed_min              MIN      IPv4 and IPv6 headers alternating in every   33
+                                    slot without an operation, while
+                                    maintenance slots write the stage 1 to 3
+                                    arrays of both families
+lpm_mixed_stage            MIN      As lpm_mixed_min with the stage test banks   33
+lpm_mixed_max              MAX      As lpm_mixed_min at the largest depths       33
+lpm_flight_min             MIN      As lpm_flight_max, then commits while both   33
+                                    walks are in flight
 lpm_sizing_max             none     The testbench trie builder alone, sizing
                                     the BW_CFG_MAX table of the LPM unit,
                                     section 9
@@ -787,9 +862,10 @@ ecc_unit_scrub             own      The scrubber against banks that answer
                                     the pass count, SCRUB_FIXED pulses, no read
                                     while disabled, eight passes
 ecc_unit_log               own      Error log and counters against a reference
-                                    log. Three directed order cases
+                                    log. Four directed order cases
                                     (uncorrectable source first, kind part of
-                                    the remembered word), the repeat filter,
+                                    the remembered word, a descriptor bank and
+                                    IPv6 trie arrays), the repeat filter,
                                     overflow and the pops that clear it, 20,000
                                     cycles of random events and 90,000 cycles
                                     of events on one bank. Log level and head,
@@ -801,9 +877,10 @@ ecc_unit_position          own      SCRUB_POS written at 40 words, the last of
                                     outstanding, taken after that read. The
                                     next read and the position must name the
                                     written word. An address past the end of
-                                    the last bank, the lowest absent bank,
-                                    bank numbers 70 and 72 and BK_NONE restart
-                                    the walk at the first word
+                                    the last bank, every absent bank (the walk
+                                    arrays 5 and 17 among them), bank number
+                                    84 and BK_NONE restart the walk at the
+                                    first word
 ecc_unit_all_seed2         own      The initialization, scrubber, log and
                                     position checks in one run on seed 2
 csr_stats_unit             DEFAULT  bw_csr_stats through its AXI4-Lite port.     10
@@ -864,6 +941,11 @@ tbl_bank_stages_all        none     As tbl_bank_stages_a1 with two address
 tbl_bank_stages_all_cols4  none     As tbl_bank_stages_all with the four
                                     columns of tbl_bank_unit_cols4 and its
                                     directed lookups
+tbl_bank_stages_a2_r2      none     As tbl_bank_stages_a1 with two address
+                                    stages and two read stages (bank 74, the
+                                    IPv6 prefix array of trie stage 2)
+tbl_bank_stages_desc       none     As tbl_bank_stages_a1 on bank 77, the hash
+                                    descriptor bank of ACL level 1
 tbl_bank_rank              none     As tbl_bank_unit in the rank build
                                     (BW_RANK_TEST, 8-bit count and 32 rank
                                     bits) on 2,600 rows, two tiles of the
@@ -896,6 +978,8 @@ tbl_bank_rank_stages       none     As tbl_bank_rank with two address stages,
                                     (bank 126)
 tbl_bank_rank_stages_c4    none     As tbl_bank_rank_stages with the four
                                     columns of tbl_bank_rank_cols4
+tbl_bank_rank_stages_v6    none     As tbl_bank_rank with two address stages
+                                    and two read stages (bank 74)
 tbl_bank_rank_macros_st    none     As tbl_bank_rank_stages in the macro build
 fifo_unit_flops            none     bw_fifo of 8 words of 32 bits, held in
                                     flops, against a queue. 200,000 cycles with
