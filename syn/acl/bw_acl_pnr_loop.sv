@@ -75,14 +75,13 @@ module bw_acl_pnr_loop #(
   // ===========================================================================
 
   // The child select of the level addresses the level again, which stands in
-  // for level k addressing level k + 1 of the same geometry.
+  // for level k addressing level k + 1 of the same geometry. The slot, key and
+  // error come from registers, as from the level before, so only the pointer
+  // is fed back and the start select drives no more than its bits.
   bw_slot_t                 slot_next;
   bw_acl_key_t              key_next;
   bw_err_t                  err_next;
   bw_acl_ptr_t              ptr_next;
-  bw_slot_t                 slot_in;
-  bw_acl_key_t              key_in;
-  bw_err_t                  err_in;
   bw_acl_ptr_t              ptr_in;
   logic                     node_done;
   logic                     hash_done;
@@ -98,10 +97,7 @@ module bw_acl_pnr_loop #(
   logic                     desc_dbe;
   logic        [ADDR_W-1:0] desc_err_addr;
 
-  assign slot_in = go_q ? slot_q : slot_next;
-  assign key_in  = go_q ? key_q : key_next;
-  assign err_in  = go_q ? err_q : err_next;
-  assign ptr_in  = go_q ? ptr_q : ptr_next;
+  assign ptr_in = go_q ? ptr_q : ptr_next;
 
   bw_acl_level #(
       .CFG     (CFG),
@@ -126,9 +122,9 @@ module bw_acl_pnr_loop #(
       .desc_sbe_o     (desc_sbe),
       .desc_dbe_o     (desc_dbe),
       .desc_err_addr_o(desc_err_addr),
-      .slot_i         (slot_in),
-      .key_i          (key_in),
-      .err_i          (err_in),
+      .slot_i         (slot_q),
+      .key_i          (key_q),
+      .err_i          (err_q),
       .ptr_i          (ptr_in),
       .slot_o         (slot_next),
       .key_o          (key_next),
