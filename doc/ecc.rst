@@ -213,7 +213,7 @@ EM choice and stashes  16              16              16
 ACL_ROOT               14              14              14
 ACL_NODEk, ACL_DESCk   16 + 4k         16 + 4k         16 + 4k
 ACL_HASHk              18 + 4k         18 + 4k         18 + 4k
-ACL_LEAFj              49              49              52
+ACL_LEAFj              50              50              52
 ECMP stage s           51              51              53
 =====================  ==============  ==============  ==============
 
@@ -349,6 +349,13 @@ execute in the order of their access cycles. A write in access cycle t is
 seen by a lookup accessed in cycle t + 1 and not by one accessed in cycle
 t - 1, whatever the stages of the bank.
 
+The head of the operation queue is a register in front of the FIFO. It takes
+the next operation in the cycle its predecessor leaves, or an operation
+pushed into an empty queue directly, so an operation reaches the head in the
+cycle after its push, as through the FIFO alone. A bank in macros with
+several columns keeps one copy of the head's check bits for each column, and
+each copy drives the write data of its column's macros.
+
 6.2 Access stages
 -----------------
 
@@ -383,8 +390,9 @@ Output                                         Cycle
 
 The flop build and the macro build have the same latency. The stage counts
 follow the macro count of the bank (``geometry_stages``), except that an ACL
-leaf bank with a read stage takes a second one (``acl_leaf_stages``) and the
-walk and prefix arrays of the trie take the stages of ``lpm_array_stages``
+leaf bank with a read stage takes a second one and an ACL leaf bank in
+macros without a read stage takes the correction stage
+(``acl_leaf_stages``), and that the walk and prefix arrays of the trie take the stages of ``lpm_array_stages``
 in every build (LPM section 4.2). The other banks that have stages in the
 shipped builds are listed in the following table. Every other bank has LAT
 = 1, the ACL node banks too since the hash parameters moved out of the node
@@ -393,6 +401,8 @@ word into the descriptor banks, which are kept in flops.
 ==============  ==========================  ======  =======  ====  ==========  ===
 Build           Banks (ids)                 Macros  Address  Read  Correction  LAT
 ==============  ==========================  ======  =======  ====  ==========  ===
+BW_CFG_MIN      ACL leaf banks (42 to 49)   8       0        0     1           2
+BW_CFG_DEFAULT  ACL leaf banks (42 to 49)   26      0        0     1           2
 BW_CFG_MAX      LPM_RES (18)                64      0        1     0           2
 BW_CFG_MAX      ACL leaf banks (42 to 49)   104     1        2     0           4
 ==============  ==========================  ======  =======  ====  ==========  ===

@@ -157,19 +157,48 @@ longer than the estimate. The EM host table measured 280 to 504 ps
 estimate. The LPM node stages measured 790 to 1,137 ps (section 7), and
 against the estimate 4,000 and more endpoints of a stage failed hold. The
 node stages and the level-0 bank that feeds them are therefore laid out
-against a clock budget instead. ``syn/config.mk`` gives them the earliest
-and the latest insertion delay of the budget (``BW_BUDGET_INSERTION_MIN``
-818 ps and ``BW_BUDGET_INSERTION_MAX`` 1,137 ps, the figures of node stage
-15 at the slow corner), and ``syn/bw_top.sdc`` then takes the designs
-beside them to launch their inputs and capture their outputs anywhere
-between the two. Their port delays are listed in the following table.
+against a clock budget instead.
+
+The budget first took the neighbours of a stage to launch its inputs and
+capture its outputs anywhere between 818 and 1,137 ps, the earliest and
+the latest sink of node stage 15. Hold repair then had to cover a window
+of 319 ps, as wide as the stage's own tree, and stages 1 and 15 failed it
+(section 7). The budget is now one clock latency with a skew between
+neighbours, and it is a requirement on the top-level tree, which must meet
+it as follows:
+
+* Every LPM design with a tree of its own over macro rows (the designs of
+  ``BW_BUDGET_DESIGNS`` in ``syn/config.mk``) receives the clock at its
+  pin with the same delay, and its own tree takes its sinks to 1,000 ps
+  after that pin (``BW_BUDGET_INSERTION``), a figure inside the 818 to
+  1,137 ps of the node stage trees.
+* The top-level tree delays the clock pin of every other design beside
+  them, whose own tree is shorter, so that its sinks reach the same
+  latency.
+* The sinks of two neighbouring designs differ by at most 80 ps
+  (``BW_BUDGET_SKEW``).
+
+The skew figure is what a balanced tree reaches on each side of a
+boundary. Clock tree synthesis balanced the unit layouts of flops alone to
+within 20 ps (``bw_ecc``), 25 ps (``bw_result_fifo``) and 39 ps
+(``bw_route_sel``), and the budget gives each of the two trees at a
+boundary the largest of these, rounded up to 40 ps. ``syn/bw_top.sdc`` then
+takes each neighbour to launch the inputs and capture the outputs of a
+design 40 ps before or after the budget latency, so hold repair covers a
+window of 80 ps. The spread of the design's own tree stays in its layout,
+where the propagated clock times it. The port delays of the designs with
+the budget are listed in the following table.
 
 =================  ====================  ====================
 Port direction     Maximum               Minimum
 =================  ====================  ====================
-Input              1,832 ps              957 ps
-Output             -123 ps               -1,081 ps
+Input              1,735 ps              1,099 ps
+Output             -265 ps               -984 ps
 =================  ====================  ====================
+
+The layouts of node stages 1 and 15 in section 7 were made with the window
+of 818 to 1,137 ps, whose port delays were 1,832 and 957 ps at the inputs
+and -123 and -1,081 ps at the outputs.
 
 The synthesis runs of sections 4 and 5 span the first three estimates, and
 the sections do not record which estimate each run used. The estimate
@@ -1897,19 +1926,23 @@ flow entry type) stands for all three.
 A submodule that its unit repeats has one wrapper, which takes the number
 of the instance as a parameter. The flow passes that parameter beside
 ``CFG`` as a top-level parameter, with its value from the make variable
-``BW_INDEX`` (``syn/config.mk``). The wrappers are listed in the following
-table.
+``BW_INDEX`` (``syn/config.mk``). A wrapper with two index parameters takes
+both values in ``BW_INDEX``, joined by an underscore in the order that
+``BW_INDEX_PARAM`` lists them, and its run is named after both (an entry
+``design:4_1`` runs in ``design_4_1``). The wrappers are listed in the
+following table.
 
-==========================  =========  ===========  ==============================
+==========================  =========  ===========  ========================================
 Wrapper                     Parameter  Values       Instance in the unit
-==========================  =========  ===========  ==============================
+==========================  =========  ===========  ========================================
 ``bw_hdr_parse_pnr_step``   STEP       1 to 8       ``g_step[STEP].u_step``
-``bw_lpm_pnr_node``         STAGE      1 to 15      ``g_stage[STAGE].u_stage``
+``bw_lpm_pnr_node``         STAGE,     1 to 3, 0;   ``g_walk[IPV6].g_stage[STAGE].u_stage``
+                            IPV6       1 to 15, 1
 ``bw_em_pnr_flow_choice``   CHOICE     0, 1         ``u_flow.u_choice0``,
                                                     ``u_flow.u_choice1``
 ``bw_acl_walk_pnr_level``   LEVEL      0 to 7       ``g_level[LEVEL].u_level``
 ``bw_acl_bucket_pnr_bank``  SLOT       0 to 7       ``g_bank[SLOT].u_bank``
-==========================  =========  ===========  ==============================
+==========================  =========  ===========  ========================================
 
 ``PNR_SUBMODULES`` in the Makefile lists the layouts, smallest first by
 estimated cells and the level-0 bank last, and ``make pnr
@@ -1917,9 +1950,11 @@ PNR_UNITS='$(PNR_SUBMODULES)'`` runs them one by one. An entry
 ``design:index`` lays out one instance of a wrapper. Its work folder and
 its reports are named after the instance, while its netlist keeps the
 module name of the wrapper. For example, ``make pnr
-PNR_UNITS=bw_lpm_pnr_node:4`` lays out node stage 4 in
-``build/pnr/bw_lpm_pnr_node_4``, and ``syn/report.py`` reads its results
-there under the name ``bw_lpm_pnr_node_4``.
+PNR_UNITS=bw_lpm_pnr_node:4_1`` lays out IPv6 node stage 4 in
+``build/pnr/bw_lpm_pnr_node_4_1``, and ``syn/report.py`` reads its results
+there under the name ``bw_lpm_pnr_node_4_1``. The stand-ins, port counts
+and figures of the LPM designs below are those of the RTL before the walks
+of the two families were split, whose stage wrapper had STAGE alone.
 
 Instances that differ only in a bank number or in a bit select are laid out
 once, and one of them stands for the others, as listed in the following
@@ -2480,6 +2515,25 @@ in 32 minutes at a peak of 17.7 GB. Hold repair runs against the slow
 corner's parasitics before routing, and the routed fast corner still
 differs by a few picoseconds at the macro data pins.
 
+The hold miss is closed in the design. Every failing endpoint was a macro
+data pin, and each check bit reached its pins in all four macro columns
+through one net after the FIFO read mux and the row clear gate, so the hold
+buffers that repair put on that net delayed every column alike. The head of the bank's
+operation queue is now a register in front of the FIFO, and its check bits
+have one copy for each macro column of a bank in macros
+(``rtl/ecc/bw_tbl_bank.sv``). Each data pin is then driven by its own flop
+through the row clear gate of ``bw_sram_1rw``, with the whole period of
+setup slack, so repair can delay it alone. The head takes the next
+operation in the cycle its predecessor leaves, so an operation is at the
+head and its write reaches the macros in the same cycles as before: the
+order against the lookups of the neighbouring slots (``doc/ecc.rst``
+section 6.1) and every latency are unchanged, as the bank proofs of ``make
+formal`` and the bank and EM unit tests check. The FIFO behind the head is
+one entry shorter, so the queue holds ``MOP_FIFO_DEPTH`` operations as
+before. The choice bank gains 1,005 flops for the three further copies.
+The 40 ps hold margin stays, because the last run ended 44.8 ps below the
+margin that repair had reached before routing.
+
 The worst setup path of the flow choice bank runs from a macro through the
 SECDED decode of its word to the ``sbe_o`` port in the cycle of the read,
 the path on which the ACL bucket bank failed by 406 ps (below). The LPM node
@@ -2523,7 +2577,10 @@ after 38 minutes at a peak of 1.3 GB.
 A stage that passes needs a clock tree balanced across the stages and the
 designs beside them, which a layout of one design cannot give, or a
 narrower budget from such a tree. Neither was tried, nor port delays from
-the placed figures of the neighbouring designs (section 6.2). Stages 2 to 4
+the placed figures of the neighbouring designs (section 6.2). The
+budget of section 2 is now such a narrower budget, one latency of 1,000 ps
+with 80 ps of skew between neighbours, and no stage has been laid out
+against it. Stages 2 to 4
 and the level-0 bank were not run, because they take the same port delays
 and clock trees over 12 to 36 macros.
 
@@ -2563,6 +2620,17 @@ endpoints, the worst into ``sbe_o``, whose path runs from a macro through
 the SECDED decode of the bank word to the port in the cycle of the read.
 That run was stopped in detailed routing, after 65 minutes, to free the
 machine for the final checks, so its routed figures were not taken. The
+leaf banks of BW_CFG_MIN and BW_CFG_DEFAULT now take the correction
+register (``acl_leaf_stages`` in ``bw_pkg``, ``doc/acl.rst`` section 3.1),
+so the corrected word and its flags leave the bank from flops and no path
+runs from a macro through SECDED to a port in one cycle. The path of that
+run now ends at the correction register, without the 695 ps output delay
+of the port, which leaves it about +289 ps before the register's setup
+time by the figures of that run. ``lat_acl_bucket`` grows from 6 to 7
+cycles in both builds, and the ACL result is ready in cycle 53, the cycle
+of the ECMP result at BW_CFG_MIN and one cycle ahead of it at
+BW_CFG_DEFAULT, so T_FINAL does not change. The bank has not been laid out
+with the register. The
 ACL walk level (``bw_acl_walk_pnr_level:0``, 12 macros of
 256x256, in rows with 12 um channels at 40 percent) passed global routing
 after extra iterations, and its repair had -325 ps left into the write

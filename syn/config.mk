@@ -159,21 +159,24 @@ endif
 
 # Index parameter of each wrapper of several instances
 BW_INDEX_PARAM.bw_hdr_parse_pnr_step  = STEP
-BW_INDEX_PARAM.bw_lpm_pnr_node        = STAGE
+BW_INDEX_PARAM.bw_lpm_pnr_node        = STAGE IPV6
 BW_INDEX_PARAM.bw_em_pnr_flow_choice  = CHOICE
 BW_INDEX_PARAM.bw_acl_walk_pnr_level  = LEVEL
 BW_INDEX_PARAM.bw_acl_bucket_pnr_bank = SLOT
 
 # Such a wrapper takes its instance from BW_INDEX (make pnr with an entry
-# design:index). The run keeps the wrapper's module name, and its folders
-# and reports are named after the instance (bw_lpm_pnr_node_4).
-BW_INDEX       ?=
-BW_INDEX_PARAM  = $(BW_INDEX_PARAM.$(DESIGN_NAME))
+# design:index). A wrapper with several index parameters takes their values
+# in the order listed, joined by underscores (STAGE IPV6 as 4_1). The run
+# keeps the wrapper's module name, and its folders and reports are named
+# after the instance (bw_lpm_pnr_node_4_1).
+BW_INDEX        ?=
+BW_INDEX_PARAM   = $(BW_INDEX_PARAM.$(DESIGN_NAME))
+BW_INDEX_VALUES  = $(subst _, ,$(BW_INDEX))
 ifneq ($(BW_INDEX_PARAM),)
-ifeq ($(BW_INDEX),)
-$(error $(DESIGN_NAME) needs BW_INDEX, the value of its parameter $(BW_INDEX_PARAM))
+ifneq ($(words $(BW_INDEX_VALUES)),$(words $(BW_INDEX_PARAM)))
+$(error $(DESIGN_NAME) needs BW_INDEX, the values of its parameters $(BW_INDEX_PARAM) joined by underscores)
 endif
-export VERILOG_TOP_PARAMS += $(BW_INDEX_PARAM) $(BW_INDEX)
+export VERILOG_TOP_PARAMS += $(subst @, ,$(join $(addsuffix @,$(BW_INDEX_PARAM)),$(BW_INDEX_VALUES)))
 export DESIGN_NICKNAME     = $(DESIGN_NAME)_$(BW_INDEX)
 else ifneq ($(BW_INDEX),)
 $(error $(DESIGN_NAME) has no index parameter for BW_INDEX $(BW_INDEX))
@@ -342,8 +345,10 @@ endif
 
 # The flow choice bank passed setup after routing but missed hold at the
 # fast corner by 16 ps, from the operation FIFO into the macro data inputs,
-# after repair to a margin of zero before routing. It repairs hold to a
-# margin of 40 ps instead.
+# after repair to a margin of zero before routing, and by 4.8 ps after
+# repair to a margin of 40 ps. Its write data now leave the head register
+# of the operation queue, one copy beside each macro column
+# (rtl/ecc/bw_tbl_bank.sv), and the margin stays.
 ifeq ($(DESIGN_NAME),bw_em_pnr_flow_choice)
 export HOLD_SLACK_MARGIN = 40
 endif
@@ -351,12 +356,20 @@ endif
 # The clock tree of an LPM node stage reached 818 ps at a macro and 1,137 ps
 # at a flop of node stage 15 (slow corner, after clock tree synthesis), more
 # than twice the estimate of syn/bw_top.sdc, and hold repair against that
-# estimate added 9,706 to 13,869 buffers. The node stages and the level-0
-# bank that feeds them are therefore laid out against that range as a clock
-# budget, which the stages beside them share.
-ifneq ($(filter $(DESIGN_NAME),bw_lpm_pnr_node bw_lpm_pnr_l0_bank),)
-export BW_BUDGET_INSERTION_MIN = 818
-export BW_BUDGET_INSERTION_MAX = 1137
+# estimate added 9,706 to 13,869 buffers. Laid out against that whole range
+# as the neighbours' clock, stages 1 and 15 then failed hold repair by 186
+# and 343 ps. The LPM designs with such trees are therefore laid out against
+# a clock budget (syn/bw_top.sdc, doc/implementation.rst section 2), which
+# the top-level tree must meet. It takes the sinks of every LPM design to
+# one latency, 1,000 ps after the clock pin of a design with such a tree,
+# inside the 818 to 1,137 ps of the node stage trees, with at most 80 ps
+# between the sinks of two neighbouring designs. That skew is twice the
+# 39 ps that clock tree synthesis reached in a unit layout of flops alone
+# (bw_route_sel), one share for the tree on each side.
+BW_BUDGET_DESIGNS = bw_lpm_pnr_node bw_lpm_pnr_l0_bank
+ifneq ($(filter $(DESIGN_NAME),$(BW_BUDGET_DESIGNS)),)
+export BW_BUDGET_INSERTION = 1000
+export BW_BUDGET_SKEW      = 80
 endif
 
 # -----------------------------------------------------------------------------
