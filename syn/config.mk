@@ -36,6 +36,11 @@ ifeq ($(DESIGN_NAME),bw_lpm)
 export SYNTH_ARGS          = -noabc -noshare
 endif
 
+# The error event select of the LPM unit names a bank for each of its
+# sources, a loop over every bank per source, which passes the frontend's
+# default unroll limit of 4,000 iterations.
+export SYNTH_SLANG_ARGS    = --unroll-limit=65536
+
 # ABC's speed script ran for 49 and 56 minutes on the ACL walk and LPM units
 # at BW_CFG_MAX without finishing, so those two units and the parser, the
 # other large unit, are mapped with its area script, which maps once where
