@@ -36,6 +36,11 @@ ifeq ($(DESIGN_NAME),bw_lpm)
 export SYNTH_ARGS          = -noabc -noshare
 endif
 
+# The error event select of the LPM unit names a bank for each of its
+# sources, a loop over every bank per source, which passes the frontend's
+# default unroll limit of 4,000 iterations.
+export SYNTH_SLANG_ARGS    = --unroll-limit=65536
+
 # ABC's speed script ran for 49 and 56 minutes on the ACL walk and LPM units
 # at BW_CFG_MAX without finishing, so those two units and the parser, the
 # other large unit, are mapped with its area script, which maps once where
@@ -487,16 +492,19 @@ endif
 # bw_lpm_pnr_walk holds the walk array of one trie level with the decode that
 # addresses it again, in BW_WALK_CYCLES (2 to 5) cycles a level. BW_WALK_LEVEL is 0
 # for the level-0 geometry, 1 for node stages 1 to 3 and 4 for stages 4 to
-# 15, and BW_WALK_LOCAL=1 moves the rank add beside each tile group. The
-# settings and the floorplan rule are those of bw_bank_pnr.
+# 15, and BW_WALK_LOCAL=1 moves the rank add beside each tile group, where
+# BW_WALK_RAW_CHILD=0 takes the child bit from the corrected word instead of
+# the raw bitmap and its syndrome. The settings and the floorplan rule are
+# those of bw_bank_pnr.
 ifeq ($(DESIGN_NAME),bw_lpm_pnr_walk)
 ifeq ($(and $(BW_WALK_LEVEL),$(BW_WALK_CYCLES)),)
 $(error bw_lpm_pnr_walk needs BW_WALK_LEVEL and BW_WALK_CYCLES)
 endif
 BW_WALK_LOCAL ?= 0
+BW_WALK_RAW_CHILD ?= 1
 export VERILOG_FILES         += $(BW_ROOT)/syn/lpm/bw_lpm_pnr_walk.sv
 export VERILOG_TOP_PARAMS    += LEVEL $(BW_WALK_LEVEL) CYCLES $(BW_WALK_CYCLES) \
-                                LOCAL_RANK $(BW_WALK_LOCAL)
+                                LOCAL_RANK $(BW_WALK_LOCAL) RAW_CHILD $(BW_WALK_RAW_CHILD)
 # The loop is a few thousand gates, so ABC maps it with its speed script. The
 # area script, kept for the large LPM designs, left 47 gates, most of them of
 # single drive, on the worst path of the first deep loop run.
@@ -524,4 +532,27 @@ endif
 export BW_MACRO_BLOCK = $(word 1,$(BW_WALK_PLAN))
 export CORE_AREA      = $(wordlist 2,5,$(BW_WALK_PLAN))
 export DIE_AREA       = $(wordlist 6,9,$(BW_WALK_PLAN))
+endif
+
+# -----------------------------------------------------------------------------
+# ACL level loop placed alone (make lpm-stage)
+# -----------------------------------------------------------------------------
+
+# bw_acl_pnr_loop holds one ACL level whose child select addresses the level
+# again, between input and output registers. It is synthesized with the
+# settings of bw_acl_walk, its banks are placed in rows as in the layout of
+# bw_acl_walk_pnr_level, and the placement settings are those of the LPM
+# designs above.
+ifeq ($(DESIGN_NAME),bw_acl_pnr_loop)
+export VERILOG_FILES         += $(BW_ROOT)/syn/acl/bw_acl_pnr_loop.sv
+export ABC_AREA               = 1
+export MACRO_PLACEMENT_TCL    = $(BW_ROOT)/syn/macro_row.tcl
+export BW_MACRO_CHANNEL       = 30
+export CORE_UTILIZATION       = 25
+export REMOVE_ABC_BUFFERS     = 1
+export GPL_ROUTABILITY_DRIVEN = 0
+export PDN_TCL                = $(BW_ROOT)/syn/pdn_rails.tcl
+export GLOBAL_PLACEMENT_ARGS  = -bin_grid_count 256
+export GPL_TIMING_DRIVEN      = 0
+export SKIP_REPORT_METRICS    = 1
 endif
