@@ -1890,10 +1890,57 @@ With the family arrays of LPM section 1, the IPv6 arrays of stages 1 to 3
 have the deep geometry (72 and 72 macros, A1 and A1 R1) and the IPv6 walk
 takes 3 + 14 x 2 = 31 cycles to its last access. The IPv4 prefix arrays of
 288 macros take A1 R3 E1, a read stage more than the placed A1 R2 E1, from
-the IPv4 walk's spare cycles, and LAT_LPM is 38 at BW_CFG_MAX. Neither
-change has a placed figure. The RTL takes the child bit from the corrected
-walk word, not from the raw bitmap and syndrome of ``walk_deep2_local``, so
-the deep loop of the RTL is to be placed in that form.
+the IPv4 walk's spare cycles, and LAT_LPM is 38 at BW_CFG_MAX. Section
+6.1.6.5 gives the placed figures of these forms.
+
+6.1.6.5 Family arrays and the ACL level loop
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The forms that the family split and the shorter ACL level brought were
+placed alone at BW_CFG_MAX, slow corner, with placement parasitics, after
+setup repair. The IPv6 arrays of stages 1 to 3 were not placed, because
+their rows, width, tiles, macros and stages equal those of the deep arrays
+(16,384 rows, 72 macros of 2048x39 in 8 tiles, A1 for the walk array and
+A1 R1 for the prefix array). The results are given in the following
+table.
+
+=======================  ==========  ==========  =================================================
+Loop or array            Buffered    Repaired    Worst path
+=======================  ==========  ==========  =================================================
+IPv4 prefix, stage 1,    -288 ps     -57 ps      Last read register through the syndrome of the
+A1 R3 E1                                         349-bit word into the correctable flag, 29 cells
+                                                 (-468 ps with A1 R2 E1). Every macro pin meets
+Deep walk loop, two      -346 ps     -243 ps     Tile select register through the read mux, 13
+cycles, child bit from                           repeaters, the syndrome and the correction into
+the corrected word (the                          the walk stop register
+RTL's form)
+Deep walk loop, two      -162 ps     +1 ps       Uncorrectable flag output of the harness
+cycles, child bit from
+raw bitmap and syndrome
+ACL level loop, four     -685 ps     -574 ps     Node macro through the four-tile mux and the
+cycles                                           SECDED of the 416-bit node word into the damage
+                                                 flag. Before repair the child select into the
+                                                 write enables of the descriptor flops is -581 ps,
+                                                 and the row path (descriptor SECDED, field
+                                                 select, mix, base add) meets by +349 ps
+=======================  ==========  ==========  =================================================
+
+The runs were ``make bank-place BANK_PLACE_BANKS=lpm_prefix1_r3:55:339``
+(8.0 min, 1.29 GB), ``make walk-place`` with ``walk_deep2_local_corr:4:2:1:0``
+and ``walk_deep2_local:4:2:1`` (5.4 min each, 0.63 GB) and ``make lpm-stage
+LPM_STAGE_DESIGNS=bw_acl_pnr_loop`` (7.6 min, 1.12 GB), the last on the
+harness ``syn/acl/bw_acl_pnr_loop.sv``, one level with its node, hash and
+descriptor banks and only the pointer fed back. The ACL level at that build
+has a node bank of 44 macros with no stage, a hash bank of 20 macros and
+the descriptors in flops, so it takes max(1 + 2, 1 + 1 + 1 + 1) = 4 cycles.
+
+The deep loop of the RTL does not close at two cycles in its form, and the
+form that closes needs the raw code word of the walk array out of
+``bw_tbl_bank``, which the RTL does not have yet. A read stage on the ACL
+node banks would keep the level at four cycles (L_N + 2 against
+L_D + L_H + 2) and take the failing path off the node macros; it has not
+been built. The IPv4 prefix array needs the syndrome in a cycle of its own.
+These are listed as misses in the README.
 
 6.2 Units laid out as submodules
 --------------------------------

@@ -319,7 +319,7 @@ says otherwise.
 | Scrubber walk at full header load with no commands | every word whose interval, max(16, R(b) + 3) cycles, fits in the window, less one word | 1,151 words in 20,996 cycles (1,150 needed), 16 cycles per PROFILE and VRF word and 21 per LPM_L0 word | `make test` (top_scrub_full_load) |
 | Initialization after reset, from the release of `rst_n` to `s_hdr_tready` | at most 2,050 cycles, 2,048 of initialization behind the two cycles of the reset synchronizer | 2,050 cycles at BW_CFG_MIN, BW_CFG_DEFAULT and BW_CFG_MAX, with STATUS.init_done low during initialization and high after it. The 2,048 cycles are one per row of the deepest macro tile of the build. ecc_unit_init checks the initialization walk on a reduced configuration of its own | `make test` (top_reset, top_reset_default, top_reset_max, ecc_unit_init), `make sram-map` |
 | LPM capacity at BW_CFG_MAX, 32,768 IPv4 and 8,192 IPv6 prefixes, sized by the testbench trie builder without the RTL | fits | fits, fullest node bank 50 percent | `make test` (lpm_sizing_max) |
-| LPM through the command port at BW_CFG_MAX, 32,768 IPv4 and 8,192 IPv6 prefixes, then about 4 percent changed and committed under traffic | fits, lookups correct | 252,512 writes in 1,178,332 cycles, second version 45,636 writes committed and drained in 205,403 cycles, 6,042 lookups without error, LPM_N2 walk and prefix arrays the fullest at 59 percent with both versions (38,821 of 65,536 rows), every child block inside one walk tile, latency 68 to 89 cycles under the load, on tree a646357 | `make capacity` (top_lpm_full_max) |
+| LPM through the command port at BW_CFG_MAX, 32,768 IPv4 and 8,192 IPv6 prefixes, then about 4 percent changed and committed under traffic | fits, lookups correct | fits in the family arrays: 1,638 prefixes changed, committed under traffic and drained, 5,765 lookups without error, the fullest IPv6 array 8,412 of 16,384 rows and the fullest IPv4 array 30,396 of 65,536 with both versions, 652 s, on tree 6141ad9 (before the operation queue head register of the table banks) | `make capacity` (top_lpm_full_max) |
 | EM rated entries (host and flow together) placed by the cuckoo placer with moves while lookups run, random keys, equal host and flow shares | 1,024 / 8,192 / 16,384 at MIN / DEFAULT / MAX | every rated load placed and every lookup correct, at 50 percent of the slots | `make test` (top_em_capacity_min, top_em_capacity_default, top_em_capacity_max_rated) |
 | The same with clustered or spread keys (groups of 256 keys equal but for 8 bits) or uneven host shares, one seed each | 1,024 / 8,192 / 16,384 at MIN / DEFAULT / MAX | placed and every lookup correct in all 14 tests, at equal shares with clustered keys at all three builds and spread keys at MIN and MAX, at 80 percent host with spread keys at MIN (host table first full at 1,009 of 1,028 slots), and at 90 percent host or flow with random keys at all three builds, clustered keys at MIN and spread keys at all three | `make test` (top_em_capacity_min_clustered, top_em_capacity_min_spread, top_em_capacity_min_host90, top_em_capacity_min_flow90, top_em_capacity_min_clustered_host90, top_em_capacity_min_spread_flow90, top_em_capacity_min_spread_host80, top_em_capacity_default_clustered, top_em_capacity_default_host90, top_em_capacity_default_spread_host90), `make capacity` (top_em_capacity_max_clustered, top_em_capacity_max_spread, top_em_capacity_max_host90, top_em_capacity_max_spread_host90) |
 | EM rated load at MIN over 20 seeds of each of clustered and spread keys at 50, 80, 90 and 10 percent host | 1,024 placed | rated load placed in all 160 runs, the fuller table first failed at 996 to 1,000 of its 1,028 slots (96.9 to 97.3 percent). Every failed search closed below its limit, so no placement of those keys exists | `make em-seeds` |
@@ -337,6 +337,7 @@ says otherwise.
 | Table banks of every large size placed alone at BW_CFG_MAX before access stages, slow corner, placement parasitics, after timing repair (doc/implementation.rst section 6.1.4) | no negative slack, else access stages | address / write data / read: EM flow choice (36 macros) +552 / +96 / +1 ps; ACL node (48) -926 / -2,052 / +44 ps; LPM result (64 macros, 64 tiles) +949 / +726 / -472 ps; ACL leaf (104) -100 / -1,411 / -653 ps; LPM deep node (144) -811 / -1,675 / -1,549 ps; 5 to 12 min each at 0.5 to 0.9 GB. With the level-0 and 576-macro runs above they set the stage rule of `bw_pkg` | `make bank-place`, one run for each of the five banks |
 | Table banks of every large size placed alone at BW_CFG_MAX with their access stages, slow corner, placement parasitics, after timing repair (doc/implementation.rst section 6.1.4) | no negative slack | fails in three banks, each into the address stage copies, where the operation FIFO's head and the SECDED encoder still precede the first stage register, and out of the read stage: ACL node (48 macros, A1) -1,414 ps, and -426 ps from a macro through SECDED without a read stage; ACL leaf (104, A1 R1) -1,100 and -584 ps; LPM deep node (144, A1 R1) -1,464 and -905 ps. Met: EM flow choice (36, no stage) +131 ps, LPM result (64 tiles, R1) +766 ps, LPM level 0 (256, A1 R1 E1) +168 ps. 6.5 to 17.5 min each on two threads at 0.5 to 1.1 GB. With the write data encoded on its way into the operation FIFO (now in the RTL): ACL node +29 ps worst (met), ACL leaf +148 ps into the copies and -187 ps out of the read stage, and with a second read stage on the leaf banks (A1 R2, now in the RTL) +319 ps on every register path, the harness's reset input -285 ps (5.1 min at 0.76 GB); LPM deep node +397 ps into the copies and -1,181 ps out of the read stage; LPM node 1 (576 macros, A2 R2 E1) meets every path into and out of the macros and the read stages and fails by 1,707 ps from the last read register through the SECDED syndrome of its 681-bit word into the correction stage (38 min at 2.3 GB). At BW_CFG_DEFAULT the 32-tile result bank, which has no stage, meets the period by 230 ps, and the 288-macro node banks were not placed. | `make bank-place BANK_PLACE_CORES=2`, one run for each bank, BW_CFG_DEFAULT with `BANK_PLACE_CONFIG=BW_CFG_DEFAULT`, the leaf bank with `BANK_PLACE_BANKS=acl_leaf0:42` |
 | Trie walk loops of the split node placed alone at BW_CFG_MAX (walk array, next address into one copy per tile group, tile read mux, SECDED, rank decode), slow corner, placement parasitics, after timing repair (doc/implementation.rst section 6.1.6) | no negative slack at two cycles a level for node stages 4 to 15 and three for level 0 and stages 1 to 3 | stages 4 to 15 (72 macros) fail at two cycles by 2,031 ps, at three by 779 and at four by 545, and meet at five (+609 ps); with the rank add beside each tile group, the walk stopped one level after an uncorrectable word and the child bit taken from the raw bitmap and its syndrome, they meet at two cycles (+67 ps). Stages 1 to 3 (288 macros) fail at three cycles by 3,315 ps and at four by 1,479, and meet at five (+139 ps); with the rank add beside each tile group they fail at three cycles by 870 ps and at four by 918, into the macro addresses. Level 0 (128 macros) fails at two cycles by 1,225 ps and meets at three (+836 ps). 2.6 to 12.1 min each at 0.56 to 1.40 GB. Prefix arrays placed as plain banks fail: 16,384 rows with A1 by 868 ps (371 with ABC's speed script), 65,536 rows with A1 R1 E1 by 952 ps; with the stages of the RTL the 16,384-row array (A1 R1) meets by 81 ps and the 65,536-row array (A1 R2 E1) fails by 468 ps into its correction stage. The result bank (R1) meets by 816 ps | `make walk-place` (bw_lpm_pnr_walk), one run for each loop, `WALK_PLACE_CORES=2` for the loops with the rank add beside each tile group, `make bank-place` with `lpm_prefix4:6:339`, `lpm_prefix1:3:339`, `lpm_result:18`, `lpm_prefix4_r1:58:339` and `lpm_prefix1_r2:55:339` |
+| Family arrays of trie stages 1 to 3 and the ACL level loop, placed alone at BW_CFG_MAX, slow corner, placement parasitics, after timing repair (doc/implementation.rst section 6.1.6.5) | no negative slack | fails on all three new forms. IPv4 prefix array of stage 1 (288 macros) with A1 R3 E1 -57 ps into its correction stage (-468 with A1 R2 E1), 8.0 min at 1.29 GB, tree b82ec70 with the stages of the RTL; deep walk loop at two cycles in the RTL's form (child bit from the corrected word) -243 ps, in the raw-bitmap form +1 ps, 5.4 min each at 0.63 GB, tree 65d1d39; ACL level loop at four cycles -574 ps from a node macro through SECDED into the damage flag, 7.6 min at 1.12 GB, tree 9cbacc8, whose level RTL is the current one. The IPv6 arrays of stages 1 to 3 have the deep geometry and were not placed again | `make bank-place` with `lpm_prefix1_r3:55:339`, `make walk-place` with `walk_deep2_local_corr:4:2:1:0` and `walk_deep2_local:4:2:1`, `make lpm-stage LPM_STAGE_DESIGNS=bw_acl_pnr_loop` |
 | Cells at BW_CFG_MIN, unit by unit, and slack after buffering before placement | | admit 4,134 (+702 ps), hdr_parse 127,129 (the BW_CFG_MAX run, the parser does not depend on the build), key_build 35,157 (3 macros), lpm 497,150 (494 macros, -6,735 ps as synthesized on unbuffered macro nets, +833 after buffering), em 107,920 (24 macros, +871), acl_walk 270,044 (96 macros, +936), acl_bucket 179,688 (64 macros, +974), route_sel 296, ecmp 17,166 (6 macros, +867), resolve 443, update 42,716 (2 macros, +425), ecc 17,427, csr_stats 27,369 (32 macros, +811), result_fifo 2,248 (2 macros), bw_top glue 23,918 | `make synth SYNTH_CONFIG=BW_CFG_MIN` |
 | Layout at BW_CFG_MIN, 360 MHz, slow and fast corners: every net routed, no router DRC violation, no negative setup or hold slack, a minimum and a maximum delay on every port | pass | pass for route_sel (622 cells, +1,301 / +153 ps), resolve (746 cells, +1,212 / +159 ps), result_fifo (2,590 cells, 2 macros, +808 / +15 ps), admit (6,665 cells, +527 / +46 ps, 25 min at 4.4 GB), ecc (21,865 cells, +922 / +30 ps, 52 min at a peak of 10.1 GB), ecmp (20,414 cells, 6 macros, +563 / +11 ps, 59 min at 14.7 GB), csr_stats (36,858 cells, 32 macros, +517 / +22 ps, 137 min at 15.7 GB) and key_build (36,356 cells, 3 macros, +560 / +19 ps, 62 min at 12.0 GB), and the update unit as its four designs, bw_update_cmd (3,664 cells, +482 / +41 ps, 11 min at 2.4 GB), bw_update_axi (23,553 cells, 2 macros, +1,008 / +1 ps, 86 min at 7.6 GB), bw_update_exec (18,700 cells, +257 / +30 ps, 86 min at 8.9 GB) and bw_update_pnr_glue (1,296 cells, +1,348 / +42 ps, 5 min at 1.5 GB), and parser steps 8 (bw_hdr_parse_pnr_step:8, 9,150 cells, +333 / +50 ps, 24 min at 4.3 GB), 7 (12,066 cells, +348 / +50 ps, 44 min at 5.3 GB), 6 (14,803 cells, +269 / +50 ps, 55 min at 6.2 GB) and 5 (15,154 cells, +336 / +50 ps, 58 min at 6.4 GB), 3 (bw_hdr_parse_pnr_step:3, 17,288 cells, +193 / +50 ps, 49 min at 7.3 GB on two threads) and 2 (bw_hdr_parse_pnr_step:2, 20,219 cells, +311 / +50 ps, 64 min at 8.5 GB on three threads), and on tree 06d6112, whose RTL and flow settings for these designs are the current ones, parser step 4 (bw_hdr_parse_pnr_step:4, 18,085 cells, +347 / +49 ps, 86 min at 7.9 GB), the LPM result bank (bw_lpm_pnr_result_bank, 2,641 cells, 4 macros, +796 / +7 ps, 37 min at 4.9 GB), the ACL slot compare (bw_acl_bucket_pnr_match, 2,358 cells, +1,343 / +31 ps, 11 min at 1.8 GB) and the EM glue (bw_em_pnr_glue, 5,781 cells, +755 / +24 ps, 27 min at 5.4 GB), each run on four threads beside another layout. On the current tree: parser step 1 (bw_hdr_parse_pnr_step:1, 20,634 cells, +217 / +50 ps, 86 min at 8.9 GB on two threads), the EM flow stash (bw_em_pnr_flow_stash, 25,384 cells, +370 / +33 ps, 44 min at 8.3 GB), the ACL slot compare again (2,358 cells, +1,343 / +31 ps, 6 min at 1.6 GB), and the designs of the cuts around the units' own logic (doc/implementation.rst section 6.2): bw_acl_bucket_key (1,371 cells, +1,653 / +31 ps, 6 min at 1.3 GB), bw_acl_bucket_pnr_glue (2,455 cells, +762 / +27 ps, 9 min at 2.6 GB), bw_acl_bucket_ret (2,942 cells, +568 / +700 ps, 9 min at 4.0 GB), bw_acl_walk_pnr_glue (9,860 cells, +701 / +22 ps, 20 min at 4.6 GB), bw_acl_walk_ret (3,542 cells, +558 / +697 ps, 13 min at 5.2 GB), bw_hdr_parse_pnr_glue (2,220 cells, +1,287 / +25 ps, 7 min at 1.5 GB), bw_hdr_result (5,615 cells, +1,102 / +51 ps, 18 min at 5.1 GB), bw_hdr_entry (7,394 cells, +410 / +51 ps, 22 min at 7.2 GB), bw_lpm_ret (4,753 cells, +338 / +713 ps, 8 min at 2.6 GB), bw_lpm_pnr_glue (3,942 cells, +816 / +23 ps, 6 min at 2.9 GB), bw_em_ret (4,049 cells, +366 / +703 ps, 7 min at 2.6 GB), bw_em_pnr_flow_glue (2,632 cells, +800 / +16 ps, 4 min at 2.6 GB) and bw_em_pnr_flow_match (4,862 cells, +1,306 / +30 ps, 6 min at 2.8 GB), on two or four threads, three or four layouts at a time. On tree 782f67c, whose EM RTL and flow settings are the current ones: the EM host table (bw_em_pnr_host, 38,180 cells, 8 macros, +667 / +19 ps, clock insertion up to 504 ps, its second run resumed from global routing alone on six threads, 58 min at a peak of 16.6 GB). On the current tree: the ACL walk level, which stands for the eight levels (bw_acl_walk_pnr_level:0, 41,958 cells, 12 macros, +284 / +1 ps, clock insertion up to 655 ps, its third run, on six threads, 88 min at a peak of 15.3 GB). The key_build layout is of its RTL before the bucket mix and the reads during the parse. On the current RTL (4,852 ports) its first run (`make pnr PNR_UNITS=bw_key_build PNR_CORES=2`) failed in global routing with 282 overflows beside the left core edge, where the stock macro placer had put its three macros and the pin placer 1,013 pins (15 min at 1.2 GB). With no pins on that edge (`PLACE_PINS_ARGS` in syn/config.mk) the second run passed global routing and was stopped by the kernel for lack of memory after the first detailed routing pass (8,384 violations, 42 min at a peak of 13.3 GB, simulations beside it), and the third run (`make pnr PNR_UNITS=bw_key_build PNR_CORES=4`) passes with 41,742 cells, 3 macros, +317 / +16 ps, 84 min at a peak of 13.6 GB beside other layouts (doc/implementation.rst sections 6 and 7). The route_sel figures above are of its RTL before route selection was split around the LPM result; laid out again on the current RTL (`make pnr PNR_UNITS=bw_route_sel PNR_CORES=2`) it passes with 281 cells, +622 / +157 ps, 3 min at 1.0 GB, and after the reset of its early route register and EM error flag with 348 cells, +539 / +146 ps, 4 min at 2.2 GB. The update glue after the change of its drain term (`make pnr PNR_UNITS=bw_update_pnr_glue PNR_CORES=2`): 1,281 cells, +1,295 / +41 ps, 4 min at 1.3 GB. The ecmp figures above are of its RTL before the one-read ECMP tree and before ECMP took its route in the cycle of the LPM result; laid out again on the current RTL (`make pnr PNR_UNITS=bw_ecmp PNR_CORES=2`) it passes with 17,524 cells, 6 macros, +728 / +11 ps, 47 min at 11.6 GB on two threads. Key_build, resolve, result_fifo and admit ran with pins on M4 to M7 and the 473 ps insertion estimate. Timed again with the current 473 ps insertion estimate: ecc +827 / +30 ps, ecmp +452 / +11 ps, csr_stats +406 / +22 ps, route_sel (a later run) +1,384 / +153 ps. The other units are listed in doc/implementation.rst sections 6 and 7 | `make pnr PNR_UNITS="bw_route_sel bw_resolve bw_result_fifo bw_admit"`, `make pnr PNR_UNITS="bw_ecc bw_ecmp"`, `make pnr PNR_UNITS=bw_csr_stats`, `make pnr PNR_UNITS=bw_key_build`, `make pnr PNR_UNITS="bw_resolve bw_result_fifo bw_admit"`, `make pnr PNR_UNITS="bw_update_cmd bw_update_exec bw_update_pnr_glue bw_update_axi" PNR_CORES=4`, `make pnr PNR_UNITS=bw_hdr_parse_pnr_step:8 PNR_CORES=4`, `make pnr PNR_UNITS=bw_hdr_parse_pnr_step:6 PNR_CORES=4`, `make pnr PNR_UNITS=bw_hdr_parse_pnr_step:7 PNR_CORES=4`, `make pnr PNR_UNITS=bw_hdr_parse_pnr_step:5 PNR_CORES=4`, `make pnr PNR_UNITS=bw_hdr_parse_pnr_step:4 PNR_CORES=4`, `make pnr PNR_UNITS=bw_hdr_parse_pnr_step:3 PNR_CORES=2`, `make pnr PNR_UNITS=bw_hdr_parse_pnr_step:2 PNR_CORES=3`, `make pnr PNR_UNITS=bw_hdr_parse_pnr_step:1 PNR_CORES=2`, `make pnr PNR_UNITS=bw_ecmp PNR_CORES=2`, `make pnr PNR_UNITS=bw_key_build PNR_CORES=2` (twice), `make pnr PNR_UNITS=bw_key_build PNR_CORES=4`, `make pnr PNR_UNITS="bw_lpm_pnr_result_bank bw_acl_bucket_pnr_match bw_em_pnr_glue" PNR_CORES=4`, `make pnr PNR_UNITS=bw_em_pnr_flow_stash PNR_CORES=4`, `make pnr PNR_UNITS="bw_acl_bucket_key bw_acl_bucket_pnr_glue bw_acl_bucket_ret bw_acl_walk_pnr_glue bw_acl_walk_ret bw_acl_bucket_pnr_match bw_hdr_parse_pnr_glue bw_hdr_result bw_hdr_entry" PNR_CORES=2`, `make pnr PNR_UNITS="bw_lpm_ret bw_lpm_pnr_glue bw_em_ret bw_em_pnr_flow_glue bw_em_pnr_flow_match" PNR_CORES=4`, `make pnr PNR_UNITS=bw_em_pnr_host PNR_CORES=6`, `make pnr PNR_UNITS=bw_acl_walk_pnr_level:0 PNR_CORES=6`, `make pnr-retime PNR_UNITS="bw_ecc bw_ecmp bw_csr_stats bw_route_sel"` |
 | top_smoke with bw_ecmp replaced by its synthesized ASAP7 netlist, BW_CFG_MIN | results equal to the reference model | 200 results, 0 errors | `make netlist-unit` (top_smoke_netlist_bw_ecmp) |
@@ -378,6 +379,35 @@ says otherwise.
   with three read stages, the deep walk loop with the child bit taken from
   the corrected word, and the ACL level loop with the descriptor read and
   the mix in the cycle before the hash read.
+- Missed so far, first placed attempt of each form at BW_CFG_MAX
+  (doc/implementation.rst section 6.1.6.5): the deep walk loop in the RTL's
+  form, with the child bit taken from the corrected walk word, fails at two
+  cycles by 243 ps after repair, while the raw-bitmap form meets by 1 ps.
+  Adopting that form needs the raw code word of the walk array out of
+  `bw_tbl_bank` and is not built. The ACL level loop fails at four cycles
+  by 574 ps from a node macro through SECDED into the damage flag, and the
+  child select into the descriptor flops' write enables fails by 581 ps
+  before repair. A read stage on the ACL node banks would keep the level at
+  four cycles and is not built. The 65,536-row IPv4 prefix arrays fail by
+  57 ps with A1 R3 E1 (468 with A1 R2 E1, the second attempt), from the
+  last read register through the syndrome into the correction stage.
+- The ACL capacity runs at 4,096 rules (acl_unit_rules4096 and its seeds)
+  pass with the new hash, but their random rule sets build no hash node, so
+  the new hash row is checked by acl_unit_hash_sets, acl_unit_directed and
+  the top-level hash tests, not by the capacity runs.
+- `make synth` at BW_CFG_MAX after the family split: the ACL walk has
+  484,585 cells and 512 macros, -58 ps as synthesized (from `init_i` into
+  the node-bank macro addresses) and +611 ps after buffering, 10.6 min
+  synthesis and 7.3 min timing at a peak of 3.3 GB (tree 85d902a). The LPM
+  synthesizes to 933,043 cells and 3,848 macros in 19.8 min at a peak of
+  3.0 GB; its frontend needed a higher loop unroll limit
+  (`SYNTH_SLANG_ARGS` in `syn/config.mk`), because `bank_of` of `bw_lpm`
+  loops over every bank at each call. Its timing step was not finished.
+  The other units were not synthesized again.
+- `make sram-map` was not run on the tree of the family split, and the
+  changed instance paths in `syn/boundary.py` and the netlist scripts were
+  checked on a stand-in mapping only, not by `make boundary`.
+
 - bank_prove and bank_cover_short of `make formal` meet their 300-second
   limit alone (17 and 23 s) but bank_cover_short passed that limit beside
   other builds on a loaded machine. The builds that
