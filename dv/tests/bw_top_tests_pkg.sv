@@ -839,6 +839,13 @@ package bw_top_tests_pkg;
     return acl_branch_cycles();
   endfunction
 
+  // Figures of the package, evaluated once at elaboration, so that the
+  // simulator does not unroll the bank geometry functions at every call
+  localparam int PKG_LAT_LPM = lat_lpm(BW_CFG_BUILD);
+  localparam int PKG_LAT_ECMP = lat_ecmp(BW_CFG_BUILD);
+  localparam int PKG_BLOCK = t_final(BW_CFG_BUILD) + 2;
+  localparam int PKG_ACL_BRANCH = lat_acl_branch(BW_CFG_BUILD);
+
   class bw_test_latency extends bw_top_test;
     // The latency of the build is the later of the route path and the ACL
     // branch. Both must be within the limit on their own.
@@ -879,18 +886,18 @@ package bw_top_tests_pkg;
       acl = acl_branch_latency();
       expected = route > acl ? route : acl;
       $display("latency: LAT_LPM %0d (bw_pkg %0d), LAT_ECMP %0d (bw_pkg %0d), route path %0d, ACL branch %0d, block %0d (bw_pkg %0d)",
-               spec_lat_lpm(), lat_lpm(BW_CFG_BUILD), spec_lat_ecmp(), lat_ecmp(BW_CFG_BUILD),
-               route, acl, expected, t_final(BW_CFG_BUILD) + 2);
+               spec_lat_lpm(), PKG_LAT_LPM, spec_lat_ecmp(), PKG_LAT_ECMP,
+               route, acl, expected, PKG_BLOCK);
       if (acl > 64) fail($sformatf("the ACL branch takes %0d cycles, above 64", acl));
-      if (acl != lat_acl_branch(BW_CFG_BUILD))
+      if (acl != PKG_ACL_BRANCH)
         fail($sformatf("the ACL branch takes %0d cycles by the bank latencies, bw_pkg gives %0d",
-                       acl, lat_acl_branch(BW_CFG_BUILD)));
+                       acl, PKG_ACL_BRANCH));
       if (route > 64) fail($sformatf("the route path takes %0d cycles, above 64", route));
-      if (spec_lat_lpm() != lat_lpm(BW_CFG_BUILD))
-        fail($sformatf("bw_pkg gives LAT_LPM %0d, the specification %0d", lat_lpm(BW_CFG_BUILD),
+      if (spec_lat_lpm() != PKG_LAT_LPM)
+        fail($sformatf("bw_pkg gives LAT_LPM %0d, the specification %0d", PKG_LAT_LPM,
                        spec_lat_lpm()));
-      if (spec_lat_ecmp() != lat_ecmp(BW_CFG_BUILD))
-        fail($sformatf("bw_pkg gives LAT_ECMP %0d, the specification %0d", lat_ecmp(BW_CFG_BUILD),
+      if (spec_lat_ecmp() != PKG_LAT_ECMP)
+        fail($sformatf("bw_pkg gives LAT_ECMP %0d, the specification %0d", PKG_LAT_ECMP,
                        spec_lat_ecmp()));
       // the figure of the interface specification's table, when given
       if ($value$plusargs("expect_latency=%d", listed) && listed != expected)

@@ -584,19 +584,18 @@ module bw_acl_level #(
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  initial begin
-    assert (HASH_AT >= ROW_CYCLES)
-    else $fatal(1, "bw_acl_level: hash read at %0d before its row at %0d", HASH_AT, ROW_CYCLES);
-    assert (PERIOD == acl_level_cycles(CFG, LEVEL))
-    else
-      $fatal(
-          1,
-          "bw_acl_level: %0d cycles against acl_level_cycles %0d",
-          PERIOD,
-          acl_level_cycles(
-              CFG, LEVEL
-          )
-      );
+  if (HASH_AT < ROW_CYCLES) begin : g_row_check
+    $error("bw_acl_level: hash read at %0d before its row at %0d", HASH_AT, ROW_CYCLES);
+  end
+
+  if (PERIOD != acl_level_cycles(CFG, LEVEL)) begin : g_period_check
+    $error(
+        "bw_acl_level: %0d cycles against acl_level_cycles %0d",
+        PERIOD,
+        acl_level_cycles(
+            CFG, LEVEL
+        )
+    );
   end
 
   property p_slot_kind;

@@ -455,14 +455,16 @@ module bw_acl_walk #(
   end
 
 `ifndef SYNTHESIS
-  initial begin
-    assert (WALK_CYCLES == lat_acl_walk(CFG))
-    else
-      $fatal(1, "bw_acl_walk: %0d cycles against lat_acl_walk %0d", WALK_CYCLES, lat_acl_walk(CFG));
-    assert (KEY_WAIT >= 0)
-    else $fatal(1, "bw_acl_walk: keys arrive %0d cycles after the level-0 node read", -KEY_WAIT);
-    assert (ROOT_ROWS == 2 ** (TABLE_AW + 1))
-    else $fatal(1, "bw_acl_walk: acl_tables %0d is not a power of two", CFG.acl_tables);
+  if (WALK_CYCLES != lat_acl_walk(CFG)) begin : g_cycles_check
+    $error("bw_acl_walk: %0d cycles against lat_acl_walk %0d", WALK_CYCLES, lat_acl_walk(CFG));
+  end
+
+  if (KEY_WAIT < 0) begin : g_key_check
+    $error("bw_acl_walk: keys arrive %0d cycles after the level-0 node read", -KEY_WAIT);
+  end
+
+  if (ROOT_ROWS != 2 ** (TABLE_AW + 1)) begin : g_table_check
+    $error("bw_acl_walk: acl_tables %0d is not a power of two", CFG.acl_tables);
   end
 
   property p_slot_kind;

@@ -773,27 +773,30 @@ module bw_lpm #(
   a_walks_meet :
   assert property (p_walks_meet);
 
-  initial begin
-    assert (CFG.vrf_bits <= VRF_W)
-    else $fatal(1, "bw_lpm: %0d VRF bits exceed the key", CFG.vrf_bits);
-    assert (LAG_V4 == lpm_lag(CFG, 1'b0) && LAG_V6 == lpm_lag(CFG, 1'b1))
-    else
-      $fatal(
-          1,
-          "bw_lpm: the best matches lag %0d and %0d cycles, lpm_lag gives %0d and %0d",
-          LAG_V4,
-          LAG_V6,
-          lpm_lag(
-              CFG, 1'b0
-          ),
-          lpm_lag(
-              CFG, 1'b1
-          )
-      );
-    assert (MEET == lpm_meet(CFG))
-    else $fatal(1, "bw_lpm: the walks meet at cycle %0d, lpm_meet is %0d", MEET, lpm_meet(CFG));
-    assert (UNIT_LAT == lat_lpm(CFG))
-    else $fatal(1, "bw_lpm: stages add up to %0d cycles, lat_lpm is %0d", UNIT_LAT, lat_lpm(CFG));
+  if (CFG.vrf_bits > VRF_W) begin : g_vrf_check
+    $error("bw_lpm: %0d VRF bits exceed the key", CFG.vrf_bits);
+  end
+
+  if (LAG_V4 != lpm_lag(CFG, 1'b0) || LAG_V6 != lpm_lag(CFG, 1'b1)) begin : g_lag_check
+    $error(
+        "bw_lpm: the best matches lag %0d and %0d cycles, lpm_lag gives %0d and %0d",
+        LAG_V4,
+        LAG_V6,
+        lpm_lag(
+            CFG, 1'b0
+        ),
+        lpm_lag(
+            CFG, 1'b1
+        )
+    );
+  end
+
+  if (MEET != lpm_meet(CFG)) begin : g_meet_check
+    $error("bw_lpm: the walks meet at cycle %0d, lpm_meet is %0d", MEET, lpm_meet(CFG));
+  end
+
+  if (UNIT_LAT != lat_lpm(CFG)) begin : g_latency_check
+    $error("bw_lpm: stages add up to %0d cycles, lat_lpm is %0d", UNIT_LAT, lat_lpm(CFG));
   end
 `endif
 

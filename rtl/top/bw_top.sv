@@ -648,19 +648,16 @@ module bw_top #(
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  initial begin
-    assert (t_acl_done(CFG) <= t_final(CFG))
-    else
-      $fatal(
-          1,
-          "bw_top: ACL result at cycle %0d, after final resolution at %0d",
-          t_acl_done(
-              CFG
-          ),
-          t_final(
-              CFG
-          )
-      );
+  if (t_acl_done(CFG) > t_final(CFG)) begin : g_acl_done_check
+    $error(
+        "bw_top: ACL result at cycle %0d, after final resolution at %0d",
+        t_acl_done(
+            CFG
+        ),
+        t_final(
+            CFG
+        )
+    );
   end
 
   property p_res_stable;

@@ -576,10 +576,10 @@ says otherwise.
   (`dv/tb/bw_port_if.sv`, `dv/netlist/tb_netlist_reset.sv`) spell the 12-bit
   register address width as a number; slang reports a reference to an
   automatic variable in `dv/unit/csr_stats/tb_csr_stats.sv` (line 543),
-  which Verilator accepts. The design
-  assertions that call the package latency functions from initial blocks
-  in `bw_top.sv` and `bw_lpm.sv` give every test build a large C++
-  function.
+  which Verilator accepts. The LPM unit testbench's initial block,
+  with the package functions that its tasks call, still compiles to a C++
+  function of about 326,000 lines, about three CPU minutes of each of its
+  four builds.
 - An EM move never lands between a scrub read and its write-back (the move's
   own read waits for the scrub read to return), so top_scrub_race meets the
   race with rewrites of an EM entry and a free trie node, and its move sweep
