@@ -136,18 +136,6 @@ module bw_lpm #(
     return count;
   endfunction
 
-  function automatic int bank_of(input int source);
-    int count;
-    count = 0;
-    for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      if (unit_bank(bank)) begin
-        if (count == source) return bank;
-        count++;
-      end
-    end
-    return int'(BK_NONE);
-  endfunction
-
   function automatic int source_of(input int bank);
     int count;
     count = 0;
@@ -158,6 +146,26 @@ module bw_lpm #(
   endfunction
 
   localparam int SOURCES = source_count();
+
+  typedef logic [SOURCES-1:0][BANK_W-1:0] source_banks_t;
+
+  // bank of each source, evaluated once so that the merges below index a
+  // constant table
+  function automatic source_banks_t source_banks();
+    source_banks_t banks;
+    int            count;
+    banks = '0;
+    count = 0;
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      if (unit_bank(bank)) begin
+        banks[count] = BANK_W'(bank);
+        count++;
+      end
+    end
+    return banks;
+  endfunction
+
+  localparam source_banks_t SOURCE_BANK = source_banks();
   localparam int LAG_V4 = match_lag(1'b0);
   localparam int LAG_V6 = match_lag(1'b1);
   localparam int MEET = meet_cycle();
@@ -634,7 +642,7 @@ module bw_lpm #(
   always_comb begin
     done_o = '0;
     for (int k = 0; k < SOURCES; k++) begin
-      done_o[bank_of(k)] = bank_done[k];
+      done_o[SOURCE_BANK[k]] = bank_done[k];
     end
   end
 
@@ -687,10 +695,10 @@ module bw_lpm #(
   always_comb begin
     evt = '0;
     for (int k = SOURCES - 1; k >= 0; k--) begin
-      evt.sbe[bank_of(k)] = bank_sbe[k];
-      evt.dbe[bank_of(k)] = bank_dbe[k];
+      evt.sbe[SOURCE_BANK[k]] = bank_sbe[k];
+      evt.dbe[SOURCE_BANK[k]] = bank_dbe[k];
       if (evt_named[k]) begin
-        evt.bank = BANK_W'(bank_of(k));
+        evt.bank = SOURCE_BANK[k];
         evt.addr = bank_addr[k];
       end
     end
