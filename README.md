@@ -399,11 +399,14 @@ says otherwise.
   484,585 cells and 512 macros, -58 ps as synthesized (from `init_i` into
   the node-bank macro addresses) and +611 ps after buffering, 10.6 min
   synthesis and 7.3 min timing at a peak of 3.3 GB (tree 85d902a). The LPM
-  synthesizes to 933,043 cells and 3,848 macros in 19.8 min at a peak of
-  3.0 GB; its frontend needed a higher loop unroll limit
-  (`SYNTH_SLANG_ARGS` in `syn/config.mk`), because `bank_of` of `bw_lpm`
-  loops over every bank at each call. Its timing step was not finished.
-  The other units were not synthesized again.
+  has 929,195 cells and 3,848 macros, -768 ps as synthesized (from the
+  stage-15 prefix match into the result bank's macro addresses, which
+  synthesis leaves unbuffered) and +639 ps after buffering, 19.8 min
+  synthesis at 3.0 GB and 21.8 min timing at a peak of 7.0 GB (tree
+  85d902a with a higher loop unroll limit of the frontend,
+  `SYNTH_SLANG_ARGS` in `syn/config.mk`; the later tree gives the bank of
+  each LPM source from a constant table, which the limit was raised for,
+  and is not synthesized). The other units were not synthesized again.
 - `make sram-map` was not run on the tree of the family split, and the
   changed instance paths in `syn/boundary.py` and the netlist scripts were
   checked on a stand-in mapping only, not by `make boundary`.
