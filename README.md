@@ -105,24 +105,30 @@ A run is stopped by its testbench's cycle watchdog. The wall-clock limit of
 
 ### CI run time
 
-The last `bash .ci/run` was made on a clean clone of cd80101 (root, empty
+The last `bash .ci/run` was made on a clean clone of bfb4c81 (root, empty
 HOME, CI=true, an empty compiler cache) with no other work on the machine,
-`/usr/bin/time -v` around the whole script; the later commits change only
-the README and the implementation document. It ended "214 passed, 0
-failed" in 10.8 minutes and 80.5 CPU minutes (4,479 s user, 352 s system)
-on eight cores, at a peak resident set of 2.0 GB, within the 25-minute and
-150-CPU-minute budgets. `make lint` took 3.0 minutes, `make elab` 0.4,
-`make formal` 1.6 (7 passed), `make test` 9.2 minutes and 72.7 CPU minutes
-("209 passed, 0 failed", top_latency_max its listed failure; 47 builds
-took 50.9 of those CPU minutes), `make mutants` 1.3 minutes (27 killed, 2
-proved equivalent, 1 waived) and `make coverage` 11 seconds. The run
-before it, on 520d71c, took 45.0 minutes and 210 CPU minutes, most of the
-difference being the LPM unit testbench, whose package functions
-Verilator had inlined into one C++ function of about 66 MB at every call;
-they are now kept out of line. A 2-core machine was not measured.
-A run before it, on a clean clone of 87ae793 beside layouts and
-test builds, failed in `make formal`, where bank_cover_short was stopped at
-its 300-second limit (23 seconds in the run above).
+`/usr/bin/time -v` around the whole script. It took 17.7 minutes and 125
+CPU minutes (7,040 s user, 464 s system) on eight cores, at a peak
+resident set of 2.2 GB, within the 25-minute and 150-CPU-minute budgets.
+`make lint` took 3.5 minutes, `make elab` 0.6, `make formal` 2.7 (7
+passed), `make test` 14.6 minutes and 112.5 CPU minutes ("227 passed, 0
+failed"; 47 builds took 77.9 of those CPU minutes), `make mutants` 2.7
+minutes and `make coverage` 20 seconds. It ended "231 passed, 1 failed",
+because mutant M38 named a line that the constant source table of `bw_lpm`
+had moved ("line gone"). The next commit corrects the row, and `make
+mutants` on that clone with the corrected table gave 27 killed, 2 proved
+equivalent and 1 waived; the whole script was not run again on the
+corrected tree. A run before it on 1e54bf0, beside a synthesis, failed in
+`make elab` (the frontend's unroll limit, on `bank_of` of `bw_lpm`) and in
+`make coverage` (a stale exclusion); both are fixed. The family split grew
+the test builds from 50.9 to 77.9 CPU minutes, mostly the LPM unit
+testbench (about three CPU minutes a build) and the top-level testbench
+(about five). A 2-core machine was not measured; by CPU time the script
+would take about an hour there. Earlier runs: cd80101 took 10.8 minutes
+and 80.5 CPU minutes, and 520d71c 45.0 minutes and 210 CPU minutes, when
+Verilator inlined the LPM unit testbench's package functions at every
+call. A run on 87ae793 beside layouts failed in `make formal`, where
+bank_cover_short was stopped at its 300-second limit.
 
 The C++ compiles of `make test` and `make mutants` go through ccache, which
 `.ci/run` installs, and the cache is kept in `build/ccache`. A run on a clean
