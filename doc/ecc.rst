@@ -326,6 +326,8 @@ An entry that finds the log full is lost and sets ``status_o.overflow``,
 which stays set until the next pop. A lost entry is not remembered, so the
 next error at the same word is offered to the log again.
 
+While the log is empty, every field of ``status_o.head`` reads zero.
+
 5.4 Interrupt pulses
 --------------------
 

@@ -875,9 +875,10 @@ ecc_unit_log               own      Error log and counters against a reference
                                     IPv6 trie arrays), the repeat filter,
                                     overflow and the pops that clear it, 20,000
                                     cycles of random events and 90,000 cycles
-                                    of events on one bank. Log level and head,
-                                    overflow flag, bank counts and interrupt
-                                    pulses are compared
+                                    of events on one bank. Log level and head
+                                    (zero while the log is empty), overflow
+                                    flag, bank counts and interrupt pulses are
+                                    compared
 ecc_unit_position          own      SCRUB_POS written at 40 words, the last of
                                     a pass among them, while the scrubber is
                                     stopped, and once while a read is
@@ -890,6 +891,14 @@ ecc_unit_position          own      SCRUB_POS written at 40 words, the last of
                                     first word
 ecc_unit_all_seed2         own      The initialization, scrubber, log and
                                     position checks in one run on seed 2
+ecc_unit_log_empty         own      The log head reads zero in every cycle
+                                    that the log is empty, over four rounds
+                                    from the power-on state and then from
+                                    resets taken with a full log. Each round
+                                    fills the log past full and drains it,
+                                    then runs 2,000 cycles of random events
+                                    and pops. Level and head are compared
+                                    with the reference log
 csr_stats_unit             DEFAULT  bw_csr_stats through its AXI4-Lite port.     10
                                     Reset values, control and status registers,
                                     key bytes with partial strobes, read-only

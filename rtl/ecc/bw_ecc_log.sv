@@ -211,10 +211,12 @@ module bw_ecc_log #(
     end
   end
 
+  // The FIFO storage is not reset and keeps popped words, so the fields are
+  // held at zero while the log is empty.
   assign head_o.valid = !log_empty;
-  assign head_o.dbe   = log_head.dbe;
-  assign head_o.bank  = log_head.bank;
-  assign head_o.addr  = log_head.addr;
+  assign head_o.dbe   = !log_empty && log_head.dbe;
+  assign head_o.bank  = log_empty ? '0 : log_head.bank;
+  assign head_o.addr  = log_empty ? '0 : log_head.addr;
   assign level_o      = 8'(log_level);
 
   // ===========================================================================
@@ -271,6 +273,12 @@ module bw_ecc_log #(
   endproperty
   a_overflow_sticky :
   assert property (p_overflow_sticky);
+
+  property p_empty_head_zero;
+    @(posedge clk) disable iff (!rst_n) log_empty |-> head_o == '0;
+  endproperty
+  a_empty_head_zero :
+  assert property (p_empty_head_zero);
 `endif
 
 endmodule

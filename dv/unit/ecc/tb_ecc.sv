@@ -514,6 +514,7 @@ module tb_ecc;
   int     logged;
   int     lost;
   int     repeats;
+  int     empty_checks;
 
   function automatic int owner(input int bank);
     return bank % SOURCES;
@@ -616,6 +617,10 @@ module tb_ecc;
       fail($sformatf("log level %0d, want %0d", status.level, model_log.size()));
     end
     if (status.head.valid != (model_log.size() > 0)) fail("log head valid wrong");
+    if (model_log.size() == 0) begin
+      empty_checks++;
+      if (status.head != '0) fail($sformatf("empty log head %h, want zero", status.head));
+    end
     if (model_log.size() > 0) begin
       if (status.head.dbe != model_log[0].dbe || int'(status.head.bank) != model_log[0].bank ||
           int'(status.head.addr) != model_log[0].addr) begin
@@ -809,6 +814,75 @@ module tb_ecc;
   endtask
 
   // ===========================================================================
+  // Empty log, directed
+  // ===========================================================================
+
+  task automatic model_reset();
+    model_log.delete();
+    model_recent.delete();
+    model_overflow = 1'b0;
+    cand_valid     = '{0, 0};
+    irq_sbe_pipe   = '{0, 0, 0};
+    irq_dbe_pipe   = '{0, 0, 0};
+    foreach (model_sbe[b]) begin
+      model_sbe[b] = 0;
+      model_dbe[b] = 0;
+    end
+  endtask
+
+  // Register Map section 2 gives ECC_LOG_HEAD the reset value zero, and an
+  // empty log holds no entry whose fields could show.
+  task automatic expect_empty_head(input string when, input int length);
+    repeat (length) begin
+      @(negedge clk);
+      empty_checks++;
+      if (status.level != '0 || status.head != '0) begin
+        fail($sformatf("%s: log level %0d head %h, want an empty log reading zero", when, status.level,
+                       status.head));
+      end
+    end
+  endtask
+
+  task automatic restart();
+    @(negedge clk);
+    rst_n   = 1'b0;
+    log_pop = 1'b0;
+    evt     = '0;
+    repeat (3) @(negedge clk);
+    if (init_done) fail("init_done in reset");
+    model_reset();
+    rst_n = 1'b1;
+    check_init();
+  endtask
+
+  // The first round starts from the power-on state of the storage, and every
+  // later round from a reset taken with the log full of older entries.
+  task automatic check_log_empty();
+    localparam int ROUNDS = 4;
+    empty_checks = 0;
+    model_reset();
+    for (int round = 0; round < ROUNDS; round++) begin
+      expect_empty_head($sformatf("round %0d after reset", round), 40);
+
+      // fill past full, then drain
+      log_run(200, 60, 4096, 0, -1);
+      if (model_log.size() != LOG_DEPTH) fail($sformatf("round %0d: log not filled", round));
+      log_run(2 * LOG_DEPTH, 0, 1, 100, -1);
+      if (model_log.size() != 0) fail($sformatf("round %0d: log not drained", round));
+      expect_empty_head($sformatf("round %0d after the drain", round), 40);
+
+      // random traffic that empties the log now and then
+      log_run(2000, 10, 64, 50, -1);
+
+      // reset with the log full
+      log_run(200, 60, 4096, 0, -1);
+      restart();
+    end
+    expect_empty_head("after the last reset", 40);
+    $display("empty log: %0d resets, %0d cycles checked empty", ROUNDS, empty_checks);
+  endtask
+
+  // ===========================================================================
   // Main
   // ===========================================================================
 
@@ -839,6 +913,7 @@ module tb_ecc;
     logged          = 0;
     lost            = 0;
     repeats         = 0;
+    empty_checks    = 0;
     foreach (model_sbe[b]) begin
       model_sbe[b] = 0;
       model_dbe[b] = 0;
@@ -852,6 +927,7 @@ module tb_ecc;
     if (phase == "all" || phase == "scrub") check_scrub();
     if (phase == "all" || phase == "log") check_log();
     if (phase == "all" || phase == "position") check_position();
+    if (phase == "empty") check_log_empty();
 
     if (errors == 0) begin
       $display("TEST PASSED");
