@@ -256,8 +256,7 @@ is a line of ``dv/tests.list``.
        alone at BW_CFG_MAX before their stage counts are set (implementation
        section 6.1.6). The deep loop closes at two cycles only with the
        rank add beside each tile group (implementation section 6.1.6.3),
-       and the loop of stages 1 to 3 keeps five cycles. The latency miss
-       at BW_CFG_MAX that remains is listed in the README known issues.
+       and the loop of stages 1 to 3 keeps five cycles.
      - make walk-place (the deep loop at two cycles with the rank add
        beside each tile group)
    * - 25

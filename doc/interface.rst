@@ -110,18 +110,17 @@ cycle from a waiting header only if no maintenance slot was issued in the
 previous 15 cycles, so headers lose at most one cycle in 16.
 
 The latency from the accepting handshake to ``m_res_tvalid``, with the result
-FIFO empty and ``m_res_tready`` high, is fixed for each build and listed in
-the following table. It is ``t_final`` + 2 for the pipeline points of
-``bw_pkg``, which follow from the access latency of every table bank. The
-requirement is at most 64 cycles, which BW_CFG_MAX exceeds (see the known
-issues of the README).
+FIFO empty and ``m_res_tready`` high, is the same for every header of a build
+and is listed in the following table. It is ``t_final`` + 2 for the pipeline
+points of ``bw_pkg``, which follow from the access latency of every table
+bank.
 
 ==============  =======
 Build           Latency
 ==============  =======
 BW_CFG_MIN      55
-BW_CFG_DEFAULT  57
-BW_CFG_MAX      68
+BW_CFG_DEFAULT  56
+BW_CFG_MAX      59
 ==============  =======
 
 5. Result

@@ -218,18 +218,16 @@ the lags, the meeting cycle M and the unit latency. A dash marks an array
 that is left out. The values are those of ``tbl_lat``, ``lpm_lag``,
 ``lpm_meet`` and ``lat_lpm`` for each build.
 
-===============  =====  =========  =========  =========  ========  ========  =====  ====  ====  ==  =======
-Build            L0     IPv4 N1/P1 IPv4 N2/P2 IPv4 P3    IPv6 1-3  N4-14     P15    RES   G     M   LAT_LPM
-===============  =====  =========  =========  =========  ========  ========  =====  ====  ====  ==  =======
-BW_CFG_MIN       3 / 3  2 / 2      2 / 2      - / 2      2 / 2     2 / 2     2      1     3, 3  34  36
-BW_CFG_DEFAULT   3 / 3  2 / 3      2 / 3      - / 3      2 / 2     2 / 2     2      1     4, 3  34  36
-BW_CFG_MAX       3 / 3  5 E / 6 E  5 E / 6 E  - / 6 E    2 / 3     2 / 3     3      2     6, 4  35  38
-===============  =====  =========  =========  =========  ========  ========  =====  ====  ====  ==  =======
+===============  =====  ==========  ==========  =========  ========  ========  =====  ====  ====  ==  =======
+Build            L0     IPv4 N1/P1  IPv4 N2/P2  IPv4 P3    IPv6 1-3  N4-14     P15    RES   G     M   LAT_LPM
+===============  =====  ==========  ==========  =========  ========  ========  =====  ====  ====  ==  =======
+BW_CFG_MIN       3 / 3  2 / 2       2 / 2       - / 2      2 / 2     2 / 2     2      1     3, 3  34  36
+BW_CFG_DEFAULT   3 / 3  2 / 3       2 / 3       - / 3      2 / 2     2 / 2     2      1     4, 3  34  36
+BW_CFG_MAX       3 / 3  5 E / 6 E   5 E / 6 E   - / 6 E    2 / 3     2 / 3     3      2     6, 4  35  38
+===============  =====  ==========  ==========  =========  ========  ========  =====  ====  ====  ==  =======
 
-G lists the IPv4 lag and then the IPv6 lag. Before the split of stages 1 to
-3 by family, LAT_LPM was 36, 37 and 47 at BW_CFG_MIN, BW_CFG_DEFAULT and
-BW_CFG_MAX. At BW_CFG_MAX the IPv4 best match is complete in cycle 19 and
-waits 16 cycles for the IPv6 walk.
+G lists the IPv4 lag and then the IPv6 lag. At BW_CFG_MAX the IPv4 best
+match is complete in cycle 19 and waits 16 cycles for the IPv6 walk.
 
 The stage test build (``+define+BW_STAGE_TEST``) gives every bank that
 ``geometry_stages`` leaves without a stage the stages of ``test_stages``,

@@ -1106,8 +1106,8 @@ Figure                                   Target      Measured         Test
 =======================================  ==========  ===============  =====================
 Latency, isolated headers                <= 64       55               top_latency
 Latency, back to back, no backpressure   <= 64       55               top_latency
-Latency at DEFAULT, both kinds           <= 64       57               top_latency_default
-Latency at MAX, both kinds               <= 64       68, fails        top_latency_max
+Latency at DEFAULT, both kinds           <= 64       56               top_latency_default
+Latency at MAX, both kinds               <= 64       59               top_latency_max
 Reset release to ``s_hdr_tready``        <= 2,050    2,050            top_reset
 Admission ratio at full offered load     >= 15/16    0.9375           top_throughput
 Headers admitted / cycles                none        20,000 / 21,333  top_throughput
