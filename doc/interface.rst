@@ -173,9 +173,10 @@ port, hash and epoch are always set.
 
 The parser reports one code for the outer headers and one for the VXLAN inner
 headers. Key build applies the outer code whenever it is nonzero, and applies
-the inner code only when the port's profile selects the inner key and the
-header is VXLAN. A header with an applied exception makes no lookup, matches
-nothing, updates no rule counter and takes the profile's exception action.
+the inner code only when the port's profile selects the inner key and
+``vxlan_v`` is set (a VXLAN header with the I flag). A header with an applied
+exception makes no lookup, matches nothing, updates no rule counter and takes
+the profile's exception action.
 The codes are listed below. The checks that raise them are in the parser
 section.
 
@@ -211,8 +212,8 @@ L4 fields. An invalid field matches only a wildcard.
 The port's profile (``bw_profile_t``, bank PROFILE at ``{version, port}``)
 selects the VRF, the outer or inner key, the ACL table, the exception action,
 the default ACL action, QoS and next hop, and the symmetric hash. The inner
-headers are used when the profile's inner_key bit is set and the header is
-VXLAN. The VRF word (``bw_vrf_word_t``, bank VRF at ``{version, vrf}``) holds
+headers are used when the profile's inner_key bit is set and ``vxlan_v`` is
+set (a VXLAN header with the I flag). The VRF word (``bw_vrf_word_t``, bank VRF at ``{version, vrf}``) holds
 a default route per family.
 
 IPv4 addresses are placed in bits 127:96 of the 128-bit address fields, with

@@ -31,8 +31,9 @@ profile, so the profile word is given out on ``profile_o`` beside the parse
 result, two cycles before the keys.
 
 The profile decides whether the keys use the outer or the VXLAN inner fields.
-The inner fields are selected when the profile's inner_key bit is set and the
-header is VXLAN. In what follows, sel names the selected field set.
+The inner fields are selected when the profile's inner_key bit is set and
+``vxlan_v`` is set (a VXLAN header with the I flag). In what follows, sel
+names the selected field set.
 
 2. Ports
 ========
