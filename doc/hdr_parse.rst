@@ -130,7 +130,8 @@ Field             Source
 ``ipv4, ipv6``    The IPv4 or IPv6 base header was walked
 ``src, dst``      IP addresses, IPv4 in bits 127:96 with zeros below
 ``proto``         IPv4 protocol, or the first IPv6 next header that is not an
-                  extension header
+                  extension header, valid when the header that holds it was
+                  walked
 ``dscp``          TOS bits 7:2, or traffic class bits 7:2
 ``ttl``           TTL, or hop limit
 ``frag_v``        Set whenever an IP base header was walked
@@ -151,21 +152,24 @@ flag is set. ``port`` and ``pkt_len`` are copied from tuser.
 ========================
 
 P is the number of bytes marked by keep, which must equal min(pkt_len, 128).
-The walk carries a region end that starts at ``pkt_len``. An IP header sets it
-to its datagram end (the L3 offset plus the total length for IPv4, or plus 40
-and the payload length for IPv6). An outer UDP header that leads to VXLAN
-lowers it to the UDP payload end (the UDP offset plus the UDP length) when
-that is smaller. The inner walk inherits this end, and the inner IP header
-then sets its own datagram end.
+The walk keeps two ends, both ``pkt_len`` at the start: the read end, past
+which no byte is read, and the region end, against which a length field is
+checked. An IP header lowers both to its datagram end (the L3 offset plus the
+total length for IPv4, or plus 40 and the payload length for IPv6) when that
+is smaller. An outer UDP header that leads to VXLAN sets the region end to
+the UDP payload end (the UDP offset plus the UDP length) and lowers the read
+end to it when that is smaller. The inner walk inherits both ends. The two
+ends differ only under an outer first fragment with more to follow (section
+7), because elsewhere the UDP payload end never lies past the datagram end.
 
 Every header is tested in two parts, first the fixed part that holds its
 length fields and then its full size.
 
-1. If the part ends past the region end, the exception is TRUNC (EXT_LEN for
+1. If the part ends past the read end, the exception is TRUNC (EXT_LEN for
    the full size of an extension header).
 2. Else, if the part ends past P, the walk stops without exception and the
    header and everything after it stay invalid. This can only happen when the
-   packet continues past byte 128, because the region end never exceeds P
+   packet continues past byte 128, because the read end never exceeds P
    otherwise.
 
 Ethernet padding after a short IPv4 datagram is therefore never parsed. A
@@ -181,15 +185,15 @@ leaves the inner walk unstarted. MAC and KEEP are checked before the walk,
 MAC first.
 
 Inside one header the checks run in this order: the extension chain limit,
-the fixed part against the region and P, the header contents, the full size
-against the region and P, and last the ethertype. The codes and the checks
+the fixed part against the read end and P, the header contents, the full
+size against the read end and P, and last the ethertype. The codes and the checks
 that raise them are listed below.
 
 =====  =============  =========================================================
 Code   Name           Check
 =====  =============  =========================================================
 1      MAC            Any tuser ``mac_err`` bit set
-2      TRUNC          A header crosses the region end (section 5)
+2      TRUNC          A header crosses the read end (section 5)
 3      KEEP           keep is not 2^P - 1 with P = min(pkt_len, 128)
 4      IHL            IPv4 IHL below 5
 5      IPV4_LEN       Total length below IHL x 4, or L3 offset plus total
@@ -200,7 +204,7 @@ Code   Name           Check
                       the datagram end
 8      TCP_DOFF       Data offset below 5, or TCP offset plus 4 x data offset
                       past the datagram end
-9      EXT_LEN        Extension header (len + 1) x 8 past the datagram end
+9      EXT_LEN        Extension header (len + 1) x 8 past the read end
 10     EXT_CHAIN      A fifth extension header in one chain
 11     ETYPE          Ethertype after the tags neither 0x0800 nor 0x86DD
 12     IP_VER         IP version nibble disagrees with the ethertype
@@ -215,10 +219,18 @@ IHL before the IPv4 lengths.
 
 An IPv4 first fragment (MF set, offset 0) and an IPv6 fragment header with
 offset 0 and M set mark the rest of that datagram as a first fragment with
-more to follow. Its UDP length and TCP data offset are then not compared with
-the datagram end, because they describe the whole datagram. The UDP minimum
-length and the TCP minimum data offset are still checked, and VXLAN is still
-parsed.
+more to follow. With several fragment headers in one chain, the last one
+walked decides. The UDP length and TCP data offset of a first fragment are
+not compared with the datagram end, because they describe the whole
+datagram. The UDP minimum length and the TCP minimum data offset are still
+checked, and VXLAN is still parsed.
+
+Under an outer first fragment with more to follow, the inner IP length
+(IPv4 total length, IPv6 payload length) is compared with the outer UDP
+payload end, and an inner IP header whose length runs past it raises
+IPV4_LEN or IPV6_LEN. The inner L4 lengths are compared with the inner IP
+datagram end. The read end stays at the datagram end of this fragment
+(section 5), so bytes after it never supply a field.
 
 An IPv4 fragment with a nonzero offset ends the walk after the IPv4 header.
 ``proto`` stays valid, the L4 fields are invalid, and no L4 or VXLAN check is

@@ -188,8 +188,10 @@ Code   Name           Cause
 2      TRUNC          A needed header runs past the packet or the datagram
 3      KEEP           tkeep not contiguous from byte 0 or not min(pkt_len, 128)
 4      IHL            IPv4 IHL below 5
-5      IPV4_LEN       IPv4 total length contradicts the header or packet
-6      IPV6_LEN       IPv6 payload length runs past the packet
+5      IPV4_LEN       IPv4 total length below the header, or past the packet
+                      (outer) or the UDP payload (inner)
+6      IPV6_LEN       IPv6 payload length past the packet (outer) or the UDP
+                      payload (inner)
 7      UDP_LEN        UDP length below 8 or past the datagram
 8      TCP_DOFF       TCP data offset below 5 or past the datagram
 9      EXT_LEN        IPv6 extension header length past the datagram
