@@ -145,9 +145,10 @@ addr2       79:60     Move destination address
 tag         31:0      Marker value
 ==========  ========  =============================================
 
-Bits 112, 80 and 59:32 are reserved and ignored. A table word is
-little-endian across data words: data word k carries bits [128k+127:128k] of
-the word, and bits above the bank's width are ignored.
+Bits 112, 80 and 59:32 are reserved and ignored. NOP, COMMIT and MARK
+ignore bank, addr, bank2 and addr2. A table word is little-endian across data
+words: data word k carries bits [128k+127:128k] of the word, and bits above
+the bank's width are ignored.
 
 4.2 Opcodes
 -----------
@@ -180,12 +181,14 @@ and is refused like the numbers 84 to 127, which name no bank.
 Code    Name             Reason
 ======  ===============  ====================================================
 1       CMD_ERR_OPCODE   Unknown opcode
-2       CMD_ERR_BANK     WRITE, READ or MOVE names a bank that does not exist
-3       CMD_ERR_ADDR     addr not below the depth of the bank
+2       CMD_ERR_BANK     WRITE, READ or MOVE names in bank a bank that does
+                         not exist
+3       CMD_ERR_ADDR     WRITE, READ or MOVE addr not below the depth of the
+                         bank
 4       CMD_ERR_LEN      len differs from the table in 4.2
 5       CMD_ERR_MOVE     Source is not an EM bank, destination is the same
-                         bank or holds the other entry format, or addr2 is
-                         not below the destination depth
+                         bank or holds the other entry format, addr2 is not
+                         below the destination depth, or bank2 does not exist
 ======  ===============  ====================================================
 
 4.4 Read-back format
