@@ -103,7 +103,8 @@ id above 8, or with operation 3 is false.
 Operation    True when
 ===========  ==============================================================
 PRED_PREFIX  The top l bits of the field equal the top l bits of
-             value[w-1:0], with l = min(arg, w). l = 0 is always true
+             value[w-1:0], with l = min(arg, w). l = 0 is true on any
+             valid field
 PRED_RANGE   value[15:0] <= field <= arg, for fields of at most 16 bits.
              Always false on SRC and DST
 PRED_EXACT   field == value[w-1:0]
@@ -191,8 +192,8 @@ and then its test is the one given below.
 Constraint                  Test with care set
 ==========================  ==============================================
 src, dst (bw_rc_addr_t)     The top len bits of field and value are equal.
-                            len 0 always matches and len above 128
-                            compares all 128 bits
+                            len 0 matches any valid field, and len above
+                            128 compares all 128 bits
 sport, dport (range)        lo <= field <= hi
 proto, tcp_flags (mask8)    (field & mask) == (value & mask)
 dscp, inport (mask8)        As proto over the low 6 bits
