@@ -296,10 +296,12 @@ listing one next hop with several replica numbers.
 8. Table banks
 ==============
 
+8.1 Banks
+---------
+
 Every table word is stored with SECDED check bits. A bank is named by a
-7-bit number. The banks, their words and their rows are listed below. The
-word formats are the packed structs of ``bw_pkg``, bit 0 being the last field
-of the struct.
+7-bit number. The banks, their words and their rows are listed below, and
+section 8.2 gives the layout of each word.
 
 ======  ==============  ==================  ===========================  ================
 Bank    Name            Word                Rows (address)               Versioning
@@ -341,6 +343,236 @@ scrubber skips it. Software writes the version that is not current, and
 writes copy-on-write words only into free space. The children of a trie
 node must lie inside one aligned tile of the arrays of their stage and
 family (LPM section 6.1).
+
+8.2 Word formats
+----------------
+
+Each word is a packed struct of ``bw_pkg``. Its layout is the same in every
+build, because every field width is a constant of ``bw_pkg`` (a descriptor
+index has the 5 bits of the largest build). A word of n data bits is written
+and read back as ceil(n / 128) data words (Table Update, section 4.1). The
+words and their sizes are listed below.
+
+==================  =========  =========  ==========
+Word                Data bits  Code bits  Data words
+==================  =========  =========  ==========
+bw_profile_t        40         47         1
+bw_vrf_word_t       36         43         1
+bw_route_t          18         24         1
+bw_lpm_l0_walk_t    21         27         1
+bw_lpm_l0_pfx_t     21         27         1
+bw_lpm_walk_t       340        350        3
+bw_lpm_pfx_t        339        349        3
+bw_em_host_t        157        166        2
+bw_em_flow_t        325        335        3
+bw_acl_ptr_t        26         32         1
+bw_acl_node_t       406        416        4
+bw_acl_hash_t       175        184        2
+bw_acl_rule_t       460        470        4
+bw_member_word_t    200        209        2
+bw_acl_desc_t       57         64         1
+==================  =========  =========  ==========
+
+The check bits never cross the command port. A bank forms them from the data
+bits of a write, and a read returns the corrected data bits. In the RAM a
+word of n data bits is held as the code word {overall parity, r check bits,
+data}, with the data in bits n-1:0 and r the least value for which
+2^r >= n + r + 1.
+
+In the tables below the fields run from the most significant down, and Bits
+gives the position in the word. The profile word is laid out as follows.
+
+==========  =====  =====  ===================================================
+Field       Bits   Width  Meaning
+==========  =====  =====  ===================================================
+vrf         39:32  8      VRF of the port
+inner_key   31     1      Key on the VXLAN inner headers (section 7.1)
+acl_en      30     1      Look up the ACL
+acl_table   29:26  4      ACL table
+exc_action  25:23  3      Action for an applied exception
+def_action  22:20  3      Action when no rule matches
+def_qos     19:17  3      QoS class when no rule matches or on an exception
+def_nh      16:1   16     Next hop of a default redirect
+sym_hash    0      1      Symmetric Toeplitz hash
+==========  =====  =====  ===================================================
+
+A route is the word of LPM_RES and a field of the VRF word and of both EM
+entries. It is laid out as follows.
+
+==========  =====  =====  ===================================================
+Field       Bits   Width  Meaning
+==========  =====  =====  ===================================================
+valid       17     1      Route present
+is_group    16     1      id names an ECMP group, else a next hop
+id          15:0   16     Next hop, or the group in bits 9:0
+==========  =====  =====  ===================================================
+
+The VRF word holds two routes, as listed below.
+
+==========  =====  =====  ===================================================
+Field       Bits   Width  Meaning
+==========  =====  =====  ===================================================
+v4_default  35:18  18     IPv4 default route
+v6_default  17:0   18     IPv6 default route
+==========  =====  =====  ===================================================
+
+The meaning of the trie fields is given in the LPM section (sections 5 and
+6.1). ext_cnt[c] sits in bits 8c+27:8c+20, and so does int_cnt[c]. The trie
+words are laid out as follows.
+
+================  ==========  ======  =====
+Word              Field       Bits    Width
+================  ==========  ======  =====
+bw_lpm_l0_walk_t  child_v     20      1
+bw_lpm_l0_walk_t  child       19:0    20
+bw_lpm_l0_pfx_t   best_v      20      1
+bw_lpm_l0_pfx_t   best_res    19:0    20
+bw_lpm_walk_t     ext_bmp     339:84  256
+bw_lpm_walk_t     ext_cnt     83:20   64
+bw_lpm_walk_t     child_base  19:0    20
+bw_lpm_pfx_t      int_bmp     338:84  255
+bw_lpm_pfx_t      int_cnt     83:20   64
+bw_lpm_pfx_t      res_base    19:0    20
+================  ==========  ======  =====
+
+The EM host entry is laid out as follows.
+
+==========  =======  =====  =================================================
+Field       Bits     Width  Meaning
+==========  =======  =====  =================================================
+live        156:155  2      Visible in version v when live[v] is set
+vrf         154:147  8      VRF
+ipv6        146      1      Family
+dst         145:18   128    Destination, IPv4 in bits 127:96 of the field
+route       17:0     18     Route
+==========  =======  =====  =================================================
+
+The EM flow entry is laid out as follows.
+
+==========  =======  =====  =================================================
+Field       Bits     Width  Meaning
+==========  =======  =====  =================================================
+live        324:323  2      Visible in version v when live[v] is set
+vrf         322:315  8      VRF
+ipv6        314      1      Family
+src         313:186  128    Source, IPv4 in bits 127:96 of the field
+dst         185:58   128    Destination, as src
+sport       57:42    16     Source port
+dport       41:26    16     Destination port
+proto       25:18    8      Protocol
+route       17:0     18     Route
+==========  =======  =====  =================================================
+
+The ACL pointer, the word of ACL_ROOT and a field of the node and hash
+words, is laid out as follows.
+
+==========  =====  =====  ===================================================
+Field       Bits   Width  Meaning
+==========  =====  =====  ===================================================
+valid       25     1      Pointer in use
+leaf        24     1      idx names a leaf, else a node of the next level
+hash        23     1      The node is a hash node with descriptor desc
+desc        22:18  5      Descriptor index, below 2^acl_desc_aw (16 at
+                          BW_CFG_MIN, 32 at BW_CFG_DEFAULT and BW_CFG_MAX)
+idx         17:0   18     Leaf row, or node row of the next level
+==========  =====  =====  ===================================================
+
+The ACL node is laid out as follows.
+
+==========  =======  =====  =================================================
+Field       Bits     Width  Meaning
+==========  =======  =====  =================================================
+kind        405:404  2      Node kind (ACL section 2.2)
+pred0       403:254  150    Predicate 0
+pred1       253:104  150    Predicate 1
+child[3]    103:78   26     Pointer
+child[2]    77:52    26     Pointer
+child[1]    51:26    26     Pointer
+child[0]    25:0     26     Pointer
+==========  =======  =====  =================================================
+
+A predicate is laid out as follows, with bits counted from its own bit 0.
+
+==========  =======  =====  =================================================
+Field       Bits     Width  Meaning
+==========  =======  =====  =================================================
+field       149:146  4      Key field (ACL section 2.3)
+op          145:144  2      Operation
+value       143:16   128    Value, right-aligned for a narrow field
+arg         15:0     16     Prefix length or range upper bound
+==========  =======  =====  =================================================
+
+The ACL hash entry is laid out as follows.
+
+==========  =======  =====  =================================================
+Field       Bits     Width  Meaning
+==========  =======  =====  =================================================
+valid       174      1      Entry in use
+owner       173:154  20     Node row of the owning hash node
+value       153:26   128    Key field value
+child       25:0     26     Pointer taken on a hit
+==========  =======  =====  =================================================
+
+The ACL rule is laid out as follows.
+
+==========  =======  =====  =================================================
+Field       Bits     Width  Meaning
+==========  =======  =====  =================================================
+valid       459      1      Rule present
+rule        458:447  12     Rule number
+action      446:444  3      Action
+qos         443:441  3      QoS class
+nh          440:425  16     Redirect next hop
+src         424:288  137    ``bw_rc_addr_t``
+dst         287:151  137    ``bw_rc_addr_t``
+sport       150:118  33     ``bw_rc_range_t``
+dport       117:85   33     ``bw_rc_range_t``
+proto       84:68    17     ``bw_rc_mask8_t``
+dscp        67:51    17     ``bw_rc_mask8_t``, low 6 bits used
+tcp_flags   50:34    17     ``bw_rc_mask8_t``
+inport      33:17    17     ``bw_rc_mask8_t``, low 6 bits used
+flags       16:0     17     ``bw_rc_mask8_t``, low 2 bits used
+==========  =======  =====  =================================================
+
+The constraint sub-fields are listed below, with bits counted from the
+constraint's own bit 0.
+
+=================  =======  =======  =====
+Constraint         Field    Bits     Width
+=================  =======  =======  =====
+``bw_rc_addr_t``   care     136      1
+``bw_rc_addr_t``   len      135:128  8
+``bw_rc_addr_t``   value    127:0    128
+``bw_rc_range_t``  care     32       1
+``bw_rc_range_t``  lo       31:16    16
+``bw_rc_range_t``  hi       15:0     16
+``bw_rc_mask8_t``  care     16       1
+``bw_rc_mask8_t``  value    15:8     8
+``bw_rc_mask8_t``  mask     7:0      8
+=================  =======  =======  =====
+
+A member word of bank ECMP0 + k holds the member entries 8k to 8k + 7 of
+its group, entry 8k + j in bits 25j+24:25j. An entry is laid out as follows,
+with bits counted from its own bit 0.
+
+==========  =======  =====  =================================================
+Field       Bits     Width  Meaning
+==========  =======  =====  =================================================
+valid       24       1      Entry in use
+nh          23:8     16     Next hop
+replica     7:0      8      Replica number
+==========  =======  =====  =================================================
+
+The ACL hash descriptor is laid out as follows.
+
+==========  =======  =====  =================================================
+Field       Bits     Width  Meaning
+==========  =======  =====  =================================================
+field       56:53    4      Key field looked up
+bits        52:48    5      log2 of the rows of the node's region
+base        47:32    16     First row of the region
+seed        31:0     32     Seed of the row hash
+==========  =======  =====  =================================================
 
 9. Commands, commits and drain
 ==============================
