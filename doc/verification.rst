@@ -291,7 +291,7 @@ design-review findings that each covers.
 Test                                   Build    Checks                                       Review
 =====================================  =======  ===========================================  ========
 model_check_corpus_rss                 none     The reference parser against every line
-                                                of the parser corpus, the Toeplitz hash
+                                                of both parser corpora, the Toeplitz hash
                                                 against the Microsoft RSS verification
                                                 suite, the EM bucket hashes against
                                                 ``dv/tests/cases/em_hash_vectors.txt``,
@@ -404,6 +404,20 @@ top_dst_past_window                    MIN      VXLAN headers on inner-key ports
                                                 invalid or a valid destination
 top_vxlan_inner_exc                    MIN      The same bad-inner VXLAN header on           3
                                                 outer-key and inner-key ports
+top_vxlan_first_fragment               MIN      VXLAN behind an outer IPv4 first fragment
+                                                or an IPv6 fragment header with offset 0
+                                                and M set, with inner IPv4 or IPv6 and TCP
+                                                or UDP, on inner-key ports with ACL
+                                                lookups. The outer UDP length and the
+                                                inner lengths are those of the whole
+                                                datagram (1,408 bytes of UDP). Each first
+                                                fragment must take no exception and get
+                                                the result of its twin with M clear, also
+                                                with 16 trailing bytes after it. An inner
+                                                IP length one past the UDP payload end
+                                                must raise IPV4_LEN or IPV6_LEN on the
+                                                inner walk, and a fragment that ends in
+                                                the inner L4 header raises TRUNC
 top_long_chains                        MIN      QinQ, IPv6, four extension headers, TCP,     8
                                                 and QinQ, VXLAN over IPv4, inner TCP
 top_deep_walk                          MIN      240 headers, 203 of them walked to parser    8
@@ -556,6 +570,7 @@ top_em_capacity_max_host90             MAX      As top_em_capacity_max, 90 perce
 top_em_capacity_max_spread_host90      MAX      Spread keys, 90 percent host (``make         7
                                                 capacity``)
 top_fragment_flow_max                  MAX      As the MIN tests of the same names
+top_vxlan_first_fragment_max
 top_ipv6_past_window_max
 top_acl_commit_stall_max
 top_em_move_max
@@ -643,6 +658,15 @@ hdr_parse_stress_bytes     none     20,000 pairs of random and mutated headers,
                                     outside the packet, against the invariants
                                     of the header parser, section 8
 hdr_parse_stress_long      none     The same with 200,000 pairs
+hdr_parse_vxlan_fragment   none     Every field, valid bit, code and step count
+                                    of ``parse_first_fragment.txt``, four
+                                    passes. VXLAN behind outer first fragments
+                                    whose UDP and inner lengths are those of
+                                    the whole datagram, their twins with M
+                                    clear, inner IP lengths one past and short
+                                    of the UDP payload end, trailing bytes,
+                                    fragments ending in the inner L4 header,
+                                    and windows of long first fragments
 key_build_rss_vectors      MIN      The hash of the IPv4 and IPv6 vectors of
                                     the Microsoft RSS verification suite, with
                                     and without ports, against the published

@@ -337,6 +337,7 @@ class bw_ref_parser;
   bit           vxlan_flag;
   bit [23:0]    vni;
   int           inner_off;
+  int           inner_limit;
   int           inner_end;
 
   localparam int BIG = 1 << 30;
@@ -376,14 +377,14 @@ class bw_ref_parser;
 
     walker.exc = 0;
     walker.vxlan = 0;
-    walker.walk_frame(0, BIG, 1'b0, fields);
+    walker.walk_frame(0, BIG, walker.pkt_len, fields);
     result.outer = fields;
     result.outer_exc = EXC_W'(walker.exc);
     if (walker.exc == 0 && walker.vxlan) begin
       result.vxlan_v = walker.vxlan_flag;
       result.vni = walker.vxlan_flag ? walker.vni : '0;
       walker.exc = 0;
-      walker.walk_frame(walker.inner_off, walker.inner_end, 1'b1, fields);
+      walker.walk_frame(walker.inner_off, walker.inner_limit, walker.inner_end, fields);
       result.inner = fields;
       result.inner_exc = EXC_W'(walker.exc);
     end
@@ -429,7 +430,11 @@ class bw_ref_parser;
   // One Ethernet frame and what follows
   // ---------------------------------------------------------------------------
 
-  function void walk_frame(int off, int limit, bit inner, ref bw_fields_t f);
+  // A walk carries two ends. Headers must lie below limit, the end of the
+  // bytes that belong to this packet, while the IP lengths are compared with
+  // region_end. The two differ only behind an outer first fragment, whose UDP
+  // length describes the whole datagram (Header Parser sections 6 and 7).
+  function void walk_frame(int off, int limit, int region_end, ref bw_fields_t f);
     int etype;
     int size;
 
@@ -462,16 +467,17 @@ class bw_ref_parser;
     f.etype = 16'(etype);
     off += size;
 
-    if (etype == 16'h0800) walk_ipv4(off, limit, inner, f);
-    else if (etype == 16'h86DD) walk_ipv6(off, limit, inner, f);
+    if (etype == 16'h0800) walk_ipv4(off, limit, region_end, f);
+    else if (etype == 16'h86DD) walk_ipv6(off, limit, region_end, f);
     else exc = EXC_ETYPE;
   endfunction
 
-  function void walk_ipv4(int off, int limit, bit inner, ref bw_fields_t f);
+  function void walk_ipv4(int off, int limit, int region_end, ref bw_fields_t f);
     int ihl;
     int total;
     int frag_word;
     int dgram_end;
+    int walk_end;
 
     if (out_of_steps()) return;
     if (need(off, 20, limit)) return;
@@ -485,12 +491,13 @@ class bw_ref_parser;
       return;
     end
     total = b16(off + 2);
-    if (total < ihl * 4 || off + total > (inner ? limit : pkt_len)) begin
+    if (total < ihl * 4 || off + total > region_end) begin
       exc = EXC_IPV4_LEN;
       return;
     end
     dgram_end = off + total;
-    if (need(off, ihl * 4, dgram_end)) return;
+    walk_end = dgram_end < limit ? dgram_end : limit;
+    if (need(off, ihl * 4, walk_end)) return;
 
     f.ipv4 = 1'b1;
     f.src_v = 1'b1;
@@ -510,12 +517,13 @@ class bw_ref_parser;
     f.is_frag = f.frag_mf || f.frag_off != 0;
     if (f.frag_off != 0) return;
 
-    walk_l4(off + ihl * 4, dgram_end, int'(f.proto), f.frag_mf, inner, f);
+    walk_l4(off + ihl * 4, walk_end, dgram_end, int'(f.proto), f.frag_mf, f);
   endfunction
 
-  function void walk_ipv6(int off, int limit, bit inner, ref bw_fields_t f);
+  function void walk_ipv6(int off, int limit, int region_end, ref bw_fields_t f);
     int payload;
     int dgram_end;
+    int walk_end;
     int next;
     int count;
     int size;
@@ -529,11 +537,12 @@ class bw_ref_parser;
       return;
     end
     payload = b16(off + 4);
-    if (off + 40 + payload > (inner ? limit : pkt_len)) begin
+    if (off + 40 + payload > region_end) begin
       exc = EXC_IPV6_LEN;
       return;
     end
     dgram_end = off + 40 + payload;
+    walk_end = dgram_end < limit ? dgram_end : limit;
 
     f.ipv6 = 1'b1;
     f.src_v = 1'b1;
@@ -557,7 +566,7 @@ class bw_ref_parser;
         return;
       end
       if (out_of_steps()) return;
-      if (need(off, 8, dgram_end)) return;
+      if (need(off, 8, walk_end)) return;
       if (next == 44) begin
         frag_word = b16(off + 2);
         count++;
@@ -579,7 +588,7 @@ class bw_ref_parser;
           exc = EXC_EXT_LEN;
           return;
         end
-        if (need(off, size, dgram_end)) return;
+        if (need(off, size, walk_end)) return;
         next = b8(off);
         off += size;
         count++;
@@ -589,10 +598,10 @@ class bw_ref_parser;
     f.proto_v = 1'b1;
     f.proto = 8'(next);
 
-    walk_l4(off, dgram_end, next, first_more, inner, f);
+    walk_l4(off, walk_end, dgram_end, next, first_more, f);
   endfunction
 
-  function void walk_l4(int off, int dgram_end, int proto, bit first_more, bit inner,
+  function void walk_l4(int off, int limit, int dgram_end, int proto, bit first_more,
                         ref bw_fields_t f);
     int doff;
     int length;
@@ -600,7 +609,7 @@ class bw_ref_parser;
 
     if (proto == 6) begin
       if (out_of_steps()) return;
-      if (need(off, 20, dgram_end)) return;
+      if (need(off, 20, limit)) return;
       doff = b8(off + 12) >> 4;
       if (doff < 5 || (!first_more && off + 4 * doff > dgram_end)) begin
         exc = EXC_TCP_DOFF;
@@ -614,7 +623,7 @@ class bw_ref_parser;
       f.tcp_flags = 8'(b8(off + 13));
     end else if (proto == 17) begin
       if (out_of_steps()) return;
-      if (need(off, 8, dgram_end)) return;
+      if (need(off, 8, limit)) return;
       length = b16(off + 4);
       if (length < 8 || (!first_more && off + length > dgram_end)) begin
         exc = EXC_UDP_LEN;
@@ -624,20 +633,21 @@ class bw_ref_parser;
       f.sport = 16'(b16(off));
       f.dport_v = 1'b1;
       f.dport = 16'(b16(off + 2));
-      if (!inner && f.dport == 16'd4789) begin
+      // the inner walk never enters VXLAN again
+      if (!vxlan && f.dport == 16'd4789) begin
         udp_end = off + length;
-        if (udp_end > dgram_end) udp_end = dgram_end;
         if (out_of_steps()) return;
-        if (need(off + 8, 8, udp_end)) return;
+        if (need(off + 8, 8, udp_end < limit ? udp_end : limit)) return;
         vxlan = 1'b1;
         vxlan_flag = (b8(off + 8) & 8'h08) != 0;
         vni = 24'({b16(off + 12), b8(off + 14)});
         inner_off = off + 16;
+        inner_limit = udp_end < limit ? udp_end : limit;
         inner_end = udp_end;
       end
     end else if ((proto == 1 && f.ipv4) || (proto == 58 && f.ipv6)) begin
       if (out_of_steps()) return;
-      if (need(off, 4, dgram_end)) return;
+      if (need(off, 4, limit)) return;
       f.icmp_v = 1'b1;
       f.icmp_type = 8'(b8(off));
       f.icmp_code = 8'(b8(off + 1));

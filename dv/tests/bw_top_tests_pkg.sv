@@ -25,6 +25,7 @@ package bw_top_tests_pkg;
   typedef class bw_test_fragment;
   typedef class bw_test_long_chain;
   typedef class bw_test_bad_inner;
+  typedef class bw_test_vxlan_fragment;
   typedef class bw_test_stacked;
   typedef class bw_test_deep_walk;
   typedef class bw_test_v4_v6;
@@ -371,6 +372,7 @@ package bw_top_tests_pkg;
         "fragment":          begin bw_test_fragment    t = new(); test = t; end
         "ipv6_long_chain":   begin bw_test_long_chain  t = new(); test = t; end
         "vxlan_bad_inner":   begin bw_test_bad_inner   t = new(); test = t; end
+        "vxlan_first_fragment": begin bw_test_vxlan_fragment t = new(); test = t; end
         "stacked":           begin bw_test_stacked     t = new(); test = t; end
         "deep_walk":         begin bw_test_deep_walk   t = new(); test = t; end
         "v4_v6_host":        begin bw_test_v4_v6       t = new(); test = t; end
@@ -1911,6 +1913,287 @@ package bw_top_tests_pkg;
         env.offer(s);
       end
       env.drain_results();
+    endtask
+  endclass
+
+  // VXLAN behind an outer first fragment (IPv4 MF, or an IPv6 fragment
+  // header with offset 0 and M set) whose UDP length and inner IP and UDP
+  // lengths describe the whole datagram, on inner-key ports with ACL lookups.
+  // Each such header is sent beside its twin with the M flag clear and every
+  // length taken from the bytes, so the twin has the same layout and key. The
+  // scoreboard checks every result against the model. The test also requires
+  // that a first fragment takes no exception and gets the result of its twin,
+  // with trailing bytes after the fragment or without, and that an inner IP
+  // length one past the UDP payload end still raises IPV4_LEN or IPV6_LEN.
+  class bw_test_vxlan_fragment extends bw_top_test;
+    localparam int WHOLE_UDP = 1408;      // outer UDP length of the whole datagram
+    localparam int TUNNEL = 8 + 8 + 14;   // UDP, VXLAN and inner Ethernet
+    localparam int PAYLOAD = 6;
+    localparam int TRAIL = 16;
+    localparam int TEST_VRF = 5;
+    localparam int TEST_TABLE = 3;
+    localparam int PREFIX_LEN = 16;
+
+    bit [127:0] host[2];
+    bit [127:0] prefix[2];
+
+    // inner flow carried by the tunnel headers of one round
+    function bw_hdr_spec flow(bit ipv6, int proto);
+      bw_hdr_spec f;
+      bit [127:0] dst;
+      dst = env.rng.chance(50) ? host[ipv6] : tgen.addr_in(prefix[ipv6], PREFIX_LEN, ipv6);
+      f = plain(env.rng.range(0, 63), ipv6, tgen.random_addr(ipv6), dst, proto,
+                env.rng.range(1024, 65535), env.rng.chance(50) ? 443 : env.rng.range(1, 4000));
+      if (f.dport == 16'd4789) f.dport = 16'd4790;
+      f.payload = PAYLOAD;
+      return f;
+    endfunction
+
+    function bw_hdr_spec tunnel(bw_hdr_spec inner, bit outer_ipv6, bit first);
+      bw_hdr_spec s;
+      s = plain(inner.port, outer_ipv6, tgen.random_addr(outer_ipv6),
+                tgen.random_addr(outer_ipv6), 17, 4000 + inner.port, 4789);
+      s.payload = 0;
+      s.vxlan = 1'b1;
+      s.vni = 24'(inner.port + 100);
+      s.inner = inner;
+      s.frag_mf = first;
+      if (outer_ipv6) begin
+        s.ext.push_back(44);
+        s.ext_len.push_back(0);
+      end
+      return s;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Byte edits, each followed by a new reference parse
+    // -------------------------------------------------------------------------
+
+    static function int get16(bw_hdr_item item, int offset);
+      return (int'(item.beat.data[8*offset+:8]) << 8) | int'(item.beat.data[8*(offset+1)+:8]);
+    endfunction
+
+    static function void set16(bw_hdr_item item, int offset, int value);
+      item.beat.data[8*offset+:8] = 8'(value >> 8);
+      item.beat.data[8*(offset+1)+:8] = 8'(value);
+    endfunction
+
+    static function int udp_offset(bw_hdr_spec s);
+      return 14 + (s.ipv6 ? 40 + 8 : 20);
+    endfunction
+
+    // first byte of the inner L4 header
+    static function int inner_l4(bw_hdr_spec s);
+      return udp_offset(s) + TUNNEL + (s.inner.ipv6 ? 40 : 20);
+    endfunction
+
+    // outer UDP, inner IP and inner UDP lengths of the whole datagram, the
+    // inner IP length raised by excess
+    function bw_hdr_item whole(bw_hdr_spec s, int excess);
+      bw_hdr_item item;
+      int         inner_l3;
+      int         total;
+      int         l3_payload;
+      item = env.gen.make(s);
+      inner_l3 = udp_offset(s) + TUNNEL;
+      total = WHOLE_UDP - TUNNEL + excess;
+      l3_payload = total - (s.inner.ipv6 ? 40 : 20);
+      set16(item, udp_offset(s) + 4, WHOLE_UDP);
+      if (s.inner.ipv6) set16(item, inner_l3 + 4, l3_payload);
+      else set16(item, inner_l3 + 2, total);
+      if (s.inner.proto == 8'd17) set16(item, inner_l4(s) + 4, l3_payload);
+      item.parse = bw_ref_parser::parse(item.beat);
+      return item;
+    endfunction
+
+    // bytes after the datagram end, a copy of the inner headers
+    function void trail(bw_hdr_item item);
+      int length;
+      int inner_l3;
+      length = int'(item.beat.user.pkt_len);
+      inner_l3 = udp_offset(item.spec) + TUNNEL;
+      for (int i = 0; i < TRAIL && length + i < 128; i++)
+        item.beat.data[8*(length+i)+:8] = item.beat.data[8*(inner_l3+i)+:8];
+      length += TRAIL;
+      item.beat.user.pkt_len = PKT_LEN_W'(length);
+      for (int i = 0; i < 128; i++) item.beat.keep[i] = i < length;
+      item.present = length < 128 ? length : 128;
+      item.parse = bw_ref_parser::parse(item.beat);
+    endfunction
+
+    // the outer datagram ends at the given byte, the rest of the frame trails
+    function void end_at(bw_hdr_item item, int datagram_end);
+      if (item.spec.ipv6) set16(item, 14 + 4, datagram_end - 14 - 40);
+      else set16(item, 14 + 2, datagram_end - 14);
+      item.parse = bw_ref_parser::parse(item.beat);
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Result checks
+    // -------------------------------------------------------------------------
+
+    function bw_result_t result_of(bw_hdr_item item);
+      bw_result_t r;
+      if (!env.sb.kept.exists(item.serial)) begin
+        fail($sformatf("%s: no result kept for header %0d", name, item.serial));
+        return '0;
+      end
+      r = env.sb.kept[item.serial];
+      r.epoch = '0;
+      return r;
+    endfunction
+
+    function void expect_twin(string label, bw_hdr_item item, bw_hdr_item twin);
+      bw_result_t got;
+      bw_result_t want;
+      got = result_of(item);
+      want = result_of(twin);
+      if (got.exc != '0)
+        fail($sformatf("%s: %s header %0d took exception %0d (inner %0d)", name, label,
+                       item.serial, got.exc, got.exc_inner));
+      if (got != want) begin
+        fail($sformatf("%s: %s header %0d differs from its twin %0d in %s", name, label,
+                       item.serial, twin.serial, bw_scoreboard::field_names(got ^ want)));
+        bw_scoreboard::show_result("  first fragment", got);
+        bw_scoreboard::show_result("  twin          ", want);
+      end
+    endfunction
+
+    function void expect_length_exc(bw_hdr_item item);
+      bw_result_t got;
+      int         code;
+      got = result_of(item);
+      code = item.spec.inner.ipv6 ? EXC_IPV6_LEN : EXC_IPV4_LEN;
+      if (int'(got.exc) != code || !got.exc_inner)
+        fail($sformatf("%s: inner IP length past the UDP payload end, header %0d: exception %0d inner %0d, expected %0d inner 1",
+                       name, item.serial, got.exc, got.exc_inner, code));
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Test
+    // -------------------------------------------------------------------------
+
+    virtual task body();
+      bw_tables   t;
+      bw_hdr_spec inner;
+      bw_hdr_spec s;
+      bw_hdr_item first;
+      bw_hdr_item twin;
+      bw_hdr_item item;
+      bw_hdr_item firsts[$];
+      bw_hdr_item twins[$];
+      bw_hdr_item padded[$];
+      bw_hdr_item padded_twins[$];
+      bw_hdr_item past[$];
+      bw_expect   e;
+      int         rounds;
+      int         cut;
+
+      if (!$value$plusargs("rounds=%d", rounds)) rounds = 6;
+      t = tgen.make(40, 20, 10, 10, 2);
+      host[0] = tgen.random_addr(1'b0);
+      host[1] = tgen.random_addr(1'b1);
+      prefix[0] = tgen.random_addr(1'b0);
+      prefix[1] = tgen.random_addr(1'b1);
+      for (int port = 0; port < 64; port++) begin
+        t.profile[port].vrf = TEST_VRF;
+        t.profile[port].inner_key = 1'b1;
+        t.profile[port].acl_en = 1'b1;
+        t.profile[port].acl_table = TEST_TABLE;
+        t.profile[port].def_action = ACT_PERMIT;
+      end
+      t.hosts.push_back(host_route(TEST_VRF, 1'b0, host[0], 701));
+      t.hosts.push_back(host_route(TEST_VRF, 1'b1, host[1], 702));
+      for (int ipv6 = 0; ipv6 < 2; ipv6++) begin
+        t.prefixes.push_back(route_prefix(TEST_VRF, 1'(ipv6), PREFIX_LEN, host[ipv6],
+                                          nh_route(500 + ipv6)));
+        t.prefixes.push_back(route_prefix(TEST_VRF, 1'(ipv6), PREFIX_LEN, prefix[ipv6],
+                                          nh_route(600 + ipv6)));
+      end
+      t.acl[TEST_TABLE].delete();
+      t.acl[TEST_TABLE].push_back(dport_rule(10, ACT_DENY, 443, 443));
+      for (int ipv6 = 0; ipv6 < 2; ipv6++) begin
+        t.acl[TEST_TABLE].push_back(acl_prefix(acl_rule(20 + ipv6, ACT_MIRROR, 5), AF_DST,
+                                               host[ipv6], PREFIX_LEN));
+        t.acl[TEST_TABLE].push_back(acl_prefix(acl_rule(30 + ipv6, ACT_PERMIT, 3), AF_DST,
+                                               prefix[ipv6], PREFIX_LEN));
+      end
+      env.load(t);
+      env.sb.keep_results = 1;
+      env.hdr.gap_pct = 20;
+      env.mon.stall_pct = 10;
+
+      for (int round = 0; round < rounds; round++) begin
+        for (int shape = 0; shape < 8; shape++) begin
+          bit outer_ipv6;
+          bit inner_ipv6;
+          bit visible;
+          outer_ipv6 = shape[2];
+          inner_ipv6 = shape[1];
+          inner = flow(inner_ipv6, shape[0] ? 17 : 6);
+
+          // the first fragment and its twin
+          first = whole(tunnel(inner, outer_ipv6, 1'b1), 0);
+          twin = env.gen.make(tunnel(inner, outer_ipv6, 1'b0));
+          visible = inner_l4(first.spec) <= 128;
+          if (shape == 0 && (int'(first.beat.user.pkt_len) != 110 || get16(first, 14 + 2) != 96))
+            fail($sformatf("%s: IPv4 first fragment of %0d bytes and total length %0d, expected 110 and 96",
+                           name, first.beat.user.pkt_len, get16(first, 14 + 2)));
+          e = env.sb.model.predict(twin, t);
+          if (e.exc_applied || (visible && !(e.result.rule_v && e.result.nh_v)))
+            fail($sformatf("%s: twin %s reaches no route and rule in the model (%s)", name,
+                           twin.spec.describe(), e.why));
+          env.offer_item(first);
+          env.offer_item(twin);
+          firsts.push_back(first);
+          twins.push_back(twin);
+
+          // the same flow with no fragment header at all, for the scoreboard
+          if (outer_ipv6) begin
+            s = tunnel(inner, 1'b1, 1'b0);
+            s.ext.delete();
+            s.ext_len.delete();
+            env.offer(s);
+          end
+
+          // The rest needs the inner IP header inside the window, which the
+          // IPv6 base header behind an outer fragment header is not.
+          if (!visible) continue;
+
+          // inner IP length one past the UDP payload end
+          item = whole(tunnel(inner, outer_ipv6, 1'b1), 1);
+          if (item.parse.outer_exc != EXC_NONE ||
+              int'(item.parse.inner_exc) != (inner_ipv6 ? EXC_IPV6_LEN : EXC_IPV4_LEN))
+            fail($sformatf("%s: inner length past the UDP end parses as outer %0d inner %0d",
+                           name, item.parse.outer_exc, item.parse.inner_exc));
+          env.offer_item(item);
+          past.push_back(item);
+
+          // trailing bytes after the fragment
+          if (inner_l4(first.spec) + 8 > 128) continue;
+          item = whole(tunnel(inner, outer_ipv6, 1'b1), 0);
+          trail(item);
+          env.offer_item(item);
+          padded.push_back(item);
+          padded_twins.push_back(twin);
+
+          // the fragment ending in the inner L4 header, its rest trailing
+          item = whole(tunnel(inner, outer_ipv6, 1'b1), 0);
+          cut = inner_l4(item.spec) + (round % 2 == 0 ? 0 : 6);
+          end_at(item, cut);
+          if (item.parse.outer_exc != EXC_NONE || item.parse.inner_exc != EXC_TRUNC)
+            fail($sformatf("%s: fragment ending at byte %0d parses as outer %0d inner %0d",
+                           name, cut, item.parse.outer_exc, item.parse.inner_exc));
+          env.offer_item(item);
+        end
+      end
+      env.drain_results();
+
+      foreach (firsts[i]) expect_twin("first fragment", firsts[i], twins[i]);
+      foreach (padded[i]) expect_twin("padded first fragment", padded[i], padded_twins[i]);
+      foreach (past[i]) expect_length_exc(past[i]);
+      $display("%s: %0d first fragments against their twins, %0d with trailing bytes, %0d with the inner length past the UDP end",
+               name, firsts.size(), padded.size(), past.size());
     endtask
   endclass
 

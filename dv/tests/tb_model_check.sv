@@ -7,6 +7,11 @@ module tb_model_check;
   import bw_pkg::*;
   import bw_tb_pkg::*;
 
+  localparam string CORPORA[2] = '{
+      "dv/tests/cases/parse_corpus.txt",
+      "dv/tests/cases/parse_first_fragment.txt"
+  };
+
   // ===========================================================================
   // Image walks, written from the LPM, EM and ACL sections
   // ===========================================================================
@@ -223,38 +228,41 @@ module tb_model_check;
     bw_beat_t   beat;
     bw_parse_t  got;
 
-    fd = $fopen("dv/tests/cases/parse_corpus.txt", "r");
-    if (fd == 0) $fatal(1, "parser corpus not found");
     count = 0;
     errors = 0;
-    while (!$feof(fd)) begin
-      if ($fgets(line, fd) == 0) break;
-      if (line.len() < 10 || line[0] == "#") continue;
-      if ($sscanf(line, "%d %d %d %d %d %h %d %d %d %d %h %h %h %s", port, pkt_len, mac_err,
-                  keep_count, keep_hole, data, outer_exc, inner_exc, steps, vxlan_v, vni, outer,
-                  inner, name) != 14) continue;
-      beat = '0;
-      beat.data = data;
-      for (int i = 0; i < 128; i++) beat.keep[i] = i < keep_count && i != keep_hole;
-      beat.user.port = PORT_W'(port);
-      beat.user.pkt_len = PKT_LEN_W'(pkt_len);
-      beat.user.mac_err = MAC_ERR_W'(mac_err);
-      got = bw_ref_parser::parse(beat);
-      count++;
+    foreach (CORPORA[c]) begin
+      fd = $fopen(CORPORA[c], "r");
+      if (fd == 0) $fatal(1, "parser corpus %s not found", CORPORA[c]);
+      while (!$feof(fd)) begin
+        if ($fgets(line, fd) == 0) break;
+        if (line.len() < 10 || line[0] == "#") continue;
+        if ($sscanf(line, "%d %d %d %d %d %h %d %d %d %d %h %h %h %s", port, pkt_len, mac_err,
+                    keep_count, keep_hole, data, outer_exc, inner_exc, steps, vxlan_v, vni, outer,
+                    inner, name) != 14) continue;
+        beat = '0;
+        beat.data = data;
+        for (int i = 0; i < 128; i++) beat.keep[i] = i < keep_count && i != keep_hole;
+        beat.user.port = PORT_W'(port);
+        beat.user.pkt_len = PKT_LEN_W'(pkt_len);
+        beat.user.mac_err = MAC_ERR_W'(mac_err);
+        got = bw_ref_parser::parse(beat);
+        count++;
 
-      // compare what the reference model uses for results
-      if (got.outer_exc != EXC_W'(outer_exc) ||
-          (outer_exc == 0 && (got.vxlan_v != vxlan_v[0] || got.outer != outer)) ||
-          (outer_exc == 0 && vxlan_v != 0 &&
-           (got.inner_exc != EXC_W'(inner_exc) || (inner_exc == 0 && got.inner != inner)))) begin
-        errors++;
-        if (errors <= 20) begin
-          $display("ERROR: %s: exc %0d/%0d expected %0d/%0d, vxlan %0d expected %0d", name,
-                   got.outer_exc, got.inner_exc, outer_exc, inner_exc, got.vxlan_v, vxlan_v);
-          if (got.outer != outer) $display("  outer %h\n  want  %h", got.outer, outer);
-          if (got.inner != inner && vxlan_v != 0) $display("  inner %h\n  want  %h", got.inner, inner);
+        // compare what the reference model uses for results
+        if (got.outer_exc != EXC_W'(outer_exc) ||
+            (outer_exc == 0 && (got.vxlan_v != vxlan_v[0] || got.outer != outer)) ||
+            (outer_exc == 0 && vxlan_v != 0 &&
+             (got.inner_exc != EXC_W'(inner_exc) || (inner_exc == 0 && got.inner != inner)))) begin
+          errors++;
+          if (errors <= 20) begin
+            $display("ERROR: %s: exc %0d/%0d expected %0d/%0d, vxlan %0d expected %0d", name,
+                     got.outer_exc, got.inner_exc, outer_exc, inner_exc, got.vxlan_v, vxlan_v);
+            if (got.outer != outer) $display("  outer %h\n  want  %h", got.outer, outer);
+            if (got.inner != inner && vxlan_v != 0) $display("  inner %h\n  want  %h", got.inner, inner);
+          end
         end
       end
+      $fclose(fd);
     end
     $display("tb_model_check: %0d corpus headers, %0d disagree with the reference parser", count,
              errors);

@@ -2,7 +2,8 @@
 # =============================================================================
 # gen_parse_corpus.py : header parser corpus from scapy packets
 # =============================================================================
-"""Write parse_corpus.txt for the bw_hdr_parse unit testbench.
+"""Write parse_corpus.txt and parse_first_fragment.txt for the bw_hdr_parse
+unit testbench.
 
 Packets are built with scapy. The expected result of every header comes from
 a reference walk that dissects each header with scapy and applies the region,
@@ -145,12 +146,15 @@ def reference(window, pkt_len, mac_err, keep_count, keep_hole):
         return res
 
     data = bytes(window[:present])
-    walk = {"kind": "l2", "off": 0, "lim": pkt_len, "inner": False,
+    # lim ends the bytes that may be walked, end is the region end that the
+    # lengths are compared with. Behind an outer first fragment the UDP
+    # length describes the whole datagram, so end passes lim there.
+    walk = {"kind": "l2", "off": 0, "lim": pkt_len, "end": pkt_len, "inner": False,
             "first_more": False, "ext": 0, "nh": 0, "v4": False}
 
-    def need(end, over_lim=EXC_TRUNC):
+    def need(end):
         if end > walk["lim"]:
-            raise Stop(over_lim)
+            raise Stop(EXC_TRUNC)
         if end > present:
             raise Stop(EXC_NONE)
 
@@ -206,7 +210,7 @@ def reference(window, pkt_len, mac_err, keep_count, keep_hole):
                     raise Stop(EXC_IP_VER)
                 if ip.ihl < 5:
                     raise Stop(EXC_IHL)
-                if ip.len < ip.ihl * 4 or off + ip.len > walk["lim"]:
+                if ip.len < ip.ihl * 4 or off + ip.len > walk["end"]:
                     raise Stop(EXC_IPV4_LEN)
                 size = ip.ihl * 4
                 need(off + size)
@@ -215,8 +219,8 @@ def reference(window, pkt_len, mac_err, keep_count, keep_hole):
                            dscp_v=1, dscp=ip.tos >> 2, ttl_v=1, ttl=ip.ttl, frag_v=1,
                            is_frag=int(mf or ip.frag != 0), frag_off=ip.frag, frag_mf=mf,
                            ext_count=0, proto_v=1, proto=ip.proto)
-                walk.update(lim=off + ip.len, first_more=bool(mf and ip.frag == 0), ext=0,
-                            v4=True)
+                walk.update(lim=min(walk["lim"], off + ip.len), end=off + ip.len,
+                            first_more=bool(mf and ip.frag == 0), ext=0, v4=True)
                 nxt = None if ip.frag != 0 else proto_kind(ip.proto, False, False)
 
             elif kind == "ipv6":
@@ -224,14 +228,14 @@ def reference(window, pkt_len, mac_err, keep_count, keep_hole):
                 ip = IPv6(data[off:off + 40])
                 if ip.version != 6:
                     raise Stop(EXC_IP_VER)
-                if off + 40 + ip.plen > walk["lim"]:
+                if off + 40 + ip.plen > walk["end"]:
                     raise Stop(EXC_IPV6_LEN)
                 size = 40
                 got.update(ipv6=1, src_v=1, src=addr6(ip.src), dst_v=1, dst=addr6(ip.dst),
                            dscp_v=1, dscp=ip.tc >> 2, ttl_v=1, ttl=ip.hlim, frag_v=1,
                            is_frag=0, frag_off=0, frag_mf=0, ext_count=0)
-                walk.update(lim=off + 40 + ip.plen, first_more=False, ext=0, v4=False,
-                            nh=ip.nh)
+                walk.update(lim=min(walk["lim"], off + 40 + ip.plen), end=off + 40 + ip.plen,
+                            first_more=False, ext=0, v4=False, nh=ip.nh)
                 nxt = upper(got, ip.nh, True, True)
 
             elif kind in ("ext", "frag"):
@@ -244,7 +248,9 @@ def reference(window, pkt_len, mac_err, keep_count, keep_hole):
                 else:
                     hdr = ext_class(walk["nh"])(head(off, 8))
                     size = (hdr.len + 1) * 8
-                    need(off + size, EXC_EXT_LEN)
+                    if off + size > walk["end"]:
+                        raise Stop(EXC_EXT_LEN)
+                    need(off + size)
                 walk["ext"] += 1
                 walk["nh"] = hdr.nh
                 got["ext_count"] = walk["ext"]
@@ -264,7 +270,7 @@ def reference(window, pkt_len, mac_err, keep_count, keep_hole):
                 need(off + 20)
                 tcp = TCP(data[off:off + 20])
                 if tcp.dataofs < 5 or (not walk["first_more"]
-                                       and off + 4 * tcp.dataofs > walk["lim"]):
+                                       and off + 4 * tcp.dataofs > walk["end"]):
                     raise Stop(EXC_TCP_DOFF)
                 size = 20
                 got.update(sport_v=1, sport=tcp.sport, dport_v=1, dport=tcp.dport,
@@ -273,12 +279,13 @@ def reference(window, pkt_len, mac_err, keep_count, keep_hole):
             elif kind == "udp":
                 need(off + 8)
                 udp = UDP(data[off:off + 8])
-                if udp.len < 8 or (not walk["first_more"] and off + udp.len > walk["lim"]):
+                if udp.len < 8 or (not walk["first_more"] and off + udp.len > walk["end"]):
                     raise Stop(EXC_UDP_LEN)
                 size = 8
                 got.update(sport_v=1, sport=udp.sport, dport_v=1, dport=udp.dport)
                 if not walk["inner"] and udp.dport == VXLAN_PORT:
                     walk["lim"] = min(walk["lim"], off + udp.len)
+                    walk["end"] = off + udp.len
                     nxt = "vxlan"
 
             elif kind == "icmp":
@@ -476,7 +483,7 @@ def build(corpus):
         for l3 in ("v4", "v4opt", "v6"):
             for kind in ("tcp", "udp", "icmp", "other", "nonext"):
                 for copy in range(3):
-                    r = random.Random(hash((tags, l3, kind, copy)) & 0xFFFFFFFF)
+                    r = random.Random(repr((tags, l3, kind, copy)))
                     v6 = l3 == "v6"
                     if v6:
                         nh = {"tcp": 6, "udp": 17, "icmp": 58, "other": 47, "nonext": 59}[kind]
@@ -524,7 +531,7 @@ def build(corpus):
                 for flags in (0x08, 0x00):
                     if flags == 0 and kind != "tcp":
                         continue
-                    r = random.Random(hash((outer, inner, kind, flags)) & 0xFFFFFFFF)
+                    r = random.Random(repr((outer, inner, kind, flags)))
                     if outer == "v4":
                         net = [ip4(r)]
                     elif outer == "v6":
@@ -751,16 +758,113 @@ def build(corpus):
         corpus.add("mix_%03d" % index, pkt, port=r.randrange(64))
 
 
-def main():
-    corpus = Corpus()
-    build(corpus)
-    path = os.path.join(os.path.dirname(os.path.abspath(__file__)), "parse_corpus.txt")
+# =============================================================================
+# VXLAN in outer first fragments
+# =============================================================================
+
+WHOLE_UDP = 1408
+FRAG_ID = 0x5A5A0001
+INNER_HEAD = 8 + 8 + 14
+
+
+def fragment_tunnel(seed, outer, inner, kind, first=True, udp_len=WHOLE_UDP, excess=0,
+                    payload=6, doff=5):
+    """VXLAN behind an outer first fragment whose UDP length and inner lengths
+    describe the whole datagram, or the unfragmented twin with every length
+    taken from the bytes. excess is added to the inner IP length."""
+    r = random.Random(seed)
+    if outer == "v4":
+        net = [ip4(r, flags="MF" if first else 0, frag=0)]
+    else:
+        net = [ip6(r)]
+        if first:
+            net.append(IPv6ExtHdrFragment(offset=0, m=1, id=FRAG_ID))
+    udp = UDP(sport=r.randrange(1024, 65536), dport=VXLAN_PORT)
+    vxlan = VXLAN(flags=0x08, vni=r.randrange(1 << 24))
+    inner_net = ip4(r) if inner == "v4" else ip6(r)
+    body = Raw(bytes(r.randrange(256) for _ in range(payload)))
+    if kind == "tcp":
+        upper = TCP(sport=r.randrange(1024, 65536), dport=r.choice([80, 443, 8080]),
+                    flags=r.randrange(256), seq=r.randrange(1 << 32), dataofs=doff)
+    else:
+        upper = UDP(sport=r.randrange(1024, 65536), dport=r.choice([53, 123, 4000]))
+    if first:
+        udp.len = udp_len
+        total = udp_len - INNER_HEAD + excess
+        if inner == "v4":
+            inner_net.len = total
+            l3_payload = total - 20
+        else:
+            inner_net.plen = total - 40
+            l3_payload = total - 40
+        if kind == "udp":
+            upper.len = l3_payload
+    return stack(eth(0, r), *net, udp, vxlan, eth(0, r), inner_net, upper, body)
+
+
+def build_first_fragment(corpus):
+    for outer in ("v4", "v6"):
+        for inner in ("v4", "v6"):
+            for kind in ("tcp", "udp"):
+                name = "ffrag_vxlan_%s_%s_%s" % (outer, inner, kind)
+                seed = repr((outer, inner, kind))
+                corpus.add(name, fragment_tunnel(seed, outer, inner, kind))
+                corpus.add(name + "_twin", fragment_tunnel(seed, outer, inner, kind, first=False))
+                # the inner IPv6 base header of these crosses byte 128
+                if outer == "v6" and inner == "v6":
+                    continue
+
+                # inner IP length one past the UDP payload end, or well short of it
+                corpus.add(name + "_inner_past_udp",
+                           fragment_tunnel(seed, outer, inner, kind, excess=1))
+                corpus.add(name + "_inner_short",
+                           fragment_tunnel(seed, outer, inner, kind, excess=-600))
+
+                # trailing bytes after the fragment, a copy of its inner headers
+                raw = bytes(fragment_tunnel(seed, outer, inner, kind))
+                l3 = 14 + (20 if outer == "v4" else 48)
+                inner_l3 = l3 + 8 + 8 + 14
+                corpus.add(name + "_padded", raw + raw[inner_l3:inner_l3 + 16])
+
+                # the fragment ends inside the inner L4 header, its rest trails
+                inner_l4 = inner_l3 + (20 if inner == "v4" else 40)
+                cut = inner_l4 + 6
+                if outer == "v4":
+                    corpus.add(name + "_cut_l4", set_word(raw, 14 + 2, cut - 14))
+                else:
+                    corpus.add(name + "_cut_l4", set_word(raw, 14 + 4, cut - 54))
+
+    # inner TCP options past this fragment, UDP length short of the inner
+    # headers, and windows of long first fragments
+    seed = repr(("v4", "v4", "tcp", 15))
+    corpus.add("ffrag_vxlan_v4_v4_tcp_doff15",
+               fragment_tunnel(seed, "v4", "v4", "tcp", doff=15))
+    corpus.add("ffrag_vxlan_v4_v4_tcp_udp_short",
+               fragment_tunnel(seed, "v4", "v4", "tcp", udp_len=INNER_HEAD + 10))
+    for outer in ("v4", "v6"):
+        for inner in ("v4", "v6"):
+            seed = repr((outer, inner, "long"))
+            corpus.add("ffrag_vxlan_%s_%s_tcp_long" % (outer, inner),
+                       fragment_tunnel(seed, outer, inner, "tcp", payload=400))
+
+
+def write(corpus, name):
+    path = os.path.join(os.path.dirname(os.path.abspath(__file__)), name)
     with open(path, "w") as handle:
         handle.write("# port pkt_len mac_err keep_count keep_hole data(byte 127 first) "
                      "outer_exc inner_exc steps vxlan_v vni outer_fields inner_fields name\n")
         for line in corpus.lines:
             handle.write(line + "\n")
     print("%d headers written to %s" % (len(corpus.lines), path))
+
+
+def main():
+    corpus = Corpus()
+    build(corpus)
+    write(corpus, "parse_corpus.txt")
+    fragments = Corpus()
+    build_first_fragment(fragments)
+    write(fragments, "parse_first_fragment.txt")
     return 0
 
 
