@@ -52,6 +52,7 @@ module bw_hdr_entry #(
     walk_entry.active  = hdr_i && !mac_bad && !keep_bad;
     walk_entry.kind    = KIND_L2;
     walk_entry.lim     = LIM_W'(beat_i.user.pkt_len);
+    walk_entry.len_lim = LIM_W'(beat_i.user.pkt_len);
     walk_entry.present = present;
     if (hdr_i && mac_bad) begin
       walk_entry.outer_exc = EXC_MAC;

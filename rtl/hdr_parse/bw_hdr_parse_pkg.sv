@@ -93,7 +93,8 @@ package bw_hdr_parse_pkg;
     logic                 inner;       // walking the VXLAN inner frame
     kind_e                kind;
     logic [OFF_W-1:0]     off;         // absolute offset of the header
-    logic [LIM_W-1:0]     lim;         // end of the enclosing region
+    logic [LIM_W-1:0]     lim;         // end of the bytes to walk
+    logic [LIM_W-1:0]     len_lim;     // region end for length fields
     logic [PRESENT_W-1:0] present;     // bytes marked by keep
     logic                 first_more;  // first fragment with more to follow
     logic [2:0]           ext_count;   // extension headers in this chain

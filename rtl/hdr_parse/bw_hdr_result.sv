@@ -21,7 +21,7 @@ module bw_hdr_result #(
 
   assign unused_cfg = ^CFG;
   assign unused_walk = ^{walk_i.active, walk_i.inner, walk_i.kind, walk_i.off, walk_i.lim,
-                         walk_i.present, walk_i.first_more, walk_i.ext_count};
+                         walk_i.len_lim, walk_i.present, walk_i.first_more, walk_i.ext_count};
 
   // ===========================================================================
   // Result register

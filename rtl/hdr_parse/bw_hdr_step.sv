@@ -59,6 +59,11 @@ module bw_hdr_step #(
     return (nh == IP_HOPOPT) || (nh == IP_ROUTING) || (nh == IP_FRAGMENT) || (nh == IP_DSTOPTS);
   endfunction
 
+  function automatic logic [LIM_W-1:0] nearer_end(input logic [LIM_W-1:0] a,
+                                                  input logic [LIM_W-1:0] b);
+    return (a < b) ? a : b;
+  endfunction
+
   // ===========================================================================
   // Ethernet and tags
   // ===========================================================================
@@ -253,24 +258,24 @@ module bw_hdr_step #(
           body_exc = EXC_IP_VER;
         end else if (v4_ihl < 4'd5) begin
           body_exc = EXC_IHL;
-        end else if (v4_total < 16'(v4_size_words) || v4_end > walk_i.lim) begin
+        end else if (v4_total < 16'(v4_size_words) || v4_end > walk_i.len_lim) begin
           body_exc = EXC_IPV4_LEN;
         end
       end
       KIND_IPV6: begin
         if (v6_version != 4'd6) begin
           body_exc = EXC_IP_VER;
-        end else if (v6_end > walk_i.lim) begin
+        end else if (v6_end > walk_i.len_lim) begin
           body_exc = EXC_IPV6_LEN;
         end
       end
       KIND_TCP: begin
-        if (tcp_doff < 4'd5 || (!walk_i.first_more && LIM_W'(tcp_end) > walk_i.lim)) begin
+        if (tcp_doff < 4'd5 || (!walk_i.first_more && LIM_W'(tcp_end) > walk_i.len_lim)) begin
           body_exc = EXC_TCP_DOFF;
         end
       end
       KIND_UDP: begin
-        if (udp_len < 16'(SIZE_UDP) || (!walk_i.first_more && udp_end > walk_i.lim)) begin
+        if (udp_len < 16'(SIZE_UDP) || (!walk_i.first_more && udp_end > walk_i.len_lim)) begin
           body_exc = EXC_UDP_LEN;
         end
       end
@@ -373,12 +378,14 @@ module bw_hdr_step #(
 
     case (walk_i.kind)
       KIND_IPV4: begin
-        walk_next.lim        = v4_end;
+        walk_next.lim        = nearer_end(v4_end, walk_i.lim);
+        walk_next.len_lim    = nearer_end(v4_end, walk_i.len_lim);
         walk_next.first_more = v4_mf && (v4_frag_off == '0);
         walk_next.ext_count  = '0;
       end
       KIND_IPV6: begin
-        walk_next.lim        = v6_end;
+        walk_next.lim        = nearer_end(v6_end, walk_i.lim);
+        walk_next.len_lim    = nearer_end(v6_end, walk_i.len_lim);
         walk_next.first_more = 1'b0;
         walk_next.ext_count  = '0;
       end
@@ -389,10 +396,12 @@ module bw_hdr_step #(
         walk_next.ext_count  = walk_i.ext_count + 3'd1;
         walk_next.first_more = frag_more && (frag_off == '0);
       end
+      // The UDP length of a first fragment covers the whole datagram, so the
+      // inner lengths are held to the UDP payload end while the walk itself
+      // stays inside this fragment.
       KIND_UDP: begin
-        if (udp_end < walk_i.lim) begin
-          walk_next.lim = udp_end;
-        end
+        walk_next.lim     = nearer_end(udp_end, walk_i.lim);
+        walk_next.len_lim = walk_i.first_more ? udp_end : nearer_end(udp_end, walk_i.len_lim);
       end
       KIND_VXLAN: begin
         walk_next.inner      = 1'b1;
@@ -593,6 +602,15 @@ module bw_hdr_step #(
 
   a_step_count :
   assert property (@(posedge clk) disable iff (!rst_n) walk_i.steps <= 4'(STEP - 1));
+
+  a_walk_inside_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    walk_i.active |-> walk_i.lim <= walk_i.len_lim);
+
+  // limits differ only past the VXLAN UDP header of a first fragment
+  a_outer_limits_equal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    walk_i.active && !walk_i.inner && walk_i.kind != KIND_VXLAN |-> walk_i.lim == walk_i.len_lim);
 
   a_chain_length :
   assert property (@(posedge clk) disable iff (!rst_n)
