@@ -2144,8 +2144,8 @@ Unit               Design                          Instances covered           P
 ``bw_acl_bucket``  ``bw_acl_bucket_pnr_glue``      Rule read, priority                                    777     2,100   none                      40
                                                    select, ECC events
 ``bw_update``      ``bw_update_axi``               ``u_axi``                   AXI_ID_W 4, AXI_AW 16      636     16,000  2 ``fakeregfile_64x64``   40
-``bw_update``      ``bw_update_cmd``               ``u_cmd``                                              1,043   6,500   none                      40
-``bw_update``      ``bw_update_exec``              ``u_exec``                                             4,426   19,000  none                      18
+``bw_update``      ``bw_update_cmd``               ``u_cmd``                                              1,044   6,500   none                      40
+``bw_update``      ``bw_update_exec``              ``u_exec``                                             4,427   19,000  none                      18
 ``bw_update``      ``bw_update_pnr_glue``          Epoch, drain counters,                                 237     1,200   none                      40
                                                    status and events
 =================  ==============================  ==========================  =========================  ======  ======  ========================  =====

@@ -170,6 +170,8 @@ Code    Name        len                 Action
 
 A malformed command is dropped together with its ``len`` data words,
 ``status_o.cmd_err_code`` records the reason and ``evt_o.cmd_err`` pulses.
+The drop keeps queue order (section 5.1), so it waits until the command ahead
+has executed.
 The checks are made in the order of the table, and the first failing one gives
 the code. Bank depths follow the configuration as given in the interface
 section. An ECMP bank exists only below ceil(``CFG.ecmp_members`` / 8), and
@@ -464,6 +466,11 @@ Scenario                  Checks
                           the absent walk arrays 5 and 17, the row past a
                           descriptor bank and an IPv6 prefix array, dropped
                           data words, recovery
+``test_queue_order``      Malformed commands behind a READ without read-back
+                          room, a COMMIT on a drain, a WRITE on a pending bank
+                          and a MARK, none dropped before the command ahead
+                          has executed, no more words taken than the queue
+                          and the two commands ahead of them hold
 ``test_slverr``           WRAP, size, window, partial strobes, empty read-back
 ``test_commit_drain``     Drain with held headers, copy-on-write,
                           version-addressed and descriptor writes proceed, a
@@ -477,4 +484,5 @@ Scenario                  Checks
 ========================  ======================================================
 
 The tests ``update_unit_seed1`` to ``update_unit_seed3`` in ``dv/tests.list``
-run all scenarios with different grant and header timing.
+run all scenarios with different grant and header timing, and
+``update_unit_queue_order`` runs ``test_queue_order`` alone.

@@ -847,12 +847,21 @@ resolve_random_seed1       DEFAULT  50,000 cycles of random inputs of every
 resolve_random_seed2       DEFAULT  As resolve_random_seed1 on seed 2
 update_unit_seed1          MIN      Every scenario of table update, section 8,   1, 2, 5,
                                     against models of admission and of the       16
-                                    banks (malformed commands, SLVERR, commit
+                                    banks (malformed commands, queue order
+                                    behind a waiting command, SLVERR, commit
                                     and drain, scrub write-back and its cancel,
                                     moves, random commands, reset in mid-burst)
 update_unit_seed2          MIN      As update_unit_seed1 on seed 2, with 30      6
                                     random rounds instead of 20
 update_unit_seed3          MIN      As update_unit_seed1 on seed 3               12
+update_unit_queue_order    MIN      Malformed commands behind a READ without
+                                    read-back room, a COMMIT on a drain, a
+                                    WRITE on a pending bank and a MARK (table
+                                    update, section 8, test_queue_order alone).
+                                    No drop, error event or code change before
+                                    the command ahead has executed, and no more
+                                    words taken than the queue and the two
+                                    commands ahead of them hold
 ecc_unit_init              own      bw_ecc on a reduced configuration of its     9
                                     own. The initialization sweep, one row per
                                     cycle for the deepest tile by the macro

@@ -289,7 +289,7 @@ ifeq ($(DESIGN_NAME),bw_acl_walk_pnr_glue)
 export CORE_UTILIZATION = 17
 endif
 ifeq ($(DESIGN_NAME),bw_update_cmd)
-# 1,043 ports, about 970 um2 of cells
+# 1,044 ports, about 970 um2 of cells
 export CORE_UTILIZATION = 40
 endif
 ifeq ($(DESIGN_NAME)-$(BW_INDEX),bw_hdr_parse_pnr_step-8)
@@ -325,7 +325,7 @@ ifeq ($(DESIGN_NAME)-$(BW_INDEX),bw_hdr_parse_pnr_step-2)
 export CORE_UTILIZATION = 18
 endif
 ifeq ($(DESIGN_NAME),bw_update_exec)
-# 4,426 ports, about 2,800 um2 of cells
+# 4,427 ports, about 2,800 um2 of cells
 export CORE_UTILIZATION = 18
 endif
 ifeq ($(DESIGN_NAME)-$(BW_INDEX),bw_hdr_parse_pnr_step-1)

@@ -141,6 +141,7 @@ module bw_update #(
   logic        [ WORD_W-1:0] dec_data;
   logic        [BEATS_W-1:0] dec_beats;
   logic                      dec_take;
+  logic                      exec_free;
   logic                      cmd_err;
   logic        [        7:0] cmd_err_code;
 
@@ -158,6 +159,7 @@ module bw_update #(
       .dec_data_o (dec_data),
       .dec_beats_o(dec_beats),
       .dec_take_i (dec_take),
+      .exec_free_i(exec_free),
       .err_o      (cmd_err),
       .err_code_o (cmd_err_code)
   );
@@ -185,6 +187,7 @@ module bw_update #(
       .dec_data_i       (dec_data),
       .dec_beats_i      (dec_beats),
       .dec_take_o       (dec_take),
+      .exec_free_o      (exec_free),
       .drain_pending_i  (drain_pending),
       .commit_o         (commit),
       .mslot_req_o      (mslot_req_o),
@@ -306,6 +309,13 @@ module bw_update #(
   endproperty
   a_commit_without_drain :
   assert property (p_commit_without_drain);
+
+  // A command behind a COMMIT that waits on the drain is not dropped
+  property p_no_drop_during_drain_wait;
+    @(posedge clk) disable iff (!rst_n) drain_wait |=> !cmd_err;
+  endproperty
+  a_no_drop_during_drain_wait :
+  assert property (p_no_drop_during_drain_wait);
 
   for (genvar v = 0; v < 2; v++) begin : g_inflight_check
     property p_no_underflow;

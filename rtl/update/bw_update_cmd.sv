@@ -19,6 +19,7 @@ module bw_update_cmd #(
     output logic                [bw_pkg::WORD_W-1:0] dec_data_o,
     output logic                [       BEATS_W-1:0] dec_beats_o,
     input  logic                                     dec_take_i,
+    input  logic                                     exec_free_i,
     // dropped command
     output logic                                     err_o,
     output logic                [               7:0] err_code_o
@@ -168,12 +169,17 @@ module bw_update_cmd #(
             state <= CS_CHECK;
           end
         end
+        // A malformed command waits here until the command ahead of it has
+        // executed, so that its drop and error keep queue order behind a
+        // command that waits in the execute stage.
         CS_CHECK: begin
           count <= '0;
           if (check != CMD_OK) begin
-            err_o      <= 1'b1;
-            err_code_o <= check;
-            state      <= (hdr.len == '0) ? CS_HEAD : CS_DROP;
+            if (exec_free_i) begin
+              err_o      <= 1'b1;
+              err_code_o <= check;
+              state      <= (hdr.len == '0) ? CS_HEAD : CS_DROP;
+            end
           end else if (hdr.len == '0) begin
             full  <= 1'b1;
             state <= CS_HEAD;
@@ -245,6 +251,29 @@ module bw_update_cmd #(
   endproperty
   a_full_stable :
   assert property (p_full_stable);
+
+  // Nothing sits in the checked register during a check, so the execute
+  // stage holds the only command ahead of it
+  property p_check_behind_exec;
+    @(posedge clk) disable iff (!rst_n) state == CS_CHECK |-> !full;
+  endproperty
+  a_check_behind_exec :
+  assert property (p_check_behind_exec);
+
+  property p_drop_waits;
+    @(posedge clk) disable iff (!rst_n)
+      state == CS_CHECK && check != CMD_OK && !exec_free_i |=> state == CS_CHECK && !err_o;
+  endproperty
+  a_drop_waits :
+  assert property (p_drop_waits);
+
+  property p_drop_in_order;
+    @(posedge clk) disable iff (!rst_n) err_o |-> $past(
+        exec_free_i && state == CS_CHECK
+    );
+  endproperty
+  a_drop_in_order :
+  assert property (p_drop_in_order);
 
   property p_bank_present;
     @(posedge clk) disable iff (!rst_n)

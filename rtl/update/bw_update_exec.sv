@@ -17,6 +17,7 @@ module bw_update_exec #(
     input  logic                 [bw_pkg::WORD_W-1:0] dec_data_i,
     input  logic                 [       BEATS_W-1:0] dec_beats_i,
     output logic                                      dec_take_o,
+    output logic                                      exec_free_o,
     // epoch
     input  logic                                      drain_pending_i,
     output logic                                      commit_o,
@@ -213,7 +214,8 @@ module bw_update_exec #(
     endcase
   end
 
-  assign dec_take_o = dec_valid_i && ((step == EX_IDLE) || finish);
+  assign exec_free_o = (step == EX_IDLE) || finish;
+  assign dec_take_o  = dec_valid_i && exec_free_o;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -598,6 +600,21 @@ module bw_update_exec #(
   endproperty
   a_scrub_wb_bank :
   assert property (p_scrub_wb_bank);
+
+  // A command that waits keeps the execute stage, which holds back every
+  // command behind it, a malformed one included
+  property p_read_wait_holds;
+    @(posedge clk) disable iff (!rst_n)
+      step == EX_START && cmd.opcode == OP_READ && !rb_room |-> !exec_free_o;
+  endproperty
+  a_read_wait_holds :
+  assert property (p_read_wait_holds);
+
+  property p_drain_wait_holds;
+    @(posedge clk) disable iff (!rst_n) wait_drain |-> !exec_free_o;
+  endproperty
+  a_drain_wait_holds :
+  assert property (p_drain_wait_holds);
 
   property p_mask_in_range;
     @(posedge clk) disable iff (!rst_n) (pending >> NUM_BANKS) == '0;

@@ -267,6 +267,7 @@ module tb_update;
   int         drain_events = 0;
   int         err_events = 0;
   int         mark_events = 0;
+  int         write_beats = 0;
 
   task automatic model_reset();
     for (int b = 0; b < NUM_BANKS; b++) bank_fifo[b].delete();
@@ -345,6 +346,7 @@ module tb_update;
       end
       if (evt.drain_done) drain_events++;
       if (evt.cmd_err) err_events++;
+      if (wvalid && wready) write_beats++;
       if (evt.seq_done) mark_events++;
       if (mop.valid && mop.kind == MOP_WRITE && !drained) drain_writes++;
       if (rd_ret.valid) reads_out--;
@@ -803,6 +805,205 @@ module tb_update;
     check_readback();
   endtask
 
+  // Malformed commands behind a command that waits in execution: none is
+  // dropped or counted before that command has executed. The watchers write
+  // module variables because they outlive the fork.
+  int   at_exec;
+  logic sent;
+
+  task automatic test_queue_order();
+    logic [BANK_W-1:0] leaf;
+    logic [127:0]      words [$];
+    logic [1:0]        resp;
+    logic [EPOCH_W-1:0] epoch_before;
+    int                per_read;
+    int                reads;
+    int                base;
+    int                beats_before;
+    int                tag;
+    int                t;
+
+    // an earlier cause, so that a premature drop shows in the code
+    batch.push_back(header(OP_COMMIT, '0, '0, 1));
+    batch.push_back('1);
+    sync_error(ERR_LEN, err_events);
+
+    // READs that fill the read-back queue until the next one has no room
+    leaf = bk_acl_leaf(0);
+    add_write(leaf, 20'd1, random_word(leaf));
+    send_batch();
+    sync();
+    per_read = 1 + bank_beats(leaf);
+    reads = CFG.rb_queue_depth / per_read;
+    for (int i = 0; i < reads; i++) add_read(leaf, 20'd1);
+    send_batch();
+    sync();
+    t = 0;
+    while (int'(status.rb_level) != reads * per_read && t < 2000) begin
+      @(posedge clk);
+      t++;
+    end
+    if (int'(status.rb_level) != reads * per_read) fail("read-back queue not filled");
+
+    // a READ that waits for room, two unknown opcodes, a marker, then more
+    // malformed commands than the command queue holds
+    base = err_events;
+    beats_before = write_beats;
+    at_exec = -1;
+    mark_tag++;
+    tag = mark_tag;
+    add_read(leaf, 20'd1);
+    batch.push_back(header(8'h70, '0, '0, 1));
+    batch.push_back('1);
+    batch.push_back(header(8'h71, '0, '0, 1));
+    batch.push_back('1);
+    batch.push_back(header(OP_MARK, '0, '0, 0, '0, '0, 32'(tag)));
+    repeat (CFG.cmd_queue_depth + 8) batch.push_back(header(8'h72, '0, '0, 0));
+    sent = 1'b0;
+    fork
+      begin
+        send_batch();
+        sent = 1'b1;
+      end
+      begin
+        do @(negedge clk); while (!(mop.valid && mop.kind == MOP_READ && mop.bank == leaf));
+        at_exec = err_events;
+      end
+    join_none
+    repeat (300) @(posedge clk);
+    if (err_events != base) fail($sformatf("%0d drops behind a READ that waits", err_events - base));
+    if (status.cmd_err_code != ERR_LEN) fail("error code set behind a READ that waits");
+    if (status.seq_done == 32'(tag)) fail("marker completed behind a READ that waits");
+    // the queue plus the waiting READ and one header under its check
+    if (write_beats - beats_before > CFG.cmd_queue_depth + 2) begin
+      fail($sformatf("%0d command words taken behind a READ that waits",
+                     write_beats - beats_before));
+    end
+
+    // room in the read-back queue lets the READ and then the rest execute
+    axi_read(READ_BASE, reads * per_read, BURST_INCR, 3'd4, words, resp);
+    if (resp != RESP_OKAY) fail("read-back burst answered SLVERR");
+    foreach (words[i]) begin
+      logic [127:0] expected;
+      expected = expect_rb.pop_front();
+      if (words[i] !== expected) begin
+        fail($sformatf("read-back word %0d is %h, expected %h", i, words[i], expected));
+      end
+    end
+    wait_tag(tag);
+    t = 0;
+    while (!sent && t < 5000) begin
+      @(posedge clk);
+      t++;
+    end
+    if (!sent) fail("command words behind the READ not taken");
+    sync();
+    if (at_exec != base) fail("a command behind the READ dropped before the READ was bound");
+    if (err_events != base + 2 + CFG.cmd_queue_depth + 8) begin
+      fail($sformatf("%0d drops, expected %0d", err_events - base, 2 + CFG.cmd_queue_depth + 8));
+    end
+    if (status.cmd_err_code != ERR_OPCODE) fail("error code of the last drop not kept");
+    check_readback();
+
+    // a COMMIT that waits on the drain of the previous one
+    epoch_before = epoch;
+    base = err_events;
+    at_exec = -1;
+    mark_tag++;
+    tag = mark_tag;
+    headers_on = 1'b1;
+    hold_results = 1'b1;
+    repeat (100) @(posedge clk);
+    batch.push_back(header(OP_COMMIT, '0, '0, 0));
+    batch.push_back(header(OP_COMMIT, '0, '0, 0));
+    batch.push_back(header(OP_READ, BANK_W'(NUM_BANKS), '0, 0));
+    batch.push_back(header(OP_MARK, '0, '0, 0, '0, '0, 32'(tag)));
+    send_batch();
+    fork
+      begin
+        do @(negedge clk); while (epoch != epoch_before + 2);
+        at_exec = err_events;
+      end
+    join_none
+    repeat (300) @(posedge clk);
+    if (epoch != epoch_before + 1) fail("second commit not waiting on the drain");
+    if (err_events != base) fail("drop behind a COMMIT that waits on the drain");
+    if (status.cmd_err_code != ERR_OPCODE) fail("error code set behind a COMMIT that waits");
+    hold_results = 1'b0;
+    headers_on = 1'b0;
+    wait_tag(tag);
+    if (at_exec != base) fail("a command behind the COMMIT dropped before the commit");
+    if (err_events != base + 1) fail($sformatf("%0d drops, expected 1", err_events - base));
+    if (status.cmd_err_code != ERR_BANK) fail("error code behind the COMMIT wrong");
+    repeat (HDR_LAT + 20) @(posedge clk);
+
+    // a WRITE that waits on its bank's pending bit, with no slot granted
+    base = err_events;
+    at_exec = -1;
+    mark_tag++;
+    tag = mark_tag;
+    grant_pct = 0;
+    add_write(BK_VRF, 20'd2, random_word(BK_VRF));
+    add_write(BK_VRF, 20'd3, random_word(BK_VRF));
+    batch.push_back(header(OP_WRITE, BK_PROFILE, 20'(2 * CFG.ports), bank_beats(BK_PROFILE)));
+    repeat (bank_beats(BK_PROFILE)) batch.push_back('1);
+    batch.push_back(header(OP_MARK, '0, '0, 0, '0, '0, 32'(tag)));
+    send_batch();
+    fork
+      begin
+        do @(negedge clk); while (!(mop.valid && mop.bank == BK_VRF && mop.addr == 20'd3));
+        at_exec = err_events;
+      end
+    join_none
+    repeat (300) @(posedge clk);
+    if (err_events != base) fail("drop behind a WRITE that waits on its bank");
+    if (status.cmd_err_code != ERR_BANK) fail("error code set behind a WRITE that waits");
+    grant_pct = 50;
+    wait_tag(tag);
+    if (at_exec != base) fail("a command behind the WRITE dropped before the write was bound");
+    if (err_events != base + 1) fail($sformatf("%0d drops, expected 1", err_events - base));
+    if (status.cmd_err_code != ERR_ADDR) fail("error code behind the WRITE wrong");
+
+    // a MARK that waits on a write that no slot has executed
+    base = err_events;
+    at_exec = -1;
+    grant_pct = 0;
+    mark_tag++;
+    tag = mark_tag;
+    add_write(BK_VRF, 20'd4, random_word(BK_VRF));
+    batch.push_back(header(OP_MARK, '0, '0, 0, '0, '0, 32'(tag)));
+    batch.push_back(header(OP_MOVE, BK_EM_H0, '0, 0, BK_PROFILE, '0));
+    mark_tag++;
+    batch.push_back(header(OP_MARK, '0, '0, 0, '0, '0, 32'(mark_tag)));
+    send_batch();
+    fork
+      begin
+        do @(negedge clk); while (status.seq_done != 32'(tag));
+        at_exec = err_events;
+      end
+    join_none
+    repeat (300) @(posedge clk);
+    if (status.seq_done == 32'(tag)) fail("marker completed before its write executed");
+    if (err_events != base) fail("drop behind a MARK that waits");
+    if (status.cmd_err_code != ERR_ADDR) fail("error code set behind a MARK that waits");
+    grant_pct = 50;
+    wait_tag(mark_tag);
+    if (at_exec != base) fail("a command behind the MARK dropped before the marker completed");
+    if (err_events != base + 1) fail($sformatf("%0d drops, expected 1", err_events - base));
+    if (status.cmd_err_code != ERR_MOVE) fail("error code behind the MARK wrong");
+    check_tables();
+  endtask
+
+  task automatic wait_tag(input int tag);
+    int t;
+    t = 0;
+    while (status.seq_done != 32'(tag) && t < 20000) begin
+      @(posedge clk);
+      t++;
+    end
+    if (status.seq_done != 32'(tag)) fail($sformatf("marker %0d never completed", tag));
+  endtask
+
   task automatic sync_error(input logic [7:0] code, input int count_before);
     send_batch();
     sync();
@@ -1110,10 +1311,12 @@ module tb_update;
   // ===========================================================================
 
   initial begin
-    int seed;
-    int rounds;
+    int    seed;
+    int    rounds;
+    string test;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("rounds=%d", rounds)) rounds = 20;
+    if (!$value$plusargs("test=%s", test)) test = "all";
     void'($urandom(seed));
     model_reset();
 
@@ -1122,10 +1325,32 @@ module tb_update;
     test_first_cycle();
     $display("cycle %0d: %s", cycle, "test_before_init");
     test_before_init();
+
+    // One scenario alone. The simulator ends the run only at the end of the
+    // time step of $finish, so the block waits instead of going on to the
+    // next scenario.
+    if (test == "queue_order") begin
+      $display("cycle %0d: %s", cycle, "test_queue_order");
+      test_queue_order();
+      sync();
+      check_tables();
+      if (int'(status.writes) != expect_writes) begin
+        fail($sformatf("writes %0d, expected %0d", status.writes, expect_writes));
+      end
+      if (errors != 0) $fatal(1, "%0d errors", errors);
+      $display("TEST PASSED");
+      $finish;
+      @(posedge clk);
+    end else if (test != "all") begin
+      $fatal(1, "unknown test %s", test);
+    end
+
     $display("cycle %0d: %s", cycle, "test_write_read");
     test_write_read();
     $display("cycle %0d: %s", cycle, "test_malformed");
     test_malformed();
+    $display("cycle %0d: %s", cycle, "test_queue_order");
+    test_queue_order();
     $display("cycle %0d: %s", cycle, "test_slverr");
     test_slverr();
     $display("cycle %0d: %s", cycle, "test_commit_drain");
