@@ -473,6 +473,15 @@ top_ecc_log_order_max                  MAX      As top_ecc_log_order, and a sing
                                                 word in member stage 0 beside a
                                                 double-bit word in stage 1 of one group
                                                 (BW_CFG_MIN has one member stage)
+top_ecc_log_empty                      MIN      ECC_LOG_HEAD reads zero with ECC_LOG_STATUS
+top_ecc_log_empty_default              DEFAULT  empty after the first reset from random
+                                                initial state, after three more resets,
+                                                after a reset under traffic with entries
+                                                in the log, and after the last pop of
+                                                the log filled past overflow with
+                                                correctable and then uncorrectable
+                                                profile errors, each entry compared with
+                                                the word damaged
 top_acl_desc_flips                     MIN      The tables of top_ecc_all_banks, whose       32
 top_acl_desc_flips_max                 MAX      ACL table 15 has a hash node on each of
                                                 levels 0 to 7, and a table whose hash
@@ -501,6 +510,18 @@ top_readback_acl_max                   MAX      written by the builder, with has
 top_cmd_errors                         MIN      SLVERR for bad size, burst, window and
                                                 strobes, and malformed commands dropped
                                                 with no side effect
+top_cmd_error_order                    DEFAULT  Two commands of unknown opcode and a
+top_cmd_error_order_min                MIN      marker queued behind a READ that waits for
+                                                read-back room, and behind a COMMIT that
+                                                waits for a drain under headers on every
+                                                cycle. CMD_ERR, its interrupt cause,
+                                                ``irq`` and SEQ_DONE must not change
+                                                before the waiting command executes, the
+                                                count then rises by two with code 1
+                                                before the marker completes, and the
+                                                command port takes no more than the 64
+                                                queue words, the READ and the command
+                                                behind it while the READ waits
 top_reset                              MIN      Ports quiet in reset and two cycles after,   9
 top_reset_default                      DEFAULT  cleared tables, reload. ``s_hdr_tready``
 top_reset_max                          MAX      must rise 2,048 to 2,050 cycles after the

@@ -1245,27 +1245,32 @@ class bw_env;
 
   // OP_READ of each row, compared with what the builder wrote
   task check_rows(int banks[$], int rows[$]);
-    bit [127:0] head;
-    bit [127:0] data[$];
-    bit         ok;
-    bit [WORD_W-1:0] want;
-    bit [WORD_W-1:0] got;
     foreach (banks[i]) begin
       builder.read(banks[i], rows[i]);
       send_commands();
-      read_back(banks[i], rows[i], head, data, ok);
-      if (!ok) begin
-        readback_errors++;
-        $display("ERROR: no read-back for bank %0d row %0d", banks[i], rows[i]);
-        continue;
-      end
-      want = builder.stored(banks[i], rows[i]);
-      got = record_word(banks[i], data);
-      if (got != want) begin
-        readback_errors++;
-        $display("ERROR: read-back bank %0d row %0d\n  expected %h\n  observed %h", banks[i],
-                 rows[i], want, got);
-      end
+      check_record(banks[i], rows[i]);
+    end
+  endtask
+
+  // the record of a READ already sent, compared with what the builder wrote
+  task check_record(int bank, int row);
+    bit [127:0]      head;
+    bit [127:0]      data[$];
+    bit              ok;
+    bit [WORD_W-1:0] want;
+    bit [WORD_W-1:0] got;
+    read_back(bank, row, head, data, ok);
+    if (!ok) begin
+      readback_errors++;
+      $display("ERROR: no read-back for bank %0d row %0d", bank, row);
+      return;
+    end
+    want = builder.stored(bank, row);
+    got = record_word(bank, data);
+    if (got != want) begin
+      readback_errors++;
+      $display("ERROR: read-back bank %0d row %0d\n  expected %h\n  observed %h", bank, row, want,
+               got);
     end
   endtask
 

@@ -57,6 +57,8 @@ package bw_top_tests_pkg;
   typedef class bw_test_acl_hash_commit;
   typedef class bw_test_family_interleave;
   typedef class bw_test_family_commit;
+  typedef class bw_test_ecc_log_empty;
+  typedef class bw_test_cmd_error_order;
 
   // Register offsets of the registers section
   localparam bit [11:0] R_ID             = 12'h000;
@@ -84,6 +86,11 @@ package bw_top_tests_pkg;
   localparam bit [11:0] R_RULE_CNT_HI    = 12'h308;
 
   localparam bit [31:0] ID_VALUE = 32'h4257_4143;
+
+  // IRQ_STATUS causes and the CMD_ERR code of an unknown opcode
+  localparam bit [31:0] IRQ_CMD_ERR    = 32'h0000_0002;
+  localparam bit [31:0] IRQ_ALL        = 32'h0000_007F;
+  localparam int        CMD_ERR_OPCODE = 1;
 
   localparam string EM_HASH_VECTORS = "dv/tests/cases/em_hash_vectors.txt";
 
@@ -403,6 +410,8 @@ package bw_top_tests_pkg;
         "acl_hash_commit":   begin bw_test_acl_hash_commit t = new(); test = t; end
         "family_interleave": begin bw_test_family_interleave t = new(); test = t; end
         "family_commit":     begin bw_test_family_commit t = new(); test = t; end
+        "ecc_log_empty":     begin bw_test_ecc_log_empty t = new(); test = t; end
+        "cmd_error_order":   begin bw_test_cmd_error_order t = new(); test = t; end
         default:             test = null;
       endcase
       if (test != null) test.attach(name, env);
@@ -450,6 +459,20 @@ package bw_top_tests_pkg;
         #1;
         check_quiet("after reset");
       end
+    endtask
+
+    // Reset with headers, results and commands in flight, and the model
+    // cleared with the block
+    task reset_in_traffic(bw_tables t);
+      env.mon.stall_pct = 30;
+      for (int i = 0; i < 600; i++) env.offer(traffic.next());
+      void'(env.builder.build(tgen.mutate(t, 10)));
+      env.send_commands();
+      env.wait_cycles(env.rng.range(100, 400));
+      env.watch_enable = 0;
+      reset(3, 1'b1);
+      env.watch_enable = 1;
+      env.wait_ready();
     endtask
 
     function void check_quiet(string when);
@@ -2459,6 +2482,254 @@ package bw_top_tests_pkg;
   endclass
 
   // ===========================================================================
+  // Command errors in queue order
+  // ===========================================================================
+
+  // Malformed commands queued behind a command that waits are dropped,
+  // counted and signalled only after it has executed: behind a READ that
+  // finds the read-back queue full, and behind a COMMIT that waits for a drain.
+  class bw_test_cmd_error_order extends bw_top_test;
+    localparam int HOLD_CYCLES = 300;
+    localparam int MALFORMED   = 2;
+    localparam int UNKNOWN     = 8'h70;   // opcode of the first malformed command
+
+    // shared with the interrupt watcher, so kept out of locals
+    bit        watching;
+    longint    irq_rise;
+
+    bit [31:0] err_before;
+    bit [31:0] seq_before;
+    bit [31:0] tag;
+
+    function new();
+      watching = 0;
+      irq_rise = -1;
+    endfunction
+
+    // first cycle of irq high while watched, with CMD_ERR the only cause enabled
+    task watch_irq();
+      forever begin
+        @(posedge env.vif.clk);
+        #1;
+        if (watching && irq_rise < 0 && env.vif.irq) irq_rise = longint'(env.vif.cycle);
+      end
+    endtask
+
+    task arm();
+      env.reg_write(R_IRQ_STATUS, IRQ_ALL);
+      env.reg_write(R_IRQ_ENABLE, IRQ_CMD_ERR);
+      env.reg_read(R_CMD_ERR, err_before);
+      env.reg_read(R_SEQ_DONE, seq_before);
+      do tag = env.rng.next32(); while (tag == seq_before);
+      irq_rise = -1;
+      watching = 1;
+    endtask
+
+    // a command with an unknown opcode, len 1 and its data word
+    function bw_cmd unknown(int opcode);
+      bw_cmd cmd;
+      cmd = new();
+      cmd.opcode = opcode;
+      cmd.words.push_back(bw_cmd::header(opcode, 0, 0, 1, 0));
+      cmd.words.push_back(env.rng.bits128());
+      return cmd;
+    endfunction
+
+    // the malformed commands, the marker and filler behind the commands built
+    function void queue_behind(int filler);
+      for (int i = 0; i < MALFORMED; i++) env.builder.out.push_back(unknown(UNKNOWN + i));
+      env.builder.simple(OP_MARK, tag);
+      repeat (filler) env.builder.simple(OP_NOP);
+    endfunction
+
+    task wait_rb_level(int words);
+      bit [31:0] status;
+      for (int polls = 0; polls < 1000; polls++) begin
+        env.reg_read(R_STATUS, status);
+        if (int'(status[23:16]) >= words) return;
+        env.wait_cycles(8);
+      end
+      fail($sformatf("read-back queue at %0d words, %0d expected", status[23:16], words));
+    endtask
+
+    // nothing behind the waiting command dropped, signalled or completed
+    task check_held(string label);
+      bit [31:0] err;
+      bit [31:0] status;
+      bit [31:0] seq;
+      env.reg_read(R_CMD_ERR, err);
+      env.reg_read(R_IRQ_STATUS, status);
+      env.reg_read(R_SEQ_DONE, seq);
+      $display("cmd_error_order: %s waiting: CMD_ERR %h (%h before), IRQ_STATUS %h, SEQ_DONE %h",
+               label, err, err_before, status, seq);
+      if (err != err_before)
+        fail($sformatf("%s waiting: CMD_ERR reads %h, %h before the commands behind it were queued",
+                       label, err, err_before));
+      if ((status & IRQ_CMD_ERR) != 0)
+        fail($sformatf("%s waiting: IRQ_STATUS %h has the CMD_ERR cause", label, status));
+      if (seq != seq_before)
+        fail($sformatf("%s waiting: SEQ_DONE reads %h, the marker behind it completed", label,
+                       seq));
+      if (irq_rise >= 0)
+        fail($sformatf("%s waiting: irq rose at cycle %0d", label, irq_rise));
+    endtask
+
+    // The malformed commands counted in full, after the cycle from which the
+    // waiting command may execute and no later than the marker behind them
+    task check_released(string label, longint released);
+      bit [31:0] err;
+      bit [31:0] status;
+      bit [31:0] seq;
+      longint    marked;
+      marked = -1;
+      for (int polls = 0; polls < 2000 && marked < 0; polls++) begin
+        env.reg_read(R_SEQ_DONE, seq);
+        if (seq == tag) marked = longint'(env.vif.cycle);
+        else env.wait_cycles(8);
+      end
+      env.reg_read(R_CMD_ERR, err);
+      env.reg_read(R_IRQ_STATUS, status);
+      watching = 0;
+      $display("cmd_error_order: %s released at cycle %0d: irq at cycle %0d, marker seen at cycle %0d, CMD_ERR %h, IRQ_STATUS %h",
+               label, released, irq_rise, marked, err, status);
+      if (marked < 0) fail($sformatf("%s: the marker behind the malformed commands never completed", label));
+      if (int'(err[31:8]) != int'(err_before[31:8]) + MALFORMED || int'(err[7:0]) != CMD_ERR_OPCODE)
+        fail($sformatf("%s: CMD_ERR reads %h, expected count %0d and code %0d", label, err,
+                       int'(err_before[31:8]) + MALFORMED, CMD_ERR_OPCODE));
+      if ((status & IRQ_CMD_ERR) == 0)
+        fail($sformatf("%s: IRQ_STATUS %h without the CMD_ERR cause", label, status));
+      if (irq_rise < 0)
+        fail($sformatf("%s: irq never rose for the CMD_ERR cause", label));
+      else if (irq_rise <= released)
+        fail($sformatf("%s: irq rose at cycle %0d, before the %s could execute (cycle %0d)", label,
+                       irq_rise, label, released));
+      else if (marked >= 0 && irq_rise > marked)
+        fail($sformatf("%s: the marker completed by cycle %0d, before irq rose at cycle %0d", label,
+                       marked, irq_rise));
+    endtask
+
+    // Records of rows 0 to held - 1 fill the read-back queue, so the READ of
+    // row held waits for room (Table Update section 4.4)
+    task behind_read();
+      int        bank;
+      int        record;
+      int        held;
+      int        bound;
+      int        sent;
+      int        accepted;
+      bit [31:0] status;
+      longint    released;
+
+      bank = BK_ACL_LEAF0;
+      record = 1 + bank_beats(BANK_W'(bank));
+      held = int'(BW_CFG_BUILD.rb_queue_depth) / record;
+      arm();
+      for (int row = 0; row < held; row++) env.builder.read(bank, row);
+      env.send_commands();
+      env.axi.wait_idle();
+      wait_rb_level(held * record);
+
+      env.builder.read(bank, held);
+      queue_behind(int'(BW_CFG_BUILD.cmd_queue_depth) + 16);
+      sent = env.axi.words_sent;
+      env.send_commands();
+      env.wait_cycles(HOLD_CYCLES);
+      check_held("READ");
+
+      // The queue words, the waiting READ and the command behind it, which
+      // may have left the queue for its check, and not a word more
+      accepted = env.axi.words_sent - sent;
+      bound = int'(BW_CFG_BUILD.cmd_queue_depth) + 1 + (1 + 1);
+      env.reg_read(R_STATUS, status);
+      $display("cmd_error_order: READ waiting: %0d command words accepted (at most %0d), queue_level %0d, rb_level %0d",
+               accepted, bound, status[15:8], status[23:16]);
+      if (accepted > bound)
+        fail($sformatf("READ waiting: the command port took %0d words, at most %0d fit", accepted,
+                       bound));
+      if (int'(status[23:16]) != held * record)
+        fail($sformatf("READ waiting: rb_level %0d, expected %0d", status[23:16], held * record));
+
+      released = longint'(env.vif.cycle);
+      for (int row = 0; row <= held; row++) env.check_record(bank, row);
+      check_released("READ", released);
+      env.axi.wait_idle();
+    endtask
+
+    // A COMMIT that waits for the drain of the version that the COMMIT ahead
+    // of it retires, under headers on every cycle. The drain lasts only while
+    // that version's headers are in the pipeline, so the order is taken from
+    // the result epochs: irq may rise only after the last header of the
+    // first commit's epoch was admitted.
+    task behind_commit(bw_tables first_tables, bw_tables second_tables);
+      int        first;
+      int        second;
+      int        serial;
+      bit [31:0] wait_before;
+      bit [31:0] wait_after;
+      longint    last_old;
+      longint    first_new;
+
+      env.hdr.gap_pct = 0;
+      env.mon.stall_pct = 0;
+      arm();
+      env.reg_read(R_DRAIN_WAIT, wait_before);
+      serial = env.serial;
+      for (int i = 0; i < 800; i++) env.offer(traffic.next());
+      while (env.hdr.queue.size() > 700) @(posedge env.vif.clk);
+
+      first = env.builder.build(first_tables);
+      env.sb.versions[first] = first_tables;
+      second = env.builder.build(second_tables);
+      env.sb.versions[second] = second_tables;
+      queue_behind(0);
+      env.send_commands();
+      env.drain_results();
+      env.axi.wait_idle();
+      env.reg_read(R_DRAIN_WAIT, wait_after);
+
+      last_old = -1;
+      first_new = -1;
+      for (int s = serial; s < env.serial; s++) begin
+        if (int'(env.sb.kept[s].epoch) == first) last_old = env.sb.kept_cycle[s];
+        if (int'(env.sb.kept[s].epoch) == second && first_new < 0) first_new = env.sb.kept_cycle[s];
+      end
+      $display("cmd_error_order: COMMIT of epoch %0d waited %0d cycles on the drain, last header of epoch %0d admitted at cycle %0d, first of epoch %0d at %0d",
+               second, wait_after - wait_before, first, last_old, second, first_new);
+      if (wait_after == wait_before) fail("the second COMMIT never waited for a drain");
+      if (last_old < 0 || first_new < 0)
+        fail($sformatf("no header admitted on both sides of the COMMIT of epoch %0d", second));
+      check_released("COMMIT", last_old);
+
+      env.wait_drained(second);
+      env.commits_known = second;
+      env.builder.reclaim(second - 1);
+    endtask
+
+    virtual task body();
+      bw_tables t;
+      bw_tables other;
+
+      env.sb.keep_results = 1;
+      t = small_tables();
+      other = t.copy();
+      other.profile[0].def_qos = other.profile[0].def_qos + 3'd1;
+
+      // both versions written, so that the commits below need no table writes
+      load_traffic(t);
+      env.load(other);
+      env.axi.wait_idle();
+
+      fork
+        watch_irq();
+      join_none
+      behind_read();
+      behind_commit(t, other);
+      env.reg_write(R_IRQ_ENABLE, 32'h0);
+      traffic_run(200);
+    endtask
+  endclass
+
+  // ===========================================================================
   // Reset
   // ===========================================================================
 
@@ -2532,16 +2803,7 @@ package bw_top_tests_pkg;
       bw_tables t;
       t = tgen.make(60, 30, 20, 20, 4);
       load_traffic(t);
-      env.mon.stall_pct = 30;
-      for (int i = 0; i < 600; i++) env.offer(traffic.next());
-      // commands in flight as well
-      void'(env.builder.build(tgen.mutate(t, 10)));
-      env.send_commands();
-      env.wait_cycles(env.rng.range(100, 400));
-      env.watch_enable = 0;
-      reset(3, 1'b1);
-      env.watch_enable = 1;
-      env.wait_ready();
+      reset_in_traffic(t);
       $display("reset_mid_traffic: reset after %0d results", env.sb.checked);
       t = tgen.make(60, 30, 20, 20, 4);
       load_traffic(t);
@@ -5758,6 +6020,115 @@ package bw_top_tests_pkg;
       source_sweep(index);
 
       if (steps != want_steps) fail($sformatf("%0d of %0d steps ran", steps, want_steps));
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Empty error log
+  // ===========================================================================
+
+  // ECC_LOG_HEAD reads zero whenever the log holds no entry: after each
+  // reset, quiet or under traffic, and after the last pop. Every position of
+  // the log takes an entry first, so that stale contents can show.
+  class bw_test_ecc_log_empty extends bw_top_test;
+    localparam int LOG_DEPTH = 16;
+    localparam int QUIET_RESETS = 3;
+
+    int next_port;
+
+    function new();
+      next_port = 0;
+    endfunction
+
+    task check_empty(string label);
+      bit [31:0] head;
+      bit [31:0] status;
+      env.reg_read(R_ECC_LOG_STATUS, status);
+      env.reg_read(R_ECC_LOG_HEAD, head);
+      $display("ecc_log_empty: %s: ECC_LOG_HEAD %h ECC_LOG_STATUS %h", label, head, status);
+      if (status[8:0] != 0)
+        fail($sformatf("%s: ECC_LOG_STATUS %h, expected level 0 and no overflow", label, status));
+      if (head != 0)
+        fail($sformatf("%s: ECC_LOG_HEAD reads %h with the log empty, expected 00000000", label,
+                       head));
+    endtask
+
+    // Errors in the profile words of count new ports, each read by one header
+    // in turn, and the entries they leave in the log, oldest first
+    task raise(int count, bit dbe, output bit [31:0] entries[$]);
+      int        row;
+      int        checked;
+      bit [31:0] entry;
+      entries.delete();
+      for (int i = 0; i < count; i++) begin
+        row = int'({env.builder.epoch[0], 6'(next_port)});
+        env.flip(BK_PROFILE, row, dbe ? 2 : 1);
+        // The result is awaited by the scoreboard count, because a header
+        // held by the driver is in neither queue that drain_results watches.
+        checked = env.sb.checked;
+        env.offer(plain(next_port, 1'b0, tgen.random_addr(1'b0), tgen.random_addr(1'b0), 6,
+                        env.rng.range(1024, 65535), 80));
+        while (env.sb.checked == checked) @(posedge env.vif.clk);
+        entry = '0;
+        entry[0] = 1'b1;
+        entry[1] = dbe;
+        entry[8:2] = 7'(BK_PROFILE);
+        entry[28:9] = 20'(row);
+        entries.push_back(entry);
+        next_port++;
+      end
+      env.wait_cycles(20);
+      env.unflip_all();
+    endtask
+
+    // Pop every entry held, each compared with the one expected
+    task pop_all(string label, bit [31:0] entries[$]);
+      bit [31:0] head;
+      bit [31:0] status;
+      int        level;
+      level = entries.size() > LOG_DEPTH ? LOG_DEPTH : entries.size();
+      env.reg_read(R_ECC_LOG_STATUS, status);
+      if (int'(status[7:0]) != level || status[8] != (entries.size() > LOG_DEPTH))
+        fail($sformatf("%s: ECC_LOG_STATUS %h, expected level %0d overflow %0d", label, status,
+                       level, entries.size() > LOG_DEPTH));
+      for (int i = 0; i < level; i++) begin
+        env.ecc_pop_log(label, head);
+        if (head[28:0] != entries[i][28:0])
+          fail($sformatf("%s: entry %0d reads %h, expected %h", label, i, head, entries[i]));
+      end
+      check_empty({label, ", last entry popped"});
+    endtask
+
+    virtual task body();
+      bw_tables  t;
+      bit [31:0] entries[$];
+
+      env.flip_trace = $test$plusargs("flip_trace");
+      check_empty("first reset");
+      for (int i = 1; i <= QUIET_RESETS; i++) begin
+        reset(env.rng.range(3, 40), 1'b1);
+        env.wait_ready();
+        check_empty($sformatf("quiet reset %0d", i));
+      end
+
+      // past overflow, so that every position has held an entry
+      t = small_tables();
+      load_traffic(t);
+      raise(LOG_DEPTH + 4, 1'b0, entries);
+      pop_all("correctable, overflow", entries);
+      raise(3, 1'b1, entries);
+      pop_all("uncorrectable", entries);
+
+      // entries waiting in the log at a reset under traffic
+      raise(5, 1'b0, entries);
+      reset_in_traffic(t);
+      check_empty("reset under traffic");
+
+      t = small_tables();
+      load_traffic(t);
+      raise(2, 1'b1, entries);
+      pop_all("after the reset", entries);
+      traffic_run(200);
     endtask
   endclass
 
