@@ -475,13 +475,14 @@ top_ecc_log_order_max                  MAX      As top_ecc_log_order, and a sing
                                                 (BW_CFG_MIN has one member stage)
 top_ecc_log_empty                      MIN      ECC_LOG_HEAD reads zero with ECC_LOG_STATUS
 top_ecc_log_empty_default              DEFAULT  empty after the first reset from random
-                                                initial state, after three more resets,
+top_ecc_log_empty_init2                MIN      initial state, after three more resets,
                                                 after a reset under traffic with entries
                                                 in the log, and after the last pop of
                                                 the log filled past overflow with
                                                 correctable and then uncorrectable
                                                 profile errors, each entry compared with
-                                                the word damaged
+                                                the word damaged (``_init2``: other
+                                                initial state, ``+verilator+seed+2``)
 top_acl_desc_flips                     MIN      The tables of top_ecc_all_banks, whose       32
 top_acl_desc_flips_max                 MAX      ACL table 15 has a hash node on each of
                                                 levels 0 to 7, and a table whose hash

@@ -118,6 +118,11 @@ module tb_top;
     if (!$value$plusargs("test=%s", name)) name = "smoke";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     $display("tb_top: test %s seed %0d", name, seed);
+
+    // rst_n falls after time 0, so that every flop with an asynchronous reset
+    // sees the edge whatever its random initial value
+    port.rst_n = 1'b1;
+    #1;
     port.rst_n = 1'b0;
     env = new(port, 64'(seed));
     env.drive_idle();
