@@ -363,8 +363,9 @@ top_latency_max                        MAX      same for every header and equal 
 top_throughput                         MIN      20,000 headers offered every cycle, one      5, 6
 top_throughput_max                     MAX      table write offered per 16 cycles with
 top_throughput_commits                 MIN      commits in between and the scrubber on,
-                                                at most ceil(n / 16) of n cycles lost,
-                                                executed writes at least one per 16
+                                                headers admitted in at least 15 of 16
+                                                cycles of the span, executed writes at
+                                                least one per 16
                                                 cycles less one, and the scrubber's walk
                                                 and longest stay against the bound of
                                                 section 5 (``_commits``: no trie change,
@@ -378,8 +379,9 @@ top_scrub_full_load                    MIN      Headers offered every cycle, no 
                                                 and the scrubber on. The walk and the
                                                 stays on one word against the intervals
                                                 without commands of the ECC unit
-                                                section 4.3, and every word read takes
-                                                a slot
+                                                section 4.3, every word read takes a
+                                                slot, and headers are admitted in at
+                                                least 15 of 16 cycles of the span
 top_commit_traffic                     MIN      Four commits that change every decision,
                                                 under traffic, no mixed lookup
 top_acl_commit_stall                   MIN      ACL commit with ``m_res_tready`` low and

@@ -1099,6 +1099,15 @@ package bw_top_tests_pkg;
       end
       return count - 1;
     endfunction
+
+    // Admission ratio of at least 15/16 over the span, both ends included
+    function void check_admission(string label, int accepted, longint span);
+      longint needed;
+      needed = (15 * span + 15) / 16;
+      if (16 * longint'(accepted) < 15 * span)
+        fail($sformatf("%s: %0d headers admitted in %0d cycles, at least %0d needed for 15/16 (ratio %0.4f)",
+                       label, accepted, span, needed, real'(accepted) / real'(span)));
+    endfunction
   endclass
 
   class bw_test_throughput extends bw_scrub_test;
@@ -1516,10 +1525,7 @@ package bw_top_tests_pkg;
                        walked, scrub_window, scrub_needed));
       end
       if (holds_over != 0) fail($sformatf("scrub position stayed too long %0d times", holds_over));
-      // A span of n cycles holds at most ceil(n / 16) maintenance slots.
-      if (env.hdr.accepted < span - (span + 15) / 16)
-        fail($sformatf("%0d headers admitted in %0d cycles, at least %0d needed (ratio %0.4f)",
-                       env.hdr.accepted, span, span - (span + 15) / 16, ratio));
+      check_admission("throughput", env.hdr.accepted, span);
       if (executed < needed)
         fail($sformatf("%0d table writes executed, at least %0d needed", executed, needed));
       if (int'(closing.epochs - opening.epochs) == 0) fail("no commit executed in the span");
@@ -6913,13 +6919,10 @@ package bw_top_tests_pkg;
         fail($sformatf("scrub walked %0d words in a %0d-cycle window, at least %0d needed",
                        walked, window, needed));
       if (over != 0) fail($sformatf("scrub position stayed too long %0d times", over));
-      // every word read takes a slot, and a span of n cycles holds at most
-      // ceil(n / 16) of them
+      // every word read takes a slot
       if (int'(slots[1] - slots[0]) < walked - 1)
         fail($sformatf("%0d words walked in %0d maintenance slots", walked, slots[1] - slots[0]));
-      if (env.hdr.accepted < span - (span + 15) / 16)
-        fail($sformatf("%0d headers admitted in %0d cycles, at least %0d needed",
-                       env.hdr.accepted, span, span - (span + 15) / 16));
+      check_admission("scrub_load", env.hdr.accepted, span);
     endtask
   endclass
 
