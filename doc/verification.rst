@@ -363,8 +363,9 @@ top_latency_max                        MAX      same for every header and equal 
 top_throughput                         MIN      20,000 headers offered every cycle, one      5, 6
 top_throughput_max                     MAX      table write offered per 16 cycles with
 top_throughput_commits                 MIN      commits in between and the scrubber on,
-                                                at most ceil(n / 16) of n cycles lost,
-                                                executed writes at least one per 16
+                                                headers admitted in at least 15 of 16
+                                                cycles of the span, executed writes at
+                                                least one per 16
                                                 cycles less one, and the scrubber's walk
                                                 and longest stay against the bound of
                                                 section 5 (``_commits``: no trie change,
@@ -378,8 +379,9 @@ top_scrub_full_load                    MIN      Headers offered every cycle, no 
                                                 and the scrubber on. The walk and the
                                                 stays on one word against the intervals
                                                 without commands of the ECC unit
-                                                section 4.3, and every word read takes
-                                                a slot
+                                                section 4.3, every word read takes a
+                                                slot, and headers are admitted in at
+                                                least 15 of 16 cycles of the span
 top_commit_traffic                     MIN      Four commits that change every decision,
                                                 under traffic, no mixed lookup
 top_acl_commit_stall                   MIN      ACL commit with ``m_res_tready`` low and
@@ -487,6 +489,16 @@ top_ecc_log_order_max                  MAX      As top_ecc_log_order, and a sing
                                                 word in member stage 0 beside a
                                                 double-bit word in stage 1 of one group
                                                 (BW_CFG_MIN has one member stage)
+top_ecc_log_empty                      MIN      ECC_LOG_HEAD reads zero with ECC_LOG_STATUS
+top_ecc_log_empty_default              DEFAULT  empty after the first reset from random
+top_ecc_log_empty_init2                MIN      initial state, after three more resets,
+                                                after a reset under traffic with entries
+                                                in the log, and after the last pop of
+                                                the log filled past overflow with
+                                                correctable and then uncorrectable
+                                                profile errors, each entry compared with
+                                                the word damaged (``_init2``: other
+                                                initial state, ``+verilator+seed+2``)
 top_acl_desc_flips                     MIN      The tables of top_ecc_all_banks, whose       32
 top_acl_desc_flips_max                 MAX      ACL table 15 has a hash node on each of
                                                 levels 0 to 7, and a table whose hash
@@ -515,6 +527,18 @@ top_readback_acl_max                   MAX      written by the builder, with has
 top_cmd_errors                         MIN      SLVERR for bad size, burst, window and
                                                 strobes, and malformed commands dropped
                                                 with no side effect
+top_cmd_error_order                    DEFAULT  Two commands of unknown opcode and a
+top_cmd_error_order_min                MIN      marker queued behind a READ that waits for
+                                                read-back room, and behind a COMMIT that
+                                                waits for a drain under headers on every
+                                                cycle. CMD_ERR, its interrupt cause,
+                                                ``irq`` and SEQ_DONE must not change
+                                                before the waiting command executes, the
+                                                count then rises by two with code 1
+                                                before the marker completes, and the
+                                                command port takes no more than the 64
+                                                queue words, the READ and the command
+                                                behind it while the READ waits
 top_reset                              MIN      Ports quiet in reset and two cycles after,   9
 top_reset_default                      DEFAULT  cleared tables, reload. ``s_hdr_tready``
 top_reset_max                          MAX      must rise 2,048 to 2,050 cycles after the
@@ -871,12 +895,21 @@ resolve_random_seed1       DEFAULT  50,000 cycles of random inputs of every
 resolve_random_seed2       DEFAULT  As resolve_random_seed1 on seed 2
 update_unit_seed1          MIN      Every scenario of table update, section 8,   1, 2, 5,
                                     against models of admission and of the       16
-                                    banks (malformed commands, SLVERR, commit
+                                    banks (malformed commands, queue order
+                                    behind a waiting command, SLVERR, commit
                                     and drain, scrub write-back and its cancel,
                                     moves, random commands, reset in mid-burst)
 update_unit_seed2          MIN      As update_unit_seed1 on seed 2, with 30      6
                                     random rounds instead of 20
 update_unit_seed3          MIN      As update_unit_seed1 on seed 3               12
+update_unit_queue_order    MIN      Malformed commands behind a READ without
+                                    read-back room, a COMMIT on a drain, a
+                                    WRITE on a pending bank and a MARK (table
+                                    update, section 8, test_queue_order alone).
+                                    No drop, error event or code change before
+                                    the command ahead has executed, and no more
+                                    words taken than the queue and the two
+                                    commands ahead of them hold
 ecc_unit_init              own      bw_ecc on a reduced configuration of its     9
                                     own. The initialization sweep, one row per
                                     cycle for the deepest tile by the macro
