@@ -246,17 +246,20 @@ per cycle with random bubbles and maintenance slots between them. The bytes
 of the window that are neither marked by keep nor below ``pkt_len`` are
 filled with random values. The tests are listed below.
 
-==========================  ===================================================
-Test                        Check
-==========================  ===================================================
-``hdr_parse_corpus``        Every field, valid bit, code and step count of the
-                            corpus after exactly 10 cycles
-``hdr_parse_corpus_seed2``  The same, four passes in a different order
-``hdr_parse_stress_bytes``  Random and mutated headers, structural invariants
-``hdr_parse_stress_long``   The same, 200,000 header pairs
-==========================  ===================================================
+==============================  =================================================
+Test                            Check
+==============================  =================================================
+``hdr_parse_corpus``            Every field, valid bit, code and step count of the
+                                corpus after exactly 10 cycles
+``hdr_parse_corpus_seed2``      The same, four passes in a different order
+``hdr_parse_stress_bytes``      Random and mutated headers, structural invariants
+``hdr_parse_stress_long``       The same, 200,000 header pairs
+``hdr_parse_vxlan_fragment``    The fragment corpus, VXLAN behind outer first
+                                fragments (section 7)
+==============================  =================================================
 
-The corpus ``dv/tests/cases/parse_corpus.txt`` is written by
+The corpus ``dv/tests/cases/parse_corpus.txt`` and the fragment corpus
+``dv/tests/cases/parse_first_fragment.txt`` are written by
 ``dv/tests/cases/gen_parse_corpus.py`` (``make corpus``). It builds the
 packets with scapy and computes the expected result with a reference walk that
 dissects each header with scapy and applies sections 3 to 7. Each line holds
