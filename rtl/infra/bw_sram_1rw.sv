@@ -591,7 +591,7 @@ module bw_sram_1rw #(
   end
 
   property p_addr_range;
-    @(posedge clk) en |-> int'(addr_row) < DEPTH;
+    @(posedge clk) disable iff (!rst_n) en |-> int'(addr_row) < DEPTH;
   endproperty
   a_addr_range :
   assert property (p_addr_range);
@@ -599,7 +599,7 @@ module bw_sram_1rw #(
   // A one-port macro takes one operation per cycle, so a row clear and an
   // access must never meet. Both pass the same address stages.
   property p_one_operation;
-    @(posedge clk) !(clear && en);
+    @(posedge clk) disable iff (!rst_n) !(clear && en);
   endproperty
   a_one_operation :
   assert property (p_one_operation);
@@ -614,7 +614,7 @@ module bw_sram_1rw #(
   end
 
   property p_sweep_covers_tile;
-    @(posedge clk) clear ##1 !clear |-> int'(last_clear_row) >= SWEEP_ROWS - 1;
+    @(posedge clk) disable iff (!rst_n) clear ##1 !clear |-> int'(last_clear_row) >= SWEEP_ROWS - 1;
   endproperty
   a_sweep_covers_tile :
   assert property (p_sweep_covers_tile);

@@ -364,6 +364,27 @@ says otherwise.
 
 ## Known issues
 
+- The clock period is 2,777 ps (360 MHz) and the port delays are counted
+  from a clock sink of each design, with a neighbour launching no earlier
+  than 40 ps before it plus the fast-corner clock-to-Q and capturing no
+  later than 40 ps after it plus the fast-corner hold time
+  (doc/implementation.rst section 2). Only the layouts of the layout row of
+  the measured results were made with these constraints. Every other
+  layout, every synthesis figure and every placement figure of this README
+  was made at 2,780 ps with minimum port delays that asked less than a
+  neighbour gives, so none of them is signed off at the current
+  constraints and `make pnr` of those designs was not run again.
+- The 40 ps skew between neighbouring designs is a requirement on a
+  top-level clock tree that has not been built. The unit trees of bw_ecc
+  and bw_ecmp, as laid out at the former constraints, spread 89 and 122 ps
+  at the slow corner, so they must be balanced tighter when they are laid
+  out again. The skew requirement of the LPM budget designs is unchanged.
+- `env.drain_results()` of the whole-block testbench can return while the
+  last header still waits in the header driver, before it is admitted. A
+  test that acts on the tables right after it can meet that header in
+  flight. top_ecc_log_empty waits on the scoreboard count instead; the
+  other callers were not reviewed.
+
 - The throughput figures sit at their limits by construction. With headers
   always waiting a maintenance slot takes one cycle in 16, and writes are
   offered at exactly one per 16 cycles, so the write count passes by one.
