@@ -228,16 +228,25 @@ PNR_ENTRY = case $$entry in \
 	      *) design=$$entry; run=$$entry; design_args="DESIGN_NAME=$$entry" ;; \
 	    esac
 
+# The reports and the route log of an earlier run are removed first, and so
+# is its routed database, so that a resumed flow routes again. A failed flow
+# step fails the target without reading any report.
 pnr: flow-check
 	@status=0; for entry in $(PNR_UNITS); do \
 	  $(PNR_ENTRY); \
 	  work=$(PNR_WORK)/$$run; \
-	  $(if $(PNR_MALLOC),LD_PRELOAD=$(PNR_MALLOC)) $(FLOW) WORK_HOME=$$work BW_CONFIG=$(PNR_CONFIG) \
-	    $$design_args NUM_CORES=$(PNR_CORES) finish \
-	  && BW_LAYOUT_REPORT=$$work/reports/asap7/$$run/base/bw_layout.rpt \
-	    $(FLOW) WORK_HOME=$$work BW_CONFIG=$(PNR_CONFIG) $$design_args \
-	    RUN_SCRIPT=$(CURDIR)/syn/layout_report.tcl RUN_LOG_NAME_STEM=bw_layout run; \
-	  $(PYTHON) syn/report.py layout $$work --design $$run --config $(PNR_CONFIG) || status=1; \
+	  reports=$$work/reports/asap7/$$run/base; \
+	  rm -f $$reports/bw_layout.rpt $$reports/bw_layout_ports.rpt $$work/logs/asap7/$$run/base/5_2_route.log \
+	    $$work/results/asap7/$$run/base/5_2_route.odb; \
+	  if $(if $(PNR_MALLOC),LD_PRELOAD=$(PNR_MALLOC)) $(FLOW) WORK_HOME=$$work BW_CONFIG=$(PNR_CONFIG) \
+	      $$design_args NUM_CORES=$(PNR_CORES) finish \
+	    && BW_LAYOUT_REPORT=$$reports/bw_layout.rpt \
+	      $(FLOW) WORK_HOME=$$work BW_CONFIG=$(PNR_CONFIG) $$design_args \
+	      RUN_SCRIPT=$(CURDIR)/syn/layout_report.tcl RUN_LOG_NAME_STEM=bw_layout run; then \
+	    $(PYTHON) syn/report.py layout $$work --design $$run --config $(PNR_CONFIG) || status=1; \
+	  else \
+	    echo "$$run: layout flow failed"; status=1; \
+	  fi; \
 	done; exit $$status
 
 
@@ -249,6 +258,7 @@ pnr-retime: flow-check
 	  work=$(PNR_WORK)/$$run; \
 	  results=$$work/results/asap7/$$run/base; \
 	  if [ ! -f $$results/6_final.odb ]; then echo "$$run: no finished layout"; status=1; continue; fi; \
+	  rm -f $$work/reports/asap7/$$run/base/bw_retime.rpt $$work/reports/asap7/$$run/base/bw_retime_ports.rpt; \
 	  cp syn/bw_top.sdc $$results/bw_retime.sdc \
 	  && BW_LAYOUT_SDC=bw_retime.sdc BW_LAYOUT_REPORT=$$work/reports/asap7/$$run/base/bw_retime.rpt \
 	    $(FLOW) WORK_HOME=$$work BW_CONFIG=$(PNR_CONFIG) $$design_args \

@@ -14,10 +14,11 @@ expected values are worked out by hand from the ASAP7 Liberty delays:
 
   y[0] at the slow corner: 65.49 (flop) + 16.27 + 11.54 + 31.32 = 124.62 ps,
   rounded up to 124.7: input delay -max of x[0], output delay -max of y[0]
-  2780 - 124.7 = 2655.3, so that y[0] passes by 0.08 ps. The earliest
+  2777 - 124.7 = 2652.3, so that y[0] passes by 0.08 ps. The earliest
   arrival in group y is y[1] at the fast corner, 36.51 ps, rounded down to
   36.5: input delay -min of x[0]. x[1] and y[1] keep the delays of
-  syn/bw_top.sdc (1,167.6 and 611.6 ps in, 695 ps out).
+  syn/bw_top.sdc (734.25 and -3 ps in, 734.25 ps out), counted from the
+  clock at flop f0.
 
 Run it with FLOW_HOME set: python3 syn/boundary_check.py (work files in
 build/boundary/check)."""
@@ -62,12 +63,15 @@ EXPECTED = {
     "drv.tcl": ["set_output_delay -max [expr {$clk_period - 124.7}] -clock clk [get_ports {y[0]}]"],
     "rcv.tcl": ["set_input_delay -max 124.7 -clock clk [get_ports {x[0]}]",
                 "set_input_delay -min 36.5 -clock clk [get_ports {x[0]}]"],
-    "drv.sdc": ["set_output_delay 2655.3000 -clock [get_clocks {clk}] -max -add_delay [get_ports {y[0]}]",
-                "set_output_delay 695.0000 -clock [get_clocks {clk}] -max -add_delay [get_ports {y[1]}]"],
+    "drv.sdc": ["set_output_delay 2652.3000 -clock [get_clocks {clk}] -max -add_delay [get_ports {y[0]}]",
+                "set_output_delay 734.2500 -clock [get_clocks {clk}] -max -add_delay "
+                "-reference_pin [get_pins {f0/CLK}] [get_ports {y[1]}]"],
     "rcv.sdc": ["set_input_delay 124.7000 -clock [get_clocks {clk}] -max -add_delay [get_ports {x[0]}]",
                 "set_input_delay 36.5000 -clock [get_clocks {clk}] -min -add_delay [get_ports {x[0]}]",
-                "set_input_delay 1167.6000 -clock [get_clocks {clk}] -max -add_delay [get_ports {x[1]}]",
-                "set_input_delay 611.6000 -clock [get_clocks {clk}] -min -add_delay [get_ports {x[1]}]"],
+                "set_input_delay 734.2500 -clock [get_clocks {clk}] -max -add_delay "
+                "-reference_pin [get_pins {f0/CLK}] [get_ports {x[1]}]",
+                "set_input_delay -3.0000 -clock [get_clocks {clk}] -min -add_delay "
+                "-reference_pin [get_pins {f0/CLK}] [get_ports {x[1]}]"],
 }
 
 

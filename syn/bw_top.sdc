@@ -2,38 +2,44 @@
 # bw_top.sdc : clock and port constraints, ASAP7 picoseconds
 # =============================================================================
 
-set clk_period     2780.0
+set clk_period     2777.0
 
-# The flops that drive this block's inputs sit on the same clock tree as its
-# own flops, so their outputs change one clock insertion delay after the clock
-# edge at the clock port. The input delays carry that delay as an estimate:
-# without it, inputs registered directly meet the capture flops' propagated
-# clock some hundred picoseconds early and hold repair has to buffer every one
-# of them. Before clock tree synthesis (ideal clock) it only tightens setup.
-# The estimate is the largest slow-corner insertion delay measured in the
-# unit layouts (460 ps at a bw_ecmp macro after clock tree synthesis),
-# rounded up to a hundredth of the period.
-set clk_insertion  [expr {0.17 * $clk_period}]
-set in_delay_max   [expr {0.25 * $clk_period + $clk_insertion}]
-set in_delay_min   [expr {0.05 * $clk_period + $clk_insertion}]
-set out_delay_max  [expr {0.25 * $clk_period}]
-set out_delay_min  [expr {0.02 * $clk_period}]
+# The unit clock trees differ by far more than hold repair can cover (44 to
+# 438 ps at the fast corner), so the top-level tree delays the clock pin of
+# each design until every sink of a neighbouring design is within
+# clk_sink_skew of its own sinks. The port delays are therefore counted from
+# the clock at one sink of the design itself (delay_reference), not from its
+# clock pin. A design without a sink counts them from the pin.
+#   flop_clk_to_q  DFFHQNx1_ASAP7_75t_R, FF Liberty, 10 ps clock slew, 1.44 fF
+#   flop_hold      DFFHQNx1_ASAP7_75t_R, FF Liberty, 10 ps slews
+#   clk_sink_skew  required of the top-level tree
+set flop_clk_to_q  37.0
+set flop_hold      11.0
+set clk_sink_skew  40.0
 
-# A design whose own clock tree is far longer than the estimate (the LPM
-# designs) is laid out against a clock budget from syn/config.mk instead.
-# The top-level tree must bring the sinks of every such design to one
-# latency, BW_BUDGET_INSERTION, with at most BW_BUDGET_SKEW between the
-# sinks of two neighbouring designs. Each neighbour then launches the
-# inputs and captures the outputs of the design at that latency, early or
-# late by half the skew, so hold repair covers the skew and not the spread
-# of the design's own tree.
+# A neighbour takes a quarter period for its own logic at a port, and
+# launches and captures up to clk_sink_skew before or after this design.
+set in_delay_max   [expr {0.25 * $clk_period + $clk_sink_skew}]
+set in_delay_min   [expr {$flop_clk_to_q - $clk_sink_skew}]
+set out_delay_max  [expr {0.25 * $clk_period + $clk_sink_skew}]
+set out_delay_min  [expr {-($clk_sink_skew + $flop_hold)}]
+set delay_reference [lindex [all_registers -edge_triggered -clock_pins] 0]
+
+# A design whose own clock tree is far longer than those of its neighbours
+# (the LPM designs) is laid out against a clock budget from syn/config.mk
+# instead, with its delays counted from its clock pin. The top-level tree
+# must bring the sinks of every such design to one latency,
+# BW_BUDGET_INSERTION, and those of its neighbours to within half of
+# BW_BUDGET_SKEW of it, the same window as above. Hold repair then covers the
+# skew and not the spread of the design's own tree.
 if {[info exists ::env(BW_BUDGET_INSERTION)] && $::env(BW_BUDGET_INSERTION) ne ""} {
   set budget_early   [expr {$::env(BW_BUDGET_INSERTION) - 0.5 * $::env(BW_BUDGET_SKEW)}]
   set budget_late    [expr {$::env(BW_BUDGET_INSERTION) + 0.5 * $::env(BW_BUDGET_SKEW)}]
   set in_delay_max   [expr {0.25 * $clk_period + $budget_late}]
-  set in_delay_min   [expr {0.05 * $clk_period + $budget_early}]
+  set in_delay_min   [expr {$budget_early + $flop_clk_to_q}]
   set out_delay_max  [expr {0.25 * $clk_period - $budget_early}]
-  set out_delay_min  [expr {0.02 * $clk_period - $budget_late}]
+  set out_delay_min  [expr {-($budget_late + $flop_hold)}]
+  set delay_reference ""
 }
 
 create_clock -name clk -period $clk_period [get_ports clk]
@@ -44,10 +50,19 @@ create_clock -name clk -period $clk_period [get_ports clk]
 
 set data_inputs [all_inputs -no_clocks]
 
-set_input_delay  -max $in_delay_max  -clock clk $data_inputs
-set_input_delay  -min $in_delay_min  -clock clk $data_inputs
-set_output_delay -max $out_delay_max -clock clk [all_outputs]
-set_output_delay -min $out_delay_min -clock clk [all_outputs]
+if {$delay_reference ne ""} {
+  set reference [list -reference_pin $delay_reference]
+} else {
+  set reference {}
+}
+set_input_delay  -max $in_delay_max  -clock clk {*}$reference $data_inputs
+set_input_delay  -min $in_delay_min  -clock clk {*}$reference $data_inputs
+set_output_delay -max $out_delay_max -clock clk {*}$reference [all_outputs]
+set_output_delay -min $out_delay_min -clock clk {*}$reference [all_outputs]
+
+# A path from an input straight to an output joins two neighbours, whose own
+# port delays already hold it, so it is not checked for hold here as well.
+set_false_path -hold -from $data_inputs -to [all_outputs]
 
 # A path that crosses from one submodule layout into another without a
 # register is timed on both sides from the layout of its driving design:

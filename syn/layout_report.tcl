@@ -67,7 +67,7 @@ foreach corner $::env(CORNERS) {
   set text [read $handle]
   close $handle
   file delete $latency_file
-  if {![regexp -line {^\s*([0-9.]+)\s+([0-9.]+) latency$} $text -> low high]} {
+  if {![regexp -line {^\s*(-?[0-9.]+)\s+(-?[0-9.]+) latency$} $text -> low high]} {
     error "no clock latency for corner $corner"
   }
   puts $out [format "insertion %s min %.1f max %.1f" $corner $low $high]
@@ -78,13 +78,14 @@ foreach corner $::env(CORNERS) {
 # -----------------------------------------------------------------------------
 
 # A port passes with a minimum and a maximum delay of different values. The
-# delays are read back from the constraints as written by the timer.
+# delays are read back from the constraints as written by the timer, and
+# the minimum output delays are negative.
 set sdc_file $::env(BW_LAYOUT_REPORT).sdc
 write_sdc -no_timestamp $sdc_file
 set handle [open $sdc_file]
 set delays [dict create]
 while {[gets $handle line] >= 0} {
-  if {[regexp {^set_(?:input|output)_delay ([0-9.]+) .* -(min|max) .*\[get_ports \{(.+)\}\]$} \
+  if {[regexp {^set_(?:input|output)_delay (-?[0-9.]+) .* -(min|max) .*\[get_ports \{(.+)\}\]$} \
       $line -> value kind port]} {
     dict set delays $port $kind $value
   }

@@ -22,6 +22,8 @@ PATH_LINE = re.compile(r"path (\S+) (all|reg|to-macro|from-macro) (-?[0-9.]+) (\
 NO_PATH_LINE = re.compile(r"path (\S+) (all|reg|to-macro|from-macro) none$")
 PATH_KINDS = ("all", "reg", "to-macro", "from-macro")
 TIME_LINE = re.compile(r"Elapsed time: (?:(\d+):)?(\d+):([0-9.]+)\[h:\]min:sec\..*Peak memory: (\d+)KB\.")
+PERIOD_LINE = re.compile(r"^set clk_period\s+([0-9.]+)\s*$", re.M)
+SDC_FILE = os.path.join(os.path.dirname(os.path.abspath(__file__)), "bw_top.sdc")
 
 
 def fail(message):
@@ -34,6 +36,13 @@ def read(path):
         fail(f"missing report {path}")
     with open(path, errors="replace") as handle:
         return handle.read()
+
+
+def clock_period():
+    match = PERIOD_LINE.search(read(SDC_FILE))
+    if not match:
+        fail(f"{SDC_FILE}: no clk_period")
+    return match.group(1)
 
 
 def run_dirs(work, design):
@@ -218,7 +227,7 @@ def synth_report(opts):
         cells += [f"{value:>{width}}" for value, (_, width) in zip(values[1:], columns[1:])]
         return "| " + " | ".join(cells) + " |"
 
-    print(f"Synthesis at {opts.config}, corner {corner}, clock {opts.period} ps")
+    print(f"Synthesis at {opts.config}, corner {corner}, clock {opts.period or clock_period()} ps")
     print()
     print(row([name for name, _ in columns]))
     print("|" + "|".join("-" * (width + 2) for _, width in columns) + "|")
@@ -288,7 +297,7 @@ LAYOUT_KEYS = {
     "hold": re.compile(r"^hold (\S+) wns (-?[0-9.]+) tns (-?[0-9.]+)$"),
     "area": re.compile(r"^design_area ([0-9.]+) core_area ([0-9.]+) utilization ([0-9.]+)$"),
     "cells": re.compile(r"^cells (\d+) macros (\d+)$"),
-    "insertion": re.compile(r"^insertion (\S+) (?:min ([0-9.]+) max ([0-9.]+)|none)$"),
+    "insertion": re.compile(r"^insertion (\S+) (?:min (-?[0-9.]+) max (-?[0-9.]+)|none)$"),
     "ports": re.compile(r"^port_delays (\d+) of (\d+)$"),
 }
 
@@ -508,7 +517,7 @@ def main():
                         help="layout: the report of syn/layout_report.tcl to read")
     parser.add_argument("--corner", default="WC")
     parser.add_argument("--corners", nargs="+", default=["WC", "BC"])
-    parser.add_argument("--period", default="2780")
+    parser.add_argument("--period", default=None, help="synth: the clock period, that of syn/bw_top.sdc if not given")
     parser.add_argument("--paths", type=int, default=10)
     parser.add_argument("--repair", action="store_true",
                         help="placed: the report must hold the timing repair section")
