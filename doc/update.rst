@@ -145,9 +145,10 @@ addr2       79:60     Move destination address
 tag         31:0      Marker value
 ==========  ========  =============================================
 
-Bits 112, 80 and 59:32 are reserved and ignored. A table word is
-little-endian across data words: data word k carries bits [128k+127:128k] of
-the word, and bits above the bank's width are ignored.
+Bits 112, 80 and 59:32 are reserved and ignored. NOP, COMMIT and MARK
+ignore bank, addr, bank2 and addr2. A table word is little-endian across data
+words: data word k carries bits [128k+127:128k] of the word, and bits above
+the bank's width are ignored.
 
 4.2 Opcodes
 -----------
@@ -170,6 +171,8 @@ Code    Name        len                 Action
 
 A malformed command is dropped together with its ``len`` data words,
 ``status_o.cmd_err_code`` records the reason and ``evt_o.cmd_err`` pulses.
+The drop keeps queue order (section 5.1), so it waits until the command ahead
+has executed.
 The checks are made in the order of the table, and the first failing one gives
 the code. Bank depths follow the configuration as given in the interface
 section. An ECMP bank exists only below ceil(``CFG.ecmp_members`` / 8), and
@@ -180,12 +183,14 @@ and is refused like the numbers 84 to 127, which name no bank.
 Code    Name             Reason
 ======  ===============  ====================================================
 1       CMD_ERR_OPCODE   Unknown opcode
-2       CMD_ERR_BANK     WRITE, READ or MOVE names a bank that does not exist
-3       CMD_ERR_ADDR     addr not below the depth of the bank
+2       CMD_ERR_BANK     WRITE, READ or MOVE names in bank a bank that does
+                         not exist
+3       CMD_ERR_ADDR     WRITE, READ or MOVE addr not below the depth of the
+                         bank
 4       CMD_ERR_LEN      len differs from the table in 4.2
 5       CMD_ERR_MOVE     Source is not an EM bank, destination is the same
-                         bank or holds the other entry format, or addr2 is
-                         not below the destination depth
+                         bank or holds the other entry format, addr2 is not
+                         below the destination depth, or bank2 does not exist
 ======  ===============  ====================================================
 
 4.4 Read-back format
@@ -464,6 +469,11 @@ Scenario                  Checks
                           the absent walk arrays 5 and 17, the row past a
                           descriptor bank and an IPv6 prefix array, dropped
                           data words, recovery
+``test_queue_order``      Malformed commands behind a READ without read-back
+                          room, a COMMIT on a drain, a WRITE on a pending bank
+                          and a MARK, none dropped before the command ahead
+                          has executed, no more words taken than the queue
+                          and the two commands ahead of them hold
 ``test_slverr``           WRAP, size, window, partial strobes, empty read-back
 ``test_commit_drain``     Drain with held headers, copy-on-write,
                           version-addressed and descriptor writes proceed, a
@@ -477,4 +487,5 @@ Scenario                  Checks
 ========================  ======================================================
 
 The tests ``update_unit_seed1`` to ``update_unit_seed3`` in ``dv/tests.list``
-run all scenarios with different grant and header timing.
+run all scenarios with different grant and header timing, and
+``update_unit_queue_order`` runs ``test_queue_order`` alone.

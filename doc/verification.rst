@@ -291,7 +291,7 @@ design-review findings that each covers.
 Test                                   Build    Checks                                       Review
 =====================================  =======  ===========================================  ========
 model_check_corpus_rss                 none     The reference parser against every line
-                                                of the parser corpus, the Toeplitz hash
+                                                of both parser corpora, the Toeplitz hash
                                                 against the Microsoft RSS verification
                                                 suite, the EM bucket hashes against
                                                 ``dv/tests/cases/em_hash_vectors.txt``,
@@ -363,8 +363,9 @@ top_latency_max                        MAX      same for every header and equal 
 top_throughput                         MIN      20,000 headers offered every cycle, one      5, 6
 top_throughput_max                     MAX      table write offered per 16 cycles with
 top_throughput_commits                 MIN      commits in between and the scrubber on,
-                                                at most ceil(n / 16) of n cycles lost,
-                                                executed writes at least one per 16
+                                                headers admitted in at least 15 of 16
+                                                cycles of the span, executed writes at
+                                                least one per 16
                                                 cycles less one, and the scrubber's walk
                                                 and longest stay against the bound of
                                                 section 5 (``_commits``: no trie change,
@@ -378,8 +379,9 @@ top_scrub_full_load                    MIN      Headers offered every cycle, no 
                                                 and the scrubber on. The walk and the
                                                 stays on one word against the intervals
                                                 without commands of the ECC unit
-                                                section 4.3, and every word read takes
-                                                a slot
+                                                section 4.3, every word read takes a
+                                                slot, and headers are admitted in at
+                                                least 15 of 16 cycles of the span
 top_commit_traffic                     MIN      Four commits that change every decision,
                                                 under traffic, no mixed lookup
 top_acl_commit_stall                   MIN      ACL commit with ``m_res_tready`` low and
@@ -404,6 +406,20 @@ top_dst_past_window                    MIN      VXLAN headers on inner-key ports
                                                 invalid or a valid destination
 top_vxlan_inner_exc                    MIN      The same bad-inner VXLAN header on           3
                                                 outer-key and inner-key ports
+top_vxlan_first_fragment               MIN      VXLAN behind an outer IPv4 first fragment
+                                                or an IPv6 fragment header with offset 0
+                                                and M set, with inner IPv4 or IPv6 and TCP
+                                                or UDP, on inner-key ports with ACL
+                                                lookups. The outer UDP length and the
+                                                inner lengths are those of the whole
+                                                datagram (1,408 bytes of UDP). Each first
+                                                fragment must take no exception and get
+                                                the result of its twin with M clear, also
+                                                with 16 trailing bytes after it. An inner
+                                                IP length one past the UDP payload end
+                                                must raise IPV4_LEN or IPV6_LEN on the
+                                                inner walk, and a fragment that ends in
+                                                the inner L4 header raises TRUNC
 top_long_chains                        MIN      QinQ, IPv6, four extension headers, TCP,     8
                                                 and QinQ, VXLAN over IPv4, inner TCP
 top_deep_walk                          MIN      240 headers, 203 of them walked to parser    8
@@ -473,6 +489,16 @@ top_ecc_log_order_max                  MAX      As top_ecc_log_order, and a sing
                                                 word in member stage 0 beside a
                                                 double-bit word in stage 1 of one group
                                                 (BW_CFG_MIN has one member stage)
+top_ecc_log_empty                      MIN      ECC_LOG_HEAD reads zero with ECC_LOG_STATUS
+top_ecc_log_empty_default              DEFAULT  empty after the first reset from random
+top_ecc_log_empty_init2                MIN      initial state, after three more resets,
+                                                after a reset under traffic with entries
+                                                in the log, and after the last pop of
+                                                the log filled past overflow with
+                                                correctable and then uncorrectable
+                                                profile errors, each entry compared with
+                                                the word damaged (``_init2``: other
+                                                initial state, ``+verilator+seed+2``)
 top_acl_desc_flips                     MIN      The tables of top_ecc_all_banks, whose       32
 top_acl_desc_flips_max                 MAX      ACL table 15 has a hash node on each of
                                                 levels 0 to 7, and a table whose hash
@@ -501,6 +527,18 @@ top_readback_acl_max                   MAX      written by the builder, with has
 top_cmd_errors                         MIN      SLVERR for bad size, burst, window and
                                                 strobes, and malformed commands dropped
                                                 with no side effect
+top_cmd_error_order                    DEFAULT  Two commands of unknown opcode and a
+top_cmd_error_order_min                MIN      marker queued behind a READ that waits for
+                                                read-back room, and behind a COMMIT that
+                                                waits for a drain under headers on every
+                                                cycle. CMD_ERR, its interrupt cause,
+                                                ``irq`` and SEQ_DONE must not change
+                                                before the waiting command executes, the
+                                                count then rises by two with code 1
+                                                before the marker completes, and the
+                                                command port takes no more than the 64
+                                                queue words, the READ and the command
+                                                behind it while the READ waits
 top_reset                              MIN      Ports quiet in reset and two cycles after,   9
 top_reset_default                      DEFAULT  cleared tables, reload. ``s_hdr_tready``
 top_reset_max                          MAX      must rise 2,048 to 2,050 cycles after the
@@ -556,6 +594,7 @@ top_em_capacity_max_host90             MAX      As top_em_capacity_max, 90 perce
 top_em_capacity_max_spread_host90      MAX      Spread keys, 90 percent host (``make         7
                                                 capacity``)
 top_fragment_flow_max                  MAX      As the MIN tests of the same names
+top_vxlan_first_fragment_max
 top_ipv6_past_window_max
 top_acl_commit_stall_max
 top_em_move_max
@@ -643,6 +682,15 @@ hdr_parse_stress_bytes     none     20,000 pairs of random and mutated headers,
                                     outside the packet, against the invariants
                                     of the header parser, section 8
 hdr_parse_stress_long      none     The same with 200,000 pairs
+hdr_parse_vxlan_fragment   none     Every field, valid bit, code and step count
+                                    of ``parse_first_fragment.txt``, four
+                                    passes. VXLAN behind outer first fragments
+                                    whose UDP and inner lengths are those of
+                                    the whole datagram, their twins with M
+                                    clear, inner IP lengths one past and short
+                                    of the UDP payload end, trailing bytes,
+                                    fragments ending in the inner L4 header,
+                                    and windows of long first fragments
 key_build_rss_vectors      MIN      The hash of the IPv4 and IPv6 vectors of
                                     the Microsoft RSS verification suite, with
                                     and without ports, against the published
@@ -847,12 +895,21 @@ resolve_random_seed1       DEFAULT  50,000 cycles of random inputs of every
 resolve_random_seed2       DEFAULT  As resolve_random_seed1 on seed 2
 update_unit_seed1          MIN      Every scenario of table update, section 8,   1, 2, 5,
                                     against models of admission and of the       16
-                                    banks (malformed commands, SLVERR, commit
+                                    banks (malformed commands, queue order
+                                    behind a waiting command, SLVERR, commit
                                     and drain, scrub write-back and its cancel,
                                     moves, random commands, reset in mid-burst)
 update_unit_seed2          MIN      As update_unit_seed1 on seed 2, with 30      6
                                     random rounds instead of 20
 update_unit_seed3          MIN      As update_unit_seed1 on seed 3               12
+update_unit_queue_order    MIN      Malformed commands behind a READ without
+                                    read-back room, a COMMIT on a drain, a
+                                    WRITE on a pending bank and a MARK (table
+                                    update, section 8, test_queue_order alone).
+                                    No drop, error event or code change before
+                                    the command ahead has executed, and no more
+                                    words taken than the queue and the two
+                                    commands ahead of them hold
 ecc_unit_init              own      bw_ecc on a reduced configuration of its     9
                                     own. The initialization sweep, one row per
                                     cycle for the deepest tile by the macro
@@ -875,9 +932,10 @@ ecc_unit_log               own      Error log and counters against a reference
                                     IPv6 trie arrays), the repeat filter,
                                     overflow and the pops that clear it, 20,000
                                     cycles of random events and 90,000 cycles
-                                    of events on one bank. Log level and head,
-                                    overflow flag, bank counts and interrupt
-                                    pulses are compared
+                                    of events on one bank. Log level and head
+                                    (zero while the log is empty), overflow
+                                    flag, bank counts and interrupt pulses are
+                                    compared
 ecc_unit_position          own      SCRUB_POS written at 40 words, the last of
                                     a pass among them, while the scrubber is
                                     stopped, and once while a read is
@@ -890,6 +948,14 @@ ecc_unit_position          own      SCRUB_POS written at 40 words, the last of
                                     first word
 ecc_unit_all_seed2         own      The initialization, scrubber, log and
                                     position checks in one run on seed 2
+ecc_unit_log_empty         own      The log head reads zero in every cycle
+                                    that the log is empty, over four rounds
+                                    from the power-on state and then from
+                                    resets taken with a full log. Each round
+                                    fills the log past full and drains it,
+                                    then runs 2,000 cycles of random events
+                                    and pops. Level and head are compared
+                                    with the reference log
 csr_stats_unit             DEFAULT  bw_csr_stats through its AXI4-Lite port.     10
                                     Reset values, control and status registers,
                                     key bytes with partial strobes, read-only
@@ -1106,8 +1172,8 @@ Figure                                   Target      Measured         Test
 =======================================  ==========  ===============  =====================
 Latency, isolated headers                <= 64       55               top_latency
 Latency, back to back, no backpressure   <= 64       55               top_latency
-Latency at DEFAULT, both kinds           <= 64       57               top_latency_default
-Latency at MAX, both kinds               <= 64       68, fails        top_latency_max
+Latency at DEFAULT, both kinds           <= 64       56               top_latency_default
+Latency at MAX, both kinds               <= 64       59               top_latency_max
 Reset release to ``s_hdr_tready``        <= 2,050    2,050            top_reset
 Admission ratio at full offered load     >= 15/16    0.9375           top_throughput
 Headers admitted / cycles                none        20,000 / 21,333  top_throughput

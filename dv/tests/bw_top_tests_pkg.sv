@@ -25,6 +25,7 @@ package bw_top_tests_pkg;
   typedef class bw_test_fragment;
   typedef class bw_test_long_chain;
   typedef class bw_test_bad_inner;
+  typedef class bw_test_vxlan_fragment;
   typedef class bw_test_stacked;
   typedef class bw_test_deep_walk;
   typedef class bw_test_v4_v6;
@@ -57,6 +58,8 @@ package bw_top_tests_pkg;
   typedef class bw_test_acl_hash_commit;
   typedef class bw_test_family_interleave;
   typedef class bw_test_family_commit;
+  typedef class bw_test_ecc_log_empty;
+  typedef class bw_test_cmd_error_order;
 
   // Register offsets of the registers section
   localparam bit [11:0] R_ID             = 12'h000;
@@ -84,6 +87,11 @@ package bw_top_tests_pkg;
   localparam bit [11:0] R_RULE_CNT_HI    = 12'h308;
 
   localparam bit [31:0] ID_VALUE = 32'h4257_4143;
+
+  // IRQ_STATUS causes and the CMD_ERR code of an unknown opcode
+  localparam bit [31:0] IRQ_CMD_ERR    = 32'h0000_0002;
+  localparam bit [31:0] IRQ_ALL        = 32'h0000_007F;
+  localparam int        CMD_ERR_OPCODE = 1;
 
   localparam string EM_HASH_VECTORS = "dv/tests/cases/em_hash_vectors.txt";
 
@@ -371,6 +379,7 @@ package bw_top_tests_pkg;
         "fragment":          begin bw_test_fragment    t = new(); test = t; end
         "ipv6_long_chain":   begin bw_test_long_chain  t = new(); test = t; end
         "vxlan_bad_inner":   begin bw_test_bad_inner   t = new(); test = t; end
+        "vxlan_first_fragment": begin bw_test_vxlan_fragment t = new(); test = t; end
         "stacked":           begin bw_test_stacked     t = new(); test = t; end
         "deep_walk":         begin bw_test_deep_walk   t = new(); test = t; end
         "v4_v6_host":        begin bw_test_v4_v6       t = new(); test = t; end
@@ -403,6 +412,8 @@ package bw_top_tests_pkg;
         "acl_hash_commit":   begin bw_test_acl_hash_commit t = new(); test = t; end
         "family_interleave": begin bw_test_family_interleave t = new(); test = t; end
         "family_commit":     begin bw_test_family_commit t = new(); test = t; end
+        "ecc_log_empty":     begin bw_test_ecc_log_empty t = new(); test = t; end
+        "cmd_error_order":   begin bw_test_cmd_error_order t = new(); test = t; end
         default:             test = null;
       endcase
       if (test != null) test.attach(name, env);
@@ -450,6 +461,20 @@ package bw_top_tests_pkg;
         #1;
         check_quiet("after reset");
       end
+    endtask
+
+    // Reset with headers, results and commands in flight, and the model
+    // cleared with the block
+    task reset_in_traffic(bw_tables t);
+      env.mon.stall_pct = 30;
+      for (int i = 0; i < 600; i++) env.offer(traffic.next());
+      void'(env.builder.build(tgen.mutate(t, 10)));
+      env.send_commands();
+      env.wait_cycles(env.rng.range(100, 400));
+      env.watch_enable = 0;
+      reset(3, 1'b1);
+      env.watch_enable = 1;
+      env.wait_ready();
     endtask
 
     function void check_quiet(string when);
@@ -1076,6 +1101,15 @@ package bw_top_tests_pkg;
       end
       return count - 1;
     endfunction
+
+    // Admission ratio of at least 15/16 over the span, both ends included
+    function void check_admission(string label, int accepted, longint span);
+      longint needed;
+      needed = (15 * span + 15) / 16;
+      if (16 * longint'(accepted) < 15 * span)
+        fail($sformatf("%s: %0d headers admitted in %0d cycles, at least %0d needed for 15/16 (ratio %0.4f)",
+                       label, accepted, span, needed, real'(accepted) / real'(span)));
+    endfunction
   endclass
 
   class bw_test_throughput extends bw_scrub_test;
@@ -1493,10 +1527,7 @@ package bw_top_tests_pkg;
                        walked, scrub_window, scrub_needed));
       end
       if (holds_over != 0) fail($sformatf("scrub position stayed too long %0d times", holds_over));
-      // A span of n cycles holds at most ceil(n / 16) maintenance slots.
-      if (env.hdr.accepted < span - (span + 15) / 16)
-        fail($sformatf("%0d headers admitted in %0d cycles, at least %0d needed (ratio %0.4f)",
-                       env.hdr.accepted, span, span - (span + 15) / 16, ratio));
+      check_admission("throughput", env.hdr.accepted, span);
       if (executed < needed)
         fail($sformatf("%0d table writes executed, at least %0d needed", executed, needed));
       if (int'(closing.epochs - opening.epochs) == 0) fail("no commit executed in the span");
@@ -1911,6 +1942,287 @@ package bw_top_tests_pkg;
         env.offer(s);
       end
       env.drain_results();
+    endtask
+  endclass
+
+  // VXLAN behind an outer first fragment (IPv4 MF, or an IPv6 fragment
+  // header with offset 0 and M set) whose UDP length and inner IP and UDP
+  // lengths describe the whole datagram, on inner-key ports with ACL lookups.
+  // Each such header is sent beside its twin with the M flag clear and every
+  // length taken from the bytes, so the twin has the same layout and key. The
+  // scoreboard checks every result against the model. The test also requires
+  // that a first fragment takes no exception and gets the result of its twin,
+  // with trailing bytes after the fragment or without, and that an inner IP
+  // length one past the UDP payload end still raises IPV4_LEN or IPV6_LEN.
+  class bw_test_vxlan_fragment extends bw_top_test;
+    localparam int WHOLE_UDP = 1408;      // outer UDP length of the whole datagram
+    localparam int TUNNEL = 8 + 8 + 14;   // UDP, VXLAN and inner Ethernet
+    localparam int PAYLOAD = 6;
+    localparam int TRAIL = 16;
+    localparam int TEST_VRF = 5;
+    localparam int TEST_TABLE = 3;
+    localparam int PREFIX_LEN = 16;
+
+    bit [127:0] host[2];
+    bit [127:0] prefix[2];
+
+    // inner flow carried by the tunnel headers of one round
+    function bw_hdr_spec flow(bit ipv6, int proto);
+      bw_hdr_spec f;
+      bit [127:0] dst;
+      dst = env.rng.chance(50) ? host[ipv6] : tgen.addr_in(prefix[ipv6], PREFIX_LEN, ipv6);
+      f = plain(env.rng.range(0, 63), ipv6, tgen.random_addr(ipv6), dst, proto,
+                env.rng.range(1024, 65535), env.rng.chance(50) ? 443 : env.rng.range(1, 4000));
+      if (f.dport == 16'd4789) f.dport = 16'd4790;
+      f.payload = PAYLOAD;
+      return f;
+    endfunction
+
+    function bw_hdr_spec tunnel(bw_hdr_spec inner, bit outer_ipv6, bit first);
+      bw_hdr_spec s;
+      s = plain(inner.port, outer_ipv6, tgen.random_addr(outer_ipv6),
+                tgen.random_addr(outer_ipv6), 17, 4000 + inner.port, 4789);
+      s.payload = 0;
+      s.vxlan = 1'b1;
+      s.vni = 24'(inner.port + 100);
+      s.inner = inner;
+      s.frag_mf = first;
+      if (outer_ipv6) begin
+        s.ext.push_back(44);
+        s.ext_len.push_back(0);
+      end
+      return s;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Byte edits, each followed by a new reference parse
+    // -------------------------------------------------------------------------
+
+    static function int get16(bw_hdr_item item, int offset);
+      return (int'(item.beat.data[8*offset+:8]) << 8) | int'(item.beat.data[8*(offset+1)+:8]);
+    endfunction
+
+    static function void set16(bw_hdr_item item, int offset, int value);
+      item.beat.data[8*offset+:8] = 8'(value >> 8);
+      item.beat.data[8*(offset+1)+:8] = 8'(value);
+    endfunction
+
+    static function int udp_offset(bw_hdr_spec s);
+      return 14 + (s.ipv6 ? 40 + 8 : 20);
+    endfunction
+
+    // first byte of the inner L4 header
+    static function int inner_l4(bw_hdr_spec s);
+      return udp_offset(s) + TUNNEL + (s.inner.ipv6 ? 40 : 20);
+    endfunction
+
+    // outer UDP, inner IP and inner UDP lengths of the whole datagram, the
+    // inner IP length raised by excess
+    function bw_hdr_item whole(bw_hdr_spec s, int excess);
+      bw_hdr_item item;
+      int         inner_l3;
+      int         total;
+      int         l3_payload;
+      item = env.gen.make(s);
+      inner_l3 = udp_offset(s) + TUNNEL;
+      total = WHOLE_UDP - TUNNEL + excess;
+      l3_payload = total - (s.inner.ipv6 ? 40 : 20);
+      set16(item, udp_offset(s) + 4, WHOLE_UDP);
+      if (s.inner.ipv6) set16(item, inner_l3 + 4, l3_payload);
+      else set16(item, inner_l3 + 2, total);
+      if (s.inner.proto == 8'd17) set16(item, inner_l4(s) + 4, l3_payload);
+      item.parse = bw_ref_parser::parse(item.beat);
+      return item;
+    endfunction
+
+    // bytes after the datagram end, a copy of the inner headers
+    function void trail(bw_hdr_item item);
+      int length;
+      int inner_l3;
+      length = int'(item.beat.user.pkt_len);
+      inner_l3 = udp_offset(item.spec) + TUNNEL;
+      for (int i = 0; i < TRAIL && length + i < 128; i++)
+        item.beat.data[8*(length+i)+:8] = item.beat.data[8*(inner_l3+i)+:8];
+      length += TRAIL;
+      item.beat.user.pkt_len = PKT_LEN_W'(length);
+      for (int i = 0; i < 128; i++) item.beat.keep[i] = i < length;
+      item.present = length < 128 ? length : 128;
+      item.parse = bw_ref_parser::parse(item.beat);
+    endfunction
+
+    // the outer datagram ends at the given byte, the rest of the frame trails
+    function void end_at(bw_hdr_item item, int datagram_end);
+      if (item.spec.ipv6) set16(item, 14 + 4, datagram_end - 14 - 40);
+      else set16(item, 14 + 2, datagram_end - 14);
+      item.parse = bw_ref_parser::parse(item.beat);
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Result checks
+    // -------------------------------------------------------------------------
+
+    function bw_result_t result_of(bw_hdr_item item);
+      bw_result_t r;
+      if (!env.sb.kept.exists(item.serial)) begin
+        fail($sformatf("%s: no result kept for header %0d", name, item.serial));
+        return '0;
+      end
+      r = env.sb.kept[item.serial];
+      r.epoch = '0;
+      return r;
+    endfunction
+
+    function void expect_twin(string label, bw_hdr_item item, bw_hdr_item twin);
+      bw_result_t got;
+      bw_result_t want;
+      got = result_of(item);
+      want = result_of(twin);
+      if (got.exc != '0)
+        fail($sformatf("%s: %s header %0d took exception %0d (inner %0d)", name, label,
+                       item.serial, got.exc, got.exc_inner));
+      if (got != want) begin
+        fail($sformatf("%s: %s header %0d differs from its twin %0d in %s", name, label,
+                       item.serial, twin.serial, bw_scoreboard::field_names(got ^ want)));
+        bw_scoreboard::show_result("  first fragment", got);
+        bw_scoreboard::show_result("  twin          ", want);
+      end
+    endfunction
+
+    function void expect_length_exc(bw_hdr_item item);
+      bw_result_t got;
+      int         code;
+      got = result_of(item);
+      code = item.spec.inner.ipv6 ? EXC_IPV6_LEN : EXC_IPV4_LEN;
+      if (int'(got.exc) != code || !got.exc_inner)
+        fail($sformatf("%s: inner IP length past the UDP payload end, header %0d: exception %0d inner %0d, expected %0d inner 1",
+                       name, item.serial, got.exc, got.exc_inner, code));
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Test
+    // -------------------------------------------------------------------------
+
+    virtual task body();
+      bw_tables   t;
+      bw_hdr_spec inner;
+      bw_hdr_spec s;
+      bw_hdr_item first;
+      bw_hdr_item twin;
+      bw_hdr_item item;
+      bw_hdr_item firsts[$];
+      bw_hdr_item twins[$];
+      bw_hdr_item padded[$];
+      bw_hdr_item padded_twins[$];
+      bw_hdr_item past[$];
+      bw_expect   e;
+      int         rounds;
+      int         cut;
+
+      if (!$value$plusargs("rounds=%d", rounds)) rounds = 6;
+      t = tgen.make(40, 20, 10, 10, 2);
+      host[0] = tgen.random_addr(1'b0);
+      host[1] = tgen.random_addr(1'b1);
+      prefix[0] = tgen.random_addr(1'b0);
+      prefix[1] = tgen.random_addr(1'b1);
+      for (int port = 0; port < 64; port++) begin
+        t.profile[port].vrf = TEST_VRF;
+        t.profile[port].inner_key = 1'b1;
+        t.profile[port].acl_en = 1'b1;
+        t.profile[port].acl_table = TEST_TABLE;
+        t.profile[port].def_action = ACT_PERMIT;
+      end
+      t.hosts.push_back(host_route(TEST_VRF, 1'b0, host[0], 701));
+      t.hosts.push_back(host_route(TEST_VRF, 1'b1, host[1], 702));
+      for (int ipv6 = 0; ipv6 < 2; ipv6++) begin
+        t.prefixes.push_back(route_prefix(TEST_VRF, 1'(ipv6), PREFIX_LEN, host[ipv6],
+                                          nh_route(500 + ipv6)));
+        t.prefixes.push_back(route_prefix(TEST_VRF, 1'(ipv6), PREFIX_LEN, prefix[ipv6],
+                                          nh_route(600 + ipv6)));
+      end
+      t.acl[TEST_TABLE].delete();
+      t.acl[TEST_TABLE].push_back(dport_rule(10, ACT_DENY, 443, 443));
+      for (int ipv6 = 0; ipv6 < 2; ipv6++) begin
+        t.acl[TEST_TABLE].push_back(acl_prefix(acl_rule(20 + ipv6, ACT_MIRROR, 5), AF_DST,
+                                               host[ipv6], PREFIX_LEN));
+        t.acl[TEST_TABLE].push_back(acl_prefix(acl_rule(30 + ipv6, ACT_PERMIT, 3), AF_DST,
+                                               prefix[ipv6], PREFIX_LEN));
+      end
+      env.load(t);
+      env.sb.keep_results = 1;
+      env.hdr.gap_pct = 20;
+      env.mon.stall_pct = 10;
+
+      for (int round = 0; round < rounds; round++) begin
+        for (int shape = 0; shape < 8; shape++) begin
+          bit outer_ipv6;
+          bit inner_ipv6;
+          bit visible;
+          outer_ipv6 = shape[2];
+          inner_ipv6 = shape[1];
+          inner = flow(inner_ipv6, shape[0] ? 17 : 6);
+
+          // the first fragment and its twin
+          first = whole(tunnel(inner, outer_ipv6, 1'b1), 0);
+          twin = env.gen.make(tunnel(inner, outer_ipv6, 1'b0));
+          visible = inner_l4(first.spec) <= 128;
+          if (shape == 0 && (int'(first.beat.user.pkt_len) != 110 || get16(first, 14 + 2) != 96))
+            fail($sformatf("%s: IPv4 first fragment of %0d bytes and total length %0d, expected 110 and 96",
+                           name, first.beat.user.pkt_len, get16(first, 14 + 2)));
+          e = env.sb.model.predict(twin, t);
+          if (e.exc_applied || (visible && !(e.result.rule_v && e.result.nh_v)))
+            fail($sformatf("%s: twin %s reaches no route and rule in the model (%s)", name,
+                           twin.spec.describe(), e.why));
+          env.offer_item(first);
+          env.offer_item(twin);
+          firsts.push_back(first);
+          twins.push_back(twin);
+
+          // the same flow with no fragment header at all, for the scoreboard
+          if (outer_ipv6) begin
+            s = tunnel(inner, 1'b1, 1'b0);
+            s.ext.delete();
+            s.ext_len.delete();
+            env.offer(s);
+          end
+
+          // The rest needs the inner IP header inside the window, which the
+          // IPv6 base header behind an outer fragment header is not.
+          if (!visible) continue;
+
+          // inner IP length one past the UDP payload end
+          item = whole(tunnel(inner, outer_ipv6, 1'b1), 1);
+          if (item.parse.outer_exc != EXC_NONE ||
+              int'(item.parse.inner_exc) != (inner_ipv6 ? EXC_IPV6_LEN : EXC_IPV4_LEN))
+            fail($sformatf("%s: inner length past the UDP end parses as outer %0d inner %0d",
+                           name, item.parse.outer_exc, item.parse.inner_exc));
+          env.offer_item(item);
+          past.push_back(item);
+
+          // trailing bytes after the fragment
+          if (inner_l4(first.spec) + 8 > 128) continue;
+          item = whole(tunnel(inner, outer_ipv6, 1'b1), 0);
+          trail(item);
+          env.offer_item(item);
+          padded.push_back(item);
+          padded_twins.push_back(twin);
+
+          // the fragment ending in the inner L4 header, its rest trailing
+          item = whole(tunnel(inner, outer_ipv6, 1'b1), 0);
+          cut = inner_l4(item.spec) + (round % 2 == 0 ? 0 : 6);
+          end_at(item, cut);
+          if (item.parse.outer_exc != EXC_NONE || item.parse.inner_exc != EXC_TRUNC)
+            fail($sformatf("%s: fragment ending at byte %0d parses as outer %0d inner %0d",
+                           name, cut, item.parse.outer_exc, item.parse.inner_exc));
+          env.offer_item(item);
+        end
+      end
+      env.drain_results();
+
+      foreach (firsts[i]) expect_twin("first fragment", firsts[i], twins[i]);
+      foreach (padded[i]) expect_twin("padded first fragment", padded[i], padded_twins[i]);
+      foreach (past[i]) expect_length_exc(past[i]);
+      $display("%s: %0d first fragments against their twins, %0d with trailing bytes, %0d with the inner length past the UDP end",
+               name, firsts.size(), padded.size(), past.size());
     endtask
   endclass
 
@@ -2459,6 +2771,254 @@ package bw_top_tests_pkg;
   endclass
 
   // ===========================================================================
+  // Command errors in queue order
+  // ===========================================================================
+
+  // Malformed commands queued behind a command that waits are dropped,
+  // counted and signalled only after it has executed: behind a READ that
+  // finds the read-back queue full, and behind a COMMIT that waits for a drain.
+  class bw_test_cmd_error_order extends bw_top_test;
+    localparam int HOLD_CYCLES = 300;
+    localparam int MALFORMED   = 2;
+    localparam int UNKNOWN     = 8'h70;   // opcode of the first malformed command
+
+    // shared with the interrupt watcher, so kept out of locals
+    bit        watching;
+    longint    irq_rise;
+
+    bit [31:0] err_before;
+    bit [31:0] seq_before;
+    bit [31:0] tag;
+
+    function new();
+      watching = 0;
+      irq_rise = -1;
+    endfunction
+
+    // first cycle of irq high while watched, with CMD_ERR the only cause enabled
+    task watch_irq();
+      forever begin
+        @(posedge env.vif.clk);
+        #1;
+        if (watching && irq_rise < 0 && env.vif.irq) irq_rise = longint'(env.vif.cycle);
+      end
+    endtask
+
+    task arm();
+      env.reg_write(R_IRQ_STATUS, IRQ_ALL);
+      env.reg_write(R_IRQ_ENABLE, IRQ_CMD_ERR);
+      env.reg_read(R_CMD_ERR, err_before);
+      env.reg_read(R_SEQ_DONE, seq_before);
+      do tag = env.rng.next32(); while (tag == seq_before);
+      irq_rise = -1;
+      watching = 1;
+    endtask
+
+    // a command with an unknown opcode, len 1 and its data word
+    function bw_cmd unknown(int opcode);
+      bw_cmd cmd;
+      cmd = new();
+      cmd.opcode = opcode;
+      cmd.words.push_back(bw_cmd::header(opcode, 0, 0, 1, 0));
+      cmd.words.push_back(env.rng.bits128());
+      return cmd;
+    endfunction
+
+    // the malformed commands, the marker and filler behind the commands built
+    function void queue_behind(int filler);
+      for (int i = 0; i < MALFORMED; i++) env.builder.out.push_back(unknown(UNKNOWN + i));
+      env.builder.simple(OP_MARK, tag);
+      repeat (filler) env.builder.simple(OP_NOP);
+    endfunction
+
+    task wait_rb_level(int words);
+      bit [31:0] status;
+      for (int polls = 0; polls < 1000; polls++) begin
+        env.reg_read(R_STATUS, status);
+        if (int'(status[23:16]) >= words) return;
+        env.wait_cycles(8);
+      end
+      fail($sformatf("read-back queue at %0d words, %0d expected", status[23:16], words));
+    endtask
+
+    // nothing behind the waiting command dropped, signalled or completed
+    task check_held(string label);
+      bit [31:0] err;
+      bit [31:0] status;
+      bit [31:0] seq;
+      env.reg_read(R_CMD_ERR, err);
+      env.reg_read(R_IRQ_STATUS, status);
+      env.reg_read(R_SEQ_DONE, seq);
+      $display("cmd_error_order: %s waiting: CMD_ERR %h (%h before), IRQ_STATUS %h, SEQ_DONE %h",
+               label, err, err_before, status, seq);
+      if (err != err_before)
+        fail($sformatf("%s waiting: CMD_ERR reads %h, %h before the commands behind it were queued",
+                       label, err, err_before));
+      if ((status & IRQ_CMD_ERR) != 0)
+        fail($sformatf("%s waiting: IRQ_STATUS %h has the CMD_ERR cause", label, status));
+      if (seq != seq_before)
+        fail($sformatf("%s waiting: SEQ_DONE reads %h, the marker behind it completed", label,
+                       seq));
+      if (irq_rise >= 0)
+        fail($sformatf("%s waiting: irq rose at cycle %0d", label, irq_rise));
+    endtask
+
+    // The malformed commands counted in full, after the cycle from which the
+    // waiting command may execute and no later than the marker behind them
+    task check_released(string label, longint released);
+      bit [31:0] err;
+      bit [31:0] status;
+      bit [31:0] seq;
+      longint    marked;
+      marked = -1;
+      for (int polls = 0; polls < 2000 && marked < 0; polls++) begin
+        env.reg_read(R_SEQ_DONE, seq);
+        if (seq == tag) marked = longint'(env.vif.cycle);
+        else env.wait_cycles(8);
+      end
+      env.reg_read(R_CMD_ERR, err);
+      env.reg_read(R_IRQ_STATUS, status);
+      watching = 0;
+      $display("cmd_error_order: %s released at cycle %0d: irq at cycle %0d, marker seen at cycle %0d, CMD_ERR %h, IRQ_STATUS %h",
+               label, released, irq_rise, marked, err, status);
+      if (marked < 0) fail($sformatf("%s: the marker behind the malformed commands never completed", label));
+      if (int'(err[31:8]) != int'(err_before[31:8]) + MALFORMED || int'(err[7:0]) != CMD_ERR_OPCODE)
+        fail($sformatf("%s: CMD_ERR reads %h, expected count %0d and code %0d", label, err,
+                       int'(err_before[31:8]) + MALFORMED, CMD_ERR_OPCODE));
+      if ((status & IRQ_CMD_ERR) == 0)
+        fail($sformatf("%s: IRQ_STATUS %h without the CMD_ERR cause", label, status));
+      if (irq_rise < 0)
+        fail($sformatf("%s: irq never rose for the CMD_ERR cause", label));
+      else if (irq_rise <= released)
+        fail($sformatf("%s: irq rose at cycle %0d, before the %s could execute (cycle %0d)", label,
+                       irq_rise, label, released));
+      else if (marked >= 0 && irq_rise > marked)
+        fail($sformatf("%s: the marker completed by cycle %0d, before irq rose at cycle %0d", label,
+                       marked, irq_rise));
+    endtask
+
+    // Records of rows 0 to held - 1 fill the read-back queue, so the READ of
+    // row held waits for room (Table Update section 4.4)
+    task behind_read();
+      int        bank;
+      int        record;
+      int        held;
+      int        bound;
+      int        sent;
+      int        accepted;
+      bit [31:0] status;
+      longint    released;
+
+      bank = BK_ACL_LEAF0;
+      record = 1 + bank_beats(BANK_W'(bank));
+      held = int'(BW_CFG_BUILD.rb_queue_depth) / record;
+      arm();
+      for (int row = 0; row < held; row++) env.builder.read(bank, row);
+      env.send_commands();
+      env.axi.wait_idle();
+      wait_rb_level(held * record);
+
+      env.builder.read(bank, held);
+      queue_behind(int'(BW_CFG_BUILD.cmd_queue_depth) + 16);
+      sent = env.axi.words_sent;
+      env.send_commands();
+      env.wait_cycles(HOLD_CYCLES);
+      check_held("READ");
+
+      // The queue words, the waiting READ and the command behind it, which
+      // may have left the queue for its check, and not a word more
+      accepted = env.axi.words_sent - sent;
+      bound = int'(BW_CFG_BUILD.cmd_queue_depth) + 1 + (1 + 1);
+      env.reg_read(R_STATUS, status);
+      $display("cmd_error_order: READ waiting: %0d command words accepted (at most %0d), queue_level %0d, rb_level %0d",
+               accepted, bound, status[15:8], status[23:16]);
+      if (accepted > bound)
+        fail($sformatf("READ waiting: the command port took %0d words, at most %0d fit", accepted,
+                       bound));
+      if (int'(status[23:16]) != held * record)
+        fail($sformatf("READ waiting: rb_level %0d, expected %0d", status[23:16], held * record));
+
+      released = longint'(env.vif.cycle);
+      for (int row = 0; row <= held; row++) env.check_record(bank, row);
+      check_released("READ", released);
+      env.axi.wait_idle();
+    endtask
+
+    // A COMMIT that waits for the drain of the version that the COMMIT ahead
+    // of it retires, under headers on every cycle. The drain lasts only while
+    // that version's headers are in the pipeline, so the order is taken from
+    // the result epochs: irq may rise only after the last header of the
+    // first commit's epoch was admitted.
+    task behind_commit(bw_tables first_tables, bw_tables second_tables);
+      int        first;
+      int        second;
+      int        serial;
+      bit [31:0] wait_before;
+      bit [31:0] wait_after;
+      longint    last_old;
+      longint    first_new;
+
+      env.hdr.gap_pct = 0;
+      env.mon.stall_pct = 0;
+      arm();
+      env.reg_read(R_DRAIN_WAIT, wait_before);
+      serial = env.serial;
+      for (int i = 0; i < 800; i++) env.offer(traffic.next());
+      while (env.hdr.queue.size() > 700) @(posedge env.vif.clk);
+
+      first = env.builder.build(first_tables);
+      env.sb.versions[first] = first_tables;
+      second = env.builder.build(second_tables);
+      env.sb.versions[second] = second_tables;
+      queue_behind(0);
+      env.send_commands();
+      env.drain_results();
+      env.axi.wait_idle();
+      env.reg_read(R_DRAIN_WAIT, wait_after);
+
+      last_old = -1;
+      first_new = -1;
+      for (int s = serial; s < env.serial; s++) begin
+        if (int'(env.sb.kept[s].epoch) == first) last_old = env.sb.kept_cycle[s];
+        if (int'(env.sb.kept[s].epoch) == second && first_new < 0) first_new = env.sb.kept_cycle[s];
+      end
+      $display("cmd_error_order: COMMIT of epoch %0d waited %0d cycles on the drain, last header of epoch %0d admitted at cycle %0d, first of epoch %0d at %0d",
+               second, wait_after - wait_before, first, last_old, second, first_new);
+      if (wait_after == wait_before) fail("the second COMMIT never waited for a drain");
+      if (last_old < 0 || first_new < 0)
+        fail($sformatf("no header admitted on both sides of the COMMIT of epoch %0d", second));
+      check_released("COMMIT", last_old);
+
+      env.wait_drained(second);
+      env.commits_known = second;
+      env.builder.reclaim(second - 1);
+    endtask
+
+    virtual task body();
+      bw_tables t;
+      bw_tables other;
+
+      env.sb.keep_results = 1;
+      t = small_tables();
+      other = t.copy();
+      other.profile[0].def_qos = other.profile[0].def_qos + 3'd1;
+
+      // both versions written, so that the commits below need no table writes
+      load_traffic(t);
+      env.load(other);
+      env.axi.wait_idle();
+
+      fork
+        watch_irq();
+      join_none
+      behind_read();
+      behind_commit(t, other);
+      env.reg_write(R_IRQ_ENABLE, 32'h0);
+      traffic_run(200);
+    endtask
+  endclass
+
+  // ===========================================================================
   // Reset
   // ===========================================================================
 
@@ -2532,16 +3092,7 @@ package bw_top_tests_pkg;
       bw_tables t;
       t = tgen.make(60, 30, 20, 20, 4);
       load_traffic(t);
-      env.mon.stall_pct = 30;
-      for (int i = 0; i < 600; i++) env.offer(traffic.next());
-      // commands in flight as well
-      void'(env.builder.build(tgen.mutate(t, 10)));
-      env.send_commands();
-      env.wait_cycles(env.rng.range(100, 400));
-      env.watch_enable = 0;
-      reset(3, 1'b1);
-      env.watch_enable = 1;
-      env.wait_ready();
+      reset_in_traffic(t);
       $display("reset_mid_traffic: reset after %0d results", env.sb.checked);
       t = tgen.make(60, 30, 20, 20, 4);
       load_traffic(t);
@@ -5762,6 +6313,115 @@ package bw_top_tests_pkg;
   endclass
 
   // ===========================================================================
+  // Empty error log
+  // ===========================================================================
+
+  // ECC_LOG_HEAD reads zero whenever the log holds no entry: after each
+  // reset, quiet or under traffic, and after the last pop. Every position of
+  // the log takes an entry first, so that stale contents can show.
+  class bw_test_ecc_log_empty extends bw_top_test;
+    localparam int LOG_DEPTH = 16;
+    localparam int QUIET_RESETS = 3;
+
+    int next_port;
+
+    function new();
+      next_port = 0;
+    endfunction
+
+    task check_empty(string label);
+      bit [31:0] head;
+      bit [31:0] status;
+      env.reg_read(R_ECC_LOG_STATUS, status);
+      env.reg_read(R_ECC_LOG_HEAD, head);
+      $display("ecc_log_empty: %s: ECC_LOG_HEAD %h ECC_LOG_STATUS %h", label, head, status);
+      if (status[8:0] != 0)
+        fail($sformatf("%s: ECC_LOG_STATUS %h, expected level 0 and no overflow", label, status));
+      if (head != 0)
+        fail($sformatf("%s: ECC_LOG_HEAD reads %h with the log empty, expected 00000000", label,
+                       head));
+    endtask
+
+    // Errors in the profile words of count new ports, each read by one header
+    // in turn, and the entries they leave in the log, oldest first
+    task raise(int count, bit dbe, output bit [31:0] entries[$]);
+      int        row;
+      int        checked;
+      bit [31:0] entry;
+      entries.delete();
+      for (int i = 0; i < count; i++) begin
+        row = int'({env.builder.epoch[0], 6'(next_port)});
+        env.flip(BK_PROFILE, row, dbe ? 2 : 1);
+        // The result is awaited by the scoreboard count, because a header
+        // held by the driver is in neither queue that drain_results watches.
+        checked = env.sb.checked;
+        env.offer(plain(next_port, 1'b0, tgen.random_addr(1'b0), tgen.random_addr(1'b0), 6,
+                        env.rng.range(1024, 65535), 80));
+        while (env.sb.checked == checked) @(posedge env.vif.clk);
+        entry = '0;
+        entry[0] = 1'b1;
+        entry[1] = dbe;
+        entry[8:2] = 7'(BK_PROFILE);
+        entry[28:9] = 20'(row);
+        entries.push_back(entry);
+        next_port++;
+      end
+      env.wait_cycles(20);
+      env.unflip_all();
+    endtask
+
+    // Pop every entry held, each compared with the one expected
+    task pop_all(string label, bit [31:0] entries[$]);
+      bit [31:0] head;
+      bit [31:0] status;
+      int        level;
+      level = entries.size() > LOG_DEPTH ? LOG_DEPTH : entries.size();
+      env.reg_read(R_ECC_LOG_STATUS, status);
+      if (int'(status[7:0]) != level || status[8] != (entries.size() > LOG_DEPTH))
+        fail($sformatf("%s: ECC_LOG_STATUS %h, expected level %0d overflow %0d", label, status,
+                       level, entries.size() > LOG_DEPTH));
+      for (int i = 0; i < level; i++) begin
+        env.ecc_pop_log(label, head);
+        if (head[28:0] != entries[i][28:0])
+          fail($sformatf("%s: entry %0d reads %h, expected %h", label, i, head, entries[i]));
+      end
+      check_empty({label, ", last entry popped"});
+    endtask
+
+    virtual task body();
+      bw_tables  t;
+      bit [31:0] entries[$];
+
+      env.flip_trace = $test$plusargs("flip_trace");
+      check_empty("first reset");
+      for (int i = 1; i <= QUIET_RESETS; i++) begin
+        reset(env.rng.range(3, 40), 1'b1);
+        env.wait_ready();
+        check_empty($sformatf("quiet reset %0d", i));
+      end
+
+      // past overflow, so that every position has held an entry
+      t = small_tables();
+      load_traffic(t);
+      raise(LOG_DEPTH + 4, 1'b0, entries);
+      pop_all("correctable, overflow", entries);
+      raise(3, 1'b1, entries);
+      pop_all("uncorrectable", entries);
+
+      // entries waiting in the log at a reset under traffic
+      raise(5, 1'b0, entries);
+      reset_in_traffic(t);
+      check_empty("reset under traffic");
+
+      t = small_tables();
+      load_traffic(t);
+      raise(2, 1'b1, entries);
+      pop_all("after the reset", entries);
+      traffic_run(200);
+    endtask
+  endclass
+
+  // ===========================================================================
   // Programmable Toeplitz key
   // ===========================================================================
 
@@ -6542,13 +7202,10 @@ package bw_top_tests_pkg;
         fail($sformatf("scrub walked %0d words in a %0d-cycle window, at least %0d needed",
                        walked, window, needed));
       if (over != 0) fail($sformatf("scrub position stayed too long %0d times", over));
-      // every word read takes a slot, and a span of n cycles holds at most
-      // ceil(n / 16) of them
+      // every word read takes a slot
       if (int'(slots[1] - slots[0]) < walked - 1)
         fail($sformatf("%0d words walked in %0d maintenance slots", walked, slots[1] - slots[0]));
-      if (env.hdr.accepted < span - (span + 15) / 16)
-        fail($sformatf("%0d headers admitted in %0d cycles, at least %0d needed",
-                       env.hdr.accepted, span, span - (span + 15) / 16));
+      check_admission("scrub_load", env.hdr.accepted, span);
     endtask
   endclass
 
