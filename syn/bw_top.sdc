@@ -4,7 +4,7 @@
 
 set clk_period     2777.0
 
-# The unit clock trees differ by far more than hold repair can cover (44 to
+# The unit clock trees differ by far more than hold repair can cover (30 to
 # 438 ps at the fast corner), so the top-level tree delays the clock pin of
 # each design until every sink of a neighbouring design is within
 # clk_sink_skew of its own sinks. The port delays are therefore counted from
