@@ -80,47 +80,62 @@ A unit laid out alone is elaborated with the sizes of the chosen build, so
 2. Constraints
 ==============
 
-The single clock ``clk`` has a period of 2,780 ps (360 MHz). Every port
+The single clock ``clk`` has a period of 2,777 ps (360 MHz). Every port
 other than the clock carries a maximum and a minimum delay against
-``clk``. The registers that drive a unit's inputs sit on the same clock tree
-as the unit's own, so their outputs change one insertion delay after the
-clock edge at the clock port. The input delays therefore include an
-estimated insertion delay of 0.17 of the period (473 ps). Without it, every
-input that is registered directly misses hold by several hundred
-picoseconds once the clock is propagated. Before clock tree synthesis the
-estimate only shortens the setup budget of the input paths. The output
-delays are counted from the ideal edge, so the propagated clock of the
-launching flop shortens their setup budget by its own insertion delay.
+``clk``, counted from the clock at one sink of the design (the first
+edge-triggered register, ``-reference_pin``) rather than from its clock
+pin. A design without a register counts them from its pin.
 
-The delays are listed in the following table as fractions of the period.
+The unit clock trees differ widely. At the fast corner they measured from
+30 ps (``bw_route_sel``) to 438 ps (``bw_acl_walk_pnr_level:0``), and a
+hold window that wide at every port cannot be repaired with the cells of
+the flow. The top-level tree must therefore meet the following
+requirement for every design: it delays the clock pin of each design so
+that every sink of a neighbouring design lies within ``clk_sink_skew`` of
+the sinks of that design. Designs are neighbours when a port path joins
+them, directly or through another design. A path from an input straight
+to an output joins two neighbours whose own port delays hold it, so it is
+not checked for hold in the design it passes through.
 
-=================  ====================  ====================
-Port direction     Maximum               Minimum
-=================  ====================  ====================
-Input              0.42 (1,168 ps)       0.22 (612 ps)
-Output             0.25 (695 ps)         0.02 (56 ps)
-=================  ====================  ====================
+The figures of the constraints are listed in the following table.
 
-The estimate was first set to 0.20 of the period (556 ps), which put the
-input delays at 0.45 and 0.25 of the period. The layouts of section 6
-measured slow-corner insertion delays of 83 to 122 ps in ``bw_route_sel``
-and ``bw_resolve``, 128 to 153 ps in ``bw_result_fifo`` and 161 to 181 ps
-in ``bw_ecc``, about a third of the estimate, so it was lowered to 0.08 of
-the period (222 ps). The clock tree of ``bw_ecmp`` then measured 253 to
-361 ps, the latest edge at a RAM macro, and the estimate was raised to 0.13
-of the period. A later ``bw_ecmp`` layout, on a different placement,
-measured 338 to 460 ps, so the estimate is now the largest measured
-insertion delay rounded up to a hundredth of the period, 0.17 (473 ps).
-The input delays were derived again each time. Because the units share
-one clock tree in ``bw_top``, its insertion delay is at least that of the
-largest unit.
+=================  =======  =================================================
+Figure             Value    Source
+=================  =======  =================================================
+``flop_clk_to_q``  37 ps    ``DFFHQNx1_ASAP7_75t_R``, clock to QN, ASAP7 FF
+                            Liberty (BC), 10 ps clock slew, 1.44 fF
+``flop_hold``      11 ps    ``DFFHQNx1_ASAP7_75t_R``, hold of D, ASAP7 FF
+                            Liberty (BC), 10 ps slews
+``clk_sink_skew``  40 ps    requirement on the top-level tree
+=================  =======  =================================================
+
+A neighbour takes a quarter period for its own logic at a port and
+launches and captures up to ``clk_sink_skew`` before or after the
+reference sink. The port delays that follow are listed in the following
+table.
+
+=================  ============================  ============================
+Port direction     Maximum                       Minimum
+=================  ============================  ============================
+Input              0.25 period + skew (734 ps)   clock-to-Q - skew (-3 ps)
+Output             0.25 period + skew (734 ps)   -(skew + hold) (-51 ps)
+=================  ============================  ============================
+
+The layouts of sections 6 and 7 not marked otherwise were made at
+2,780 ps with the former delays, counted from the clock pin: an estimated
+insertion delay added to the maximum input delay, a minimum input delay of
+0.05 of the period plus that estimate and a minimum output delay of 0.02
+of the period (0.42, 0.22, 0.25 and 0.02 of the period with the last
+estimate, 0.17 of the period or 473 ps). The estimate began at 0.20 of the
+period and was lowered to 0.08 and raised to 0.13 and 0.17 as the unit
+layouts measured their slow-corner trees.
 
 A layout made before a change of the estimate is timed again with the
 current constraints by ``make pnr-retime``, which reads the routed
 database and its extracted parasitics with a copy of ``syn/bw_top.sdc`` in
 place of the constraints the layout was made with. The layout itself is
-not changed, so its optimization saw the earlier port delays. The
-constraints of each layout are listed in the following table.
+not changed, so its optimization saw the earlier port delays. The former
+estimate of each layout at 2,780 ps is listed in the following table.
 
 ===================  ==========================================================
 Estimate             Layouts
@@ -131,7 +146,7 @@ Estimate             Layouts
 0.13 (361 ps)        ``bw_ecc``, ``bw_ecmp``, ``bw_csr_stats``, the later
                      ``bw_route_sel`` run with jemalloc (section 6)
 0.17 (473 ps)        ``bw_key_build``, ``bw_resolve``, ``bw_result_fifo``,
-                     ``bw_admit`` and every later layout
+                     ``bw_admit`` and every later layout at 2,780 ps
 ===================  ==========================================================
 
 The layouts of ``bw_ecc``, ``bw_ecmp`` and ``bw_csr_stats`` and the
@@ -186,14 +201,16 @@ boundary the largest of these, rounded up to 40 ps. ``syn/bw_top.sdc`` then
 takes each neighbour to launch the inputs and capture the outputs of a
 design 40 ps before or after the budget latency, so hold repair covers a
 window of 80 ps. The spread of the design's own tree stays in its layout,
-where the propagated clock times it. The port delays of the designs with
-the budget are listed in the following table.
+where the propagated clock times it. The minimum delays take the
+clock-to-Q and hold time of the flop, and the delays are counted from the
+clock pin. The port delays of the designs with the budget are listed in
+the following table.
 
 =================  ====================  ====================
 Port direction     Maximum               Minimum
 =================  ====================  ====================
-Input              1,735 ps              1,099 ps
-Output             -265 ps               -984 ps
+Input              1,734 ps              997 ps
+Output             -266 ps               -1,051 ps
 =================  ====================  ====================
 
 The layouts of node stages 1 and 15 in section 7 were made with the window
@@ -636,6 +653,46 @@ the port delays of section 6.2 are taken. A layout passes when every net is rout
 reports no DRC violation, no setup or hold slack is negative at either
 corner and every port carries both delays. The whole block is not laid
 out, because it exceeds 40,000 cells at BW_CFG_MIN.
+
+The layouts at 2,777 ps with the port delays of section 2 are listed in
+the following two tables, each from ``make pnr PNR_UNITS=<design>
+PNR_CORES=4`` with the peak memory and wall time of ``/usr/bin/time -v``
+around it. Slack is in picoseconds, setup and hold at the slow (WC) and
+fast (BC) corners, and no total negative slack is other than zero unless
+given. Every net is routed and the router reports no DRC violation.
+
+=========================  =====  ======  =========  =====  ======  ======  ======  ======
+Design                     Cells  Macros  Core um2   Util.  Setup   Hold    Setup   Hold
+                                                     %      WC      WC      BC      BC
+=========================  =====  ======  =========  =====  ======  ======  ======  ======
+``bw_route_sel``           356    0       96         43.4   +920    +1.4    +1,134  0.0
+``bw_resolve``             832    0       185        57.0   +1,390  +2.4    +1,752  +1.3
+``bw_result_fifo``         3,024  2       2,194      42.9   +1,198  +10.9   +1,257  +1.5
+``bw_admit``               7,010  0       5,166      19.4   +742    +13.9   +1,157  -1.4
+``bw_update_pnr_glue``     1,304  0       328        49.8   +1,593  +3.9    +1,836  -2.8
+``bw_update_cmd``          3,473  0       1,259      47.1   +987    +10.5   +1,164  +5.0
+=========================  =====  ======  =========  =====  ======  ======  ======  ======
+
+=========================  ===============  ===============  ===========  ========  =======
+Design                     Insertion WC     Insertion BC     Peak memory  Run time  Outcome
+=========================  ===============  ===============  ===========  ========  =======
+``bw_route_sel``           63 to 71 ps      30 to 34 ps      1.2 GB       3 min     pass
+``bw_resolve``             105 to 122 ps    49 to 56 ps      1.3 GB       3 min     pass
+``bw_result_fifo``         128 to 163 ps    69 to 98 ps      2.3 GB       6 min     pass
+``bw_admit``               145 to 170 ps    81 to 101 ps     6.6 GB       11 min    fail
+``bw_update_pnr_glue``     110 to 129 ps    52 to 62 ps      1.5 GB       4 min     fail
+``bw_update_cmd``          133 to 158 ps    66 to 80 ps      2.4 GB       7 min     pass
+=========================  ===============  ===============  ===========  ========  =======
+
+``bw_admit`` and ``bw_update_pnr_glue`` miss hold at the fast corner after
+routing (total -17.0 and -20.8 ps), because hold was repaired to a margin
+of zero before routing. With a 20 ps margin (``HOLD_SLACK_MARGIN=20``)
+the update glue stopped in clock tree synthesis at the buffer limit of
+hold repair after 284 buffers. ``bw_update_cmd`` is of the RTL in which
+malformed commands keep their queue order.
+
+The layouts below were made at 2,780 ps with the former port delays of
+section 2.
 
 Several units have more ports than cells. The pin placer keeps two tracks
 between pins, which on M4 and M5 alone gives 10.4 pins per um of core edge,
@@ -2387,8 +2444,8 @@ in the driving layout, rounded up to 0.1 ps, as the maximum input delay of
 the receiving port bits and the rest of the period as the maximum output
 delay of the driving port bits, so that the two sides add up to one period.
 The earliest arrival, rounded down, is the minimum input delay of the
-receiving port bits, and the minimum output delay stays at 0.02 of the
-period. A receiving port fed by several instances takes the latest and the
+receiving port bits, and the minimum output delay stays that of section
+2. The generated delays are counted from the clock pin. A receiving port fed by several instances takes the latest and the
 earliest of their figures, and a layout that stands for several instances
 (listed above) holds the figures of all of them. The delays are
 written to ``syn/port_delays/BW_CFG_MIN/<run>.tcl`` for each design with
