@@ -360,7 +360,7 @@ endif
 
 # The clock tree of an LPM node stage reached 818 ps at a macro and 1,137 ps
 # at a flop of node stage 15 (slow corner, after clock tree synthesis), more
-# than twice the estimate of syn/bw_top.sdc, and hold repair against that
+# than twice the former insertion estimate, and hold repair against that
 # estimate added 9,706 to 13,869 buffers. Laid out against that whole range
 # as the neighbours' clock, stages 1 and 15 then failed hold repair by 186
 # and 343 ps. The LPM designs with such trees are therefore laid out against
