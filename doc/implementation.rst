@@ -668,7 +668,7 @@ Design                     Cells  Macros  Core um2   Util.  Setup   Hold    Setu
 ``bw_route_sel``           356    0       96         43.4   +920    +1.4    +1,134  0.0
 ``bw_resolve``             832    0       185        57.0   +1,390  +2.4    +1,752  +1.3
 ``bw_result_fifo``         3,024  2       2,194      42.9   +1,198  +10.9   +1,257  +1.5
-``bw_admit``               7,010  0       5,166      19.4   +742    +13.9   +1,157  -1.4
+``bw_admit``               9,860  0       5,166      23.4   +701    +42.1   +1,135  +13.3
 ``bw_update_pnr_glue``     1,304  0       328        49.8   +1,593  +3.9    +1,836  -2.8
 ``bw_update_cmd``          3,473  0       1,259      47.1   +987    +10.5   +1,164  +5.0
 =========================  =====  ======  =========  =====  ======  ======  ======  ======
@@ -679,16 +679,18 @@ Design                     Insertion WC     Insertion BC     Peak memory  Run ti
 ``bw_route_sel``           63 to 71 ps      30 to 34 ps      1.2 GB       3 min     pass
 ``bw_resolve``             105 to 122 ps    49 to 56 ps      1.3 GB       3 min     pass
 ``bw_result_fifo``         128 to 163 ps    69 to 98 ps      2.3 GB       6 min     pass
-``bw_admit``               145 to 170 ps    81 to 101 ps     6.6 GB       11 min    fail
+``bw_admit``               144 to 169 ps    81 to 100 ps     5.4 GB       11 min    pass
 ``bw_update_pnr_glue``     110 to 129 ps    52 to 62 ps      1.5 GB       4 min     fail
 ``bw_update_cmd``          133 to 158 ps    66 to 80 ps      2.4 GB       7 min     pass
 =========================  ===============  ===============  ===========  ========  =======
 
-``bw_admit`` and ``bw_update_pnr_glue`` miss hold at the fast corner after
-routing (total -17.0 and -20.8 ps), because hold was repaired to a margin
-of zero before routing. With a 20 ps margin (``HOLD_SLACK_MARGIN=20``)
-the update glue stopped in clock tree synthesis at the buffer limit of
-hold repair after 284 buffers. ``bw_update_cmd`` is of the RTL in which
+With hold repaired to a margin of zero before routing, ``bw_admit`` and
+``bw_update_pnr_glue`` missed hold at the fast corner after routing by 1.4
+and 2.8 ps (total -17.0 and -20.8 ps). ``bw_admit`` therefore takes a
+20 ps margin (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``), and its figures
+above are of that run, resumed from placement. With the same margin the
+update glue stopped in clock tree synthesis at the buffer limit of hold
+repair after 284 buffers, so its figures are of the first run. ``bw_update_cmd`` is of the RTL in which
 malformed commands keep their queue order.
 
 The layouts below were made at 2,780 ps with the former port delays of

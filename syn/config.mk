@@ -120,6 +120,9 @@ export IO_PLACER_V = M5 M7
 ifeq ($(DESIGN_NAME),bw_admit)
 # 2,530 ports, 716 um2 of cells
 export CORE_UTILIZATION = 15
+# Hold repaired to a margin of zero before routing missed by 1.4 ps at the
+# fast corner after routing.
+export HOLD_SLACK_MARGIN = 20
 endif
 ifeq ($(DESIGN_NAME),bw_ecc)
 # 2,725 ports, about 2,700 um2 of cells
