@@ -105,7 +105,16 @@ A run is stopped by its testbench's cycle watchdog. The wall-clock limit of
 
 ### CI run time
 
-The last `bash .ci/run` was made on a clean clone of bfb4c81 (root, empty
+The last `bash .ci/run` was made on a clean clone of b769d8f (root, empty
+HOME, CI=true, an empty compiler cache) on the idle 8-core build machine,
+`/usr/bin/time -v` around the whole script. It took 17.0 minutes and 121
+CPU minutes (6,786 s user, 459 s system) at a peak resident set of 2.2 GB
+and ended "242 passed, 0 failed". `make test` took 14.2 minutes, `make
+mutants` 2.4 and `make formal` 4.2 beside `make test` (7 passed). The tree
+of this README differs from b769d8f in the README only. The runs below are
+of earlier trees.
+
+A run on a clean clone of bfb4c81 was made (root, empty
 HOME, CI=true, an empty compiler cache) with no other work on the machine,
 `/usr/bin/time -v` around the whole script. It took 17.7 minutes and 125
 CPU minutes (7,040 s user, 464 s system) on eight cores, at a peak
@@ -345,7 +354,7 @@ says otherwise.
 | Trie walk loops of the split node placed alone at BW_CFG_MAX (walk array, next address into one copy per tile group, tile read mux, SECDED, rank decode), slow corner, placement parasitics, after timing repair (doc/implementation.rst section 6.1.6) | no negative slack at two cycles a level for node stages 4 to 15 and three for level 0 and stages 1 to 3 | stages 4 to 15 (72 macros) fail at two cycles by 2,031 ps, at three by 779 and at four by 545, and meet at five (+609 ps); with the rank add beside each tile group, the walk stopped one level after an uncorrectable word and the child bit taken from the raw bitmap and its syndrome, they meet at two cycles (+67 ps). Stages 1 to 3 (288 macros) fail at three cycles by 3,315 ps and at four by 1,479, and meet at five (+139 ps); with the rank add beside each tile group they fail at three cycles by 870 ps and at four by 918, into the macro addresses. Level 0 (128 macros) fails at two cycles by 1,225 ps and meets at three (+836 ps). 2.6 to 12.1 min each at 0.56 to 1.40 GB. Prefix arrays placed as plain banks fail: 16,384 rows with A1 by 868 ps (371 with ABC's speed script), 65,536 rows with A1 R1 E1 by 952 ps; with the stages of the RTL the 16,384-row array (A1 R1) meets by 81 ps and the 65,536-row array (A1 R2 E1) fails by 468 ps into its correction stage. The result bank (R1) meets by 816 ps | `make walk-place` (bw_lpm_pnr_walk), one run for each loop, `WALK_PLACE_CORES=2` for the loops with the rank add beside each tile group, `make bank-place` with `lpm_prefix4:6:339`, `lpm_prefix1:3:339`, `lpm_result:18`, `lpm_prefix4_r1:58:339` and `lpm_prefix1_r2:55:339` |
 | Family arrays of trie stages 1 to 3 and the ACL level loop, placed alone at BW_CFG_MAX, slow corner, placement parasitics, after timing repair (doc/implementation.rst section 6.1.6.5) | no negative slack | fails on all three new forms. IPv4 prefix array of stage 1 (288 macros) with A1 R3 E1 -57 ps into its correction stage (-468 with A1 R2 E1), 8.0 min at 1.29 GB, tree b82ec70 with the stages of the RTL; deep walk loop at two cycles in the RTL's form (child bit from the corrected word) -243 ps, in the raw-bitmap form +1 ps, 5.4 min each at 0.63 GB, tree 65d1d39; ACL level loop at four cycles -574 ps from a node macro through SECDED into the damage flag, 7.6 min at 1.12 GB, tree 9cbacc8, whose level RTL is the current one. The IPv6 arrays of stages 1 to 3 have the deep geometry and were not placed again | `make bank-place` with `lpm_prefix1_r3:55:339`, `make walk-place` with `walk_deep2_local_corr:4:2:1:0` and `walk_deep2_local:4:2:1`, `make lpm-stage LPM_STAGE_DESIGNS=bw_acl_pnr_loop` |
 | Cells at BW_CFG_MIN, unit by unit, and slack after buffering before placement | | admit 4,134 (+702 ps), hdr_parse 127,129 (the BW_CFG_MAX run, the parser does not depend on the build), key_build 35,157 (3 macros), lpm 497,150 (494 macros, -6,735 ps as synthesized on unbuffered macro nets, +833 after buffering), em 107,920 (24 macros, +871), acl_walk 270,044 (96 macros, +936), acl_bucket 179,688 (64 macros, +974), route_sel 296, ecmp 17,166 (6 macros, +867), resolve 443, update 42,716 (2 macros, +425), ecc 17,427, csr_stats 27,369 (32 macros, +811), result_fifo 2,248 (2 macros), bw_top glue 23,918 | `make synth SYNTH_CONFIG=BW_CFG_MIN` |
-| Layout at BW_CFG_MIN, 360 MHz, slow and fast corners: every net routed, no router DRC violation, no negative setup or hold slack, a minimum and a maximum delay on every port | pass | pass for route_sel (622 cells, +1,301 / +153 ps), resolve (746 cells, +1,212 / +159 ps), result_fifo (2,590 cells, 2 macros, +808 / +15 ps), admit (6,665 cells, +527 / +46 ps, 25 min at 4.4 GB), ecc (21,865 cells, +922 / +30 ps, 52 min at a peak of 10.1 GB), ecmp (20,414 cells, 6 macros, +563 / +11 ps, 59 min at 14.7 GB), csr_stats (36,858 cells, 32 macros, +517 / +22 ps, 137 min at 15.7 GB) and key_build (36,356 cells, 3 macros, +560 / +19 ps, 62 min at 12.0 GB), and the update unit as its four designs, bw_update_cmd (3,664 cells, +482 / +41 ps, 11 min at 2.4 GB), bw_update_axi (23,553 cells, 2 macros, +1,008 / +1 ps, 86 min at 7.6 GB), bw_update_exec (18,700 cells, +257 / +30 ps, 86 min at 8.9 GB) and bw_update_pnr_glue (1,296 cells, +1,348 / +42 ps, 5 min at 1.5 GB), and parser steps 8 (bw_hdr_parse_pnr_step:8, 9,150 cells, +333 / +50 ps, 24 min at 4.3 GB), 7 (12,066 cells, +348 / +50 ps, 44 min at 5.3 GB), 6 (14,803 cells, +269 / +50 ps, 55 min at 6.2 GB) and 5 (15,154 cells, +336 / +50 ps, 58 min at 6.4 GB), 3 (bw_hdr_parse_pnr_step:3, 17,288 cells, +193 / +50 ps, 49 min at 7.3 GB on two threads) and 2 (bw_hdr_parse_pnr_step:2, 20,219 cells, +311 / +50 ps, 64 min at 8.5 GB on three threads), and on tree 06d6112, whose RTL and flow settings for these designs are the current ones, parser step 4 (bw_hdr_parse_pnr_step:4, 18,085 cells, +347 / +49 ps, 86 min at 7.9 GB), the LPM result bank (bw_lpm_pnr_result_bank, 2,641 cells, 4 macros, +796 / +7 ps, 37 min at 4.9 GB), the ACL slot compare (bw_acl_bucket_pnr_match, 2,358 cells, +1,343 / +31 ps, 11 min at 1.8 GB) and the EM glue (bw_em_pnr_glue, 5,781 cells, +755 / +24 ps, 27 min at 5.4 GB), each run on four threads beside another layout. On the current tree: parser step 1 (bw_hdr_parse_pnr_step:1, 20,634 cells, +217 / +50 ps, 86 min at 8.9 GB on two threads), the EM flow stash (bw_em_pnr_flow_stash, 25,384 cells, +370 / +33 ps, 44 min at 8.3 GB), the ACL slot compare again (2,358 cells, +1,343 / +31 ps, 6 min at 1.6 GB), and the designs of the cuts around the units' own logic (doc/implementation.rst section 6.2): bw_acl_bucket_key (1,371 cells, +1,653 / +31 ps, 6 min at 1.3 GB), bw_acl_bucket_pnr_glue (2,455 cells, +762 / +27 ps, 9 min at 2.6 GB), bw_acl_bucket_ret (2,942 cells, +568 / +700 ps, 9 min at 4.0 GB), bw_acl_walk_pnr_glue (9,860 cells, +701 / +22 ps, 20 min at 4.6 GB), bw_acl_walk_ret (3,542 cells, +558 / +697 ps, 13 min at 5.2 GB), bw_hdr_parse_pnr_glue (2,220 cells, +1,287 / +25 ps, 7 min at 1.5 GB), bw_hdr_result (5,615 cells, +1,102 / +51 ps, 18 min at 5.1 GB), bw_hdr_entry (7,394 cells, +410 / +51 ps, 22 min at 7.2 GB), bw_lpm_ret (4,753 cells, +338 / +713 ps, 8 min at 2.6 GB), bw_lpm_pnr_glue (3,942 cells, +816 / +23 ps, 6 min at 2.9 GB), bw_em_ret (4,049 cells, +366 / +703 ps, 7 min at 2.6 GB), bw_em_pnr_flow_glue (2,632 cells, +800 / +16 ps, 4 min at 2.6 GB) and bw_em_pnr_flow_match (4,862 cells, +1,306 / +30 ps, 6 min at 2.8 GB), on two or four threads, three or four layouts at a time. On tree 782f67c, whose EM RTL and flow settings are the current ones: the EM host table (bw_em_pnr_host, 38,180 cells, 8 macros, +667 / +19 ps, clock insertion up to 504 ps, its second run resumed from global routing alone on six threads, 58 min at a peak of 16.6 GB). On the current tree: the ACL walk level, which stands for the eight levels (bw_acl_walk_pnr_level:0, 41,958 cells, 12 macros, +284 / +1 ps, clock insertion up to 655 ps, its third run, on six threads, 88 min at a peak of 15.3 GB). The key_build layout is of its RTL before the bucket mix and the reads during the parse. On the current RTL (4,852 ports) its first run (`make pnr PNR_UNITS=bw_key_build PNR_CORES=2`) failed in global routing with 282 overflows beside the left core edge, where the stock macro placer had put its three macros and the pin placer 1,013 pins (15 min at 1.2 GB). With no pins on that edge (`PLACE_PINS_ARGS` in syn/config.mk) the second run passed global routing and was stopped by the kernel for lack of memory after the first detailed routing pass (8,384 violations, 42 min at a peak of 13.3 GB, simulations beside it), and the third run (`make pnr PNR_UNITS=bw_key_build PNR_CORES=4`) passes with 41,742 cells, 3 macros, +317 / +16 ps, 84 min at a peak of 13.6 GB beside other layouts (doc/implementation.rst sections 6 and 7). The route_sel figures above are of its RTL before route selection was split around the LPM result; laid out again on the current RTL (`make pnr PNR_UNITS=bw_route_sel PNR_CORES=2`) it passes with 281 cells, +622 / +157 ps, 3 min at 1.0 GB, and after the reset of its early route register and EM error flag with 348 cells, +539 / +146 ps, 4 min at 2.2 GB. The update glue after the change of its drain term (`make pnr PNR_UNITS=bw_update_pnr_glue PNR_CORES=2`): 1,281 cells, +1,295 / +41 ps, 4 min at 1.3 GB. The ecmp figures above are of its RTL before the one-read ECMP tree and before ECMP took its route in the cycle of the LPM result; laid out again on the current RTL (`make pnr PNR_UNITS=bw_ecmp PNR_CORES=2`) it passes with 17,524 cells, 6 macros, +728 / +11 ps, 47 min at 11.6 GB on two threads. Key_build, resolve, result_fifo and admit ran with pins on M4 to M7 and the 473 ps insertion estimate. Timed again with the current 473 ps insertion estimate: ecc +827 / +30 ps, ecmp +452 / +11 ps, csr_stats +406 / +22 ps, route_sel (a later run) +1,384 / +153 ps. The other units are listed in doc/implementation.rst sections 6 and 7 | `make pnr PNR_UNITS="bw_route_sel bw_resolve bw_result_fifo bw_admit"`, `make pnr PNR_UNITS="bw_ecc bw_ecmp"`, `make pnr PNR_UNITS=bw_csr_stats`, `make pnr PNR_UNITS=bw_key_build`, `make pnr PNR_UNITS="bw_resolve bw_result_fifo bw_admit"`, `make pnr PNR_UNITS="bw_update_cmd bw_update_exec bw_update_pnr_glue bw_update_axi" PNR_CORES=4`, `make pnr PNR_UNITS=bw_hdr_parse_pnr_step:8 PNR_CORES=4`, `make pnr PNR_UNITS=bw_hdr_parse_pnr_step:6 PNR_CORES=4`, `make pnr PNR_UNITS=bw_hdr_parse_pnr_step:7 PNR_CORES=4`, `make pnr PNR_UNITS=bw_hdr_parse_pnr_step:5 PNR_CORES=4`, `make pnr PNR_UNITS=bw_hdr_parse_pnr_step:4 PNR_CORES=4`, `make pnr PNR_UNITS=bw_hdr_parse_pnr_step:3 PNR_CORES=2`, `make pnr PNR_UNITS=bw_hdr_parse_pnr_step:2 PNR_CORES=3`, `make pnr PNR_UNITS=bw_hdr_parse_pnr_step:1 PNR_CORES=2`, `make pnr PNR_UNITS=bw_ecmp PNR_CORES=2`, `make pnr PNR_UNITS=bw_key_build PNR_CORES=2` (twice), `make pnr PNR_UNITS=bw_key_build PNR_CORES=4`, `make pnr PNR_UNITS="bw_lpm_pnr_result_bank bw_acl_bucket_pnr_match bw_em_pnr_glue" PNR_CORES=4`, `make pnr PNR_UNITS=bw_em_pnr_flow_stash PNR_CORES=4`, `make pnr PNR_UNITS="bw_acl_bucket_key bw_acl_bucket_pnr_glue bw_acl_bucket_ret bw_acl_walk_pnr_glue bw_acl_walk_ret bw_acl_bucket_pnr_match bw_hdr_parse_pnr_glue bw_hdr_result bw_hdr_entry" PNR_CORES=2`, `make pnr PNR_UNITS="bw_lpm_ret bw_lpm_pnr_glue bw_em_ret bw_em_pnr_flow_glue bw_em_pnr_flow_match" PNR_CORES=4`, `make pnr PNR_UNITS=bw_em_pnr_host PNR_CORES=6`, `make pnr PNR_UNITS=bw_acl_walk_pnr_level:0 PNR_CORES=6`, `make pnr-retime PNR_UNITS="bw_ecc bw_ecmp bw_csr_stats bw_route_sel"` |
+| Layout at BW_CFG_MIN, 2,777 ps, slow and fast corners, with the port delays of doc/implementation.rst section 2: every net routed, no router DRC violation, no negative setup or hold slack | pass | pass for route_sel (356 cells, setup +920 ps, hold +0.0 ps at the fast corner, 3 min at 1.25 GB), resolve (832 cells, +1,390 / +1.3 ps, 3 min at 1.33 GB), result_fifo (3,024 cells, 2 macros, +1,198 / +1.5 ps, 6 min at 2.30 GB), admit (9,860 cells, +701 / +13.3 ps, second run with a 20 ps hold margin, 11 min at 5.36 GB; the first run missed hold by 1.4 ps), update_cmd on its mended RTL (3,473 cells, +987 / +5.0 ps, 7 min at 2.37 GB). Missed: update_pnr_glue, hold -2.8 ps at the fast corner (TNS -20.8 ps) in its first run, and its second run with a 20 ps hold margin stopped in clock tree synthesis at the repair buffer limit. Not laid out at these constraints: every other design, including the mended parser steps, bw_update_exec and bw_ecc. The figures of earlier layouts, at 2,780 ps with the former minimum delays, are in doc/implementation.rst sections 6 and 7 | `make pnr PNR_UNITS=<design>` |
 | top_smoke with bw_ecmp replaced by its synthesized ASAP7 netlist, BW_CFG_MIN | results equal to the reference model | 200 results, 0 errors | `make netlist-unit` (top_smoke_netlist_bw_ecmp) |
 | top_smoke with one laid-out unit replaced by its routed ASAP7 netlist, BW_CFG_MIN | results equal to the reference model | route_sel, resolve, result_fifo, admit, ecc, ecmp, csr_stats and key_build: 200 results, 0 errors each (admit on its earlier layout, resolve and result_fifo on both of theirs). The key_build netlist and the earlier ecmp netlist are of their RTL before the bucket mix, the reads during the parse and the one-read ECMP tree, so those two runs are no pass for the current RTL. Repeated on the current RTL: route_sel with its layout of that RTL, 8 min at 1.2 GB, ecmp with its layout of that RTL, 200 results, 0 errors, 7 min at 1.5 GB, and key_build with its layout of that RTL, 200 results, 0 errors, 25 min at 1.7 GB. None of the others was repeated | `make netlist-unit NETLIST_FILE=6_final.v NETLIST_UNIT=<unit>`, one run per unit (top_smoke_netlist_bw_route_sel, top_smoke_netlist_bw_resolve, top_smoke_netlist_bw_result_fifo, top_smoke_netlist_bw_admit, top_smoke_netlist_bw_ecc, top_smoke_netlist_bw_ecmp, top_smoke_netlist_bw_csr_stats, top_smoke_netlist_bw_key_build) |
 | top_smoke with a unit laid out in parts rebuilt from the routed ASAP7 netlists of its designs, BW_CFG_MIN | results equal to the reference model | update unit from its four netlists (glue, command, execution, AXI): 200 results, 0 errors, 29 min at 1.4 GB; parser with step 6, 7 or 8 from its netlist and the rest RTL: 200 results, 0 errors each, 23 to 24 min at 1.1 to 1.3 GB, and with the three together: 200 results, 0 errors, 47 min at 1.3 GB; the LPM result bank, the ACL slot compare (its eight instances) and the EM glue, each from its netlist and the rest RTL: pass on tree 06d6112 (the run exited 0; its logs were not kept, so its result count and run time are not given). On the current tree: the ACL bucket with its glue, key line, three return slices and eight slot compares from their netlists and its banks RTL: pass, 14 min at 1.4 GB; the ACL walk with its glue and return slices from their netlists and its levels RTL: pass, 9 min at 1.3 GB; the LPM with its glue and five return slices from their netlists and its stages and banks RTL: pass, 10 min at 1.7 GB; the parser with its glue, entry and result registers from their netlists and its steps RTL: pass, 5 min at 1.2 GB; the ACL walk with level 0 from its routed netlist and the rest RTL: 200 results, 0 errors, 9 min at 1.7 GB. The EM flow table, a glue inside the EM unit, is rebuilt in the same way. From synthesized netlists (the flow's synthesis at BW_CFG_MIN, not routed): the flow table with its glue, entry compare, stash, return merge and choice bank 0 from their netlists, choice bank 1 and the rest of the EM unit RTL: 200 results, 0 errors, 12 min at 2.0 GB; the EM unit with those designs, its glue and its host table from their netlists: 200 results, 0 errors, 15 min at 2.5 GB. Each of these layouts elaborates at BW_CFG_MIN to the same Verilog as the current RTL | `make netlist-parts NETLIST_FILE=6_final.v PNR_WORK=<layout folder> NETLIST_PARTS="bw_update_pnr_glue bw_update_cmd bw_update_exec bw_update_axi"`, and `NETLIST_PARTS=bw_hdr_parse_pnr_step:6`, `:7`, `:8` and `"bw_hdr_parse_pnr_step:6 bw_hdr_parse_pnr_step:7 bw_hdr_parse_pnr_step:8"`, and `NETLIST_PARTS=bw_lpm_pnr_result_bank`, `bw_acl_bucket_pnr_match` and `bw_em_pnr_glue`, `NETLIST_PARTS="bw_acl_bucket_pnr_glue bw_acl_bucket_key bw_acl_bucket_ret bw_acl_bucket_pnr_match"`, `"bw_acl_walk_pnr_glue bw_acl_walk_ret"`, `bw_acl_walk_pnr_level:0`, `"bw_lpm_pnr_glue bw_lpm_ret"` and `"bw_hdr_parse_pnr_glue bw_hdr_entry bw_hdr_result"`, and with `NETLIST_FILE=1_2_yosys.v` `NETLIST_PARTS="bw_em_pnr_flow_glue bw_em_pnr_flow_match bw_em_pnr_flow_stash bw_em_ret bw_em_pnr_flow_choice:0"` and the same with `bw_em_pnr_glue bw_em_pnr_host` (top_smoke_netlist_bw_em_pnr_flow_glue, top_smoke_netlist_bw_update, top_smoke_netlist_bw_hdr_parse, top_smoke_netlist_bw_acl_bucket, top_smoke_netlist_bw_acl_walk, top_smoke_netlist_bw_acl_walk_pnr_level_0, top_smoke_netlist_bw_lpm, top_smoke_netlist_bw_lpm_pnr_result_bank, top_smoke_netlist_bw_acl_bucket_pnr_match, top_smoke_netlist_bw_em, top_smoke_netlist_bw_hdr_parse_pnr_step_6, top_smoke_netlist_bw_hdr_parse_pnr_step_7, top_smoke_netlist_bw_hdr_parse_pnr_step_8) |
