@@ -212,6 +212,10 @@ export BW_CUT_MODULES = bw_tbl_bank bw_acl_match bw_acl_bucket_key bw_acl_bucket
 endif
 ifeq ($(DESIGN_NAME),bw_update_pnr_glue)
 export BW_CUT_MODULES = bw_update_axi bw_update_cmd bw_update_exec
+# Hold repaired to a margin of zero before routing missed by 2.8 ps at the
+# fast corner after routing, and a margin of 20 ps reached the buffer limit
+# of hold repair in clock tree synthesis.
+export HOLD_SLACK_MARGIN = 8
 endif
 ifneq ($(BW_CUT_MODULES),)
 export SYNTH_CANONICALIZE_TCL = $(BW_ROOT)/syn/cut.tcl
