@@ -92,7 +92,8 @@ hold window that wide at every port cannot be repaired with the cells of
 the flow. The top-level tree must therefore meet the following
 requirement for every design: it delays the clock pin of each design so
 that every sink of a neighbouring design lies within ``clk_sink_skew`` of
-the sinks of that design. Designs are neighbours when a port path joins
+the sinks of that design, at both corners. The window is then the same
+for setup and hold. Designs are neighbours when a port path joins
 them, directly or through another design. A path from an input straight
 to an output joins two neighbours whose own port delays hold it, so it is
 not checked for hold in the design it passes through.
@@ -185,33 +186,68 @@ it as follows:
 * Every LPM design with a tree of its own over macro rows (the designs of
   ``BW_BUDGET_DESIGNS`` in ``syn/config.mk``) receives the clock at its
   pin with the same delay, and its own tree takes its sinks to 1,000 ps
-  after that pin (``BW_BUDGET_INSERTION``), a figure inside the 818 to
-  1,137 ps of the node stage trees.
+  after that pin at the slow corner (``BW_BUDGET_INSERTION``), a figure
+  inside the 818 to 1,137 ps of the node stage trees, and to 459 ps at
+  the fast corner (``BW_BUDGET_INSERTION_FAST``).
 * The top-level tree delays the clock pin of every other design beside
   them, whose own tree is shorter, so that its sinks reach the same
-  latency.
+  latency at both corners.
 * The sinks of two neighbouring designs differ by at most 80 ps
-  (``BW_BUDGET_SKEW``).
+  (``BW_BUDGET_SKEW``) at either corner.
 
 The skew figure is what a balanced tree reaches on each side of a
 boundary. Clock tree synthesis balanced the unit layouts of flops alone to
 within 20 ps (``bw_ecc``), 25 ps (``bw_result_fifo``) and 39 ps
 (``bw_route_sel``), and the budget gives each of the two trees at a
-boundary the largest of these, rounded up to 40 ps. ``syn/bw_top.sdc`` then
-takes each neighbour to launch the inputs and capture the outputs of a
-design 40 ps before or after the budget latency, so hold repair covers a
-window of 80 ps. The spread of the design's own tree stays in its layout,
-where the propagated clock times it. The minimum delays take the
-clock-to-Q and hold time of the flop, and the delays are counted from the
-clock pin. The port delays of the designs with the budget are listed in
-the following table.
+boundary the largest of these, rounded up to 40 ps. Every unit layout of
+section 6 spreads less at the fast corner than at the slow one, so the
+same skew serves both corners.
+
+No LPM design has been measured at the fast corner. The fast-corner
+latency is therefore a lower bound, the 1,000 ps scaled by the smallest
+ratio of fast to slow insertion delay among the unit layouts of section 6,
+56 to 122 ps at the latest sinks of ``bw_resolve``. A neighbour launches
+no earlier than that, so the bound gives the inputs no hold credit. The
+macro row designs measured ratios of 0.64 to 0.73 (the EM host table and
+the ACL walk level), so an LPM tree will likely be slower at the fast
+corner than the bound, and the top-level tree must then slow its
+neighbours there to match, or the figure must be raised from a measured
+tree.
+
+``syn/bw_top.sdc`` takes each neighbour to launch the inputs and capture
+the outputs of a design 40 ps before or after the budget latency, counted
+from the clock pin, so hold repair covers a window of 80 ps. The spread of
+the design's own tree stays in its layout, where the propagated clock
+times it. The timer applies every minimum and maximum port delay at both
+corners. Hold is tightest at the fast corner and setup at the slow one, so
+the minimum delays take the window around the fast-corner latency (419 to
+499 ps) with the clock-to-Q and hold time of the flop, and the maximum
+delays the window around the slow-corner latency (960 to 1,040 ps). The
+port delays of the designs with the budget are listed in the following
+table.
 
 =================  ====================  ====================
 Port direction     Maximum               Minimum
 =================  ====================  ====================
-Input              1,734 ps              997 ps
-Output             -266 ps               -1,051 ps
+Input              1,734 ps              456 ps
+Output             -266 ps               -510 ps
 =================  ====================  ====================
+
+Note that the minimum delays are 541 ps earlier than the slow-corner
+window. At the slow corner the inputs are therefore checked for hold
+against launches that no neighbour gives there, and a layout must repair
+or review those failures. The outputs are held at the slow corner only
+through the fast-corner check, which covers them while the design's tree
+and those of its neighbours scale alike between the corners.
+
+The port delays of an untimed crossing (section 6.2) are counted from the
+same reference as the other ports of the receiving and the driving design,
+sink or clock pin. The arrival at the driving port is counted from the
+driving design's own sinks, its reference sink or, with the budget, the
+budget latency of each corner. The receiving design adds its own setup
+window to the latest such arrival and its hold window to the earliest.
+The driving design takes the rest of the period after its latest arrival,
+counted from its reference, as its maximum output delay.
 
 The layouts of node stages 1 and 15 in section 7 were made with the window
 of 818 to 1,137 ps, whose port delays were 1,832 and 957 ps at the inputs
@@ -648,8 +684,9 @@ extracted parasitics. It reports the routed nets, the setup and hold slack
 and the clock insertion delay at both corners, the area and the
 utilization, and whether every port carries a minimum and a maximum delay
 of different values. Beside its report it writes the latest and the
-earliest arrival at every output port (``bw_layout_ports.rpt``), from which
-the port delays of section 6.2 are taken. A layout passes when every net is routed, the router
+earliest arrival at every output port and the latency of the pin that the
+port delays are counted from (``bw_layout_ports.rpt``), from which the
+port delays of section 6.2 are taken. A layout passes when every net is routed, the router
 reports no DRC violation, no setup or hold slack is negative at either
 corner and every port carries both delays. The whole block is not laid
 out, because it exceeds 40,000 cells at BW_CFG_MIN.
@@ -2447,7 +2484,10 @@ the receiving port bits and the rest of the period as the maximum output
 delay of the driving port bits, so that the two sides add up to one period.
 The earliest arrival, rounded down, is the minimum input delay of the
 receiving port bits, and the minimum output delay stays that of section
-2. The generated delays are counted from the clock pin. A receiving port fed by several instances takes the latest and the
+2. The delays are counted and placed as section 2 gives, from the latency
+of the reference pin that the report also holds. A report made before it
+held that latency is refused, and the layout must be timed again with
+``make pnr-retime``. A receiving port fed by several instances takes the latest and the
 earliest of their figures, and a layout that stands for several instances
 (listed above) holds the figures of all of them. The delays are
 written to ``syn/port_delays/BW_CFG_MIN/<run>.tcl`` for each design with
@@ -2468,11 +2508,15 @@ file yet. Until the driving layouts give their figures, the untimed
 crossings are timed only against the delays of section 2 and are not
 proved. This holds also for the four update designs, which pass alone
 (section 6) with 139 untimed bits between them. The mechanism was checked
-on two small netlists by ``python3 syn/boundary_check.py``: a driving
-output 124.62 ps after the clock at the slow corner (a flop, two inverters
-and a buffer, worked out by hand from the Liberty delays) gives the
-receiving input a maximum delay of 124.7 ps and the driving output a
-maximum delay of 2,655.3 ps, which it meets by 0.08 ps, while the
+on two small netlists by ``python3 syn/boundary_check.py``. The reference
+flop of the driving design is clocked through a buffer, 18.87 ps after the
+clock pin at the slow corner and 9.63 ps at the fast one. A driving output
+147.16 ps after the clock pin at the slow corner (a flop, two inverters and
+a buffer) gives the receiving input a maximum delay of 128.3 ps plus the
+40 ps window and, from the earliest output of the group (36.51 ps at the
+fast corner), a minimum delay of 26.8 ps less that window. The driving
+output takes a maximum delay of 2,648.7 ps, which it meets by 0.02 ps.
+Every delay is applied from the reference pin of its design. The
 registered bit beside it keeps the delays of section 2.
 
 The crossing table above was measured before the units were cut around

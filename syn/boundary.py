@@ -131,7 +131,7 @@ def make_list(name):
 def flow_settings(design, index, config):
     """Variables of syn/config.mk for one design, as the flow sees them."""
     names = ("VERILOG_FILES", "VERILOG_DEFINES", "VERILOG_TOP_PARAMS", "BW_CUT_MODULES",
-             "DESIGN_NICKNAME", "BW_MACROS")
+             "DESIGN_NICKNAME", "BW_MACROS", "BW_BUDGET_INSERTION", "BW_BUDGET_INSERTION_FAST")
     rules = "".join(f"\t@echo '{name}=$({name})'\n" for name in names)
     command = ["make", "--no-print-directory", "-s", "-f", os.path.join(ROOT, "syn", "config.mk"), "-f", "-",
                f"DESIGN_NAME={design}", f"BW_CONFIG={config}", "settings"]
@@ -669,18 +669,42 @@ def analyse(args):
 # -----------------------------------------------------------------------------
 
 ARRIVAL_LINE = re.compile(r"^arrival (\S+) max (-?[0-9.]+) min (-?[0-9.]+)$")
+REFERENCE_LINE = re.compile(r"^reference (\S+) max (-?[0-9.]+) min (-?[0-9.]+)$")
 
 
 def read_arrivals(path):
-    """Latest and earliest arrival at every output port of a layout, in ps."""
+    """Latest and earliest arrival at every output port of a layout, and the
+    latest and earliest latency of the pin its port delays are counted
+    from, in ps."""
     arrivals = {}
+    reference = None
     with open(path) as handle:
         for number, line in enumerate(handle, 1):
             match = ARRIVAL_LINE.match(line.strip())
+            if match:
+                arrivals[match.group(1)] = (float(match.group(2)), float(match.group(3)))
+                continue
+            match = REFERENCE_LINE.match(line.strip())
             if not match:
                 raise RuntimeError(f"{path}:{number}: cannot parse '{line.strip()}'")
-            arrivals[match.group(1)] = (float(match.group(2)), float(match.group(3)))
-    return arrivals
+            reference = (float(match.group(2)), float(match.group(3)))
+    if reference is None:
+        raise RuntimeError(f"{path}: no reference latency, a report from before it was added; "
+                           "time the layout again with make pnr-retime")
+    return arrivals, reference
+
+
+def sink_latency(entry, config, reference):
+    """Latency of the sinks of a driving design at the slow and the fast
+    corner, which its arrivals are counted from for the receivers. A design
+    with a clock budget counts its delays from its pin and places its sinks
+    at the budget latency, any other design counts them from one of its
+    sinks."""
+    design, index = split_entry(entry)
+    settings = flow_settings(design, index, config)
+    if settings["BW_BUDGET_INSERTION"]:
+        return float(settings["BW_BUDGET_INSERTION"][0]), float(settings["BW_BUDGET_INSERTION_FAST"][0])
+    return reference
 
 
 def tcl_ports(ports):
@@ -696,8 +720,10 @@ def port_delays(args):
     untimed = [bit for bit in data["crossings"] if bit["untimed"]]
 
     # Latest and earliest arrival of every driving port group, from the
-    # driving layout's report of its output ports
-    arrivals = {}
+    # driving layout's report of its output ports, counted from the pin its
+    # own port delays are counted from (own) and from its sinks (sent)
+    own = {}
+    sent = {}
     missing = set()
     for entry in sorted({bit["driver"] for bit in untimed}):
         run = runs[entry]
@@ -705,28 +731,33 @@ def port_delays(args):
         if not os.path.isfile(path):
             missing.add(entry)
             continue
-        for port, (latest, earliest) in read_arrivals(path).items():
-            group = arrivals.setdefault((entry, port_group(port)), [-math.inf, math.inf])
-            group[0] = max(group[0], latest)
-            group[1] = min(group[1], earliest)
+        arrivals, reference = read_arrivals(path)
+        sinks = sink_latency(entry, data["config"], reference)
+        for port, (latest, earliest) in arrivals.items():
+            group = (entry, port_group(port))
+            own[group] = max(own.get(group, -math.inf), latest - reference[0])
+            held = sent.get(group, (-math.inf, math.inf))
+            sent[group] = (max(held[0], latest - sinks[0]), min(held[1], earliest - sinks[1]))
 
     # The driving group's latest arrival, rounded up to 0.1 ps, is the
     # receiving port's maximum input delay, and the rest of the period the
-    # driving port's maximum output delay, so that the two sides add up to
-    # one period. The earliest arrival, rounded down, is the receiving port's
-    # minimum input delay. A receiving port fed from several groups or
-    # instances takes the latest and the earliest of them.
+    # driving port's maximum output delay. The earliest arrival, rounded
+    # down, is the receiving port's minimum input delay. The receiving
+    # design places the driver's sinks in its setup and hold windows of
+    # syn/bw_top.sdc, so the two sides add up to one period less the skew
+    # between them. A receiving port fed from several groups or instances
+    # takes the latest and the earliest of them.
     outputs = collections.defaultdict(dict)
     inputs = collections.defaultdict(dict)
     for bit in untimed:
         if bit["driver"] in missing:
             continue
-        figure = arrivals.get((bit["driver"], port_group(bit["driver_port"])))
-        if figure is None:
+        group = (bit["driver"], port_group(bit["driver_port"]))
+        if group not in own:
             raise RuntimeError(f"{runs[bit['driver']]}: no arrival at {bit['driver_port']}")
-        latest = math.ceil(figure[0] * 10) / 10
-        earliest = math.floor(figure[1] * 10) / 10
-        outputs[bit["driver"]][bit["driver_port"]] = latest
+        outputs[bit["driver"]][bit["driver_port"]] = math.ceil(own[group] * 10) / 10
+        latest = math.ceil(sent[group][0] * 10) / 10
+        earliest = math.floor(sent[group][1] * 10) / 10
         held = inputs[bit["receiver"]].get(bit["receiver_port"], (-math.inf, math.inf))
         inputs[bit["receiver"]][bit["receiver_port"]] = (max(held[0], latest), min(held[1], earliest))
 
@@ -740,15 +771,16 @@ def port_delays(args):
         run = runs[entry]
         lines = [f"# {run}.tcl : port delays of the untimed crossings at {data['config']}",
                  "# Generated by syn/boundary.py --delays (make boundary-delays) from the",
-                 "# arrivals at the output ports of the driving layouts. Do not edit.", ""]
+                 "# arrivals at the output ports of the driving layouts. Do not edit.",
+                 "# Counted from delay_reference of syn/bw_top.sdc, as the other ports.", ""]
         values = collections.defaultdict(list)
         for port, latest in outputs[entry].items():
             values["set_output_delay -max [expr {$clk_period - %.1f}]" % latest].append(port)
         for port, (latest, earliest) in inputs[entry].items():
-            values["set_input_delay -max %.1f" % latest].append(port)
-            values["set_input_delay -min %.1f" % earliest].append(port)
+            values["set_input_delay -max [expr {%.1f + $setup_late}]" % latest].append(port)
+            values["set_input_delay -min [expr {%.1f + $hold_early}]" % earliest].append(port)
         for command, ports in sorted(values.items()):
-            lines.append(f"{command} -clock clk {tcl_ports(ports)}")
+            lines.append(f"{command} -clock clk {{*}}$reference {tcl_ports(ports)}")
         with open(os.path.join(out, f"{run}.tcl"), "w") as handle:
             handle.write("\n".join(lines) + "\n")
         written.append(f"{run}: {len(outputs[entry])} output and {len(inputs[entry])} input port bits")

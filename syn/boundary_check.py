@@ -7,23 +7,23 @@
 The driver has output y[0] from a flop through two inverters and a buffer,
 and y[1] straight from a flop. The receiver has inputs x[1:0], each through
 an inverter into a flop. y[0] to x[0] is an untimed crossing, y[1] to x[1] a
-registered one. OpenSTA times the driver with syn/bw_top.sdc and the arrival
+registered one. The clock of driver flop f0, the reference of its port
+delays, passes a buffer, so the reference has a latency of its own. OpenSTA
+times the driver with syn/bw_top.sdc, a propagated clock and the arrival
 section of syn/layout_report.tcl, syn/boundary.py --delays writes the files
-of both designs, and OpenSTA reads syn/bw_top.sdc again with each file. The
-expected values are worked out by hand from the ASAP7 Liberty delays:
+of both designs, and OpenSTA reads syn/bw_top.sdc again with each file.
 
-  y[0] at the slow corner: 65.49 (flop) + 16.27 + 11.54 + 31.32 = 124.62 ps,
-  rounded up to 124.7: input delay -max of x[0], output delay -max of y[0]
-  2777 - 124.7 = 2652.3, so that y[0] passes by 0.08 ps. The earliest
-  arrival in group y is y[1] at the fast corner, 36.51 ps, rounded down to
-  36.5: input delay -min of x[0]. x[1] and y[1] keep the delays of
-  syn/bw_top.sdc (734.25 and -3 ps in, 734.25 ps out), counted from the
-  clock at flop f0.
+The files must hold the arrivals of group y counted from the reference, the
+latest rounded up and the earliest rounded down to 0.1 ps, applied from the
+reference pin, so that y[0] passes by less than 0.1 ps in the driver. x[0]
+takes them in the windows of syn/bw_top.sdc (+40 and -40 ps), and x[1] and
+y[1] keep the delays of syn/bw_top.sdc (734.25 and -3 ps in, 734.25 ps out).
 
 Run it with FLOW_HOME set: python3 syn/boundary_check.py (work files in
 build/boundary/check)."""
 
 import json
+import math
 import os
 import re
 import shutil
@@ -36,8 +36,9 @@ DRIVER = """module drv (clk, a, y);
   input clk;
   input [1:0] a;
   output [1:0] y;
-  wire q0, n0, n1;
-  DFFHQNx1_ASAP7_75t_R f0 (.CLK(clk), .D(a[0]), .QN(q0));
+  wire clk_f0, q0, n0, n1;
+  BUFx2_ASAP7_75t_R c0 (.A(clk), .Y(clk_f0));
+  DFFHQNx1_ASAP7_75t_R f0 (.CLK(clk_f0), .D(a[0]), .QN(q0));
   DFFHQNx1_ASAP7_75t_R f1 (.CLK(clk), .D(a[1]), .QN(y[1]));
   INVx1_ASAP7_75t_R u1 (.A(q0), .Y(n0));
   INVx1_ASAP7_75t_R u2 (.A(n0), .Y(n1));
@@ -59,20 +60,45 @@ endmodule
 
 CROSSINGS = [("y[0]", "logic", "x[0]", "logic", True), ("y[1]", "flop", "x[1]", "logic", False)]
 
-EXPECTED = {
-    "drv.tcl": ["set_output_delay -max [expr {$clk_period - 124.7}] -clock clk [get_ports {y[0]}]"],
-    "rcv.tcl": ["set_input_delay -max 124.7 -clock clk [get_ports {x[0]}]",
-                "set_input_delay -min 36.5 -clock clk [get_ports {x[0]}]"],
-    "drv.sdc": ["set_output_delay 2652.3000 -clock [get_clocks {clk}] -max -add_delay [get_ports {y[0]}]",
-                "set_output_delay 734.2500 -clock [get_clocks {clk}] -max -add_delay "
-                "-reference_pin [get_pins {f0/CLK}] [get_ports {y[1]}]"],
-    "rcv.sdc": ["set_input_delay 124.7000 -clock [get_clocks {clk}] -max -add_delay [get_ports {x[0]}]",
-                "set_input_delay 36.5000 -clock [get_clocks {clk}] -min -add_delay [get_ports {x[0]}]",
-                "set_input_delay 734.2500 -clock [get_clocks {clk}] -max -add_delay "
-                "-reference_pin [get_pins {f0/CLK}] [get_ports {x[1]}]",
-                "set_input_delay -3.0000 -clock [get_clocks {clk}] -min -add_delay "
-                "-reference_pin [get_pins {f0/CLK}] [get_ports {x[1]}]"],
-}
+
+
+def expected_lines(report):
+    """Lines the files and the timer's constraints must hold, from the
+    driver's report of its output ports."""
+    reference = None
+    arrivals = {}
+    with open(report) as handle:
+        for line in handle:
+            words = line.split()
+            if words[0] == "reference":
+                reference = (words[1], float(words[3]), float(words[5]))
+            else:
+                arrivals[words[1]] = (float(words[3]), float(words[5]))
+    pin, latest_reference, earliest_reference = reference
+    latest = math.ceil((max(late for late, _ in arrivals.values()) - latest_reference) * 10) / 10
+    earliest = math.floor((min(early for _, early in arrivals.values()) - earliest_reference) * 10) / 10
+    from_pin = f"-reference_pin [get_pins {{{pin}}}]"
+    lines = {
+        "drv.tcl": ["set_output_delay -max [expr {$clk_period - %.1f}] -clock clk {*}$reference "
+                    "[get_ports {y[0]}]" % latest],
+        "rcv.tcl": ["set_input_delay -max [expr {%.1f + $setup_late}] -clock clk {*}$reference "
+                    "[get_ports {x[0]}]" % latest,
+                    "set_input_delay -min [expr {%.1f + $hold_early}] -clock clk {*}$reference "
+                    "[get_ports {x[0]}]" % earliest],
+        "drv.sdc": [f"set_output_delay {2777 - latest:.4f} -clock [get_clocks {{clk}}] -max -add_delay "
+                    f"{from_pin} [get_ports {{y[0]}}]",
+                    f"set_output_delay 734.2500 -clock [get_clocks {{clk}}] -max -add_delay "
+                    f"{from_pin} [get_ports {{y[1]}}]"],
+        "rcv.sdc": [f"set_input_delay {latest + 40:.4f} -clock [get_clocks {{clk}}] -max -add_delay "
+                    "-reference_pin [get_pins {f0/CLK}] [get_ports {x[0]}]",
+                    f"set_input_delay {earliest - 40:.4f} -clock [get_clocks {{clk}}] -min -add_delay "
+                    "-reference_pin [get_pins {f0/CLK}] [get_ports {x[0]}]",
+                    "set_input_delay 734.2500 -clock [get_clocks {clk}] -max -add_delay "
+                    "-reference_pin [get_pins {f0/CLK}] [get_ports {x[1]}]",
+                    "set_input_delay -3.0000 -clock [get_clocks {clk}] -min -add_delay "
+                    "-reference_pin [get_pins {f0/CLK}] [get_ports {x[1]}]"],
+    }
+    return lines, latest_reference
 
 
 def sta(work, design, script, env):
@@ -82,7 +108,8 @@ def sta(work, design, script, env):
         lines.append(f"read_liberty -corner {corner} {lib}/asap7sc7p5t_SEQ_RVT_{kind}_nldm_220123.lib")
         lines.append(f"read_liberty -corner {corner} {lib}/asap7sc7p5t_INVBUF_RVT_{kind}_nldm_220122.lib.gz")
     lines += [f"read_verilog {work}/{design}.v", f"link_design {design}",
-              f"read_sdc {ROOT}/syn/bw_top.sdc", "set_load 2.0 [all_outputs]"] + script
+              f"read_sdc {ROOT}/syn/bw_top.sdc", "set_propagated_clock [all_clocks]",
+              "set_load 2.0 [all_outputs]"] + script
     path = os.path.join(work, f"{design}.tcl")
     with open(path, "w") as handle:
         handle.write("\n".join(lines) + "\n")
@@ -136,10 +163,13 @@ def main():
             found[f"{design}.sdc"] = handle.read()
         if design == "drv":
             slack = float(re.search(r"(-?[0-9.]+)\s+slack", report).group(1))
-    failures = [f"{name}: no line '{line}'" for name, lines in EXPECTED.items() for line in lines
+    expected, latency = expected_lines(os.path.join(reports, "bw_layout_ports.rpt"))
+    failures = [f"{name}: no line '{line}'" for name, lines in expected.items() for line in lines
                 if line not in found[name].splitlines()]
-    if abs(slack - 0.08) > 0.005:
-        failures.append(f"drv: y[0] slack {slack:.2f} ps, expected 0.08")
+    if latency <= 0:
+        failures.append(f"drv: reference latency {latency:.3f} ps, expected above zero")
+    if not 0 <= slack < 0.1:
+        failures.append(f"drv: y[0] slack {slack:.2f} ps, expected 0 to 0.1")
     for failure in failures:
         print(f"boundary_check: {failure}")
     print(f"boundary_check: {'fail' if failures else 'pass'} ({work})")

@@ -17,30 +17,41 @@ set flop_clk_to_q  37.0
 set flop_hold      11.0
 set clk_sink_skew  40.0
 
-# A neighbour takes a quarter period for its own logic at a port, and
-# launches and captures up to clk_sink_skew before or after this design.
-set in_delay_max   [expr {0.25 * $clk_period + $clk_sink_skew}]
-set in_delay_min   [expr {$flop_clk_to_q - $clk_sink_skew}]
-set out_delay_max  [expr {0.25 * $clk_period + $clk_sink_skew}]
-set out_delay_min  [expr {-($clk_sink_skew + $flop_hold)}]
+# Sinks of a neighbour, counted from delay_reference: the earliest and the
+# latest at the slow corner (setup window) and at the fast corner (hold
+# window)
+set setup_early     [expr {-$clk_sink_skew}]
+set setup_late      $clk_sink_skew
+set hold_early      [expr {-$clk_sink_skew}]
+set hold_late       $clk_sink_skew
 set delay_reference [lindex [all_registers -edge_triggered -clock_pins] 0]
 
 # A design whose own clock tree is far longer than those of its neighbours
 # (the LPM designs) is laid out against a clock budget from syn/config.mk
 # instead, with its delays counted from its clock pin. The top-level tree
-# must bring the sinks of every such design to one latency,
-# BW_BUDGET_INSERTION, and those of its neighbours to within half of
-# BW_BUDGET_SKEW of it, the same window as above. Hold repair then covers the
-# skew and not the spread of the design's own tree.
+# must bring the sinks of every such design to one latency after its pin,
+# BW_BUDGET_INSERTION at the slow corner and BW_BUDGET_INSERTION_FAST at the
+# fast one, and those of its neighbours to within half of BW_BUDGET_SKEW of
+# it. Hold repair then covers the skew and not the spread of the design's
+# own tree. The timer applies each -min and -max delay at both corners, and
+# hold is tightest where trees and flops are fastest, so the minimum delays
+# take the fast-corner window and the maximum delays the slow-corner one.
+# Input hold at the slow corner is then checked against launches earlier
+# than any neighbour gives there, by the difference of the two insertions.
 if {[info exists ::env(BW_BUDGET_INSERTION)] && $::env(BW_BUDGET_INSERTION) ne ""} {
-  set budget_early   [expr {$::env(BW_BUDGET_INSERTION) - 0.5 * $::env(BW_BUDGET_SKEW)}]
-  set budget_late    [expr {$::env(BW_BUDGET_INSERTION) + 0.5 * $::env(BW_BUDGET_SKEW)}]
-  set in_delay_max   [expr {0.25 * $clk_period + $budget_late}]
-  set in_delay_min   [expr {$budget_early + $flop_clk_to_q}]
-  set out_delay_max  [expr {0.25 * $clk_period - $budget_early}]
-  set out_delay_min  [expr {-($budget_late + $flop_hold)}]
+  set skew_half       [expr {0.5 * $::env(BW_BUDGET_SKEW)}]
+  set setup_early     [expr {$::env(BW_BUDGET_INSERTION) - $skew_half}]
+  set setup_late      [expr {$::env(BW_BUDGET_INSERTION) + $skew_half}]
+  set hold_early      [expr {$::env(BW_BUDGET_INSERTION_FAST) - $skew_half}]
+  set hold_late       [expr {$::env(BW_BUDGET_INSERTION_FAST) + $skew_half}]
   set delay_reference ""
 }
+
+# A neighbour takes a quarter period for its own logic at a port.
+set in_delay_max   [expr {0.25 * $clk_period + $setup_late}]
+set in_delay_min   [expr {$flop_clk_to_q + $hold_early}]
+set out_delay_max  [expr {0.25 * $clk_period - $setup_early}]
+set out_delay_min  [expr {-($hold_late + $flop_hold)}]
 
 create_clock -name clk -period $clk_period [get_ports clk]
 
@@ -65,13 +76,11 @@ set_output_delay -min $out_delay_min -clock clk {*}$reference [all_outputs]
 set_false_path -hold -from $data_inputs -to [all_outputs]
 
 # A path that crosses from one submodule layout into another without a
-# register is timed on both sides from the layout of its driving design:
-# syn/boundary.py --delays writes, from the latest and earliest arrival at
-# the driving output ports, the output delays of the driving design and the
-# input delays of the receiving one into a file per design, which replaces
-# the delays above on those ports (doc/implementation.rst section 6.2).
-# syn/config.mk names the file of the design; a design without one keeps
-# the delays above.
+# register is timed on both sides from the layout of its driving design.
+# syn/boundary.py --delays writes the delays of such ports into a file per
+# design (syn/config.mk names it), counted from the same reference as above
+# and placed in the windows above (doc/implementation.rst section 6.2). They
+# replace the delays above on those ports only.
 if {[info exists ::env(BW_PORT_DELAYS)] && [file exists $::env(BW_PORT_DELAYS)]} {
   source $::env(BW_PORT_DELAYS)
 }

@@ -156,6 +156,32 @@ file rename -force $::env(BW_LAYOUT_REPORT).tmp $::env(BW_LAYOUT_REPORT)
 set ports_report [file rootname $::env(BW_LAYOUT_REPORT)]_ports.rpt
 file delete -force $ports_report
 set out [open $ports_report.tmp w]
+
+# The latency of the pin that the port delays are counted from, at zero
+# for the clock pin, so that the arrivals can be counted from it too
+set sdc_file $ports_report.sdc
+write_sdc -no_timestamp $sdc_file
+set handle [open $sdc_file]
+set references {}
+while {[gets $handle line] >= 0} {
+  if {[regexp {^set_(?:input|output)_delay .*-reference_pin \[get_pins \{([^\}]+)\}\]} $line -> pin]} {
+    lappend references $pin
+  }
+}
+close $handle
+file delete $sdc_file
+set references [lsort -unique $references]
+if {[llength $references] > 1} {
+  error "port delays counted from several pins: $references"
+} elseif {[llength $references] == 1} {
+  set reference [get_pins [lindex $references 0]]
+  puts $out [format "reference %s max %.3f min %.3f" [lindex $references 0] \
+    [get_property $reference arrival_max_rise] [get_property $reference arrival_min_rise]]
+} else {
+  set pin [get_full_name [lindex [get_property [lindex [all_clocks] 0] sources] 0]]
+  puts $out "reference $pin max 0.000 min 0.000"
+}
+
 set outputs [all_outputs]
 foreach delay {max min} {
   foreach path_end [find_timing_paths -path_delay $delay -to $outputs -group_path_count [llength $outputs] \

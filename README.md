@@ -387,7 +387,11 @@ says otherwise.
   top-level clock tree that has not been built. The unit trees of bw_ecc
   and bw_ecmp, as laid out at the former constraints, spread 89 and 122 ps
   at the slow corner, so they must be balanced tighter when they are laid
-  out again. The skew requirement of the LPM budget designs is unchanged.
+  out again. The LPM budget designs take their minimum port delays from
+  a fast-corner latency of 459 ps, a lower bound from the unit layouts
+  because no LPM tree has been measured at the fast corner. At the slow
+  corner their inputs are then checked for hold against launches 541 ps
+  earlier than any neighbour gives there.
 - `env.drain_results()` of the whole-block testbench can return while the
   last header still waits in the header driver, before it is admitted. A
   test that acts on the tables right after it can meet that header in
@@ -571,8 +575,10 @@ says otherwise.
   next-stage address, the ACL pointer between levels, bank flags and
   controls and the update handshakes (none in the parser). `make
   boundary-delays` gives both sides of each such path the port delays
-  from the driving layout, but it has not been run on the layouts that
-  have finished since, and the receiving designs have not been timed
+  from the driving layout, counted from the same reference as the other
+  ports of each design, but it has not been run on the layouts that
+  have finished since (their port reports lack the reference latency
+  until `make pnr-retime` writes them again), and the receiving designs have not been timed
   again with such delays, so these paths are not yet proved (doc/implementation.rst
   section 6.2). The ACL
   bucket's slot compare is a module of its own, prepared as one layout
