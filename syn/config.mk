@@ -210,6 +210,14 @@ endif
 ifeq ($(DESIGN_NAME),bw_acl_bucket_pnr_glue)
 export BW_CUT_MODULES = bw_tbl_bank bw_acl_match bw_acl_bucket_key bw_acl_bucket_ret
 endif
+# The 1,024 data bits of the header window enter flops straight from the
+# ports, and hold repair in clock tree synthesis stopped at the stock buffer
+# limit after 1,946 buffers with 12 ps still to repair.
+ifeq ($(DESIGN_NAME),bw_hdr_entry)
+export BW_MAX_BUFFER_PERCENT = 40
+export PRE_CTS_TCL           = $(BW_ROOT)/syn/buffer_limit.tcl
+export PRE_GLOBAL_ROUTE_TCL  = $(BW_ROOT)/syn/buffer_limit.tcl
+endif
 ifeq ($(DESIGN_NAME),bw_update_pnr_glue)
 export BW_CUT_MODULES = bw_update_axi bw_update_cmd bw_update_exec
 # Hold repaired to a margin of zero before routing missed by 2.8 ps at the
