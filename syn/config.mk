@@ -16,6 +16,14 @@ export DESIGN_NICKNAME ?= $(DESIGN_NAME)
 export VERILOG_FILES    = $(addprefix $(BW_ROOT)/,$(filter rtl/%.sv,$(shell cat $(BW_ROOT)/rtl/bw_top.f)))
 export VERILOG_DEFINES  = -DBW_CONFIG=$(BW_CONFIG) -DBW_MACROS -DSYNTHESIS
 export SDC_FILE         = $(BW_ROOT)/syn/bw_top.sdc
+
+# Timing repair may add buffers up to 40 percent of the instances. The
+# header window enters the parser designs' flops straight from their ports,
+# 1,024 bits that each need hold buffers, and in bw_hdr_entry repair stopped
+# at the stock 20 percent with 12 ps still to repair.
+export BW_MAX_BUFFER_PERCENT = 40
+export PRE_CTS_TCL           = $(BW_ROOT)/syn/buffer_limit.tcl
+export PRE_GLOBAL_ROUTE_TCL  = $(BW_ROOT)/syn/buffer_limit.tcl
 # port delays of the untimed crossings of a submodule layout, sourced by
 # syn/bw_top.sdc where the file exists (make boundary-delays)
 export BW_PORT_DELAYS   = $(BW_ROOT)/syn/port_delays/$(BW_CONFIG)/$(DESIGN_NICKNAME).tcl
@@ -209,14 +217,6 @@ export BW_CUT_MODULES = bw_acl_level bw_acl_walk_ret
 endif
 ifeq ($(DESIGN_NAME),bw_acl_bucket_pnr_glue)
 export BW_CUT_MODULES = bw_tbl_bank bw_acl_match bw_acl_bucket_key bw_acl_bucket_ret
-endif
-# The 1,024 data bits of the header window enter flops straight from the
-# ports, and hold repair in clock tree synthesis stopped at the stock buffer
-# limit after 1,946 buffers with 12 ps still to repair.
-ifeq ($(DESIGN_NAME),bw_hdr_entry)
-export BW_MAX_BUFFER_PERCENT = 40
-export PRE_CTS_TCL           = $(BW_ROOT)/syn/buffer_limit.tcl
-export PRE_GLOBAL_ROUTE_TCL  = $(BW_ROOT)/syn/buffer_limit.tcl
 endif
 ifeq ($(DESIGN_NAME),bw_update_pnr_glue)
 export BW_CUT_MODULES = bw_update_axi bw_update_cmd bw_update_exec
