@@ -24,6 +24,7 @@ export SDC_FILE         = $(BW_ROOT)/syn/bw_top.sdc
 export BW_MAX_BUFFER_PERCENT = 40
 export PRE_CTS_TCL           = $(BW_ROOT)/syn/buffer_limit.tcl
 export PRE_GLOBAL_ROUTE_TCL  = $(BW_ROOT)/syn/buffer_limit.tcl
+
 # port delays of the untimed crossings of a submodule layout, sourced by
 # syn/bw_top.sdc where the file exists (make boundary-delays)
 export BW_PORT_DELAYS   = $(BW_ROOT)/syn/port_delays/$(BW_CONFIG)/$(DESIGN_NICKNAME).tcl
