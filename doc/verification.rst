@@ -910,6 +910,15 @@ update_unit_queue_order    MIN      Malformed commands behind a READ without
                                     the command ahead has executed, and no more
                                     words taken than the queue and the two
                                     commands ahead of them hold
+update_order_stress_ash    MIN      Random WRITE, READ, MOVE, COMMIT, MARK and
+                                    every malformed kind, 40 batches, under
+                                    low grant rates, held drains, a slow
+                                    read-back reader and scrub reads and
+                                    write-backs. Every operation, epoch,
+                                    marker and error in queue order, and at
+                                    most one word more taken than the queue
+                                    and the two commands ahead hold
+update_order_stress_birch  MIN      As update_order_stress_ash on seed 22
 ecc_unit_init              own      bw_ecc on a reduced configuration of its     9
                                     own. The initialization sweep, one row per
                                     cycle for the deepest tile by the macro

@@ -994,6 +994,327 @@ module tb_update;
     check_tables();
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Order stress: random commands, malformed ones among them, under waits
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    int kind;   // 0 op, 1 epoch, 2 marker, 3 error
+    int a;
+    int b;
+    int c;
+  } tok_t;
+
+  tok_t ord_exp [$][$];
+  int   ord_words [$];
+  int   ord_next = 0;
+  int   ord_base_words = 0;
+  logic ord_on = 1'b0;
+  int   ord_cycle = 0;
+  tok_t ord_seen [int][$];
+  logic [EPOCH_W-1:0] ord_epoch = '0;
+  logic ord_skip_wb = 1'b0;
+  int   ord_accepted = 0;
+  int   ord_violations = 0;
+  int   ord_max_excess = -1000;
+  int   ord_held [int];
+  int   ord_rbwait = 0;
+  int   ord_drainwait = 0;
+
+  function automatic tok_t tok(input int kind, input int a = 0, input int b = 0, input int c = 0);
+    tok_t t;
+    t.kind = kind;
+    t.a = a;
+    t.b = b;
+    t.c = c;
+    return t;
+  endfunction
+
+  function automatic void ord_add(input int words, input tok_t toks[$]);
+    ord_exp.push_back(toks);
+    ord_words.push_back(words);
+  endfunction
+
+  function automatic string tok_str(input tok_t t);
+    return $sformatf("(%0d %0d %0d %0d)", t.kind, t.a, t.b, t.c);
+  endfunction
+
+  always @(negedge clk) begin
+    if (rst_n && ord_on) begin
+      int c;
+      ord_cycle++;
+      c = ord_cycle;
+      if (wvalid && wready) ord_accepted++;
+      if (mop.valid) begin
+        if (mop.kind == MOP_SCRUB) begin
+        end else if (ord_skip_wb && mop.kind == MOP_WRITE) begin
+          ord_skip_wb = 1'b0;
+        end else begin
+          ord_seen[c-1].push_back(tok(0, int'(mop.kind), int'(mop.bank), int'(mop.addr)));
+        end
+      end
+      if (scrub_wb_ack) ord_skip_wb = 1'b1;
+      if (dut.u_cmd.state == 2'd1 && dut.u_cmd.check != 0 && !dut.u_exec.exec_free_o)
+        ord_held[{dut.u_exec.step, dut.u_exec.cmd.opcode[2:0]}]++;
+      if (dut.u_exec.step == 1 && dut.u_exec.cmd.opcode == OP_READ && !dut.u_exec.rb_room) ord_rbwait++;
+      if (dut.u_exec.wait_drain) ord_drainwait++;
+      if (epoch != ord_epoch) begin
+        ord_seen[c-1].push_back(tok(1));
+        ord_epoch = epoch;
+      end
+      if (evt.seq_done) ord_seen[c-1].push_back(tok(2, int'(status.seq_done)));
+      if (evt.cmd_err) ord_seen[c-2].push_back(tok(3, int'(status.cmd_err_code)));
+
+      // the batch of cause cycle c - 2 is complete
+      if (ord_seen.exists(c - 2)) begin
+        tok_t batch_toks [$];
+        logic progress;
+        batch_toks = ord_seen[c-2];
+        ord_seen.delete(c - 2);
+        do begin
+          progress = 1'b0;
+          while (ord_next < ord_exp.size() && ord_exp[ord_next].size() == 0) ord_next++;
+          if (ord_next < ord_exp.size()) begin
+            foreach (batch_toks[i]) begin
+              if (batch_toks[i] == ord_exp[ord_next][0]) begin
+                batch_toks.delete(i);
+                void'(ord_exp[ord_next].pop_front());
+                progress = 1'b1;
+                break;
+              end
+            end
+          end
+        end while (progress);
+        foreach (batch_toks[i]) begin
+          ord_violations++;
+          fail($sformatf("effect %s out of order, command %0d waits for %s", tok_str(batch_toks[i]),
+                         ord_next, (ord_next < ord_exp.size() && ord_exp[ord_next].size() != 0) ?
+                         tok_str(ord_exp[ord_next][0]) : "nothing"));
+        end
+      end
+
+      // words taken against the queue and the three oldest commands left
+      begin
+        int done_words;
+        int allowed;
+        done_words = 0;
+        for (int k = 0; k < ord_next && k < ord_words.size(); k++) done_words += ord_words[k];
+        allowed = CFG.cmd_queue_depth;
+        for (int k = ord_next; k < ord_next + 2 && k < ord_words.size(); k++) allowed += ord_words[k];
+        if (ord_accepted - done_words - allowed > ord_max_excess)
+          ord_max_excess = ord_accepted - done_words - allowed;
+        if (ord_accepted - done_words > allowed + 1) begin
+          ord_violations++;
+          fail($sformatf("%0d words taken, %0d allowed", ord_accepted - done_words, allowed));
+        end
+      end
+    end
+  end
+
+  logic ord_bg = 1'b0;
+  logic ord_rd_bg = 1'b0;
+  int   ord_tasks = 0;
+
+  task automatic ord_reader();
+    ord_tasks++;
+    while (ord_rd_bg) begin
+      repeat (($urandom_range(1) == 0) ? 50 + $urandom_range(400) : 500 + $urandom_range(2500)) @(posedge clk);
+      if (status.rb_level != 0) begin
+        logic [127:0] words [$];
+        logic [1:0]   resp;
+        int           n;
+        n = int'(status.rb_level);
+        axi_read(READ_BASE, n, BURST_INCR, 3'd4, words, resp);
+        foreach (words[i]) begin
+          logic [127:0] e;
+          e = expect_rb.pop_front();
+          if (words[i] !== e) fail($sformatf("stress read-back word %h, expected %h", words[i], e));
+        end
+      end
+    end
+    ord_tasks--;
+  endtask
+
+  task automatic ord_admission();
+    while (ord_bg) begin
+      grant_pct = ($urandom_range(2) == 0) ? $urandom_range(3) : 5 + $urandom_range(90);
+      headers_on = ($urandom_range(1) == 0);
+      hold_results = headers_on && ($urandom_range(1) == 0);
+      repeat (20 + $urandom_range(300)) @(posedge clk);
+    end
+    grant_pct = 50;
+    hold_results = 1'b0;
+    headers_on = 1'b0;
+  endtask
+
+  task automatic ord_scrubber(input logic [BANK_W-1:0] banks[$]);
+    ord_tasks++;
+    while (ord_bg) begin
+      logic [BANK_W-1:0] b;
+      logic [ADDR_W-1:0] a;
+      int t;
+      repeat (10 + $urandom_range(200)) @(posedge clk);
+      if (!ord_bg) break;
+      b = banks[$urandom_range(banks.size() - 1)];
+      a = 20'($urandom_range(7));
+      #1;
+      scrub_rd.valid = 1'b1;
+      scrub_rd.bank = b;
+      scrub_rd.addr = a;
+      do @(negedge clk); while (!scrub_rd_ack);
+      @(posedge clk);
+      #1;
+      scrub_rd = '0;
+      t = 0;
+      do begin
+        @(negedge clk);
+        t++;
+      end while (!scrub_ret.valid && t < 5000);
+      if (!scrub_ret.valid) fail("stress scrub read did not return");
+      if ($urandom_range(1) == 0 && expect_mem.exists(key_of(b, a))) begin
+        logic [WORD_W-1:0] d;
+        d = scrub_ret.data;
+        repeat (1 + $urandom_range(30)) @(posedge clk);
+        #1;
+        scrub_wb.valid = 1'b1;
+        scrub_wb.bank = b;
+        scrub_wb.addr = a;
+        scrub_wb.data = d;
+        do @(negedge clk); while (!scrub_wb_ack && !scrub_wb_cancel);
+        if (scrub_wb_ack) expect_writes++;
+        @(posedge clk);
+        #1;
+        scrub_wb = '0;
+      end
+    end
+    ord_tasks--;
+  endtask
+
+  int ord_tag = 32'h5000_0000;
+
+  function automatic void ord_command(input logic [BANK_W-1:0] banks[$]);
+    logic [BANK_W-1:0] b;
+    logic [ADDR_W-1:0] a;
+    tok_t              t [$];
+    int                n;
+    int                len;
+    n = batch.size();
+    b = banks[$urandom_range(banks.size() - 1)];
+    a = 20'($urandom_range(7));
+    case ($urandom_range(19))
+      0, 1, 2, 3, 4: begin
+        add_write(b, a, random_word(b));
+        t.push_back(tok(0, int'(MOP_WRITE), int'(b), int'(a)));
+      end
+      5, 6, 7: begin
+        add_read(b, a);
+        t.push_back(tok(0, int'(MOP_READ), int'(b), int'(a)));
+      end
+      8: begin
+        logic [ADDR_W-1:0] a2;
+        a2 = 20'($urandom_range(3));
+        if ($urandom_range(1) == 0) begin
+          add_move(BK_EM_H0, a, BK_EM_HSTASH, a2);
+          t.push_back(tok(0, int'(MOP_MOVE), int'(BK_EM_H0), int'(a)));
+          t.push_back(tok(0, int'(MOP_WRITE), int'(BK_EM_HSTASH), int'(a2)));
+          t.push_back(tok(0, int'(MOP_WRITE), int'(BK_EM_H0), int'(a)));
+        end else begin
+          add_move(BK_EM_H1, a, BK_EM_H0, 20'(a2));
+          t.push_back(tok(0, int'(MOP_MOVE), int'(BK_EM_H1), int'(a)));
+          t.push_back(tok(0, int'(MOP_WRITE), int'(BK_EM_H0), int'(a2)));
+          t.push_back(tok(0, int'(MOP_WRITE), int'(BK_EM_H1), int'(a)));
+        end
+      end
+      9, 10: begin
+        batch.push_back(header(OP_COMMIT, '0, '0, 0));
+        t.push_back(tok(1));
+      end
+      11, 12: begin
+        ord_tag++;
+        batch.push_back(header(OP_MARK, '0, '0, 0, '0, '0, 32'(ord_tag)));
+        t.push_back(tok(2, ord_tag));
+      end
+      13: begin
+        len = $urandom_range(3);
+        batch.push_back(header(8'(6 + $urandom_range(249)), b, a, len));
+        repeat (len) batch.push_back({4{$urandom()}});
+        t.push_back(tok(3, int'(ERR_OPCODE)));
+      end
+      14: begin
+        batch.push_back(header(($urandom_range(1) == 0) ? OP_READ : OP_MOVE,
+                               ($urandom_range(1) == 0) ? 7'd17 : 7'(NUM_BANKS + $urandom_range(40)),
+                               a, 0, BK_EM_H1, '0));
+        t.push_back(tok(3, int'(ERR_BANK)));
+      end
+      15: begin
+        batch.push_back(header(OP_WRITE, BK_PROFILE, 20'(2 * CFG.ports + $urandom_range(9)),
+                               bank_beats(BK_PROFILE)));
+        repeat (bank_beats(BK_PROFILE)) batch.push_back({4{$urandom()}});
+        t.push_back(tok(3, int'(ERR_ADDR)));
+      end
+      16, 17: begin
+        len = 1 + $urandom_range(3);
+        if ($urandom_range(1) == 0) begin
+          batch.push_back(header(OP_WRITE, BK_VRF, a, bank_beats(BK_VRF) + len));
+          repeat (bank_beats(BK_VRF) + len) batch.push_back({4{$urandom()}});
+        end else begin
+          batch.push_back(header(($urandom_range(1) == 0) ? OP_COMMIT : OP_MARK, '0, '0, len));
+          repeat (len) batch.push_back({4{$urandom()}});
+        end
+        t.push_back(tok(3, int'(ERR_LEN)));
+      end
+      default: begin
+        batch.push_back(header(OP_MOVE, BK_EM_H0, a, 0, BK_PROFILE, '0));
+        t.push_back(tok(3, int'(ERR_MOVE)));
+      end
+    endcase
+    ord_add(batch.size() - n, t);
+  endfunction
+
+  task automatic test_order_stress(input int rounds);
+    logic [BANK_W-1:0] banks [$];
+    int t;
+    banks = '{BK_PROFILE, BK_VRF, BK_LPM_N1, bk_lpm_node(9, 1'b1), BK_LPM_RES, BK_EM_H0,
+              BK_EM_H1, BK_ACL_ROOT, bk_acl_hash(5), bk_acl_leaf(7), BK_ECMP0,
+              bk_lpm_pfx(3, 1'b1), bk_acl_desc(1)};
+    sync();
+    check_readback();
+    ord_epoch = epoch;
+    ord_on = 1'b1;
+    ord_bg = 1'b1;
+    ord_rd_bg = 1'b1;
+    fork
+      ord_reader();
+      ord_admission();
+      ord_scrubber(banks);
+    join_none
+    for (int r = 0; r < rounds; r++) begin
+      int n;
+      n = 1 + $urandom_range(60);
+      for (int i = 0; i < n; i++) ord_command(banks);
+      send_batch();
+      repeat ($urandom_range(300)) @(posedge clk);
+    end
+    ord_bg = 1'b0;
+    t = 0;
+    while (ord_next < ord_exp.size() && t < 50000) begin
+      @(posedge clk);
+      while (ord_next < ord_exp.size() && ord_exp[ord_next].size() == 0) ord_next++;
+      t++;
+    end
+    if (ord_next < ord_exp.size()) fail($sformatf("command %0d of %0d never completed", ord_next, ord_exp.size()));
+    ord_rd_bg = 1'b0;
+    while (ord_tasks != 0) @(posedge clk);
+    repeat (2000) @(posedge clk);
+    ord_on = 1'b0;
+    $display("held drops by step and opcode %p, read-back waits %0d, drain waits %0d", ord_held, ord_rbwait, ord_drainwait);
+    $display("order stress: %0d commands, %0d violations, largest word excess %0d", ord_exp.size(),
+             ord_violations, ord_max_excess);
+    sync();
+    check_readback();
+    check_tables();
+  endtask
+
   task automatic wait_tag(input int tag);
     int t;
     t = 0;
@@ -1332,6 +1653,17 @@ module tb_update;
     if (test == "queue_order") begin
       $display("cycle %0d: %s", cycle, "test_queue_order");
       test_queue_order();
+      sync();
+      check_tables();
+      if (int'(status.writes) != expect_writes) begin
+        fail($sformatf("writes %0d, expected %0d", status.writes, expect_writes));
+      end
+      if (errors != 0) $fatal(1, "%0d errors", errors);
+      $display("TEST PASSED");
+      $finish;
+      @(posedge clk);
+    end else if (test == "order_stress") begin
+      test_order_stress(rounds);
       sync();
       check_tables();
       if (int'(status.writes) != expect_writes) begin
