@@ -499,6 +499,15 @@ top_ecc_log_empty_init2                MIN      initial state, after three more 
                                                 profile errors, each entry compared with
                                                 the word damaged (``_init2``: other
                                                 initial state, ``+verilator+seed+2``)
+top_reg_reset                          MIN      Every register of Register Map section 2
+top_reg_reset_init2                    MIN      against its reset value, ECC_COUNT of
+top_reg_reset_init3                    MIN      every bank number, the empty read-back
+                                                window and an unknown address, after the
+                                                first reset and after three resets taken
+                                                with 24 read-back words unread, rules
+                                                counted and RW registers written
+                                                (``_init2``, ``_init3``: other initial
+                                                states)
 top_acl_desc_flips                     MIN      The tables of top_ecc_all_banks, whose       32
 top_acl_desc_flips_max                 MAX      ACL table 15 has a hash node on each of
                                                 levels 0 to 7, and a table whose hash

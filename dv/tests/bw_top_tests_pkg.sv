@@ -60,6 +60,7 @@ package bw_top_tests_pkg;
   typedef class bw_test_family_commit;
   typedef class bw_test_ecc_log_empty;
   typedef class bw_test_cmd_error_order;
+  typedef class bw_test_reg_reset;
 
   // Register offsets of the registers section
   localparam bit [11:0] R_ID             = 12'h000;
@@ -414,6 +415,7 @@ package bw_top_tests_pkg;
         "family_commit":     begin bw_test_family_commit t = new(); test = t; end
         "ecc_log_empty":     begin bw_test_ecc_log_empty t = new(); test = t; end
         "cmd_error_order":   begin bw_test_cmd_error_order t = new(); test = t; end
+        "reg_reset":         begin bw_test_reg_reset t = new(); test = t; end
         default:             test = null;
       endcase
       if (test != null) test.attach(name, env);
@@ -6418,6 +6420,116 @@ package bw_top_tests_pkg;
       raise(2, 1'b1, entries);
       pop_all("after the reset", entries);
       traffic_run(200);
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Register reset values after resets with full storage
+  // ===========================================================================
+
+  // Register Map section 2 gives the reset values. The identification,
+  // version and Toeplitz key values are those of that table.
+  class bw_test_reg_reset extends bw_top_test;
+    localparam int RULE_A = 1001;
+    localparam int RULE_B = 2002;
+    bit [31:0] tkey_reset[10] = '{32'h6d5a56da, 32'h255b0ec2, 32'h4167253d, 32'h43a38fb0, 32'hd0ca2bcb,
+                                  32'hae7b30b4, 32'h77cb2da3, 32'h8030f20c, 32'h6a42b73b, 32'hbeac01fa};
+
+    task expect_reg(string label, bit [11:0] addr, bit [31:0] want, bit [31:0] mask = '1);
+      bit [31:0] got;
+      env.reg_read(addr, got);
+      if ((got & mask) != (want & mask))
+        fail($sformatf("%s: register %h reads %h, expected %h (mask %h)", label, addr, got, want, mask));
+    endtask
+
+    task check_all(string label);
+      bit [127:0] words[$];
+      bit [1:0]   resp;
+      bit [31:0]  d;
+      expect_reg(label, 12'h000, 32'h42574143);
+      expect_reg(label, 12'h004, 32'h00010000);
+      expect_reg(label, 12'h020, 32'h1);
+      expect_reg(label, 12'h024, 32'h1);   // init_done after wait_ready
+      for (int a = 'h028; a <= 'h044; a += 4) expect_reg(label, 12'(a), 0);
+      for (int n = 0; n < 10; n++) expect_reg(label, 12'('h080 + 4 * n), tkey_reset[n]);
+      for (int a = 'h100; a <= 'h114; a += 4) expect_reg(label, 12'(a), 0);
+      for (int e = 0; e <= 16; e++) expect_reg(label, 12'('h180 + 4 * e), 0);
+      for (int a = 'h200; a <= 'h218; a += 4) expect_reg(label, 12'(a), 0);
+      for (int a = 'h300; a <= 'h308; a += 4) expect_reg(label, 12'(a), 0);
+      // ECC_COUNT of every bank number
+      for (int b = 0; b < 128; b++) begin
+        env.reg_write(R_ECC_COUNT_SEL, 32'(b));
+        expect_reg($sformatf("%s bank %0d", label, b), R_ECC_COUNT, 0);
+      end
+      env.reg_write(R_ECC_COUNT_SEL, 0);
+      // empty read-back window
+      env.axi.read_burst(16'h1000, 4, words, resp);
+      if (resp != 2'b00) fail($sformatf("%s: empty read-back window answered %0d", label, resp));
+      foreach (words[i]) if (words[i] != '0)
+        fail($sformatf("%s: empty read-back beat %0d reads %h", label, i, words[i]));
+      env.axi.read_burst(16'h0000, 2, words, resp);   // outside the window
+      foreach (words[i]) if (words[i] != '0)
+        fail($sformatf("%s: discarded read beat %0d reads %h", label, i, words[i]));
+      // unknown register address reads zero
+      begin
+        bit [1:0] r;
+        env.axil.read(12'h3F0, d, r);
+        if (d != 0 || r != 2'b10) fail($sformatf("%s: unknown address %h resp %0d", label, d, r));
+      end
+      // snapshots of the rules hit before the reset read zero
+      for (int i = 0; i < 3; i++) begin
+        int rules[3];
+        bit [31:0] lo, hi;
+        rules = '{RULE_A, RULE_B, 7};
+        env.reg_write(R_RULE_SEL, 32'(rules[i]));
+        env.wait_cycles(100);
+        env.reg_read(R_RULE_CNT_LO, lo);
+        env.reg_read(R_RULE_CNT_HI, hi);
+        if (!hi[31] || lo != 0 || hi[15:0] != 0)
+          fail($sformatf("%s: rule %0d snapshot %h %h after reset", label, rules[i], hi, lo));
+      end
+      $display("reg_reset: %s checked", label);
+    endtask
+
+    task fill_storage();
+      bw_tables t;
+      bw_acl_rule_t r;
+      bit [31:0] st;
+      int waited;
+      t = vrf3_tables();
+      ports_on_acl(t, 0);
+      t.acl[0].push_back(dport_rule(RULE_A, ACT_PERMIT, 53, 53));
+      r = dport_rule(RULE_B, ACT_PERMIT, 0, 0);
+      r.dport = '0;
+      t.acl[0].push_back(r);
+      load_traffic(t);
+      for (int i = 0; i < 300; i++) env.offer(plain(i % 64, 1'b0, tgen.random_addr(1'b0),
+                                                     tgen.random_addr(1'b0), 17, 4000 + i, i % 2 ? 53 : 80));
+      env.drain_results();
+      // read-back queue filled and left unread
+      for (int i = 0; i < 12; i++) env.builder.read(BK_PROFILE, i);
+      env.send_commands();
+      waited = 0;
+      do begin env.reg_read(R_STATUS, st); waited++; end while (st[23:16] < 24 && waited < 2000);
+      if (st[23:16] < 24) fail($sformatf("read-back level %0d before the reset", st[23:16]));
+      env.reg_write(R_IRQ_ENABLE, 32'h7F);
+      env.reg_write(R_ECC_COUNT_SEL, 32'd3);
+      env.reg_write(R_RULE_SEL, 32'(RULE_A));
+      env.wait_cycles(100);
+      env.reg_read(R_RULE_CNT_LO, st);
+      if (st == 0) fail($sformatf("rule %0d not counted before the reset", RULE_A));
+      env.reg_write(R_SCRUB_POS, 32'h0300_0005);
+      env.reg_write(R_TOEPLITZ_KEY0, 32'h12345678);
+    endtask
+
+    virtual task body();
+      check_all("first reset");
+      for (int i = 0; i < 3; i++) begin
+        fill_storage();
+        reset(env.rng.range(3, 40), 1'b1);
+        env.wait_ready();
+        check_all($sformatf("reset %0d with full storage", i));
+      end
     endtask
   endclass
 
