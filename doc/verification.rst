@@ -420,6 +420,40 @@ top_vxlan_first_fragment               MIN      VXLAN behind an outer IPv4 first
                                                 must raise IPV4_LEN or IPV6_LEN on the
                                                 inner walk, and a fragment that ends in
                                                 the inner L4 header raises TRUNC
+top_vxlan_v6_first_fragment            MIN      VXLAN with inner IPv6 behind an outer IPv6
+                                                fragment header with offset 0 and M set,
+                                                where the inner base header ends past byte
+                                                128. A long fragment takes no exception,
+                                                also with the inner payload length past the
+                                                UDP payload end, and one whose datagram
+                                                ends before the inner base header does
+                                                raises TRUNC, also with pkt_len past 128.
+                                                The same flow behind an outer IPv4 first
+                                                fragment is classified on its inner key
+top_vxlan_fragment_inner_len           MIN      Outer IPv4 and IPv6 first fragments whose
+                                                inner IP length ends at the outer UDP
+                                                payload end, runs 1 to 30,000 bytes past it
+                                                or is below the IPv4 header, with the UDP
+                                                payload end of the whole datagram, just
+                                                past the fragment or inside it. IPV4_LEN or
+                                                IPV6_LEN with exc_inner on inner-key ports
+                                                only, and on none with the VXLAN I flag
+                                                clear
+top_vxlan_fragment_cut                 MIN      Outer first fragments whose datagram ends
+                                                at every byte from the outer UDP header to
+                                                past the inner L4 header, padded inside
+                                                pkt_len with the rest of the frame or with
+                                                marker bytes. TRUNC in the outer or inner
+                                                walk wherever a header crosses the datagram
+                                                end, and one result for both paddings
+top_vxlan_later_fragment               MIN      Middle and last IPv4 and IPv6 fragments
+                                                whose payload holds a VXLAN tunnel, also
+                                                with broken lengths or marker bytes in it.
+                                                No exception, no L4 field, the outer key on
+                                                inner-key ports and one result for every
+                                                payload and both port kinds. Two IPv6
+                                                fragment headers in one chain, the last one
+                                                walked deciding
 top_long_chains                        MIN      QinQ, IPv6, four extension headers, TCP,     8
                                                 and QinQ, VXLAN over IPv4, inner TCP
 top_deep_walk                          MIN      240 headers, 203 of them walked to parser    8
@@ -595,6 +629,10 @@ top_em_capacity_max_spread_host90      MAX      Spread keys, 90 percent host (``
                                                 capacity``)
 top_fragment_flow_max                  MAX      As the MIN tests of the same names
 top_vxlan_first_fragment_max
+top_vxlan_v6_first_fragment_max
+top_vxlan_fragment_inner_len_max
+top_vxlan_fragment_cut_max
+top_vxlan_later_fragment_max
 top_ipv6_past_window_max
 top_acl_commit_stall_max
 top_em_move_max

@@ -26,6 +26,10 @@ package bw_top_tests_pkg;
   typedef class bw_test_long_chain;
   typedef class bw_test_bad_inner;
   typedef class bw_test_vxlan_fragment;
+  typedef class bw_test_vxlan_v6_first;
+  typedef class bw_test_vxlan_frag_len;
+  typedef class bw_test_vxlan_frag_cut;
+  typedef class bw_test_vxlan_later_frag;
   typedef class bw_test_stacked;
   typedef class bw_test_deep_walk;
   typedef class bw_test_v4_v6;
@@ -380,6 +384,10 @@ package bw_top_tests_pkg;
         "ipv6_long_chain":   begin bw_test_long_chain  t = new(); test = t; end
         "vxlan_bad_inner":   begin bw_test_bad_inner   t = new(); test = t; end
         "vxlan_first_fragment": begin bw_test_vxlan_fragment t = new(); test = t; end
+        "vxlan_v6_first_fragment": begin bw_test_vxlan_v6_first t = new(); test = t; end
+        "vxlan_fragment_inner_len": begin bw_test_vxlan_frag_len t = new(); test = t; end
+        "vxlan_fragment_cut": begin bw_test_vxlan_frag_cut t = new(); test = t; end
+        "vxlan_later_fragment": begin bw_test_vxlan_later_frag t = new(); test = t; end
         "stacked":           begin bw_test_stacked     t = new(); test = t; end
         "deep_walk":         begin bw_test_deep_walk   t = new(); test = t; end
         "v4_v6_host":        begin bw_test_v4_v6       t = new(); test = t; end
@@ -2223,6 +2231,711 @@ package bw_top_tests_pkg;
       foreach (past[i]) expect_length_exc(past[i]);
       $display("%s: %0d first fragments against their twins, %0d with trailing bytes, %0d with the inner length past the UDP end",
                name, firsts.size(), padded.size(), past.size());
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Fragments around VXLAN
+  // ===========================================================================
+
+  // Tables, builders and byte edits of the fragment edge tests. Odd ports key
+  // on the VXLAN inner headers and even ports on the outer ones, and every
+  // header goes to one port of each, so an inner exception is applied on the
+  // odd port alone. The scoreboard checks every result against the model.
+  // Each test also checks the model's parse against the codes of the rule it
+  // covers, and after the drain compares the results that the rule requires
+  // to be equal and the exceptions it requires.
+  class bw_test_frag_edge extends bw_top_test;
+    localparam int WHOLE_UDP  = 1408;         // outer UDP length of the whole datagram
+    localparam int TUNNEL     = 8 + 8 + 14;   // UDP, VXLAN and inner Ethernet
+    localparam int TEST_VRF   = 6;
+    localparam int TEST_TABLE = 4;
+    localparam int PREFIX_LEN = 16;
+    localparam int RULE_VXLAN = 10;
+
+    // padding kinds
+    localparam int PAD_FRAME  = 0;            // the frame bytes that follow
+    localparam int PAD_MARK   = 1;            // 0xA0 to 0xAF
+    localparam int PAD_COPY   = 2;            // a copy of the inner headers
+
+    bw_tables   t;
+    bit [127:0] host[2];
+    bit [127:0] prefix[2];
+    int         rounds;
+
+    // results to compare after the drain
+    bw_hdr_item same_a[$];
+    bw_hdr_item same_b[$];
+    string      same_label[$];
+    bw_hdr_item exc_item[$];
+    int         exc_code[$];
+    bit         exc_inner[$];
+    string      exc_label[$];
+
+    // -------------------------------------------------------------------------
+    // Tables
+    // -------------------------------------------------------------------------
+
+    task setup();
+      if (!$value$plusargs("rounds=%d", rounds)) rounds = 4;
+      t = tgen.make(40, 20, 10, 10, 2);
+      for (int v = 0; v < 2; v++) begin
+        host[v] = tgen.random_addr(1'(v));
+        prefix[v] = tgen.random_addr(1'(v));
+      end
+      for (int port = 0; port < 64; port++) begin
+        t.profile[port].vrf = TEST_VRF;
+        t.profile[port].inner_key = 1'(port % 2);
+        t.profile[port].acl_en = 1'b1;
+        t.profile[port].acl_table = TEST_TABLE;
+        t.profile[port].def_action = ACT_PERMIT;
+        t.profile[port].sym_hash = 1'b0;
+      end
+      t.vrf_word[TEST_VRF].v4_default = nh_route(44);
+      t.vrf_word[TEST_VRF].v6_default = nh_route(66);
+
+      // VXLAN port, inner service port, inner hosts, fragments, TCP
+      t.acl[TEST_TABLE].delete();
+      t.acl[TEST_TABLE].push_back(dport_rule(RULE_VXLAN, ACT_DENY, 4789, 4789));
+      t.acl[TEST_TABLE].push_back(dport_rule(12, ACT_MIRROR, 443, 443));
+      for (int v = 0; v < 2; v++) begin
+        t.hosts.push_back(host_route(TEST_VRF, 1'(v), host[v], 701 + v));
+        t.prefixes.push_back(route_prefix(TEST_VRF, 1'(v), PREFIX_LEN, prefix[v],
+                                          nh_route(600 + v)));
+        t.acl[TEST_TABLE].push_back(acl_prefix(acl_rule(20 + v, ACT_PERMIT, 3), AF_DST,
+                                               host[v], PREFIX_LEN));
+      end
+      t.acl[TEST_TABLE].push_back(acl_masked(acl_rule(30, ACT_REDIRECT, 6, 900), AF_FLAGS,
+                                             8'h01, 8'h01));
+      t.acl[TEST_TABLE].push_back(acl_masked(acl_rule(40, ACT_MIRROR, 2), AF_PROTO, 8'd6,
+                                             8'hFF));
+      env.load(t);
+      env.sb.keep_results = 1;
+      env.hdr.gap_pct = 20;
+      env.mon.stall_pct = 10;
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Headers
+    // -------------------------------------------------------------------------
+
+    // inner flow toward a host route or into a prefix
+    function bw_hdr_spec flow(bit ipv6, int proto, int tags = 0);
+      bw_hdr_spec f;
+      bit [127:0] dst;
+      dst = env.rng.chance(50) ? host[ipv6] : tgen.addr_in(prefix[ipv6], PREFIX_LEN, ipv6);
+      f = plain(0, ipv6, tgen.random_addr(ipv6), dst, proto, env.rng.range(1024, 65535),
+                env.rng.chance(50) ? 443 : env.rng.range(1, 4000));
+      f.tags = tags;
+      f.payload = 6;
+      return f;
+    endfunction
+
+    // VXLAN tunnel of a flow, with a fragment header when the outer header
+    // is IPv6, and MF or M set when first is set
+    function bw_hdr_spec tunnel(bw_hdr_spec inner, bit outer_ipv6, bit first, int tags = 0);
+      bw_hdr_spec s;
+      s = plain(1, outer_ipv6, tgen.random_addr(outer_ipv6), tgen.random_addr(outer_ipv6), 17,
+                env.rng.range(1024, 65535), 4789);
+      s.tags = tags;
+      s.payload = 0;
+      s.vxlan = 1'b1;
+      s.vni = 24'(env.rng.next32());
+      s.inner = inner;
+      s.frag_mf = first;
+      if (outer_ipv6) begin
+        s.ext.push_back(44);
+        s.ext_len.push_back(0);
+      end
+      return s;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Offsets
+    // -------------------------------------------------------------------------
+
+    static function int l3_of(bw_hdr_spec s);
+      return 14 + 4 * s.tags;
+    endfunction
+
+    // every extension header of these tests is a fragment header
+    static function int udp_of(bw_hdr_spec s);
+      return l3_of(s) + (s.ipv6 ? 40 + 8 * s.ext.size() : 20);
+    endfunction
+
+    static function int inner_l3_of(bw_hdr_spec s);
+      return udp_of(s) + TUNNEL + 4 * s.inner.tags;
+    endfunction
+
+    static function int inner_l4_of(bw_hdr_spec s);
+      return inner_l3_of(s) + (s.inner.ipv6 ? 40 : 20);
+    endfunction
+
+    static function int inner_l4_size(bw_hdr_spec s);
+      return s.inner.proto == 8'd6 ? 20 : 8;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Byte edits, each followed by refresh
+    // -------------------------------------------------------------------------
+
+    static function int get8(bw_hdr_item item, int offset);
+      return int'(item.beat.data[8*offset+:8]);
+    endfunction
+
+    static function void set8(bw_hdr_item item, int offset, int value);
+      if (offset < 128) item.beat.data[8*offset+:8] = 8'(value);
+    endfunction
+
+    static function int get16(bw_hdr_item item, int offset);
+      return (get8(item, offset) << 8) | get8(item, offset + 1);
+    endfunction
+
+    static function void set16(bw_hdr_item item, int offset, int value);
+      set8(item, offset, value >> 8);
+      set8(item, offset + 1, value);
+    endfunction
+
+    // pkt_len, keep and the reference parse after an edit
+    static function void refresh(bw_hdr_item item, int pkt_len);
+      int present;
+      present = pkt_len < 128 ? pkt_len : 128;
+      item.beat.user.pkt_len = PKT_LEN_W'(pkt_len);
+      for (int i = 0; i < 128; i++) item.beat.keep[i] = i < present;
+      item.present = present;
+      item.parse = bw_ref_parser::parse(item.beat);
+    endfunction
+
+    static function bw_hdr_item copy(bw_hdr_item item);
+      bw_hdr_item c;
+      c = new();
+      c.spec = item.spec;
+      c.beat = item.beat;
+      c.parse = item.parse;
+      c.present = item.present;
+      return c;
+    endfunction
+
+    // outer UDP length udp_len, and inner lengths that run to its end with
+    // the inner IP length raised by excess
+    function bw_hdr_item whole(bw_hdr_spec s, int udp_len = WHOLE_UDP, int excess = 0);
+      bw_hdr_item item;
+      int         total;
+      int         l3_payload;
+      item = env.gen.make(s);
+      total = udp_of(s) + udp_len - inner_l3_of(s) + excess;
+      l3_payload = total - (s.inner.ipv6 ? 40 : 20);
+      set16(item, udp_of(s) + 4, udp_len);
+      if (s.inner.ipv6) set16(item, inner_l3_of(s) + 4, l3_payload);
+      else set16(item, inner_l3_of(s) + 2, total);
+      if (s.inner.proto == 8'd17) set16(item, inner_l4_of(s) + 4, l3_payload);
+      refresh(item, int'(item.beat.user.pkt_len));
+      return item;
+    endfunction
+
+    // the outer datagram ends at byte stop
+    static function void end_at(bw_hdr_item item, int stop);
+      if (item.spec.ipv6) set16(item, l3_of(item.spec) + 4, stop - l3_of(item.spec) - 40);
+      else set16(item, l3_of(item.spec) + 2, stop - l3_of(item.spec));
+    endfunction
+
+    // A copy whose outer datagram ends at byte stop, followed by count bytes
+    // of padding of the given kind inside pkt_len. With beyond past 128 the
+    // pkt_len is beyond and the padding fills the window.
+    function bw_hdr_item cut(bw_hdr_item item, int stop, int count, int kind, int beyond = 0);
+      bw_hdr_item c;
+      int         from;
+      c = copy(item);
+      if (beyond > 128) count = 128 - stop;
+      end_at(c, stop);
+      from = inner_l3_of(c.spec);
+      for (int i = 0; i < count && stop + i < 128; i++) begin
+        case (kind)
+          PAD_MARK: set8(c, stop + i, 8'hA0 + i % 16);
+          PAD_COPY: set8(c, stop + i, get8(item, from + i));
+          default: ;
+        endcase
+      end
+      refresh(c, beyond > stop + count ? beyond : stop + count);
+      return c;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Sending and checks
+    // -------------------------------------------------------------------------
+
+    function bw_hdr_item on_port(bw_hdr_item item, int port);
+      bw_hdr_item c;
+      c = copy(item);
+      c.beat.user.port = PORT_W'(port);
+      c.parse = bw_ref_parser::parse(c.beat);
+      env.offer_item(c);
+      return c;
+    endfunction
+
+    // the header on the inner-key port base + 1 and the outer-key port base
+    function void send_pair(bw_hdr_item item, int base, output bw_hdr_item odd,
+                            output bw_hdr_item even);
+      even = on_port(item, base);
+      odd = on_port(item, base + 1);
+    endfunction
+
+    function int any_base();
+      return 2 * env.rng.range(0, 31);
+    endfunction
+
+    // The model's parse must give the codes of the rule under test.
+    function bit expect_parse(string label, bw_hdr_item item, int outer_exc, int inner_exc);
+      if (int'(item.parse.outer_exc) == outer_exc && int'(item.parse.inner_exc) == inner_exc)
+        return 1'b1;
+      fail($sformatf("%s: %s: model parses outer %0d inner %0d, expected %0d and %0d (%s pkt_len %0d)",
+                     name, label, item.parse.outer_exc, item.parse.inner_exc, outer_exc,
+                     inner_exc, item.spec.describe(), item.beat.user.pkt_len));
+      return 1'b0;
+    endfunction
+
+    function void want_exc(string label, bw_hdr_item item, int code, bit inner);
+      exc_item.push_back(item);
+      exc_code.push_back(code);
+      exc_inner.push_back(inner);
+      exc_label.push_back(label);
+    endfunction
+
+    // both ports of a pair: the inner code on the inner-key port, the outer
+    // code on both
+    function void want_pair(string label, bw_hdr_item odd, bw_hdr_item even, int outer_exc,
+                            int inner_exc);
+      want_exc(label, odd, outer_exc != 0 ? outer_exc : inner_exc,
+               outer_exc == 0 && inner_exc != 0);
+      want_exc(label, even, outer_exc, 1'b0);
+    endfunction
+
+    function void want_same(string label, bw_hdr_item a, bw_hdr_item b);
+      same_a.push_back(a);
+      same_b.push_back(b);
+      same_label.push_back(label);
+    endfunction
+
+    function bw_result_t result_of(bw_hdr_item item);
+      bw_result_t r;
+      if (!env.sb.kept.exists(item.serial)) begin
+        fail($sformatf("%s: no result kept for header %0d", name, item.serial));
+        return '0;
+      end
+      r = env.sb.kept[item.serial];
+      r.epoch = '0;
+      return r;
+    endfunction
+
+    function void check_kept();
+      bw_result_t a;
+      bw_result_t b;
+      foreach (exc_item[i]) begin
+        a = result_of(exc_item[i]);
+        if (int'(a.exc) != exc_code[i] || a.exc_inner != exc_inner[i])
+          fail($sformatf("%s: %s header %0d on port %0d: exception %0d inner %0d, expected %0d inner %0d",
+                         name, exc_label[i], exc_item[i].serial, exc_item[i].beat.user.port,
+                         a.exc, a.exc_inner, exc_code[i], exc_inner[i]));
+      end
+      foreach (same_a[i]) begin
+        a = result_of(same_a[i]);
+        b = result_of(same_b[i]);
+        a.port = '0;
+        b.port = '0;
+        if (a != b) begin
+          fail($sformatf("%s: %s: header %0d differs from header %0d in %s", name, same_label[i],
+                         same_a[i].serial, same_b[i].serial, bw_scoreboard::field_names(a ^ b)));
+          bw_scoreboard::show_result("  first ", a);
+          bw_scoreboard::show_result("  second", b);
+        end
+      end
+      $display("%s: %0d exceptions and %0d equal pairs checked", name, exc_item.size(),
+               same_a.size());
+    endfunction
+  endclass
+
+  // An outer IPv6 first fragment (fragment header with offset 0 and M set)
+  // carrying VXLAN and an inner IPv6 header whose payload length describes
+  // the whole inner packet. The inner base header then starts at byte 92
+  // plus 4 per outer tag and ends past byte 128, so in a long fragment the
+  // walk stops there without exception, and its payload length is never
+  // checked, even when it runs past the UDP payload end. A fragment whose
+  // datagram ends before the inner base header does raises TRUNC, also with
+  // pkt_len past 128. The same inner IPv6 flow behind an outer IPv4 first
+  // fragment lies inside the window and is classified on its inner key.
+  class bw_test_vxlan_v6_first extends bw_test_frag_edge;
+    virtual task body();
+      bw_hdr_spec inner;
+      bw_hdr_spec s;
+      bw_hdr_item item;
+      bw_hdr_item past;
+      bw_hdr_item short_item;
+      bw_hdr_item odd;
+      bw_hdr_item even;
+      bw_hdr_item odd_past;
+      bw_hdr_item even_past;
+      bw_expect   e;
+      int         base;
+      int         length;
+      int         stops[$];
+      int         beyond;
+
+      setup();
+      for (int round = 0; round < rounds; round++) begin
+        for (int shape = 0; shape < 4; shape++) begin
+          inner = flow(1'b1, shape[0] ? 17 : 6);
+          s = tunnel(inner, 1'b1, 1'b1, shape[1]);
+          base = any_base();
+
+          // long fragment, datagram to pkt_len
+          length = 1024 + 8 * env.rng.range(0, 40);
+          item = whole(s);
+          end_at(item, length);
+          refresh(item, length);
+          if (expect_parse("long IPv6 first fragment", item, EXC_NONE, EXC_NONE) &&
+              !(item.parse.vxlan_v && item.parse.inner.etype_v && !item.parse.inner.ipv6 &&
+                item.parse.outer.sport_v && item.parse.outer.is_frag))
+            fail($sformatf("%s: long IPv6 first fragment: model keeps the inner IPv6 header or drops VXLAN",
+                           name));
+          send_pair(item, base, odd, even);
+          want_pair("long IPv6 first fragment", odd, even, EXC_NONE, EXC_NONE);
+
+          // inner payload length past the UDP payload end, header unread
+          past = copy(item);
+          set16(past, inner_l3_of(s) + 4, get16(item, inner_l3_of(s) + 4) + env.rng.range(1, 2000));
+          refresh(past, length);
+          void'(expect_parse("inner length past the UDP end behind byte 128", past, EXC_NONE,
+                             EXC_NONE));
+          send_pair(past, base, odd_past, even_past);
+          want_pair("inner length past the UDP end behind byte 128", odd_past, even_past,
+                    EXC_NONE, EXC_NONE);
+          want_same("inner length past the UDP end behind byte 128", odd_past, odd);
+          want_same("inner length past the UDP end behind byte 128", even_past, even);
+
+          // datagram ends inside or at the end of the inner base header
+          stops = '{inner_l3_of(s) + 20, 128, inner_l4_of(s) - 1, inner_l4_of(s),
+                    inner_l4_of(s) + 4};
+          foreach (stops[k]) begin
+            beyond = stops[k] >= 128 || env.rng.chance(30) ? 200 + env.rng.range(0, 800) : 0;
+            short_item = cut(item, stops[k], stops[k] < 128 ? 128 - stops[k] : 0, PAD_MARK,
+                             beyond);
+            void'(expect_parse($sformatf("IPv6 first fragment ending at byte %0d", stops[k]),
+                               short_item, EXC_NONE,
+                               stops[k] < inner_l4_of(s) ? EXC_TRUNC : EXC_NONE));
+            send_pair(short_item, any_base(), odd, even);
+            want_pair($sformatf("IPv6 first fragment ending at byte %0d", stops[k]), odd, even,
+                      EXC_NONE, stops[k] < inner_l4_of(s) ? EXC_TRUNC : EXC_NONE);
+          end
+
+          // the flow behind an outer IPv4 first fragment, long and short
+          s = tunnel(inner, 1'b0, 1'b1, shape[1]);
+          item = whole(s);
+          if (shape[0]) begin
+            end_at(item, length);
+            refresh(item, length);
+          end
+          void'(expect_parse("inner IPv6 behind an IPv4 first fragment", item, EXC_NONE,
+                             EXC_NONE));
+          item.beat.user.port = PORT_W'(base + 1);
+          item.parse = bw_ref_parser::parse(item.beat);
+          e = env.sb.model.predict(item, t);
+          if (e.exc_applied || !e.route_key_v || e.result.route_src == SRC_NONE ||
+              !item.parse.inner.sport_v)
+            fail($sformatf("%s: inner IPv6 flow behind an IPv4 first fragment not classified in the model (%s)",
+                           name, e.why));
+          send_pair(item, base, odd, even);
+          want_pair("inner IPv6 behind an IPv4 first fragment", odd, even, EXC_NONE, EXC_NONE);
+        end
+      end
+      env.drain_results();
+      check_kept();
+    endtask
+  endclass
+
+  // Outer IPv4 and IPv6 first fragments whose inner IP length runs past the
+  // outer UDP payload end raise IPV4_LEN or IPV6_LEN in the inner walk, which
+  // only an inner-key port with the VXLAN I flag set applies. The UDP payload
+  // end is that of the whole datagram, one just past this fragment, or one
+  // inside it, and the inner length ends at it (no exception), one to
+  // thousands of bytes past it, or, for IPv4, below the header. Some
+  // fragments continue past byte 128 and some carry marked padding.
+  class bw_test_vxlan_frag_len extends bw_test_frag_edge;
+    virtual task body();
+      bw_hdr_spec inner;
+      bw_hdr_spec s;
+      bw_hdr_item item;
+      bw_hdr_item flagless;
+      bw_hdr_item odd;
+      bw_hdr_item even;
+      int         udp_len;
+      int         excess;
+      int         code;
+      int         pick;
+      int         length;
+      int         stop;
+      string      label;
+
+      setup();
+      for (int round = 0; round < rounds; round++) begin
+        for (int shape = 0; shape < 6; shape++) begin
+          bit outer_ipv6;
+          bit inner_ipv6;
+          outer_ipv6 = shape >= 4;
+          inner_ipv6 = shape < 4 && shape[1];
+          inner = flow(inner_ipv6, shape[0] ? 17 : 6, round % 2);
+          s = tunnel(inner, outer_ipv6, 1'b1);
+          for (int variant = 0; variant < 6; variant++) begin
+            // UDP payload end: whole datagram, past this fragment, inside it
+            item = env.gen.make(s);
+            length = int'(item.beat.user.pkt_len);
+            pick = env.rng.range(0, 2);
+            udp_len = pick == 0 ? WHOLE_UDP :
+                      pick == 1 ? length - udp_of(s) + env.rng.range(1, 40) :
+                      inner_l4_of(s) + inner_l4_size(s) - udp_of(s) + env.rng.range(0, 4);
+            case (variant)
+              0:       excess = 0;
+              1:       excess = 1;
+              2:       excess = env.rng.range(2, 64);
+              3:       excess = env.rng.range(1000, 30000);
+              default: excess = env.rng.range(1, 8);
+            endcase
+            item = whole(s, udp_len, excess);
+            // below the IPv4 header
+            if (variant == 5 && !inner_ipv6) begin
+              set16(item, inner_l3_of(s) + 2, env.rng.range(0, 19));
+              refresh(item, length);
+            end
+            code = excess == 0 ? EXC_NONE : inner_ipv6 ? EXC_IPV6_LEN : EXC_IPV4_LEN;
+
+            // long fragment or marked padding
+            stop = length;
+            if (env.rng.chance(30)) begin
+              stop = 400 + env.rng.range(0, 600);
+              end_at(item, stop);
+              refresh(item, stop);
+            end else if (stop < 120 && env.rng.chance(50)) begin
+              item = cut(item, stop, env.rng.range(1, 128 - stop), PAD_MARK);
+            end
+
+            label = $sformatf("%s first fragment, inner %s length %0d past a UDP end %s",
+                              outer_ipv6 ? "IPv6" : "IPv4", inner_ipv6 ? "IPv6" : "IPv4",
+                              excess, pick == 0 ? "of the whole datagram" :
+                              pick == 1 ? "past the fragment" : "inside the fragment");
+            void'(expect_parse(label, item, EXC_NONE, code));
+            send_pair(item, any_base(), odd, even);
+            want_pair(label, odd, even, EXC_NONE, code);
+
+            // I flag clear: no inner key, no inner exception applied
+            if (code != EXC_NONE && variant == 1) begin
+              flagless = copy(item);
+              set8(flagless, udp_of(s) + 8, 8'h00);
+              refresh(flagless, int'(item.beat.user.pkt_len));
+              void'(expect_parse({label, ", I flag clear"}, flagless, EXC_NONE, code));
+              send_pair(flagless, any_base(), odd, even);
+              want_pair({label, ", I flag clear"}, odd, even, EXC_NONE, EXC_NONE);
+              want_same({label, ", I flag clear"}, odd, even);
+            end
+          end
+        end
+      end
+      env.drain_results();
+      check_kept();
+    endtask
+  endclass
+
+  // Outer first fragments whose datagram ends at every byte from the outer
+  // UDP header to just past the inner L4 header, followed by padding inside
+  // pkt_len: the rest of the frame, or marker bytes 0xA0 to 0xAF. A header
+  // that crosses the datagram end raises TRUNC, in the outer walk up to the
+  // VXLAN header and in the inner walk after it, and no byte past the end
+  // supplies a field, so both paddings give one result. Some of the headers
+  // have a pkt_len past 128.
+  class bw_test_vxlan_frag_cut extends bw_test_frag_edge;
+    virtual task body();
+      bw_hdr_spec inner;
+      bw_hdr_spec s;
+      bw_hdr_item item;
+      bw_hdr_item framed;
+      bw_hdr_item marked;
+      bw_hdr_item odd[2];
+      bw_hdr_item even[2];
+      int         last;
+      int         beyond;
+      int         count;
+      int         base;
+      int         outer_exc;
+      int         inner_exc;
+      string      label;
+
+      setup();
+      for (int round = 0; round < rounds; round++) begin
+        for (int shape = 0; shape < 6; shape++) begin
+          bit outer_ipv6;
+          bit inner_ipv6;
+          outer_ipv6 = shape >= 4;
+          inner_ipv6 = shape < 4 && shape[1];
+          inner = flow(inner_ipv6, shape[0] ? 17 : 6);
+          s = tunnel(inner, outer_ipv6, 1'b1, round % 2 == 1 && !outer_ipv6);
+          item = whole(s);
+          last = inner_l4_of(s) + inner_l4_size(s) + 2;
+          if (last > 127) last = 127;
+          for (int stop = udp_of(s); stop <= last; stop++) begin
+            count = env.rng.range(1, 128 - stop);
+            beyond = env.rng.chance(20) ? 129 + env.rng.range(0, 1400) : 0;
+            framed = cut(item, stop, count, PAD_FRAME, beyond);
+            marked = cut(item, stop, count, PAD_MARK, beyond);
+            outer_exc = stop < udp_of(s) + 16 ? EXC_TRUNC : EXC_NONE;
+            inner_exc = outer_exc == EXC_NONE && stop < inner_l4_of(s) + inner_l4_size(s) ?
+                        EXC_TRUNC : EXC_NONE;
+            label = $sformatf("%s first fragment ending at byte %0d of %0d, inner %s %s",
+                              outer_ipv6 ? "IPv6" : "IPv4", stop, last - 2,
+                              inner_ipv6 ? "IPv6" : "IPv4", shape[0] ? "UDP" : "TCP");
+            void'(expect_parse({label, ", frame padding"}, framed, outer_exc, inner_exc));
+            void'(expect_parse({label, ", marked padding"}, marked, outer_exc, inner_exc));
+            base = any_base();
+            send_pair(framed, base, odd[0], even[0]);
+            send_pair(marked, base, odd[1], even[1]);
+            for (int k = 0; k < 2; k++)
+              want_pair(label, odd[k], even[k], outer_exc, inner_exc);
+            want_same({label, ", frame against marked padding"}, odd[0], odd[1]);
+            want_same({label, ", frame against marked padding"}, even[0], even[1]);
+          end
+        end
+      end
+      env.drain_results();
+      check_kept();
+    endtask
+  endclass
+
+  // Non-first fragments, with MF set or clear and a nonzero offset, whose
+  // payload holds the UDP, VXLAN and inner headers of a tunnel. The walk ends
+  // after the IPv4 header or the IPv6 fragment header with proto valid and no
+  // L4 field, no VXLAN and no L4 check, so broken lengths in the payload
+  // raise nothing, the inner-key port uses the outer key, and the result
+  // does not depend on the payload. An IPv6 fragment header whose next header
+  // is an extension header leaves proto invalid. Two fragment headers in one
+  // chain are also sent: the last one walked decides whether the UDP length
+  // describes the whole datagram.
+  class bw_test_vxlan_later_frag extends bw_test_frag_edge;
+    // fragment word of the IPv4 header, or of fragment header k
+    static function void set_frag(bw_hdr_item item, int offset, bit more, int k = 0);
+      if (item.spec.ipv6)
+        set16(item, l3_of(item.spec) + 40 + 8 * k + 2, (offset << 3) | int'(more));
+      else set16(item, l3_of(item.spec) + 6, (int'(more) << 13) | offset);
+    endfunction
+
+    virtual task body();
+      bw_hdr_spec inner;
+      bw_hdr_spec s;
+      bw_hdr_item item;
+      bw_hdr_item other;
+      bw_hdr_item odd;
+      bw_hdr_item even;
+      bw_hdr_item odd_other;
+      bw_hdr_item even_other;
+      bw_fields_t f;
+      int         length;
+      int         offset;
+      int         base;
+      int         outer_exc;
+      string      label;
+
+      setup();
+      for (int round = 0; round < rounds; round++) begin
+        for (int shape = 0; shape < 4; shape++) begin
+          bit outer_ipv6;
+          bit more;
+          bit inner_ipv6;
+          outer_ipv6 = shape[1];
+          more = shape[0];
+          inner_ipv6 = !outer_ipv6 && env.rng.chance(50);
+          inner = flow(inner_ipv6, env.rng.chance(50) ? 17 : 6);
+          s = tunnel(inner, outer_ipv6, 1'b0, round % 2);
+          item = whole(s);
+          length = int'(item.beat.user.pkt_len);
+          offset = env.rng.range(1, 8191);
+          set_frag(item, offset, more);
+          refresh(item, length);
+          label = $sformatf("%s %s fragment at offset %0d", outer_ipv6 ? "IPv6" : "IPv4",
+                            more ? "middle" : "last", offset);
+          f = item.parse.outer;
+          if (expect_parse(label, item, EXC_NONE, EXC_NONE) &&
+              (item.parse.vxlan_v || !f.proto_v || f.proto != 8'd17 || f.sport_v || f.dport_v ||
+               !f.is_frag || int'(f.frag_off) != offset || f.frag_mf != more ||
+               item.parse.inner != '0))
+            fail($sformatf("%s: %s: model parses past the fragment header", name, label));
+          base = any_base();
+          send_pair(item, base, odd, even);
+          want_pair(label, odd, even, EXC_NONE, EXC_NONE);
+          want_same({label, ", inner-key against outer-key port"}, odd, even);
+
+          // broken UDP length and inner IP header in the payload
+          other = copy(item);
+          set16(other, udp_of(s) + 4, 3);
+          set8(other, inner_l3_of(s), inner_ipv6 ? 8'h45 : 8'h42);
+          refresh(other, length);
+          void'(expect_parse({label, ", broken payload"}, other, EXC_NONE, EXC_NONE));
+          send_pair(other, base, odd_other, even_other);
+          want_same({label, ", broken payload"}, odd_other, odd);
+          want_same({label, ", broken payload"}, even_other, even);
+
+          // marker bytes in place of the payload
+          other = copy(item);
+          for (int i = udp_of(s); i < 128 && i < length; i++) set8(other, i, 8'hA0 + i % 16);
+          refresh(other, length);
+          void'(expect_parse({label, ", marked payload"}, other, EXC_NONE, EXC_NONE));
+          send_pair(other, base, odd_other, even_other);
+          want_same({label, ", marked payload"}, odd_other, odd);
+          want_same({label, ", marked payload"}, even_other, even);
+
+          // fragment header followed by a destination options header
+          if (outer_ipv6) begin
+            other = copy(item);
+            set8(other, l3_of(s) + 40, 60);
+            refresh(other, length);
+            if (expect_parse({label, ", next header 60"}, other, EXC_NONE, EXC_NONE) &&
+                (other.parse.outer.proto_v || other.parse.outer.sport_v))
+              fail($sformatf("%s: %s, next header 60: model keeps proto or ports", name, label));
+            send_pair(other, any_base(), odd, even);
+            want_pair({label, ", next header 60"}, odd, even, EXC_NONE, EXC_NONE);
+          end
+        end
+
+        // two fragment headers, the last one walked deciding
+        for (int order = 0; order < 3; order++) begin
+          inner = flow(1'b0, 17);
+          s = tunnel(inner, 1'b1, 1'b1);
+          s.ext.push_back(44);
+          s.ext_len.push_back(0);
+          item = whole(s);
+          length = int'(item.beat.user.pkt_len);
+          offset = env.rng.range(1, 8191);
+          case (order)
+            0: begin
+              set_frag(item, 0, 1'b1, 0);
+              set_frag(item, 0, 1'b0, 1);
+            end
+            1: begin
+              set_frag(item, 0, 1'b0, 0);
+              set_frag(item, 0, 1'b1, 1);
+            end
+            default: begin
+              set_frag(item, 0, 1'b1, 0);
+              set_frag(item, offset, 1'b0, 1);
+            end
+          endcase
+          refresh(item, length);
+          outer_exc = order == 0 ? EXC_UDP_LEN : EXC_NONE;
+          label = order == 0 ? "fragment headers M set then clear" :
+                  order == 1 ? "fragment headers M clear then set" :
+                  "fragment headers offset 0 then nonzero";
+          void'(expect_parse(label, item, outer_exc, EXC_NONE));
+          send_pair(item, any_base(), odd, even);
+          want_pair(label, odd, even, outer_exc, EXC_NONE);
+        end
+      end
+      env.drain_results();
+      check_kept();
     endtask
   endclass
 
