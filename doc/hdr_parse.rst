@@ -256,13 +256,18 @@ Test                            Check
 ``hdr_parse_stress_long``       The same, 200,000 header pairs
 ``hdr_parse_vxlan_fragment``    The fragment corpus, VXLAN behind outer first
                                 fragments (section 7)
+``hdr_parse_fragment_random``   The random fragment corpus, VXLAN in first,
+                                middle, last and whole outer datagrams with
+                                random lengths, cut short and padded
 ==============================  =================================================
 
-The corpus ``dv/tests/cases/parse_corpus.txt`` and the fragment corpus
-``dv/tests/cases/parse_first_fragment.txt`` are written by
-``dv/tests/cases/gen_parse_corpus.py`` (``make corpus``). It builds the
-packets with scapy and computes the expected result with a reference walk that
-dissects each header with scapy and applies sections 3 to 7. Each line holds
+The corpus ``dv/tests/cases/parse_corpus.txt``, the fragment corpus
+``dv/tests/cases/parse_first_fragment.txt`` and the random fragment corpus
+``dv/tests/cases/parse_fragment_random.txt`` (seed ``fragment_edges_first``)
+are written by ``dv/tests/cases/gen_parse_corpus.py`` (``make corpus``). It
+builds the packets with scapy and computes the expected result with a
+reference walk that dissects each header with scapy and applies sections 3
+to 7. Each line holds
 port, ``pkt_len``, ``mac_err``, the keep count, a keep hole (255 for none),
 the window (byte 127 first), both codes, the step count, ``vxlan_v``,
 ``vni``, the packed outer and inner ``bw_fields_t`` and a case name.

@@ -729,6 +729,13 @@ hdr_parse_vxlan_fragment   none     Every field, valid bit, code and step count
                                     of the UDP payload end, trailing bytes,
                                     fragments ending in the inner L4 header,
                                     and windows of long first fragments
+hdr_parse_fragment_random  none     Every field, valid bit, code and step count
+                                    of ``parse_fragment_random.txt``, two
+                                    passes. 800 random VXLAN tunnels in first,
+                                    middle, last and whole outer datagrams,
+                                    with random UDP and inner lengths, cut
+                                    short and padded, or continued past the
+                                    window
 key_build_rss_vectors      MIN      The hash of the IPv4 and IPv6 vectors of
                                     the Microsoft RSS verification suite, with
                                     and without ports, against the published

@@ -2,8 +2,8 @@
 # =============================================================================
 # gen_parse_corpus.py : header parser corpus from scapy packets
 # =============================================================================
-"""Write parse_corpus.txt and parse_first_fragment.txt for the bw_hdr_parse
-unit testbench.
+"""Write parse_corpus.txt, parse_first_fragment.txt and
+parse_fragment_random.txt for the bw_hdr_parse unit testbench.
 
 Packets are built with scapy. The expected result of every header comes from
 a reference walk that dissects each header with scapy and applies the region,
@@ -848,6 +848,115 @@ def build_first_fragment(corpus):
                        fragment_tunnel(seed, outer, inner, "tcp", payload=400))
 
 
+# =============================================================================
+# Random fragments around VXLAN
+# =============================================================================
+
+RANDOM_FRAGMENT_SEED = "fragment_edges_first"
+RANDOM_FRAGMENT_COUNT = 800
+PAD_KINDS = ("mark", "copy", "random")
+
+
+def random_fragment(r, index):
+    """A VXLAN tunnel in a first, middle, last or whole outer datagram, with
+    random UDP and inner IP lengths, the outer datagram cut short and
+    followed by padding, or continued past the window. Returns the name, the
+    bytes and pkt_len."""
+    outer = r.choice(["v4", "v6"])
+    inner = r.choice(["v4", "v6"])
+    kind = r.choice(["tcp", "tcp", "udp", "udp", "icmp"])
+    place = r.choice(["first", "first", "first", "middle", "last", "whole"])
+    tags = r.choice([0, 0, 1, 2])
+    inner_tags = r.choice([0, 0, 1])
+    more = place in ("first", "middle")
+    offset = 0 if place in ("first", "whole") else r.randrange(1, 8192)
+
+    # outer network layers, IPv6 with up to one option header and one or two
+    # fragment headers, of which the last decides
+    if outer == "v4":
+        net = [ip4(r, flags="MF" if more else 0, frag=offset)]
+    else:
+        net = [ip6(r)]
+        if r.random() < 0.3:
+            net.append(IPv6ExtHdrDestOpt())
+        if r.random() < 0.2:
+            net.append(IPv6ExtHdrFragment(offset=r.choice([0, r.randrange(1, 8192)]),
+                                          m=r.randrange(2), id=r.randrange(1 << 32)))
+        net.append(IPv6ExtHdrFragment(offset=offset, m=int(more), id=r.randrange(1 << 32)))
+    dport = VXLAN_PORT if r.random() < 0.9 else r.randrange(1, 4000)
+    udp = UDP(sport=r.randrange(1024, 65536), dport=dport)
+    vxlan = VXLAN(flags=0x08 if r.random() < 0.9 else 0x00, vni=r.randrange(1 << 24))
+    inner_net = ip4(r) if inner == "v4" else ip6(r)
+    upper = l4(kind, r, inner == "v6", payload=r.randrange(0, 24))
+    pkt = stack(eth(tags, r), *net, udp, vxlan, eth(inner_tags, r), inner_net, upper)
+    raw = bytes(pkt)
+    l3 = 14 + 4 * tags
+    udp_off = find(pkt, "UDP")
+    inner_l3 = udp_off + 8 + 8 + 14 + 4 * inner_tags
+    inner_l4 = inner_l3 + (20 if inner == "v4" else 40)
+
+    # UDP payload end: the whole datagram, this frame, or short of it
+    udp_kind = r.choice(["whole", "whole", "frame", "short"])
+    if udp_kind == "whole":
+        udp_end = len(raw) + 8 * r.randrange(1, 200)
+    elif udp_kind == "frame":
+        udp_end = len(raw)
+    else:
+        udp_end = r.randrange(udp_off + 4, len(raw))
+    raw = set_word(raw, udp_off + 4, udp_end - udp_off)
+
+    # inner IP and UDP lengths up to the UDP payload end, some past it
+    excess = r.choice([0, 0, 0, 1, r.randrange(2, 64), -r.randrange(1, 30)])
+    inner_end = udp_end + excess
+    if inner_end - inner_l3 >= 40:
+        if inner == "v4":
+            raw = set_word(raw, inner_l3 + 2, inner_end - inner_l3)
+        else:
+            raw = set_word(raw, inner_l3 + 4, inner_end - inner_l3 - 40)
+        if kind == "udp" and r.random() < 0.8:
+            raw = set_word(raw, inner_l4 + 4, inner_end - inner_l4 + r.choice([0, 0, 0, 1]))
+
+    # outer datagram end: this frame, cut short and padded, or long
+    end_kind = r.choice(["frame", "cut", "cut", "cut", "long"])
+    pkt_len = len(raw)
+    if end_kind == "cut":
+        stop = r.randrange(udp_off, min(len(raw), WINDOW - 1) + 1)
+        count = r.randrange(0, WINDOW + 8 - stop)
+        pad = r.choice(PAD_KINDS)
+        if pad == "mark":
+            tail = bytes(0xA0 + i % 16 for i in range(count))
+        elif pad == "copy":
+            tail = (raw[inner_l3:] + bytes(count))[:count]
+        else:
+            tail = bytes(r.randrange(1, 256) for _ in range(count))
+        raw = raw[:stop] + tail
+        pkt_len = len(raw)
+    elif end_kind == "long":
+        stop = pkt_len = r.randrange(WINDOW + 1, 1600)
+        raw = raw + bytes(r.randrange(256) for _ in range(max(0, WINDOW - len(raw))))
+    else:
+        stop = len(raw)
+        end_kind = "frame"
+    if outer == "v4":
+        raw = set_word(raw, l3 + 2, stop - l3)
+    else:
+        raw = set_word(raw, l3 + 4, stop - l3 - 40)
+    name = "rfrag_%03d_%s_%s_%s_%s_udp_%s_%s" % (index, outer, place, inner, kind, udp_kind,
+                                                 end_kind)
+    return name, raw, pkt_len
+
+
+def build_fragment_random(corpus):
+    r = random.Random(RANDOM_FRAGMENT_SEED)
+    codes = {}
+    for index in range(RANDOM_FRAGMENT_COUNT):
+        name, raw, pkt_len = random_fragment(r, index)
+        res = corpus.add(name, raw, pkt_len=pkt_len, port=r.randrange(64))
+        key = (res["outer_exc"], res["inner_exc"])
+        codes[key] = codes.get(key, 0) + 1
+    print("random fragments by (outer, inner) code: %s" % dict(sorted(codes.items())))
+
+
 def write(corpus, name):
     path = os.path.join(os.path.dirname(os.path.abspath(__file__)), name)
     with open(path, "w") as handle:
@@ -865,6 +974,9 @@ def main():
     fragments = Corpus()
     build_first_fragment(fragments)
     write(fragments, "parse_first_fragment.txt")
+    randoms = Corpus()
+    build_fragment_random(randoms)
+    write(randoms, "parse_fragment_random.txt")
     return 0
 
 
