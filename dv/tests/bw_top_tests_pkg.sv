@@ -2674,6 +2674,7 @@ package bw_top_tests_pkg;
       int         length;
       int         stop;
       string      label;
+      string      place;
 
       setup();
       for (int round = 0; round < rounds; round++) begin
@@ -2717,10 +2718,15 @@ package bw_top_tests_pkg;
               item = cut(item, stop, env.rng.range(1, 128 - stop), PAD_MARK);
             end
 
+            if (pick == 0) place = "of the whole datagram";
+            else if (pick == 1) place = "past the fragment";
+            else place = "inside the fragment";
             label = $sformatf("%s first fragment, inner %s length %0d past a UDP end %s",
                               outer_ipv6 ? "IPv6" : "IPv4", inner_ipv6 ? "IPv6" : "IPv4",
-                              excess, pick == 0 ? "of the whole datagram" :
-                              pick == 1 ? "past the fragment" : "inside the fragment");
+                              excess, place);
+            if (variant == 5 && !inner_ipv6)
+              label = $sformatf("%s first fragment, inner IPv4 length below the header, UDP end %s",
+                                outer_ipv6 ? "IPv6" : "IPv4", place);
             void'(expect_parse(label, item, EXC_NONE, code));
             send_pair(item, any_base(), odd, even);
             want_pair(label, odd, even, EXC_NONE, code);
@@ -2856,8 +2862,8 @@ package bw_top_tests_pkg;
           offset = env.rng.range(1, 8191);
           set_frag(item, offset, more);
           refresh(item, length);
-          label = $sformatf("%s %s fragment at offset %0d", outer_ipv6 ? "IPv6" : "IPv4",
-                            more ? "middle" : "last", offset);
+          label = $sformatf("%s fragment at offset %0d with more %0d",
+                            outer_ipv6 ? "IPv6" : "IPv4", offset, more);
           f = item.parse.outer;
           if (expect_parse(label, item, EXC_NONE, EXC_NONE) &&
               (item.parse.vxlan_v || !f.proto_v || f.proto != 8'd17 || f.sport_v || f.dport_v ||
@@ -2926,9 +2932,9 @@ package bw_top_tests_pkg;
           endcase
           refresh(item, length);
           outer_exc = order == 0 ? EXC_UDP_LEN : EXC_NONE;
-          label = order == 0 ? "fragment headers M set then clear" :
-                  order == 1 ? "fragment headers M clear then set" :
-                  "fragment headers offset 0 then nonzero";
+          if (order == 0) label = "fragment headers M set then clear";
+          else if (order == 1) label = "fragment headers M clear then set";
+          else label = "fragment headers offset 0 then nonzero";
           void'(expect_parse(label, item, outer_exc, EXC_NONE));
           send_pair(item, any_base(), odd, even);
           want_pair(label, odd, even, outer_exc, EXC_NONE);
