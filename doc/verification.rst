@@ -636,6 +636,7 @@ top_em_capacity_max_host90             MAX      As top_em_capacity_max, 90 perce
                                                 (``make capacity``)
 top_em_capacity_max_spread_host90      MAX      Spread keys, 90 percent host (``make         7
                                                 capacity``)
+top_vxlan_first_fragment_default       DEFAULT  As top_vxlan_first_fragment
 top_fragment_flow_max                  MAX      As the MIN tests of the same names
 top_vxlan_first_fragment_max
 top_vxlan_v6_first_fragment_max
