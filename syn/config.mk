@@ -219,6 +219,11 @@ endif
 ifeq ($(DESIGN_NAME),bw_acl_bucket_pnr_glue)
 export BW_CUT_MODULES = bw_tbl_bank bw_acl_match bw_acl_bucket_key bw_acl_bucket_ret
 endif
+# Hold repaired to a margin of zero before routing missed by 4.7 ps at the
+# fast corner after routing, on the reset removal checks among others.
+ifeq ($(DESIGN_NAME),bw_update_exec)
+export HOLD_SLACK_MARGIN = 20
+endif
 ifeq ($(DESIGN_NAME),bw_update_pnr_glue)
 export BW_CUT_MODULES = bw_update_axi bw_update_cmd bw_update_exec
 # Hold repaired to a margin of zero before routing missed by 2.8 ps at the
