@@ -219,6 +219,12 @@ endif
 ifeq ($(DESIGN_NAME),bw_acl_bucket_pnr_glue)
 export BW_CUT_MODULES = bw_tbl_bank bw_acl_match bw_acl_bucket_key bw_acl_bucket_ret
 endif
+# Parser step 8 missed hold at the fast corner by 0.1 ps after routing
+# with repair to a margin of zero, and the steps share their port paths.
+ifeq ($(DESIGN_NAME),bw_hdr_parse_pnr_step)
+export HOLD_SLACK_MARGIN = 10
+endif
+
 # Hold repaired to a margin of zero before routing missed by 4.7 ps at the
 # fast corner after routing, on the reset removal checks among others.
 ifeq ($(DESIGN_NAME),bw_update_exec)
