@@ -228,16 +228,15 @@ PNR_ENTRY = case $$entry in \
 	      *) design=$$entry; run=$$entry; design_args="DESIGN_NAME=$$entry" ;; \
 	    esac
 
-# The reports and the route log of an earlier run are removed first, and so
-# is its routed database, so that a resumed flow routes again. A failed flow
-# step fails the target without reading any report.
+# The results, logs and reports of an earlier run are removed first, because
+# the flow does not see a change of syn/config.mk and would resume from
+# them. A failed flow step fails the target without reading any report.
 pnr: flow-check
 	@status=0; for entry in $(PNR_UNITS); do \
 	  $(PNR_ENTRY); \
 	  work=$(PNR_WORK)/$$run; \
 	  reports=$$work/reports/asap7/$$run/base; \
-	  rm -f $$reports/bw_layout.rpt $$reports/bw_layout_ports.rpt $$work/logs/asap7/$$run/base/5_2_route.log \
-	    $$work/results/asap7/$$run/base/5_2_route.odb; \
+	  rm -rf $$work/results $$work/logs $$work/reports $$work/objects; \
 	  if $(if $(PNR_MALLOC),LD_PRELOAD=$(PNR_MALLOC)) $(FLOW) WORK_HOME=$$work BW_CONFIG=$(PNR_CONFIG) \
 	      $$design_args NUM_CORES=$(PNR_CORES) finish \
 	    && BW_LAYOUT_REPORT=$$reports/bw_layout.rpt \
