@@ -692,43 +692,87 @@ corner and every port carries both delays. The whole block is not laid
 out, because it exceeds 40,000 cells at BW_CFG_MIN.
 
 The layouts at 2,777 ps with the port delays of section 2 are listed in
-the following two tables, each from ``make pnr PNR_UNITS=<design>
-PNR_CORES=4`` with the peak memory and wall time of ``/usr/bin/time -v``
-around it. Slack is in picoseconds, setup and hold at the slow (WC) and
-fast (BC) corners, and no total negative slack is other than zero unless
-given. Every net is routed and the router reports no DRC violation.
+the following two tables, each from ``make pnr PNR_UNITS=<design>`` with
+the peak memory and wall time of ``/usr/bin/time -v`` around it, on four
+threads (``PNR_CORES=4``) for the first six rows and on seven for the
+rest. Slack is in picoseconds, setup and hold at the slow (WC) and fast
+(BC) corners, and no total negative slack is other than zero. Every net is
+routed and the router reports no DRC violation.
 
-=========================  =====  ======  =========  =====  ======  ======  ======  ======
-Design                     Cells  Macros  Core um2   Util.  Setup   Hold    Setup   Hold
-                                                     %      WC      WC      BC      BC
-=========================  =====  ======  =========  =====  ======  ======  ======  ======
-``bw_route_sel``           356    0       96         43.4   +920    +1.4    +1,134  0.0
-``bw_resolve``             832    0       185        57.0   +1,390  +2.4    +1,752  +1.3
-``bw_result_fifo``         3,024  2       2,194      42.9   +1,198  +10.9   +1,257  +1.5
-``bw_admit``               9,860  0       5,166      23.4   +701    +42.1   +1,135  +13.3
-``bw_update_pnr_glue``     1,304  0       328        49.8   +1,593  +3.9    +1,836  -2.8
-``bw_update_cmd``          3,473  0       1,259      47.1   +987    +10.5   +1,164  +5.0
-=========================  =====  ======  =========  =====  ======  ======  ======  ======
+=============================  ======  ======  =========  =====  ======  ======  ======  ======
+Design                         Cells   Macros  Core um2   Util.  Setup   Hold    Setup   Hold
+                                                          %      WC      WC      BC      BC
+=============================  ======  ======  =========  =====  ======  ======  ======  ======
+``bw_route_sel``               356     0       96         43.4   +920    +1.4    +1,134  0.0
+``bw_resolve``                 832     0       185        57.0   +1,390  +2.4    +1,752  +1.3
+``bw_result_fifo``             3,024   2       2,194      42.9   +1,198  +10.9   +1,257  +1.5
+``bw_admit``                   9,860   0       5,166      23.4   +701    +42.1   +1,135  +13.3
+``bw_update_cmd``              3,473   0       1,259      47.1   +987    +10.5   +1,164  +5.0
+``bw_update_pnr_glue``         1,380   0       328        51.4   +1,594  +18.1   +1,837  +5.5
+``bw_update_exec``             27,356  0       14,146     24.7   +401    +22.7   +901    +9.5
+``bw_ecc``                     27,899  0       8,432      45.1   +976    +17.5   +1,505  +3.0
+``bw_hdr_parse_pnr_glue``      3,030   0       916        49.0   +1,537  +7.5    +1,821  +0.8
+``bw_hdr_entry``               9,482   0       19,125     5.6    +570    +10.3   +1,307  +0.2
+``bw_hdr_result``              5,897   0       10,328     7.9    +1,260  +13.0   +1,655  +1.3
+``bw_hdr_parse_pnr_step:8``    10,427  0       4,985      26.6   +508    +21.4   +1,325  +6.5
+``bw_hdr_parse_pnr_step:7``    13,333  0       7,165      24.7   +331    +21.5   +1,230  +7.4
+``bw_hdr_parse_pnr_step:6``    15,965  0       7,484      25.9   +369    +21.7   +1,249  +8.3
+``bw_hdr_parse_pnr_step:5``    17,571  0       8,245      25.7   +295    +27.8   +1,180  +1.9
+=============================  ======  ======  =========  =====  ======  ======  ======  ======
 
-=========================  ===============  ===============  ===========  ========  =======
-Design                     Insertion WC     Insertion BC     Peak memory  Run time  Outcome
-=========================  ===============  ===============  ===========  ========  =======
-``bw_route_sel``           63 to 71 ps      30 to 34 ps      1.2 GB       3 min     pass
-``bw_resolve``             105 to 122 ps    49 to 56 ps      1.3 GB       3 min     pass
-``bw_result_fifo``         128 to 163 ps    69 to 98 ps      2.3 GB       6 min     pass
-``bw_admit``               144 to 169 ps    81 to 100 ps     5.4 GB       11 min    pass
-``bw_update_pnr_glue``     110 to 129 ps    52 to 62 ps      1.5 GB       4 min     fail
-``bw_update_cmd``          133 to 158 ps    66 to 80 ps      2.4 GB       7 min     pass
-=========================  ===============  ===============  ===========  ========  =======
+=============================  ===============  ===============  ===========  ========  =======
+Design                         Insertion WC     Insertion BC     Peak memory  Run time  Outcome
+=============================  ===============  ===============  ===========  ========  =======
+``bw_route_sel``               63 to 71 ps      30 to 34 ps      1.2 GB       3 min     pass
+``bw_resolve``                 105 to 122 ps    49 to 56 ps      1.3 GB       3 min     pass
+``bw_result_fifo``             128 to 163 ps    69 to 98 ps      2.3 GB       6 min     pass
+``bw_admit``                   144 to 169 ps    81 to 100 ps     5.4 GB       11 min    pass
+``bw_update_cmd``              133 to 158 ps    66 to 80 ps      2.4 GB       7 min     pass
+``bw_update_pnr_glue``         110 to 129 ps    52 to 62 ps      1.9 GB       4 min     pass
+``bw_update_exec``             207 to 256 ps    122 to 159 ps    11.2 GB      25 min    pass
+``bw_ecc``                     169 to 204 ps    98 to 124 ps     8.8 GB       30 min    pass
+``bw_hdr_parse_pnr_glue``      124 to 143 ps    63 to 71 ps      2.5 GB       5 min     pass
+``bw_hdr_entry``               167 to 216 ps    98 to 137 ps     8.2 GB       13 min    pass
+``bw_hdr_result``              155 to 181 ps    91 to 110 ps     6.0 GB       10 min    pass
+``bw_hdr_parse_pnr_step:8``    143 to 177 ps    80 to 104 ps     5.2 GB       11 min    pass
+``bw_hdr_parse_pnr_step:7``    154 to 199 ps    88 to 120 ps     6.7 GB       19 min    pass
+``bw_hdr_parse_pnr_step:6``    166 to 199 ps    97 to 122 ps     7.1 GB       20 min    pass
+``bw_hdr_parse_pnr_step:5``    170 to 212 ps    100 to 131 ps    7.7 GB       21 min    pass
+=============================  ===============  ===============  ===========  ========  =======
 
-With hold repaired to a margin of zero before routing, ``bw_admit`` and
-``bw_update_pnr_glue`` missed hold at the fast corner after routing by 1.4
-and 2.8 ps (total -17.0 and -20.8 ps). ``bw_admit`` therefore takes a
-20 ps margin (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``), and its figures
-above are of that run, resumed from placement. With the same margin the
-update glue stopped in clock tree synthesis at the buffer limit of hold
-repair after 284 buffers, so its figures are of the first run. ``bw_update_cmd`` is of the RTL in which
-malformed commands keep their queue order.
+Hold is repaired before routing to the margin of ``HOLD_SLACK_MARGIN`` in
+``syn/config.mk``, zero unless given there. Five designs needed a second
+run, as the following table lists. A run resumed from placement kept the
+synthesis and placement of the run before it. ``make pnr`` now removes the
+results of an earlier run and lays the design out from synthesis, because
+the flow does not see a change of ``syn/config.mk``.
+
+=============================  ================================================  ==============================
+Design                         Earlier runs                                      Run of the tables
+=============================  ================================================  ==============================
+``bw_admit``                   Margin 0, hold -1.4 ps BC after routing (total    Margin 20 ps, resumed from
+                               -17.0 ps)                                         placement
+``bw_update_pnr_glue``         Margin 0, hold -2.8 ps BC (total -20.8 ps).       Margin 8 ps
+                               Margin 20 ps, stopped in clock tree synthesis
+                               at the repair buffer limit after 284 buffers
+``bw_update_exec``             Margin 0, hold -4.7 ps BC (total -90.2 ps) and    Margin 20 ps, resumed from
+                               -2.5 ps WC, on reset removal checks among         placement
+                               others
+``bw_hdr_entry``               Stopped in clock tree synthesis at the stock      Buffer limit of 40 percent
+                               buffer limit of 20 percent after 1,946 hold
+                               buffers, with 12 ps still to repair
+``bw_hdr_parse_pnr_step:8``    Margin 0, hold -0.1 ps BC (total -0.1 ps)         Margin 10 ps, resumed from
+                                                                                 placement
+=============================  ================================================  ==============================
+
+Every flop of ``bw_hdr_entry`` that holds the header window takes its data
+straight from an input port, so each of the 1,024 bits needs hold buffers
+of its own, and every design now runs timing repair with a limit of 40
+percent of its instances (``syn/buffer_limit.tcl``). The update and parser
+designs of these tables are of the RTL in which malformed commands keep
+their queue order and the walk carries the read end and the length region
+end. ``bw_ecc`` is of the RTL whose log head reads zero while the log is
+empty.
 
 The layouts below were made at 2,780 ps with the former port delays of
 section 2.
