@@ -230,6 +230,12 @@ endif
 ifeq ($(DESIGN_NAME),bw_update_exec)
 export HOLD_SLACK_MARGIN = 20
 endif
+# Hold repaired to a margin of zero met after global routing and missed by
+# 24.5 ps at the fast corner after detailed routing, from the write data
+# inputs into the command queue macros.
+ifeq ($(DESIGN_NAME),bw_update_axi)
+export HOLD_SLACK_MARGIN = 35
+endif
 ifeq ($(DESIGN_NAME),bw_update_pnr_glue)
 export BW_CUT_MODULES = bw_update_axi bw_update_cmd bw_update_exec
 # Hold repaired to a margin of zero before routing missed by 2.8 ps at the
