@@ -178,7 +178,13 @@ if {[llength $references] > 1} {
   puts $out [format "reference %s max %.3f min %.3f" [lindex $references 0] \
     [get_property $reference arrival_max_rise] [get_property $reference arrival_min_rise]]
 } else {
-  set pin [get_full_name [lindex [get_property [lindex [all_clocks] 0] sources] 0]]
+  # a design without a clock port times its ports against the virtual clock
+  set sources [get_property [lindex [all_clocks] 0] sources]
+  if {[llength $sources] > 0} {
+    set pin [get_full_name [lindex $sources 0]]
+  } else {
+    set pin [get_name [lindex [all_clocks] 0]]
+  }
   puts $out "reference $pin max 0.000 min 0.000"
 }
 
