@@ -718,6 +718,12 @@ Design                         Cells   Macros  Core um2   Util.  Setup   Hold   
 ``bw_hdr_parse_pnr_step:7``    13,333  0       7,165      24.7   +331    +21.5   +1,230  +7.4
 ``bw_hdr_parse_pnr_step:6``    15,965  0       7,484      25.9   +369    +21.7   +1,249  +8.3
 ``bw_hdr_parse_pnr_step:5``    17,571  0       8,245      25.7   +295    +27.8   +1,180  +1.9
+``bw_hdr_parse_pnr_step:4``    20,070  0       11,054     21.5   +337    +23.6   +1,203  +2.9
+``bw_hdr_parse_pnr_step:3``    21,710  0       11,461     22.0   +357    +30.8   +1,238  +0.1
+``bw_hdr_parse_pnr_step:2``    23,178  0       12,392     21.7   +350    +30.7   +1,212  +3.7
+``bw_hdr_parse_pnr_step:1``    23,986  0       13,877     20.6   +244    +23.3   +1,179  +7.4
+``bw_acl_bucket_key``          2,104   0       887        51.3   +1,902  +6.1    +1,978  +2.0
+``bw_em_ret``                  4,050   0       8,682      4.4    +680    none    +950    none
 =============================  ======  ======  =========  =====  ======  ======  ======  ======
 
 =============================  ===============  ===============  ===========  ========  =======
@@ -738,7 +744,19 @@ Design                         Insertion WC     Insertion BC     Peak memory  Ru
 ``bw_hdr_parse_pnr_step:7``    154 to 199 ps    88 to 120 ps     6.7 GB       19 min    pass
 ``bw_hdr_parse_pnr_step:6``    166 to 199 ps    97 to 122 ps     7.1 GB       20 min    pass
 ``bw_hdr_parse_pnr_step:5``    170 to 212 ps    100 to 131 ps    7.7 GB       21 min    pass
+``bw_hdr_parse_pnr_step:4``    171 to 217 ps    99 to 136 ps     9.0 GB       23 min    pass
+``bw_hdr_parse_pnr_step:3``    169 to 228 ps    97 to 144 ps     9.2 GB       27 min    pass
+``bw_hdr_parse_pnr_step:2``    172 to 226 ps    102 to 141 ps    9.9 GB       29 min    pass
+``bw_hdr_parse_pnr_step:1``    195 to 231 ps    115 to 139 ps    11.0 GB      36 min    pass
+``bw_acl_bucket_key``          128 to 147 ps    64 to 73 ps      2.5 GB       5 min     pass
+``bw_em_ret``                  no sinks         no sinks         2.9 GB       8 min     pass
 =============================  ===============  ===============  ===========  ========  =======
+
+``bw_em_ret`` has no register, so it has no clock sink and no hold check
+(a path from an input to an output is not checked for hold, section 2).
+Its flow finished, and its report was written by a second call of
+``syn/layout_report.tcl`` after that script was mended for a design
+without a clock port.
 
 Hold is repaired before routing to the margin of ``HOLD_SLACK_MARGIN`` in
 ``syn/config.mk``, zero unless given there. Five designs needed a second
