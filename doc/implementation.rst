@@ -710,6 +710,7 @@ Design                         Cells   Macros  Core um2   Util.  Setup   Hold   
 ``bw_update_cmd``              3,473   0       1,259      47.1   +987    +10.5   +1,164  +5.0
 ``bw_update_pnr_glue``         1,380   0       328        51.4   +1,594  +18.1   +1,837  +5.5
 ``bw_update_exec``             27,356  0       14,146     24.7   +401    +22.7   +901    +9.5
+``bw_update_axi``              25,242  2       9,511      42.3   +1,096  +63.9   +1,597  +13.8
 ``bw_ecc``                     27,899  0       8,432      45.1   +976    +17.5   +1,505  +3.0
 ``bw_hdr_parse_pnr_glue``      3,030   0       916        49.0   +1,537  +7.5    +1,821  +0.8
 ``bw_hdr_entry``               9,482   0       19,125     5.6    +570    +10.3   +1,307  +0.2
@@ -736,6 +737,7 @@ Design                         Insertion WC     Insertion BC     Peak memory  Ru
 ``bw_update_cmd``              133 to 158 ps    66 to 80 ps      2.4 GB       7 min     pass
 ``bw_update_pnr_glue``         110 to 129 ps    52 to 62 ps      1.9 GB       4 min     pass
 ``bw_update_exec``             207 to 256 ps    122 to 159 ps    11.2 GB      25 min    pass
+``bw_update_axi``              222 to 278 ps    128 to 156 ps    8.6 GB       26 min    pass
 ``bw_ecc``                     169 to 204 ps    98 to 124 ps     8.8 GB       30 min    pass
 ``bw_hdr_parse_pnr_glue``      124 to 143 ps    63 to 71 ps      2.5 GB       5 min     pass
 ``bw_hdr_entry``               167 to 216 ps    98 to 137 ps     8.2 GB       13 min    pass
@@ -759,7 +761,7 @@ Its flow finished, and its report was written by a second call of
 without a clock port.
 
 Hold is repaired before routing to the margin of ``HOLD_SLACK_MARGIN`` in
-``syn/config.mk``, zero unless given there. Five designs needed a second
+``syn/config.mk``, zero unless given there. Six designs needed a second
 run, as the following table lists. A run resumed from placement kept the
 synthesis and placement of the run before it. ``make pnr`` now removes the
 results of an earlier run and lays the design out from synthesis, because
@@ -781,6 +783,10 @@ Design                         Earlier runs                                     
                                buffers, with 12 ps still to repair
 ``bw_hdr_parse_pnr_step:8``    Margin 0, hold -0.1 ps BC (total -0.1 ps)         Margin 10 ps, resumed from
                                                                                  placement
+``bw_update_axi``              Margin 0, hold -24.5 ps BC (total -1,472 ps)      Margin 35 ps
+                               and -2.1 ps WC, into the write data of the
+                               command queue macros and on reset removal.
+                               Hold was met after global routing
 =============================  ================================================  ==============================
 
 Every flop of ``bw_hdr_entry`` that holds the header window takes its data
