@@ -247,6 +247,19 @@ ifneq ($(BW_CUT_MODULES),)
 export SYNTH_CANONICALIZE_TCL = $(BW_ROOT)/syn/cut.tcl
 endif
 
+# Five of the designs repaired to a hold margin of zero before routing
+# missed hold at the fast corner after routing, by 0.1 to 24.5 ps. The
+# designs below, with flops and no margin of their own above, are repaired
+# to 10 ps.
+BW_HOLD_MARGIN_10 = bw_ecmp bw_key_build bw_csr_stats bw_lpm_pnr_result_bank bw_lpm_pnr_glue \
+                    bw_em_pnr_glue bw_em_pnr_flow_glue bw_em_pnr_flow_match bw_em_pnr_flow_stash \
+                    bw_em_pnr_host bw_acl_bucket_pnr_glue bw_acl_bucket_pnr_match \
+                    bw_acl_bucket_pnr_bank bw_acl_walk_pnr_glue bw_acl_walk_pnr_level \
+                    bw_lpm_pnr_node bw_lpm_pnr_l0_bank
+ifneq ($(filter $(DESIGN_NAME),$(BW_HOLD_MARGIN_10)),)
+export HOLD_SLACK_MARGIN = 10
+endif
+
 # The same pin rule as for the units above. The cell areas are estimates
 # from a Yosys count without ABC, scaled by the unit's synthesized cells and
 # area per cell (doc/implementation.rst section 6.2). Below 2 percent the
