@@ -171,8 +171,10 @@ Code    Name        len                 Action
 
 A malformed command is dropped together with its ``len`` data words,
 ``status_o.cmd_err_code`` records the reason and ``evt_o.cmd_err`` pulses.
-The drop keeps queue order (section 5.1), so it waits until the command ahead
-has executed.
+The drop keeps queue order (section 5.1). It waits until the command ahead
+has bound its last operation (section 5.2), or for a COMMIT or MARK has
+completed, so CMD_ERR can rise before a bank has executed a bound operation
+(section 5.4).
 The checks are made in the order of the table, and the first failing one gives
 the code. Bank depths follow the configuration as given in the interface
 section. An ECMP bank exists only below ceil(``CFG.ecmp_members`` / 8), and
@@ -472,8 +474,9 @@ Scenario                  Checks
 ``test_queue_order``      Malformed commands behind a READ without read-back
                           room, a COMMIT on a drain, a WRITE on a pending bank
                           and a MARK, none dropped before the command ahead
-                          has executed, no more words taken than the queue
-                          and the two commands ahead of them hold
+                          has bound its operations or completed, no more
+                          words taken than the queue and the two commands
+                          ahead of them hold
 ``test_slverr``           WRAP, size, window, partial strobes, empty read-back
 ``test_commit_drain``     Drain with held headers, copy-on-write,
                           version-addressed and descriptor writes proceed, a

@@ -169,9 +169,10 @@ module bw_update_cmd #(
             state <= CS_CHECK;
           end
         end
-        // A malformed command waits here until the command ahead of it has
-        // executed, so that its drop and error keep queue order behind a
-        // command that waits in the execute stage.
+        // A malformed command waits here until the execute stage is free:
+        // the command ahead of it has bound its last operation or, for a
+        // COMMIT or MARK, completed. Its drop and error so keep queue order
+        // behind a command that waits in the execute stage.
         CS_CHECK: begin
           count <= '0;
           if (check != CMD_OK) begin

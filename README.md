@@ -400,13 +400,6 @@ says otherwise.
   because no LPM tree has been measured at the fast corner. At the slow
   corner their inputs are then checked for hold against launches 541 ps
   earlier than any neighbour gives there.
-- A command counts as executed when the update unit gives it its slot.
-  A malformed command behind a READ can therefore raise CMD_ERR and its
-  interrupt before the read-back words of that READ reach the read-back
-  queue, by up to the bank latency and the return delay, whereas a MARK
-  waits until the bank has read the word (doc/update.rst section 5.4).
-  update_order_stress_ash and _birch check queue order with the slot as
-  the point of execution, so they do not catch this gap.
 - `env.drain_results()` of the whole-block testbench can return while the
   last header still waits in the header driver, before it is admitted. A
   test that acts on the tables right after it can meet that header in
