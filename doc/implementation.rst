@@ -131,7 +131,7 @@ estimate, 0.17 of the period or 473 ps). The estimate began at 0.20 of the
 period and was lowered to 0.08 and raised to 0.13 and 0.17 as the unit
 layouts measured their slow-corner trees.
 
-A layout made before a change of the estimate is timed again with the
+A layout made before a change of the constraints is timed again with the
 current constraints by ``make pnr-retime``, which reads the routed
 database and its extracted parasitics with a copy of ``syn/bw_top.sdc`` in
 place of the constraints the layout was made with. The layout itself is
@@ -152,11 +152,11 @@ Estimate             Layouts
 
 The layouts of ``bw_ecc``, ``bw_ecmp`` and ``bw_csr_stats`` and the
 jemalloc run of ``bw_route_sel`` were timed again with the 0.17 estimate (``make
-pnr-retime``) and still pass, with the
+pnr-retime``) and passed, with the
 worst setup and hold slack of the following table, in picoseconds, at
 either corner. The routed databases of the other earlier layouts were no
 longer on the machine, so ``bw_resolve``, ``bw_result_fifo`` and
-``bw_admit`` were laid out again with the current constraints (section 6).
+``bw_admit`` were laid out again with the 0.17 estimate (section 6).
 
 ===================  ==============  ==============
 Layout               Setup           Hold
@@ -168,7 +168,7 @@ Layout               Setup           Hold
 ===================  ==============  ==============
 
 The clock tree of a design with many macros in rows with channels is
-longer than the estimate. The EM host table measured 280 to 504 ps
+longer than the former estimate. The EM host table measured 280 to 504 ps
 (section 6), 31 ps above it, and was not laid out again with a larger
 estimate. The LPM node stages measured 790 to 1,137 ps (section 7), and
 against the estimate 4,000 and more endpoints of a stage failed hold. The
@@ -249,14 +249,14 @@ window to the latest such arrival and its hold window to the earliest.
 The driving design takes the rest of the period after its latest arrival,
 counted from its reference, as its maximum output delay.
 
-The layouts of node stages 1 and 15 in section 7 were made with the window
-of 818 to 1,137 ps, whose port delays were 1,832 and 957 ps at the inputs
-and -123 and -1,081 ps at the outputs.
+The layouts of node stages 1 and 15 in section 7 were made at 2,780 ps with
+the window of 818 to 1,137 ps, whose port delays were 1,832 and 957 ps at
+the inputs and -123 and -1,081 ps at the outputs.
 
-The synthesis runs of sections 4 and 5 span the first three estimates, and
-the sections do not record which estimate each run used. The estimate
-moves only the setup budget of the input paths before clock tree
-synthesis.
+The synthesis runs of sections 4 and 5 were made at 2,780 ps and span the
+first three estimates, and the sections do not record which estimate each
+run used. The estimate moved only the setup budget of the input paths before
+clock tree synthesis.
 
 At ``bw_top`` the reset input is a false path, because it only clears the
 two flops of the reset synchronizer and its release is retimed by them. A
@@ -694,7 +694,7 @@ out, because it exceeds 40,000 cells at BW_CFG_MIN.
 The layouts at 2,777 ps with the port delays of section 2 are listed in
 the following two tables, each from ``make pnr PNR_UNITS=<design>`` with
 the peak memory and wall time of ``/usr/bin/time -v`` around it, on four
-threads (``PNR_CORES=4``) for the first six rows and on seven for the
+threads (``PNR_CORES=4``) for the first five rows and on seven for the
 rest. Slack is in picoseconds, setup and hold at the slow (WC) and fast
 (BC) corners, and no total negative slack is other than zero. Every net is
 routed and the router reports no DRC violation.
@@ -761,11 +761,11 @@ Its flow finished, and its report was written by a second call of
 without a clock port.
 
 Hold is repaired before routing to the margin of ``HOLD_SLACK_MARGIN`` in
-``syn/config.mk``, zero unless given there. Six designs needed a second
-run, as the following table lists. A run resumed from placement kept the
-synthesis and placement of the run before it. ``make pnr`` now removes the
+``syn/config.mk``, zero unless given there. ``make pnr`` removes the
 results of an earlier run and lays the design out from synthesis, because
-the flow does not see a change of ``syn/config.mk``.
+the flow does not see a change of ``syn/config.mk``. Six designs needed a
+second run, as the following table lists, and a run resumed from placement
+kept the synthesis and placement of the run before it.
 
 =============================  ================================================  ==============================
 Design                         Earlier runs                                      Run of the tables
@@ -898,14 +898,13 @@ Design                           Cells    Macros  Setup   Hold   Peak memory  Ru
 ===============================  =======  ======  ======  =====  ===========  ========
 
 Parser step 4, the LPM result bank and the EM glue are layouts of tree
-06d6112, whose RTL, constraints and flow settings for these designs are
-those of the current tree. Their figures were read from the layout reports
-(``bw_layout.rpt``) on the machine that ran them, and their databases and
-netlists were not kept. Step 4 ran at 20.0 percent utilization on an
-11,214 um2 core with 3,583 port bits, the result bank at 40.1 percent with
-1,668 and the EM glue at 8.6 percent with 2,970. The slot compare, first
-laid out on that tree, was laid out again on the current one with the same
-cells and slack, at 49.6 percent with 825 port bits.
+06d6112. Their figures were read from the layout reports (``bw_layout.rpt``)
+on the machine that ran them, and their databases and netlists were not
+kept. Step 4 ran at 20.0 percent utilization on an 11,214 um2 core with
+3,583 port bits, the result bank at 40.1 percent with 1,668 and the EM glue
+at 8.6 percent with 2,970. The slot compare, first laid out on that tree,
+was laid out again on a later one with the same cells and slack, at 49.6
+percent with 825 port bits.
 
 Parser step 1 was laid out on two threads with no other layout beside it
 (``make pnr PNR_UNITS=bw_hdr_parse_pnr_step:1 PNR_CORES=2``), at 20.1
@@ -931,34 +930,34 @@ bucket slice on a 26 um die, because synthesis maps the slices to about
 they placed their pins on dies of 139 and 161 um (1.2 and 1.1 percent after
 the port buffers) and pass.
 
-The EM host table was laid out on tree 782f67c, whose EM RTL and flow
-settings are those of the current tree (the later constraint change of
-section 2 applies to the LPM designs only). Its eight 256x256 macros sit
-in rows with 30 um channels at 25 percent utilization, and the design area
-of 28,146 um2 fills 25.3 percent of a 111,081 um2 core. Its first run was
-stopped in detailed routing (section 7), and the second resumed from global
-routing, alone on the machine on six threads (``make pnr
-PNR_UNITS=bw_em_pnr_host PNR_CORES=6``). Its router left 9,905 violations
-after the first pass and 1,299, 825, 17, 3, 3 and none after the next six,
-and all 39,610 nets are routed. Setup slack is +667 ps at the slow corner
-and +808 ps at the fast one, hold slack +40 and +19 ps. The clock insertion
-delay is 280 to 504 ps at the slow corner and 203 to 324 ps at the fast
-one. The 58 minutes and the 16.6 GB peak (16.2 GB in the router) are those
-of the resumed run. Its routed database was not kept after the run.
+The EM host table was laid out on tree 782f67c, before the head register of
+the bank operation queue (section 7) and with hold repaired to a margin of
+zero. Its eight 256x256 macros sit in rows with 30 um channels at 25 percent
+utilization, and the design area of 28,146 um2 fills 25.3 percent of a
+111,081 um2 core. Its first run was stopped in detailed routing (section 7),
+and the second resumed from global routing, alone on the machine on six
+threads (``make pnr PNR_UNITS=bw_em_pnr_host PNR_CORES=6``). Its router left
+9,905 violations after the first pass and 1,299, 825, 17, 3, 3 and none
+after the next six, and all 39,610 nets are routed. Setup slack is +667 ps
+at the slow corner and +808 ps at the fast one, hold slack +40 and +19 ps.
+The clock insertion delay is 280 to 504 ps at the slow corner and 203 to 324
+ps at the fast one. The 58 minutes and the 16.6 GB peak (16.2 GB in the
+router) are those of the resumed run. Its routed database was not kept after
+the run.
 
 The ACL walk level stands for the eight levels, which differ only in their
 bank numbers (section 6.2). Its third run (``make pnr
 PNR_UNITS=bw_acl_walk_pnr_level:0 PNR_CORES=6``) ran the whole flow in rows
-with 30 um channels at 25 percent utilization, the design area of
-39,590 um2 filling 25.6 percent of a 154,819 um2 core, beside the early
-steps of two other layouts. Its router left 13,627 violations after the
-first pass and 2,039, 1,496, 19, 1, 1 and none after the next six, and all
-45,135 nets are routed. Setup slack is +284 ps at the slow corner and
-+793 ps at the fast one, hold slack +31 and +1 ps. The clock insertion
-delay is 427 to 655 ps at the slow corner and 272 to 438 ps at the fast
-one, so its latest flop is clocked 182 ps after the estimate of section 2,
-and that design was not laid out again with a larger estimate. The run
-took 88 minutes at a peak of 15.3 GB.
+with 30 um channels at 25 percent utilization, the design area of 39,590 um2
+filling 25.6 percent of a 154,819 um2 core, beside the early steps of two
+other layouts. Its router left 13,627 violations after the first pass and
+2,039, 1,496, 19, 1, 1 and none after the next six, and all 45,135 nets are
+routed. Setup slack is +284 ps at the slow corner and +793 ps at the fast
+one, hold slack +31 and +1 ps. The clock insertion delay is 427 to 655 ps at
+the slow corner and 272 to 438 ps at the fast one, so its latest flop is
+clocked 182 ps after the former estimate of section 2, and that design was
+not laid out again with a larger estimate. The run took 88 minutes at a peak
+of 15.3 GB.
 
 The LPM read return slice and glue and the EM flow table's return merge,
 glue and entry compare after the cut of section 6.2 were laid out one after
@@ -1050,7 +1049,8 @@ The ``bw_ecmp`` run had no other layout beside it. It placed its six
 macros in one row at 35.3 percent utilization, as before, and detailed
 routing took 37 of its 47 minutes. The first pass left 2,724 violations,
 and the router had cleared them after six passes. Its slow-corner clock
-insertion delay is 340 to 441 ps, within the 473 ps estimate of section 2.
+insertion delay is 340 to 441 ps, within the former 473 ps estimate of
+section 2.
 
 The ``bw_key_build`` run is its third on the current RTL (section 7), with
 no pins on the left core edge, at 40.8 percent utilization on a 142 um
@@ -1243,8 +1243,7 @@ BW_CFG_MAX, and the result bank (64 macros, fed by the prefix decode of
 stage 15, which alone fails by 2,251 ps here) was not placed. Detailed
 placement, timing-driven placement, timing repair (``repair_timing``) and
 clock tree synthesis were not run in this run, and each could move these
-figures, though not by several nanoseconds. The repair section of the
-target has not yet run at BW_CFG_MAX.
+figures, though not by several nanoseconds.
 
 6.1.1 RTL changes after the first placed run
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2416,21 +2415,21 @@ unit ratio gives.
 
 A path that crosses from one design into another without a register at the
 boundary is not proved by the two designs passing alone. Each design times
-its part of the path against the port delays of section 2, which leave 0.75
-of the period to the driving design and 0.58 to the receiving one, 1.33
-periods together. ``make boundary`` (``syn/boundary.py``) finds these paths
-at BW_CFG_MIN. It elaborates each design of ``PNR_SUBMODULES`` as the flow
-reads it (the flow's ``read_slang``, and ``syn/cut.tcl`` for a glue design),
-maps it to generic gates and to flops without enables, and classes every
-port bit by what it meets first: a flop or RAM macro (registered), logic or
-another port (combinational), or nothing (a constant output or an unused
-input). It then elaborates each unit with the laid-out instances kept as
-boxes and lists every net bit that leaves one design and enters another. A
-crossing bit is untimed when its driving port is combinational and its
+its part of the path against the port delays of section 2, which leave each
+of the two designs the period less a quarter period and the skew, more than
+one period together. ``make boundary`` (``syn/boundary.py``) finds these
+paths at BW_CFG_MIN. It elaborates each design of ``PNR_SUBMODULES`` as the
+flow reads it (the flow's ``read_slang``, and ``syn/cut.tcl`` for a glue
+design), maps it to generic gates and to flops without enables, and classes
+every port bit by what it meets first: a flop or RAM macro (registered),
+logic or another port (combinational), or nothing (a constant output or an
+unused input). It then elaborates each unit with the laid-out instances kept
+as boxes and lists every net bit that leaves one design and enters another.
+A crossing bit is untimed when its driving port is combinational and its
 receiving port reaches logic before a flop or macro. An instance takes the
 classes of the layout that stands for it. Every glue port bit gets the same
-class inside its unit as alone. The run takes about two minutes, at most
-two Yosys processes at once and at most 726 MB in one, and writes
+class inside its unit as alone. The run takes about two minutes, at most two
+Yosys processes at once and at most 726 MB in one, and writes
 ``build/boundary/boundary.txt`` with the port bits of each design and the
 crossings by signal. The paths between units, at the unit ports, are not
 part of it.
@@ -2565,9 +2564,9 @@ so that they replace those on the crossing ports only. Both designs are
 then timed again (``make pnr-retime``) or laid out again, and the path is
 proved when both pass, up to the wire between the two blocks, which
 neither layout holds. A receiving design is timed against the figure of
-its driver, which can be later than the 0.42 of the period that it was laid
-out with. The files are generated and say so, and they are committed only
-with their generator.
+its driver, which can be later than the maximum input delay of section 2
+that it was laid out with. The files are generated and say so, and they
+are committed only with their generator.
 
 No layout of a driving design had finished on this machine when the table
 was measured (those of ``bw_acl_bucket_pnr_bank:0`` and
@@ -2610,19 +2609,17 @@ the return registers of the banks through the valid gate of
 ``bw_bank_ret``. Their output leaves the unit without a register, because
 a register there would add a cycle to ``rd_ret_o``.
 
-Nor does the table have the cut of the LPM unit and the EM flow table
-around their read returns and entry compares. ``syn/boundary.py --units
-bw_lpm bw_em`` after it (the whole ``make boundary`` stops in the parser,
-whose new parts ``UNITS`` does not list yet) gives the same untimed bits as
-the table, 13,764 in the LPM unit and 4,006 in the EM unit. The read
-returns leave the banks through the valid gate as before and now enter the
-LPM slices and ``bw_em_ret`` instead of the glue, and the merged return
-leaves them for the unit's port, or for the EM glue, without a register,
-because a register would add a cycle to ``rd_ret_o``. Every bit into and
-out of an EM entry compare is registered on one side: the bucket words and
-error flags at the compare's read register, the key and version at the
-flow glue's registers and the match results at the compare's. The designs
-laid out so far are listed in section 6 with their figures.
+The cut of the LPM unit and the EM flow table around their read returns and
+entry compares leaves their untimed bits as they were before it, 13,764 in
+the LPM unit and 4,006 in the EM unit. The read returns leave the banks
+through the valid gate as before and now enter the LPM slices and
+``bw_em_ret`` instead of the glue, and the merged return leaves them for the
+unit's port, or for the EM glue, without a register, because a register
+would add a cycle to ``rd_ret_o``. Every bit into and out of an EM entry
+compare is registered on one side: the bucket words and error flags at the
+compare's read register, the key and version at the flow glue's registers
+and the match results at the compare's. The designs laid out so far are
+listed in section 6 with their figures.
 
 7. Open issues
 ==============
@@ -2631,10 +2628,10 @@ Detailed routing takes far more memory than the cell counts suggest. Its
 memory rises through each pass and falls at the end of it, whatever the
 thread count, which fits a router that holds a batch of routing regions
 until the batch ends (the router's own code was not read). In the
-``bw_ecc`` layout of section 6 it rose to 10.1 GB in the first pass and
-fell to 1.9 GB after it. The earlier runs, which did not finish, are listed
-in the following table, with the memory reported by the router on four
-threads.
+``bw_ecc`` layout of section 6 at 2,780 ps it rose to 10.1 GB in the first
+pass and fell to 1.9 GB after it. The earlier runs, which did not finish,
+are listed in the following table, with the memory reported by the router
+on four threads.
 
 ====================  =======  ==========  ==========  ==========  ==============
 Unit                  Cells    Core um2    At 10 %     At 20 %     End of pass
@@ -2676,7 +2673,7 @@ stages and level-0 bank), ``bw_em`` (its flow choice banks) and
 ``bw_acl_bucket`` (its banks). These units and the ACL walk exceed 40,000
 cells at BW_CFG_MIN (section 5.3) and are laid out as the designs of
 section 6.2. With its level the ACL walk has a passing layout of each of
-its designs.
+its designs at 2,780 ps.
 The update unit passes as its four designs and the parser as its eleven.
 The designs that pass are listed in section 6. Parser steps 3 and 2 were
 laid out on two and three threads beside placement runs and simulations.
@@ -2758,10 +2755,10 @@ the path on which the ACL bucket bank failed by 406 ps (below). The LPM node
 stages fail in a different way. Their dies hold 16 to 18 macros with
 channels, and the clock tree over them has an insertion delay of about
 0.8 to 1.1 ns at the slow corner (1,137 ps to a flop of the prefix array
-of stage 15, 818 ps to one of its macros), more than twice the 473 ps
-estimate of section 2. Against input delays counted from that estimate,
-4,000 and more endpoints fail hold, most of them the flops of the carry
-line that registers the key and walk fields at the input ports (worst
+of stage 15, 818 ps to one of its macros), more than twice the former
+473 ps estimate of section 2. Against input delays counted from that
+estimate, 4,000 and more endpoints fail hold, most of them the flops of the
+carry line that registers the key and walk fields at the input ports (worst
 -622 ps in stage 1), and the outputs that the stage decodes in the cycle
 its word arrives (``walk_o``, ``best_o``, ``err_o``) fail setup by up to
 698 ps. In stage 1 detailed placement found no legal site for 104 of the
@@ -2772,25 +2769,25 @@ global routing then ended with 153 overflows, 112 of them on M6, after its
 a design whose clock tree is much longer than that of the units it sits
 among.
 
-The second runs of both stages used the clock budget of section 2. In
-stage 15 repair after clock tree synthesis met setup (+0.75 ps, from
--471 ps over 65 output endpoints), and the clock insertion delay was 790
-to 1,045 ps. Hold repair then ended with violations it could not repair,
-1,239 endpoints in all, the worst -343 ps at ``rank_bits_o[21]`` and
-others at ``walk_rd_ret_o``, ``dst_o`` and the carry line, after it had
-grown the design from 43,376 to 53,344 cells. Global routing then started
-its extra overflow iterations and was stopped after 48 minutes. With the
-budget the launching flops of a stage may be clocked 319 ps earlier than
-the capturing flops beside it, and the reverse, so every path into or out
-of the stage must be at least that long. Stage 1 (``make pnr
-PNR_UNITS=bw_lpm_pnr_node:1 PNR_CORES=2``, its first run with the budget
+The second runs of both stages used the first clock budget of section 2, the
+window of 818 to 1,137 ps. In stage 15 repair after clock tree synthesis met
+setup (+0.75 ps, from -471 ps over 65 output endpoints), and the clock
+insertion delay was 790 to 1,045 ps. Hold repair then ended with violations
+it could not repair, 1,239 endpoints in all, the worst -343 ps at
+``rank_bits_o[21]`` and others at ``walk_rd_ret_o``, ``dst_o`` and the carry
+line, after it had grown the design from 43,376 to 53,344 cells. Global
+routing then started its extra overflow iterations and was stopped after 48
+minutes. With the budget the launching flops of a stage may be clocked 319
+ps earlier than the capturing flops beside it, and the reverse, so every
+path into or out of the stage must be at least that long. Stage 1 (``make
+pnr PNR_UNITS=bw_lpm_pnr_node:1 PNR_CORES=2``, its first run with the budget
 having been ended by a shutdown of its machine) met setup after clock tree
 synthesis (+2.4 ps, from -66 ps at ``best_o``). Before hold repair 3,069
 endpoints failed hold, the worst by 292 ps into the carry line, and repair
 inserted 889 buffers and stopped with the worst at -186 ps (``walk_o``) and
--16.4 ns in all. Detailed placement then found no legal site for 747 of
-the hold buffers (DPL-0036), and the run stopped in clock tree synthesis
-after 38 minutes at a peak of 1.3 GB.
+-16.4 ns in all. Detailed placement then found no legal site for 747 of the
+hold buffers (DPL-0036), and the run stopped in clock tree synthesis after
+38 minutes at a peak of 1.3 GB.
 
 A stage that passes needs a clock tree balanced across the stages and the
 designs beside them, which a layout of one design cannot give, or a
@@ -2874,8 +2871,9 @@ and every step before it pass. The parser's own logic is now the three
 designs ``bw_hdr_entry``, ``bw_hdr_result`` and the glue with the slot delay
 line alone (section 6.2), which pass (section 6).
 
-Clock tree synthesis needs the insertion delay estimate of section 2. With
-input delays counted from the ideal edge, hold repair of ``bw_ecmp`` reached
+With port delays counted from the clock pin, as at 2,780 ps, clock tree
+synthesis needed the insertion delay estimate of section 2. With input
+delays counted from the ideal edge, hold repair of ``bw_ecmp`` reached
 its buffer limit with 2,407 violating endpoints (worst -416 ps at inputs
 registered directly). With the 556 ps estimate it inserted 1,538 hold
 buffers, most of them in front of macro data inputs, and closed hold. With

@@ -962,9 +962,10 @@ update_unit_queue_order    MIN      Malformed commands behind a READ without
                                     WRITE on a pending bank and a MARK (table
                                     update, section 8, test_queue_order alone).
                                     No drop, error event or code change before
-                                    the command ahead has executed, and no more
-                                    words taken than the queue and the two
-                                    commands ahead of them hold
+                                    the command ahead has bound its operations
+                                    or, for the COMMIT and the MARK, completed,
+                                    and no more words taken than the queue and
+                                    the two commands ahead of them hold
 update_order_stress_ash    MIN      Random WRITE, READ, MOVE, COMMIT, MARK and
                                     every malformed kind, 40 batches, under
                                     low grant rates, held drains, a slow

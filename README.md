@@ -54,7 +54,8 @@ at BW_CFG_MIN, 56 at BW_CFG_DEFAULT and 59 at BW_CFG_MAX.
   actions. Toeplitz hash with a 40-byte programmable key and a symmetric
   option.
 - LPM trie with a direct first level indexed by VRF and the first address
-  byte, and fifteen stride-8 tree-bitmap stages, one bank each.
+  byte, and fifteen stride-8 tree-bitmap stages, each with arrays of its
+  own that a lookup reads at most once.
 - Host-route and flow-override exact-match tables, two-choice cuckoo with
   four-way buckets and a stash.
 - Decision-graph ACL of eight quaternary, binary or hash levels and leaves of
@@ -114,7 +115,8 @@ and ended "257 passed, 0 failed". `make test` took 15.5 minutes, `make
 lint` 4.0, `make formal` 2.9 beside `make test` (7 passed), `make mutants`
 2.9 and `make coverage` 0.4 (98.54 percent of lines, 98.45 percent of
 branch arms). The tree of this README differs from 9974cae in the README,
-the documents and the layout scripts (`syn/`) only. No run was made on two cores. The runs below are
+the documents, the layout scripts (`syn/`) and a comment of
+`rtl/update/bw_update_cmd.sv` only. No run was made on two cores. The runs below are
 of earlier trees.
 
 A run on a clean clone of bfb4c81 was made (root, empty
@@ -281,7 +283,7 @@ the top-level random and stress tests over seeds 1001 to 1020,
 doc/verification.rst section 4), `make synth` the unit-by-unit synthesis and
 timing at BW_CFG_MAX (`SYNTH_CONFIG=BW_CFG_MIN` for the minimum build, `SYNTH_UNITS=bw_top_glue` for the glue of bw_top alone)
 and `make pnr` the layouts at BW_CFG_MIN (`PNR_UNITS='$(PNR_SUBMODULES)'` for the
-submodule designs of the units above 40,000 cells, `PNR_UNITS=bw_lpm_pnr_node:4`
+submodule designs of the units above 40,000 cells, `PNR_UNITS=bw_lpm_pnr_node:4_1`
 for one instance of a submodule wrapper), `make pnr-retime` the
 timing of finished layouts with the current constraints, `make boundary`
 the port bits and the crossings of the submodule designs and `make
@@ -357,7 +359,7 @@ says otherwise.
 | Trie walk loops of the split node placed alone at BW_CFG_MAX (walk array, next address into one copy per tile group, tile read mux, SECDED, rank decode), slow corner, placement parasitics, after timing repair (doc/implementation.rst section 6.1.6) | no negative slack at two cycles a level for node stages 4 to 15 and three for level 0 and stages 1 to 3 | stages 4 to 15 (72 macros) fail at two cycles by 2,031 ps, at three by 779 and at four by 545, and meet at five (+609 ps); with the rank add beside each tile group, the walk stopped one level after an uncorrectable word and the child bit taken from the raw bitmap and its syndrome, they meet at two cycles (+67 ps). Stages 1 to 3 (288 macros) fail at three cycles by 3,315 ps and at four by 1,479, and meet at five (+139 ps); with the rank add beside each tile group they fail at three cycles by 870 ps and at four by 918, into the macro addresses. Level 0 (128 macros) fails at two cycles by 1,225 ps and meets at three (+836 ps). 2.6 to 12.1 min each at 0.56 to 1.40 GB. Prefix arrays placed as plain banks fail: 16,384 rows with A1 by 868 ps (371 with ABC's speed script), 65,536 rows with A1 R1 E1 by 952 ps; with the stages of the RTL the 16,384-row array (A1 R1) meets by 81 ps and the 65,536-row array (A1 R2 E1) fails by 468 ps into its correction stage. The result bank (R1) meets by 816 ps | `make walk-place` (bw_lpm_pnr_walk), one run for each loop, `WALK_PLACE_CORES=2` for the loops with the rank add beside each tile group, `make bank-place` with `lpm_prefix4:6:339`, `lpm_prefix1:3:339`, `lpm_result:18`, `lpm_prefix4_r1:58:339` and `lpm_prefix1_r2:55:339` |
 | Family arrays of trie stages 1 to 3 and the ACL level loop, placed alone at BW_CFG_MAX, slow corner, placement parasitics, after timing repair (doc/implementation.rst section 6.1.6.5) | no negative slack | fails on all three new forms. IPv4 prefix array of stage 1 (288 macros) with A1 R3 E1 -57 ps into its correction stage (-468 with A1 R2 E1), 8.0 min at 1.29 GB, tree b82ec70 with the stages of the RTL; deep walk loop at two cycles in the RTL's form (child bit from the corrected word) -243 ps, in the raw-bitmap form +1 ps, 5.4 min each at 0.63 GB, tree 65d1d39; ACL level loop at four cycles -574 ps from a node macro through SECDED into the damage flag, 7.6 min at 1.12 GB, tree 9cbacc8, whose level RTL is the current one. The IPv6 arrays of stages 1 to 3 have the deep geometry and were not placed again | `make bank-place` with `lpm_prefix1_r3:55:339`, `make walk-place` with `walk_deep2_local_corr:4:2:1:0` and `walk_deep2_local:4:2:1`, `make lpm-stage LPM_STAGE_DESIGNS=bw_acl_pnr_loop` |
 | Cells at BW_CFG_MIN, unit by unit, and slack after buffering before placement | | admit 4,134 (+702 ps), hdr_parse 127,129 (the BW_CFG_MAX run, the parser does not depend on the build), key_build 35,157 (3 macros), lpm 497,150 (494 macros, -6,735 ps as synthesized on unbuffered macro nets, +833 after buffering), em 107,920 (24 macros, +871), acl_walk 270,044 (96 macros, +936), acl_bucket 179,688 (64 macros, +974), route_sel 296, ecmp 17,166 (6 macros, +867), resolve 443, update 42,716 (2 macros, +425), ecc 17,427, csr_stats 27,369 (32 macros, +811), result_fifo 2,248 (2 macros), bw_top glue 23,918 | `make synth SYNTH_CONFIG=BW_CFG_MIN` |
-| Layout at BW_CFG_MIN, 2,777 ps, slow and fast corners, with the port delays of doc/implementation.rst section 2: every net routed, no router DRC violation, no negative setup or hold slack | pass | pass for 22 designs (doc/implementation.rst section 6, with every figure): route_sel (356 cells, setup +920 ps, hold 0.0 ps at the fast corner, 3 min at 1.25 GB), resolve (832 cells, +1,390 / +1.3 ps, 3 min at 1.33 GB), result_fifo (3,024 cells, 2 macros, +1,198 / +1.5 ps, 6 min at 2.30 GB), admit (9,860 cells, +701 / +13.3 ps, 11 min at 5.36 GB), ecc on its mended RTL (27,899 cells, +976 / +3.0 ps, 30 min at 8.8 GB), all four update designs, three of them on the mended RTL: update_cmd (3,473 cells, +987 / +5.0 ps, 7 min at 2.37 GB), update_pnr_glue (1,380 cells, +1,594 / +5.5 ps, 4 min at 1.9 GB), update_exec (27,356 cells, +401 / +9.5 ps, 25 min at 11.2 GB) and update_axi (25,242 cells, 2 macros, +1,096 / +13.8 ps, 26 min at 8.6 GB, second run with a 35 ps hold margin), and all eleven parser designs on the mended RTL: glue (3,030 cells, +1,537 / +0.8 ps, 5 min at 2.5 GB), entry register (9,482 cells, +570 / +0.2 ps, 13 min at 8.2 GB), result register (5,897 cells, +1,260 / +1.3 ps, 10 min at 6.0 GB) and steps 8 to 1 (10,427 to 23,986 cells, worst setup +244 ps at the slow corner, hold +0.1 to +8.3 ps at the fast corner, 11 to 36 min at 5.2 to 11.0 GB), and two submodule designs, the ACL bucket key line (2,104 cells, +1,902 / +2.0 ps, 5 min at 2.5 GB) and the EM return slice (4,050 cells, no register, setup +680 ps, 8 min at 2.9 GB). Six of them passed in a second run after a miss in the first: admit (hold -1.4 ps), update_pnr_glue (hold -2.8 ps, and a run with a 20 ps margin stopped at the buffer limit of hold repair), update_exec (hold -4.7 ps), the parser entry register (stopped at the stock buffer limit of hold repair), parser step 8 (hold -0.1 ps) and update_axi (hold -24.5 ps, met after global routing, into the command queue macros). Not laid out at these constraints: ecmp, csr_stats, key_build and the other submodule designs of the LPM, EM, ACL walk and ACL bucket units; their figures, at 2,780 ps with the former minimum delays, are in doc/implementation.rst sections 6 and 7 | `make pnr PNR_UNITS=<design>`, `PNR_CORES=4` for route_sel, resolve, result_fifo, admit and update_cmd and 7 for the others |
+| Layout at BW_CFG_MIN, 2,777 ps, slow and fast corners, with the port delays of doc/implementation.rst section 2: every net routed, no router DRC violation, no negative setup or hold slack | pass | pass for 22 designs (doc/implementation.rst section 6, with every figure): route_sel (356 cells, setup +920 ps, hold 0.0 ps at the fast corner, 3 min at 1.25 GB), resolve (832 cells, +1,390 / +1.3 ps, 3 min at 1.33 GB), result_fifo (3,024 cells, 2 macros, +1,198 / +1.5 ps, 6 min at 2.30 GB), admit (9,860 cells, +701 / +13.3 ps, 11 min at 5.36 GB), ecc on its mended RTL (27,899 cells, +976 / +3.0 ps, 30 min at 8.8 GB), all four update designs, three of them on the mended RTL: update_cmd (3,473 cells, +987 / +5.0 ps, 7 min at 2.37 GB), update_pnr_glue (1,380 cells, +1,594 / +5.5 ps, 4 min at 1.9 GB), update_exec (27,356 cells, +401 / +9.5 ps, 25 min at 11.2 GB) and update_axi (25,242 cells, 2 macros, +1,096 / +13.8 ps, 26 min at 8.6 GB, second run with a 35 ps hold margin), and all eleven parser designs on the mended RTL: glue (3,030 cells, +1,537 / +0.8 ps, 5 min at 2.5 GB), entry register (9,482 cells, +570 / +0.2 ps, 13 min at 8.2 GB), result register (5,897 cells, +1,260 / +1.3 ps, 10 min at 6.0 GB) and steps 8 to 1 (10,427 to 23,986 cells, worst setup +244 ps at the slow corner, hold +0.1 to +8.3 ps at the fast corner, 11 to 36 min at 5.2 to 11.0 GB), and two submodule designs, the ACL bucket key line (2,104 cells, +1,902 / +2.0 ps, 5 min at 2.5 GB) and the EM return slice (4,050 cells, no register, setup +680 ps, 8 min at 2.9 GB). Six of them passed in a later run after a miss in the first: admit (hold -1.4 ps), update_pnr_glue (hold -2.8 ps, and a run with a 20 ps margin stopped at the buffer limit of hold repair), update_exec (hold -4.7 ps), the parser entry register (stopped at the stock buffer limit of hold repair), parser step 8 (hold -0.1 ps) and update_axi (hold -24.5 ps, met after global routing, into the command queue macros). Not laid out at these constraints: ecmp, csr_stats, key_build and the other submodule designs of the LPM, EM, ACL walk and ACL bucket units; their figures, at 2,780 ps with the former minimum delays, are in doc/implementation.rst sections 6 and 7 | `make pnr PNR_UNITS=<design>`, `PNR_CORES=4` for route_sel, resolve, result_fifo, admit and update_cmd and 7 for the others |
 | Whole-block tests at BW_CFG_MIN with designs laid out at 2,777 ps (row above) replaced by their routed ASAP7 netlists, the rest RTL | results equal to the reference model; every control output known after reset; at least half of the headers walked to step 8 | route_sel, resolve, result_fifo, admit and ecc, each alone in top_smoke: 200 results, 0 errors each, 6 to 8 min at 1.25 to 1.28 GB. The parser with its glue, entry and result registers: 200 results, 0 errors, 7 min at 1.26 GB. The update unit with its glue, command and execution designs and update_axi RTL: 200 results, 0 errors, 8 min at 1.23 GB. Each parser step from 8 to 1 alone in top_deep_walk: 240 results, 0 errors, 206 headers walked to step 8, 30 to step 7 and 4 to step 6, 6 to 8 min at 1.26 to 1.37 GB each. From unknown registers and memories in Icarus with route_sel, resolve, result_fifo, admit, ecc, the update glue and command designs and the parser glue, entry and result registers together: every control output known for 600 cycles after reset, 2 min at 2.07 GB. The update unit from all four netlists was not run with the update_axi layout at these constraints | `make netlist-unit NETLIST_FILE=6_final.v NETLIST_UNIT=<unit>`, `make netlist-parts NETLIST_FILE=6_final.v NETLIST_PARTS="bw_hdr_parse_pnr_glue bw_hdr_entry bw_hdr_result"`, `NETLIST_PARTS="bw_update_pnr_glue bw_update_cmd bw_update_exec"`, `NETLIST_TEST=top_deep_walk NETLIST_PARTS=bw_hdr_parse_pnr_step:<N>`, `make netlist-reset-units NETLIST_FILE=6_final.v NETLIST_UNITS="bw_route_sel bw_resolve bw_result_fifo bw_admit bw_update_pnr_glue bw_update_cmd bw_hdr_parse_pnr_glue bw_hdr_result bw_ecc bw_hdr_entry"`, each with `PNR_WORK=<layout folder>` |
 | top_smoke with bw_ecmp replaced by its synthesized ASAP7 netlist, BW_CFG_MIN | results equal to the reference model | 200 results, 0 errors | `make netlist-unit` (top_smoke_netlist_bw_ecmp) |
 | top_smoke with one laid-out unit replaced by its routed ASAP7 netlist, BW_CFG_MIN | results equal to the reference model | route_sel, resolve, result_fifo, admit, ecc, ecmp, csr_stats and key_build: 200 results, 0 errors each (admit on its earlier layout, resolve and result_fifo on both of theirs). The key_build netlist and the earlier ecmp netlist are of their RTL before the bucket mix, the reads during the parse and the one-read ECMP tree, so those two runs are no pass for the current RTL. Repeated on the current RTL: route_sel with its layout of that RTL, 8 min at 1.2 GB, ecmp with its layout of that RTL, 200 results, 0 errors, 7 min at 1.5 GB, and key_build with its layout of that RTL, 200 results, 0 errors, 25 min at 1.7 GB. None of the others was repeated | `make netlist-unit NETLIST_FILE=6_final.v NETLIST_UNIT=<unit>`, one run per unit (top_smoke_netlist_bw_route_sel, top_smoke_netlist_bw_resolve, top_smoke_netlist_bw_result_fifo, top_smoke_netlist_bw_admit, top_smoke_netlist_bw_ecc, top_smoke_netlist_bw_ecmp, top_smoke_netlist_bw_csr_stats, top_smoke_netlist_bw_key_build) |
@@ -386,7 +388,9 @@ says otherwise.
   layouts (ecmp, csr_stats, key_build and the other submodule
   designs of the LPM, EM, ACL walk and ACL bucket units), every synthesis
   figure and every placement figure of this README were made at 2,780 ps
-  with minimum port delays that asked less than a neighbour gives. None of
+  with port delays counted from the clock pin with an insertion estimate
+  (doc/implementation.rst section 2) and minimum port delays that asked
+  less than a neighbour gives. None of
   them is signed off at the current constraints, `make pnr` of those
   designs was not run again, and `make synth` was not run at 2,777 ps.
   Their routed databases are no longer on the build machine, so they could
@@ -492,11 +496,13 @@ says otherwise.
   The 288-macro banks of BW_CFG_DEFAULT were not placed.
 - Layout (`make pnr`) is still missing for part of the LPM, EM and ACL
   bucket units, so none of these units has a passing layout of every one
-  of its designs. The ACL walk now has one (below). The parser has one for each of its eleven designs
+  of its designs. The runs of this item were made at 2,780 ps with the
+  former port delays, and the parser's designs pass at 2,777 ps as well.
+  The ACL walk now has one (below). The parser has one for each of its eleven designs
   (eight steps, entry and result registers, glue), and each passes. The
   LPM node stages are a missed layout after two attempts. Their clock
   trees over 16 to 18 macros have an insertion delay of about 0.8 to
-  1.1 ns against the 473 ps estimate of the port delays. In the first runs
+  1.1 ns against the former 473 ps estimate of the port delays. In the first runs
   stage 1 stopped in clock tree synthesis with 104 of its 13,869 hold
   buffers unplaced and its decoded outputs 698 ps late, and stage 15
   needed 9,706 hold buffers and ended global routing with 153 overflows.
@@ -537,7 +543,7 @@ says otherwise.
   stopped by the kernel for lack of memory at 10.7 GB beside another
   router (14.6 GB), so it has no routed figures. Its third run, with no
   router beside it, passes, with a clock tree of up to 655 ps against the
-  473 ps estimate of the port delays, and the EM host table's reaches
+  former 473 ps estimate of the port delays, and the EM host table's reaches
   504 ps. Neither was laid out again with a larger estimate. The parser glue
   as it was, with 5,648 port bits, did not finish detailed routing within
   16.8 GB in four runs; after its entry and result registers became
@@ -568,7 +574,7 @@ says otherwise.
   designs of the parser and for the ACL bucket key line and the EM return
   slice. At 2,780 ps with the former port delays it passed
   also for ecmp, csr_stats, key_build and the submodule
-  designs listed in the measured results. The ACL walk passes as its glue, return slices and level, and the LPM, EM and ACL bucket units lack a passing layout of some of their designs
+  designs listed in doc/implementation.rst section 6, among them the ACL walk as its glue, return slices and level. The LPM, EM and ACL bucket units lack a passing layout of some of their designs
   (doc/implementation.rst section 7). Detailed routing takes most of each layout's time and far
   more memory than the cell counts suggest (ecc 10.1 GB, ecmp 14.7 GB,
   csr_stats 15.7 GB), because both follow the area that holds cells or
@@ -577,7 +583,7 @@ says otherwise.
   pins on M4 to M7, which gives a port-bound core about a third of the
   area. Key_build, the first of them, ran at 40 percent utilization on a
   134 um die (216 um before) in 62 minutes at a router peak of 12.0 GB. Of the submodule designs of the units above 40,000 cells
-  (doc/implementation.rst section 6.2), 29 of 39 pass. Many of them have thousands of port bits and are laid out at 0.3 to
+  (doc/implementation.rst section 6.2), 17 of 39 pass at 2,777 ps and 31 passed at 2,780 ps. Many of them have thousands of port bits and are laid out at 0.3 to
   21 percent utilization, and a pass of a design does not time the paths
   that cross its boundary unregistered. `make boundary` counts 67,791 bits
   crossing between the designs at BW_CFG_MIN, 31,681 of them untimed,
@@ -586,20 +592,15 @@ says otherwise.
   controls and the update handshakes (none in the parser). `make
   boundary-delays` gives both sides of each such path the port delays
   from the driving layout, counted from the same reference as the other
-  ports of each design, but it has not been run on the layouts that
-  have finished since (their port reports lack the reference latency
-  until `make pnr-retime` writes them again), and the receiving designs have not been timed
+  ports of each design, but it has not been run (the port reports of the
+  layouts at 2,780 ps lack the reference latency that it needs), and the receiving designs have not been timed
   again with such delays, so these paths are not yet proved (doc/implementation.rst
   section 6.2). The ACL
   bucket's slot compare is a module of its own, prepared as one layout
   design that stands for its eight identical instances. Instances that
   differ only in bank numbers and bit selects are laid out once (16
-  layouts for the 41 instances of the repeated submodules). The netlist of
+  layouts for the 44 instances of the repeated submodules). The netlist of
   such a layout stands in only for its own instance.
-- The layouts at 2,780 ps were made against a clock insertion estimate
-  added to the port delays, counted from the clock pin, which the current
-  constraints no longer use (doc/implementation.rst section 2). Those
-  figures are not figures of the current constraints.
 - `make netlist-reset`, the whole block from unit netlists, has not run:
   the hierarchical bw_top synthesis at BW_CFG_MIN (peak 2.8 GB) was ended
   three times in ABC when the machine ran out of memory and a fourth run
@@ -721,9 +722,9 @@ says otherwise.
   after a flipped walk word while that level holds a damaged word. The
   whole-block model allows one more error event in each bank of that level
   that holds a damaged word, and does not require it.
-- `.ci/run` was not run on a 2-core machine. Its 80.5 CPU minutes on 8
-  cores give an estimate of about 40 to 45 minutes there, within the
-  120-minute cut-off of CI, which was not measured.
+- `.ci/run` was not run on a 2-core machine. Its 125 CPU minutes on 8
+  cores in the last run give an estimate of about an hour there, within
+  the 120-minute cut-off of CI, which was not measured.
 - The ACL leaf banks at BW_CFG_MAX hold 16,384 rows (61.6 Mb with SECDED,
   30.8 Mb more than 8,192 rows), because two versions of a random 4,096-rule
   set take 7,027 to 7,869 rows (acl_unit_rules4096 and its seeds 2 to 4 in
