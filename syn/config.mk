@@ -251,13 +251,21 @@ endif
 # missed hold at the fast corner after routing, by 0.1 to 24.5 ps. The
 # designs below, with flops and no margin of their own above, are repaired
 # to 10 ps.
-BW_HOLD_MARGIN_10 = bw_ecmp bw_key_build bw_csr_stats bw_lpm_pnr_result_bank bw_lpm_pnr_glue \
-                    bw_em_pnr_glue bw_em_pnr_flow_glue bw_em_pnr_flow_match bw_em_pnr_flow_stash \
-                    bw_em_pnr_host bw_acl_bucket_pnr_glue bw_acl_bucket_pnr_match \
-                    bw_acl_bucket_pnr_bank bw_acl_walk_pnr_glue bw_acl_walk_pnr_level \
-                    bw_lpm_pnr_node bw_lpm_pnr_l0_bank
+BW_HOLD_MARGIN_10 = bw_lpm_pnr_glue bw_em_pnr_glue bw_em_pnr_flow_glue bw_em_pnr_flow_match \
+                    bw_em_pnr_flow_stash bw_acl_bucket_pnr_glue bw_acl_bucket_pnr_match \
+                    bw_acl_walk_pnr_glue
 ifneq ($(filter $(DESIGN_NAME),$(BW_HOLD_MARGIN_10)),)
 export HOLD_SLACK_MARGIN = 10
+endif
+
+# Hold into the write data of the macros is lost in detailed routing, 24.5 ps
+# in bw_update_axi and 21 ps in bw_ecmp, whose run with a 10 ps margin met
+# hold after global routing and ended at -11.2 ps at the fast corner. The
+# designs with macros are repaired to 35 ps.
+BW_HOLD_MARGIN_35 = bw_ecmp bw_key_build bw_csr_stats bw_lpm_pnr_result_bank bw_em_pnr_host \
+                    bw_acl_bucket_pnr_bank bw_acl_walk_pnr_level bw_lpm_pnr_node bw_lpm_pnr_l0_bank
+ifneq ($(filter $(DESIGN_NAME),$(BW_HOLD_MARGIN_35)),)
+export HOLD_SLACK_MARGIN = 35
 endif
 
 # The same pin rule as for the units above. The cell areas are estimates
