@@ -345,8 +345,10 @@ def layout_report(opts):
             fail(f"{path}: no setup, hold or insertion line for corner {corner}")
         setup = figures["setup"][corner]
         hold = figures["hold"][corner]
-        print(f"  {corner}: setup WNS {setup[0]:.1f} ps TNS {setup[1]:.1f} ps, "
-              f"hold WNS {hold[0]:.1f} ps TNS {hold[1]:.1f} ps")
+        # STA gives a slack of about 1e30 when no path is checked
+        figure = [f"{kind} WNS {value[0]:.1f} ps TNS {value[1]:.1f} ps" if value[0] < 1e20
+                  else f"{kind}: no path checked" for kind, value in (("setup", setup), ("hold", hold))]
+        print(f"  {corner}: {figure[0]}, {figure[1]}")
         low, high = figures["insertion"][corner]
         if low is None:
             print(f"  {corner}: no clock sinks")
