@@ -333,8 +333,8 @@ endif
 ifeq ($(DESIGN_NAME),bw_em_pnr_flow_match)
 # 1,699 ports, 744 um2 of cells after synthesis
 export CORE_UTILIZATION = 34
-# Each of the 1,280 word compare flops takes its data from the input ports
-# through a few gates. Hold repair in clock tree synthesis stopped at the
+# Each of the 1,300 entry word flops takes its data straight from an input
+# port. Hold repair in clock tree synthesis stopped at the
 # limit of 40 percent after 2,120 buffers, 1.4 ps short of zero.
 export BW_MAX_BUFFER_PERCENT = 100
 endif
