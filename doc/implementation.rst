@@ -725,6 +725,16 @@ Design                         Cells   Macros  Core um2   Util.  Setup   Hold   
 ``bw_hdr_parse_pnr_step:1``    23,986  0       13,877     20.6   +244    +23.3   +1,179  +7.4
 ``bw_acl_bucket_key``          2,104   0       887        51.3   +1,902  +6.1    +1,978  +2.0
 ``bw_em_ret``                  4,050   0       8,682      4.4    +680    none    +950    none
+``bw_em_pnr_flow_glue``        3,532   0       1,987      23.5   +1,182  +23.6   +1,250  +8.9
+``bw_lpm_ret``                 10,056  0       16,803     5.7    +537    none    +888    none
+``bw_acl_bucket_pnr_glue``     3,021   0       717        48.3   +1,125  +22.9   +1,226  +5.9
+``bw_lpm_pnr_glue``            10,109  0       2,610      53.1   +976    +18.6   +1,210  +3.7
+``bw_acl_bucket_ret``          2,942   0       19,433     1.2    +959    none    +1,108  none
+``bw_acl_bucket_pnr_match``    3,252   0       750        58.2   +1,627  +14.2   +1,855  +7.0
+``bw_acl_walk_ret``            3,542   0       25,913     1.1    +949    none    +1,094  none
+``bw_acl_walk_pnr_glue``       13,689  0       8,582      20.5   +1,072  +24.4   +1,201  +4.1
+``bw_em_pnr_glue``             6,044   0       10,208     8.7    +1,148  +22.0   +1,230  +5.1
+``bw_ecmp``                    21,543  6       64,456     35.7   +785    +49.2   +1,063  +1.1
 =============================  ======  ======  =========  =====  ======  ======  ======  ======
 
 =============================  ===============  ===============  ===========  ========  =======
@@ -752,18 +762,32 @@ Design                         Insertion WC     Insertion BC     Peak memory  Ru
 ``bw_hdr_parse_pnr_step:1``    195 to 231 ps    115 to 139 ps    11.0 GB      36 min    pass
 ``bw_acl_bucket_key``          128 to 147 ps    64 to 73 ps      2.5 GB       5 min     pass
 ``bw_em_ret``                  no sinks         no sinks         2.9 GB       8 min     pass
+``bw_em_pnr_flow_glue``        106 to 127 ps    59 to 74 ps      2.7 GB       8 min     pass
+``bw_lpm_ret``                 no sinks         no sinks         4.9 GB       25 min    pass
+``bw_acl_bucket_pnr_glue``     118 to 132 ps    60 to 67 ps      2.2 GB       9 min     pass
+``bw_lpm_pnr_glue``            120 to 152 ps    65 to 86 ps      3.9 GB       19 min    pass
+``bw_acl_bucket_ret``          no sinks         no sinks         4.3 GB       10 min    pass
+``bw_acl_bucket_pnr_match``    131 to 153 ps    65 to 78 ps      2.6 GB       7 min     pass
+``bw_acl_walk_ret``            no sinks         no sinks         5.4 GB       12 min    pass
+``bw_acl_walk_pnr_glue``       162 to 199 ps    94 to 121 ps     6.2 GB       25 min    pass
+``bw_em_pnr_glue``             148 to 175 ps    84 to 102 ps     5.8 GB       16 min    pass
+``bw_ecmp``                    338 to 442 ps    205 to 264 ps    13.8 GB      47 min    pass
 =============================  ===============  ===============  ===========  ========  =======
 
-``bw_em_ret`` has no register, so it has no clock sink and no hold check
-(a path from an input to an output is not checked for hold, section 2).
-Its flow finished, and its report was written by a second call of
-``syn/layout_report.tcl`` after that script was mended for a design
-without a clock port.
+The four read return slices (``bw_em_ret``, ``bw_lpm_ret``,
+``bw_acl_bucket_ret`` and ``bw_acl_walk_ret``) have no register, so they
+have no clock sink and no hold check (a path from an input to an output is
+not checked for hold, section 2). The flow of ``bw_em_ret`` finished, and
+its report was written by a second call of ``syn/layout_report.tcl`` after
+that script was mended for a design without a clock port.
 
 Hold is repaired before routing to the margin of ``HOLD_SLACK_MARGIN`` in
-``syn/config.mk``, zero unless given there. ``make pnr`` removes the
+``syn/config.mk``, zero unless given there. The designs from
+``bw_em_pnr_flow_glue`` on were laid out with a margin from their first
+run, 10 ps, and 35 ps in the designs with macros after the first run of
+``bw_ecmp``. ``make pnr`` removes the
 results of an earlier run and lays the design out from synthesis, because
-the flow does not see a change of ``syn/config.mk``. Six designs needed a
+the flow does not see a change of ``syn/config.mk``. Eight designs needed a
 second run, as the following table lists, and a run resumed from placement
 kept the synthesis and placement of the run before it.
 
@@ -787,6 +811,10 @@ Design                         Earlier runs                                     
                                and -2.1 ps WC, into the write data of the
                                command queue macros and on reset removal.
                                Hold was met after global routing
+``bw_ecmp``                    Margin 10 ps, hold -11.2 ps BC (total             Margin 35 ps
+                               -482.1 ps), into the write data of a table
+                               macro and at the slot outputs. Hold was met
+                               after global routing
 =============================  ================================================  ==============================
 
 Every flop of ``bw_hdr_entry`` that holds the header window takes its data
