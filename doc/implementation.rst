@@ -735,6 +735,7 @@ Design                         Cells   Macros  Core um2   Util.  Setup   Hold   
 ``bw_acl_walk_pnr_glue``       13,689  0       8,582      20.5   +1,072  +24.4   +1,201  +4.1
 ``bw_em_pnr_glue``             6,044   0       10,208     8.7    +1,148  +22.0   +1,230  +5.1
 ``bw_ecmp``                    21,543  6       64,456     35.7   +785    +49.2   +1,063  +1.1
+``bw_em_pnr_flow_match``       7,554   0       2,169      51.1   +1,590  +20.4   +1,836  +4.0
 =============================  ======  ======  =========  =====  ======  ======  ======  ======
 
 =============================  ===============  ===============  ===========  ========  =======
@@ -772,6 +773,7 @@ Design                         Insertion WC     Insertion BC     Peak memory  Ru
 ``bw_acl_walk_pnr_glue``       162 to 199 ps    94 to 121 ps     6.2 GB       25 min    pass
 ``bw_em_pnr_glue``             148 to 175 ps    84 to 102 ps     5.8 GB       16 min    pass
 ``bw_ecmp``                    338 to 442 ps    205 to 264 ps    13.8 GB      47 min    pass
+``bw_em_pnr_flow_match``       120 to 142 ps    65 to 80 ps      3.4 GB       13 min    pass
 =============================  ===============  ===============  ===========  ========  =======
 
 The four read return slices (``bw_em_ret``, ``bw_lpm_ret``,
@@ -815,12 +817,18 @@ Design                         Earlier runs                                     
                                -482.1 ps), into the write data of a table
                                macro and at the slot outputs. Hold was met
                                after global routing
+``bw_em_pnr_flow_match``       Margin 10 ps, stopped in clock tree synthesis     Buffer limit of 100 percent
+                               at the buffer limit of 40 percent after 2,120
+                               hold buffers, 1.4 ps short of zero
 =============================  ================================================  ==============================
 
 Every flop of ``bw_hdr_entry`` that holds the header window takes its data
 straight from an input port, so each of the 1,024 bits needs hold buffers
 of its own, and every design now runs timing repair with a limit of 40
-percent of its instances (``syn/buffer_limit.tcl``). The update and parser
+percent of its instances (``syn/buffer_limit.tcl``). The 1,300 entry word
+flops of ``bw_em_pnr_flow_match`` take their data from input ports in the
+same way, and its second run, with a limit of 100 percent, added 2,634
+hold buffers in clock tree synthesis. The update and parser
 designs of these tables are of the RTL in which malformed commands keep
 their queue order and the walk carries the read end and the length region
 end. ``bw_ecc`` is of the RTL whose log head reads zero while the log is
