@@ -262,10 +262,16 @@ endif
 # in bw_update_axi and 21 ps in bw_ecmp, whose run with a 10 ps margin met
 # hold after global routing and ended at -11.2 ps at the fast corner. The
 # designs with macros are repaired to 35 ps.
-BW_HOLD_MARGIN_35 = bw_ecmp bw_key_build bw_csr_stats bw_lpm_pnr_result_bank bw_em_pnr_host \
+BW_HOLD_MARGIN_35 = bw_ecmp bw_csr_stats bw_lpm_pnr_result_bank bw_em_pnr_host \
                     bw_acl_bucket_pnr_bank bw_acl_walk_pnr_level bw_lpm_pnr_node bw_lpm_pnr_l0_bank
 ifneq ($(filter $(DESIGN_NAME),$(BW_HOLD_MARGIN_35)),)
 export HOLD_SLACK_MARGIN = 35
+endif
+# bw_key_build met hold to the 35 ps margin after global routing and ended
+# at -5.5 ps at the fast corner, from init_i through two gates into the
+# write enable of a VRF table macro, whose hold time is 50 ps.
+ifeq ($(DESIGN_NAME),bw_key_build)
+export HOLD_SLACK_MARGIN = 60
 endif
 
 # The same pin rule as for the units above. The cell areas are estimates
