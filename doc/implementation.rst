@@ -736,6 +736,7 @@ Design                         Cells   Macros  Core um2   Util.  Setup   Hold   
 ``bw_em_pnr_glue``             6,044   0       10,208     8.7    +1,148  +22.0   +1,230  +5.1
 ``bw_ecmp``                    21,543  6       64,456     35.7   +785    +49.2   +1,063  +1.1
 ``bw_em_pnr_flow_match``       7,554   0       2,169      51.1   +1,590  +20.4   +1,836  +4.0
+``bw_lpm_pnr_result_bank``     2,948   4       34,527     40.1   +1,092  +46.6   +1,247  +2.8
 =============================  ======  ======  =========  =====  ======  ======  ======  ======
 
 =============================  ===============  ===============  ===========  ========  =======
@@ -774,6 +775,7 @@ Design                         Insertion WC     Insertion BC     Peak memory  Ru
 ``bw_em_pnr_glue``             148 to 175 ps    84 to 102 ps     5.8 GB       16 min    pass
 ``bw_ecmp``                    338 to 442 ps    205 to 264 ps    13.8 GB      47 min    pass
 ``bw_em_pnr_flow_match``       120 to 142 ps    65 to 80 ps      3.4 GB       13 min    pass
+``bw_lpm_pnr_result_bank``     168 to 248 ps    101 to 140 ps    4.7 GB       14 min    pass
 =============================  ===============  ===============  ===========  ========  =======
 
 The four read return slices (``bw_em_ret``, ``bw_lpm_ret``,
