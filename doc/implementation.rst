@@ -737,6 +737,7 @@ Design                         Cells   Macros  Core um2   Util.  Setup   Hold   
 ``bw_ecmp``                    21,543  6       64,456     35.7   +785    +49.2   +1,063  +1.1
 ``bw_em_pnr_flow_match``       7,554   0       2,169      51.1   +1,590  +20.4   +1,836  +4.0
 ``bw_lpm_pnr_result_bank``     2,948   4       34,527     40.1   +1,092  +46.6   +1,247  +2.8
+``bw_key_build``               50,257  3       19,267     44.1   +307    +85.6   +1,141  +12.8
 =============================  ======  ======  =========  =====  ======  ======  ======  ======
 
 =============================  ===============  ===============  ===========  ========  =======
@@ -776,6 +777,7 @@ Design                         Insertion WC     Insertion BC     Peak memory  Ru
 ``bw_ecmp``                    338 to 442 ps    205 to 264 ps    13.8 GB      47 min    pass
 ``bw_em_pnr_flow_match``       120 to 142 ps    65 to 80 ps      3.4 GB       13 min    pass
 ``bw_lpm_pnr_result_bank``     168 to 248 ps    101 to 140 ps    4.7 GB       14 min    pass
+``bw_key_build``               245 to 310 ps    145 to 188 ps    14.5 GB      73 min    pass
 =============================  ===============  ===============  ===========  ========  =======
 
 The four read return slices (``bw_em_ret``, ``bw_lpm_ret``,
@@ -789,9 +791,9 @@ Hold is repaired before routing to the margin of ``HOLD_SLACK_MARGIN`` in
 ``syn/config.mk``, zero unless given there. The designs from
 ``bw_em_pnr_flow_glue`` on were laid out with a margin from their first
 run, 10 ps, and 35 ps in the designs with macros after the first run of
-``bw_ecmp``. ``make pnr`` removes the
+``bw_ecmp`` (60 ps in ``bw_key_build`` after its first run). ``make pnr`` removes the
 results of an earlier run and lays the design out from synthesis, because
-the flow does not see a change of ``syn/config.mk``. Eight designs needed a
+the flow does not see a change of ``syn/config.mk``. Nine designs needed a
 second run, as the following table lists, and a run resumed from placement
 kept the synthesis and placement of the run before it.
 
@@ -822,6 +824,10 @@ Design                         Earlier runs                                     
 ``bw_em_pnr_flow_match``       Margin 10 ps, stopped in clock tree synthesis     Buffer limit of 100 percent
                                at the buffer limit of 40 percent after 2,120
                                hold buffers, 1.4 ps short of zero
+``bw_key_build``               Margin 35 ps, hold -5.5 ps BC at one endpoint,    Margin 60 ps
+                               from ``init_i`` through two gates into the
+                               write enable of a VRF table macro (hold time
+                               50 ps). Hold was met after global routing
 =============================  ================================================  ==============================
 
 Every flop of ``bw_hdr_entry`` that holds the header window takes its data
