@@ -106,18 +106,20 @@ A run is stopped by its testbench's cycle watchdog. The wall-clock limit of
 
 ### CI run time
 
-The last `bash .ci/run` was made on a clean clone of 9974cae (root, empty
-HOME, an empty compiler cache) on the 8-core build machine, with one
-gate-level simulation at low priority beside it and no layout,
-`/usr/bin/time -v` around the whole script. It took 18.8 minutes and 125
-CPU minutes (7,040 s user, 478 s system) at a peak resident set of 2.2 GB
-and ended "257 passed, 0 failed". `make test` took 15.5 minutes, `make
-lint` 4.0, `make formal` 2.9 beside `make test` (7 passed), `make mutants`
-2.9 and `make coverage` 0.4 (98.54 percent of lines, 98.45 percent of
-branch arms). The tree of this README differs from 9974cae in the README,
-the documents, the layout scripts (`syn/`) and a comment of
-`rtl/update/bw_update_cmd.sv` only. No run was made on two cores. The runs below are
-of earlier trees.
+The last `bash .ci/run` was made on a clean clone of bb83fb4 (root, empty
+HOME, an empty compiler cache) on an 8-core build machine (AMD EPYC at
+2.0 GHz) with no other work on it, `/usr/bin/time -v` around the whole
+script. It took 34.7 minutes and 247 CPU minutes (14,293 s user, 546 s
+system) at a peak resident set of 2.2 GB and ended "257 passed, 0
+failed". `make test` took 29.2 minutes (147.5 CPU minutes of builds and
+63.0 of runs), `make lint` 7.2, `make elab` 1.1 and `make formal` 5.4
+beside `make test` (7 passed), `make mutants` 4.5 and `make coverage` 0.7
+(98.54 percent of lines, 98.45 percent of branch arms). The same tests on
+a clean clone of 9974cae took 18.8 minutes and 125 CPU minutes (7,040 s
+user, 478 s system) on the build machine of the earlier runs, so the CPU
+time of this machine is about twice that for the same work. The tree of
+this README differs from bb83fb4 in the README only. No run was made on
+two cores. The runs below are of earlier trees.
 
 A run on a clean clone of bfb4c81 was made (root, empty
 HOME, CI=true, an empty compiler cache) with no other work on the machine,
@@ -728,9 +730,12 @@ says otherwise.
   after a flipped walk word while that level holds a damaged word. The
   whole-block model allows one more error event in each bank of that level
   that holds a damaged word, and does not require it.
-- `.ci/run` was not run on a 2-core machine. Its 125 CPU minutes on 8
-  cores in the last run give an estimate of about an hour there, within
-  the 120-minute cut-off of CI, which was not measured.
+- CI misses its budget of 25 minutes on 8 cores and 150 CPU minutes on
+  the machine of the last run: 34.7 minutes and 247 CPU minutes, where the
+  same tests took 18.8 and 125 on the machine of the run before. Most of
+  it is the C++ compiles of the 47 test builds (147.5 CPU minutes).
+  `.ci/run` was not run on a 2-core machine, where 247 CPU minutes give
+  about two hours, at the 120-minute cut-off of CI. This was not measured.
 - The ACL leaf banks at BW_CFG_MAX hold 16,384 rows (61.6 Mb with SECDED,
   30.8 Mb more than 8,192 rows), because two versions of a random 4,096-rule
   set take 7,027 to 7,869 rows (acl_unit_rules4096 and its seeds 2 to 4 in
