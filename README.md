@@ -402,10 +402,12 @@ says otherwise.
   top-level clock tree that has not been built. The unit tree of bw_ecmp
   spreads 104 ps at the slow corner and 59 ps at the fast one in its
   layout at the current constraints (338 to 442 ps and 205 to 264 ps), so
-  the sinks of its port flops, not its whole tree, must lie within 40 ps
-  of the neighbouring designs' sinks. Its port paths are timed from each
-  flop's own latency against the reference sink, and they pass (bw_ecc
-  spreads 35 ps at the current constraints). The LPM budget designs take their minimum port delays from
+  no top-level tree can bring every one of its sinks within 40 ps of a
+  neighbour's, as doc/implementation.rst section 2 asks. Its port paths
+  are timed from each flop's own latency against the reference sink and
+  pass, so the requirement would have to be narrowed to the flops at the
+  ports of each design, which section 2 does not yet say (bw_ecc spreads
+  35 ps at the current constraints). The LPM budget designs take their minimum port delays from
   a fast-corner latency of 459 ps, a lower bound from the unit layouts
   because no LPM tree has been measured at the fast corner. At the slow
   corner their inputs are then checked for hold against launches 541 ps
