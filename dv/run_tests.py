@@ -121,8 +121,9 @@ def build_flags(coverage):
     single function (some 30,000 lines in the whole-block testbench), and
     the compiler takes time out of proportion on functions that long. Split
     at 1,000 statements, the code of each cycle of that testbench compiles
-    in about a quarter less CPU time, while a top_throughput run takes as
-    long as before and writes the same coverage data."""
+    in about a quarter less CPU time and the builds of make test in about a
+    fifth less. The runs take about 5 percent longer and write the same
+    coverage data."""
     flags = list(VERILATOR_FLAGS)
     if coverage:
         index = flags.index("-CFLAGS")

@@ -168,7 +168,16 @@ and 7 to 20 percent less for the whole-block testbench, and a top_throughput
 run took 1.5 times as long (13.4 s against 9.0 s of user time). Without
 optimization the same run took 13 times as long, so that was not taken.
 Verilator concatenates the small C++ files of a build into four groups of
-each kind, so the precompiled header is loaded fewer times. The RAM wrapper
+each kind, so the precompiled header is loaded fewer times. Verilator
+writes each scheduling function of a design as a single C++ function, some
+30,000 lines long in the whole-block testbench, and the builds split them
+at 1,000 statements (`--output-split-cfuncs`). On a cold compiler cache with
+two job slots, beside a layout on the same machine, `make test` took 126.1
+CPU minutes with the split and 143.2 without it. Its builds went from 102.2
+to 83.2 CPU minutes (16 to 27 percent less for the whole-block testbench),
+and its runs from 41.0 to 42.8, because the split code runs about 5 percent
+slower (lpm_readback_min took 100.2 s against 95.3 s of user time). Both
+gave "252 passed, 0 failed" and the same coverage figures. The RAM wrapper
 tests share two builds, one on the macros and one on flops, and `+geometry=`
 selects the wrapper under test. The table bank tests also share two builds,
 one with BW_STAGE_TEST and one without, and `+bank=` and `+cols=` select
