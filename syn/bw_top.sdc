@@ -47,6 +47,15 @@ if {[info exists ::env(BW_BUDGET_INSERTION)] && $::env(BW_BUDGET_INSERTION) ne "
   set delay_reference ""
 }
 
+# The glue run removes the delays of its pass-through inputs, and OpenSTA
+# keeps a removed delay in its map of reference pins, then crashes on it
+# (ORD-2018). The glue is timed before placement with an ideal clock, where
+# the clock pin and any sink have the same arrival, so its delays are
+# counted from the pin.
+if {[info exists ::env(DESIGN_NICKNAME)] && $::env(DESIGN_NICKNAME) eq "bw_top_glue"} {
+  set delay_reference ""
+}
+
 # A neighbour takes a quarter period for its own logic at a port.
 set in_delay_max   [expr {0.25 * $clk_period + $setup_late}]
 set in_delay_min   [expr {$flop_clk_to_q + $hold_early}]
