@@ -142,7 +142,12 @@ def make_flags(coverage):
     The builds take most of the CPU time of make test and the runs little,
     and -Og compiles the ECMP unit testbench in about 40 percent less CPU
     time than -O1 while its run takes about a third longer. Without
-    optimization the runs took 6 to 13 times as long."""
+    optimization the runs took 6 to 13 times as long.
+
+    The testbench classes take the same -Og as the design. At -O0 they
+    saved 13 percent of the C++ compile of the BW_CFG_MIN whole-block build,
+    but its runs took twice as long, because they spend most of their time
+    in those classes."""
     return list(COVERAGE_MAKE) if coverage else []
 
 

@@ -183,6 +183,20 @@ selects the wrapper under test. The table bank tests also share two builds,
 one with BW_STAGE_TEST and one without, and `+bank=` and `+cols=` select
 the bench.
 
+Lower optimization for the testbench classes alone was measured and not
+taken. The BW_CFG_MIN whole-block build was compiled with one make job and
+without ccache, beside a layout. With the testbench classes and the test
+package at `-O0`, its C++ compile took 279 CPU seconds instead of 320, but
+its 58 runs took 1,438 CPU seconds instead of 677, because those runs spend
+most of their time in the testbench classes. At `-O1` the classes compiled
+in about 20 seconds more and 14 of the runs took 5 percent less in all, and
+at `-O2` top_ecc_all_banks crashed. Every run that finished wrote the same
+coverage data as on the `-Og` build. Dropping optimization for a whole
+build pays only where its runs are short. It saved 8 CPU seconds net for
+tb_update and 5 for tb_em at BW_CFG_MIN, and it cost 64 for the macro build
+of the whole-block testbench (61 less to compile, 124 more to run). None of
+these saves 5 percent of `make test`, so the flags were left as they are.
+
 `bash .ci/run` was timed twice, each on a fresh clone as root with an
 empty HOME and `CI=true`, on the idle 8-core build machine, with
 `/usr/bin/time -v` around the whole script. The CPU minutes are user and
