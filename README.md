@@ -194,8 +194,11 @@ at `-O2` top_ecc_all_banks crashed. Every run that finished wrote the same
 coverage data as on the `-Og` build. Dropping optimization for a whole
 build pays only where its runs are short. It saved 8 CPU seconds net for
 tb_update and 5 for tb_em at BW_CFG_MIN, and it cost 64 for the macro build
-of the whole-block testbench (61 less to compile, 124 more to run). None of
-these saves 5 percent of `make test`, so the flags were left as they are.
+of the whole-block testbench (61 less to compile, 124 more to run). Split
+at 300 or 3,000 statements instead of 1,000, the BW_CFG_MIN build compiled
+in 278 to 296 CPU seconds, within the spread of repeated builds at 1,000.
+None of these saves 5 percent of `make test`, so the flags were left as
+they are.
 
 `bash .ci/run` was timed twice, each on a fresh clone as root with an
 empty HOME and `CI=true`, on the idle 8-core build machine, with
