@@ -379,7 +379,7 @@ says otherwise.
 | Two versions of 4,096 ACL rules at BW_CFG_MAX, second version with about 4 percent changed, loaded under version-0 lookups and committed | fits in eight levels, lookups correct | 7,027 to 7,869 of 16,384 leaf rows on four seeds, eight levels, every lookup equal to the linear first-priority search | `make test` (acl_unit_rules4096, acl_unit_rules4096_seed2 to _seed4) |
 | Rule counter snapshot with an ACL rule hit every cycle | ready within 80 cycles of the RULE_SEL write | at most 64 cycles over 20 snapshots, values equal to the reference counts | `make test` (top_rule_snap) |
 | Scrub write-back against a software write at each cycle offset from 12 before to 24 after the scrub | new word kept, repair retried | cancelled at 19 offsets (EM rewrite) and 21 (trie node rewrite), entry kept at all 37 move offsets | `make test` (top_scrub_race) |
-| Slow-corner slack at 2,780 ps (the former period, not run again at 2,777 ps) before placement, BW_CFG_MAX, unit by unit, output ports included, as synthesized and after buffering before placement | no negative slack | lpm with split nodes and the rank add beside each tile group (843,679 cells, 3,776 macros, 24.9 min at a peak of 6.4 GB, tree d4fc53a, whose LPM RTL is the current one) -732 ps as synthesized over 1,568 endpoints, from the stage-15 prefix match into result bank address pins that synthesis leaves unbuffered, and +752 ps after buffering, register to register +924 ps, into a macro +818 ps, out of a macro +1,278 ps; before the split it failed by 17,056 ps as synthesized and its buffering did not finish. Other units, WNS as synthesized / after buffering: key_build (35,157 cells, 3 macros) +883 / +863 ps; em (108,744 cells, 112 macros) +338 / +786 ps; bw_top glue (23,918 cells) +934 / +922 ps; acl_bucket (206,994 cells, 832 macros) -413 / +781 ps; ecmp (92,472 cells, 24 macros) +680 / +671 ps; admit (4,134 cells) +518 / +508 ps; route_sel (296 cells) +1,281 / +1,243 ps; resolve (443 cells) +1,093 / +1,071 ps; result_fifo (2,248 cells, 2 macros) +760 / +772 ps; ecc (17,570 cells) +972 / +949 ps; update (42,911 cells, 2 macros) +323 / +275 ps; csr_stats (27,325 cells, 32 macros) +187 / +595 ps; hdr_parse (127,129 cells) +746 / +670 ps; acl_walk (271,358 cells, 544 macros, levels kept as modules) -25 / +905 ps. Every run was made before the one-tile-select-per-column change of the RAM wrapper (doc/implementation.rst section 6.1.1) | `make synth`, the LPM with `make synth SYNTH_UNITS=bw_lpm` |
+| Slow-corner slack at 2,777 ps before placement, BW_CFG_MAX, unit by unit, output ports included, as synthesized and after buffering before placement | no negative slack | pass after buffering for every unit. lpm (928,315 cells, 3,848 macros) -732 ps as synthesized over 2,624 endpoints, from the stage-15 prefix match into result bank address pins that synthesis leaves unbuffered, and +869 ps after buffering. Other units, WNS as synthesized / after buffering: admit (4,195 cells) +1,023 / +992 ps; hdr_parse (129,349 cells) +1,131 / +1,085 ps; key_build (40,464 cells, 3 macros) +1,020 / +965 ps; em (115,887 cells, 112 macros) +698 / +1,014 ps; acl_walk (484,585 cells, 512 macros, levels kept as modules) +372 / +911 ps; acl_bucket (235,832 cells, 832 macros) +1,256 / +1,256 ps; route_sel (313 cells) +1,053 / +1,005 ps; ecmp (91,482 cells, 24 macros) +1,079 / +1,041 ps; resolve (469 cells) +1,537 / +1,519 ps; update (45,290 cells, 2 macros) +705 / +652 ps; ecc (22,984 cells) +1,453 / +1,399 ps; csr_stats (27,084 cells, 32 macros) +252 / +1,087 ps; result_fifo (2,248 cells, 2 macros) +1,235 / +1,246 ps; bw_top glue (24,570 cells) +1,214 / +1,201 ps. Every unit but the glue in one run, 1 h 52 min at a peak of 6.7 GB. The glue's timing run crashed in that run (ORD-2018, on input delays removed after they had been set against a sink), and the glue was run again alone after its port delays were counted from the clock pin (syn/bw_top.sdc), 1.8 min at 0.8 GB | `make synth SYNTH_CORES=6`, the glue with `make synth SYNTH_UNITS=bw_top_glue` |
 | LPM node stage at BW_CFG_MAX placed alone, its 576-macro bank addressed by a stage's decode, slow corner, placement parasitics, ideal clock | no negative slack into or out of the macros | fails. After the decode and tile select changes: -3,939 ps from the decode into a macro address (-3,416 ps into a chip enable), -3,380 ps from a macro through the tile read mux and SECDED, -4,987 ps from a tile select register, -3,597 ps into the write data, -991 ps into the result index register, on a 1,690 x 2,120 um die with 178,202 cells after buffering, 32.4 min at a peak of 2.6 GB. Before the changes -4,549, -4,042, -3,413, -6,370, -3,461 and -2,251 ps | `make lpm-stage LPM_STAGE_DESIGNS=bw_lpm_pnr_stage LPM_STAGE_REPAIR=0` (bw_lpm_pnr_stage) |
 | LPM level-0 bank placed alone (256 macros, 128 tiles, the same in every build), fed from key registers, same conditions | no negative slack | fails: -2,285 ps from a tile select register through the read mux and SECDED, -496 ps from a macro, -231 ps and -438 ps from the operation FIFO into an address and the write data; after timing repair -1,973, -238, -147 and -243 ps; 1,090 x 1,400 um, 35,107 cells, 8.6 min at 1.1 GB | `make lpm-stage LPM_STAGE_DESIGNS=bw_lpm_pnr_l0` (bw_lpm_pnr_l0) |
 | Table banks of every large size placed alone at BW_CFG_MAX before access stages, slow corner, placement parasitics, after timing repair (doc/implementation.rst section 6.1.4) | no negative slack, else access stages | address / write data / read: EM flow choice (36 macros) +552 / +96 / +1 ps; ACL node (48) -926 / -2,052 / +44 ps; LPM result (64 macros, 64 tiles) +949 / +726 / -472 ps; ACL leaf (104) -100 / -1,411 / -653 ps; LPM deep node (144) -811 / -1,675 / -1,549 ps; 5 to 12 min each at 0.5 to 0.9 GB. With the level-0 and 576-macro runs above they set the stage rule of `bw_pkg` | `make bank-place`, one run for each of the five banks |
