@@ -253,10 +253,12 @@ The layouts of node stages 1 and 15 in section 7 were made at 2,780 ps with
 the window of 818 to 1,137 ps, whose port delays were 1,832 and 957 ps at
 the inputs and -123 and -1,081 ps at the outputs.
 
-The synthesis runs of sections 4 and 5 were made at 2,780 ps and span the
-first three estimates, and the sections do not record which estimate each
-run used. The estimate moved only the setup budget of the input paths before
-clock tree synthesis.
+The synthesis runs of section 4 were made at 2,780 ps and span the first
+three estimates, and that section does not record which estimate each run
+used. Those of section 5.3 were made at 2,780 ps with the 0.13 estimate.
+The estimate moved only the setup budget of the input paths before clock
+tree synthesis. The runs of sections 5.1 and 5.2 were made at 2,777 ps with
+the port delays above.
 
 At ``bw_top`` the reset input is a false path, because it only clears the
 two flops of the reset synchronizer and its release is retimed by them. A
@@ -490,146 +492,144 @@ in section 2.
 5. Synthesis results
 ====================
 
-The figures below come from ``make synth`` at the slow corner with the
-2,780 ps clock, before placement, on the RTL with the 2,048-row macro
-(section 3). Slack is in picoseconds, area in square micrometres and
-includes the macros. Memory is the largest resident set and time the wall
-time, for synthesis and for the timing run apart. The runs made before
-``bw_sram_1rw`` held one tile select register per macro column (section
-6.1.1) are marked below; that change adds a few flops to each macro bank
-and shortens the read mux select, and those units were not run again.
+The figures of sections 5.1 and 5.2 come from ``make synth`` at BW_CFG_MAX
+with the 2,777 ps clock and the port delays of section 2, at the slow
+corner and before placement. Every unit of ``SYNTH_UNITS`` was synthesized
+on tree c27a862 with six threads (``SYNTH_CORES=6``). Its RTL has the
+2,048-row macro (section 3) and one tile select register per macro column
+(section 6.1.1). The port delays of ``bw_top_glue`` are counted from its
+clock pin (commit ec86dc0), because OpenSTA crashed on the pass-through
+input delays that the glue run removes when they were counted from a sink.
+The clock is ideal before placement, so the clock pin and every sink have
+the same arrival and the reference does not change the figures. Slack is
+in picoseconds, and area is in square micrometres and includes the macros.
+Memory is the largest resident set in megabytes and time the wall time in
+minutes, for synthesis and for the timing run apart.
 
 5.1 Units at BW_CFG_MAX
 -----------------------
 
 The units are listed in the following table. WNS and TNS are taken on the
 netlist as synthesized, and the repaired figures after buffering before
-placement (section 4). The ``bw_lpm`` row is of the trie with walk and
-prefix words, the walk decoded in the cycle its word arrives and the rank
-add beside each tile group (LPM section 4), on tree d4fc53a, whose LPM
-RTL and package functions for the trie are those of this release. An
-earlier run, of the trie before the split, failed by 17,056 ps as
+placement (section 4). ``bw_lpm`` is the trie with walk and prefix words,
+the walk decoded in the cycle its word arrives and the rank add beside each
+tile group (LPM section 4).
+
+==================  =======  ==========  ======  ======  ========  ========  ========  =======  ========  ======  =======
+Unit                Cells    Area        Macros  WNS     TNS       Rep. WNS  Rep. TNS  Syn. MB  Syn. min  STA MB  STA min
+==================  =======  ==========  ======  ======  ========  ========  ========  =======  ========  ======  =======
+``bw_admit``        4,195    777         0       +1,023  0         +992      0         308      0.4       340     0.3
+``bw_hdr_parse``    129,349  16,058      0       +1,131  0         +1,085    0         2,132    3.3       958     1.9
+``bw_key_build``    40,464   7,718       3       +1,020  0         +965      0         410      2.9       539     1.0
+``bw_lpm``          928,315  13,168,113  3,848   -732    -928,902  +869      0         3,564    22.5      6,862   15.6
+``bw_em``           115,887  397,549     112     +698    0         +1,014    0         643      6.8       983     1.5
+``bw_acl_walk``     484,585  1,803,594   512     +372    0         +911      0         1,809    12.4      3,276   7.6
+``bw_acl_bucket``   235,832  2,852,944   832     +1,256  0         +1,256    0         1,074    8.1       1,827   4.1
+``bw_route_sel``    313      39          0       +1,053  0         +1,005    0         289      0.2       308     0.2
+``bw_ecmp``         91,482   93,324      24      +1,079  0         +1,041    0         562      8.8       779     1.6
+``bw_resolve``      469      76          0       +1,537  0         +1,519    0         289      0.2       309     0.2
+``bw_update``       45,290   7,086       2       +705    0         +652      0         438      2.0       560     0.9
+``bw_ecc``          22,984   3,431       0       +1,453  0         +1,399    0         379      1.3       452     0.7
+``bw_csr_stats``    27,084   13,248      32      +252    0         +1,087    0         408      2.9       506     0.7
+``bw_result_fifo``  2,248    884         2       +1,235  0         +1,246    0         294      0.3       320     0.2
+``bw_top_glue``     24,570   3,328       0       +1,214  0         +1,201    0         800      0.9       558     0.8
+==================  =======  ==========  ======  ======  ========  ========  ========  =======  ========  ======  =======
+
+Every unit except ``bw_top_glue`` was synthesized in one call of
+``make synth``, which took 1 hour 52 minutes of wall time. The largest
+resident set of any one process in that call was 6.7 GB, in the LPM timing
+run. The glue crashed in its timing step in that call (ORD-2018) and was
+run again alone after the constraint change
+(``make synth SYNTH_UNITS=bw_top_glue``), in 1.8 minutes at a peak of
+0.8 GB.
+
+Only ``bw_lpm`` fails as synthesized, by 732 ps over 2,624 endpoints, on
+the paths into the result bank macros given in section 5.2. Buffering
+removes the failure (+869 ps), and no unit has negative slack after
+repair. The smallest margins of the other units as synthesized,
+``bw_csr_stats`` (+252 ps) and ``bw_acl_walk`` (+372 ps), start at
+``stat_i`` and ``init_i`` and are +1,087 and +911 ps after repair.
+``bw_lpm``, ``bw_acl_walk`` and ``bw_acl_bucket`` keep their node stages,
+levels or banks as modules of their own (section 4). An earlier run of the
+LPM unit, on the trie before the split of its nodes, failed by 17,056 ps as
 synthesized over 49,088 macro address and write data pins, and its repair
 had not finished after 17 minutes.
-
-==================  =======  ==========  ======  =======  ============  ========  ========  =======  ========  ======  =======
-Unit                Cells    Area        Macros  WNS      TNS           Rep. WNS  Rep. TNS  Syn. GB  Syn. min  STA GB  STA min
-==================  =======  ==========  ======  =======  ============  ========  ========  =======  ========  ======  =======
-``bw_admit``        4,134    713         0       +518     0             +508      0         0.3      0.4       0.3     0.3
-``bw_hdr_parse``    127,129  15,884      0       +746     0             +670      0         2.2      5.4       0.9     2.7
-``bw_key_build``    35,157   6,982       3       +883     0             +863      0         0.4      3.4       0.5     1.5
-``bw_em``           108,744  396,125     112     +338     0             +786      0         0.5      12.6      0.9     4.3
-``bw_lpm``          843,679  12,911,395  3,776   -732     -812,866      +752      0         2.6      13.2      6.2     11.5
-``bw_acl_walk``     271,358  1,883,577   544     -25      -47,686       +905      0         1.0      13.2      2.1     8.7
-``bw_acl_bucket``   206,994  2,845,021   832     -413     -3,651,465    +781      0         0.8      15.0      1.7     4.6
-``bw_route_sel``    296      52          0       +1,281   0             +1,243    0         0.3      0.3       0.3     0.2
-``bw_ecmp``         92,472   93,800      24      +680     0             +671      0         0.5      9.5       0.8     3.5
-``bw_resolve``      443      73          0       +1,093   0             +1,071    0         0.3      0.3       0.3     0.2
-``bw_update``       42,911   6,827       2       +323     0             +275      0         0.4      2.2       0.5     1.5
-``bw_ecc``          17,570   2,638       0       +972     0             +949      0         0.3      1.1       0.4     0.5
-``bw_csr_stats``    27,325   13,272      32      +187     0             +595      0         0.4      3.3       0.5     1.1
-``bw_result_fifo``  2,248    884         2       +760     0             +772      0         0.3      0.3       0.3     0.2
-``bw_top_glue``     23,918   3,278       0       +934     0             +922      0         0.5      0.7       0.5     0.9
-==================  =======  ==========  ======  =======  ============  ========  ========  =======  ========  ======  =======
-
-The later runs were also measured as a whole, with ``/usr/bin/time -v``
-around ``make synth`` for one unit, whose peak is the largest resident set
-of any one process of the run. These runs, and those of section 5.3 on the
-current RTL, used ``syn/bw_top.sdc`` with the 361 ps insertion estimate,
-which section 2 does not give for the earlier synthesis figures.
-The runs are listed in the following table.
-
-==================  ==========  ========  ========
-Unit                Build       Run min   Peak GB
-==================  ==========  ========  ========
-``bw_key_build``    BW_CFG_MAX  5.0       0.5
-``bw_lpm``          BW_CFG_MAX  24.9      6.4
-``bw_em``           BW_CFG_MAX  17.1      0.9
-``bw_top_glue``     BW_CFG_MAX  1.7       0.5
-``bw_hdr_parse``    BW_CFG_MAX  8.3       2.2
-``bw_acl_walk``     BW_CFG_MAX  22.0      2.1
-==================  ==========  ========  ========
-
-Every run at BW_CFG_MAX was made before the tile select change, which
-does not touch ``bw_hdr_parse`` (no RAM wrapper). ``bw_acl_walk`` keeps
-its eight levels as modules of their own (section 4). Its negative slack
-as synthesized, -25 ps over 3,312 endpoints, ends at address pins of the
-2,048-row node banks on nets that synthesis leaves unbuffered, and
-buffering removes it (+905 ps).
 
 5.2 Worst paths at BW_CFG_MAX
 -----------------------------
 
-The worst path of each kind after repair is listed in the following
-table. As synthesized, before buffering, ``bw_lpm`` fails by 732 ps from
-the candidate chunk register of the stage-15 prefix match into an address
-pin of the result bank, a net that synthesis leaves unbuffered across 64
-macros.
+The worst path of each kind after repair is listed in the following table,
+with the slack to a tenth of a picosecond as reported. As synthesized,
+before buffering, ``bw_lpm`` fails by 732 ps from the candidate chunk
+register of the stage-15 prefix match in the IPv6 walk into an address pin
+of the result bank, a net that synthesis leaves unbuffered across the 64
+macros of the bank. The worst failing paths that the report lists all have
+that start and end at result bank macros.
 
-==================  ============  =======  ====================================================================================================  ===================================================================================================
-Unit                Path          Slack    Start                                                                                                 End
-==================  ============  =======  ====================================================================================================  ===================================================================================================
-``bw_admit``        worst         +508     mslot_req_i                                                                                           mslot_grant_o
-``bw_admit``        reg to reg    +2,277   since_grant[3]$_DFFE_PN1P_/QN                                                                         credits[7]$_DFF_PN1_/D
+==================  ============  ========  ======================================================================================================================  ========================================================================================================
+Unit                Path          Slack     Start                                                                                                                   End
+==================  ============  ========  ======================================================================================================================  ========================================================================================================
+``bw_admit``        worst         +992.1    admit_en_i                                                                                                              mslot_grant_o
+``bw_admit``        reg to reg    +2,271.4  credits[2]$_DFF_PN0_/QN                                                                                                 beat_o[100]$_DFFE_PP_/D
 ``bw_admit``        into macro    none
 ``bw_admit``        out of macro  none
-``bw_hdr_parse``    worst         +670     beat_i[18]                                                                                            g_step[1].win_in[664]$_DFFE_PP_/D
-``bw_hdr_parse``    reg to reg    +1,495   g_step[2].u_step.win_o[101]$_DFFE_PP_/Q                                                               g_step[3].u_step.acc_o[639]$_DFFE_PP_/D
+``bw_hdr_parse``    worst         +1,084.9  beat_i[17]                                                                                                              u_entry.win_o[1000]$_DFFE_PP_/D
+``bw_hdr_parse``    reg to reg    +1,446.4  g_step[3].u_step.walk_o[65]$_DFF_PN0_/QN                                                                                g_step[4].u_step.acc_o[184]$_SDFFCE_PN0P_/D
 ``bw_hdr_parse``    into macro    none
 ``bw_hdr_parse``    out of macro  none
-``bw_key_build``    worst         +863     slot_i[65]                                                                                            done_o[0]
-``bw_key_build``    reg to reg    +1,803   u_vrf.u_sram.g_macros.tile_sel_q$_DFFE_PP_/Q                                                          keys_o[1053]$_SDFF_PP0_/D
-``bw_key_build``    into macro    +1,417   init_i[11]                                                                                            u_vrf.u_sram.g_macros.g_row[0].g_col[0].g_tile[0].g_64.u_macro/wd_in[12]
-``bw_key_build``    out of macro  +1,357   u_profile.u_sram.g_macros.g_row[0].g_col[0].g_tile[0].g_64.u_macro/rd_out[25]                         u_rss.partial_q[113]$_DFF_P_/D
-``bw_em``           worst         +786     slot_i[65]                                                                                            done_o[20]
-``bw_em``           reg to reg    +1,521   u_flow.u_stash.store[1123]$_SDFFE_PP0P_/Q                                                             u_flow.u_stash.u_ret.err_addr_o[0]$_DFF_P_/D
-``bw_em``           into macro    +1,271   slot_i[65]                                                                                            u_flow.u_choice0.u_sram.g_macros.g_row[0].g_col[0].g_tile[0].g_2048.u_macro/addr_in[6]
-``bw_em``           out of macro  +1,421   u_flow.u_choice0.u_sram.g_macros.g_row[0].g_col[0].g_tile[5].g_2048.u_macro/rd_out[9]                 u_flow.u_choice0.u_ret.err_dbe_o$_DFF_PN0_/D
-``bw_lpm``          worst         +752     slot_i[73]                                                                                            done_o[2]
-``bw_lpm``          reg to reg    +924     g_stage[15].u_stage/u_prefix/cand_chunk_dec[2]$_SDFF_PP0_/Q                                           u_res_bank.u_sram.g_macros.g_staged.g_group_mux[4].g_mux_col[0].g_mux_tile[0].local_sel_q[1]$_DFFE_PP_/D
-``bw_lpm``          into macro    +818     g_stage[15].u_stage/u_prefix/cand_chunk_dec[2]$_SDFF_PP0_/Q                                           u_res_bank.u_sram.g_macros.g_row[32].g_col[0].g_tile[0].g_2048.u_macro/we_in
-``bw_lpm``          out of macro  +1,278   g_stage[14].u_stage/u_bank.u_sram.g_macros.g_row[6].g_col[0].g_tile[3].g_2048.u_macro/rd_out[33]      g_stage[15].u_stage/u_bank.rd_line[0]$_DFF_PN0_/D
-``bw_acl_walk``     worst         +905     slot_i[65]                                                                                            done_o[25]
-``bw_acl_walk``     reg to reg    +1,196   g_level[0].u_level/u_node_bank.u_sram.g_macros.tile_sel_q[0]$_DFFE_PP_/Q                              g_level[0].u_level/err_p[0]$_DFF_PN0_/D
-``bw_acl_walk``     into macro    +1,342   init_i[11]                                                                                            g_level[6].u_level/u_node_bank.u_sram.g_macros.g_row[0].g_col[0].g_tile[0].g_2048.u_macro/wd_in[35]
-``bw_acl_walk``     out of macro  +1,238   g_level[0].u_level/u_node_bank.u_sram.g_macros.g_row[2].g_col[0].g_tile[9].g_2048.u_macro/rd_out[22]  g_level[0].u_level/err_p[0]$_DFF_PN0_/D
-``bw_acl_bucket``   worst         +781     slot_i[65]                                                                                            done_o[42]
-``bw_acl_bucket``   reg to reg    +965     g_bank[5].u_bank/u_sram.g_macros.tile_sel_q[0]$_DFFE_PP_/Q                                            err_c[0]$_DFF_PN0_/D
-``bw_acl_bucket``   into macro    +1,100   slot_i[65]                                                                                            g_bank[0].u_bank/u_sram.g_macros.g_row[0].g_col[0].g_tile[0].g_2048.u_macro/ce_in
-``bw_acl_bucket``   out of macro  +1,057   g_bank[5].u_bank/u_sram.g_macros.g_row[1].g_col[0].g_tile[2].g_2048.u_macro/rd_out[37]                err_c[0]$_DFF_PN0_/D
-``bw_route_sel``    worst         +1,243   lpm_i[25]                                                                                             route_o[16]$_SDFF_PP0_/D
+``bw_key_build``    worst         +965.4    parse_i[227]                                                                                                            u_rss.partial_q[118]$_DFF_P_/D
+``bw_key_build``    reg to reg    +1,746.4  u_table_hold.dout[69]$_DFF_P_/Q                                                                                         u_rss.partial_q[118]$_DFF_P_/D
+``bw_key_build``    into macro    +1,699.5  init_i[11]                                                                                                              u_vrf.u_sram.g_macros.g_row[0].g_col[0].g_tile[0].g_64.u_macro/wd_in[41]
+``bw_key_build``    out of macro  +1,877.8  u_vrf.u_sram.g_macros.g_row[1].g_col[0].g_tile[0].g_64.u_macro/rd_out[7]                                                u_table_hold.g_regs.stage[0]$_DFF_P_/D
+``bw_lpm``          worst         +868.7    g_walk[1].u_walk.g_stage[15].u_stage/u_prefix/cand_chunk_dec[16]$_DFF_P_/Q                                              u_res_bank.u_sram.g_macros.g_row[0].g_col[0].g_tile[0].g_2048.u_macro/we_in
+``bw_lpm``          reg to reg    +977.8    g_walk[1].u_walk.g_stage[15].u_stage/u_prefix/cand_chunk_dec[16]$_DFF_P_/Q                                              u_res_bank.u_sram.g_macros.g_staged.g_group_mux[6].g_mux_col[0].g_mux_tile[0].local_sel_q[0]$_DFFE_PP_/D
+``bw_lpm``          into macro    +868.7    g_walk[1].u_walk.g_stage[15].u_stage/u_prefix/cand_chunk_dec[16]$_DFF_P_/Q                                              u_res_bank.u_sram.g_macros.g_row[0].g_col[0].g_tile[0].g_2048.u_macro/we_in
+``bw_lpm``          out of macro  +1,280.5  g_walk[1].u_walk.g_stage[4].u_stage/g_walk.u_bank.u_sram.g_macros.g_row[4].g_col[0].g_tile[3].g_2048.u_macro/rd_out[0]  g_walk[1].u_walk.g_stage[5].u_stage/g_walk.u_bank.rd_line[0]$_DFF_PN0_/D
+``bw_em``           worst         +1,013.5  slot_i[85]                                                                                                              done_o[19]
+``bw_em``           reg to reg    +1,539.8  u_flow.u_stash.store[345]$_SDFFE_PP0P_/Q                                                                                u_flow.u_stash.u_ret.err_addr_o[0]$_DFF_P_/D
+``bw_em``           into macro    +1,566.1  slot_i[85]                                                                                                              u_host.u_choice0.u_sram.g_macros.g_row[0].g_col[0].g_tile[0].g_2048.u_macro/ce_in
+``bw_em``           out of macro  +1,425.8  u_flow.u_choice1.u_sram.g_macros.g_row[0].g_col[2].g_tile[7].g_2048.u_macro/rd_out[33]                                  u_flow.u_choice1.u_ret.err_sbe_o$_DFF_PN0_/D
+``bw_acl_walk``     worst         +911.4    g_level[0].u_level/u_desc_bank.u_sram.g_flops.read_data[0][54]$_DFFE_PP_/Q                                              g_level[0].u_level/side[157]$_DFF_PN0_/D
+``bw_acl_walk``     reg to reg    +911.4    g_level[0].u_level/u_desc_bank.u_sram.g_flops.read_data[0][54]$_DFFE_PP_/Q                                              g_level[0].u_level/side[157]$_DFF_PN0_/D
+``bw_acl_walk``     into macro    +1,548.7  init_i[11]                                                                                                              g_level[4].u_level/u_node_bank.u_sram.g_macros.g_row[2].g_col[0].g_tile[0].g_2048.u_macro/we_in
+``bw_acl_walk``     out of macro  +1,163.1  g_level[5].u_level/u_hash_bank.u_sram.g_macros.g_row[2].g_col[0].g_tile[3].g_2048.u_macro/rd_out[2]                     g_level[5].u_level/ptr_s[10]$_DFF_PN0_/D
+``bw_acl_bucket``   worst         +1,255.8  slot_i[85]                                                                                                              done_o[42]
+``bw_acl_bucket``   reg to reg    +1,374.0  g_bank[7].u_bank/u_sram.rdata[115]$_DFFE_PP_/Q                                                                          err_c[0]$_DFF_PN0_/D
+``bw_acl_bucket``   into macro    +2,271.0  g_bank[0].u_bank/u_sram.g_macros.g_group[0].op[484]$_DFF_P_/Q                                                           g_bank[0].u_bank/u_sram.g_macros.g_row[1].g_col[0].g_tile[0].g_2048.u_macro/we_in
+``bw_acl_bucket``   out of macro  +2,392.7  g_bank[0].u_bank/u_sram.g_macros.g_row[3].g_col[0].g_tile[2].g_2048.u_macro/rd_out[38]                                  g_bank[0].u_bank/u_sram.g_macros.g_staged.group_rdata_q[116]$_DFFE_PP_/D
+``bw_route_sel``    worst         +1,005.4  lpm_i[3]                                                                                                                route_o[0]
 ``bw_route_sel``    reg to reg    none
 ``bw_route_sel``    into macro    none
 ``bw_route_sel``    out of macro  none
-``bw_ecmp``         worst         +671     slot_i[65]                                                                                            done_o[50]
-``bw_ecmp``         reg to reg    +1,698   hash_mix[16]$_DFF_P_/Q                                                                                g_second_half[18].state[26]$_DFF_P_/D
-``bw_ecmp``         into macro    +1,184   init_i[11]                                                                                            g_bank[0].u_bank.u_sram.g_macros.g_row[0].g_col[0].g_tile[0].g_2048.u_macro/we_in
-``bw_ecmp``         out of macro  +1,626   g_bank[1].u_bank.u_sram.g_macros.g_row[0].g_col[0].g_tile[4].g_2048.u_macro/rd_out[22]                dbe_mix[0]$_DFF_PN0_/D
-``bw_resolve``      worst         +1,071   meta_i[81]                                                                                            res_o[62]$_SDFF_PN0_/D
+``bw_ecmp``         worst         +1,040.9  slot_i[85]                                                                                                              done_o[53]
+``bw_ecmp``         reg to reg    +1,568.5  g_level[0].level_in[1699]$_DFF_P_/Q                                                                                     g_level[1].level_out[424]$_DFF_P_/D
+``bw_ecmp``         into macro    +1,629.9  slot_i[85]                                                                                                              g_bank[3].u_bank.u_sram.g_macros.g_row[0].g_col[0].g_tile[0].g_2048.u_macro/ce_in
+``bw_ecmp``         out of macro  +1,551.9  g_bank[2].u_bank.u_sram.g_macros.g_row[0].g_col[0].g_tile[2].g_2048.u_macro/rd_out[22]                                  dbe_mix[7]$_DFF_PN0_/D
+``bw_resolve``      worst         +1,518.9  meta_i[82]                                                                                                              res_o[61]$_SDFF_PN0_/D
 ``bw_resolve``      reg to reg    none
 ``bw_resolve``      into macro    none
 ``bw_resolve``      out of macro  none
-``bw_update``       worst         +275     scrub_rd_i[20]                                                                                        scrub_rd_ack_o
-``bw_update``       reg to reg    +1,646   u_exec.cmd[123]$_DFFE_PP_/Q                                                                           status_o[63]$_DFFE_PN0P_/D
-``bw_update``       into macro    +1,150   init_done_i                                                                                           u_axi.u_cmd_queue.g_ram.u_ram.g_macros.g_row[0].g_tile[0].g_64.u_macro/ren_in
-``bw_update``       out of macro  +2,494   u_axi.u_cmd_queue.g_ram.u_ram.g_macros.g_row[0].g_tile[0].g_64.u_macro/rdata_out[0]                   u_axi.u_cmd_queue.g_ram.ahead[0][128]$_DFFE_PP_/D
-``bw_ecc``          worst         +949     evt_i[804]                                                                                            u_log.cand[16]$_DFF_P_/D
-``bw_ecc``          reg to reg    +2,015   u_log.cand[15]$_DFF_P_/Q                                                                              u_log.recent_valid[0]$_DFFE_PN0P_/D
+``bw_update``       worst         +652.2    scrub_wb_i[788]                                                                                                         scrub_wb_ack_o
+``bw_update``       reg to reg    +1,570.6  u_exec.cmd[81]$_DFFE_PP_/Q                                                                                              u_exec.mslot_req_o$_DFF_PN0_/D
+``bw_update``       into macro    +1,632.5  init_done_i                                                                                                             u_axi.u_cmd_queue.g_ram.u_ram.g_macros.g_row[0].g_tile[0].g_64.u_macro/ren_in
+``bw_update``       out of macro  +2,485.0  u_axi.u_cmd_queue.g_ram.u_ram.g_macros.g_row[0].g_tile[1].g_64.u_macro/rdata_out[36]                                    u_axi.u_cmd_queue.g_ram.ahead[0][100]$_DFFE_PP_/D
+``bw_ecc``          worst         +1,399.0  evt_i[1033]                                                                                                             u_log.cand[10]$_DFF_P_/D
+``bw_ecc``          reg to reg    +1,961.6  u_log.cand[25]$_DFF_P_/Q                                                                                                u_log.u_fifo.g_flops.store[13][10]$_DFFE_PP_/D
 ``bw_ecc``          into macro    none
 ``bw_ecc``          out of macro  none
-``bw_csr_stats``    worst         +595     stat_i[18]                                                                                            exc_count[95]$_DFFE_PN0P_/D
-``bw_csr_stats``    reg to reg    +1,834   traffic[64]$_DFFE_PN0P_/QN                                                                            traffic[127]$_DFFE_PN0P_/D
-``bw_csr_stats``    into macro    +794     stat_i[15]                                                                                            u_rule_cnt.u_ram.g_macros.g_row[18].g_tile[0].g_128.u_macro/raddr_in[2]
-``bw_csr_stats``    out of macro  +2,244   u_rule_cnt.u_ram.g_macros.g_row[27].g_tile[0].g_128.u_macro/rdata_out[17]                             u_rule_cnt.s2[17]$_DFF_P_/D
-``bw_result_fifo``  worst         +772     m_ready                                                                                               pop_o
-``bw_result_fifo``  reg to reg    +2,293   read_busy$_DFF_PN0_/QN                                                                                u_head.g_flops.store[1][100]$_DFFE_PP_/D
-``bw_result_fifo``  into macro    +1,288   push_i                                                                                                u_ram.g_macros.g_row[0].g_tile[0].g_128.u_macro/wen_in
-``bw_result_fifo``  out of macro  +2,456   u_ram.g_macros.g_row[0].g_tile[0].g_128.u_macro/rdata_out[0]                                          u_head.g_flops.store[1][0]$_DFFE_PP_/D
-``bw_top_glue``     worst         +922     u_update__mslot_req_o                                                                                 u_admit__mslot_mask_i[13]
-``bw_top_glue``     reg to reg    +2,660   u_meta_route.dout[0]$_DFF_P_/Q                                                                        u_meta_final.g_regs.stage[0]$_DFF_P_/D
+``bw_csr_stats``    worst         +1,086.6  stat_i[21]                                                                                                              exc_count[479]$_DFFE_PN0P_/D
+``bw_csr_stats``    reg to reg    +1,739.4  traffic[128]$_DFFE_PN0P_/QN                                                                                             traffic[191]$_DFFE_PN0P_/D
+``bw_csr_stats``    into macro    +1,352.7  stat_i[15]                                                                                                              u_rule_cnt.u_ram.g_macros.g_row[18].g_tile[0].g_128.u_macro/raddr_in[0]
+``bw_csr_stats``    out of macro  +2,240.9  u_rule_cnt.u_ram.g_macros.g_row[27].g_tile[0].g_128.u_macro/rdata_out[1]                                                u_rule_cnt.s2[1]$_DFF_P_/D
+``bw_result_fifo``  worst         +1,246.3  m_ready                                                                                                                 pop_o
+``bw_result_fifo``  reg to reg    +2,290.2  read_busy$_DFF_PN0_/QN                                                                                                  u_head.g_flops.store[1][100]$_DFFE_PP_/D
+``bw_result_fifo``  into macro    +1,802.0  push_i                                                                                                                  u_ram.g_macros.g_row[0].g_tile[0].g_128.u_macro/wen_in
+``bw_result_fifo``  out of macro  +2,452.8  u_ram.g_macros.g_row[0].g_tile[0].g_128.u_macro/rdata_out[0]                                                            u_head.g_flops.store[1][0]$_DFFE_PP_/D
+``bw_top_glue``     worst         +1,201.2  u_update__mslot_req_o                                                                                                   u_admit__mslot_mask_i[43]
+``bw_top_glue``     reg to reg    +2,656.8  u_meta_route.dout[0]$_DFF_P_/Q                                                                                          u_meta_final.g_regs.stage[0]$_DFF_P_/D
 ``bw_top_glue``     into macro    none
 ``bw_top_glue``     out of macro  none
-==================  ============  =======  ====================================================================================================  ===================================================================================================
+==================  ============  ========  ======================================================================================================================  ========================================================================================================
 
 5.3 Units at BW_CFG_MIN
 -----------------------
@@ -638,14 +638,16 @@ The units synthesized at BW_CFG_MIN on the current RTL are listed in the
 following table, from ``make synth SYNTH_CONFIG=BW_CFG_MIN``, with the
 slack as synthesized and after repair and the wall time and peak memory of
 the whole run (``/usr/bin/time -v`` around ``make synth`` for one unit).
-``bw_hdr_parse`` does not depend on the build, and its figures are those
-of the BW_CFG_MAX run. The column "Tile sel." says whether the run was
-made with one tile select register per macro column (section 6.1.1), and
-"n/a" marks units without a one-port RAM wrapper. The glue cells include
-the buffers that the flow places on connections that pass from one unit
-to another. The negative slack of ``bw_csr_stats`` as synthesized (one
-endpoint, a rule counter pipeline register fed from ``stat_i``) is gone
-after buffering (+811 ps).
+These runs were made at 2,780 ps with the former port delays and the 361 ps
+insertion estimate of section 2, and were not repeated at 2,777 ps.
+``bw_hdr_parse`` does not depend on the build, and its figures are those of
+the former BW_CFG_MAX run at 2,780 ps. The column "Tile sel." says whether
+the run was made with one tile select register per macro column (section
+6.1.1), and "n/a" marks units without a one-port RAM wrapper. The glue
+cells include the buffers that the flow places on connections that pass
+from one unit to another. The negative slack of ``bw_csr_stats`` as
+synthesized (one endpoint, a rule counter pipeline register fed from
+``stat_i``) is gone after buffering (+811 ps).
 
 ==================  =======  =========  ======  ======  ========  =======  =======  =========
 Unit                Cells    Area       Macros  WNS     Rep. WNS  Run min  Peak GB  Tile sel.
@@ -669,11 +671,10 @@ Unit                Cells    Area       Macros  WNS     Rep. WNS  Run min  Peak 
 
 ``bw_lpm`` keeps its stages as modules, as at BW_CFG_MAX. Its negative
 slack as synthesized (9,088 endpoints) ends at macro pins on unbuffered
-nets, and its buffering, which did not finish at BW_CFG_MAX, finished here
-with +833 ps before placement. Units above 40,000 cells at BW_CFG_MIN,
-which are laid out by submodule (section 6.2), are ``bw_hdr_parse``,
-``bw_lpm``, ``bw_em``, ``bw_acl_walk``, ``bw_acl_bucket`` and
-``bw_update``.
+nets, and buffering removes it (+833 ps before placement). Units above
+40,000 cells at BW_CFG_MIN, which are laid out by submodule (section 6.2),
+are ``bw_hdr_parse``, ``bw_lpm``, ``bw_em``, ``bw_acl_walk``,
+``bw_acl_bucket`` and ``bw_update``.
 
 6. Layout
 =========
@@ -2961,13 +2962,12 @@ minutes. A stage with its 576 macros placed alone failed by 3.4 to 6.4 ns
 (section 6.1), which led to the walk and prefix words of section 6.1.6.
 The unit with those words, at the stages of section 6.1.6.4 and the rank
 add beside each tile group, meets the period after buffering before
-placement (+752 ps, section 5.1), and its layout at BW_CFG_MAX has not been
-made.
+placement (+869 ps at 2,777 ps, section 5.1), and its layout at BW_CFG_MAX
+has not been made.
 
-Every unit has been synthesized at BW_CFG_MAX, one run at a time, and every
-unit meets the period after buffering. The runs at BW_CFG_MAX other than
-``bw_lpm`` were made before the tile select change of section 6.1.1, and
-the units with macro banks were not run again after it. At BW_CFG_MIN every unit has been
+Every unit has been synthesized at BW_CFG_MAX at 2,777 ps on tree c27a862,
+after the tile select change of section 6.1.1, and every unit meets the
+period after buffering (section 5.1). At BW_CFG_MIN every unit has been
 synthesized on the current RTL, ``bw_key_build``, ``bw_em``,
 ``bw_acl_bucket`` and ``bw_ecmp`` before the tile select change.
 
