@@ -328,10 +328,11 @@ clear and an access never meet and that every clear sweep reaches the last
 row of its tiles.
 
 No macro has more than 2,048 rows, so an array of more than 65,536 rows
-cannot meet the 32-tile bound. The LPM level-0 bank (262,144 rows, 128 tiles)
-exceeds it in every build and the LPM result bank (131,072 rows, 64 tiles)
-at BW_CFG_MAX. The macros ``fakeram7_256x32`` and ``fakeram_256x128`` are
-not chosen for any bank of the shipped builds.
+cannot meet the 32-tile bound. The LPM level-0 walk and prefix banks
+(262,144 rows, 128 tiles each) exceed it in every build and the LPM result
+bank (131,072 rows, 64 tiles) at BW_CFG_MAX. The macros
+``fakeram7_256x32`` and ``fakeram_256x128`` are not chosen for any bank of
+the shipped builds.
 
 The Liberty views define read data only for a read cycle. The behavioural
 models in ``dv/macros/`` therefore leave the read data unknown after a
@@ -357,62 +358,76 @@ macro build at each build, with ``BW_SRAM_REPORT`` defined so that every
 elaboration-time ``$info``. It then multiplies the macro counts by the cell
 area of the macro's Liberty view. Banks of the same shape share a row, and
 a count such as 8 x 8 means eight banks of eight macros each. Bits include
-the check bits of every column.
+the check bits of every column. The LPM walk arrays 5 and 17 are absent in
+every build (LPM unit, section 1) and have no row in the tables.
 
 The mapping at BW_CFG_MIN is listed below.
 
-=============  =======================  ============  ====================  =====  =======  ==========
-Unit           Banks (ids)              Rows x bits   Macro                 Tiles  Macros   Area (um2)
-=============  =======================  ============  ====================  =====  =======  ==========
-bw_key_build   PROFILE (0)              128 x 47      ``fakeram_256x64``    1      1        688
-bw_key_build   VRF (1)                  512 x 43      ``fakeram_256x64``    2      2        1,376
-bw_lpm         LPM_L0 (2)               262,144 x 49  ``fakeram7_2048x39``  128    256      858,587
-bw_lpm         LPM node (3)             2,048 x 690   ``fakeram7_2048x39``  1      18       60,369
-bw_lpm         LPM node (4, 5)          4,096 x 690   ``fakeram7_2048x39``  2      2 x 36   241,478
-bw_lpm         LPM node (6 to 17)       1,024 x 690   ``fakeram7_256x256``  4      12 x 12  396,271
-bw_lpm         LPM_RES (18)             8,192 x 24    ``fakeram7_2048x39``  4      4        13,415
-bw_em          EM host choice (19, 20)  128 x 664     ``fakeram7_256x256``  1      2 x 4    22,015
-bw_em          EM flow choice (21, 22)  128 x 1,340   ``fakeram7_256x256``  1      2 x 8    44,030
-bw_acl_walk    ACL_ROOT (25)            32 x 26       flops                                 0
-bw_acl_walk    ACL node (26 to 33)      1,024 x 449   ``fakeram7_256x256``  4      8 x 8    176,121
-bw_acl_walk    ACL hash (34 to 41)      1,024 x 178   ``fakeram7_256x256``  4      8 x 4    88,060
-bw_acl_bucket  ACL leaf (42 to 49)      1,024 x 470   ``fakeram7_256x256``  4      8 x 8    176,121
-bw_ecmp        ECMP member (50)         2,048 x 209   ``fakeram7_2048x39``  1      6        20,123
-=============  =======================  ============  ====================  =====  =======  ==========
+=============  =================================  ============  ====================  =====  ======  ==========
+Unit           Banks (ids)                        Rows x bits   Macro                 Tiles  Macros  Area (um2)
+=============  =================================  ============  ====================  =====  ======  ==========
+bw_key_build   PROFILE (0)                        128 x 47      ``fakeram_256x64``    1      1       688
+bw_key_build   VRF (1)                            512 x 43      ``fakeram_256x64``    2      2       1,376
+bw_lpm         LPM_L0 (2)                         262,144 x 27  ``fakeram7_2048x39``  128    128     429,294
+bw_lpm         LPM node (3)                       2,048 x 350   ``fakeram7_2048x39``  1      9       30,185
+bw_lpm         LPM node (4)                       4,096 x 350   ``fakeram7_2048x39``  2      18      60,369
+bw_lpm         LPM node (6 to 16)                 1,024 x 350   ``fakeram7_256x256``  4      11 x 8  242,166
+bw_lpm         LPM_RES (18)                       8,192 x 24    ``fakeram7_2048x39``  4      4       13,415
+bw_lpm         LPM_L0P (54)                       262,144 x 27  ``fakeram7_2048x39``  128    128     429,294
+bw_lpm         LPM prefix (55)                    2,048 x 349   ``fakeram7_2048x39``  1      9       30,185
+bw_lpm         LPM prefix (56, 57)                4,096 x 349   ``fakeram7_2048x39``  2      2 x 18  120,739
+bw_lpm         LPM prefix (58 to 69)              1,024 x 349   ``fakeram7_256x256``  4      12 x 8  264,181
+bw_lpm         LPM IPv6 node 1 to 3 (70 to 72)    1,024 x 350   ``fakeram7_256x256``  4      3 x 8   66,045
+bw_lpm         LPM IPv6 prefix 1 to 3 (73 to 75)  1,024 x 349   ``fakeram7_256x256``  4      3 x 8   66,045
+bw_em          EM host choice (19, 20)            128 x 664     ``fakeram7_256x256``  1      2 x 4   22,015
+bw_em          EM flow choice (21, 22)            128 x 1,340   ``fakeram7_256x256``  1      2 x 8   44,030
+bw_acl_walk    ACL_ROOT (25)                      32 x 32       flops                                0
+bw_acl_walk    ACL node (26 to 33)                1,024 x 416   ``fakeram7_256x256``  4      8 x 8   176,121
+bw_acl_walk    ACL hash (34 to 41)                1,024 x 184   ``fakeram7_256x256``  4      8 x 4   88,060
+bw_acl_walk    ACL descriptor (76 to 83)          32 x 64       flops                                0
+bw_acl_bucket  ACL leaf (42 to 49)                1,024 x 470   ``fakeram7_256x256``  4      8 x 8   176,121
+bw_ecmp        ECMP member (50)                   2,048 x 209   ``fakeram7_2048x39``  1      6       20,123
+=============  =================================  ============  ====================  =====  ======  ==========
 
 The mapping at BW_CFG_MAX is listed below.
 
-=============  =======================  =============  ====================  =====  ========  ==========
-Unit           Banks (ids)              Rows x bits    Macro                 Tiles  Macros    Area (um2)
-=============  =======================  =============  ====================  =====  ========  ==========
-bw_key_build   PROFILE (0)              128 x 47       ``fakeram_256x64``    1      1         688
-bw_key_build   VRF (1)                  512 x 43       ``fakeram_256x64``    2      2         1,376
-bw_lpm         LPM_L0 (2)               262,144 x 49   ``fakeram7_2048x39``  128    256       858,587
-bw_lpm         LPM node (3 to 5)        65,536 x 690   ``fakeram7_2048x39``  32     3 x 576   5,795,465
-bw_lpm         LPM node (6 to 17)       16,384 x 690   ``fakeram7_2048x39``  8      12 x 144  5,795,465
-bw_lpm         LPM_RES (18)             131,072 x 24   ``fakeram7_2048x39``  64     64        214,647
-bw_em          EM host choice (19, 20)  2,048 x 664    ``fakeram7_2048x39``  1      2 x 20    134,154
-bw_em          EM flow choice (21, 22)  2,048 x 1,340  ``fakeram7_2048x39``  1      2 x 36    241,478
-bw_acl_walk    ACL_ROOT (25)            32 x 26        flops                                  0
-bw_acl_walk    ACL node (26 to 33)      8,192 x 449    ``fakeram7_2048x39``  4      8 x 48    1,287,881
-bw_acl_walk    ACL hash (34 to 41)      8,192 x 178    ``fakeram7_2048x39``  4      8 x 20    536,617
-bw_acl_bucket  ACL leaf (42 to 49)      16,384 x 470   ``fakeram7_2048x39``  8      8 x 104   2,790,409
-bw_ecmp        ECMP member (50 to 53)   2,048 x 209    ``fakeram7_2048x39``  1      4 x 6     80,493
-=============  =======================  =============  ====================  =====  ========  ==========
+=============  =================================  =============  ====================  =====  =======  ==========
+Unit           Banks (ids)                        Rows x bits    Macro                 Tiles  Macros   Area (um2)
+=============  =================================  =============  ====================  =====  =======  ==========
+bw_key_build   PROFILE (0)                        128 x 47       ``fakeram_256x64``    1      1        688
+bw_key_build   VRF (1)                            512 x 43       ``fakeram_256x64``    2      2        1,376
+bw_lpm         LPM_L0 (2)                         262,144 x 27   ``fakeram7_2048x39``  128    128      429,294
+bw_lpm         LPM node (3, 4)                    65,536 x 350   ``fakeram7_2048x39``  32     2 x 288  1,931,822
+bw_lpm         LPM node (6 to 16)                 16,384 x 350   ``fakeram7_2048x39``  8      11 x 72  2,656,255
+bw_lpm         LPM_RES (18)                       131,072 x 24   ``fakeram7_2048x39``  64     64       214,647
+bw_lpm         LPM_L0P (54)                       262,144 x 27   ``fakeram7_2048x39``  128    128      429,294
+bw_lpm         LPM prefix (55 to 57)              65,536 x 349   ``fakeram7_2048x39``  32     3 x 288  2,897,732
+bw_lpm         LPM prefix (58 to 69)              16,384 x 349   ``fakeram7_2048x39``  8      12 x 72  2,897,732
+bw_lpm         LPM IPv6 node 1 to 3 (70 to 72)    16,384 x 350   ``fakeram7_2048x39``  8      3 x 72   724,433
+bw_lpm         LPM IPv6 prefix 1 to 3 (73 to 75)  16,384 x 349   ``fakeram7_2048x39``  8      3 x 72   724,433
+bw_em          EM host choice (19, 20)            2,048 x 664    ``fakeram7_2048x39``  1      2 x 20   134,154
+bw_em          EM flow choice (21, 22)            2,048 x 1,340  ``fakeram7_2048x39``  1      2 x 36   241,478
+bw_acl_walk    ACL_ROOT (25)                      32 x 32        flops                                 0
+bw_acl_walk    ACL node (26 to 33)                8,192 x 416    ``fakeram7_2048x39``  4      8 x 44   1,180,558
+bw_acl_walk    ACL hash (34 to 41)                8,192 x 184    ``fakeram7_2048x39``  4      8 x 20   536,617
+bw_acl_walk    ACL descriptor (76 to 83)          64 x 64        flops                                 0
+bw_acl_bucket  ACL leaf (42 to 49)                16,384 x 470   ``fakeram7_2048x39``  8      8 x 104  2,790,409
+bw_ecmp        ECMP member (50 to 53)             2,048 x 209    ``fakeram7_2048x39``  1      4 x 6    80,493
+=============  =================================  =============  ====================  =====  =======  ==========
 
 The unit totals of both builds are given below.
 
-=============  ==========  ===============  ==========  ===============
-Unit           MIN macros  MIN area (um2)   MAX macros  MAX area (um2)
-=============  ==========  ===============  ==========  ===============
-bw_key_build   3           2,064            3           2,064
-bw_lpm         494         1,570,121        3,776       12,664,164
-bw_em          24          66,045           112         375,632
-bw_acl_walk    96          264,181          544         1,824,498
-bw_acl_bucket  64          176,121          832         2,790,409
-bw_ecmp        6           20,123           24          80,493
-All            687         2,098,655        5,291       17,737,260
-=============  ==========  ===============  ==========  ===============
+=============  ==========  ==============  ==========  ==============
+Unit           MIN macros  MIN area (um2)  MAX macros  MAX area (um2)
+=============  ==========  ==============  ==========  ==============
+bw_key_build   3           2,064           3           2,064
+bw_lpm         564         1,751,917       3,848       12,905,642
+bw_em          24          66,045          112         375,632
+bw_acl_walk    96          264,181         512         1,717,175
+bw_acl_bucket  64          176,121         832         2,790,409
+bw_ecmp        6           20,123          24          80,493
+All            757         2,280,451       5,331       17,871,414
+=============  ==========  ==============  ==========  ==============
 
 4. Synthesis
 ============
