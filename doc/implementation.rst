@@ -860,6 +860,17 @@ their queue order and the walk carries the read end and the length region
 end. ``bw_ecc`` is of the RTL whose log head reads zero while the log is
 empty.
 
+The EM flow choice bank (``bw_em_pnr_flow_choice:0``) did not pass at
+2,777 ps. In its first run, with the 30 um channels and 25 percent
+utilization of the other macro row designs and a hold margin of 40 ps,
+clock tree synthesis met setup and added 13,857 hold buffers at 2,438
+endpoints. Global routing then ended with 355 overflows, 280 of them on M6
+and 64 on M4, in the channel left of the third macro of the lower row. The
+run took 74 minutes, 53 of them in global routing, at a peak of 1.8 GB.
+The choice and bucket banks now take 45 um channels at 20 percent
+utilization (``syn/config.mk``), and the choice bank has not been laid out
+with them.
+
 The layouts below were made at 2,780 ps with the former port delays of
 section 2.
 
