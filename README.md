@@ -411,19 +411,19 @@ says otherwise.
   from a clock sink of each design, with a neighbour launching no earlier
   than 40 ps before it plus the fast-corner clock-to-Q and capturing no
   later than 40 ps after it plus the fast-corner hold time
-  (doc/implementation.rst section 2). The 35 designs of the layout row of
-  the measured results were laid out with these constraints. The other
-  layouts (csr_stats, the LPM node stages and level-0 bank, the
-  EM flow stash, host table and choice bank, the ACL walk level and the
-  ACL bucket bank), every synthesis
-  figure and every placement figure of this README were made at 2,780 ps
-  with port delays counted from the clock pin with an insertion estimate
-  (doc/implementation.rst section 2) and minimum port delays that asked
-  less than a neighbour gives. None of
-  them is signed off at the current constraints, `make pnr` of those
-  designs was not run again, and `make synth` was not run at 2,777 ps.
-  Their routed databases are no longer on the build machine, so they could
-  not be timed again with `make pnr-retime` either.
+  (doc/implementation.rst section 2). The 36 designs of the layout row of
+  the measured results were laid out with these constraints, and `make
+  synth` at BW_CFG_MAX was run at them. The EM flow choice bank missed in
+  its first run at these constraints, with overflow in global routing, and
+  has not been laid out again. The other layouts (csr_stats, the LPM node
+  stages and level-0 bank, the EM host table and the ACL walk level), the
+  BW_CFG_MIN synthesis figures and every placement figure of this README
+  were made at 2,780 ps with port delays counted from the clock pin with an
+  insertion estimate (doc/implementation.rst section 2) and minimum port
+  delays that asked less than a neighbour gives. None of them is signed
+  off at the current constraints, and `make pnr` of those designs was not
+  run again. Their routed databases are no longer on the build machine, so
+  they could not be timed again with `make pnr-retime` either.
 - The 40 ps skew between neighbouring designs is a requirement on a
   top-level clock tree that has not been built. The unit tree of bw_ecmp
   spreads 104 ps at the slow corner and 59 ps at the fast one in its
@@ -619,7 +619,7 @@ says otherwise.
   pins on M4 to M7, which gives a port-bound core about a third of the
   area. Key_build, the first of them, ran at 40 percent utilization on a
   134 um die (216 um before) in 62 minutes at a router peak of 12.0 GB. Of the submodule designs of the units above 40,000 cells
-  (doc/implementation.rst section 6.2), 28 of 39 pass at 2,777 ps and 31 passed at 2,780 ps. Many of them have thousands of port bits and are laid out at 0.3 to
+  (doc/implementation.rst section 6.2), 29 of 39 pass at 2,777 ps and 31 passed at 2,780 ps. Many of them have thousands of port bits and are laid out at 0.3 to
   21 percent utilization, and a pass of a design does not time the paths
   that cross its boundary unregistered. `make boundary` counts 67,791 bits
   crossing between the designs at BW_CFG_MIN, 31,681 of them untimed,
