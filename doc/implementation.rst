@@ -755,6 +755,7 @@ Design                         Cells   Macros  Core um2   Util.  Setup   Hold   
 ``bw_lpm_pnr_result_bank``     2,948   4       34,527     40.1   +1,092  +46.6   +1,247  +2.8
 ``bw_key_build``               50,257  3       19,267     44.1   +307    +85.6   +1,141  +12.8
 ``bw_em_pnr_flow_stash``       25,352  0       8,338      42.0   +566    +40.1   +1,262  +6.3
+``bw_acl_bucket_pnr_bank:0``   30,592  8       127,657    20.6   +688    +62.0   +1,247  +28.4
 =============================  ======  ======  =========  =====  ======  ======  ======  ======
 
 =============================  ===============  ===============  ===========  ========  =======
@@ -796,6 +797,7 @@ Design                         Insertion WC     Insertion BC     Peak memory  Ru
 ``bw_lpm_pnr_result_bank``     168 to 248 ps    101 to 140 ps    4.7 GB       14 min    pass
 ``bw_key_build``               245 to 310 ps    145 to 188 ps    14.5 GB      73 min    pass
 ``bw_em_pnr_flow_stash``       177 to 208 ps    104 to 126 ps    8.6 GB       52 min    pass
+``bw_acl_bucket_pnr_bank:0``   374 to 464 ps    241 to 326 ps    16.3 GB      111 min   pass
 =============================  ===============  ===============  ===========  ========  =======
 
 The four read return slices (``bw_em_ret``, ``bw_lpm_ret``,
