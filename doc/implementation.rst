@@ -871,7 +871,9 @@ and 64 on M4, in the channel left of the third macro of the lower row. The
 run took 74 minutes, 53 of them in global routing, at a peak of 1.8 GB.
 The choice and bucket banks now take 45 um channels at 20 percent
 utilization (``syn/config.mk``), and the choice bank has not been laid out
-with them.
+with them. The bucket bank passed with them in its first run at 2,777 ps.
+Its global routing cleared its overflow in the twelfth extra iteration,
+and the detailed router cleared the 8,092 violations of its first pass.
 
 The layouts below were made at 2,780 ps with the former port delays of
 section 2.
