@@ -106,20 +106,22 @@ A run is stopped by its testbench's cycle watchdog. The wall-clock limit of
 
 ### CI run time
 
-The last `bash .ci/run` was made on a clean clone of bb83fb4 (root, empty
+The last `bash .ci/run` was made on a clean clone of d46b134 (root, empty
 HOME, an empty compiler cache) on an 8-core build machine (AMD EPYC at
-2.0 GHz) with no other work on it, `/usr/bin/time -v` around the whole
-script. It took 34.7 minutes and 247 CPU minutes (14,293 s user, 546 s
-system) at a peak resident set of 2.2 GB and ended "257 passed, 0
-failed". `make test` took 29.2 minutes (147.5 CPU minutes of builds and
-63.0 of runs), `make lint` 7.2, `make elab` 1.1 and `make formal` 5.4
-beside `make test` (7 passed), `make mutants` 4.5 and `make coverage` 0.7
-(98.54 percent of lines, 98.45 percent of branch arms). The same tests on
-a clean clone of 9974cae took 18.8 minutes and 125 CPU minutes (7,040 s
-user, 478 s system) on the build machine of the earlier runs, so the CPU
-time of this machine is about twice that for the same work. The tree of
-this README differs from bb83fb4 in the README only. No run was made on
-two cores. The runs below are of earlier trees.
+2.0 GHz), `/usr/bin/time -v` around the whole script, with a gate-level
+simulation on one core beside it for its first 17 minutes and no other
+work. It took 27.6 minutes and 185 CPU minutes (10,703 s user, 409 s
+system) at a peak resident set of 1.4 GB and ended "257 passed, 0
+failed". `make test` took 23.7 minutes (105.5 CPU minutes of builds and
+51.1 of runs), `make lint` 5.6, `make elab` 0.8 and `make formal` 3.9
+beside `make test` (7 passed), `make mutants` 3.3 and `make coverage` 0.6
+(98.54 percent of lines, 98.45 percent of branch arms). The run before,
+on a clean clone of bb83fb4 without the function split, took 34.7 minutes
+and 247 CPU minutes on the same machine with no other work on it, and the
+same tests on a clean clone of 9974cae took 18.8 minutes and 125 CPU
+minutes on the build machine of the earlier runs. The tree of this README
+differs from d46b134 in the README only. No run was made on two cores.
+The runs below are of earlier trees.
 
 A run on a clean clone of bfb4c81 was made (root, empty
 HOME, CI=true, an empty compiler cache) with no other work on the machine,
@@ -395,8 +397,8 @@ says otherwise.
 | top_deep_walk with one parser step rebuilt from its routed ASAP7 netlist and the rest RTL, BW_CFG_MIN | results equal to the reference model, at least half of the headers walked to step 8 | steps 4, 5, 6, 7 and 8, each alone: 240 results, 0 errors, 203 headers walked to step 8 and 36 to step 7, 10 to 12 min at 1.1 to 1.3 GB each, two runs at once. Step 3 alone: 240 results, 0 errors, 6 min at 1.3 GB. Step 1 alone: 240 results, 0 errors, 205 headers walked to step 8, 34 to step 7 and 1 to step 6, 8 min at 1.5 GB beside the ecmp layout. top_smoke with step 4 from its netlist: 200 results, 0 errors, 12 min at 1.3 GB | `make netlist-parts NETLIST_FILE=6_final.v PNR_WORK=<layout folder> NETLIST_TEST=top_deep_walk NETLIST_PARTS=bw_hdr_parse_pnr_step:4`, `:5`, `:6`, `:7`, `:8`, `:3` and `:1`, and top_smoke with `:4` (top_deep_walk_netlist_bw_hdr_parse_pnr_step_1, top_deep_walk_netlist_bw_hdr_parse_pnr_step_3, top_deep_walk_netlist_bw_hdr_parse_pnr_step_4, top_smoke_netlist_bw_hdr_parse_pnr_step_4, top_deep_walk_netlist_bw_hdr_parse_pnr_step_5, top_deep_walk_netlist_bw_hdr_parse_pnr_step_6, top_deep_walk_netlist_bw_hdr_parse_pnr_step_7, top_deep_walk_netlist_bw_hdr_parse_pnr_step_8) |
 | bw_top netlist at BW_CFG_MIN from unknown registers and memories in Icarus | every control output known after reset | not run: the hierarchical bw_top synthesis at BW_CFG_MIN did not reach the end of technology mapping (see known issues) | `make netlist-reset` |
 | bw_top RTL at BW_CFG_MIN with laid-out units replaced by their routed netlists, from unknown registers and memories in Icarus | every control output known after reset | pass with route_sel, resolve, result_fifo and admit, each alone and the four together, with ecc and route_sel together, with ecmp, ecc and route_sel together, with csr_stats, ecmp, ecc and route_sel together, and with key_build added to those four; pass with the update unit rebuilt from its four netlists (105 s, 1.6 GB), and with those and parser steps 6, 7 and 8 together (155 s, 1.9 GB); on the current tree, pass with the ACL bucket (glue, key line, return slices, slot compares), the ACL walk (glue, return slices), the LPM (glue, return slices) and the parser (glue, result register) from their netlists together, the rest RTL (129 s, 2.1 GB), with the ecmp layout of the current RTL alone (55 s, 1.3 GB), and with the key_build, ecmp and parser step 1 layouts of the current RTL together (81 s, 1.9 GB), and with the ACL walk level alone (60 s, 1.6 GB) and with it and the route_sel layout after its reset change together (70 s, 1.6 GB); these were the routed netlists of the current RTL on the build machine, so no run had every laid-out design in place at once; with the synthesized netlists of the EM flow table designs (99 s, 1.8 GB), and of those with the EM glue and host table (109 s, 2.2 GB). The earlier runs with ecmp and key_build used their layouts of the earlier RTL | `make netlist-reset-units NETLIST_FILE=6_final.v NETLIST_UNITS="bw_route_sel bw_resolve bw_result_fifo bw_admit"`, each unit alone, `NETLIST_UNITS="bw_ecc bw_route_sel"` `NETLIST_UNITS="bw_ecmp bw_ecc bw_route_sel"` `NETLIST_UNITS="bw_csr_stats bw_ecmp bw_ecc bw_route_sel"` and `NETLIST_UNITS="bw_key_build bw_csr_stats bw_ecmp bw_ecc bw_route_sel"`, `NETLIST_UNITS="bw_update_pnr_glue bw_update_cmd bw_update_exec bw_update_axi"` and the same with `bw_hdr_parse_pnr_step:6 bw_hdr_parse_pnr_step:7 bw_hdr_parse_pnr_step:8` added, `NETLIST_UNITS="bw_acl_bucket_pnr_glue bw_acl_bucket_key bw_acl_bucket_ret bw_acl_bucket_pnr_match bw_acl_walk_pnr_glue bw_acl_walk_ret bw_lpm_pnr_glue bw_lpm_ret bw_hdr_parse_pnr_glue bw_hdr_result"`, `NETLIST_UNITS="bw_key_build bw_ecmp bw_hdr_parse_pnr_step:1"`, `NETLIST_UNITS=bw_acl_walk_pnr_level:0`, with `PNR_WORK=<layout folder>`, and `make netlist-reset-units NETLIST_FILE=1_2_yosys.v NETLIST_UNITS="bw_em_pnr_flow_glue bw_em_pnr_flow_match bw_em_pnr_flow_stash bw_em_ret bw_em_pnr_flow_choice:0"` and the same with `bw_em_pnr_glue bw_em_pnr_host` |
-| Line coverage of rtl/ over the 208 unit and top-level tests that pass | at least 90 percent | 97.53 percent (2,450 of 2,512 lines), in the CI run of tree 520d71c | `make coverage` |
-| Branch coverage of rtl/ (both arms of every if and ?:) | at least 90 percent | 98.14 percent (740 of 754 arms), in the CI run of tree 520d71c | `make coverage` |
+| Line coverage of rtl/ over the 252 unit and top-level tests that pass | at least 90 percent | 98.54 percent (2,502 of 2,539 lines), in the CI run of tree d46b134 | `make coverage` |
+| Branch coverage of rtl/ (both arms of every if and ?:) | at least 90 percent | 98.45 percent (764 of 776 arms), in the CI run of tree d46b134 | `make coverage` |
 | Covergroup bins of the test plan | every bin hit or excluded with its reason | 185 of 186 hit, 1 excluded (see doc/verification.rst section 7) | `make coverage` |
 | Result order and version isolation | proved | proved at small sizes, unbounded | `make formal` |
 | Access order of table banks with 0, 1 and 2 extra access stages (lookups see exactly the writes accessed before them, read returns at the bank latency plus one, no false flags, the initialization sweep) | proved | proved by k-induction at depth 2 on four 4-row banks of the stage test build, covers reached (doc/formal.rst section 4) | `make formal` (bank.sby) |
@@ -757,11 +759,12 @@ says otherwise.
   whole-block model allows one more error event in each bank of that level
   that holds a damaged word, and does not require it.
 - CI misses its budget of 25 minutes on 8 cores and 150 CPU minutes on
-  the machine of the last run: 34.7 minutes and 247 CPU minutes, where the
-  same tests took 18.8 and 125 on the machine of the run before. Most of
-  it is the C++ compiles of the 47 test builds (147.5 CPU minutes).
-  `.ci/run` was not run on a 2-core machine, where 247 CPU minutes give
-  about two hours, at the 120-minute cut-off of CI. This was not measured.
+  the machine of the last run: 27.6 minutes and 185 CPU minutes, where the
+  same tests without the function split took 18.8 and 125 on the machine
+  of an earlier run. Most of it is the C++ compiles of the 47 test builds
+  (105.5 CPU minutes) and the test runs (51.1). `.ci/run` was not run on a
+  2-core machine, where 185 CPU minutes give about 95 minutes, inside the
+  120-minute cut-off of CI. This was not measured.
 - The ACL leaf banks at BW_CFG_MAX hold 16,384 rows (61.6 Mb with SECDED,
   30.8 Mb more than 8,192 rows), because two versions of a random 4,096-rule
   set take 7,027 to 7,869 rows (acl_unit_rules4096 and its seeds 2 to 4 in
