@@ -414,9 +414,9 @@ endif
 
 # The flow choice bank at 2,777 ps ended global routing with 355 overflows
 # in the channel left of the third macro of the lower row, after hold repair
-# had added 13,857 buffers. The choice and bucket banks,
-# each with eight 256x256 macros, therefore take 45 um channels at 20
-# percent, which still fits four macros in a row.
+# had added 13,857 buffers. The choice and bucket banks, each with eight
+# 256x256 macros, therefore take 45 um channels at 20 percent, which still
+# fits four macros in a row.
 ifneq ($(filter $(DESIGN_NAME),bw_em_pnr_flow_choice bw_acl_bucket_pnr_bank),)
 export BW_MACRO_CHANNEL    = 45
 export CORE_UTILIZATION    = 20
