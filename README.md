@@ -120,7 +120,7 @@ on a clean clone of bb83fb4 without the function split, took 34.7 minutes
 and 247 CPU minutes on the same machine with no other work on it, and the
 same tests on a clean clone of 9974cae took 18.8 minutes and 125 CPU
 minutes on the build machine of the earlier runs. The tree of this README
-differs from d46b134 in the README only. No run was made on two cores.
+differs from d46b134 in the README and a comment of `syn/config.mk`. No run was made on two cores.
 The runs below are of earlier trees.
 
 A run on a clean clone of bfb4c81 was made (root, empty
