@@ -120,8 +120,8 @@ on a clean clone of bb83fb4 without the function split, took 34.7 minutes
 and 247 CPU minutes on the same machine with no other work on it, and the
 same tests on a clean clone of 9974cae took 18.8 minutes and 125 CPU
 minutes on the build machine of the earlier runs. The tree of this README
-differs from d46b134 in the README and a comment of `syn/config.mk`. No run was made on two cores.
-The runs below are of earlier trees.
+differs from d46b134 in the README and a comment of `syn/config.mk`. No
+run was made on two cores. The runs below are of earlier trees.
 
 A run on a clean clone of bfb4c81 was made (root, empty
 HOME, CI=true, an empty compiler cache) with no other work on the machine,
@@ -424,7 +424,8 @@ says otherwise.
   insertion estimate (doc/implementation.rst section 2) and minimum port
   delays that asked less than a neighbour gives. None of them is signed
   off at the current constraints, and `make pnr` of those designs was not
-  run again. Their routed databases are no longer on the build machine, so
+  run again to its end (the EM host table's run was stopped in detailed
+  routing). Their routed databases are no longer on the build machine, so
   they could not be timed again with `make pnr-retime` either.
 - The 40 ps skew between neighbouring designs is a requirement on a
   top-level clock tree that has not been built. The unit tree of bw_ecmp
