@@ -194,6 +194,14 @@ PNR_CORES   ?= 8
 # allocator (route_sel: 1,246 MB against 1,549 MB), so the layout steps run
 # with jemalloc where the machine has it.
 PNR_MALLOC  ?= $(wildcard /usr/lib/x86_64-linux-gnu/libjemalloc.so.2)
+# With PNR_ROUTE_LOCK naming a file, each layout runs to global routing,
+# then waits for a lock on that file (flock) and holds it through detailed
+# routing and the final report, on PNR_ROUTE_CORES threads. Layouts started
+# side by side then never route at once: the detailed router takes most of
+# a layout's memory (17.7 GB for the EM flow choice bank, doc/implementation.rst
+# section 6), the steps before it up to about 3 GB.
+PNR_ROUTE_LOCK  ?=
+PNR_ROUTE_CORES ?= $(PNR_CORES)
 
 flow-check:
 	@test -f "$(FLOW_HOME)/Makefile" || { echo "FLOW_HOME must name the OpenROAD flow scripts"; exit 1; }
@@ -237,8 +245,10 @@ pnr: flow-check
 	  work=$(PNR_WORK)/$$run; \
 	  reports=$$work/reports/asap7/$$run/base; \
 	  rm -rf $$work/results $$work/logs $$work/reports $$work/objects; \
-	  if $(if $(PNR_MALLOC),LD_PRELOAD=$(PNR_MALLOC)) $(FLOW) WORK_HOME=$$work BW_CONFIG=$(PNR_CONFIG) \
-	      $$design_args NUM_CORES=$(PNR_CORES) finish \
+	  flow="$(if $(PNR_MALLOC),env LD_PRELOAD=$(PNR_MALLOC)) $(FLOW) WORK_HOME=$$work BW_CONFIG=$(PNR_CONFIG) $$design_args"; \
+	  if $(if $(PNR_ROUTE_LOCK),$$flow NUM_CORES=$(PNR_CORES) grt \
+	    && flock $(PNR_ROUTE_LOCK) $$flow NUM_CORES=$(PNR_ROUTE_CORES) finish, \
+	    $$flow NUM_CORES=$(PNR_CORES) finish) \
 	    && BW_LAYOUT_REPORT=$$reports/bw_layout.rpt \
 	      $(FLOW) WORK_HOME=$$work BW_CONFIG=$(PNR_CONFIG) $$design_args \
 	      RUN_SCRIPT=$(CURDIR)/syn/layout_report.tcl RUN_LOG_NAME_STEM=bw_layout run; then \
