@@ -187,8 +187,9 @@ it as follows:
   ``BW_BUDGET_DESIGNS`` in ``syn/config.mk``) receives the clock at its
   pin with the same delay, and its own tree takes its sinks to 1,000 ps
   after that pin at the slow corner (``BW_BUDGET_INSERTION``), a figure
-  inside the 818 to 1,137 ps of the node stage trees, and to 459 ps at
-  the fast corner (``BW_BUDGET_INSERTION_FAST``).
+  inside the 818 to 1,137 ps of the node stage trees, and to between 459
+  and 730 ps at the fast corner (``BW_BUDGET_INSERTION_FAST`` and
+  ``BW_BUDGET_INSERTION_FAST_LATE``).
 * The top-level tree delays the clock pin of every other design beside
   them, whose own tree is shorter, so that its sinks reach the same
   latency at both corners.
@@ -203,16 +204,15 @@ boundary the largest of these, rounded up to 40 ps. Every unit layout of
 section 6 spreads less at the fast corner than at the slow one, so the
 same skew serves both corners.
 
-No LPM design has been measured at the fast corner. The fast-corner
-latency is therefore a lower bound, the 1,000 ps scaled by the smallest
-ratio of fast to slow insertion delay among the unit layouts of section 6,
-56 to 122 ps at the latest sinks of ``bw_resolve``. A neighbour launches
-no earlier than that, so the bound gives the inputs no hold credit. The
-macro row designs measured ratios of 0.64 to 0.73 (the EM host table and
-the ACL walk level), so an LPM tree will likely be slower at the fast
-corner than the bound, and the top-level tree must then slow its
-neighbours there to match, or the figure must be raised from a measured
-tree.
+No LPM design has been measured at the fast corner, so its fast-corner
+latency is given as a range. The lower end is the 1,000 ps scaled by the
+smallest ratio of fast to slow insertion delay among the unit layouts of
+section 6, 56 to 122 ps at the latest sinks of ``bw_resolve``, and the
+upper end by the largest, 0.73 in the macro row designs (the EM host table
+and the ACL walk level at 2,780 ps). A neighbour launches no earlier than
+the lower end and captures no later than the upper end, so neither the
+inputs nor the outputs get hold credit that the top-level tree might not
+give.
 
 ``syn/bw_top.sdc`` takes each neighbour to launch the inputs and capture
 the outputs of a design 40 ps before or after the budget latency, counted
@@ -220,9 +220,10 @@ from the clock pin, so hold repair covers a window of 80 ps. The spread of
 the design's own tree stays in its layout, where the propagated clock
 times it. The timer applies every minimum and maximum port delay at both
 corners. Hold is tightest at the fast corner and setup at the slow one, so
-the minimum delays take the window around the fast-corner latency (419 to
-499 ps) with the clock-to-Q and hold time of the flop, and the maximum
-delays the window around the slow-corner latency (960 to 1,040 ps). The
+the minimum delays take the fast-corner window (launch from 419 ps, capture
+until 770 ps) with the clock-to-Q and hold time of the flop, and the
+maximum delays the window around the slow-corner latency (960 to
+1,040 ps). The
 port delays of the designs with the budget are listed in the following
 table.
 
@@ -230,10 +231,10 @@ table.
 Port direction     Maximum               Minimum
 =================  ====================  ====================
 Input              1,734 ps              456 ps
-Output             -266 ps               -510 ps
+Output             -266 ps               -781 ps
 =================  ====================  ====================
 
-Note that the minimum delays are 541 ps earlier than the slow-corner
+Note that the minimum input delay is 541 ps earlier than the slow-corner
 window. At the slow corner the inputs are therefore checked for hold
 against launches that no neighbour gives there, and a layout must repair
 or review those failures. The outputs are held at the slow corner only
@@ -244,7 +245,8 @@ The port delays of an untimed crossing (section 6.2) are counted from the
 same reference as the other ports of the receiving and the driving design,
 sink or clock pin. The arrival at the driving port is counted from the
 driving design's own sinks, its reference sink or, with the budget, the
-budget latency of each corner. The receiving design adds its own setup
+budget latency of each corner, at the fast corner the upper end of its
+range. The receiving design adds its own setup
 window to the latest such arrival and its hold window to the earliest.
 The driving design takes the rest of the period after its latest arrival,
 counted from its reference, as its maximum output delay.

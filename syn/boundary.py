@@ -131,7 +131,7 @@ def make_list(name):
 def flow_settings(design, index, config):
     """Variables of syn/config.mk for one design, as the flow sees them."""
     names = ("VERILOG_FILES", "VERILOG_DEFINES", "VERILOG_TOP_PARAMS", "BW_CUT_MODULES",
-             "DESIGN_NICKNAME", "BW_MACROS", "BW_BUDGET_INSERTION", "BW_BUDGET_INSERTION_FAST")
+             "DESIGN_NICKNAME", "BW_MACROS", "BW_BUDGET_INSERTION", "BW_BUDGET_INSERTION_FAST_LATE")
     rules = "".join(f"\t@echo '{name}=$({name})'\n" for name in names)
     command = ["make", "--no-print-directory", "-s", "-f", os.path.join(ROOT, "syn", "config.mk"), "-f", "-",
                f"DESIGN_NAME={design}", f"BW_CONFIG={config}", "settings"]
@@ -698,12 +698,13 @@ def sink_latency(entry, config, reference):
     """Latency of the sinks of a driving design at the slow and the fast
     corner, which its arrivals are counted from for the receivers. A design
     with a clock budget counts its delays from its pin and places its sinks
-    at the budget latency, any other design counts them from one of its
-    sinks."""
+    at the budget latency, at the fast corner the latest one of its range,
+    from which an arrival is held shortest. Any other design counts them from
+    one of its sinks."""
     design, index = split_entry(entry)
     settings = flow_settings(design, index, config)
     if settings["BW_BUDGET_INSERTION"]:
-        return float(settings["BW_BUDGET_INSERTION"][0]), float(settings["BW_BUDGET_INSERTION_FAST"][0])
+        return float(settings["BW_BUDGET_INSERTION"][0]), float(settings["BW_BUDGET_INSERTION_FAST_LATE"][0])
     return reference
 
 

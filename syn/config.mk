@@ -446,18 +446,20 @@ endif
 # 39 ps that clock tree synthesis reached in a unit layout of flops alone
 # (bw_route_sel), one share for the tree on each side.
 #
-# The minimum port delays take the latency at the fast corner. No LPM
-# design has been measured there, so BW_BUDGET_INSERTION_FAST is the
-# 1,000 ps scaled by the smallest ratio of fast to slow insertion of the
-# unit layouts, 56 to 122 ps (bw_resolve, latest sink), a lower bound that
-# gives the inputs no hold credit. The macro row designs measured 0.64 to
-# 0.73. The fast-corner spread of every unit layout is below its slow one,
-# so the skew is the same at both corners.
+# The minimum port delays take the latency at the fast corner, which no
+# LPM design has measured. It is bounded by the 1,000 ps scaled by the
+# smallest and the largest ratio of fast to slow insertion of the layouts:
+# 56 to 122 ps at the latest sink of bw_resolve gives the earliest launch
+# of a neighbour (BW_BUDGET_INSERTION_FAST), and 0.73 in the macro row
+# designs the latest capture (BW_BUDGET_INSERTION_FAST_LATE). The
+# fast-corner spread of every unit layout is below its slow one, so the
+# skew is the same at both corners.
 BW_BUDGET_DESIGNS = bw_lpm_pnr_node bw_lpm_pnr_l0_bank
 ifneq ($(filter $(DESIGN_NAME),$(BW_BUDGET_DESIGNS)),)
-export BW_BUDGET_INSERTION      = 1000
-export BW_BUDGET_INSERTION_FAST = 459
-export BW_BUDGET_SKEW           = 80
+export BW_BUDGET_INSERTION           = 1000
+export BW_BUDGET_INSERTION_FAST      = 459
+export BW_BUDGET_INSERTION_FAST_LATE = 730
+export BW_BUDGET_SKEW                = 80
 endif
 
 # -----------------------------------------------------------------------------

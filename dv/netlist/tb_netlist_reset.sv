@@ -7,7 +7,7 @@
 module tb_netlist_reset;
 
   // verilog_format: off
-  localparam int CLK_HALF_PS   = 1389;
+  localparam int CLK_HALF_PS   = 1388;
   localparam int RESET_CYCLES  = 8;
   localparam int QUIET_CYCLES  = 2;
   localparam int CHECK_CYCLES  = 600;

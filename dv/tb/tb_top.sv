@@ -11,7 +11,7 @@ module tb_top;
   import bw_top_tests_pkg::*;
 
   // 360 MHz
-  localparam int CLK_HALF_PS = 1389;
+  localparam int CLK_HALF_PS = 1388;
 
   logic clk;
 
