@@ -41,8 +41,8 @@ during the parse, and the LPM is keyed one cycle before the EM and ACL
 branches. The ACL walk reads its root word beside the parse result, so its
 first cycles overlap the 2 of the key build. A large table bank adds access
 stages, so the LPM, ACL and ECMP take more cycles in the larger builds. The
-latency from header acceptance to result without backpressure is 55 cycles
-at BW_CFG_MIN, 56 at BW_CFG_DEFAULT and 59 at BW_CFG_MAX.
+latency from header acceptance to result of each build is given in the
+measured results.
 
 ## Features
 
@@ -104,50 +104,6 @@ A run is stopped by its testbench's cycle watchdog. The wall-clock limit of
 `dv/run_tests.py` is a backstop only, 900 s or five times the run time in
 `dv/run_times.json`, whichever is longer.
 
-### CI run time
-
-The last `bash .ci/run` was made on a clean clone of d46b134 (root, empty
-HOME, an empty compiler cache) on an 8-core build machine (AMD EPYC at
-2.0 GHz), `/usr/bin/time -v` around the whole script, with a gate-level
-simulation on one core beside it for its first 17 minutes and no other
-work. It took 27.6 minutes and 185 CPU minutes (10,703 s user, 409 s
-system) at a peak resident set of 1.4 GB and ended "257 passed, 0
-failed". `make test` took 23.7 minutes (105.5 CPU minutes of builds and
-51.1 of runs), `make lint` 5.6, `make elab` 0.8 and `make formal` 3.9
-beside `make test` (7 passed), `make mutants` 3.3 and `make coverage` 0.6
-(98.54 percent of lines, 98.45 percent of branch arms). The run before,
-on a clean clone of bb83fb4 without the function split, took 34.7 minutes
-and 247 CPU minutes on the same machine with no other work on it, and the
-same tests on a clean clone of 9974cae took 18.8 minutes and 125 CPU
-minutes on the build machine of the earlier runs. The tree of this README
-differs from d46b134 in the README and a comment of `syn/config.mk`. No
-run was made on two cores. The runs below are of earlier trees.
-
-A run on a clean clone of bfb4c81 was made (root, empty
-HOME, CI=true, an empty compiler cache) with no other work on the machine,
-`/usr/bin/time -v` around the whole script. It took 17.7 minutes and 125
-CPU minutes (7,040 s user, 464 s system) on eight cores, at a peak
-resident set of 2.2 GB, within the 25-minute and 150-CPU-minute budgets.
-`make lint` took 3.5 minutes, `make elab` 0.6, `make formal` 2.7 (7
-passed), `make test` 14.6 minutes and 112.5 CPU minutes ("227 passed, 0
-failed"; 47 builds took 77.9 of those CPU minutes), `make mutants` 2.7
-minutes and `make coverage` 20 seconds. It ended "231 passed, 1 failed",
-because mutant M38 named a line that the constant source table of `bw_lpm`
-had moved ("line gone"). The next commit corrects the row, and `make
-mutants` on that clone with the corrected table gave 27 killed, 2 proved
-equivalent and 1 waived; the whole script was not run again on the
-corrected tree. A run before it on 1e54bf0, beside a synthesis, failed in
-`make elab` (the frontend's unroll limit, on `bank_of` of `bw_lpm`) and in
-`make coverage` (a stale exclusion); both are fixed. The family split grew
-the test builds from 50.9 to 77.9 CPU minutes, mostly the LPM unit
-testbench (about three CPU minutes a build) and the top-level testbench
-(about five). A 2-core machine was not measured; by CPU time the script
-would take about an hour there. Earlier runs: cd80101 took 10.8 minutes
-and 80.5 CPU minutes, and 520d71c 45.0 minutes and 210 CPU minutes, when
-Verilator inlined the LPM unit testbench's package functions at every
-call. A run on 87ae793 beside layouts failed in `make formal`, where
-bank_cover_short was stopped at its 300-second limit.
-
 The C++ compiles of `make test` and `make mutants` go through ccache, which
 `.ci/run` installs, and the cache is kept in `build/ccache`. A run on a clean
 clone starts with an empty cache, so only the first builds compile the
@@ -167,141 +123,23 @@ models compile the code of each cycle with `-Og` instead of the `-Os` of
 Verilator's makefile, and their constructors without optimization. Against
 `-O1`, `-Og` took about 40 percent less CPU time for the ECMP unit testbench
 and 7 to 20 percent less for the whole-block testbench, and a top_throughput
-run took 1.5 times as long (13.4 s against 9.0 s of user time). Without
-optimization the same run took 13 times as long, so that was not taken.
-Verilator concatenates the small C++ files of a build into four groups of
-each kind, so the precompiled header is loaded fewer times. Verilator
-writes each scheduling function of a design as a single C++ function, some
-30,000 lines long in the whole-block testbench, and the builds split them
-at 1,000 statements (`--output-split-cfuncs`). On a cold compiler cache with
-two job slots, beside a layout on the same machine, `make test` took 126.1
-CPU minutes with the split and 143.2 without it. Its builds went from 102.2
-to 83.2 CPU minutes (16 to 27 percent less for the whole-block testbench),
-and its runs from 41.0 to 42.8, because the split code runs about 5 percent
-slower (lpm_readback_min took 100.2 s against 95.3 s of user time). Both
-gave "252 passed, 0 failed" and the same coverage figures. The RAM wrapper
-tests share two builds, one on the macros and one on flops, and `+geometry=`
+run took 1.5 times as long. Verilator concatenates the small C++ files of a
+build into four groups of each kind, so the precompiled header is loaded
+fewer times. Verilator writes each scheduling function of a design as a
+single C++ function, some 30,000 lines long in the whole-block testbench,
+and the builds split them at 1,000 statements (`--output-split-cfuncs`).
+The split took the builds of `make test` from 102.2 to 83.2 CPU minutes,
+and its runs are about 5 percent slower. Lower optimization of the
+testbench classes alone and splits at 300 or 3,000 statements saved less
+than 5 percent of `make test` and were not taken. The RAM wrapper tests
+share two builds, one on the macros and one on flops, and `+geometry=`
 selects the wrapper under test. The table bank tests also share two builds,
 one with BW_STAGE_TEST and one without, and `+bank=` and `+cols=` select
 the bench.
 
-Lower optimization for the testbench classes alone was measured and not
-taken. The BW_CFG_MIN whole-block build was compiled with one make job and
-without ccache, beside a layout. With the testbench classes and the test
-package at `-O0`, its C++ compile took 279 CPU seconds instead of 320, but
-its 58 runs took 1,438 CPU seconds instead of 677, because those runs spend
-most of their time in the testbench classes. At `-O1` the classes compiled
-in about 20 seconds more and 14 of the runs took 5 percent less in all, and
-at `-O2` top_ecc_all_banks crashed. Every run that finished wrote the same
-coverage data as on the `-Og` build. Dropping optimization for a whole
-build pays only where its runs are short. It saved 8 CPU seconds net for
-tb_update and 5 for tb_em at BW_CFG_MIN, and it cost 64 for the macro build
-of the whole-block testbench (61 less to compile, 124 more to run). Split
-at 300 or 3,000 statements instead of 1,000, the BW_CFG_MIN build compiled
-in 278 to 296 CPU seconds, within the spread of repeated builds at 1,000.
-None of these saves 5 percent of `make test`, so the flags were left as
-they are.
-
-`bash .ci/run` was timed twice, each on a fresh clone as root with an
-empty HOME and `CI=true`, on the idle 8-core build machine, with
-`/usr/bin/time -v` around the whole script. The CPU minutes are user and
-system time of all processes. Both runs ended "111 passed, 0 failed", with
-a peak resident set of 1.9 GB. The two trees held the same RTL and
-tests and differed in the README only. The part figures come from the `time` line of
-each target in the run's log. `make lint`, `make elab` and `make formal`
-run beside `make test`, and `make mutants` and `make coverage` after it.
-
-| Target | Wall minutes, run 1 | CPU minutes, run 1 | Wall minutes, run 2 | CPU minutes, run 2 |
-|---|---|---|---|---|
-| `make lint` | 4.4 | 2.1 | 4.5 | 2.3 |
-| `make elab` | 3.1 | 1.0 | 3.1 | 1.0 |
-| `make formal` | 3.2 | 1.0 | 2.9 | 0.9 |
-| `make test` (106 runs, with coverage) | 11.0 | 87.3 | 10.7 | 84.9 |
-| `make mutants` (29 copies and the proof of M32) | 2.5 | 16.6 | 1.8 | 12.1 |
-| `make coverage` (data of `make test`) | 0.2 | not recorded | 0.2 | 0.1 |
-| `bash .ci/run` in all, package installation included | 13.9 | 104.3 | 12.7 | 97.3 |
-
-The targets are at most 25 minutes of wall time on 8 cores and at most 150
-CPU minutes. In run 1 `make test` made 32 builds (72.7 CPU minutes) and 106
-runs (10.5), and 146 of its 626 C++ compiles came from the cache. The
-mutant copies took 631 of their 726 compiles from it. In run 2 the builds
-took 72.3 CPU minutes and the runs 8.5. No run was made on a 2-core
-machine. From the CPU time, such a machine would need about 50 to 55
-minutes, against CI's limit of 120.
-
-A run on the tree with the LPM decode and tile
-select changes and the three decode-edge tests, was made the same way and
-ended "114 passed, 0 failed" in 15.6 minutes and 116.8 CPU minutes (6,623 s
-user, 385 s system, peak 1.9 GB). `make test` took 12.9 minutes of wall
-time and 98.6 CPU minutes for 33 builds (81.9) and 109 runs (12.4), with
-150 of its 671 compiles from the cache. `make lint` took 4.4 minutes (2.1 CPU
-minutes), `make elab` 3.3 (1.1), `make formal` 3.0 (0.9), `make mutants`
-2.4 (17.8, 631 of 734 compiles cached) and `make coverage` 0.2. The new
-tests add one build and three runs, and the rest of the increase over the
-two runs above was not broken down. From this run a 2-core machine would need
-about 60 minutes.
-
-The run on the tree with the scrubber checks of the throughput tests (no
-RTL change) was made the same way, but beside the synthesis and placement
-steps of a csr_stats layout on the same machine. It ended "114 passed, 0
-failed" in 20.1 minutes and 122.4 CPU minutes (6,963 s user, 382 s system,
-peak 1.9 GB). `make test` took 16.5 minutes (98.3 CPU minutes, 33 builds
-85.5 and 109 runs 12.8), `make lint` 7.0, `make elab` 4.9, `make formal`
-5.7 and `make mutants` 3.3 (18.7 CPU minutes). The longer wall times come
-from the shared machine and were not measured again alone.
-
-A run on the tree with the ACL slot compare
-module, the new EM capacity, key and reset tests, the M18 proof), was made
-the same way while an admit layout ran at low priority on the same machine.
-It ended "127 passed, 0 failed" in 13.5 minutes and 99.4 CPU minutes
-(5,637 s user, 328 s system, peak 1.9 GB). `make test` took 11.1 minutes
-(80.9 CPU minutes, 33 builds 69.7 and 123 runs 11.2, one of them the
-expected failure top_em_capacity_min_spread_host80), `make lint` 2.0,
-`make elab` 0.9, `make formal` 0.9, `make mutants` 2.1 (14.4 CPU minutes,
-the M18 proof included) and `make coverage` 0.2. From this run a 2-core
-machine would need about 50 minutes.
-
-The last run, on tree 687dffe (the cuts of the parser, LPM, EM flow and
-ACL units' own logic into layout designs, and top_deep_walk), which
-differs from the tree of this README only in its documents and in
-`syn/boundary.py`, which CI does not run, was made the same
-way beside one netlist simulation. It ended "176 passed, 0 failed" in 10.9
-minutes and 75.9 CPU minutes (4,205 s user, 347 s system, peak 2.1 GB).
-`make test` took 8.9 minutes (67.5 CPU minutes, 41 builds 50.2 and 172
-runs 12.2, one of them the expected failure top_latency_max), with 192 of
-its 867 compiles from the cache. `make lint` took 1.3 minutes, `make elab`
-0.5, `make formal` 3.3, `make mutants` 1.8 (8.1 CPU minutes, 615 of 714
-compiles cached; 27 killed, 2 proved equivalent, 1 waived) and `make
-coverage` 0.2. From this run a 2-core machine would need about 40 minutes.
-
-A run on tree 851284f (the macro build in `make lint`, the scrub bound
-from the return delays of doc/ecc.rst section 4.3, the bank proof at
-depth 2, the throughput span registers in a class), which differs from the
-tree of this README in its documents only, was made the same way, but
-beside a second CI run, a parser layout on three threads and a test run of
-five jobs, so its wall times are those of a machine loaded about two to
-three times over. It ended "176 passed, 0 failed" in 24.9 minutes and 81.6
-CPU minutes (4,544 s user, 353 s system, peak 2.1 GB). `make test` took
-23.0 minutes (73.7 CPU minutes, 41 builds 56.7 and 172 runs 11.4, one of
-them the expected failure top_latency_max), `make lint` 7.2 (3.1 CPU
-minutes, the macro build included), `make elab` 1.2, `make formal` 4.3
-(bank_prove 51 s of its 300 s limit), `make mutants` 1.6 (7.7 CPU minutes;
-27 killed, 2 proved equivalent, 1 waived) and `make coverage` 0.2.
-
-The run on tree 5573c7b (the trie split into walk and prefix arrays, seven-bit
-bank numbers) was made the same way on an idle machine, except that the
-disk of the machine filled while `make mutants` ran, so `make mutants`
-and `make coverage` failed on writes ("No space left on device") and the
-run ended "185 passed, 2 failed" after 13.6 minutes and 101.5 CPU minutes
-(5,729 s user, 359 s system, peak 2.2 GB). Its `make test` passed, "182
-passed, 0 failed" in 12.6 minutes (95.9 CPU minutes, 41 builds 74.0 and 183
-runs 16.3, top_latency_max its listed known failure), `make lint` took 3.2
-minutes, `make elab` 0.6 and `make formal` 1.9 (bank_prove 19 s). With
-space freed, `make mutants` (27 killed, 2 proved equivalent, 1 waived, 6.4
-minutes and 24.1 CPU minutes) and `make coverage` (0.2 minutes) were run
-again in the same clone on the data of that `make test` and passed. The
-tree of this README differs from 5573c7b in its documents only. A whole
-`bash .ci/run` of that tree was not repeated.
+`.ci/run` runs `make test` at a lower priority than the single-threaded
+lint, elab and formal targets beside it, and the runner keeps its builds in
+the session of the run, so that the priority holds.
 
 Outside CI, `make model` runs the Murphi models of the update protocol,
 `make capacity` the full-capacity table loads of `dv/capacity.list`, `make
@@ -338,21 +176,24 @@ specification).
 The builds are selected with `+define+BW_CONFIG=BW_CFG_MIN`,
 `BW_CFG_DEFAULT` (the default) or `BW_CFG_MAX`.
 
-An earlier run, on the tree of the last bank placement before the text of
-its figures (`bash .ci/run` on a fresh clone as root with an empty HOME and `CI=true`, `/usr/bin/time -v`
-around it, with two bank placements of `make bank-place` beside it at the
-lowest scheduling priority) took 21.6 minutes and 143.6 CPU minutes
-(8,176 s user, 443 s system, peak 2.1 GB) and ended "175 passed, 0
-failed", within the targets of 25 minutes and 150 CPU minutes. `make test`
-made 41 builds and 171 runs, top_latency_max failing as its listed known
-failure. `make formal` passed its seven proofs beside it (bank_prove 230 s
-of its 300 s limit, at the induction depth of 6 that it had then), and
-`make mutants` killed 27 rows, proved 2 and waived 1. `make test` runs at
-a lower priority than the single-threaded lint, elab and formal targets
-beside it, and the runner keeps its builds in the session of the run. In
-the run before that change every build had a session of its own, which the
-kernel scheduled as a group of its own, and `make formal` got 17 s of CPU
-time in 752 s, so two proofs reached their wall-clock limit.
+### CI run time
+
+The last `bash .ci/run` was made on a clean clone of d46b134 (root, empty
+HOME, an empty compiler cache) on an 8-core build machine (AMD EPYC at
+2.0 GHz), `/usr/bin/time -v` around the whole script, with a gate-level
+simulation on one core beside it for its first 17 minutes and no other
+work. It took 27.6 minutes and 185 CPU minutes (10,703 s user, 409 s
+system) at a peak resident set of 1.4 GB and ended "257 passed, 0
+failed". `make test` took 23.7 minutes (105.5 CPU minutes of builds and
+51.1 of runs), `make lint` 5.6, `make elab` 0.8 and `make formal` 3.9
+beside `make test` (7 passed), `make mutants` 3.3 and `make coverage` 0.6
+(98.54 percent of lines, 98.45 percent of branch arms). The run before,
+on a clean clone of bb83fb4 without the function split, took 34.7 minutes
+and 247 CPU minutes on the same machine with no other work on it, and the
+same tests on a clean clone of 9974cae took 18.8 minutes and 125 CPU
+minutes on the build machine of the earlier runs. The tree of this README
+differs from d46b134 in the README and a comment of `syn/config.mk`. No
+run was made on two cores. The runs below are of earlier trees.
 
 ## Measured results
 
@@ -382,21 +223,21 @@ says otherwise.
 | Rule counter snapshot with an ACL rule hit every cycle | ready within 80 cycles of the RULE_SEL write | at most 64 cycles over 20 snapshots, values equal to the reference counts | `make test` (top_rule_snap) |
 | Scrub write-back against a software write at each cycle offset from 12 before to 24 after the scrub | new word kept, repair retried | cancelled at 19 offsets (EM rewrite) and 21 (trie node rewrite), entry kept at all 37 move offsets | `make test` (top_scrub_race) |
 | Slow-corner slack at 2,777 ps before placement, BW_CFG_MAX, unit by unit, output ports included, as synthesized and after buffering before placement | no negative slack | pass after buffering for every unit. lpm (928,315 cells, 3,848 macros) -732 ps as synthesized over 2,624 endpoints, from the stage-15 prefix match into result bank address pins that synthesis leaves unbuffered, and +869 ps after buffering. Other units, WNS as synthesized / after buffering: admit (4,195 cells) +1,023 / +992 ps; hdr_parse (129,349 cells) +1,131 / +1,085 ps; key_build (40,464 cells, 3 macros) +1,020 / +965 ps; em (115,887 cells, 112 macros) +698 / +1,014 ps; acl_walk (484,585 cells, 512 macros, levels kept as modules) +372 / +911 ps; acl_bucket (235,832 cells, 832 macros) +1,256 / +1,256 ps; route_sel (313 cells) +1,053 / +1,005 ps; ecmp (91,482 cells, 24 macros) +1,079 / +1,041 ps; resolve (469 cells) +1,537 / +1,519 ps; update (45,290 cells, 2 macros) +705 / +652 ps; ecc (22,984 cells) +1,453 / +1,399 ps; csr_stats (27,084 cells, 32 macros) +252 / +1,087 ps; result_fifo (2,248 cells, 2 macros) +1,235 / +1,246 ps; bw_top glue (24,570 cells) +1,214 / +1,201 ps. Every unit but the glue in one run, 1 h 52 min at a peak of 6.7 GB. The glue's timing run crashed in that run (ORD-2018, on input delays removed after they had been set against a sink), and the glue was run again alone after its port delays were counted from the clock pin (syn/bw_top.sdc), 1.8 min at 0.8 GB | `make synth SYNTH_CORES=6`, the glue with `make synth SYNTH_UNITS=bw_top_glue` |
-| LPM node stage at BW_CFG_MAX placed alone, its 576-macro bank addressed by a stage's decode, slow corner, placement parasitics, ideal clock | no negative slack into or out of the macros | fails. After the decode and tile select changes: -3,939 ps from the decode into a macro address (-3,416 ps into a chip enable), -3,380 ps from a macro through the tile read mux and SECDED, -4,987 ps from a tile select register, -3,597 ps into the write data, -991 ps into the result index register, on a 1,690 x 2,120 um die with 178,202 cells after buffering, 32.4 min at a peak of 2.6 GB. Before the changes -4,549, -4,042, -3,413, -6,370, -3,461 and -2,251 ps | `make lpm-stage LPM_STAGE_DESIGNS=bw_lpm_pnr_stage LPM_STAGE_REPAIR=0` (bw_lpm_pnr_stage) |
-| LPM level-0 bank placed alone (256 macros, 128 tiles, the same in every build), fed from key registers, same conditions | no negative slack | fails: -2,285 ps from a tile select register through the read mux and SECDED, -496 ps from a macro, -231 ps and -438 ps from the operation FIFO into an address and the write data; after timing repair -1,973, -238, -147 and -243 ps; 1,090 x 1,400 um, 35,107 cells, 8.6 min at 1.1 GB | `make lpm-stage LPM_STAGE_DESIGNS=bw_lpm_pnr_l0` (bw_lpm_pnr_l0) |
-| Table banks of every large size placed alone at BW_CFG_MAX before access stages, slow corner, placement parasitics, after timing repair (doc/implementation.rst section 6.1.4) | no negative slack, else access stages | address / write data / read: EM flow choice (36 macros) +552 / +96 / +1 ps; ACL node (48) -926 / -2,052 / +44 ps; LPM result (64 macros, 64 tiles) +949 / +726 / -472 ps; ACL leaf (104) -100 / -1,411 / -653 ps; LPM deep node (144) -811 / -1,675 / -1,549 ps; 5 to 12 min each at 0.5 to 0.9 GB. With the level-0 and 576-macro runs above they set the stage rule of `bw_pkg` | `make bank-place`, one run for each of the five banks |
-| Table banks of every large size placed alone at BW_CFG_MAX with their access stages, slow corner, placement parasitics, after timing repair (doc/implementation.rst section 6.1.4) | no negative slack | fails in three banks, each into the address stage copies, where the operation FIFO's head and the SECDED encoder still precede the first stage register, and out of the read stage: ACL node (48 macros, A1) -1,414 ps, and -426 ps from a macro through SECDED without a read stage; ACL leaf (104, A1 R1) -1,100 and -584 ps; LPM deep node (144, A1 R1) -1,464 and -905 ps. Met: EM flow choice (36, no stage) +131 ps, LPM result (64 tiles, R1) +766 ps, LPM level 0 (256, A1 R1 E1) +168 ps. 6.5 to 17.5 min each on two threads at 0.5 to 1.1 GB. With the write data encoded on its way into the operation FIFO (now in the RTL): ACL node +29 ps worst (met), ACL leaf +148 ps into the copies and -187 ps out of the read stage, and with a second read stage on the leaf banks (A1 R2, now in the RTL) +319 ps on every register path, the harness's reset input -285 ps (5.1 min at 0.76 GB); LPM deep node +397 ps into the copies and -1,181 ps out of the read stage; LPM node 1 (576 macros, A2 R2 E1) meets every path into and out of the macros and the read stages and fails by 1,707 ps from the last read register through the SECDED syndrome of its 681-bit word into the correction stage (38 min at 2.3 GB). At BW_CFG_DEFAULT the 32-tile result bank, which has no stage, meets the period by 230 ps, and the 288-macro node banks were not placed. | `make bank-place BANK_PLACE_CORES=2`, one run for each bank, BW_CFG_DEFAULT with `BANK_PLACE_CONFIG=BW_CFG_DEFAULT`, the leaf bank with `BANK_PLACE_BANKS=acl_leaf0:42` |
-| Trie walk loops of the split node placed alone at BW_CFG_MAX (walk array, next address into one copy per tile group, tile read mux, SECDED, rank decode), slow corner, placement parasitics, after timing repair (doc/implementation.rst section 6.1.6) | no negative slack at two cycles a level for node stages 4 to 15 and three for level 0 and stages 1 to 3 | stages 4 to 15 (72 macros) fail at two cycles by 2,031 ps, at three by 779 and at four by 545, and meet at five (+609 ps); with the rank add beside each tile group, the walk stopped one level after an uncorrectable word and the child bit taken from the raw bitmap and its syndrome, they meet at two cycles (+67 ps). Stages 1 to 3 (288 macros) fail at three cycles by 3,315 ps and at four by 1,479, and meet at five (+139 ps); with the rank add beside each tile group they fail at three cycles by 870 ps and at four by 918, into the macro addresses. Level 0 (128 macros) fails at two cycles by 1,225 ps and meets at three (+836 ps). 2.6 to 12.1 min each at 0.56 to 1.40 GB. Prefix arrays placed as plain banks fail: 16,384 rows with A1 by 868 ps (371 with ABC's speed script), 65,536 rows with A1 R1 E1 by 952 ps; with the stages of the RTL the 16,384-row array (A1 R1) meets by 81 ps and the 65,536-row array (A1 R2 E1) fails by 468 ps into its correction stage. The result bank (R1) meets by 816 ps | `make walk-place` (bw_lpm_pnr_walk), one run for each loop, `WALK_PLACE_CORES=2` for the loops with the rank add beside each tile group, `make bank-place` with `lpm_prefix4:6:339`, `lpm_prefix1:3:339`, `lpm_result:18`, `lpm_prefix4_r1:58:339` and `lpm_prefix1_r2:55:339` |
-| Family arrays of trie stages 1 to 3 and the ACL level loop, placed alone at BW_CFG_MAX, slow corner, placement parasitics, after timing repair (doc/implementation.rst section 6.1.6.5) | no negative slack | fails on all three new forms. IPv4 prefix array of stage 1 (288 macros) with A1 R3 E1 -57 ps into its correction stage (-468 with A1 R2 E1), 8.0 min at 1.29 GB, tree b82ec70 with the stages of the RTL; deep walk loop at two cycles in the RTL's form (child bit from the corrected word) -243 ps, in the raw-bitmap form +1 ps, 5.4 min each at 0.63 GB, tree 65d1d39; ACL level loop at four cycles -574 ps from a node macro through SECDED into the damage flag, 7.6 min at 1.12 GB, tree 9cbacc8, whose level RTL is the current one. The IPv6 arrays of stages 1 to 3 have the deep geometry and were not placed again | `make bank-place` with `lpm_prefix1_r3:55:339`, `make walk-place` with `walk_deep2_local_corr:4:2:1:0` and `walk_deep2_local:4:2:1`, `make lpm-stage LPM_STAGE_DESIGNS=bw_acl_pnr_loop` |
-| Cells at BW_CFG_MIN, unit by unit, and slack after buffering before placement | | admit 4,134 (+702 ps), hdr_parse 127,129 (the BW_CFG_MAX run, the parser does not depend on the build), key_build 35,157 (3 macros), lpm 497,150 (494 macros, -6,735 ps as synthesized on unbuffered macro nets, +833 after buffering), em 107,920 (24 macros, +871), acl_walk 270,044 (96 macros, +936), acl_bucket 179,688 (64 macros, +974), route_sel 296, ecmp 17,166 (6 macros, +867), resolve 443, update 42,716 (2 macros, +425), ecc 17,427, csr_stats 27,369 (32 macros, +811), result_fifo 2,248 (2 macros), bw_top glue 23,918 | `make synth SYNTH_CONFIG=BW_CFG_MIN` |
+| LPM node stage at BW_CFG_MAX placed alone at 2,780 ps, on the trie before the walk and prefix split, its 576-macro bank addressed by a stage's decode, slow corner, placement parasitics, ideal clock | no negative slack into or out of the macros | fails. After the decode and tile select changes: -3,939 ps from the decode into a macro address (-3,416 ps into a chip enable), -3,380 ps from a macro through the tile read mux and SECDED, -4,987 ps from a tile select register, -3,597 ps into the write data, -991 ps into the result index register, on a 1,690 x 2,120 um die with 178,202 cells after buffering, 32.4 min at a peak of 2.6 GB. Before the changes -4,549, -4,042, -3,413, -6,370, -3,461 and -2,251 ps | `make lpm-stage LPM_STAGE_DESIGNS=bw_lpm_pnr_stage LPM_STAGE_REPAIR=0` (bw_lpm_pnr_stage) |
+| LPM level-0 bank of the trie before the walk and prefix split placed alone (256 macros, 128 tiles), fed from key registers, same conditions | no negative slack | fails: -2,285 ps from a tile select register through the read mux and SECDED, -496 ps from a macro, -231 ps and -438 ps from the operation FIFO into an address and the write data; after timing repair -1,973, -238, -147 and -243 ps; 1,090 x 1,400 um, 35,107 cells, 8.6 min at 1.1 GB | `make lpm-stage LPM_STAGE_DESIGNS=bw_lpm_pnr_l0` (bw_lpm_pnr_l0) |
+| Table banks of every large size placed alone at BW_CFG_MAX before access stages, at 2,780 ps, the LPM deep node and ACL node banks at the geometry of the earlier RTL (doc/implementation.rst section 6.1.3), slow corner, placement parasitics, after timing repair (doc/implementation.rst section 6.1.4) | no negative slack, else access stages | address / write data / read: EM flow choice (36 macros) +552 / +96 / +1 ps; ACL node (48) -926 / -2,052 / +44 ps; LPM result (64 macros, 64 tiles) +949 / +726 / -472 ps; ACL leaf (104) -100 / -1,411 / -653 ps; LPM deep node (144) -811 / -1,675 / -1,549 ps; 5 to 12 min each at 0.5 to 0.9 GB. With the level-0 and 576-macro runs above they set the stage rule of `bw_pkg` | `make bank-place`, one run for each of the five banks |
+| Table banks of every large size placed alone at BW_CFG_MAX with their access stages, same conditions, the LPM node and level-0 banks and the ACL node bank at the geometry of the earlier RTL (doc/implementation.rst section 6.1.4) | no negative slack | fails in three banks, each into the address stage copies, where the operation FIFO's head and the SECDED encoder still precede the first stage register, and out of the read stage: ACL node (48 macros, A1) -1,414 ps, and -426 ps from a macro through SECDED without a read stage; ACL leaf (104, A1 R1) -1,100 and -584 ps; LPM deep node (144, A1 R1) -1,464 and -905 ps. Met: EM flow choice (36, no stage) +131 ps, LPM result (64 tiles, R1) +766 ps, LPM level 0 (256, A1 R1 E1) +168 ps. 6.5 to 17.5 min each on two threads at 0.5 to 1.1 GB. With the write data encoded on its way into the operation FIFO (now in the RTL): ACL node +29 ps worst (met), ACL leaf +148 ps into the copies and -187 ps out of the read stage, and with a second read stage on the leaf banks (A1 R2, now in the RTL) +319 ps on every register path, the harness's reset input -285 ps (5.1 min at 0.76 GB); LPM deep node +397 ps into the copies and -1,181 ps out of the read stage; LPM node 1 (576 macros, A2 R2 E1) meets every path into and out of the macros and the read stages and fails by 1,707 ps from the last read register through the SECDED syndrome of its 681-bit word into the correction stage (38 min at 2.3 GB). At BW_CFG_DEFAULT the 32-tile result bank, which has no stage, meets the period by 230 ps, and the 288-macro node banks were not placed. | `make bank-place BANK_PLACE_CORES=2`, one run for each bank, BW_CFG_DEFAULT with `BANK_PLACE_CONFIG=BW_CFG_DEFAULT`, the leaf bank with `BANK_PLACE_BANKS=acl_leaf0:42` |
+| Trie walk loops of the split node placed alone at BW_CFG_MAX at 2,780 ps (walk array, next address into one copy per tile group, tile read mux, SECDED, rank decode), slow corner, placement parasitics, after timing repair (doc/implementation.rst section 6.1.6) | no negative slack at two cycles a level for node stages 4 to 15 and three for level 0 and stages 1 to 3 | stages 4 to 15 (72 macros) fail at two cycles by 2,031 ps, at three by 779 and at four by 545, and meet at five (+609 ps); with the rank add beside each tile group, the walk stopped one level after an uncorrectable word and the child bit taken from the raw bitmap and its syndrome, they meet at two cycles (+67 ps). Stages 1 to 3 (288 macros) fail at three cycles by 3,315 ps and at four by 1,479, and meet at five (+139 ps); with the rank add beside each tile group they fail at three cycles by 870 ps and at four by 918, into the macro addresses. Level 0 (128 macros) fails at two cycles by 1,225 ps and meets at three (+836 ps). 2.6 to 12.1 min each at 0.56 to 1.40 GB. Prefix arrays placed as plain banks fail: 16,384 rows with A1 by 868 ps (371 with ABC's speed script), 65,536 rows with A1 R1 E1 by 952 ps; with the stages of the RTL the 16,384-row array (A1 R1) meets by 81 ps and the 65,536-row array (A1 R2 E1) fails by 468 ps into its correction stage. The result bank (R1) meets by 816 ps | `make walk-place` (bw_lpm_pnr_walk), one run for each loop, `WALK_PLACE_CORES=2` for the loops with the rank add beside each tile group, `make bank-place` with `lpm_prefix4:6:339`, `lpm_prefix1:3:339`, `lpm_result:18`, `lpm_prefix4_r1:58:339` and `lpm_prefix1_r2:55:339` |
+| Family arrays of trie stages 1 to 3 and the ACL level loop, placed alone at BW_CFG_MAX at 2,780 ps, slow corner, placement parasitics, after timing repair (doc/implementation.rst section 6.1.6.5) | no negative slack | fails on all three new forms. IPv4 prefix array of stage 1 (288 macros) with A1 R3 E1 -57 ps into its correction stage (-468 with A1 R2 E1), 8.0 min at 1.29 GB, tree b82ec70 with the stages of the RTL; deep walk loop at two cycles in the RTL's form (child bit from the corrected word) -243 ps, in the raw-bitmap form +1 ps, 5.4 min each at 0.63 GB, tree 65d1d39; ACL level loop at four cycles -574 ps from a node macro through SECDED into the damage flag, 7.6 min at 1.12 GB, tree 9cbacc8, whose level RTL is the current one. The IPv6 arrays of stages 1 to 3 have the deep geometry and were not placed again | `make bank-place` with `lpm_prefix1_r3:55:339`, `make walk-place` with `walk_deep2_local_corr:4:2:1:0` and `walk_deep2_local:4:2:1`, `make lpm-stage LPM_STAGE_DESIGNS=bw_acl_pnr_loop` |
+| Cells at BW_CFG_MIN, unit by unit, and slack after buffering before placement, at 2,780 ps, key_build, em, acl_bucket and ecmp before the tile select change of the RAM wrapper (doc/implementation.rst section 5.3) | | admit 4,134 (+702 ps), hdr_parse 127,129 (the BW_CFG_MAX run, the parser does not depend on the build), key_build 35,157 (3 macros), lpm 497,150 (494 macros, an earlier LPM RTL, -6,735 ps as synthesized on unbuffered macro nets, +833 after buffering), em 107,920 (24 macros, +871), acl_walk 270,044 (96 macros, +936), acl_bucket 179,688 (64 macros, +974), route_sel 296, ecmp 17,166 (6 macros, +867), resolve 443, update 42,716 (2 macros, +425), ecc 17,427, csr_stats 27,369 (32 macros, +811), result_fifo 2,248 (2 macros), bw_top glue 23,918 | `make synth SYNTH_CONFIG=BW_CFG_MIN` |
 | Layout at BW_CFG_MIN, 2,777 ps, slow and fast corners, with the port delays of doc/implementation.rst section 2: every net routed, no router DRC violation, no negative setup or hold slack | pass | pass for 37 designs (doc/implementation.rst section 6, with every figure): route_sel (356 cells, setup +920 ps, hold 0.0 ps at the fast corner, 3 min at 1.25 GB), resolve (832 cells, +1,390 / +1.3 ps, 3 min at 1.33 GB), result_fifo (3,024 cells, 2 macros, +1,198 / +1.5 ps, 6 min at 2.30 GB), admit (9,860 cells, +701 / +13.3 ps, 11 min at 5.36 GB), ecc on its mended RTL (27,899 cells, +976 / +3.0 ps, 30 min at 8.8 GB), all four update designs, three of them on the mended RTL: update_cmd (3,473 cells, +987 / +5.0 ps, 7 min at 2.37 GB), update_pnr_glue (1,380 cells, +1,594 / +5.5 ps, 4 min at 1.9 GB), update_exec (27,356 cells, +401 / +9.5 ps, 25 min at 11.2 GB) and update_axi (25,242 cells, 2 macros, +1,096 / +13.8 ps, 26 min at 8.6 GB, second run with a 35 ps hold margin), and all eleven parser designs on the mended RTL: glue (3,030 cells, +1,537 / +0.8 ps, 5 min at 2.5 GB), entry register (9,482 cells, +570 / +0.2 ps, 13 min at 8.2 GB), result register (5,897 cells, +1,260 / +1.3 ps, 10 min at 6.0 GB) and steps 8 to 1 (10,427 to 23,986 cells, worst setup +244 ps at the slow corner, hold +0.1 to +8.3 ps at the fast corner, 11 to 36 min at 5.2 to 11.0 GB), ecmp (21,543 cells, 6 macros, +785 / +1.1 ps, 47 min at 13.8 GB, second run with a 35 ps hold margin), key_build (50,257 cells, 3 macros, +307 / +12.8 ps, 73 min at 14.5 GB, second run with a 60 ps hold margin), and fifteen submodule designs: the EM flow stash (25,352 cells, +566 / +6.3 ps, 52 min at 8.6 GB), the ACL bucket bank (30,592 cells, 8 macros, +688 / +28.4 ps, 111 min at 16.3 GB, 45 um macro channels at 20 percent), the ACL bucket key line (2,104 cells, +1,902 / +2.0 ps, 5 min at 2.5 GB), glue (3,021 cells, +1,125 / +5.9 ps, 9 min at 2.2 GB) and slot compare (3,252 cells, +1,627 / +7.0 ps, 7 min at 2.6 GB), the ACL walk glue (13,689 cells, +1,072 / +4.1 ps, 25 min at 6.2 GB), the LPM glue (10,109 cells, +976 / +3.7 ps, 19 min at 3.9 GB) and result bank (2,948 cells, 4 macros, +1,092 / +2.8 ps, 14 min at 4.7 GB), the EM glue (6,044 cells, +1,148 / +5.1 ps, 16 min at 5.8 GB), flow table glue (3,532 cells, +1,182 / +8.9 ps, 8 min at 2.7 GB) and entry compare (7,554 cells, +1,590 / +4.0 ps, 13 min at 3.4 GB, second run with a buffer limit of 100 percent), and the four read return slices, which have no register: EM (4,050 cells, setup +680 ps, 8 min at 2.9 GB), LPM (10,056 cells, +537 ps, 25 min at 4.9 GB), ACL bucket (2,942 cells, +959 ps, 10 min at 4.3 GB) and ACL walk (3,542 cells, +949 ps, 12 min at 5.4 GB). Nine of them passed in a later run after a miss in the first: admit (hold -1.4 ps), update_pnr_glue (hold -2.8 ps, and a run with a 20 ps margin stopped at the buffer limit of hold repair), update_exec (hold -4.7 ps), the parser entry register (stopped at the stock buffer limit of hold repair), parser step 8 (hold -0.1 ps), update_axi (hold -24.5 ps, met after global routing, into the command queue macros), ecmp (hold -11.2 ps with a 10 ps margin, met after global routing, into a table macro's write data and at the slot outputs), the EM entry compare (stopped at the 40 percent buffer limit of hold repair, 1.4 ps short) and key_build (hold -5.5 ps with a 35 ps margin, met after global routing, from `init_i` into a VRF macro's write enable). The EM flow choice bank missed in its first run: global routing ended with 355 overflows after hold repair had added 13,857 buffers (doc/implementation.rst section 6). The first run of the EM host table was stopped in detailed routing for lack of time, after clock tree synthesis had met setup with 9,402 hold buffers and global routing had cleared its overflow (+488 ps of setup after global routing), so it has no figures and counts as no attempt. Not laid out at these constraints: csr_stats, the LPM node stages and level-0 bank, the EM host table and the ACL walk level; their figures, at 2,780 ps with the former minimum delays, are in doc/implementation.rst sections 6 and 7 | `make pnr PNR_UNITS=<design>`, `PNR_CORES=4` for route_sel, resolve, result_fifo, admit and update_cmd and 7 for the others |
 | Whole-block tests at BW_CFG_MIN with designs laid out at 2,777 ps (row above) replaced by their routed ASAP7 netlists, the rest RTL | results equal to the reference model; every control output known after reset; at least half of the headers walked to step 8 | route_sel, resolve, result_fifo, admit and ecc, each alone in top_smoke: 200 results, 0 errors each, 6 to 8 min at 1.25 to 1.28 GB. The parser with its glue, entry and result registers: 200 results, 0 errors, 7 min at 1.26 GB. The update unit with its glue, command and execution designs and update_axi RTL: 200 results, 0 errors, 8 min at 1.23 GB. Each parser step from 8 to 1 alone in top_deep_walk: 240 results, 0 errors, 206 headers walked to step 8, 30 to step 7 and 4 to step 6, 6 to 8 min at 1.26 to 1.37 GB each. From unknown registers and memories in Icarus with route_sel, resolve, result_fifo, admit, ecc, the update glue and command designs and the parser glue, entry and result registers together: every control output known for 600 cycles after reset, 2 min at 2.07 GB. ecmp alone in top_smoke: 200 results, 0 errors, 11 min at 1.36 GB. The EM unit with its glue, flow table glue and the three entry compares from their netlists, each alone and the three together: 200 results, 0 errors each, 10 to 14 min at 1.34 to 1.36 GB. From unknown registers and memories with ecmp, the EM glue, flow table glue and entry compare together: every control output known for 600 cycles after reset, 2 min at 1.82 GB. The LPM with its glue, five return slices and result bank from their netlists, each alone and the three together: 200 results, 0 errors each, 18 to 29 min at 1.5 to 2.6 GB. The ACL bucket with its glue, three return slices and eight slot compares, each alone and together, and the ACL walk with its glue and three return slices, each alone and together: 200 results, 0 errors each, 12 to 15 min at 1.3 to 1.4 GB (the bucket key line, walk levels, bucket banks, LPM stages and level-0 bank RTL). From unknown registers and memories with those eight LPM and ACL designs together: every control output known for 600 cycles after reset, 3.5 min at 2.6 GB. These runs are of the layouts of this row, no run had every laid-out design in place at once, key_build alone in top_smoke, after the other runs: 200 results, 0 errors, 14 min at 1.42 GB, and from unknown registers and memories alone: every control output known for 600 cycles after reset, 111 s at 1.79 GB. The EM flow stash alone in top_smoke: 200 results, 0 errors, 11 min at 1.30 GB, and with the EM glue, flow table glue and entry compares from their netlists: 200 results, 0 errors, 11 min at 1.37 GB. From unknown registers and memories with the EM glue, flow table glue, entry compare, flow stash and key_build together: every control output known for 600 cycles after reset, 141 s at 2.20 GB. The ACL bucket with its glue, three return slices, eight slot compares and bank 0 from their netlists: 200 results, 0 errors, 15 min at 1.44 GB beside a CI run, and from unknown registers and memories with those four designs together: every control output known for 600 cycles after reset, 142 s at 1.89 GB. csr_stats and the EM host table and choice bank had no layout to run. The update unit from all four netlists was not run with the update_axi layout at these constraints | `make netlist-unit NETLIST_FILE=6_final.v NETLIST_UNIT=<unit>`, `make netlist-parts NETLIST_FILE=6_final.v NETLIST_PARTS="bw_em_pnr_glue bw_em_pnr_flow_glue bw_em_pnr_flow_match"`, `make netlist-reset-units NETLIST_FILE=6_final.v NETLIST_UNITS="bw_ecmp bw_em_pnr_glue bw_em_pnr_flow_glue bw_em_pnr_flow_match"`, `NETLIST_UNITS=bw_key_build`, `NETLIST_UNITS="bw_em_pnr_glue bw_em_pnr_flow_glue bw_em_pnr_flow_match bw_em_pnr_flow_stash bw_key_build"`, `make netlist-parts NETLIST_FILE=6_final.v NETLIST_PARTS=bw_em_pnr_flow_stash` and `NETLIST_PARTS="bw_em_pnr_glue bw_em_pnr_flow_glue bw_em_pnr_flow_match bw_em_pnr_flow_stash"`, `NETLIST_PARTS="bw_acl_bucket_pnr_glue bw_acl_bucket_ret bw_acl_bucket_pnr_match bw_acl_bucket_pnr_bank:0"` and the same four as `NETLIST_UNITS` of `make netlist-reset-units`, `NETLIST_PARTS="bw_lpm_pnr_glue bw_lpm_ret bw_lpm_pnr_result_bank"`, `"bw_acl_bucket_pnr_glue bw_acl_bucket_ret bw_acl_bucket_pnr_match"`, `"bw_acl_walk_pnr_glue bw_acl_walk_ret"`, `NETLIST_UNITS="bw_lpm_pnr_glue bw_lpm_ret bw_lpm_pnr_result_bank bw_acl_bucket_pnr_glue bw_acl_bucket_ret bw_acl_bucket_pnr_match bw_acl_walk_pnr_glue bw_acl_walk_ret"`, `make netlist-parts NETLIST_FILE=6_final.v NETLIST_PARTS="bw_hdr_parse_pnr_glue bw_hdr_entry bw_hdr_result"`, `NETLIST_PARTS="bw_update_pnr_glue bw_update_cmd bw_update_exec"`, `NETLIST_TEST=top_deep_walk NETLIST_PARTS=bw_hdr_parse_pnr_step:<N>`, `make netlist-reset-units NETLIST_FILE=6_final.v NETLIST_UNITS="bw_route_sel bw_resolve bw_result_fifo bw_admit bw_update_pnr_glue bw_update_cmd bw_hdr_parse_pnr_glue bw_hdr_result bw_ecc bw_hdr_entry"`, each with `PNR_WORK=<layout folder>` |
 | top_smoke with bw_ecmp replaced by its synthesized ASAP7 netlist, BW_CFG_MIN | results equal to the reference model | 200 results, 0 errors | `make netlist-unit` (top_smoke_netlist_bw_ecmp) |
-| top_smoke with one laid-out unit replaced by its routed ASAP7 netlist, BW_CFG_MIN | results equal to the reference model | route_sel, resolve, result_fifo, admit, ecc, ecmp, csr_stats and key_build: 200 results, 0 errors each (admit on its earlier layout, resolve and result_fifo on both of theirs). The key_build netlist and the earlier ecmp netlist are of their RTL before the bucket mix, the reads during the parse and the one-read ECMP tree, so those two runs are no pass for the current RTL. Repeated on the current RTL: route_sel with its layout of that RTL, 8 min at 1.2 GB, ecmp with its layout of that RTL, 200 results, 0 errors, 7 min at 1.5 GB, and key_build with its layout of that RTL, 200 results, 0 errors, 25 min at 1.7 GB. None of the others was repeated | `make netlist-unit NETLIST_FILE=6_final.v NETLIST_UNIT=<unit>`, one run per unit (top_smoke_netlist_bw_route_sel, top_smoke_netlist_bw_resolve, top_smoke_netlist_bw_result_fifo, top_smoke_netlist_bw_admit, top_smoke_netlist_bw_ecc, top_smoke_netlist_bw_ecmp, top_smoke_netlist_bw_csr_stats, top_smoke_netlist_bw_key_build) |
-| top_smoke with a unit laid out in parts rebuilt from the routed ASAP7 netlists of its designs, BW_CFG_MIN | results equal to the reference model | update unit from its four netlists (glue, command, execution, AXI): 200 results, 0 errors, 29 min at 1.4 GB; parser with step 6, 7 or 8 from its netlist and the rest RTL: 200 results, 0 errors each, 23 to 24 min at 1.1 to 1.3 GB, and with the three together: 200 results, 0 errors, 47 min at 1.3 GB; the LPM result bank, the ACL slot compare (its eight instances) and the EM glue, each from its netlist and the rest RTL: pass on tree 06d6112 (the run exited 0; its logs were not kept, so its result count and run time are not given). On the current tree: the ACL bucket with its glue, key line, three return slices and eight slot compares from their netlists and its banks RTL: pass, 14 min at 1.4 GB; the ACL walk with its glue and return slices from their netlists and its levels RTL: pass, 9 min at 1.3 GB; the LPM with its glue and five return slices from their netlists and its stages and banks RTL: pass, 10 min at 1.7 GB; the parser with its glue, entry and result registers from their netlists and its steps RTL: pass, 5 min at 1.2 GB; the ACL walk with level 0 from its routed netlist and the rest RTL: 200 results, 0 errors, 9 min at 1.7 GB. The EM flow table, a glue inside the EM unit, is rebuilt in the same way. From synthesized netlists (the flow's synthesis at BW_CFG_MIN, not routed): the flow table with its glue, entry compare, stash, return merge and choice bank 0 from their netlists, choice bank 1 and the rest of the EM unit RTL: 200 results, 0 errors, 12 min at 2.0 GB; the EM unit with those designs, its glue and its host table from their netlists: 200 results, 0 errors, 15 min at 2.5 GB. Each of these layouts elaborates at BW_CFG_MIN to the same Verilog as the current RTL | `make netlist-parts NETLIST_FILE=6_final.v PNR_WORK=<layout folder> NETLIST_PARTS="bw_update_pnr_glue bw_update_cmd bw_update_exec bw_update_axi"`, and `NETLIST_PARTS=bw_hdr_parse_pnr_step:6`, `:7`, `:8` and `"bw_hdr_parse_pnr_step:6 bw_hdr_parse_pnr_step:7 bw_hdr_parse_pnr_step:8"`, and `NETLIST_PARTS=bw_lpm_pnr_result_bank`, `bw_acl_bucket_pnr_match` and `bw_em_pnr_glue`, `NETLIST_PARTS="bw_acl_bucket_pnr_glue bw_acl_bucket_key bw_acl_bucket_ret bw_acl_bucket_pnr_match"`, `"bw_acl_walk_pnr_glue bw_acl_walk_ret"`, `bw_acl_walk_pnr_level:0`, `"bw_lpm_pnr_glue bw_lpm_ret"` and `"bw_hdr_parse_pnr_glue bw_hdr_entry bw_hdr_result"`, and with `NETLIST_FILE=1_2_yosys.v` `NETLIST_PARTS="bw_em_pnr_flow_glue bw_em_pnr_flow_match bw_em_pnr_flow_stash bw_em_ret bw_em_pnr_flow_choice:0"` and the same with `bw_em_pnr_glue bw_em_pnr_host` (top_smoke_netlist_bw_em_pnr_flow_glue, top_smoke_netlist_bw_update, top_smoke_netlist_bw_hdr_parse, top_smoke_netlist_bw_acl_bucket, top_smoke_netlist_bw_acl_walk, top_smoke_netlist_bw_acl_walk_pnr_level_0, top_smoke_netlist_bw_lpm, top_smoke_netlist_bw_lpm_pnr_result_bank, top_smoke_netlist_bw_acl_bucket_pnr_match, top_smoke_netlist_bw_em, top_smoke_netlist_bw_hdr_parse_pnr_step_6, top_smoke_netlist_bw_hdr_parse_pnr_step_7, top_smoke_netlist_bw_hdr_parse_pnr_step_8) |
-| top_deep_walk with one parser step rebuilt from its routed ASAP7 netlist and the rest RTL, BW_CFG_MIN | results equal to the reference model, at least half of the headers walked to step 8 | steps 4, 5, 6, 7 and 8, each alone: 240 results, 0 errors, 203 headers walked to step 8 and 36 to step 7, 10 to 12 min at 1.1 to 1.3 GB each, two runs at once. Step 3 alone: 240 results, 0 errors, 6 min at 1.3 GB. Step 1 alone: 240 results, 0 errors, 205 headers walked to step 8, 34 to step 7 and 1 to step 6, 8 min at 1.5 GB beside the ecmp layout. top_smoke with step 4 from its netlist: 200 results, 0 errors, 12 min at 1.3 GB | `make netlist-parts NETLIST_FILE=6_final.v PNR_WORK=<layout folder> NETLIST_TEST=top_deep_walk NETLIST_PARTS=bw_hdr_parse_pnr_step:4`, `:5`, `:6`, `:7`, `:8`, `:3` and `:1`, and top_smoke with `:4` (top_deep_walk_netlist_bw_hdr_parse_pnr_step_1, top_deep_walk_netlist_bw_hdr_parse_pnr_step_3, top_deep_walk_netlist_bw_hdr_parse_pnr_step_4, top_smoke_netlist_bw_hdr_parse_pnr_step_4, top_deep_walk_netlist_bw_hdr_parse_pnr_step_5, top_deep_walk_netlist_bw_hdr_parse_pnr_step_6, top_deep_walk_netlist_bw_hdr_parse_pnr_step_7, top_deep_walk_netlist_bw_hdr_parse_pnr_step_8) |
-| bw_top netlist at BW_CFG_MIN from unknown registers and memories in Icarus | every control output known after reset | not run: the hierarchical bw_top synthesis at BW_CFG_MIN did not reach the end of technology mapping (see known issues) | `make netlist-reset` |
-| bw_top RTL at BW_CFG_MIN with laid-out units replaced by their routed netlists, from unknown registers and memories in Icarus | every control output known after reset | pass with route_sel, resolve, result_fifo and admit, each alone and the four together, with ecc and route_sel together, with ecmp, ecc and route_sel together, with csr_stats, ecmp, ecc and route_sel together, and with key_build added to those four; pass with the update unit rebuilt from its four netlists (105 s, 1.6 GB), and with those and parser steps 6, 7 and 8 together (155 s, 1.9 GB); on the current tree, pass with the ACL bucket (glue, key line, return slices, slot compares), the ACL walk (glue, return slices), the LPM (glue, return slices) and the parser (glue, result register) from their netlists together, the rest RTL (129 s, 2.1 GB), with the ecmp layout of the current RTL alone (55 s, 1.3 GB), and with the key_build, ecmp and parser step 1 layouts of the current RTL together (81 s, 1.9 GB), and with the ACL walk level alone (60 s, 1.6 GB) and with it and the route_sel layout after its reset change together (70 s, 1.6 GB); these were the routed netlists of the current RTL on the build machine, so no run had every laid-out design in place at once; with the synthesized netlists of the EM flow table designs (99 s, 1.8 GB), and of those with the EM glue and host table (109 s, 2.2 GB). The earlier runs with ecmp and key_build used their layouts of the earlier RTL | `make netlist-reset-units NETLIST_FILE=6_final.v NETLIST_UNITS="bw_route_sel bw_resolve bw_result_fifo bw_admit"`, each unit alone, `NETLIST_UNITS="bw_ecc bw_route_sel"` `NETLIST_UNITS="bw_ecmp bw_ecc bw_route_sel"` `NETLIST_UNITS="bw_csr_stats bw_ecmp bw_ecc bw_route_sel"` and `NETLIST_UNITS="bw_key_build bw_csr_stats bw_ecmp bw_ecc bw_route_sel"`, `NETLIST_UNITS="bw_update_pnr_glue bw_update_cmd bw_update_exec bw_update_axi"` and the same with `bw_hdr_parse_pnr_step:6 bw_hdr_parse_pnr_step:7 bw_hdr_parse_pnr_step:8` added, `NETLIST_UNITS="bw_acl_bucket_pnr_glue bw_acl_bucket_key bw_acl_bucket_ret bw_acl_bucket_pnr_match bw_acl_walk_pnr_glue bw_acl_walk_ret bw_lpm_pnr_glue bw_lpm_ret bw_hdr_parse_pnr_glue bw_hdr_result"`, `NETLIST_UNITS="bw_key_build bw_ecmp bw_hdr_parse_pnr_step:1"`, `NETLIST_UNITS=bw_acl_walk_pnr_level:0`, with `PNR_WORK=<layout folder>`, and `make netlist-reset-units NETLIST_FILE=1_2_yosys.v NETLIST_UNITS="bw_em_pnr_flow_glue bw_em_pnr_flow_match bw_em_pnr_flow_stash bw_em_ret bw_em_pnr_flow_choice:0"` and the same with `bw_em_pnr_glue bw_em_pnr_host` |
+| top_smoke with one laid-out unit replaced by its routed ASAP7 netlist, BW_CFG_MIN, layouts at 2,780 ps | results equal to the reference model | route_sel, resolve, result_fifo, admit, ecc, ecmp, csr_stats and key_build: 200 results, 0 errors each (admit on its earlier layout, resolve and result_fifo on both of theirs). The key_build netlist and the earlier ecmp netlist are of their RTL before the bucket mix, the reads during the parse and the one-read ECMP tree, so those two runs are no pass for the current RTL. Repeated on the RTL after those changes: route_sel with its layout of that RTL, 8 min at 1.2 GB, ecmp with its layout of that RTL, 200 results, 0 errors, 7 min at 1.5 GB, and key_build with its layout of that RTL, 200 results, 0 errors, 25 min at 1.7 GB. None of the others was repeated | `make netlist-unit NETLIST_FILE=6_final.v NETLIST_UNIT=<unit>`, one run per unit (top_smoke_netlist_bw_route_sel, top_smoke_netlist_bw_resolve, top_smoke_netlist_bw_result_fifo, top_smoke_netlist_bw_admit, top_smoke_netlist_bw_ecc, top_smoke_netlist_bw_ecmp, top_smoke_netlist_bw_csr_stats, top_smoke_netlist_bw_key_build) |
+| top_smoke with a unit laid out in parts rebuilt from the routed ASAP7 netlists of its designs, BW_CFG_MIN, layouts at 2,780 ps | results equal to the reference model | update unit from its four netlists (glue, command, execution, AXI): 200 results, 0 errors, 29 min at 1.4 GB; parser with step 6, 7 or 8 from its netlist and the rest RTL: 200 results, 0 errors each, 23 to 24 min at 1.1 to 1.3 GB, and with the three together: 200 results, 0 errors, 47 min at 1.3 GB; the LPM result bank, the ACL slot compare (its eight instances) and the EM glue, each from its netlist and the rest RTL: pass on tree 06d6112 (the run exited 0; its logs were not kept, so its result count and run time are not given). On a later tree: the ACL bucket with its glue, key line, three return slices and eight slot compares from their netlists and its banks RTL: pass, 14 min at 1.4 GB; the ACL walk with its glue and return slices from their netlists and its levels RTL: pass, 9 min at 1.3 GB; the LPM with its glue and five return slices from their netlists and its stages and banks RTL: pass, 10 min at 1.7 GB; the parser with its glue, entry and result registers from their netlists and its steps RTL: pass, 5 min at 1.2 GB; the ACL walk with level 0 from its routed netlist and the rest RTL: 200 results, 0 errors, 9 min at 1.7 GB. The EM flow table, a glue inside the EM unit, is rebuilt in the same way. From synthesized netlists (the flow's synthesis at BW_CFG_MIN, not routed): the flow table with its glue, entry compare, stash, return merge and choice bank 0 from their netlists, choice bank 1 and the rest of the EM unit RTL: 200 results, 0 errors, 12 min at 2.0 GB; the EM unit with those designs, its glue and its host table from their netlists: 200 results, 0 errors, 15 min at 2.5 GB. Each of these layouts elaborated at BW_CFG_MIN to the same Verilog as the RTL of its run | `make netlist-parts NETLIST_FILE=6_final.v PNR_WORK=<layout folder> NETLIST_PARTS="bw_update_pnr_glue bw_update_cmd bw_update_exec bw_update_axi"`, and `NETLIST_PARTS=bw_hdr_parse_pnr_step:6`, `:7`, `:8` and `"bw_hdr_parse_pnr_step:6 bw_hdr_parse_pnr_step:7 bw_hdr_parse_pnr_step:8"`, and `NETLIST_PARTS=bw_lpm_pnr_result_bank`, `bw_acl_bucket_pnr_match` and `bw_em_pnr_glue`, `NETLIST_PARTS="bw_acl_bucket_pnr_glue bw_acl_bucket_key bw_acl_bucket_ret bw_acl_bucket_pnr_match"`, `"bw_acl_walk_pnr_glue bw_acl_walk_ret"`, `bw_acl_walk_pnr_level:0`, `"bw_lpm_pnr_glue bw_lpm_ret"` and `"bw_hdr_parse_pnr_glue bw_hdr_entry bw_hdr_result"`, and with `NETLIST_FILE=1_2_yosys.v` `NETLIST_PARTS="bw_em_pnr_flow_glue bw_em_pnr_flow_match bw_em_pnr_flow_stash bw_em_ret bw_em_pnr_flow_choice:0"` and the same with `bw_em_pnr_glue bw_em_pnr_host` (top_smoke_netlist_bw_em_pnr_flow_glue, top_smoke_netlist_bw_update, top_smoke_netlist_bw_hdr_parse, top_smoke_netlist_bw_acl_bucket, top_smoke_netlist_bw_acl_walk, top_smoke_netlist_bw_acl_walk_pnr_level_0, top_smoke_netlist_bw_lpm, top_smoke_netlist_bw_lpm_pnr_result_bank, top_smoke_netlist_bw_acl_bucket_pnr_match, top_smoke_netlist_bw_em, top_smoke_netlist_bw_hdr_parse_pnr_step_6, top_smoke_netlist_bw_hdr_parse_pnr_step_7, top_smoke_netlist_bw_hdr_parse_pnr_step_8) |
+| top_deep_walk with one parser step rebuilt from its routed ASAP7 netlist and the rest RTL, BW_CFG_MIN, layouts at 2,780 ps | results equal to the reference model, at least half of the headers walked to step 8 | steps 4, 5, 6, 7 and 8, each alone: 240 results, 0 errors, 203 headers walked to step 8 and 36 to step 7, 10 to 12 min at 1.1 to 1.3 GB each, two runs at once. Step 3 alone: 240 results, 0 errors, 6 min at 1.3 GB. Step 1 alone: 240 results, 0 errors, 205 headers walked to step 8, 34 to step 7 and 1 to step 6, 8 min at 1.5 GB beside the ecmp layout. top_smoke with step 4 from its netlist: 200 results, 0 errors, 12 min at 1.3 GB | `make netlist-parts NETLIST_FILE=6_final.v PNR_WORK=<layout folder> NETLIST_TEST=top_deep_walk NETLIST_PARTS=bw_hdr_parse_pnr_step:4`, `:5`, `:6`, `:7`, `:8`, `:3` and `:1`, and top_smoke with `:4` (top_deep_walk_netlist_bw_hdr_parse_pnr_step_1, top_deep_walk_netlist_bw_hdr_parse_pnr_step_3, top_deep_walk_netlist_bw_hdr_parse_pnr_step_4, top_smoke_netlist_bw_hdr_parse_pnr_step_4, top_deep_walk_netlist_bw_hdr_parse_pnr_step_5, top_deep_walk_netlist_bw_hdr_parse_pnr_step_6, top_deep_walk_netlist_bw_hdr_parse_pnr_step_7, top_deep_walk_netlist_bw_hdr_parse_pnr_step_8) |
+| bw_top netlist at BW_CFG_MIN from unknown registers and memories in Icarus | every control output known after reset | not run: the hierarchical bw_top synthesis at BW_CFG_MIN did not reach the end of technology mapping (doc/implementation.rst section 7) | `make netlist-reset` |
+| bw_top RTL at BW_CFG_MIN with laid-out units replaced by their routed netlists, layouts at 2,780 ps, from unknown registers and memories in Icarus | every control output known after reset | pass with route_sel, resolve, result_fifo and admit, each alone and the four together, with ecc and route_sel together, with ecmp, ecc and route_sel together, with csr_stats, ecmp, ecc and route_sel together, and with key_build added to those four; pass with the update unit rebuilt from its four netlists (105 s, 1.6 GB), and with those and parser steps 6, 7 and 8 together (155 s, 1.9 GB); on a later tree, pass with the ACL bucket (glue, key line, return slices, slot compares), the ACL walk (glue, return slices), the LPM (glue, return slices) and the parser (glue, result register) from their netlists together, the rest RTL (129 s, 2.1 GB), with the ecmp layout of the RTL after its ranking tree alone (55 s, 1.3 GB), and with the key_build, ecmp and parser step 1 layouts of their later RTL together (81 s, 1.9 GB), and with the ACL walk level alone (60 s, 1.6 GB) and with it and the route_sel layout after its reset change together (70 s, 1.6 GB); these were the routed netlists on the build machine at the time, so no run had every laid-out design in place at once; with the synthesized netlists of the EM flow table designs (99 s, 1.8 GB), and of those with the EM glue and host table (109 s, 2.2 GB). The earlier runs with ecmp and key_build used their layouts of the earlier RTL | `make netlist-reset-units NETLIST_FILE=6_final.v NETLIST_UNITS="bw_route_sel bw_resolve bw_result_fifo bw_admit"`, each unit alone, `NETLIST_UNITS="bw_ecc bw_route_sel"` `NETLIST_UNITS="bw_ecmp bw_ecc bw_route_sel"` `NETLIST_UNITS="bw_csr_stats bw_ecmp bw_ecc bw_route_sel"` and `NETLIST_UNITS="bw_key_build bw_csr_stats bw_ecmp bw_ecc bw_route_sel"`, `NETLIST_UNITS="bw_update_pnr_glue bw_update_cmd bw_update_exec bw_update_axi"` and the same with `bw_hdr_parse_pnr_step:6 bw_hdr_parse_pnr_step:7 bw_hdr_parse_pnr_step:8` added, `NETLIST_UNITS="bw_acl_bucket_pnr_glue bw_acl_bucket_key bw_acl_bucket_ret bw_acl_bucket_pnr_match bw_acl_walk_pnr_glue bw_acl_walk_ret bw_lpm_pnr_glue bw_lpm_ret bw_hdr_parse_pnr_glue bw_hdr_result"`, `NETLIST_UNITS="bw_key_build bw_ecmp bw_hdr_parse_pnr_step:1"`, `NETLIST_UNITS=bw_acl_walk_pnr_level:0`, with `PNR_WORK=<layout folder>`, and `make netlist-reset-units NETLIST_FILE=1_2_yosys.v NETLIST_UNITS="bw_em_pnr_flow_glue bw_em_pnr_flow_match bw_em_pnr_flow_stash bw_em_ret bw_em_pnr_flow_choice:0"` and the same with `bw_em_pnr_glue bw_em_pnr_host` |
 | Line coverage of rtl/ over the 252 unit and top-level tests that pass | at least 90 percent | 98.54 percent (2,502 of 2,539 lines), in the CI run of tree d46b134 | `make coverage` |
 | Branch coverage of rtl/ (both arms of every if and ?:) | at least 90 percent | 98.45 percent (764 of 776 arms), in the CI run of tree d46b134 | `make coverage` |
 | Covergroup bins of the test plan | every bin hit or excluded with its reason | 185 of 186 hit, 1 excluded (see doc/verification.rst section 7) | `make coverage` |
@@ -428,19 +269,14 @@ says otherwise.
   routing). Their routed databases are no longer on the build machine, so
   they could not be timed again with `make pnr-retime` either.
 - The 40 ps skew between neighbouring designs is a requirement on a
-  top-level clock tree that has not been built. The unit tree of bw_ecmp
-  spreads 104 ps at the slow corner and 59 ps at the fast one in its
-  layout at the current constraints (338 to 442 ps and 205 to 264 ps), so
-  no top-level tree can bring every one of its sinks within 40 ps of a
-  neighbour's, as doc/implementation.rst section 2 asks. Its port paths
-  are timed from each flop's own latency against the reference sink and
-  pass, so the requirement would have to be narrowed to the flops at the
-  ports of each design, which section 2 does not yet say (bw_ecc spreads
-  35 ps at the current constraints). The LPM budget designs take their minimum port delays from
-  a fast-corner latency of 459 ps, a lower bound from the unit layouts
-  because no LPM tree has been measured at the fast corner. At the slow
-  corner their inputs are then checked for hold against launches 541 ps
-  earlier than any neighbour gives there.
+  top-level clock tree that has not been built (doc/implementation.rst
+  section 2). Several layouts at 2,777 ps spread wider by themselves than
+  the 40 ps that this gives each tree, parser step 3 by 59 ps at the slow
+  corner, and bw_ecmp spreads 104 ps, so no top-level tree can bring every
+  one of its sinks within 40 ps of a neighbour's (`make pnr`, listed in
+  section 2). The fast-corner latency of the LPM clock budget is a lower
+  bound, because no LPM tree has been measured at the fast corner (same
+  section).
 - `env.drain_results()` of the whole-block testbench can return while the
   last header still waits in the header driver, before it is admitted. A
   test that acts on the tables right after it can meet that header in
@@ -451,54 +287,22 @@ says otherwise.
   always waiting a maintenance slot takes one cycle in 16, and writes are
   offered at exactly one per 16 cycles, so the write count passes by one.
 - While software rewrites many words of the bank that the scrubber is in,
-  each slot carries one of those writes and the scrubber waits. In
-  top_throughput_max a trie rebuild held it on one level-0 word for 4,100
-  cycles, within the allowance of the test for those writes.
-- The 64-cycle latency is now met at every build: 55 cycles at
-  BW_CFG_MIN, 56 at BW_CFG_DEFAULT and 59 at BW_CFG_MAX (top_latency,
-  top_latency_default, top_latency_max, which work out the expected figure
-  from the stage rules and the unit formulas of the specification). Trie
-  stages 1 to 3 keep an IPv4 and an IPv6 array each, and two walks run side
-  by side (doc/lpm.rst), so an IPv6 lookup walks arrays of the deep
-  geometry at two cycles a level and the LPM takes 38 cycles at BW_CFG_MAX
-  (47 before). The ACL level reads the hash descriptor beside its node word
-  (doc/acl.rst), and the ACL branch alone takes at most 57 cycles. Three
-  parts of this rest on figures that no placement of the RTL's own form
-  has given yet, each listed below: the IPv4 prefix arrays of 65,536 rows
-  with three read stages, the deep walk loop with the child bit taken from
-  the corrected word, and the ACL level loop with the descriptor read and
-  the mix in the cycle before the hash read.
-- Missed so far, first placed attempt of each form at BW_CFG_MAX
-  (doc/implementation.rst section 6.1.6.5): the deep walk loop in the RTL's
-  form, with the child bit taken from the corrected walk word, fails at two
-  cycles by 243 ps after repair, while the raw-bitmap form meets by 1 ps.
-  Adopting that form needs the raw code word of the walk array out of
-  `bw_tbl_bank` and is not built. The ACL level loop fails at four cycles
-  by 574 ps from a node macro through SECDED into the damage flag, and the
-  child select into the descriptor flops' write enables fails by 581 ps
-  before repair. A read stage on the ACL node banks would keep the level at
-  four cycles and is not built. The 65,536-row IPv4 prefix arrays fail by
-  57 ps with A1 R3 E1 (468 with A1 R2 E1, the second attempt), from the
-  last read register through the syndrome into the correction stage.
+  each slot carries one of those writes and the scrubber waits, within the
+  allowance of the throughput tests for those writes (measured results).
+- The latency of the larger builds rests on three forms that failed the
+  period when placed alone at BW_CFG_MAX (measured results,
+  doc/implementation.rst section 6.1.6.5). The IPv4 prefix arrays of
+  65,536 rows with three read stages fail into their correction stage and
+  need the syndrome in a cycle of its own. The deep walk loop with the
+  child bit taken from the corrected word fails at two cycles, and the
+  form that meets needs the raw code word of the walk array out of
+  `bw_tbl_bank`. The ACL level loop fails at four cycles from a node macro
+  through SECDED, and a read stage on the ACL node banks would keep it at
+  four cycles. None of these changes is built.
 - The ACL capacity runs at 4,096 rules (acl_unit_rules4096 and its seeds)
   pass with the new hash, but their random rule sets build no hash node, so
   the new hash row is checked by acl_unit_hash_sets, acl_unit_directed and
   the top-level hash tests, not by the capacity runs.
-- `make synth` at BW_CFG_MAX after the family split: the ACL walk has
-  484,585 cells and 512 macros, -58 ps as synthesized (from `init_i` into
-  the node-bank macro addresses) and +611 ps after buffering, 10.6 min
-  synthesis and 7.3 min timing at a peak of 3.3 GB (tree 85d902a). The LPM
-  has 929,195 cells and 3,848 macros, -768 ps as synthesized (from the
-  stage-15 prefix match into the result bank's macro addresses, which
-  synthesis leaves unbuffered) and +639 ps after buffering, 19.8 min
-  synthesis at 3.0 GB and 21.8 min timing at a peak of 7.0 GB (tree
-  85d902a with a higher loop unroll limit of the frontend,
-  `SYNTH_SLANG_ARGS` in `syn/config.mk`; the later tree gives the bank of
-  each LPM source from a constant table, which the limit was raised for,
-  and is not synthesized). The other units were not synthesized again.
-- `make sram-map` was not run on the tree of the family split, and the
-  changed instance paths in `syn/boundary.py` and the netlist scripts were
-  checked on a stand-in mapping only, not by `make boundary`.
 
 - bank_prove and bank_cover_short of `make formal` meet their 300-second
   limit alone (17 and 23 s) but bank_cover_short passed that limit beside
@@ -508,29 +312,6 @@ says otherwise.
   package configuration of the RTL.
 - The per-group address copies and read registers of the macro build
   were elaborated by slang and simulated, not synthesized.
-- Missed target after two attempts: banks placed with their access stages
-  at BW_CFG_MAX still have negative slack (doc/implementation.rst section
-  6.1.4). With the stages alone the ACL node, ACL leaf and deep LPM node
-  banks failed by 1,100 to 1,464 ps into the address stage copies and by
-  584 and 905 ps out of the read stage, and the ACL node bank by 426 ps out
-  of a macro. With the write data encoded into the operation FIFO (the
-  second attempt, in the RTL) the ACL node bank meets the period, the ACL
-  leaf bank fails by 187 ps out of its read stage, and the 576-macro
-  node-1 bank fails by 1,707 ps from its last read register through the
-  syndrome of its 681-bit word into the correction stage. The deep node
-  bank with the encoding meets the period into the copies (+397 ps) and
-  fails by 1,181 ps out of its read stage. The encoder moved into the cycle in which an operation arrives
-  from the update unit, which no unit layout has timed. The ACL leaf banks
-  now take a second read stage at BW_CFG_MAX (A1 R2, `acl_leaf_stages`),
-  one more cycle of the ACL bucket that the block latency does not see,
-  because the ACL result is ready ten cycles before the ECMP result. Placed
-  again, the leaf bank meets the period on every register path (+319 ps
-  after repair, against -219 ps in a run on the RTL before it), and its
-  only negative slack is the harness's reset input (-285 ps). A second
-  read stage on the deep node banks would cost twelve more cycles of the
-  LPM at BW_CFG_MAX and was not built, nor was a correction stage that
-  computes the syndrome in a cycle of its own.
-  The 288-macro banks of BW_CFG_DEFAULT were not placed.
 - Layout (`make pnr`) is still missing for part of the LPM and EM units,
   so neither unit has a passing layout of every one of its designs. The runs of this item were made at 2,780 ps with the
   former port delays, and the parser's designs pass at 2,777 ps as well.
@@ -586,63 +367,25 @@ says otherwise.
   passes on its current RTL in its third run, after a global routing
   overflow behind its macros on the left core edge and a run stopped by
   the kernel for lack of memory in detailed routing.
-- Every unit was synthesized at BW_CFG_MAX and meets the period after
-  buffering before placement. The LPM unit was synthesized again with its
-  split nodes and the rank add beside each tile group (+752 ps after
-  buffering, -732 ps as synthesized on unbuffered result bank address
-  nets). The other runs were made before the RAM
-  wrapper held one tile select register per macro column, and the units
-  with macro banks (key_build, em, acl_walk, acl_bucket, ecmp) were not
-  run again after that change, which adds a few flops per bank.
-- The LPM, ACL walk and ACL bucket units keep their stages, levels or
-  banks as modules of their own, because ABC's area script passed 6 GB on
-  the flat LPM (410,000 gates) and ACL walk (187,000 gates). The LPM unit
-  is still synthesized without Yosys's resource sharing, and the LPM, ACL
-  walk and parser units with ABC's area script, as before (20 and about
-  50 minutes without finishing on the earlier RTL); these settings were
-  not tried again on the current RTL.
-- At BW_CFG_MIN key_build, em, acl_bucket and ecmp were synthesized before
-  the tile select change of the RAM wrapper, and were not run again.
-- At 2,777 ps `make pnr` passes for route_sel, resolve, result_fifo,
-  admit, ecc, ecmp and key_build, for all four update designs, for all eleven
-  designs of the parser and for fifteen submodule designs of the LPM, EM,
-  ACL walk and ACL bucket units (glues, return slices, the ACL key line,
-  slot compare and bank, the EM entry compare and flow stash and the LPM
-  result bank). At 2,780 ps
-  with the former port delays it passed
-  also for csr_stats and the submodule
-  designs listed in doc/implementation.rst section 6, among them the ACL walk as its glue, return slices and level. The LPM and EM units lack a passing layout of some of their designs
-  (doc/implementation.rst section 7). Detailed routing takes most of each layout's time and far
-  more memory than the cell counts suggest (ecc 10.1 GB, ecmp 14.7 GB,
-  csr_stats 15.7 GB), because both follow the area that holds cells or
-  wires. The layouts up to csr_stats placed their pins on M4 and M5 and
-  ran port-bound units at 5 to 20 percent utilization. Later layouts place
-  pins on M4 to M7, which gives a port-bound core about a third of the
-  area. Key_build, the first of them, ran at 40 percent utilization on a
-  134 um die (216 um before) in 62 minutes at a router peak of 12.0 GB. Of the submodule designs of the units above 40,000 cells
-  (doc/implementation.rst section 6.2), 30 of 39 pass at 2,777 ps and 31 passed at 2,780 ps. Many of them have thousands of port bits and are laid out at 0.3 to
-  21 percent utilization, and a pass of a design does not time the paths
-  that cross its boundary unregistered. `make boundary` counts 67,791 bits
-  crossing between the designs at BW_CFG_MIN, 31,681 of them untimed,
-  most of those the bank read returns into the return slices, the rest the LPM
-  next-stage address, the ACL pointer between levels, bank flags and
-  controls and the update handshakes (none in the parser). `make
-  boundary-delays` gives both sides of each such path the port delays
-  from the driving layout, counted from the same reference as the other
-  ports of each design, but it has not been run (the port reports of the
-  layouts at 2,780 ps lack the reference latency that it needs), and the receiving designs have not been timed
-  again with such delays, so these paths are not yet proved (doc/implementation.rst
-  section 6.2). The ACL
-  bucket's slot compare is a module of its own, prepared as one layout
-  design that stands for its eight identical instances. Instances that
-  differ only in bank numbers and bit selects are laid out once (16
-  layouts for the 44 instances of the repeated submodules). The netlist of
-  such a layout stands in only for its own instance.
-- `make netlist-reset`, the whole block from unit netlists, has not run:
-  the hierarchical bw_top synthesis at BW_CFG_MIN (peak 2.8 GB) was ended
-  three times in ABC when the machine ran out of memory and a fourth run
-  was stopped after 70 minutes, and most units have no netlist at
-  BW_CFG_MIN. The reset check runs instead on the bw_top RTL with the
+- The LPM unit is synthesized without Yosys's resource sharing, and the
+  LPM, ACL walk and parser units with ABC's area script
+  (doc/implementation.rst section 4). Both settings were chosen on earlier
+  RTL, on which the runs did not finish without them, and were not tried
+  again on the current RTL.
+- A submodule design that passes alone does not time the paths that cross
+  its boundary without a register. `make boundary` has not been run on the
+  current RTL, so its crossing counts (doc/implementation.rst section 6.2)
+  are of the tree before the family split, and the instance paths in
+  `syn/boundary.py` and the netlist scripts were checked on a stand-in
+  mapping only. `make boundary-delays` has not been run, so the receiving
+  designs have not been timed with the port delays of their drivers and
+  these paths are not yet proved. A layout that stands for several
+  identical instances passes for all of them, but its netlist stands in
+  only for its own instance.
+- `make netlist-reset`, the whole block from unit netlists, has not run,
+  because the hierarchical bw_top synthesis at BW_CFG_MIN has not finished
+  and most units have no netlist at that build (doc/implementation.rst
+  section 7). The reset check runs instead on the bw_top RTL with the
   laid-out units replaced by their routed netlists (`make
   netlist-reset-units`). Icarus cannot read the RTL, so Yosys elaborates it
   into plain Verilog first, which is where that check differs from a
@@ -759,18 +502,14 @@ says otherwise.
   after a flipped walk word while that level holds a damaged word. The
   whole-block model allows one more error event in each bank of that level
   that holds a damaged word, and does not require it.
-- CI misses its budget of 25 minutes on 8 cores and 150 CPU minutes on
-  the machine of the last run: 27.6 minutes and 185 CPU minutes, where the
-  same tests without the function split took 18.8 and 125 on the machine
-  of an earlier run. Most of it is the C++ compiles of the 47 test builds
-  (105.5 CPU minutes) and the test runs (51.1). `.ci/run` was not run on a
-  2-core machine, where 185 CPU minutes give about 95 minutes, inside the
-  120-minute cut-off of CI. This was not measured.
+- CI misses its budget of 25 minutes on 8 cores and 150 CPU minutes in the
+  last run (CI run time), mostly in the C++ compiles of the test builds.
+  `.ci/run` was not run on a 2-core machine, where CI cuts a run off after
+  120 minutes.
 - The ACL leaf banks at BW_CFG_MAX hold 16,384 rows (61.6 Mb with SECDED,
   30.8 Mb more than 8,192 rows), because two versions of a random 4,096-rule
-  set take 7,027 to 7,869 rows (acl_unit_rules4096 and its seeds 2 to 4 in
-  `make test`), 96 percent of 8,192 at the largest, which leaves no margin
-  for other rule sets. Rules with a wildcard destination are still
+  set take up to 96 percent of 8,192 rows (measured results), which leaves
+  no margin for other rule sets. Rules with a wildcard destination are still
   replicated into every destination region (9.79 rule slots per rule in
   the first version of acl_unit_rules4096), and a 4 percent update writes
   2,300 to 3,000 leaves.
