@@ -70,8 +70,9 @@ Defines                     ``BW_CONFIG``, ``BW_MACROS``, ``SYNTHESIS``
 Corners                     ``WC`` (slow, used for synthesis) and ``BC``
 Macro halo                  2 um by 2 um
 Adder map                   none (``ADDER_MAP_FILE`` empty)
-Core utilization            40 percent, lower for units with many
-                            ports (section 6), placement density 0.60
+Core utilization            40 percent, lower for designs with many
+                            ports or with macros in rows (section 6),
+                            placement density 0.60
 ==========================  ================================================
 
 A unit laid out alone is elaborated with the sizes of the chosen build, so
@@ -122,58 +123,28 @@ Input              0.25 period + skew (734 ps)   clock-to-Q - skew (-3 ps)
 Output             0.25 period + skew (734 ps)   -(skew + hold) (-51 ps)
 =================  ============================  ============================
 
-The layouts of sections 6 and 7 not marked otherwise were made at
-2,780 ps with the former delays, counted from the clock pin: an estimated
-insertion delay added to the maximum input delay, a minimum input delay of
-0.05 of the period plus that estimate and a minimum output delay of 0.02
-of the period (0.42, 0.22, 0.25 and 0.02 of the period with the last
-estimate, 0.17 of the period or 473 ps). The estimate began at 0.20 of the
-period and was lowered to 0.08 and raised to 0.13 and 0.17 as the unit
-layouts measured their slow-corner trees.
+The placements of section 6.1 and the layouts of sections 6 and 7 that are
+not given at 2,777 ps were made at 2,780 ps with the former port delays,
+counted from the clock pin. An estimated insertion delay was added to the
+maximum input delay, the minimum input delay was 0.05 of the period plus
+that estimate, and the minimum output delay 0.02 of the period. The
+estimate was 361 ps (0.13 of the period) for ``bw_csr_stats`` and 473 ps
+(0.17) for the later layouts.
 
-A layout made before a change of the constraints is timed again with the
-current constraints by ``make pnr-retime``, which reads the routed
-database and its extracted parasitics with a copy of ``syn/bw_top.sdc`` in
-place of the constraints the layout was made with. The layout itself is
-not changed, so its optimization saw the earlier port delays. The former
-estimate of each layout at 2,780 ps is listed in the following table.
+``make pnr-retime`` times a finished layout again with the current
+constraints. It reads the routed database and its extracted parasitics
+with a copy of ``syn/bw_top.sdc`` in place of the constraints the layout
+was made with. The layout itself is not changed, so its optimization saw
+the earlier port delays. The ``bw_csr_stats`` layout passed again with the
+473 ps estimate, with a worst setup slack of +406 ps and a worst hold slack
+of +22 ps.
 
-===================  ==========================================================
-Estimate             Layouts
-===================  ==========================================================
-0.20 (556 ps)        ``bw_route_sel``, earlier runs of ``bw_resolve`` and
-                     ``bw_result_fifo``
-0.08 (222 ps)        an earlier run of ``bw_admit``
-0.13 (361 ps)        ``bw_ecc``, ``bw_ecmp``, ``bw_csr_stats``, the later
-                     ``bw_route_sel`` run with jemalloc (section 6)
-0.17 (473 ps)        ``bw_key_build``, ``bw_resolve``, ``bw_result_fifo``,
-                     ``bw_admit`` and every later layout at 2,780 ps
-===================  ==========================================================
-
-The layouts of ``bw_ecc``, ``bw_ecmp`` and ``bw_csr_stats`` and the
-jemalloc run of ``bw_route_sel`` were timed again with the 0.17 estimate (``make
-pnr-retime``) and passed, with the
-worst setup and hold slack of the following table, in picoseconds, at
-either corner. The routed databases of the other earlier layouts were no
-longer on the machine, so ``bw_resolve``, ``bw_result_fifo`` and
-``bw_admit`` were laid out again with the 0.17 estimate (section 6).
-
-===================  ==============  ==============
-Layout               Setup           Hold
-===================  ==============  ==============
-``bw_route_sel``     +1,384          +153
-``bw_ecc``           +827            +30
-``bw_ecmp``          +452            +11
-``bw_csr_stats``     +406            +22
-===================  ==============  ==============
-
-The clock tree of a design with many macros in rows with channels is
-longer than the former estimate. The EM host table measured 280 to 504 ps
-(section 6), 31 ps above it, and was not laid out again with a larger
-estimate. The LPM node stages measured 790 to 1,137 ps (section 7), and
-against the estimate 4,000 and more endpoints of a stage failed hold. The
-node stages and the level-0 bank that feeds them are therefore laid out
-against a clock budget instead.
+The LPM node stages have clock trees over macro rows that measured 790 to
+1,137 ps at the slow corner (section 7), several times those of the
+designs beside them. Against port delays counted for the shorter trees,
+4,000 and more endpoints of a stage failed hold. The node stages and the
+level-0 bank that feeds them are therefore laid out against a clock budget
+instead.
 
 The budget first took the neighbours of a stage to launch its inputs and
 capture its outputs anywhere between 818 and 1,137 ps, the earliest and
@@ -183,26 +154,53 @@ of 319 ps, as wide as the stage's own tree, and stages 1 and 15 failed it
 neighbours, and it is a requirement on the top-level tree, which must meet
 it as follows:
 
-* Every LPM design with a tree of its own over macro rows (the designs of
-  ``BW_BUDGET_DESIGNS`` in ``syn/config.mk``) receives the clock at its
-  pin with the same delay, and its own tree takes its sinks to 1,000 ps
-  after that pin at the slow corner (``BW_BUDGET_INSERTION``), a figure
-  inside the 818 to 1,137 ps of the node stage trees, and to between 459
-  and 730 ps at the fast corner (``BW_BUDGET_INSERTION_FAST`` and
+* The designs of ``BW_BUDGET_DESIGNS`` in ``syn/config.mk``, the LPM node
+  stages and the level-0 bank, receive the clock at their pins with the
+  same delay, and the own tree of each takes its sinks to 1,000 ps after
+  that pin at the slow corner (``BW_BUDGET_INSERTION``), a figure inside
+  the 818 to 1,137 ps of the node stage trees, and to between 459 and
+  730 ps at the fast corner (``BW_BUDGET_INSERTION_FAST`` and
   ``BW_BUDGET_INSERTION_FAST_LATE``).
 * The top-level tree delays the clock pin of every other design beside
   them, whose own tree is shorter, so that its sinks reach the same
   latency at both corners.
-* The sinks of two neighbouring designs differ by at most 80 ps
-  (``BW_BUDGET_SKEW``) at either corner.
+* Every sink of a neighbouring design lies within 40 ps, half of
+  ``BW_BUDGET_SKEW`` (80 ps), of the budget latency at the slow corner and
+  of its range at the fast corner.
 
 The skew figure is what a balanced tree reaches on each side of a
-boundary. Clock tree synthesis balanced the unit layouts of flops alone to
-within 20 ps (``bw_ecc``), 25 ps (``bw_result_fifo``) and 39 ps
-(``bw_route_sel``), and the budget gives each of the two trees at a
-boundary the largest of these, rounded up to 40 ps. Every unit layout of
-section 6 spreads less at the fast corner than at the slow one, so the
-same skew serves both corners.
+boundary, 40 ps for the tree on each side, as ``clk_sink_skew``. In the
+layouts at 2,777 ps clock tree synthesis balanced small designs of flops
+alone to within 8 ps (``bw_route_sel``), 17 ps (``bw_resolve``) and 35 ps
+(``bw_ecc``) at the slow corner (section 6). Every layout of section 6
+spreads less at the fast corner than at the slow one, so the same skew
+serves both corners.
+
+The layouts at 2,777 ps listed in the following table spread wider than
+the 40 ps that the skew figure gives the tree on each side of a boundary,
+five parser steps and two other designs of flops alone among them.
+``bw_ecmp`` and the ACL bucket bank spread more than the 80 ps of both
+shares together, so no top-level tree can bring all of their sinks within
+40 ps of a neighbour's. The requirement of this section is therefore not
+met with these layouts as they are. The spread is the difference of the
+earliest and the latest sink in the tables of section 6, in picoseconds.
+
+=============================  ======  ==========  ==========
+Design                         Macros  Spread WC   Spread BC
+=============================  ======  ==========  ==========
+``bw_update_exec``             0       49          37
+``bw_hdr_entry``               0       49          39
+``bw_hdr_parse_pnr_step:7``    0       45          32
+``bw_hdr_parse_pnr_step:5``    0       42          31
+``bw_hdr_parse_pnr_step:4``    0       46          37
+``bw_hdr_parse_pnr_step:3``    0       59          47
+``bw_hdr_parse_pnr_step:2``    0       54          39
+``bw_update_axi``              2       56          28
+``bw_key_build``               3       65          43
+``bw_lpm_pnr_result_bank``     4       80          39
+``bw_ecmp``                    6       104         59
+``bw_acl_bucket_pnr_bank:0``   8       90          85
+=============================  ======  ==========  ==========
 
 No LPM design has been measured at the fast corner, so its fast-corner
 latency is given as a range. The lower end is the 1,000 ps scaled by the
@@ -251,16 +249,9 @@ window to the latest such arrival and its hold window to the earliest.
 The driving design takes the rest of the period after its latest arrival,
 counted from its reference, as its maximum output delay.
 
-The layouts of node stages 1 and 15 in section 7 were made at 2,780 ps with
-the window of 818 to 1,137 ps, whose port delays were 1,832 and 957 ps at
-the inputs and -123 and -1,081 ps at the outputs.
-
-The synthesis runs of section 4 were made at 2,780 ps and span the first
-three estimates, and that section does not record which estimate each run
-used. Those of section 5.3 were made at 2,780 ps with the 0.13 estimate.
-The estimate moved only the setup budget of the input paths before clock
-tree synthesis. The runs of sections 5.1 and 5.2 were made at 2,777 ps with
-the port delays above.
+The synthesis runs of section 4 were made at 2,780 ps with the former
+port delays, whose estimate moved only the setup budget of the input paths
+before clock tree synthesis.
 
 At ``bw_top`` the reset input is a false path, because it only clears the
 two flops of the reset synchronizer and its release is retimed by them. A
@@ -463,8 +454,8 @@ ABC's speed script ran for 56 minutes on ``bw_lpm`` and 49 minutes on
 ``bw_acl_walk`` without finishing, so these two units and the parser
 (``bw_lpm``, ``bw_acl_walk``, ``bw_hdr_parse``) are mapped with ABC's area
 script, which maps once where the speed script iterates five times. These
-figures come from the RTL before the 2,048-row macro. On the current RTL
-the area script passed the 6 GB allowed for one run on the flat LPM unit
+figures come from the RTL before the 2,048-row macro. On the RTL with that
+macro the area script passed the 6 GB allowed for one run on the flat LPM unit
 and ACL walk, so ``bw_lpm``, ``bw_acl_walk`` and ``bw_acl_bucket`` keep
 their node stages, levels or banks as modules of their own
 (``BW_KEEP_MODULES``, applied by ``syn/keep.tcl``). ABC then maps one module
@@ -511,8 +502,8 @@ in section 2.
 
 The figures of sections 5.1 and 5.2 come from ``make synth`` at BW_CFG_MAX
 with the 2,777 ps clock and the port delays of section 2, at the slow
-corner and before placement. Every unit of ``SYNTH_UNITS`` was synthesized
-on tree c27a862 with six threads (``SYNTH_CORES=6``). Its RTL has the
+corner and before placement. Every unit of ``SYNTH_UNITS`` but the glue
+was synthesized on tree c27a862 with six threads (``SYNTH_CORES=6``). Its RTL has the
 2,048-row macro (section 3) and one tile select register per macro column
 (section 6.1.1). The port delays of ``bw_top_glue`` are counted from its
 clock pin (commit ec86dc0), because OpenSTA crashed on the pass-through
@@ -651,12 +642,13 @@ Unit                Path          Slack     Start                               
 5.3 Units at BW_CFG_MIN
 -----------------------
 
-The units synthesized at BW_CFG_MIN on the current RTL are listed in the
+The units synthesized at BW_CFG_MIN at 2,780 ps are listed in the
 following table, from ``make synth SYNTH_CONFIG=BW_CFG_MIN``, with the
 slack as synthesized and after repair and the wall time and peak memory of
 the whole run (``/usr/bin/time -v`` around ``make synth`` for one unit).
-These runs were made at 2,780 ps with the former port delays and the 361 ps
-insertion estimate of section 2, and were not repeated at 2,777 ps.
+These runs were made with the former port delays and the 361 ps insertion
+estimate of section 2, and were not repeated at 2,777 ps. The ``bw_lpm``
+run is of an earlier LPM RTL, with 494 macros where section 3.2 gives 564.
 ``bw_hdr_parse`` does not depend on the build, and its figures are those of
 the former BW_CFG_MAX run at 2,780 ps. The column "Tile sel." says whether
 the run was made with one tile select register per macro column (section
@@ -708,6 +700,21 @@ port delays of section 6.2 are taken. A layout passes when every net is routed, 
 reports no DRC violation, no setup or hold slack is negative at either
 corner and every port carries both delays. The whole block is not laid
 out, because it exceeds 40,000 cells at BW_CFG_MIN.
+
+Detailed routing takes most of each layout's time and memory, and both
+follow the area that holds cells or wires rather than the cell count. The
+router works in tiles of about 4 by 4 um, and in its first two passes each
+occupied tile took about 4 CPU seconds, whether it held a few cells or
+many. A port-bound core is mostly such area, filled by the pins' wires and
+buffers. The pins are therefore placed on M4 to M7 (``syn/config.mk``), and
+a design whose ports would take more than about half the core edge at 40
+percent utilization is laid out at a lower utilization, so that the core
+perimeter is about twice what the pins need (the pin rule). Designs with
+macros in rows (``syn/macro_row.tcl``) take the channels and utilization of
+``syn/config.mk`` instead (the channel rule), 12 um at 35 percent in
+``bw_ecmp``, 30 um at 25 percent in the LPM node stages, the
+EM host table and the ACL levels, and 45 um at 20 percent in the EM flow
+choice and ACL bucket banks.
 
 The layouts at 2,777 ps with the port delays of section 2 are listed in
 the following two tables, each from ``make pnr PNR_UNITS=<design>`` with
@@ -880,134 +887,26 @@ and the detailed router cleared the 8,092 violations of its first pass.
 The layouts below were made at 2,780 ps with the former port delays of
 section 2.
 
-Several units have more ports than cells. The pin placer keeps two tracks
-between pins, which on M4 and M5 alone gives 10.4 pins per um of core edge,
-and ``bw_admit`` (2,530 ports) did not place its pins at 40 percent
-utilization. The layouts of this section until ``bw_csr_stats`` placed
-their pins on M4 and M5, and units whose ports would take more than about
-half the core edge at 40 percent were laid out at a lower utilization, so
-that the core perimeter was about twice what the pins need.
+The layouts at 2,780 ps of ``bw_csr_stats``, the EM host table and the ACL
+walk level are listed in the following table, each from ``make pnr
+PNR_UNITS=<design>``. Slack is the worst at either corner, and the clock
+insertion delay is that of the slow corner.
 
-Detailed routing took most of each layout's time and memory, and both
-follow the area that holds cells or wires rather than the cell count. The
-router works in tiles of about 4 by 4 um, and in the first two passes each
-occupied tile took about 4 CPU seconds, whether it held a few cells or
-many. A port-bound core is mostly such area, filled by the pins' wires and
-buffers. Later layouts therefore place pins on M4 and M6 along the left and
-right edges and on M5 and M7 along the top and bottom, 18.2 pins per um of
-edge, and keep the same factor of two, so that a port-bound core has about
-a third of the former area. The units with their own utilization are
-listed in the following table.
+===============================  ======  ======  ======  =====  =============  ===========  ========
+Design                           Cells   Macros  Setup   Hold   Insertion WC   Peak memory  Run time
+===============================  ======  ======  ======  =====  =============  ===========  ========
+``bw_csr_stats``                 36,858  32      +517    +22    246 to 420 ps  15.7 GB      137 min
+``bw_em_pnr_host``               38,180  8       +667    +19    280 to 504 ps  16.6 GB      58 min
+``bw_acl_walk_pnr_level:0``      41,958  12      +284    +1     427 to 655 ps  15.3 GB      88 min
+===============================  ======  ======  ======  =====  =============  ===========  ========
 
-====================  ======  ===================  ===================
-Unit                  Ports   Pins on M4 and M5    Pins on M4 to M7
-====================  ======  ===================  ===================
-``bw_admit``          2,530   5 percent            15 percent
-``bw_ecc``            2,725   15 percent           40 percent
-``bw_key_build``      4,471   15 percent           40 percent
-``bw_update``         3,892   20 percent           40 percent
-====================  ======  ===================  ===================
-
-The eight 256x256 macros of ``bw_ecmp`` became six 2048x39 macros with the
-new RAM mapping (section 3). They are placed by ``syn/macro_row.tcl`` in one
-row along the lower core edge, each with a 12 um channel on its pin side,
-at 35 percent utilization. Global routing of that floorplan has no
-overflow and uses 3 percent of the routing resources, and the layout
-passes (table below).
-
-The layouts are listed in the following table. Cells are counted after
-layout without fill and tap cells. The 716 um2 of ``bw_admit`` grew to
-6,665 cells, most of them buffers on its 2,529 ports. Slack is the worst
-at either corner, in picoseconds.
-
-====================  =======  ======  ========  ========  ==========
-Unit                  Cells    Macros  Setup     Hold      Outcome
-====================  =======  ======  ========  ========  ==========
-``bw_route_sel``      622      0       +1,301    +153      pass
-``bw_resolve``        746      0       +1,212    +159      pass
-``bw_result_fifo``    2,590    2       +808      +15       pass
-``bw_admit``          6,665    0       +527      +46       pass
-``bw_ecc``            21,865   0       +922      +30       pass
-``bw_ecmp``           20,414   6       +563      +11       pass
-``bw_csr_stats``      36,858   32      +517      +22       pass
-``bw_key_build``      36,356   3       +560      +19       pass
-====================  =======  ======  ========  ========  ==========
-
-The update unit, the eight parser steps and the other designs below
-were laid out as submodule designs (section 6.2), each on two or four
-threads (``PNR_CORES``) while other layouts or simulations shared the
-machine, so their run times are longer than the flow alone would take. Their figures are listed in the
-following table, with the peak memory of the whole ``make pnr`` run and
-its wall time.
-
-===============================  =======  ======  ======  =====  ===========  ========
-Design                           Cells    Macros  Setup   Hold   Peak memory  Run time
-===============================  =======  ======  ======  =====  ===========  ========
-``bw_update_pnr_glue``           1,296    0       +1,348  +42    1.5 GB       5 min
-``bw_update_cmd``                3,664    0       +482    +41    2.4 GB       11 min
-``bw_update_exec``               18,700   0       +257    +30    8.9 GB       86 min
-``bw_update_axi``                23,553   2       +1,008  +1     7.6 GB       86 min
-``bw_hdr_parse_pnr_step:8``      9,150    0       +333    +50    4.3 GB       24 min
-``bw_hdr_parse_pnr_step:6``      14,803   0       +269    +50    6.2 GB       55 min
-``bw_hdr_parse_pnr_step:7``      12,066   0       +348    +50    5.3 GB       44 min
-``bw_hdr_parse_pnr_step:5``      15,154   0       +336    +50    6.4 GB       58 min
-``bw_hdr_parse_pnr_step:4``      18,085   0       +347    +49    7.9 GB       86 min
-``bw_hdr_parse_pnr_step:3``      17,288   0       +193    +50    7.3 GB       49 min
-``bw_hdr_parse_pnr_step:2``      20,219   0       +311    +50    8.5 GB       64 min
-``bw_hdr_parse_pnr_step:1``      20,634   0       +217    +50    8.9 GB       86 min
-``bw_lpm_pnr_result_bank``       2,641    4       +796    +7     4.9 GB       37 min
-``bw_acl_bucket_pnr_match``      2,358    0       +1,343  +31    1.6 GB       6 min
-``bw_em_pnr_glue``               5,781    0       +755    +24    5.4 GB       27 min
-``bw_lpm_ret``                   4,753    0       +338    +713   2.6 GB       8 min
-``bw_lpm_pnr_glue``              3,942    0       +816    +23    2.9 GB       6 min
-``bw_em_ret``                    4,049    0       +366    +703   2.6 GB       7 min
-``bw_em_pnr_flow_glue``          2,632    0       +800    +16    2.6 GB       4 min
-``bw_em_pnr_flow_match``         4,862    0       +1,306  +30    2.8 GB       6 min
-``bw_em_pnr_flow_stash``         25,384   0       +370    +33    8.3 GB       44 min
-``bw_acl_bucket_key``            1,371    0       +1,653  +31    1.3 GB       6 min
-``bw_acl_bucket_pnr_glue``       2,455    0       +762    +27    2.6 GB       9 min
-``bw_acl_bucket_ret``            2,942    0       +568    +700   4.0 GB       9 min
-``bw_acl_walk_pnr_glue``         9,860    0       +701    +22    4.6 GB       20 min
-``bw_acl_walk_ret``              3,542    0       +558    +697   5.2 GB       13 min
-``bw_hdr_parse_pnr_glue``        2,220    0       +1,287  +25    1.5 GB       7 min
-``bw_hdr_result``                5,615    0       +1,102  +51    5.1 GB       18 min
-``bw_hdr_entry``                 7,394    0       +410    +51    7.2 GB       22 min
-``bw_em_pnr_host``               38,180   8       +667    +19    16.6 GB      58 min
-``bw_acl_walk_pnr_level:0``      41,958   12      +284    +1     15.3 GB      88 min
-===============================  =======  ======  ======  =====  ===========  ========
-
-Parser step 4, the LPM result bank and the EM glue are layouts of tree
-06d6112. Their figures were read from the layout reports (``bw_layout.rpt``)
-on the machine that ran them, and their databases and netlists were not
-kept. Step 4 ran at 20.0 percent utilization on an 11,214 um2 core with
-3,583 port bits, the result bank at 40.1 percent with 1,668 and the EM glue
-at 8.6 percent with 2,970. The slot compare, first laid out on that tree,
-was laid out again on a later one with the same cells and slack, at 49.6
-percent with 825 port bits.
-
-Parser step 1 was laid out on two threads with no other layout beside it
-(``make pnr PNR_UNITS=bw_hdr_parse_pnr_step:1 PNR_CORES=2``), at 20.1
-percent utilization on a 12,952 um2 core with 4,207 port bits. Detailed
-routing took 73 of its 86 minutes. The first pass left 8,380 violations and
-the router had cleared them after seven passes. Its clock insertion delay
-is 196 to 235 ps at the slow corner. With it every design of the parser
-has passed.
-
-The EM flow stash was laid out on four threads at 42.1 percent with 2,943
-port bits. The ACL and parser designs after the cuts of section 6.2 were
-laid out on two threads, three or four layouts at a time: the bucket key
-line at 50.8 percent with 654 port bits, the bucket glue at 47.2 with 776,
-the walk glue at 18.8 with 2,442, the parser glue at 48.1 with 135, the
-parser result register at 7.7 with 2,223 and the entry register at 4.8 with
-3,339. The two ACL return slices have no
-flop, so their slack is that of their paths from input to output against
-the port delays of section 2, and they have no clock insertion delay.
-Their first run at the estimated 10 percent (section 6.2) stopped in pin
-placement, which found 1,784 pin positions for the 2,403 pins of the
-bucket slice on a 26 um die, because synthesis maps the slices to about
-60 um2 where the estimate gave 440. At 0.3 percent by the synthesized area
-they placed their pins on dies of 139 and 161 um (1.2 and 1.1 percent after
-the port buffers) and pass.
+``bw_csr_stats`` was laid out with the 361 ps estimate of section 2 and
+its pins on M4 and M5, its 32 macros placed by the flow's macro placer at
+40 percent utilization with 2 um halos. Its router left 12,383 violations
+after the first pass and none after the eighth, and took 85 of the 137
+minutes. The steps up to global routing ran in a first flow call, and the
+layout resumed from global routing. The time and memory are summed over
+the flow's step logs.
 
 The EM host table was laid out on tree 782f67c, before the head register of
 the bank operation queue (section 7) and with hold repaired to a margin of
@@ -1016,13 +915,12 @@ utilization, and the design area of 28,146 um2 fills 25.3 percent of a
 111,081 um2 core. Its first run was stopped in detailed routing (section 7),
 and the second resumed from global routing, alone on the machine on six
 threads (``make pnr PNR_UNITS=bw_em_pnr_host PNR_CORES=6``). Its router left
-9,905 violations after the first pass and 1,299, 825, 17, 3, 3 and none
-after the next six, and all 39,610 nets are routed. Setup slack is +667 ps
-at the slow corner and +808 ps at the fast one, hold slack +40 and +19 ps.
-The clock insertion delay is 280 to 504 ps at the slow corner and 203 to 324
-ps at the fast one. The 58 minutes and the 16.6 GB peak (16.2 GB in the
-router) are those of the resumed run. Its routed database was not kept after
-the run.
+9,905 violations after the first pass and none after the seventh, and all
+39,610 nets are routed. Setup slack is +667 ps at the slow corner and
++808 ps at the fast one, hold slack +40 and +19 ps. The clock insertion
+delay is 203 to 324 ps at the fast corner. The 58 minutes and the 16.6 GB
+peak (16.2 GB in the router) are those of the resumed run. Its routed
+database was not kept after the run.
 
 The ACL walk level stands for the eight levels, which differ only in their
 bank numbers (section 6.2). Its third run (``make pnr
@@ -1030,123 +928,34 @@ PNR_UNITS=bw_acl_walk_pnr_level:0 PNR_CORES=6``) ran the whole flow in rows
 with 30 um channels at 25 percent utilization, the design area of 39,590 um2
 filling 25.6 percent of a 154,819 um2 core, beside the early steps of two
 other layouts. Its router left 13,627 violations after the first pass and
-2,039, 1,496, 19, 1, 1 and none after the next six, and all 45,135 nets are
-routed. Setup slack is +284 ps at the slow corner and +793 ps at the fast
-one, hold slack +31 and +1 ps. The clock insertion delay is 427 to 655 ps at
-the slow corner and 272 to 438 ps at the fast one, so its latest flop is
-clocked 182 ps after the former estimate of section 2, and that design was
-not laid out again with a larger estimate. The run took 88 minutes at a peak
-of 15.3 GB.
+none after the seventh, and all 45,135 nets are routed. Setup slack is
++284 ps at the slow corner and +793 ps at the fast one, hold slack +31 and
++1 ps. The clock insertion delay is 272 to 438 ps at the fast corner. Its
+latest flop is clocked 182 ps after the former 473 ps estimate of section
+2.
 
-The LPM read return slice and glue and the EM flow table's return merge,
-glue and entry compare after the cut of section 6.2 were laid out one after
-the other while layouts of other trees and simulations shared the machine,
-and their run time and peak memory are the sum and the largest over the
-flow's step logs. The slice placed its 2,897 pins on a die of 92 by 92 um
-at 5.5 percent utilization after the buffers of placement (3 percent by its
-synthesized area) and routed in four passes, 1,008 violations after the
-first. It has no flop or macro, so its slack is that of its paths from
-input to output against the port delays of section 2, and it has no clock
-insertion delay. The glue ran at 49.7 percent with 1,189 port bits. The EM
-merge, with no flop either, placed its 3,196 pins on the same die at 4.7
-percent, and the flow glue and the entry compare ran at 20.4 and 42.1
-percent with 1,584 and 1,698 port bits.
-
-Each passes with every net routed and no router violation. The layout of
-``bw_key_build`` above is of its RTL before the EM bucket mix and the
-profile reads during the parse, and its layout on the current RTL is
-listed at the end of this section. That of
-``bw_ecmp`` above is of its RTL before the ECMP ranking tree, and its
-layout on the current RTL is listed at the end of this section.
-
-The first run of ``bw_route_sel`` used ``NUM_CORES=4``
-and the C library's allocator.
-The later runs used eight threads (``PNR_CORES``) and jemalloc
-(``PNR_MALLOC``), which lowered the
-router's peak for ``bw_route_sel`` from 1,549 to 1,246 MB. Section 2 gives
-the constraints of each run. The peak memory and run time, measured with
-``/usr/bin/time -v`` around ``make pnr`` for ``bw_route_sel`` and summed
-over the flow's step logs for the others, are listed in the following table together with the
-measured insertion delay at the slow corner. The steps of ``bw_ecc`` up to
-global routing ran as a separate flow call before ``make pnr`` resumed
-from them.
-
-====================  ===========  ========  ===================
-Unit                  Peak memory  Run time  Insertion delay WC
-====================  ===========  ========  ===================
-``bw_route_sel``      1.4 GB       6 min     83 to 92 ps
-``bw_resolve``        1.5 GB       4 min     106 to 122 ps
-``bw_result_fifo``    2.8 GB       7 min     128 to 149 ps
-``bw_admit``          4.4 GB       25 min    145 to 174 ps
-``bw_ecc``            10.1 GB      52 min    209 to 298 ps
-``bw_ecmp``           14.7 GB      59 min    338 to 460 ps
-``bw_csr_stats``      15.7 GB      137 min   246 to 420 ps
-``bw_key_build``      12.0 GB      62 min    236 to 298 ps
-====================  ===========  ========  ===================
-
-``bw_key_build`` is the first layout with pins on M4 to M7 and the 0.17
-insertion estimate, at 40 percent utilization on a 134 um die, where its
-earlier runs had a 216 um die at 15 percent. Detailed routing took 33 of
-the 52 minutes of ``bw_ecc``, 38 of the 59 minutes of ``bw_ecmp`` and 39
-of the 62 minutes of ``bw_key_build``. The first pass left 5,121, 2,964
-and 6,854 violations, and the router had cleared them after six, five and
-five passes.
-
-``bw_route_sel`` was laid out again on its current RTL, after route
-selection was split around the LPM result, and ``bw_ecmp`` after the ECMP
-ranking tree, each on two threads (``make pnr PNR_UNITS=bw_route_sel
-PNR_CORES=2`` and ``make pnr PNR_UNITS=bw_ecmp PNR_CORES=2``), and
-``bw_key_build`` after the EM bucket mix and the profile reads during the
-parse, on four threads (``make pnr PNR_UNITS=bw_key_build PNR_CORES=4``).
-All three pass.
-Their figures are listed in the following table, with the peak memory and
-wall time of ``/usr/bin/time -v`` around ``make pnr``. The figures above
-are of their earlier RTL.
-
-====================  =======  ======  ======  =====  ===========  ========
-Unit                  Cells    Macros  Setup   Hold   Peak memory  Run time
-====================  =======  ======  ======  =====  ===========  ========
-``bw_route_sel``      281      0       +622    +157   1.0 GB       3 min
-``bw_ecmp``           17,524   6       +728    +11    11.6 GB      47 min
-``bw_key_build``      41,742   3       +317    +16    13.6 GB      84 min
-====================  =======  ======  ======  =====  ===========  ========
-
-``bw_route_sel`` was laid out a third time after its early route register
-and EM error flag took the asynchronous reset of control state (``make pnr
-PNR_UNITS=bw_route_sel PNR_CORES=2``). It passes with 348 cells, +539 ps of
-setup and +146 ps of hold slack, and a clock insertion delay of 65 to
-75 ps at the slow corner, in 4 minutes at a peak of 2.2 GB. The update
-glue was laid out again after its drain term lost the old-version admit
-term (``make pnr PNR_UNITS=bw_update_pnr_glue PNR_CORES=2``) and passes
-with 1,281 cells, +1,295 ps and +41 ps, in 4 minutes at 1.3 GB. The parser
-steps, the other update designs, ``bw_csr_stats``, the ACL slot compare and
-the bank return register changed since their layouts only in names,
-comments, types and a package width of the same value, and were not laid
-out again.
-
-The ``bw_ecmp`` run had no other layout beside it. It placed its six
-macros in one row at 35.3 percent utilization, as before, and detailed
-routing took 37 of its 47 minutes. The first pass left 2,724 violations,
-and the router had cleared them after six passes. Its slow-corner clock
-insertion delay is 340 to 441 ps, within the former 473 ps estimate of
-section 2.
-
-The ``bw_key_build`` run is its third on the current RTL (section 7), with
-no pins on the left core edge, at 40.8 percent utilization on a 142 um
-die. Other layouts and simulations shared the machine. Detailed routing
-took 70 of its 84 minutes at a peak of 13.3 GB. The first pass left 8,445
-violations, and the router had cleared them after seven passes. Its
-slow-corner clock insertion delay is 247 to 305 ps.
-
-The units not in the tables were not laid out in this pass (section 7).
+The read return slices have no flop, so their slack is that of their paths
+from input to output, and they have no clock insertion delay. Synthesis
+maps them to far fewer cells than the estimate of section 6.2, so their
+utilization follows the pin rule from the synthesized area. At 2,780 ps
+the ACL slices at 0.3 percent placed their pins on dies of 139 and 161 um,
+and the LPM slice at 3 percent placed its 2,897 pins on a die of 92 by
+92 um and routed in four passes.
 
 6.1 LPM stage and level 0
 -------------------------
 
+The placements of section 6.1 were made at 2,780 ps. Those of sections
+6.1 to 6.1.4 are of the trie before its nodes were split into walk and
+prefix words (section 6.1.6). Its node banks at BW_CFG_MAX held 576 and
+144 macros and its level-0 bank 256, where section 3.2 gives 288, 72 and
+128 for the current banks, and the ACL node bank held 48 macros, where
+section 3.2 gives 44.
+
 A node stage of the LPM walk forms the next bank's address and walk enable
 in its decode cycle, and that address, the tile select and every tile's
 chip enable reach every macro of the next bank in the same cycle. At
-BW_CFG_MAX the node banks of stages 1 to 3 hold 576 macros each (32 tiles
+BW_CFG_MAX the node banks of stages 1 to 3 held 576 macros each (32 tiles
 of 18). ``make lpm-stage`` places this path apart from the unit, in the two
 designs of the following table, both elaborated in the build named by
 ``LPM_STAGE_CONFIG`` (BW_CFG_MAX unless set).
@@ -1256,8 +1065,8 @@ Synthesis buffers           Removed in the floorplan step
 Metrics reports             Skipped (``SKIP_REPORT_METRICS = 1``)
 ==========================  ================================================
 
-The stage design was run at BW_CFG_MAX on the current RTL, one step at a
-time on four threads. Global placement was started again after each change
+The stage design was run at BW_CFG_MAX on the RTL of that time, one step at
+a time on four threads. Global placement was started again after each change
 of the placement settings above, and detailed placement was stopped after five
 minutes in its matching passes, so the design was timed after buffering
 at its global placement. The figures of each step are listed in the
@@ -1744,14 +1553,12 @@ cycle ahead, when the EM result and the metadata arrive, and registers the
 outcome. In the cycle of the LPM result only an AND gate and a two-input
 select lie between the LPM output registers and the ECMP member bank
 address. Every member bank is six 2048x39 macros in one tile with no
-access stage in every build. The ``bw_ecmp`` layout at BW_CFG_MIN, whose
-member bank address starts at the route input, has a worst setup slack of
-+452 ps, and the whole priority of ``bw_route_sel`` has +1,384 ps (section
-2). The unit layouts already time every input as arriving a quarter period
-after the clock insertion delay (``syn/bw_top.sdc``), which leaves room for
-the select and the wire from the LPM. Both layouts are of the RTL before
-this change. Laid out again on the current RTL, ``bw_ecmp`` has +728 ps and
-``bw_route_sel`` +622 ps (section 6).
+access stage in every build. The unit layouts time every input as arriving
+a quarter period and the neighbour skew after the reference sink (section
+2), which leaves room for the select and the wire from the LPM. At
+2,777 ps the ``bw_ecmp`` layout at BW_CFG_MIN, whose member bank address
+starts at the route input, has a worst setup slack of +785 ps, and the
+whole priority of ``bw_route_sel`` has +920 ps (section 6).
 
 The ACL walk reads its root word beside the parse result, two cycles before
 the keys, with the version from the parse slot and the table from the
@@ -2321,7 +2128,8 @@ its instances. That ratio is 1.55 for the parser, 1.22 for the LPM unit,
 1.01 for the EM unit, 1.24 for the ACL walk, 1.48 for the ACL bucket and
 1.72 for the update unit. Utilization is in percent and follows the pin
 rule of section 6, with the cell area taken as the estimated cells times
-the unit's synthesized area per cell, plus the macros.
+the unit's synthesized area per cell, plus the macros. The designs with
+macros in rows take the channel rule of section 6 instead.
 
 =================  ==============================  ==========================  =========================  ======  ======  ========================  =====
 Unit               Design                          Instances covered           Parameters                 Ports   Cells   Macros                    Util.
@@ -2355,7 +2163,7 @@ Unit               Design                          Instances covered           P
                                                    events
 ``bw_em``          ``bw_em_pnr_host``              ``u_host``                  ``bw_em_host_t``, AW 7,    2,000   36,500  8 ``fakeram7_256x256``    25
                                                                                STASH 4, banks 19, 20, 23
-``bw_em``          ``bw_em_pnr_flow_choice:0``     ``u_flow.u_choice0``,       CHOICE 0 (BANK 21),        2,951   17,500  8 ``fakeram7_256x256``    25
+``bw_em``          ``bw_em_pnr_flow_choice:0``     ``u_flow.u_choice0``,       CHOICE 0 (BANK 21),        2,951   17,500  8 ``fakeram7_256x256``    20
                                                    ``u_flow.u_choice1``        DEPTH 128, DATA_W 325,
                                                                                COLS 4
 ``bw_em``          ``bw_em_pnr_flow_stash``        ``u_flow.u_stash``          BANK 24, ENTRIES 4,        2,944   17,500  none                      40
@@ -2376,7 +2184,7 @@ Unit               Design                          Instances covered           P
 ``bw_acl_walk``    ``bw_acl_walk_pnr_glue``        ``u_root_bank``, root read                             2,443   4,600   none                      17
                                                    and pointer registers,
                                                    output, ECC events
-``bw_acl_bucket``  ``bw_acl_bucket_pnr_bank:0``    ``g_bank[0].u_bank`` to     SLOT 0 (BANK 42),          2,108   16,600  8 ``fakeram7_256x256``    25
+``bw_acl_bucket``  ``bw_acl_bucket_pnr_bank:0``    ``g_bank[0].u_bank`` to     SLOT 0 (BANK 42),          2,108   16,600  8 ``fakeram7_256x256``    20
                                                    ``g_bank[7].u_bank``        DEPTH 1,024, DATA_W 460
 ``bw_acl_bucket``  ``bw_acl_bucket_pnr_match``     ``g_slot[0].u_match`` to    none                       826     4,500   none                      40
                                                    ``g_slot[7].u_match``
@@ -2647,12 +2455,9 @@ its driver, which can be later than the maximum input delay of section 2
 that it was laid out with. The files are generated and say so, and they
 are committed only with their generator.
 
-No layout of a driving design had finished on this machine when the table
-was measured (those of ``bw_acl_bucket_pnr_bank:0`` and
-``bw_em_pnr_flow_stash`` were running), so ``syn/port_delays/`` holds no
-file yet. Until the driving layouts give their figures, the untimed
-crossings are timed only against the delays of section 2 and are not
-proved. This holds also for the four update designs, which pass alone
+``make boundary-delays`` has not been run, so ``syn/port_delays/`` holds
+no file yet. Until it is run on the driving layouts, the untimed crossings
+are timed only against the delays of section 2 and are not proved. This holds also for the four update designs, which pass alone
 (section 6) with 139 untimed bits between them. The mechanism was checked
 on two small netlists by ``python3 syn/boundary_check.py``. The reference
 flop of the driving design is clocked through a buffer, 18.87 ps after the
@@ -2668,7 +2473,9 @@ registered bit beside it keeps the delays of section 2.
 The crossing table above was measured before the units were cut around
 their read returns, the ACL key line and the parser's entry and result
 registers. After the cuts ``make boundary`` counts 67,791 crossing bits,
-31,681 of them untimed, as listed by unit in the following table. The
+31,681 of them untimed, as listed by unit in the following table. That run
+was made before the family split of the LPM unit, and ``make boundary`` has
+not been run on the current RTL. The
 untimed bits are still mostly bank read returns, which now end in the
 return slices instead of the glue.
 
@@ -2707,95 +2514,30 @@ Detailed routing takes far more memory than the cell counts suggest. Its
 memory rises through each pass and falls at the end of it, whatever the
 thread count, which fits a router that holds a batch of routing regions
 until the batch ends (the router's own code was not read). In the
-``bw_ecc`` layout of section 6 at 2,780 ps it rose to 10.1 GB in the first
-pass and fell to 1.9 GB after it. The earlier runs, which did not finish,
-are listed in the following table, with the memory reported by the router
-on four threads.
+``bw_ecc`` layout at 2,780 ps it rose to 10.1 GB in the first pass and fell
+to 1.9 GB after it. Earlier runs of ``bw_admit``, ``bw_ecc``, ``bw_ecmp``
+and ``bw_key_build`` were stopped at a memory limit or by the kernel while
+other work shared the machine, and ``bw_ecc`` and ``bw_ecmp`` passed when
+run alone with eight threads and jemalloc. With ``PNR_ROUTE_LOCK`` naming a
+file, ``make pnr`` runs of layouts side by side take turns through
+detailed routing (Makefile).
 
-====================  =======  ==========  ==========  ==========  ==============
-Unit                  Cells    Core um2    At 10 %     At 20 %     End of pass
-====================  =======  ==========  ==========  ==========  ==============
-``bw_admit``          6,683    14,210      2.9 GB      5.4 GB      6.9 GB
-``bw_ecc``            about    17,877      4.5 GB      8.0 GB      stopped
-                      18,000
-``bw_ecmp``           about    65,005      5.5 GB      9.1 GB      stopped at
-                      23,000                                       10.4 GB
-====================  =======  ==========  ==========  ==========  ==============
-
-Neither the router's maze log nor the thread count changed the figures. A
-first pass of ``bw_ecmp`` without the maze log reached 5.0 GB at 10 percent
-on four threads, and one on a single thread had reached 4.8 GB before 10
-percent when it was stopped. These runs were stopped at a 10 GB limit that
-held while other work shared the machine. A second ``bw_ecc`` run on three
-threads reached 8.7 GB at 70 percent of its first pass with 1,679
-violations and was stopped at that limit. Earlier runs at 40 percent
-utilization were stopped the same way: ``bw_ecmp`` with its eight 256x256
-macros peaked at 20.8 GB with 7,294 violations, and ``bw_key_build``
-(13.3 GB) and ``bw_ecc`` (5.6 GB on two threads) were stopped by the kernel
-while other runs shared the machine. Run alone with eight threads and
-jemalloc, ``bw_ecc`` and ``bw_ecmp`` passed (section 6).
-
-The layout of ``bw_csr_stats`` ran in the same way, with its 32 macros
-placed by the flow's macro placer at 40 percent utilization and 2 um
-halos. Macro placement took 9 minutes and global placement 10. Its router
-left 12,383 violations after the first pass, 1,726, 1,141, 67, 4, 1 and 1
-after the next six and none after the eighth, at a peak of 15.7 GB, and it
-took 85 of the layout's 137 minutes. The steps up to global routing ran
-in a first flow call, whose router was stopped before it finished, and
-the layout resumed from global routing. Its first pass took 46
-minutes, twice as long as in the stopped run, because simulations shared
-the machine and the router held only an equal share of the cores until
-its scheduling priority was raised.
-
-The units without a layout of every design are ``bw_lpm`` (its node
-stages and level-0 bank), ``bw_em`` (its flow choice banks) and
-``bw_acl_bucket`` (its banks). These units and the ACL walk exceed 40,000
+The parser, LPM, EM, ACL walk, ACL bucket and update units exceed 40,000
 cells at BW_CFG_MIN (section 5.3) and are laid out as the designs of
-section 6.2. With its level the ACL walk has a passing layout of each of
-its designs at 2,780 ps.
-The update unit passes as its four designs and the parser as its eleven.
-The designs that pass are listed in section 6. Parser steps 3 and 2 were
-laid out on two and three threads beside placement runs and simulations.
+section 6.2. The designs without a passing layout at 2,777 ps are listed in
+section 6. At 2,780 ps every design of the ACL walk passed, its level
+included.
 
-The bank designs with 30 um macro channels at 25 percent utilization were
-run up to global routing first, two at a time on two threads, each as a
-flow call that stops after global routing, and ``make pnr`` then resumes
-from that result. Their figures up to that point are listed in the
-following table. Setup slack is the worst after the repair that follows
-global routing, and hold buffers are those inserted after clock tree
-synthesis.
+The first run of the EM host table at 2,780 ps was stopped by the kernel
+for lack of memory in the second pass of its router, after 107 minutes at a
+peak of 15.6 GB, while the test builds of a CI run shared the machine. Its
+router alone had held 14.6 GB in the first pass, when the ACL walk level's
+router beside it was stopped (below). The second run resumed from global
+routing alone on the machine and passes (section 6).
 
-=============================  ======  =========  ==========  ============  ==============  ============
-Design                         Macros  Die        Global      Setup after   Hold buffers    Outcome
-                                                  routing     repair
-=============================  ======  =========  ==========  ============  ==============  ============
-``bw_em_pnr_host``             8       335 um     no          +40 ps        565 (261        pass in its
-                                                  overflow                  endpoints)      second run
-                                                                                            (section 6)
-``bw_em_pnr_flow_choice:0``    8       317 um     no          -17 ps        none needed     misses hold
-                                                  overflow    (``sbe_o``)                   at the fast
-                                                                                            corner
-``bw_acl_walk_pnr_level:0``    12      396 um     no          +97 ps        2,280 (1,273    pass in its
-                                                  overflow                  endpoints)      third run
-                                                                                            (section 6)
-``bw_lpm_pnr_node:1``          18      514 um     not run     -698 ps at    13,869 (4,194   stopped in
-                                                              clock tree    endpoints)      clock tree
-                                                              synthesis                     synthesis
-``bw_lpm_pnr_node:15``         16      451 um     153         -725 ps at    9,706 (4,044    stopped in
-                                                  overflows   clock tree    endpoints)      global
-                                                              synthesis                     routing
-=============================  ======  =========  ==========  ============  ==============  ============
-
-The router of the EM host table left 9,905 violations after its first
-pass, which took 62 minutes on two threads, and 3,131 at 80 percent of its
-second. It was then stopped by the kernel for lack of memory, after 107
-minutes at a peak of 15.6 GB, while the test builds of a CI run shared the
-machine. Its router alone had held 14.6 GB in the first pass, when the ACL
-walk level's router beside it was stopped (below). The second run resumed
-from global routing alone on the machine and passes (section 6).
-
-The flow choice bank is a missed layout after three runs. The first stopped
-after global routing. The second (``make pnr
+At 2,780 ps the flow choice bank missed in three runs. The first stopped
+after global routing, with -17 ps of setup slack into ``sbe_o`` after the
+repair that follows it. The second (``make pnr
 PNR_UNITS=bw_em_pnr_flow_choice:0 PNR_CORES=6``, resumed from global
 routing) routed every net with no violation and met setup after routing
 (+66 ps at the slow corner), but hold failed at the fast corner by 16 ps
@@ -2809,13 +2551,12 @@ in 32 minutes at a peak of 17.7 GB. Hold repair runs against the slow
 corner's parasitics before routing, and the routed fast corner still
 differs by a few picoseconds at the macro data pins.
 
-The hold miss is closed in the design. Every failing endpoint was a macro
-data pin, and each check bit reached its pins in all four macro columns
-through one net after the FIFO read mux and the row clear gate, so the hold
-buffers that repair put on that net delayed every column alike. The head of the bank's
-operation queue is now a register in front of the FIFO, and its check bits
-have one copy for each macro column of a bank in macros
-(``rtl/ecc/bw_tbl_bank.sv``). Each data pin is then driven by its own flop
+Every failing endpoint was a macro data pin, and each check bit reached
+its pins in all four macro columns through one net after the FIFO read mux
+and the row clear gate, so the hold buffers that repair put on that net
+delayed every column alike. The head of the bank's operation queue is now
+a register in front of the FIFO, and its check bits have one copy for each
+macro column of a bank in macros (``rtl/ecc/bw_tbl_bank.sv``). Each data pin is then driven by its own flop
 through the row clear gate of ``bw_sram_1rw``, with the whole period of
 setup slack, so repair can delay it alone. The head takes the next
 operation in the cycle its predecessor leaves, so an operation is at the
@@ -2828,25 +2569,27 @@ before. The choice bank gains 1,005 flops for the three further copies.
 The 40 ps hold margin stays, because the last run ended 44.8 ps below the
 margin that repair had reached before routing.
 
+The runs of the flow choice bank at 2,777 ps are described in section 6.
+
 The worst setup path of the flow choice bank runs from a macro through the
 SECDED decode of its word to the ``sbe_o`` port in the cycle of the read,
-the path on which the ACL bucket bank failed by 406 ps (below). The LPM node
-stages fail in a different way. Their dies hold 16 to 18 macros with
-channels, and the clock tree over them has an insertion delay of about
-0.8 to 1.1 ns at the slow corner (1,137 ps to a flop of the prefix array
+the path on which the ACL bucket bank failed by 406 ps (below). At 2,780 ps
+the LPM node stages failed in a different way. Their dies held 16 to 18
+macros with channels, and the clock tree over them had an insertion delay
+of about 0.8 to 1.1 ns at the slow corner (1,137 ps to a flop of the prefix array
 of stage 15, 818 ps to one of its macros), more than twice the former
 473 ps estimate of section 2. Against input delays counted from that
-estimate, 4,000 and more endpoints fail hold, most of them the flops of the
-carry line that registers the key and walk fields at the input ports (worst
--622 ps in stage 1), and the outputs that the stage decodes in the cycle
-its word arrives (``walk_o``, ``best_o``, ``err_o``) fail setup by up to
-698 ps. In stage 1 detailed placement found no legal site for 104 of the
+estimate, 4,000 and more endpoints failed hold, most of them the flops of
+the carry line that registers the key and walk fields at the input ports
+(worst -622 ps in stage 1), and the outputs that the stage decodes in the
+cycle its word arrives (``walk_o``, ``best_o``, ``err_o``) failed setup by
+up to 698 ps. In stage 1 detailed placement found no legal site for 104 of the
 13,869 hold buffers (DPL-0036), so clock tree synthesis stopped after 30
 minutes at a peak of 1.9 GB. Stage 15 placed its hold buffers, and its
 global routing then ended with 153 overflows, 112 of them on M6, after its
-30 extra iterations (99 minutes in all at a peak of 2.8 GB). Both failures follow from the port delays of
-a design whose clock tree is much longer than that of the units it sits
-among.
+30 extra iterations (99 minutes in all at a peak of 2.8 GB). Both failures
+follow from the port delays of a design whose clock tree is much longer
+than that of the units it sits among.
 
 The second runs of both stages used the first clock budget of section 2, the
 window of 818 to 1,137 ps. In stage 15 repair after clock tree synthesis met
@@ -2859,9 +2602,10 @@ routing then started its extra overflow iterations and was stopped after 48
 minutes. With the budget the launching flops of a stage may be clocked 319
 ps earlier than the capturing flops beside it, and the reverse, so every
 path into or out of the stage must be at least that long. Stage 1 (``make
-pnr PNR_UNITS=bw_lpm_pnr_node:1 PNR_CORES=2``, its first run with the budget
-having been ended by a shutdown of its machine) met setup after clock tree
-synthesis (+2.4 ps, from -66 ps at ``best_o``). Before hold repair 3,069
+pnr PNR_UNITS=bw_lpm_pnr_node:1 PNR_CORES=2``, an entry of the former
+wrapper with STAGE alone, its first run with the budget having been ended
+by a shutdown of its machine) met setup after clock tree synthesis
+(+2.4 ps, from -66 ps at ``best_o``). Before hold repair 3,069
 endpoints failed hold, the worst by 292 ps into the carry line, and repair
 inserted 889 buffers and stopped with the worst at -186 ps (``walk_o``) and
 -16.4 ns in all. Detailed placement then found no legal site for 747 of the
@@ -2870,140 +2614,68 @@ hold buffers (DPL-0036), and the run stopped in clock tree synthesis after
 
 A stage that passes needs a clock tree balanced across the stages and the
 designs beside them, which a layout of one design cannot give, or a
-narrower budget from such a tree. Neither was tried, nor port delays from
-the placed figures of the neighbouring designs (section 6.2). The
-budget of section 2 is now such a narrower budget, one latency of 1,000 ps
-with 80 ps of skew between neighbours, and no stage has been laid out
-against it. Stages 2 to 4
-and the level-0 bank were not run, because they take the same port delays
-and clock trees over 12 to 36 macros.
+narrower budget from such a tree. The budget of section 2 is such a
+narrower budget, one latency of 1,000 ps with every neighbouring sink
+within 40 ps of it. Stages 2 to 4 and the level-0 bank were not run at
+2,780 ps, because they take the same port delays and clock trees over 12
+to 36 macros. The node stage wrapper now takes STAGE and IPV6 (section
+6.2), and its entries in ``PNR_SUBMODULES`` are ``bw_lpm_pnr_node:1_0``,
+``:2_0``, ``:3_0``, ``:15_1`` and ``:1_1``.
 
-
-``bw_key_build`` on its current RTL has 4,852 ports, where the earlier RTL
-had 4,471. Its first layout on that RTL (``make pnr PNR_UNITS=bw_key_build
-PNR_CORES=2``, 40 percent utilization, a 142 um die) stopped in global
-routing after 15 minutes at a peak of 1.2 GB, with 282 overflows after the
-extra iterations, most of them on M4 and M6. The stock macro placer had put
-the three ``fakeram_256x64`` macros in a column 2 um from the left core
-edge, covering 134 um of its 142, and the pin placer had put 1,013 pins on
-that edge. Every overflow lay within 10 um of the edge, where those pins
-had no way past the macros. With no pins on the left edge
-(``PLACE_PINS_ARGS`` in ``syn/config.mk``) the macros were placed as
-before, and global routing of the second run passed with no overflow and
-a clock slack of +360 ps after repair. Its router left 8,384 violations
-after the first pass and was then stopped by the kernel for lack of
-memory, at a peak of 13.3 GB, while simulations shared the machine (42
-minutes in all). The third run, with the same settings and the router
-protected from the kernel's memory killer by a higher kill score on the
-simulations beside it, passes (section 6).
-
-The ACL bucket bank (``bw_acl_bucket_pnr_bank:0``, 8 macros of 256x256)
-did not pass in three attempts. With the flow's macro placer and 2 um
-halos at 40 percent utilization, on a 252 um die, global routing passed
-after extra iterations, and the repair that follows it put 1,198 buffers,
-of which three found no legal site within the legalizer's reach
-(DPL-0036) because they lay over the cluster of macros (33 minutes at a
-peak of 1.4 GB). In rows with 12 um channels (``syn/macro_row.tcl``),
-global routing still had overflow after its 30 extra iterations beside the
-read return nets that leave the macros (GRT-0116, 42 minutes in global
-routing). A 256x256 macro has about 530 signal pins on its 84 um edge,
+At 2,780 ps the ACL bucket bank (``make pnr
+PNR_UNITS=bw_acl_bucket_pnr_bank:0``, 8 macros of 256x256) missed in three
+runs. With the flow's macro placer and 2 um halos at 40 percent
+utilization, three of the buffers of the repair after global routing found
+no legal site within the legalizer's reach (DPL-0036), because they lay
+over the cluster of macros. In rows with 12 um channels
+(``syn/macro_row.tcl``), global routing still had overflow after its 30
+extra iterations beside the read return nets that leave the macros
+(GRT-0116). A 256x256 macro has about 530 signal pins on its 84 um edge,
 against 92 on 167 um for the 2048x39 macro of ``bw_ecmp``, whose rows pass
 with 12 um. With 30 um channels at 25 percent utilization global routing
 passed, but the repair after it left setup slack of -406 ps over 462
 endpoints, the worst into ``sbe_o``, whose path runs from a macro through
 the SECDED decode of the bank word to the port in the cycle of the read.
-That run was stopped in detailed routing, after 65 minutes, to free the
-machine for the final checks, so its routed figures were not taken. The
-leaf banks of BW_CFG_MIN and BW_CFG_DEFAULT now take the correction
+The leaf banks of BW_CFG_MIN and BW_CFG_DEFAULT now take the correction
 register (``acl_leaf_stages`` in ``bw_pkg``, ``doc/acl.rst`` section 3.1),
 so the corrected word and its flags leave the bank from flops and no path
-runs from a macro through SECDED to a port in one cycle. The path of that
-run now ends at the correction register, without the 695 ps output delay
-of the port, which leaves it about +289 ps before the register's setup
-time by the figures of that run. ``lat_acl_bucket`` grows from 6 to 7
-cycles in both builds, and the ACL result is ready in cycle 53, the cycle
-of the ECMP result at BW_CFG_MIN and one cycle ahead of it at
-BW_CFG_DEFAULT, so T_FINAL does not change. The bank has not been laid out
-with the register. The
-ACL walk level (``bw_acl_walk_pnr_level:0``, 12 macros of
-256x256, in rows with 12 um channels at 40 percent) passed global routing
-after extra iterations, and its repair had -325 ps left into the write
-data of a hash bank macro when it was stopped for the same reason after
-121 minutes. That was made with the 12 um channels with which global
-routing of the ACL bucket bank did not pass. Its second run, with 30 um
-channels at 25 percent (table above), passed global routing with no
-overflow and +97 ps after repair, and its router was then stopped by the
-kernel for lack of memory at 10.7 GB in the first pass, while the EM host
-table's router beside it held 14.6 GB. So neither run has routed figures.
-The third run, with the same settings and no other router beside it,
-passes (section 6).
+runs from a macro through SECDED to a port in one cycle. ``lat_acl_bucket``
+grows from 6 to 7 cycles in both builds, and the ACL result is ready in
+cycle 53, the cycle of the ECMP result at BW_CFG_MIN and one cycle ahead of
+it at BW_CFG_DEFAULT, so T_FINAL does not change. With the register the
+bank passes at 2,777 ps (section 6).
+
+The ACL walk level (``make pnr PNR_UNITS=bw_acl_walk_pnr_level:0``, 12
+macros of 256x256) passed at 2,780 ps in its third run (section 6). The
+first, in rows with 12 um channels at 40 percent, had -325 ps left into the
+write data of a hash bank macro after the repair that follows global
+routing when it was stopped after 121 minutes. The second, with 30 um
+channels at 25 percent, had +97 ps after that repair, and its router was
+stopped by the kernel for lack of memory at 10.7 GB in the first pass,
+while the EM host table's router beside it held 14.6 GB.
 
 The parser glue as it was before its entry and result registers became
-designs of their own (``bw_hdr_parse_pnr_glue``, 19,959 instances, 16,429 nets
-and 5,650 ports on a die of 245 by 245 um at 3 percent utilization) has not
-finished detailed routing on this machine. Its router was stopped in the
-first pass four times, each by the memory limit of its run: at 9.1 GB and
-at 13.3 GB on four threads beside another layout, at 16.8 GB on four threads
-with no other layout beside it, and at 14.9 GB on two threads at 20 percent of the pass, when the
-machine's 23 GB were in use with simulations beside it. Its global routing
-and every step before it pass. The parser's own logic is now the three
-designs ``bw_hdr_entry``, ``bw_hdr_result`` and the glue with the slot delay
-line alone (section 6.2), which pass (section 6).
-
-With port delays counted from the clock pin, as at 2,780 ps, clock tree
-synthesis needed the insertion delay estimate of section 2. With input
-delays counted from the ideal edge, hold repair of ``bw_ecmp`` reached
-its buffer limit with 2,407 violating endpoints (worst -416 ps at inputs
-registered directly). With the 556 ps estimate it inserted 1,538 hold
-buffers, most of them in front of macro data inputs, and closed hold. With
-the 222 ps estimate and the 2048x39 macros, 1,353 endpoints failed hold
-before repair (worst -437 ps, into the slot delay line) and repair closed
-hold with 4,019 buffers, which added 1.3 percent to the design area.
+designs of their own (5,650 ports on a die of 245 by 245 um at 3 percent
+utilization) did not finish detailed routing at 2,780 ps. Its router was
+stopped in the first pass four times, by the memory limit of its run, at
+9.1 to 16.8 GB. The glue, ``bw_hdr_entry`` and ``bw_hdr_result`` that took
+its place (section 6.2) passed at 2,780 ps at peaks of 1.5, 7.2 and 5.1 GB,
+and pass at 2,777 ps (section 6).
 
 Before the one-port wrapper took the 2,048-row macro, the ``bw_lpm``,
-``bw_acl_walk`` and ``bw_acl_bucket`` runs did not finish. A run of the LPM
-unit on that RTL at BW_CFG_MAX (``-noshare``, ABC area script), with a cell
-count after each step, shows where the time and memory went. The unit then
-held 6,144 macros of 256 rows, and the read data of each bank returned
-through one mux over its tiles: 256 tiles of 690 bits for node stages 1 to
-3, 64 tiles for stages 4 to 15, 1,024 tiles of 49 bits for level 0 and 512
-tiles of 24 bits for the result bank. The coarse optimization took 4.6
-minutes at 2.5 GB, and the optimization after memory mapping 7.7 minutes in
-36 passes. Technology mapping received 1,429,269 cells, among them 1,241,639
-two-input muxes. Of these cells 1,148,258 (80 percent) came from
-``bw_sram_1rw``, 1,122,440 of them muxes, and 42,002 from the decode of the
-fifteen stages. ABC started after 18 minutes with Yosys at 4.75 GB and was
-stopped two minutes later, when the run passed 6 GB. The tile read muxes
-were therefore the bulk of the unit and the cause of its run time and
-memory.
+``bw_acl_walk`` and ``bw_acl_bucket`` runs did not finish. In the LPM unit
+80 percent of the 1,429,269 cells that reached technology mapping came from
+``bw_sram_1rw``, nearly all of them the two-input muxes of the tile reads
+over macros of 256 rows. With the
+2,048-row macro, ABC's area script passed 6 GB on the flat LPM unit and ACL
+walk, so those units and the ACL bucket keep their stages, levels or banks
+as modules (section 4). The settings ``-noshare`` and the ABC area script
+were not tried again on the RTL since.
 
-With the 2,048-row macro the flat LPM unit reached ABC after 6 minutes with
-409,827 gates and Yosys at 1.45 GB. ABC's area script then grew from 0.8 GB
-to 5.1 GB within a minute, 22 minutes into mapping, and the run was stopped
-at 6.5 GB. The flat ACL walk did the same 4 minutes into mapping 187,180
-gates (4.9 GB). Both units, and the ACL bucket, whose earlier runs had been
-stopped for memory in ABC twice, are now synthesized with their stages,
-levels or banks kept as modules of their own (``BW_KEEP_MODULES`` in
-``syn/config.mk``), so that ABC maps one module at a time. The LPM unit then
-completed in 30 minutes with a peak of 1.5 GB. The settings ``-noshare``
-and the ABC area script were not tried again on the current RTL.
-
-The LPM unit before the split of its nodes failed as synthesized (section
-5). Each of its 49,088 failing endpoints was an address or write data pin
-of a bank macro, one gate drove each address bit of a deep node bank to its
-576 macros, and buffering before placement had not finished after 17
-minutes. A stage with its 576 macros placed alone failed by 3.4 to 6.4 ns
-(section 6.1), which led to the walk and prefix words of section 6.1.6.
-The unit with those words, at the stages of section 6.1.6.4 and the rank
-add beside each tile group, meets the period after buffering before
-placement (+869 ps at 2,777 ps, section 5.1), and its layout at BW_CFG_MAX
-has not been made.
-
-Every unit has been synthesized at BW_CFG_MAX at 2,777 ps on tree c27a862,
-after the tile select change of section 6.1.1, and every unit meets the
-period after buffering (section 5.1). At BW_CFG_MIN every unit has been
-synthesized on the current RTL, ``bw_key_build``, ``bw_em``,
-``bw_acl_bucket`` and ``bw_ecmp`` before the tile select change.
+The LPM unit with the walk and prefix words of section 6.1.6 meets the
+period after buffering before placement at BW_CFG_MAX (section 5.1), and
+it has not been laid out at that build. The synthesis at BW_CFG_MIN of
+section 5.3 was made at 2,780 ps and was not repeated at 2,777 ps.
 
 Hierarchical synthesis of ``bw_top`` at BW_CFG_MIN, which the reset check
 of the whole netlist needs, passed technology mapping with a peak of 2.8 GB
@@ -3128,7 +2800,9 @@ elaborated block did not compile in Icarus within 20 minutes, while the
 hierarchical one compiles in under a minute.
 
 The results on the routed netlists are listed in the following table.
-``top_smoke`` compares 200 results with the reference model.
+``top_smoke`` compares 200 results with the reference model. The layouts
+of the netlists of this section were made at 2,780 ps, and the runs with
+layouts at 2,777 ps are given in the measured results of the README.
 
 ====================  ========================  ==========================
 Unit                  ``make netlist-unit``     ``make netlist-reset-units``
@@ -3160,21 +2834,21 @@ RTL before the bucket mix, the reads during the parse and the one-read ECMP
 tree. Those netlists do not match the current RTL, so the two rows are no
 pass for it. The routed netlists of the units laid out whole were not at
 hand for the checks of the submodule layouts below, so the table above was
-not measured again on the current RTL, except for three units. The routed
-netlist of ``bw_route_sel`` on its current RTL gives 200 results and 0
-errors (8 minutes, 1.2 GB). That of ``bw_ecmp`` on its current RTL
-(section 6) gives 200 results and 0 errors in ``top_smoke`` (``make
+not measured again on the later RTL, except for three units. The routed
+netlist of ``bw_route_sel`` on its later RTL gives 200 results and 0
+errors (8 minutes, 1.2 GB). That of ``bw_ecmp`` after the ECMP ranking tree
+gives 200 results and 0 errors in ``top_smoke`` (``make
 netlist-unit NETLIST_FILE=6_final.v NETLIST_UNIT=bw_ecmp``, 7 minutes,
 1.5 GB), and the reset check passes with it alone (``make
 netlist-reset-units NETLIST_FILE=6_final.v NETLIST_UNITS=bw_ecmp``, 55
-seconds, 1.3 GB). That of ``bw_key_build`` on its current RTL gives 200
+seconds, 1.3 GB). That of ``bw_key_build`` on its later RTL gives 200
 results and 0 errors in ``top_smoke`` (25 minutes at 1.7 GB beside
 layouts, most of it the build), and the reset check passes with the
 netlists of ``bw_key_build``, ``bw_ecmp`` and parser step 1 of the
-current RTL together (``make netlist-reset-units NETLIST_FILE=6_final.v
+later RTL together (``make netlist-reset-units NETLIST_FILE=6_final.v
 NETLIST_UNITS="bw_key_build bw_ecmp bw_hdr_parse_pnr_step:1"``, with
 ``PNR_WORK`` a folder that holds the three layouts, 81 seconds, 1.9 GB).
-These are the routed netlists of the current RTL that were on the build
+These are the routed netlists of the later RTL that were on the build
 machine, so the reset check has not run with every laid-out design in
 place at once.
 
