@@ -437,14 +437,13 @@ endif
 # than twice the former insertion estimate, and hold repair against that
 # estimate added 9,706 to 13,869 buffers. Laid out against that whole range
 # as the neighbours' clock, stages 1 and 15 then failed hold repair by 186
-# and 343 ps. The LPM designs with such trees are therefore laid out against
-# a clock budget (syn/bw_top.sdc, doc/implementation.rst section 2), which
-# the top-level tree must meet. It takes the sinks of every LPM design to
-# one latency, 1,000 ps after the clock pin of a design with such a tree,
-# inside the 818 to 1,137 ps of the node stage trees, with at most 80 ps
-# between the sinks of two neighbouring designs. That skew is twice the
-# 39 ps that clock tree synthesis reached in a unit layout of flops alone
-# (bw_route_sel), one share for the tree on each side.
+# and 343 ps. The node stages and the level-0 bank that feeds them are
+# therefore laid out against a clock budget (syn/bw_top.sdc,
+# doc/implementation.rst section 2), which the top-level tree must meet. It
+# takes the sinks of each such design to one latency, 1,000 ps after its
+# clock pin, inside the 818 to 1,137 ps of the node stage trees, and every
+# sink of a neighbouring design to within half of BW_BUDGET_SKEW of that
+# latency. The skew gives 40 ps to the tree on each side of a boundary.
 #
 # The minimum port delays take the latency at the fast corner, which no
 # LPM design has measured. It is bounded by the 1,000 ps scaled by the
