@@ -104,6 +104,27 @@ A run is stopped by its testbench's cycle watchdog. The wall-clock limit of
 `dv/run_tests.py` is a backstop only, 900 s or five times the run time in
 `dv/run_times.json`, whichever is longer.
 
+### CI run time
+
+The last `bash .ci/run` was made on a clean clone of d46b134 (root, empty
+HOME, an empty compiler cache) on an 8-core build machine (AMD EPYC at
+2.0 GHz), `/usr/bin/time -v` around the whole script, with a gate-level
+simulation on one core beside it for its first 17 minutes and no other
+work. It took 27.6 minutes and 185 CPU minutes (10,703 s user, 409 s
+system) at a peak resident set of 1.4 GB and ended "257 passed, 0
+failed". `make test` took 23.7 minutes (105.5 CPU minutes of builds and
+51.1 of runs), `make lint` 5.6, `make elab` 0.8 and `make formal` 3.9
+beside `make test` (7 passed), `make mutants` 3.3 and `make coverage` 0.6
+(98.54 percent of lines, 98.45 percent of branch arms). The run before,
+on a clean clone of bb83fb4 without the function split, took 34.7 minutes
+and 247 CPU minutes on the same machine with no other work on it, and the
+same tests on a clean clone of 9974cae took 18.8 minutes and 125 CPU
+minutes on the build machine of the earlier runs. The tree of this README
+differs from d46b134 in the README and a comment of `syn/config.mk`. No
+run was made on two cores. The runs below are of earlier trees.
+
+### Test builds
+
 The C++ compiles of `make test` and `make mutants` go through ccache, which
 `.ci/run` installs, and the cache is kept in `build/ccache`. A run on a clean
 clone starts with an empty cache, so only the first builds compile the
@@ -141,6 +162,8 @@ the bench.
 lint, elab and formal targets beside it, and the runner keeps its builds in
 the session of the run, so that the priority holds.
 
+### Targets outside CI
+
 Outside CI, `make model` runs the Murphi models of the update protocol,
 `make capacity` the full-capacity table loads of `dv/capacity.list`, `make
 check-bugs` the deliberate bugs of `dv/mutants/check_bugs.tsv`, each on a
@@ -175,25 +198,6 @@ specification).
 
 The builds are selected with `+define+BW_CONFIG=BW_CFG_MIN`,
 `BW_CFG_DEFAULT` (the default) or `BW_CFG_MAX`.
-
-### CI run time
-
-The last `bash .ci/run` was made on a clean clone of d46b134 (root, empty
-HOME, an empty compiler cache) on an 8-core build machine (AMD EPYC at
-2.0 GHz), `/usr/bin/time -v` around the whole script, with a gate-level
-simulation on one core beside it for its first 17 minutes and no other
-work. It took 27.6 minutes and 185 CPU minutes (10,703 s user, 409 s
-system) at a peak resident set of 1.4 GB and ended "257 passed, 0
-failed". `make test` took 23.7 minutes (105.5 CPU minutes of builds and
-51.1 of runs), `make lint` 5.6, `make elab` 0.8 and `make formal` 3.9
-beside `make test` (7 passed), `make mutants` 3.3 and `make coverage` 0.6
-(98.54 percent of lines, 98.45 percent of branch arms). The run before,
-on a clean clone of bb83fb4 without the function split, took 34.7 minutes
-and 247 CPU minutes on the same machine with no other work on it, and the
-same tests on a clean clone of 9974cae took 18.8 minutes and 125 CPU
-minutes on the build machine of the earlier runs. The tree of this README
-differs from d46b134 in the README and a comment of `syn/config.mk`. No
-run was made on two cores. The runs below are of earlier trees.
 
 ## Measured results
 
@@ -274,9 +278,9 @@ says otherwise.
   the 40 ps that this gives each tree, parser step 3 by 59 ps at the slow
   corner, and bw_ecmp spreads 104 ps, so no top-level tree can bring every
   one of its sinks within 40 ps of a neighbour's (`make pnr`, listed in
-  section 2). The fast-corner latency of the LPM clock budget is a lower
-  bound, because no LPM tree has been measured at the fast corner (same
-  section).
+  section 2). The fast-corner latency of the LPM clock budget is a range
+  scaled from the trees of other layouts, because no LPM tree has been
+  measured at the fast corner (same section).
 - `env.drain_results()` of the whole-block testbench can return while the
   last header still waits in the header driver, before it is admitted. A
   test that acts on the tables right after it can meet that header in
