@@ -503,11 +503,12 @@ in section 2.
 The figures of sections 5.1 and 5.2 come from ``make synth`` at BW_CFG_MAX
 with the 2,777 ps clock and the port delays of section 2, at the slow
 corner and before placement. Every unit of ``SYNTH_UNITS`` but the glue
-was synthesized on tree c27a862 with six threads (``SYNTH_CORES=6``). Its RTL has the
-2,048-row macro (section 3) and one tile select register per macro column
-(section 6.1.1). The port delays of ``bw_top_glue`` are counted from its
-clock pin (commit ec86dc0), because OpenSTA crashed on the pass-through
-input delays that the glue run removes when they were counted from a sink.
+was synthesized on tree c27a862 with six threads (``SYNTH_CORES=6``). Its
+RTL has the 2,048-row macro (section 3) and one tile select register per
+macro column (section 6.1.1). The port delays of ``bw_top_glue`` are
+counted from its clock pin (commit ec86dc0), because OpenSTA crashed on the
+pass-through input delays that the glue run removes when they were counted
+from a sink.
 The clock is ideal before placement, so the clock pin and every sink have
 the same arrival and the reference does not change the figures. Slack is
 in picoseconds, and area is in square micrometres and includes the macros.
@@ -2457,8 +2458,9 @@ are committed only with their generator.
 
 ``make boundary-delays`` has not been run, so ``syn/port_delays/`` holds
 no file yet. Until it is run on the driving layouts, the untimed crossings
-are timed only against the delays of section 2 and are not proved. This holds also for the four update designs, which pass alone
-(section 6) with 139 untimed bits between them. The mechanism was checked
+are timed only against the delays of section 2 and are not proved. This
+holds also for the four update designs, which pass alone (section 6) with
+139 untimed bits between them. The mechanism was checked
 on two small netlists by ``python3 syn/boundary_check.py``. The reference
 flop of the driving design is clocked through a buffer, 18.87 ps after the
 clock pin at the slow corner and 9.63 ps at the fast one. A driving output
@@ -2655,16 +2657,18 @@ stopped by the kernel for lack of memory at 10.7 GB in the first pass,
 while the EM host table's router beside it held 14.6 GB.
 
 The parser glue as it was before its entry and result registers became
-designs of their own (5,650 ports on a die of 245 by 245 um at 3 percent
-utilization) did not finish detailed routing at 2,780 ps. Its router was
+designs of their own (``make pnr PNR_UNITS=bw_hdr_parse_pnr_glue``, 5,650
+ports on a die of 245 by 245 um at 3 percent utilization) did not finish
+detailed routing at 2,780 ps. Its router was
 stopped in the first pass four times, by the memory limit of its run, at
 9.1 to 16.8 GB. The glue, ``bw_hdr_entry`` and ``bw_hdr_result`` that took
 its place (section 6.2) passed at 2,780 ps at peaks of 1.5, 7.2 and 5.1 GB,
 and pass at 2,777 ps (section 6).
 
 Before the one-port wrapper took the 2,048-row macro, the ``bw_lpm``,
-``bw_acl_walk`` and ``bw_acl_bucket`` runs did not finish. In the LPM unit
-80 percent of the 1,429,269 cells that reached technology mapping came from
+``bw_acl_walk`` and ``bw_acl_bucket`` runs did not finish. In a run of the
+LPM unit at BW_CFG_MAX (``make synth SYNTH_UNITS=bw_lpm``) 80 percent of
+the 1,429,269 cells that reached technology mapping came from
 ``bw_sram_1rw``, nearly all of them the two-input muxes of the tile reads
 over macros of 256 rows. With the
 2,048-row macro, ABC's area script passed 6 GB on the flat LPM unit and ACL

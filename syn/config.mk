@@ -441,9 +441,10 @@ endif
 # therefore laid out against a clock budget (syn/bw_top.sdc,
 # doc/implementation.rst section 2), which the top-level tree must meet. It
 # takes the sinks of each such design to one latency, 1,000 ps after its
-# clock pin, inside the 818 to 1,137 ps of the node stage trees, and every
-# sink of a neighbouring design to within half of BW_BUDGET_SKEW of that
-# latency. The skew gives 40 ps to the tree on each side of a boundary.
+# clock pin at the slow corner, inside the 818 to 1,137 ps of the node stage
+# trees, and every sink of a neighbouring design to within half of
+# BW_BUDGET_SKEW of that latency. The skew gives 40 ps to the tree on each
+# side of a boundary.
 #
 # The minimum port delays take the latency at the fast corner, which no
 # LPM design has measured. It is bounded by the 1,000 ps scaled by the
