@@ -140,33 +140,14 @@ the earlier port delays. The ``bw_csr_stats`` layout passed again with the
 of +22 ps.
 
 The LPM node stages have clock trees over macro rows that measured 790 to
-1,137 ps at the slow corner (section 7), several times those of the
-designs beside them. Against port delays counted for the shorter trees,
-4,000 and more endpoints of a stage failed hold. The node stages and the
-level-0 bank that feeds them are therefore laid out against a clock budget
-instead.
-
-The budget first took the neighbours of a stage to launch its inputs and
-capture its outputs anywhere between 818 and 1,137 ps, the earliest and
-the latest sink of node stage 15. Hold repair then had to cover a window
-of 319 ps, as wide as the stage's own tree, and stages 1 and 15 failed it
-(section 7). The budget is now one clock latency with a skew between
-neighbours, and it is a requirement on the top-level tree, which must meet
-it as follows:
-
-* The designs of ``BW_BUDGET_DESIGNS`` in ``syn/config.mk``, the LPM node
-  stages and the level-0 bank, receive the clock at their pins with the
-  same delay, and the own tree of each takes its sinks to 1,000 ps after
-  that pin at the slow corner (``BW_BUDGET_INSERTION``), a figure inside
-  the 818 to 1,137 ps of the node stage trees, and to between 459 and
-  730 ps at the fast corner (``BW_BUDGET_INSERTION_FAST`` and
-  ``BW_BUDGET_INSERTION_FAST_LATE``).
-* The top-level tree delays the clock pin of every other design beside
-  them, whose own tree is shorter, so that its sinks reach the same
-  latency at both corners.
-* Every sink of a neighbouring design lies within 40 ps, half of
-  ``BW_BUDGET_SKEW`` (80 ps), of the budget latency at the slow corner and
-  of its range at the fast corner.
+1,137 ps at the slow corner at 2,780 ps (section 7), several times those
+of the designs beside them. They take the port delays above like every
+other design, counted from a sink of their own, so the top-level tree
+delays the clock pins of their neighbours by about the difference, and a
+layout repairs only the spread between its reference sink and its port
+registers. Against port delays counted from the clock pin, first with an
+insertion estimate and then with a window of 818 to 1,137 ps for the
+neighbours' sinks, stages 1 and 15 failed hold repair (section 7).
 
 The skew figure is what a balanced tree reaches on each side of a
 boundary, 40 ps for the tree on each side, as ``clk_sink_skew``. In the
@@ -202,49 +183,10 @@ Design                         Macros  Spread WC   Spread BC
 ``bw_acl_bucket_pnr_bank:0``   8       90          85
 =============================  ======  ==========  ==========
 
-No LPM design has been measured at the fast corner, so its fast-corner
-latency is given as a range. The lower end is the 1,000 ps scaled by the
-smallest ratio of fast to slow insertion delay among the unit layouts of
-section 6, 56 to 122 ps at the latest sinks of ``bw_resolve``, and the
-upper end by the largest, 0.73 in the macro row designs (the EM host table
-and the ACL walk level at 2,780 ps). A neighbour launches no earlier than
-the lower end and captures no later than the upper end, so neither the
-inputs nor the outputs get hold credit that the top-level tree might not
-give.
-
-``syn/bw_top.sdc`` takes each neighbour to launch the inputs and capture
-the outputs of a design 40 ps before or after the budget latency, counted
-from the clock pin, so hold repair covers a window of 80 ps. The spread of
-the design's own tree stays in its layout, where the propagated clock
-times it. The timer applies every minimum and maximum port delay at both
-corners. Hold is tightest at the fast corner and setup at the slow one, so
-the minimum delays take the fast-corner window (launch from 419 ps, capture
-until 770 ps) with the clock-to-Q and hold time of the flop, and the
-maximum delays the window around the slow-corner latency (960 to
-1,040 ps). The
-port delays of the designs with the budget are listed in the following
-table.
-
-=================  ====================  ====================
-Port direction     Maximum               Minimum
-=================  ====================  ====================
-Input              1,734 ps              456 ps
-Output             -266 ps               -781 ps
-=================  ====================  ====================
-
-Note that the minimum input delay is 541 ps earlier than the slow-corner
-window. At the slow corner the inputs are therefore checked for hold
-against launches that no neighbour gives there, and a layout must repair
-or review those failures. The outputs are held at the slow corner only
-through the fast-corner check, which covers them while the design's tree
-and those of its neighbours scale alike between the corners.
-
 The port delays of an untimed crossing (section 6.2) are counted from the
 same reference as the other ports of the receiving and the driving design,
 sink or clock pin. The arrival at the driving port is counted from the
-driving design's own sinks, its reference sink or, with the budget, the
-budget latency of each corner, at the fast corner the upper end of its
-range. The receiving design adds its own setup
+driving design's reference sink. The receiving design adds its own setup
 window to the latest such arrival and its hold window to the earliest.
 The driving design takes the rest of the period after its latest arrival,
 counted from its reference, as its maximum output delay.
@@ -2614,11 +2556,11 @@ inserted 889 buffers and stopped with the worst at -186 ps (``walk_o``) and
 hold buffers (DPL-0036), and the run stopped in clock tree synthesis after
 38 minutes at a peak of 1.3 GB.
 
-A stage that passes needs a clock tree balanced across the stages and the
-designs beside them, which a layout of one design cannot give, or a
-narrower budget from such a tree. The budget of section 2 is such a
-narrower budget, one latency of 1,000 ps with every neighbouring sink
-within 40 ps of it. Stages 2 to 4 and the level-0 bank were not run at
+Both budgets asked each stage to hold its ports against neighbours clocked
+anywhere across its own tree, which hold repair cannot cover at every
+port. The node stages and the level-0 bank now count their port delays
+from a sink of their own, like every other design (section 2), so the
+top-level tree takes up the depth of their trees. Stages 2 to 4 and the level-0 bank were not run at
 2,780 ps, because they take the same port delays and clock trees over 12
 to 36 macros. The node stage wrapper now takes STAGE and IPV6 (section
 6.2), and its entries in ``PNR_SUBMODULES`` are ``bw_lpm_pnr_node:1_0``,

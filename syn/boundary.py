@@ -131,7 +131,7 @@ def make_list(name):
 def flow_settings(design, index, config):
     """Variables of syn/config.mk for one design, as the flow sees them."""
     names = ("VERILOG_FILES", "VERILOG_DEFINES", "VERILOG_TOP_PARAMS", "BW_CUT_MODULES",
-             "DESIGN_NICKNAME", "BW_MACROS", "BW_BUDGET_INSERTION", "BW_BUDGET_INSERTION_FAST_LATE")
+             "DESIGN_NICKNAME", "BW_MACROS")
     rules = "".join(f"\t@echo '{name}=$({name})'\n" for name in names)
     command = ["make", "--no-print-directory", "-s", "-f", os.path.join(ROOT, "syn", "config.mk"), "-f", "-",
                f"DESIGN_NAME={design}", f"BW_CONFIG={config}", "settings"]
@@ -694,20 +694,6 @@ def read_arrivals(path):
     return arrivals, reference
 
 
-def sink_latency(entry, config, reference):
-    """Latency of the sinks of a driving design at the slow and the fast
-    corner, which its arrivals are counted from for the receivers. A design
-    with a clock budget counts its delays from its pin and places its sinks
-    at the budget latency, at the fast corner the latest one of its range,
-    from which an arrival is held shortest. Any other design counts them from
-    one of its sinks."""
-    design, index = split_entry(entry)
-    settings = flow_settings(design, index, config)
-    if settings["BW_BUDGET_INSERTION"]:
-        return float(settings["BW_BUDGET_INSERTION"][0]), float(settings["BW_BUDGET_INSERTION_FAST_LATE"][0])
-    return reference
-
-
 def tcl_ports(ports):
     return "[get_ports {" + " ".join(sorted(ports)) + "}]"
 
@@ -722,7 +708,8 @@ def port_delays(args):
 
     # Latest and earliest arrival of every driving port group, from the
     # driving layout's report of its output ports, counted from the pin its
-    # own port delays are counted from (own) and from its sinks (sent)
+    # own port delays are counted from, at the slow corner (own) and at each
+    # corner (sent)
     own = {}
     sent = {}
     missing = set()
@@ -733,12 +720,11 @@ def port_delays(args):
             missing.add(entry)
             continue
         arrivals, reference = read_arrivals(path)
-        sinks = sink_latency(entry, data["config"], reference)
         for port, (latest, earliest) in arrivals.items():
             group = (entry, port_group(port))
             own[group] = max(own.get(group, -math.inf), latest - reference[0])
             held = sent.get(group, (-math.inf, math.inf))
-            sent[group] = (max(held[0], latest - sinks[0]), min(held[1], earliest - sinks[1]))
+            sent[group] = (max(held[0], latest - reference[0]), min(held[1], earliest - reference[1]))
 
     # The driving group's latest arrival, rounded up to 0.1 ps, is the
     # receiving port's maximum input delay, and the rest of the period the

@@ -26,29 +26,6 @@ set hold_early      [expr {-$clk_sink_skew}]
 set hold_late       $clk_sink_skew
 set delay_reference [lindex [all_registers -edge_triggered -clock_pins] 0]
 
-# A design whose own clock tree is far longer than those of its neighbours
-# (the LPM designs) is laid out against a clock budget from syn/config.mk
-# instead, with its delays counted from its clock pin. The top-level tree
-# must bring the sinks of every such design to one latency after its pin,
-# BW_BUDGET_INSERTION at the slow corner and between BW_BUDGET_INSERTION_FAST
-# and BW_BUDGET_INSERTION_FAST_LATE at the fast one, and those of its
-# neighbours to within half of BW_BUDGET_SKEW of it. Hold repair then covers
-# the skew and not the spread of the design's own tree. The timer applies
-# each -min and -max delay at both corners, and hold is tightest where trees
-# and flops are fastest, so the minimum delays take the fast-corner window,
-# inputs from its earliest launch and outputs to its latest capture, and the
-# maximum delays the slow-corner one. Input hold at the slow corner is then
-# checked against launches earlier than any neighbour gives there, by the
-# difference of the two insertions.
-if {[info exists ::env(BW_BUDGET_INSERTION)] && $::env(BW_BUDGET_INSERTION) ne ""} {
-  set skew_half       [expr {0.5 * $::env(BW_BUDGET_SKEW)}]
-  set setup_early     [expr {$::env(BW_BUDGET_INSERTION) - $skew_half}]
-  set setup_late      [expr {$::env(BW_BUDGET_INSERTION) + $skew_half}]
-  set hold_early      [expr {$::env(BW_BUDGET_INSERTION_FAST) - $skew_half}]
-  set hold_late       [expr {$::env(BW_BUDGET_INSERTION_FAST_LATE) + $skew_half}]
-  set delay_reference ""
-}
-
 # The glue run removes the delays of its pass-through inputs, and OpenSTA
 # keeps a removed delay in its map of reference pins, then crashes on it
 # (ORD-2018). The glue is timed before placement with an ideal clock, where

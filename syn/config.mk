@@ -432,35 +432,6 @@ ifeq ($(DESIGN_NAME),bw_em_pnr_flow_choice)
 export HOLD_SLACK_MARGIN = 40
 endif
 
-# The clock tree of an LPM node stage reached 818 ps at a macro and 1,137 ps
-# at a flop of node stage 15 (slow corner, after clock tree synthesis), more
-# than twice the former insertion estimate, and hold repair against that
-# estimate added 9,706 to 13,869 buffers. Laid out against that whole range
-# as the neighbours' clock, stages 1 and 15 then failed hold repair by 186
-# and 343 ps. The node stages and the level-0 bank that feeds them are
-# therefore laid out against a clock budget (syn/bw_top.sdc,
-# doc/implementation.rst section 2), which the top-level tree must meet. It
-# takes the sinks of each such design to one latency, 1,000 ps after its
-# clock pin at the slow corner, inside the 818 to 1,137 ps of the node stage
-# trees, and every sink of a neighbouring design to within half of
-# BW_BUDGET_SKEW of that latency. The skew gives 40 ps to the tree on each
-# side of a boundary.
-#
-# The minimum port delays take the latency at the fast corner, which no
-# LPM design has measured. It is bounded by the 1,000 ps scaled by the
-# smallest and the largest ratio of fast to slow insertion of the layouts:
-# 56 to 122 ps at the latest sink of bw_resolve gives the earliest launch
-# of a neighbour (BW_BUDGET_INSERTION_FAST), and 0.73 in the macro row
-# designs the latest capture (BW_BUDGET_INSERTION_FAST_LATE). The
-# fast-corner spread of every unit layout is below its slow one, so the
-# skew is the same at both corners.
-BW_BUDGET_DESIGNS = bw_lpm_pnr_node bw_lpm_pnr_l0_bank
-ifneq ($(filter $(DESIGN_NAME),$(BW_BUDGET_DESIGNS)),)
-export BW_BUDGET_INSERTION           = 1000
-export BW_BUDGET_INSERTION_FAST      = 459
-export BW_BUDGET_INSERTION_FAST_LATE = 730
-export BW_BUDGET_SKEW                = 80
-endif
 
 # -----------------------------------------------------------------------------
 # LPM banks placed alone (make lpm-stage)

@@ -278,9 +278,10 @@ says otherwise.
   the 40 ps that this gives each tree, parser step 3 by 59 ps at the slow
   corner, and bw_ecmp spreads 104 ps, so no top-level tree can bring every
   one of its sinks within 40 ps of a neighbour's (`make pnr`, listed in
-  section 2). The fast-corner latency of the LPM clock budget is a range
-  scaled from the trees of other layouts, because no LPM tree has been
-  measured at the fast corner (same section).
+  section 2). The LPM designs count their port delays from a sink of
+  their own like every other design, so the top-level tree must delay the
+  clock pins of their neighbours by the depth of the LPM trees, about
+  1 ns at the slow corner in the node stage layouts at 2,780 ps.
 - `env.drain_results()` of the whole-block testbench can return while the
   last header still waits in the header driver, before it is admitted. A
   test that acts on the tables right after it can meet that header in
