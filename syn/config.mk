@@ -402,11 +402,11 @@ endif
 # global routing found no legal site. In rows with the 12 um channels of
 # bw_ecmp, global routing of that bank then ended with overflow beside the
 # macro pins, because a 256x256 macro has about 530 signal pins on its 84 um
-# edge, where a 2048x39 macro has 92 on 167 um. The LPM node stages, the EM
-# tables, the ACL levels and the ACL bucket banks therefore take rows with
-# 30 um channels, beside every macro and between the rows, at 25 percent
-# utilization so that the rows fit the core.
-ifneq ($(filter $(DESIGN_NAME),bw_lpm_pnr_node bw_em_pnr_host bw_em_pnr_flow_choice bw_acl_walk_pnr_level bw_acl_bucket_pnr_bank),)
+# edge, where a 2048x39 macro has 92 on 167 um. The LPM node stages and
+# level-0 bank, the EM tables, the ACL levels and the ACL bucket banks
+# therefore take rows with 30 um channels, beside every macro and between
+# the rows, at 25 percent utilization so that the rows fit the core.
+ifneq ($(filter $(DESIGN_NAME),bw_lpm_pnr_node bw_lpm_pnr_l0_bank bw_em_pnr_host bw_em_pnr_flow_choice bw_acl_walk_pnr_level bw_acl_bucket_pnr_bank),)
 export MACRO_PLACEMENT_TCL = $(BW_ROOT)/syn/macro_row.tcl
 export BW_MACRO_CHANNEL    = 30
 export CORE_UTILIZATION    = 25
@@ -430,6 +430,21 @@ endif
 # (rtl/ecc/bw_tbl_bank.sv), and the margin stays.
 ifeq ($(DESIGN_NAME),bw_em_pnr_flow_choice)
 export HOLD_SLACK_MARGIN = 40
+endif
+
+# The rows of the LPM designs leave a free strip of about 130 um above them.
+# With every pin on that edge, the port registers and their hold buffers
+# are placed together there, on one part of the clock tree, where stage 1
+# at 2,780 ps found no legal site for 747 of its 889 hold buffers. Stopped
+# runs keep the tree and its hold figures before repair.
+ifneq ($(filter $(DESIGN_NAME),bw_lpm_pnr_node bw_lpm_pnr_l0_bank),)
+export PLACE_PINS_ARGS  = -exclude bottom:* -exclude left:* -exclude right:*
+export CTS_SNAPSHOTS    = 1
+export DETAILED_METRICS = 1
+endif
+# About 830 input bits of the level-0 bank need hold buffers of their own
+ifeq ($(DESIGN_NAME),bw_lpm_pnr_l0_bank)
+export BW_MAX_BUFFER_PERCENT = 100
 endif
 
 
