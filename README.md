@@ -104,6 +104,24 @@ A run is stopped by its testbench's cycle watchdog. The wall-clock limit of
 `dv/run_tests.py` is a backstop only, 900 s or five times the run time in
 `dv/run_times.json`, whichever is longer.
 
+Verilator inlines a task or function of a module at every call site, with
+its loops unrolled, so a unit testbench written as module tasks compiles a
+copy of its checker for every call. The ECMP, EM, RAM wrapper and table bank
+unit testbenches therefore keep their tasks and functions as static methods
+of a class declared in the testbench module, which the model calls instead.
+Their statements, seeds and checks are those of the module tasks. Each of
+their 72 tests prints the same log as before, and together they hit the
+same lines, branch arms and covergroup bins of `rtl/`. A pure helper that has to stay in a module or package
+(the ECMP score, the LPM bank geometry) is marked `/* verilator
+no_inline_task */`. On a cold compiler cache with two job slots, beside
+layouts on the same machine, the 19 builds of these testbenches took 788
+CPU seconds instead of 1,712, although the unchanged whole-block builds
+took 19 to 26 percent more in the later run. The macro models of `dv/macros` stay inlined.
+Kept as modules of their own (`/* verilator no_inline_module */`), they
+left the macro build of the whole-block testbench at 340 CPU seconds
+against 341, and top_random_macros ended at 124 us of simulated time
+instead of 123 us.
+
 ### CI run time
 
 The last `bash .ci/run` was made on a clean clone of d46b134 (root, empty
