@@ -354,7 +354,9 @@ def layout_report(opts):
             print(f"  {corner}: no clock sinks")
         else:
             print(f"  {corner}: clock insertion delay {low:.1f} to {high:.1f} ps")
-        passed = passed and setup[0] >= 0 and hold[0] >= 0
+        # a design with clock sinks has hold paths, and every design setup paths
+        checked = setup[0] < 1e20 and (hold[0] < 1e20 or figures["insertion"][corner][0] is None)
+        passed = passed and checked and setup[0] >= 0 and hold[0] >= 0
     print(f"  result: {'pass' if passed else 'fail'}")
     return passed
 
