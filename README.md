@@ -106,17 +106,22 @@ A run is stopped by its testbench's cycle watchdog. The wall-clock limit of
 
 Verilator inlines a task or function of a module at every call site, with
 its loops unrolled, so a unit testbench written as module tasks compiles a
-copy of its checker for every call. The ECMP, EM, RAM wrapper and table bank
-unit testbenches therefore keep their tasks and functions as static methods
-of a class declared in the testbench module, which the model calls instead.
-Their statements, seeds and checks are those of the module tasks. Each of
-their 72 tests prints the same log as before, and together they hit the
-same lines, branch arms and covergroup bins of `rtl/`. A pure helper that has to stay in a module or package
-(the ECMP score, the LPM bank geometry) is marked `/* verilator
-no_inline_task */`. On a cold compiler cache with two job slots, beside
-layouts on the same machine, the 19 builds of these testbenches took 788
-CPU seconds instead of 1,712, although the unchanged whole-block builds
-took 19 to 26 percent more in the later run. The macro models of `dv/macros` stay inlined.
+copy of its checker for every call. The ECMP, EM, LPM, ECC, RAM wrapper and
+table bank unit testbenches therefore keep their tasks and functions as
+static methods of a class declared in the testbench module, which the model
+calls instead. Their statements, seeds and checks are those of the module
+tasks. Each of their 106 tests prints the same log as before, apart from
+the source line of its `$finish`, and together they hit the same lines,
+branch arms and covergroup bins of `rtl/`. A pure helper that has to stay in
+a module or package (the ECMP score) is marked `/* verilator
+no_inline_task */`. A string
+handed to a method that waits is first put in a variable, because g++ 12
+frees a temporary argument of such a call (a C++ coroutine) twice. On a
+cold compiler cache with two job slots, beside layouts on the same machine,
+the 19 builds of the first four testbenches took 788 CPU seconds instead of
+1,712, although the unchanged whole-block builds took 19 to 26 percent more
+in the later run. The five LPM and ECC builds took 388 CPU seconds instead
+of 863, and the LPM runs 698 instead of 651. The macro models of `dv/macros` stay inlined.
 Kept as modules of their own (`/* verilator no_inline_module */`), they
 left the macro build of the whole-block testbench at 340 CPU seconds
 against 341, and top_random_macros ended at 124 us of simulated time
@@ -428,10 +433,7 @@ says otherwise.
   (`dv/tb/bw_port_if.sv`, `dv/netlist/tb_netlist_reset.sv`) spell the 12-bit
   register address width as a number; slang reports a reference to an
   automatic variable in `dv/unit/csr_stats/tb_csr_stats.sv` (line 543),
-  which Verilator accepts. The LPM unit testbench's initial block,
-  with the package functions that its tasks call, still compiles to a C++
-  function of about 326,000 lines, about three CPU minutes of each of its
-  four builds.
+  which Verilator accepts.
 - An EM move never lands between a scrub read and its write-back (the move's
   own read waits for the scrub read to return), so top_scrub_race meets the
   race with rewrites of an EM entry and a free trie node, and its move sweep
