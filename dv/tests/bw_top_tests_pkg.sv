@@ -966,40 +966,67 @@ package bw_top_tests_pkg;
   // Scrub read return and walk cadence
   // ===========================================================================
 
+  // Pipeline points and trie level access cycles of the build, taken once at
+  // elaboration. Called in scrub_access, the package geometry functions were
+  // inlined 62 times, some 160,000 lines of C++ in every whole-block build.
+  localparam int SCRUB_T_KEY = t_key(BW_CFG_BUILD);
+  localparam int SCRUB_T_LPM = t_lpm(BW_CFG_BUILD);
+  localparam int SCRUB_T_LOOKUP = t_lookup(BW_CFG_BUILD);
+  localparam int SCRUB_T_BUCKET = t_bucket(BW_CFG_BUILD);
+  localparam int SCRUB_T_ECMP = t_ecmp(BW_CFG_BUILD);
+  localparam int SCRUB_LPM_MEET = lpm_meet(BW_CFG_BUILD);
+
+  typedef bit [1:0][LPM_STAGES:0][15:0] scrub_lpm_access_t;
+
+  function automatic scrub_lpm_access_t scrub_lpm_access_table();
+    scrub_lpm_access_t cycles;
+    for (int family = 0; family < 2; family++) begin
+      for (int level = 0; level <= LPM_STAGES; level++) begin
+        cycles[family][level] = 16'(lpm_access_cycle(BW_CFG_BUILD, level, family[0]));
+      end
+    end
+    return cycles;
+  endfunction
+
+  localparam scrub_lpm_access_t SCRUB_LPM_ACCESS = scrub_lpm_access_table();
+
+  // lpm_access_cycle of the build, 0 below level 1
+  function automatic int scrub_lpm_access(int level, bit ipv6);
+    if (level <= 0) return 0;
+    return int'(SCRUB_LPM_ACCESS[ipv6][level]);
+  endfunction
+
   // Access cycle of a bank, counted from the cycle in which admission issues
   // the slot, from the pipeline points and bank latencies of the build.
   // scrub_access, scrub_return and bank_access are kept out of line: inlined,
-  // each call carried a copy of the package geometry functions, some 40 MB
-  // of C++ in the throughput and scrub_load tests.
+  // each call carried a copy of the bank geometry functions.
   function automatic int scrub_access(int bank);
     /* verilator no_inline_task */
-    bw_cfg_t c;
-    int      cycle;
-    c = BW_CFG_BUILD;
+    int cycle;
     if (bank == BK_PROFILE) return LAT_ADMIT;
     if (bank == BK_VRF) return LAT_ADMIT + bank_access(BK_PROFILE) + 1;
     // a prefix array is accessed beside the walk array of its level and
     // family, and the result array where the two walks meet
-    if (bank == BK_LPM_RES) return t_lpm(c) + lpm_meet(c);
+    if (bank == BK_LPM_RES) return SCRUB_T_LPM + SCRUB_LPM_MEET;
     if (is_lpm_walk_bank(bank) || is_lpm_pfx_bank(bank)) begin
       cycle = trie_family(bank);
-      return t_lpm(c) + lpm_access_cycle(c, trie_level(bank), cycle == 1);
+      return SCRUB_T_LPM + scrub_lpm_access(trie_level(bank), cycle == 1);
     end
-    if (bank >= BK_EM_H0 && bank <= BK_EM_FSTASH) return t_lookup(c);
-    if (bank == BK_ACL_ROOT) return t_key(c);
+    if (bank >= BK_EM_H0 && bank <= BK_EM_FSTASH) return SCRUB_T_LOOKUP;
+    if (bank == BK_ACL_ROOT) return SCRUB_T_KEY;
     // a level reads its descriptor beside its node and its hash bank so that
     // the entry is corrected in time for the next level's read
     if ((bank >= BK_ACL_NODE0 && bank < BK_ACL_LEAF0) ||
         (bank >= BK_ACL_DESC0 && bank < BK_ACL_DESC0 + ACL_LEVELS)) begin
-      cycle = t_key(c) + bank_access(BK_ACL_ROOT) + 1;
+      cycle = SCRUB_T_KEY + bank_access(BK_ACL_ROOT) + 1;
       for (int k = 0; k < ACL_LEVELS; k++) begin
         if (bank == bk_acl_node(k) || bank == bk_acl_desc(k)) return cycle;
         cycle += acl_level_span(k);
         if (bank == bk_acl_hash(k)) return cycle - bank_access(bk_acl_hash(k)) - 1;
       end
     end
-    if (bank >= BK_ACL_LEAF0 && bank < BK_ECMP0) return t_bucket(c);
-    return t_ecmp(c);
+    if (bank >= BK_ACL_LEAF0 && bank < BK_ECMP0) return SCRUB_T_BUCKET;
+    return SCRUB_T_ECMP;
   endfunction
 
   // Cycles of ACL level k from its node read to the next level's: the node

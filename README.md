@@ -121,7 +121,14 @@ cold compiler cache with two job slots, beside layouts on the same machine,
 the 19 builds of the first four testbenches took 788 CPU seconds instead of
 1,712, although the unchanged whole-block builds took 19 to 26 percent more
 in the later run. The five LPM and ECC builds took 388 CPU seconds instead
-of 863, and the LPM runs 698 instead of 651. The macro models of `dv/macros` stay inlined.
+of 863, and the LPM runs 698 instead of 651. The whole-block tests take the
+pipeline points and trie access cycles of `scrub_access` from localparams
+of `dv/tests/bw_top_tests_pkg.sv`, evaluated at elaboration. Called at run
+time, the package geometry functions were inlined 62 times into it, some
+156,000 lines of C++ in each whole-block build. The fast model code of the
+BW_CFG_MIN build now compiles in 131 CPU seconds instead of 149, one file at
+a time. The tests that use it print the same logs and write the same coverage
+data. The macro models of `dv/macros` stay inlined.
 Kept as modules of their own (`/* verilator no_inline_module */`), they
 left the macro build of the whole-block testbench at 340 CPU seconds
 against 341, and top_random_macros ended at 124 us of simulated time
