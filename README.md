@@ -167,7 +167,12 @@ those files. A testbench that `make test` has not built is built by one copy
 first, and its other copies wait for it. Without ccache, `dv/run_tests.py`
 and `dv/mutants/run.py` print that every build compiles in full, and
 `.ci/run` stops with a failure. Each build line gives the compiles taken from
-the cache, and both runners close with the totals.
+the cache, and both runners close with the totals. A copy whose line adds or
+removes a variable of the flattened model also changes its class header,
+which is part of the precompiled header, so that copy compiles nearly every
+file again. Of the LPM mutants, M38 compiled one of its 16 files (21 CPU
+seconds, 11 of them in Verilator) and M22, which changes an unrolled loop,
+compiled 11 (74 CPU seconds).
 
 The builds take most of the CPU time of `make test`, so the instrumented
 models compile the code of each cycle with `-Og` instead of the `-Os` of
@@ -186,7 +191,12 @@ than 5 percent of `make test` and were not taken. The RAM wrapper tests
 share two builds, one on the macros and one on flops, and `+geometry=`
 selects the wrapper under test. The table bank tests also share two builds,
 one with BW_STAGE_TEST and one without, and `+bank=` and `+cols=` select
-the bench.
+the bench. The rank benches keep builds of their own (BW_RANK_TEST), and so
+does the RAM FIFO bench (TB_FIFO_RAM). Built beside the plain benches in
+one build each and selected by a plusarg, the 58 RAM wrapper, table bank
+and FIFO tests printed the same logs, but their seven builds took 348 CPU
+seconds against 320 for the twelve, and their runs 136 against 61, because
+every run also starts the idle benches.
 
 `.ci/run` runs `make test` at a lower priority than the single-threaded
 lint, elab and formal targets beside it, and the runner keeps its builds in
