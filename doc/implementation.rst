@@ -663,7 +663,10 @@ The layouts at 2,777 ps with the port delays of section 2 are listed in
 the following two tables, each from ``make pnr PNR_UNITS=<design>`` with
 the peak memory and wall time of ``/usr/bin/time -v`` around it, on four
 threads (``PNR_CORES=4``) for the first five rows and on seven for the
-rest. Slack is in picoseconds, setup and hold at the slow (WC) and fast
+rest, except the rows from ``bw_em_pnr_host`` on, whose steps up to global
+routing ran on two or three threads and detailed routing on six, beside
+another layout (``PNR_ROUTE_LOCK``, the host table on five threads
+throughout). Slack is in picoseconds, setup and hold at the slow (WC) and fast
 (BC) corners, and no total negative slack is other than zero. Every net is
 routed and the router reports no DRC violation.
 
@@ -708,6 +711,8 @@ Design                         Cells   Macros  Core um2   Util.  Setup   Hold   
 ``bw_key_build``               50,257  3       19,267     44.1   +307    +85.6   +1,141  +12.8
 ``bw_em_pnr_flow_stash``       25,352  0       8,338      42.0   +566    +40.1   +1,262  +6.3
 ``bw_acl_bucket_pnr_bank:0``   30,592  8       127,657    20.6   +688    +62.0   +1,247  +28.4
+``bw_em_pnr_host``             53,559  8       113,088    26.2   +448    +67.4   +1,083  +12.3
+``bw_em_pnr_flow_choice:0``    30,209  8       126,675    20.7   +353    +87.2   +1,029  +28.3
 =============================  ======  ======  =========  =====  ======  ======  ======  ======
 
 =============================  ===============  ===============  ===========  ========  =======
@@ -750,6 +755,8 @@ Design                         Insertion WC     Insertion BC     Peak memory  Ru
 ``bw_key_build``               245 to 310 ps    145 to 188 ps    14.5 GB      73 min    pass
 ``bw_em_pnr_flow_stash``       177 to 208 ps    104 to 126 ps    8.6 GB       52 min    pass
 ``bw_acl_bucket_pnr_bank:0``   374 to 464 ps    241 to 326 ps    16.3 GB      111 min   pass
+``bw_em_pnr_host``             260 to 459 ps    193 to 301 ps    22.6 GB      121 min   pass
+``bw_em_pnr_flow_choice:0``    371 to 456 ps    232 to 305 ps    17.0 GB      134 min   pass
 =============================  ===============  ===============  ===========  ========  =======
 
 The four read return slices (``bw_em_ret``, ``bw_lpm_ret``,
@@ -814,18 +821,21 @@ their queue order and the walk carries the read end and the length region
 end. ``bw_ecc`` is of the RTL whose log head reads zero while the log is
 empty.
 
-The EM flow choice bank (``bw_em_pnr_flow_choice:0``) did not pass at
-2,777 ps. In its first run, with the 30 um channels and 25 percent
+The EM flow choice bank (``bw_em_pnr_flow_choice:0``) passes in its second
+run at 2,777 ps. Its first run, with the 30 um channels and 25 percent
 utilization of the other macro row designs and a hold margin of 40 ps,
-clock tree synthesis met setup and added 13,857 hold buffers at 2,438
-endpoints. Global routing then ended with 355 overflows, 280 of them on M6
-and 64 on M4, in the channel left of the third macro of the lower row. The
-run took 74 minutes, 53 of them in global routing, at a peak of 1.8 GB.
-The choice and bucket banks now take 45 um channels at 20 percent
-utilization (``syn/config.mk``), and the choice bank has not been laid out
-with them. The bucket bank passed with them in its first run at 2,777 ps.
-Its global routing cleared its overflow in the twelfth extra iteration,
-and the detailed router cleared the 8,092 violations of its first pass.
+added 13,857 hold buffers at 2,438 endpoints in clock tree synthesis, and
+global routing then ended with 355 overflows, 280 of them on M6 and 64 on
+M4, in the channel left of the third macro of the lower row (74 minutes at
+a peak of 1.8 GB). The choice and bucket banks now take 45 um channels at
+20 percent utilization (``syn/config.mk``). With them the choice bank
+needed 1,753 hold buffers in clock tree synthesis and 3,210 more after
+global routing, whose overflow cleared in its extra iterations. The flow
+restarted that run from synthesis when ``syn/config.mk`` in its folder
+changed during the run, so its figures are those of the run from
+synthesis, which ran on six threads. The bucket bank cleared the overflow
+of its global routing in the twelfth extra iteration and the 8,092
+violations of the detailed router's first pass.
 
 The layouts below were made at 2,780 ps with the former port delays of
 section 2.
