@@ -666,7 +666,8 @@ threads (``PNR_CORES=4``) for the first five rows and on seven for the
 rest, except the rows from ``bw_em_pnr_host`` on, whose steps up to global
 routing ran on two or three threads and detailed routing on six, beside
 another layout (``PNR_ROUTE_LOCK``, the host table on five threads
-throughout). Slack is in picoseconds, setup and hold at the slow (WC) and fast
+throughout). Their run time leaves out the time a layout waited for the
+router lock. Slack is in picoseconds, setup and hold at the slow (WC) and fast
 (BC) corners, and no total negative slack is other than zero. Every net is
 routed and the router reports no DRC violation.
 
@@ -713,6 +714,7 @@ Design                         Cells   Macros  Core um2   Util.  Setup   Hold   
 ``bw_acl_bucket_pnr_bank:0``   30,592  8       127,657    20.6   +688    +62.0   +1,247  +28.4
 ``bw_em_pnr_host``             53,559  8       113,088    26.2   +448    +67.4   +1,083  +12.3
 ``bw_em_pnr_flow_choice:0``    30,209  8       126,675    20.7   +353    +87.2   +1,029  +28.3
+``bw_csr_stats``               37,354  32      33,136     42.2   +548    +73.2   +1,272  +27.7
 =============================  ======  ======  =========  =====  ======  ======  ======  ======
 
 =============================  ===============  ===============  ===========  ========  =======
@@ -757,6 +759,7 @@ Design                         Insertion WC     Insertion BC     Peak memory  Ru
 ``bw_acl_bucket_pnr_bank:0``   374 to 464 ps    241 to 326 ps    16.3 GB      111 min   pass
 ``bw_em_pnr_host``             260 to 459 ps    193 to 301 ps    22.6 GB      121 min   pass
 ``bw_em_pnr_flow_choice:0``    371 to 456 ps    232 to 305 ps    17.0 GB      134 min   pass
+``bw_csr_stats``               239 to 316 ps    153 to 233 ps    15.9 GB      72 min    pass
 =============================  ===============  ===============  ===========  ========  =======
 
 The four read return slices (``bw_em_ret``, ``bw_lpm_ret``,
