@@ -775,7 +775,7 @@ Hold is repaired before routing to the margin of ``HOLD_SLACK_MARGIN`` in
 run, 10 ps, and 35 ps in the designs with macros after the first run of
 ``bw_ecmp`` (60 ps in ``bw_key_build`` after its first run). ``make pnr`` removes the
 results of an earlier run and lays the design out from synthesis, because
-the flow does not see a change of ``syn/config.mk``. Nine designs needed a
+the flow does not see a change of ``syn/config.mk``. Ten designs needed a
 second run, as the following table lists, and a run resumed from placement
 kept the synthesis and placement of the run before it.
 
@@ -810,6 +810,9 @@ Design                         Earlier runs                                     
                                from ``init_i`` through two gates into the
                                write enable of a VRF table macro (hold time
                                50 ps). Hold was met after global routing
+``bw_em_pnr_flow_choice:0``    30 um macro channels at 25 percent: 13,857        45 um macro channels at 20
+                               hold buffers in clock tree synthesis, 355         percent
+                               overflows after global routing
 =============================  ================================================  ==============================
 
 Every flop of ``bw_hdr_entry`` that holds the header window takes its data
@@ -834,53 +837,42 @@ a peak of 1.8 GB). The choice and bucket banks now take 45 um channels at
 20 percent utilization (``syn/config.mk``). With them the choice bank
 needed 1,753 hold buffers in clock tree synthesis and 3,210 more after
 global routing, whose overflow cleared in its extra iterations. The flow
-restarted that run from synthesis when ``syn/config.mk`` in its folder
-changed during the run, so its figures are those of the run from
+restarted that run from synthesis when the constraint files in its
+folder changed during the run, so its figures are those of the run from
 synthesis, which ran on six threads. The bucket bank cleared the overflow
 of its global routing in the twelfth extra iteration and the 8,092
 violations of the detailed router's first pass.
 
+The designs without a passing layout at 2,777 ps are the ACL walk level,
+the LPM node stages and the LPM level-0 bank. The walk level passed global
+routing, and its detailed router was stopped by the kernel for lack of
+memory at 20.8 GB in its second pass, beside a CI run, so it has no routed
+figures and counts as no attempt. The LPM designs count their port delays
+from a sink of their own (section 2) and place every pin on the upper core
+edge, above their macro rows (``syn/config.mk``). With these
+settings node stages 15 (``bw_lpm_pnr_node:15_1``, IPv6, 8 macros) and 1
+(``:1_0``, IPv4, 18 macros) met setup in clock tree synthesis with 3,063
+and 3,158 hold buffers, and global routing had no overflow, with setup met
+and 325 and 144 further hold buffers. Stage 15 has not been through detailed routing. Stage 1 was stopped in
+its first minute of detailed routing, to free the machine for a CI run, so
+it has no routed figures and counts as no attempt.
+Node stage 2 (``bw_lpm_pnr_node:2_0``, 36 macros) failed setup after clock
+tree synthesis by 316 ps at ``err_o`` and ``walk_o``, which the stage
+decodes in the cycle its word arrives, and its run was stopped by the
+kernel for lack of memory at 6.2 GB in the repair after global routing.
+Node stages ``:3_0`` and ``:1_1`` and the level-0 bank were not run.
+
 The layouts below were made at 2,780 ps with the former port delays of
 section 2.
 
-The layouts at 2,780 ps of ``bw_csr_stats``, the EM host table and the ACL
-walk level are listed in the following table, each from ``make pnr
-PNR_UNITS=<design>``. Slack is the worst at either corner, and the clock
-insertion delay is that of the slow corner.
-
-===============================  ======  ======  ======  =====  =============  ===========  ========
-Design                           Cells   Macros  Setup   Hold   Insertion WC   Peak memory  Run time
-===============================  ======  ======  ======  =====  =============  ===========  ========
-``bw_csr_stats``                 36,858  32      +517    +22    246 to 420 ps  15.7 GB      137 min
-``bw_em_pnr_host``               38,180  8       +667    +19    280 to 504 ps  16.6 GB      58 min
-``bw_acl_walk_pnr_level:0``      41,958  12      +284    +1     427 to 655 ps  15.3 GB      88 min
-===============================  ======  ======  ======  =====  =============  ===========  ========
-
-``bw_csr_stats`` was laid out with the 361 ps estimate of section 2 and
-its pins on M4 and M5, its 32 macros placed by the flow's macro placer at
-40 percent utilization with 2 um halos. Its router left 12,383 violations
-after the first pass and none after the eighth, and took 85 of the 137
-minutes. The steps up to global routing ran in a first flow call, and the
-layout resumed from global routing. The time and memory are summed over
-the flow's step logs.
-
-The EM host table was laid out on tree 782f67c, before the head register of
-the bank operation queue (section 7) and with hold repaired to a margin of
-zero. Its eight 256x256 macros sit in rows with 30 um channels at 25 percent
-utilization, and the design area of 28,146 um2 fills 25.3 percent of a
-111,081 um2 core. Its first run was stopped in detailed routing (section 7),
-and the second resumed from global routing, alone on the machine on six
-threads (``make pnr PNR_UNITS=bw_em_pnr_host PNR_CORES=6``). Its router left
-9,905 violations after the first pass and none after the seventh, and all
-39,610 nets are routed. Setup slack is +667 ps at the slow corner and
-+808 ps at the fast one, hold slack +40 and +19 ps. The clock insertion
-delay is 203 to 324 ps at the fast corner. The 58 minutes and the 16.6 GB
-peak (16.2 GB in the router) are those of the resumed run. Its routed
-database was not kept after the run.
+The ACL walk level has no layout at 2,777 ps (section 7). Its layout at
+2,780 ps (``make pnr PNR_UNITS=bw_acl_walk_pnr_level:0 PNR_CORES=6``) has
+41,958 cells and 12 macros, setup slack +284 ps and hold slack +1 ps at
+the worst corner, a clock insertion delay of 427 to 655 ps at the slow
+corner, and took 88 minutes at a peak of 15.3 GB.
 
 The ACL walk level stands for the eight levels, which differ only in their
-bank numbers (section 6.2). Its third run (``make pnr
-PNR_UNITS=bw_acl_walk_pnr_level:0 PNR_CORES=6``) ran the whole flow in rows
+bank numbers (section 6.2). That run ran the whole flow in rows
 with 30 um channels at 25 percent utilization, the design area of 39,590 um2
 filling 25.6 percent of a 154,819 um2 core, beside the early steps of two
 other layouts. Its router left 13,627 violations after the first pass and

@@ -274,7 +274,7 @@ says otherwise.
 | Trie walk loops of the split node placed alone at BW_CFG_MAX at 2,780 ps (walk array, next address into one copy per tile group, tile read mux, SECDED, rank decode), slow corner, placement parasitics, after timing repair (doc/implementation.rst section 6.1.6) | no negative slack at two cycles a level for node stages 4 to 15 and three for level 0 and stages 1 to 3 | stages 4 to 15 (72 macros) fail at two cycles by 2,031 ps, at three by 779 and at four by 545, and meet at five (+609 ps); with the rank add beside each tile group, the walk stopped one level after an uncorrectable word and the child bit taken from the raw bitmap and its syndrome, they meet at two cycles (+67 ps). Stages 1 to 3 (288 macros) fail at three cycles by 3,315 ps and at four by 1,479, and meet at five (+139 ps); with the rank add beside each tile group they fail at three cycles by 870 ps and at four by 918, into the macro addresses. Level 0 (128 macros) fails at two cycles by 1,225 ps and meets at three (+836 ps). 2.6 to 12.1 min each at 0.56 to 1.40 GB. Prefix arrays placed as plain banks fail: 16,384 rows with A1 by 868 ps (371 with ABC's speed script), 65,536 rows with A1 R1 E1 by 952 ps; with the stages of the RTL the 16,384-row array (A1 R1) meets by 81 ps and the 65,536-row array (A1 R2 E1) fails by 468 ps into its correction stage. The result bank (R1) meets by 816 ps | `make walk-place` (bw_lpm_pnr_walk), one run for each loop, `WALK_PLACE_CORES=2` for the loops with the rank add beside each tile group, `make bank-place` with `lpm_prefix4:6:339`, `lpm_prefix1:3:339`, `lpm_result:18`, `lpm_prefix4_r1:58:339` and `lpm_prefix1_r2:55:339` |
 | Family arrays of trie stages 1 to 3 and the ACL level loop, placed alone at BW_CFG_MAX at 2,780 ps, slow corner, placement parasitics, after timing repair (doc/implementation.rst section 6.1.6.5) | no negative slack | fails on all three new forms. IPv4 prefix array of stage 1 (288 macros) with A1 R3 E1 -57 ps into its correction stage (-468 with A1 R2 E1), 8.0 min at 1.29 GB, tree b82ec70 with the stages of the RTL; deep walk loop at two cycles in the RTL's form (child bit from the corrected word) -243 ps, in the raw-bitmap form +1 ps, 5.4 min each at 0.63 GB, tree 65d1d39; ACL level loop at four cycles -574 ps from a node macro through SECDED into the damage flag, 7.6 min at 1.12 GB, tree 9cbacc8, whose level RTL is the current one. The IPv6 arrays of stages 1 to 3 have the deep geometry and were not placed again | `make bank-place` with `lpm_prefix1_r3:55:339`, `make walk-place` with `walk_deep2_local_corr:4:2:1:0` and `walk_deep2_local:4:2:1`, `make lpm-stage LPM_STAGE_DESIGNS=bw_acl_pnr_loop` |
 | Cells at BW_CFG_MIN, unit by unit, and slack after buffering before placement, at 2,780 ps, key_build, em, acl_bucket and ecmp before the tile select change of the RAM wrapper (doc/implementation.rst section 5.3) | | admit 4,134 (+702 ps), hdr_parse 127,129 (the BW_CFG_MAX run, the parser does not depend on the build), key_build 35,157 (3 macros), lpm 497,150 (494 macros, an earlier LPM RTL, -6,735 ps as synthesized on unbuffered macro nets, +833 after buffering), em 107,920 (24 macros, +871), acl_walk 270,044 (96 macros, +936), acl_bucket 179,688 (64 macros, +974), route_sel 296, ecmp 17,166 (6 macros, +867), resolve 443, update 42,716 (2 macros, +425), ecc 17,427, csr_stats 27,369 (32 macros, +811), result_fifo 2,248 (2 macros), bw_top glue 23,918 | `make synth SYNTH_CONFIG=BW_CFG_MIN` |
-| Layout at BW_CFG_MIN, 2,777 ps, slow and fast corners, with the port delays of doc/implementation.rst section 2: every net routed, no router DRC violation, no negative setup or hold slack | pass | pass for 40 designs (doc/implementation.rst section 6, with every figure): route_sel (356 cells, setup +920 ps, hold 0.0 ps at the fast corner, 3 min at 1.25 GB), resolve (832 cells, +1,390 / +1.3 ps, 3 min at 1.33 GB), result_fifo (3,024 cells, 2 macros, +1,198 / +1.5 ps, 6 min at 2.30 GB), admit (9,860 cells, +701 / +13.3 ps, 11 min at 5.36 GB), ecc on its mended RTL (27,899 cells, +976 / +3.0 ps, 30 min at 8.8 GB), all four update designs, three of them on the mended RTL: update_cmd (3,473 cells, +987 / +5.0 ps, 7 min at 2.37 GB), update_pnr_glue (1,380 cells, +1,594 / +5.5 ps, 4 min at 1.9 GB), update_exec (27,356 cells, +401 / +9.5 ps, 25 min at 11.2 GB) and update_axi (25,242 cells, 2 macros, +1,096 / +13.8 ps, 26 min at 8.6 GB, second run with a 35 ps hold margin), and all eleven parser designs on the mended RTL: glue (3,030 cells, +1,537 / +0.8 ps, 5 min at 2.5 GB), entry register (9,482 cells, +570 / +0.2 ps, 13 min at 8.2 GB), result register (5,897 cells, +1,260 / +1.3 ps, 10 min at 6.0 GB) and steps 8 to 1 (10,427 to 23,986 cells, worst setup +244 ps at the slow corner, hold +0.1 to +8.3 ps at the fast corner, 11 to 36 min at 5.2 to 11.0 GB), ecmp (21,543 cells, 6 macros, +785 / +1.1 ps, 47 min at 13.8 GB, second run with a 35 ps hold margin), key_build (50,257 cells, 3 macros, +307 / +12.8 ps, 73 min at 14.5 GB, second run with a 60 ps hold margin), csr_stats (37,354 cells, 32 macros, +548 / +27.7 ps, 72 min at 15.9 GB), and seventeen submodule designs: the EM flow stash (25,352 cells, +566 / +6.3 ps, 52 min at 8.6 GB), the ACL bucket bank (30,592 cells, 8 macros, +688 / +28.4 ps, 111 min at 16.3 GB, 45 um macro channels at 20 percent), the EM host table (53,559 cells, 8 macros, +448 / +12.3 ps, 120 min at 22.6 GB) and flow choice bank (30,209 cells, 8 macros, +353 / +28.3 ps, 134 min at 17.0 GB, second run, 45 um macro channels at 20 percent), the ACL bucket key line (2,104 cells, +1,902 / +2.0 ps, 5 min at 2.5 GB), glue (3,021 cells, +1,125 / +5.9 ps, 9 min at 2.2 GB) and slot compare (3,252 cells, +1,627 / +7.0 ps, 7 min at 2.6 GB), the ACL walk glue (13,689 cells, +1,072 / +4.1 ps, 25 min at 6.2 GB), the LPM glue (10,109 cells, +976 / +3.7 ps, 19 min at 3.9 GB) and result bank (2,948 cells, 4 macros, +1,092 / +2.8 ps, 14 min at 4.7 GB), the EM glue (6,044 cells, +1,148 / +5.1 ps, 16 min at 5.8 GB), flow table glue (3,532 cells, +1,182 / +8.9 ps, 8 min at 2.7 GB) and entry compare (7,554 cells, +1,590 / +4.0 ps, 13 min at 3.4 GB, second run with a buffer limit of 100 percent), and the four read return slices, which have no register: EM (4,050 cells, setup +680 ps, 8 min at 2.9 GB), LPM (10,056 cells, +537 ps, 25 min at 4.9 GB), ACL bucket (2,942 cells, +959 ps, 10 min at 4.3 GB) and ACL walk (3,542 cells, +949 ps, 12 min at 5.4 GB). Ten of them passed in a later run after a miss in the first: admit (hold -1.4 ps), update_pnr_glue (hold -2.8 ps, and a run with a 20 ps margin stopped at the buffer limit of hold repair), update_exec (hold -4.7 ps), the parser entry register (stopped at the stock buffer limit of hold repair), parser step 8 (hold -0.1 ps), update_axi (hold -24.5 ps, met after global routing, into the command queue macros), ecmp (hold -11.2 ps with a 10 ps margin, met after global routing, into a table macro's write data and at the slot outputs), the EM entry compare (stopped at the 40 percent buffer limit of hold repair, 1.4 ps short) key_build (hold -5.5 ps with a 35 ps margin, met after global routing, from `init_i` into a VRF macro's write enable) and the EM flow choice bank (global routing ended with 355 overflows with 30 um macro channels at 25 percent, after hold repair had added 13,857 buffers). Not laid out at these constraints: csr_stats, the LPM node stages and level-0 bank, the EM host table and the ACL walk level; their figures, at 2,780 ps with the former minimum delays, are in doc/implementation.rst sections 6 and 7 | `make pnr PNR_UNITS=<design>`, `PNR_CORES=4` for route_sel, resolve, result_fifo, admit and update_cmd and 7 for the others |
+| Layout at BW_CFG_MIN, 2,777 ps, slow and fast corners, with the port delays of doc/implementation.rst section 2: every net routed, no router DRC violation, no negative setup or hold slack | pass | pass for 40 designs (doc/implementation.rst section 6, with every figure): route_sel (356 cells, setup +920 ps, hold 0.0 ps at the fast corner, 3 min at 1.25 GB), resolve (832 cells, +1,390 / +1.3 ps, 3 min at 1.33 GB), result_fifo (3,024 cells, 2 macros, +1,198 / +1.5 ps, 6 min at 2.30 GB), admit (9,860 cells, +701 / +13.3 ps, 11 min at 5.36 GB), ecc on its mended RTL (27,899 cells, +976 / +3.0 ps, 30 min at 8.8 GB), all four update designs, three of them on the mended RTL: update_cmd (3,473 cells, +987 / +5.0 ps, 7 min at 2.37 GB), update_pnr_glue (1,380 cells, +1,594 / +5.5 ps, 4 min at 1.9 GB), update_exec (27,356 cells, +401 / +9.5 ps, 25 min at 11.2 GB) and update_axi (25,242 cells, 2 macros, +1,096 / +13.8 ps, 26 min at 8.6 GB, second run with a 35 ps hold margin), and all eleven parser designs on the mended RTL: glue (3,030 cells, +1,537 / +0.8 ps, 5 min at 2.5 GB), entry register (9,482 cells, +570 / +0.2 ps, 13 min at 8.2 GB), result register (5,897 cells, +1,260 / +1.3 ps, 10 min at 6.0 GB) and steps 8 to 1 (10,427 to 23,986 cells, worst setup +244 ps at the slow corner, hold +0.1 to +8.3 ps at the fast corner, 11 to 36 min at 5.2 to 11.0 GB), ecmp (21,543 cells, 6 macros, +785 / +1.1 ps, 47 min at 13.8 GB, second run with a 35 ps hold margin), key_build (50,257 cells, 3 macros, +307 / +12.8 ps, 73 min at 14.5 GB, second run with a 60 ps hold margin), csr_stats (37,354 cells, 32 macros, +548 / +27.7 ps, 72 min at 15.9 GB), and seventeen submodule designs: the EM flow stash (25,352 cells, +566 / +6.3 ps, 52 min at 8.6 GB), the ACL bucket bank (30,592 cells, 8 macros, +688 / +28.4 ps, 111 min at 16.3 GB, 45 um macro channels at 20 percent), the EM host table (53,559 cells, 8 macros, +448 / +12.3 ps, 120 min at 22.6 GB) and flow choice bank (30,209 cells, 8 macros, +353 / +28.3 ps, 134 min at 17.0 GB, second run, 45 um macro channels at 20 percent), the ACL bucket key line (2,104 cells, +1,902 / +2.0 ps, 5 min at 2.5 GB), glue (3,021 cells, +1,125 / +5.9 ps, 9 min at 2.2 GB) and slot compare (3,252 cells, +1,627 / +7.0 ps, 7 min at 2.6 GB), the ACL walk glue (13,689 cells, +1,072 / +4.1 ps, 25 min at 6.2 GB), the LPM glue (10,109 cells, +976 / +3.7 ps, 19 min at 3.9 GB) and result bank (2,948 cells, 4 macros, +1,092 / +2.8 ps, 14 min at 4.7 GB), the EM glue (6,044 cells, +1,148 / +5.1 ps, 16 min at 5.8 GB), flow table glue (3,532 cells, +1,182 / +8.9 ps, 8 min at 2.7 GB) and entry compare (7,554 cells, +1,590 / +4.0 ps, 13 min at 3.4 GB, second run with a buffer limit of 100 percent), and the four read return slices, which have no register: EM (4,050 cells, setup +680 ps, 8 min at 2.9 GB), LPM (10,056 cells, +537 ps, 25 min at 4.9 GB), ACL bucket (2,942 cells, +959 ps, 10 min at 4.3 GB) and ACL walk (3,542 cells, +949 ps, 12 min at 5.4 GB). Ten of them passed in a later run after a miss in the first: admit (hold -1.4 ps), update_pnr_glue (hold -2.8 ps, and a run with a 20 ps margin stopped at the buffer limit of hold repair), update_exec (hold -4.7 ps), the parser entry register (stopped at the stock buffer limit of hold repair), parser step 8 (hold -0.1 ps), update_axi (hold -24.5 ps, met after global routing, into the command queue macros), ecmp (hold -11.2 ps with a 10 ps margin, met after global routing, into a table macro's write data and at the slot outputs), the EM entry compare (stopped at the 40 percent buffer limit of hold repair, 1.4 ps short) key_build (hold -5.5 ps with a 35 ps margin, met after global routing, from `init_i` into a VRF macro's write enable) and the EM flow choice bank (global routing ended with 355 overflows with 30 um macro channels at 25 percent, after hold repair had added 13,857 buffers). Without a passing layout at these constraints: the ACL walk level, the LPM node stages and the LPM level-0 bank (known issues) | `make pnr PNR_UNITS=<design>`, `PNR_CORES=4` for route_sel, resolve, result_fifo, admit and update_cmd, 5 for the EM host table, `PNR_CORES=2` or `3` with `PNR_ROUTE_CORES=6 PNR_ROUTE_LOCK=<file>` for csr_stats and the EM flow choice bank, and 7 for the others |
 | Whole-block tests at BW_CFG_MIN with designs laid out at 2,777 ps (row above) replaced by their routed ASAP7 netlists, the rest RTL | results equal to the reference model; every control output known after reset; at least half of the headers walked to step 8 | route_sel, resolve, result_fifo, admit and ecc, each alone in top_smoke: 200 results, 0 errors each, 6 to 8 min at 1.25 to 1.28 GB. The parser with its glue, entry and result registers: 200 results, 0 errors, 7 min at 1.26 GB. The update unit with its glue, command and execution designs and update_axi RTL: 200 results, 0 errors, 8 min at 1.23 GB. Each parser step from 8 to 1 alone in top_deep_walk: 240 results, 0 errors, 206 headers walked to step 8, 30 to step 7 and 4 to step 6, 6 to 8 min at 1.26 to 1.37 GB each. From unknown registers and memories in Icarus with route_sel, resolve, result_fifo, admit, ecc, the update glue and command designs and the parser glue, entry and result registers together: every control output known for 600 cycles after reset, 2 min at 2.07 GB. ecmp alone in top_smoke: 200 results, 0 errors, 11 min at 1.36 GB. The EM unit with its glue, flow table glue and the three entry compares from their netlists, each alone and the three together: 200 results, 0 errors each, 10 to 14 min at 1.34 to 1.36 GB. From unknown registers and memories with ecmp, the EM glue, flow table glue and entry compare together: every control output known for 600 cycles after reset, 2 min at 1.82 GB. The LPM with its glue, five return slices and result bank from their netlists, each alone and the three together: 200 results, 0 errors each, 18 to 29 min at 1.5 to 2.6 GB. The ACL bucket with its glue, three return slices and eight slot compares, each alone and together, and the ACL walk with its glue and three return slices, each alone and together: 200 results, 0 errors each, 12 to 15 min at 1.3 to 1.4 GB (the bucket key line, walk levels, bucket banks, LPM stages and level-0 bank RTL). From unknown registers and memories with those eight LPM and ACL designs together: every control output known for 600 cycles after reset, 3.5 min at 2.6 GB. These runs are of the layouts of this row, no run had every laid-out design in place at once, key_build alone in top_smoke, after the other runs: 200 results, 0 errors, 14 min at 1.42 GB, and from unknown registers and memories alone: every control output known for 600 cycles after reset, 111 s at 1.79 GB. The EM flow stash alone in top_smoke: 200 results, 0 errors, 11 min at 1.30 GB, and with the EM glue, flow table glue and entry compares from their netlists: 200 results, 0 errors, 11 min at 1.37 GB. From unknown registers and memories with the EM glue, flow table glue, entry compare, flow stash and key_build together: every control output known for 600 cycles after reset, 141 s at 2.20 GB. The ACL bucket with its glue, three return slices, eight slot compares and bank 0 from their netlists: 200 results, 0 errors, 15 min at 1.44 GB beside a CI run, and from unknown registers and memories with those four designs together: every control output known for 600 cycles after reset, 142 s at 1.89 GB. The EM host table and the flow choice bank, each alone in top_smoke from its netlist: 200 results, 0 errors each, 10 and 7 min at 1.37 GB, and csr_stats alone: 200 results, 0 errors, 9 min at 1.37 GB. From unknown registers and memories with the host table alone: every control output known for 600 cycles after reset, 125 s at 1.84 GB, with the host table and choice bank together, 101 s at 2.09 GB, and with csr_stats, the host table and the choice bank together, 137 s at 2.48 GB. These layouts were made on a later machine than the rest of this row, so no run had them beside the other netlists. The update unit from all four netlists was not run with the update_axi layout at these constraints | `make netlist-unit NETLIST_FILE=6_final.v NETLIST_UNIT=<unit>`, `make netlist-parts NETLIST_FILE=6_final.v NETLIST_PARTS="bw_em_pnr_glue bw_em_pnr_flow_glue bw_em_pnr_flow_match"`, `make netlist-reset-units NETLIST_FILE=6_final.v NETLIST_UNITS="bw_ecmp bw_em_pnr_glue bw_em_pnr_flow_glue bw_em_pnr_flow_match"`, `NETLIST_UNITS=bw_key_build`, `NETLIST_UNITS="bw_em_pnr_glue bw_em_pnr_flow_glue bw_em_pnr_flow_match bw_em_pnr_flow_stash bw_key_build"`, `make netlist-parts NETLIST_FILE=6_final.v NETLIST_PARTS=bw_em_pnr_flow_stash` and `NETLIST_PARTS="bw_em_pnr_glue bw_em_pnr_flow_glue bw_em_pnr_flow_match bw_em_pnr_flow_stash"`, `NETLIST_PARTS="bw_acl_bucket_pnr_glue bw_acl_bucket_ret bw_acl_bucket_pnr_match bw_acl_bucket_pnr_bank:0"` and the same four as `NETLIST_UNITS` of `make netlist-reset-units`, `NETLIST_PARTS="bw_lpm_pnr_glue bw_lpm_ret bw_lpm_pnr_result_bank"`, `"bw_acl_bucket_pnr_glue bw_acl_bucket_ret bw_acl_bucket_pnr_match"`, `"bw_acl_walk_pnr_glue bw_acl_walk_ret"`, `NETLIST_UNITS="bw_lpm_pnr_glue bw_lpm_ret bw_lpm_pnr_result_bank bw_acl_bucket_pnr_glue bw_acl_bucket_ret bw_acl_bucket_pnr_match bw_acl_walk_pnr_glue bw_acl_walk_ret"`, `make netlist-parts NETLIST_FILE=6_final.v NETLIST_PARTS="bw_hdr_parse_pnr_glue bw_hdr_entry bw_hdr_result"`, `NETLIST_PARTS="bw_update_pnr_glue bw_update_cmd bw_update_exec"`, `NETLIST_TEST=top_deep_walk NETLIST_PARTS=bw_hdr_parse_pnr_step:<N>`, `make netlist-reset-units NETLIST_FILE=6_final.v NETLIST_UNITS="bw_route_sel bw_resolve bw_result_fifo bw_admit bw_update_pnr_glue bw_update_cmd bw_hdr_parse_pnr_glue bw_hdr_result bw_ecc bw_hdr_entry"`,, `make netlist-parts NETLIST_FILE=6_final.v NETLIST_PARTS=bw_em_pnr_host`, `NETLIST_PARTS=bw_em_pnr_flow_choice:0`, `make netlist-unit NETLIST_FILE=6_final.v NETLIST_UNIT=bw_csr_stats`, `make netlist-reset-units NETLIST_FILE=6_final.v NETLIST_UNITS=bw_em_pnr_host`, `NETLIST_UNITS="bw_em_pnr_host bw_em_pnr_flow_choice:0"` and `NETLIST_UNITS="bw_csr_stats bw_em_pnr_host bw_em_pnr_flow_choice:0"`, each with `PNR_WORK=<layout folder>` |
 | top_smoke with bw_ecmp replaced by its synthesized ASAP7 netlist, BW_CFG_MIN | results equal to the reference model | 200 results, 0 errors | `make netlist-unit` (top_smoke_netlist_bw_ecmp) |
 | top_smoke with one laid-out unit replaced by its routed ASAP7 netlist, BW_CFG_MIN, layouts at 2,780 ps | results equal to the reference model | route_sel, resolve, result_fifo, admit, ecc, ecmp, csr_stats and key_build: 200 results, 0 errors each (admit on its earlier layout, resolve and result_fifo on both of theirs). The key_build netlist and the earlier ecmp netlist are of their RTL before the bucket mix, the reads during the parse and the one-read ECMP tree, so those two runs are no pass for the current RTL. Repeated on the RTL after those changes: route_sel with its layout of that RTL, 8 min at 1.2 GB, ecmp with its layout of that RTL, 200 results, 0 errors, 7 min at 1.5 GB, and key_build with its layout of that RTL, 200 results, 0 errors, 25 min at 1.7 GB. None of the others was repeated | `make netlist-unit NETLIST_FILE=6_final.v NETLIST_UNIT=<unit>`, one run per unit (top_smoke_netlist_bw_route_sel, top_smoke_netlist_bw_resolve, top_smoke_netlist_bw_result_fifo, top_smoke_netlist_bw_admit, top_smoke_netlist_bw_ecc, top_smoke_netlist_bw_ecmp, top_smoke_netlist_bw_csr_stats, top_smoke_netlist_bw_key_build) |
@@ -298,20 +298,13 @@ says otherwise.
   from a clock sink of each design, with a neighbour launching no earlier
   than 40 ps before it plus the fast-corner clock-to-Q and capturing no
   later than 40 ps after it plus the fast-corner hold time
-  (doc/implementation.rst section 2). The 37 designs of the layout row of
+  (doc/implementation.rst section 2). The designs of the layout row of
   the measured results were laid out with these constraints, and `make
-  synth` at BW_CFG_MAX was run at them. The EM flow choice bank missed in
-  its first run at these constraints, with overflow in global routing, and
-  has not been laid out again. The other layouts (csr_stats, the LPM node
-  stages and level-0 bank, the EM host table and the ACL walk level), the
-  BW_CFG_MIN synthesis figures and every placement figure of this README
-  were made at 2,780 ps with port delays counted from the clock pin with an
-  insertion estimate (doc/implementation.rst section 2) and minimum port
-  delays that asked less than a neighbour gives. None of them is signed
-  off at the current constraints, and `make pnr` of those designs was not
-  run again to its end (the EM host table's run was stopped in detailed
-  routing). Their routed databases are no longer on the build machine, so
-  they could not be timed again with `make pnr-retime` either.
+  synth` at BW_CFG_MAX was run at them. The BW_CFG_MIN synthesis figures
+  and every placement figure of this README were made at 2,780 ps with
+  port delays counted from the clock pin with an insertion estimate and
+  minimum delays that asked less than a neighbour gives, and none of them
+  is signed off at the current constraints.
 - The 40 ps skew between neighbouring designs is a requirement on a
   top-level clock tree that has not been built (doc/implementation.rst
   section 2). Several layouts at 2,777 ps spread wider by themselves than
@@ -357,61 +350,28 @@ says otherwise.
   package configuration of the RTL.
 - The per-group address copies and read registers of the macro build
   were elaborated by slang and simulated, not synthesized.
-- Layout (`make pnr`) is still missing for part of the LPM and EM units,
-  so neither unit has a passing layout of every one of its designs. The runs of this item were made at 2,780 ps with the
-  former port delays, and the parser's designs pass at 2,777 ps as well.
-  The ACL walk now has one (below). The parser has one for each of its eleven designs
-  (eight steps, entry and result registers, glue), and each passes. The
-  LPM node stages are a missed layout after two attempts. Their clock
-  trees over 16 to 18 macros have an insertion delay of about 0.8 to
-  1.1 ns against the former 473 ps estimate of the port delays. In the first runs
-  stage 1 stopped in clock tree synthesis with 104 of its 13,869 hold
-  buffers unplaced and its decoded outputs 698 ps late, and stage 15
-  needed 9,706 hold buffers and ended global routing with 153 overflows.
-  The second runs took a clock budget of 818 to 1,137 ps for the port
-  delays (`syn/config.mk`). Stage 15 then met setup after clock tree
-  synthesis (+0.75 ps), but hold repair left 1,239 endpoints failing, the
-  worst by 343 ps at `rank_bits_o[21]`, its best figure, and it was stopped in the extra
-  iterations of global routing after 48 minutes. Stage 1 with the budget met setup after clock tree synthesis (+2.4 ps), but hold repair stopped at -186 ps (`walk_o`) and detailed placement found no site for 747 of its 889 hold buffers. A stage needs a clock tree balanced with
-  the designs beside it, which a layout of one design cannot give. The
-  budget is now one latency of 1,000 ps with at most 80 ps of skew between
-  neighbouring designs, a requirement on the top-level tree
-  (doc/implementation.rst section 2), and no stage has been laid out
-  against it. LPM
-  stages 2 to 4 and the level-0 bank were not run. The EM host table
-  passes in its second run. The EM flow choice bank is a missed layout after three runs: every net
-  routed with no violation and setup met, but hold fails at the fast
-  corner, by 16 ps in the second run and by 4.8 ps (-7.1 ps in all) in the
-  third, its best figure, with hold repaired to a 40 ps margin, from the
-  operation FIFO into the macro data inputs (doc/implementation.rst
-  sections 6 and 7). Its write data now leave a register with one copy
-  beside each macro column, with order and latency unchanged, and the bank
-  has not been laid out again.
-  The ACL bucket bank (bw_acl_bucket_pnr_bank:0) missed in three runs at
-  2,780 ps: with the stock macro placer, detailed placement found no site
-  for three wire buffers that repair put over the macro cluster; with its
-  eight 256x256 macros in rows with 12 um channels, global routing ended
-  with overflow beside the macros' read return pins; with 30 um channels
-  at 25 percent, repair left -406 ps of setup slack from a macro through
-  the SECDED decode to `sbe_o`. On the RTL with the correction register it
-  passes at 2,777 ps in its first run, with 45 um channels at 20 percent
-  (doc/implementation.rst section 6), so every design of the ACL bucket
-  passes at the current constraints. The ACL walk level (bw_acl_walk_pnr_level:0) passed global routing
-  in two runs. With 12 um channels at 40 percent its repair had -325 ps
-  left into a macro's write data when it was stopped for the same reason,
-  and with 30 um channels at 25 percent it had +97 ps and its router was
-  stopped by the kernel for lack of memory at 10.7 GB beside another
-  router (14.6 GB), so it has no routed figures. Its third run, with no
-  router beside it, passes, with a clock tree of up to 655 ps against the
-  former 473 ps estimate of the port delays, and the EM host table's reaches
-  504 ps. Neither was laid out again with a larger estimate. The parser glue
-  as it was, with 5,648 port bits, did not finish detailed routing within
-  16.8 GB in four runs; after its entry and result registers became
-  designs of their own, the glue, entry and result registers pass at 1.5,
-  7.2 and 5.1 GB (doc/implementation.rst sections 6 and 7). Key_build
-  passes on its current RTL in its third run, after a global routing
-  overflow behind its macros on the left core edge and a run stopped by
-  the kernel for lack of memory in detailed routing.
+- Layout (`make pnr`) at 2,777 ps is missing for seven of the 47 designs,
+  so the LPM unit and the ACL walk have no passing layout of every one of
+  their designs (doc/implementation.rst section 6). LPM
+  node stages 15 (IPv6) and 1 (IPv4) now count their port delays from a
+  sink of their own, like every other design, and met setup with no
+  global routing overflow (doc/implementation.rst section 6).
+  Stage 15 has not been through detailed routing. Stage 1 was stopped in its first minute of detailed
+  routing to free the machine for a CI run, so it counts as no attempt.
+  LPM node stages 3 (IPv4) and 1 (IPv6) and the level-0 bank were not laid
+  out at these constraints. Node stage 2 (IPv4, 36 macros) failed setup
+  after clock tree synthesis by 316 ps at `err_o` and `walk_o`, which the
+  stage decodes in the cycle its word arrives, and its run was stopped by
+  the kernel for lack of memory in the repair after global routing, so it
+  counts as no attempt. The ACL walk level (bw_acl_walk_pnr_level:0)
+  passed global routing at these constraints, and its detailed router was
+  stopped by the kernel for lack of memory at 20.8 GB in its second pass,
+  beside a CI run, so it has no routed figures and counts as no attempt.
+  The detailed routers of the layouts at 2,777 ps took more memory than
+  at 2,780 ps (EM host table 22.6 GB against 16.6 GB), so a router beside
+  other work can exhaust the machine's 23 GB. The layouts at 2,780 ps of
+  the LPM node stages, with port delays counted from the clock pin,
+  failed hold repair (doc/implementation.rst section 7).
 - The LPM unit is synthesized without Yosys's resource sharing, and the
   LPM, ACL walk and parser units with ABC's area script
   (doc/implementation.rst section 4). Both settings were chosen on earlier
