@@ -136,22 +136,20 @@ instead of 123 us.
 
 ### CI run time
 
-The last `bash .ci/run` was made on a clean clone of d46b134 (root, empty
+The last `bash .ci/run` was made on a clean clone of 0d34645 (root, empty
 HOME, an empty compiler cache) on an 8-core build machine (AMD EPYC at
-2.0 GHz), `/usr/bin/time -v` around the whole script, with a gate-level
-simulation on one core beside it for its first 17 minutes and no other
-work. It took 27.6 minutes and 185 CPU minutes (10,703 s user, 409 s
+2.0 GHz) with no other work on it, `/usr/bin/time -v` around the whole
+script. It took 13.7 minutes and 99.3 CPU minutes (5,568 s user, 391 s
 system) at a peak resident set of 1.4 GB and ended "257 passed, 0
-failed". `make test` took 23.7 minutes (105.5 CPU minutes of builds and
-51.1 of runs), `make lint` 5.6, `make elab` 0.8 and `make formal` 3.9
-beside `make test` (7 passed), `make mutants` 3.3 and `make coverage` 0.6
-(98.54 percent of lines, 98.45 percent of branch arms). The run before,
-on a clean clone of bb83fb4 without the function split, took 34.7 minutes
-and 247 CPU minutes on the same machine with no other work on it, and the
-same tests on a clean clone of 9974cae took 18.8 minutes and 125 CPU
-minutes on the build machine of the earlier runs. The tree of this README
-differs from d46b134 in the README and a comment of `syn/config.mk`. No
-run was made on two cores. The runs below are of earlier trees.
+failed". `make test` took 11.8 minutes (52.2 CPU minutes of builds and
+28.6 of runs), `make lint` 4.3, `make elab` 0.7 and `make formal` 3.4
+beside `make test` (7 passed), `make mutants` 1.5 (9.5 CPU minutes) and
+`make coverage` 0.4 (98.54 percent of lines, 98.45 percent of branch
+arms). The run before it on the same tree shared the machine with a
+layout and failed `make formal`, whose bank_cover_short solver the kernel
+stopped for lack of memory. The tree of this README differs from 0d34645
+in its documents only. No run was made on two cores, where the 99 CPU
+minutes would take about 50 minutes against the 120-minute cut-off of CI.
 
 ### Test builds
 
@@ -504,10 +502,8 @@ says otherwise.
   after a flipped walk word while that level holds a damaged word. The
   whole-block model allows one more error event in each bank of that level
   that holds a damaged word, and does not require it.
-- CI misses its budget of 25 minutes on 8 cores and 150 CPU minutes in the
-  last run (CI run time), mostly in the C++ compiles of the test builds.
-  `.ci/run` was not run on a 2-core machine, where CI cuts a run off after
-  120 minutes.
+- `.ci/run` was not run on a 2-core machine, where CI cuts a run off after
+  120 minutes (CI run time).
 - The ACL leaf banks at BW_CFG_MAX hold 16,384 rows (61.6 Mb with SECDED,
   30.8 Mb more than 8,192 rows), because two versions of a random 4,096-rule
   set take up to 96 percent of 8,192 rows (measured results), which leaves
