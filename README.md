@@ -280,8 +280,8 @@ says otherwise.
 | top_deep_walk with one parser step rebuilt from its routed ASAP7 netlist and the rest RTL, BW_CFG_MIN, layouts at 2,780 ps | results equal to the reference model, at least half of the headers walked to step 8 | steps 4, 5, 6, 7 and 8, each alone: 240 results, 0 errors, 203 headers walked to step 8 and 36 to step 7, 10 to 12 min at 1.1 to 1.3 GB each, two runs at once. Step 3 alone: 240 results, 0 errors, 6 min at 1.3 GB. Step 1 alone: 240 results, 0 errors, 205 headers walked to step 8, 34 to step 7 and 1 to step 6, 8 min at 1.5 GB beside the ecmp layout. top_smoke with step 4 from its netlist: 200 results, 0 errors, 12 min at 1.3 GB | `make netlist-parts NETLIST_FILE=6_final.v PNR_WORK=<layout folder> NETLIST_TEST=top_deep_walk NETLIST_PARTS=bw_hdr_parse_pnr_step:4`, `:5`, `:6`, `:7`, `:8`, `:3` and `:1`, and top_smoke with `:4` (top_deep_walk_netlist_bw_hdr_parse_pnr_step_1, top_deep_walk_netlist_bw_hdr_parse_pnr_step_3, top_deep_walk_netlist_bw_hdr_parse_pnr_step_4, top_smoke_netlist_bw_hdr_parse_pnr_step_4, top_deep_walk_netlist_bw_hdr_parse_pnr_step_5, top_deep_walk_netlist_bw_hdr_parse_pnr_step_6, top_deep_walk_netlist_bw_hdr_parse_pnr_step_7, top_deep_walk_netlist_bw_hdr_parse_pnr_step_8) |
 | bw_top netlist at BW_CFG_MIN from unknown registers and memories in Icarus | every control output known after reset | not run: the hierarchical bw_top synthesis at BW_CFG_MIN did not reach the end of technology mapping (doc/implementation.rst section 7) | `make netlist-reset` |
 | bw_top RTL at BW_CFG_MIN with laid-out units replaced by their routed netlists, layouts at 2,780 ps, from unknown registers and memories in Icarus | every control output known after reset | pass with route_sel, resolve, result_fifo and admit, each alone and the four together, with ecc and route_sel together, with ecmp, ecc and route_sel together, with csr_stats, ecmp, ecc and route_sel together, and with key_build added to those four; pass with the update unit rebuilt from its four netlists (105 s, 1.6 GB), and with those and parser steps 6, 7 and 8 together (155 s, 1.9 GB); on a later tree, pass with the ACL bucket (glue, key line, return slices, slot compares), the ACL walk (glue, return slices), the LPM (glue, return slices) and the parser (glue, result register) from their netlists together, the rest RTL (129 s, 2.1 GB), with the ecmp layout of the RTL after its ranking tree alone (55 s, 1.3 GB), and with the key_build, ecmp and parser step 1 layouts of their later RTL together (81 s, 1.9 GB), and with the ACL walk level alone (60 s, 1.6 GB) and with it and the route_sel layout after its reset change together (70 s, 1.6 GB); these were the routed netlists on the build machine at the time, so no run had every laid-out design in place at once; with the synthesized netlists of the EM flow table designs (99 s, 1.8 GB), and of those with the EM glue and host table (109 s, 2.2 GB). The earlier runs with ecmp and key_build used their layouts of the earlier RTL | `make netlist-reset-units NETLIST_FILE=6_final.v NETLIST_UNITS="bw_route_sel bw_resolve bw_result_fifo bw_admit"`, each unit alone, `NETLIST_UNITS="bw_ecc bw_route_sel"` `NETLIST_UNITS="bw_ecmp bw_ecc bw_route_sel"` `NETLIST_UNITS="bw_csr_stats bw_ecmp bw_ecc bw_route_sel"` and `NETLIST_UNITS="bw_key_build bw_csr_stats bw_ecmp bw_ecc bw_route_sel"`, `NETLIST_UNITS="bw_update_pnr_glue bw_update_cmd bw_update_exec bw_update_axi"` and the same with `bw_hdr_parse_pnr_step:6 bw_hdr_parse_pnr_step:7 bw_hdr_parse_pnr_step:8` added, `NETLIST_UNITS="bw_acl_bucket_pnr_glue bw_acl_bucket_key bw_acl_bucket_ret bw_acl_bucket_pnr_match bw_acl_walk_pnr_glue bw_acl_walk_ret bw_lpm_pnr_glue bw_lpm_ret bw_hdr_parse_pnr_glue bw_hdr_result"`, `NETLIST_UNITS="bw_key_build bw_ecmp bw_hdr_parse_pnr_step:1"`, `NETLIST_UNITS=bw_acl_walk_pnr_level:0`, with `PNR_WORK=<layout folder>`, and `make netlist-reset-units NETLIST_FILE=1_2_yosys.v NETLIST_UNITS="bw_em_pnr_flow_glue bw_em_pnr_flow_match bw_em_pnr_flow_stash bw_em_ret bw_em_pnr_flow_choice:0"` and the same with `bw_em_pnr_glue bw_em_pnr_host` |
-| Line coverage of rtl/ over the 252 unit and top-level tests that pass | at least 90 percent | 98.54 percent (2,502 of 2,539 lines), in the CI run of tree d46b134 | `make coverage` |
-| Branch coverage of rtl/ (both arms of every if and ?:) | at least 90 percent | 98.45 percent (764 of 776 arms), in the CI run of tree d46b134 | `make coverage` |
+| Line coverage of rtl/ over the 252 unit and top-level tests that pass | at least 90 percent | 98.54 percent (2,502 of 2,539 lines), in the CI run of tree 0d34645 | `make coverage` |
+| Branch coverage of rtl/ (both arms of every if and ?:) | at least 90 percent | 98.45 percent (764 of 776 arms), in the CI run of tree 0d34645 | `make coverage` |
 | Covergroup bins of the test plan | every bin hit or excluded with its reason | 185 of 186 hit, 1 excluded (see doc/verification.rst section 7) | `make coverage` |
 | Result order and version isolation | proved | proved at small sizes, unbounded | `make formal` |
 | Access order of table banks with 0, 1 and 2 extra access stages (lookups see exactly the writes accessed before them, read returns at the bank latency plus one, no false flags, the initialization sweep) | proved | proved by k-induction at depth 2 on four 4-row banks of the stage test build, covers reached (doc/formal.rst section 4) | `make formal` (bank.sby) |
