@@ -715,6 +715,7 @@ Design                         Cells   Macros  Core um2   Util.  Setup   Hold   
 ``bw_em_pnr_host``             53,559  8       113,088    26.2   +448    +67.4   +1,083  +12.3
 ``bw_em_pnr_flow_choice:0``    30,209  8       126,675    20.7   +353    +87.2   +1,029  +28.3
 ``bw_csr_stats``               37,354  32      33,136     42.2   +548    +73.2   +1,272  +27.7
+``bw_lpm_pnr_node:15_1``       29,323  8       100,665    25.8   +363    +55.1   +1,171  +24.6
 =============================  ======  ======  =========  =====  ======  ======  ======  ======
 
 =============================  ===============  ===============  ===========  ========  =======
@@ -760,6 +761,7 @@ Design                         Insertion WC     Insertion BC     Peak memory  Ru
 ``bw_em_pnr_host``             260 to 459 ps    193 to 301 ps    22.6 GB      121 min   pass
 ``bw_em_pnr_flow_choice:0``    371 to 456 ps    232 to 305 ps    17.0 GB      134 min   pass
 ``bw_csr_stats``               239 to 316 ps    153 to 233 ps    15.9 GB      72 min    pass
+``bw_lpm_pnr_node:15_1``       268 to 438 ps    199 to 315 ps    20.2 GB      60 min    pass
 =============================  ===============  ===============  ===========  ========  =======
 
 The four read return slices (``bw_em_ret``, ``bw_lpm_ret``,
@@ -844,7 +846,7 @@ of its global routing in the twelfth extra iteration and the 8,092
 violations of the detailed router's first pass.
 
 The designs without a passing layout at 2,777 ps are the ACL walk level,
-the LPM node stages and the LPM level-0 bank. The walk level passed global
+LPM node stages 1, 2 and 3 (IPv4) and 1 (IPv6) and the LPM level-0 bank. The walk level passed global
 routing, and its detailed router was stopped by the kernel for lack of
 memory at 20.8 GB in its second pass, beside a CI run, so it has no routed
 figures and counts as no attempt. The LPM designs count their port delays
@@ -853,7 +855,7 @@ edge, above their macro rows (``syn/config.mk``). With these
 settings node stages 15 (``bw_lpm_pnr_node:15_1``, IPv6, 8 macros) and 1
 (``:1_0``, IPv4, 18 macros) met setup in clock tree synthesis with 3,063
 and 3,158 hold buffers, and global routing had no overflow, with setup met
-and 325 and 144 further hold buffers. Stage 15 has not been through detailed routing. Stage 1 was stopped in
+and 325 and 144 further hold buffers. Stage 15 passes (tables above). Stage 1 was stopped in
 its first minute of detailed routing, to free the machine for a CI run, so
 it has no routed figures and counts as no attempt.
 Node stage 2 (``bw_lpm_pnr_node:2_0``, 36 macros) failed setup after clock
