@@ -160,9 +160,10 @@ serves both corners.
 The layouts at 2,777 ps listed in the following table spread wider than
 the 40 ps that the skew figure gives the tree on each side of a boundary,
 five parser steps and two other designs of flops alone among them.
-``bw_ecmp`` and the ACL bucket bank spread more than the 80 ps of both
-shares together, so no top-level tree can bring all of their sinks within
-40 ps of a neighbour's. The requirement of this section is therefore not
+``bw_ecmp``, the ACL bucket bank, the EM host table, the flow choice bank
+and LPM node stage 15 spread more than the 80 ps of both shares together,
+so no top-level tree can bring all of their sinks within 40 ps of a
+neighbour's. The requirement of this section is therefore not
 met with these layouts as they are. The spread is the difference of the
 earliest and the latest sink in the tables of section 6, in picoseconds.
 
@@ -181,6 +182,10 @@ Design                         Macros  Spread WC   Spread BC
 ``bw_lpm_pnr_result_bank``     4       80          39
 ``bw_ecmp``                    6       104         59
 ``bw_acl_bucket_pnr_bank:0``   8       90          85
+``bw_csr_stats``               32      77          80
+``bw_em_pnr_host``             8       198         108
+``bw_em_pnr_flow_choice:0``    8       85          73
+``bw_lpm_pnr_node:15_1``       8       170         116
 =============================  ======  ==========  ==========
 
 The port delays of an untimed crossing (section 6.2) are counted from the
