@@ -273,7 +273,7 @@ says otherwise.
 | Family arrays of trie stages 1 to 3 and the ACL level loop, placed alone at BW_CFG_MAX at 2,780 ps, slow corner, placement parasitics, after timing repair (doc/implementation.rst section 6.1.6.5) | no negative slack | fails on all three new forms. IPv4 prefix array of stage 1 (288 macros) with A1 R3 E1 -57 ps into its correction stage (-468 with A1 R2 E1), 8.0 min at 1.29 GB, tree b82ec70 with the stages of the RTL; deep walk loop at two cycles in the RTL's form (child bit from the corrected word) -243 ps, in the raw-bitmap form +1 ps, 5.4 min each at 0.63 GB, tree 65d1d39; ACL level loop at four cycles -574 ps from a node macro through SECDED into the damage flag, 7.6 min at 1.12 GB, tree 9cbacc8, whose level RTL is the current one. The IPv6 arrays of stages 1 to 3 have the deep geometry and were not placed again | `make bank-place` with `lpm_prefix1_r3:55:339`, `make walk-place` with `walk_deep2_local_corr:4:2:1:0` and `walk_deep2_local:4:2:1`, `make lpm-stage LPM_STAGE_DESIGNS=bw_acl_pnr_loop` |
 | Cells at BW_CFG_MIN, unit by unit, and slack after buffering before placement, at 2,780 ps, key_build, em, acl_bucket and ecmp before the tile select change of the RAM wrapper (doc/implementation.rst section 5.3) | | admit 4,134 (+702 ps), hdr_parse 127,129 (the BW_CFG_MAX run, the parser does not depend on the build), key_build 35,157 (3 macros), lpm 497,150 (494 macros, an earlier LPM RTL, -6,735 ps as synthesized on unbuffered macro nets, +833 after buffering), em 107,920 (24 macros, +871), acl_walk 270,044 (96 macros, +936), acl_bucket 179,688 (64 macros, +974), route_sel 296, ecmp 17,166 (6 macros, +867), resolve 443, update 42,716 (2 macros, +425), ecc 17,427, csr_stats 27,369 (32 macros, +811), result_fifo 2,248 (2 macros), bw_top glue 23,918 | `make synth SYNTH_CONFIG=BW_CFG_MIN` |
 | Layout at BW_CFG_MIN, 2,777 ps, slow and fast corners, with the port delays of doc/implementation.rst section 2: every net routed, no router DRC violation, no negative setup or hold slack | pass | pass for 41 designs (doc/implementation.rst section 6, with every figure): route_sel (356 cells, setup +920 ps, hold 0.0 ps at the fast corner, 3 min at 1.25 GB), resolve (832 cells, +1,390 / +1.3 ps, 3 min at 1.33 GB), result_fifo (3,024 cells, 2 macros, +1,198 / +1.5 ps, 6 min at 2.30 GB), admit (9,860 cells, +701 / +13.3 ps, 11 min at 5.36 GB), ecc on its mended RTL (27,899 cells, +976 / +3.0 ps, 30 min at 8.8 GB), all four update designs, three of them on the mended RTL: update_cmd (3,473 cells, +987 / +5.0 ps, 7 min at 2.37 GB), update_pnr_glue (1,380 cells, +1,594 / +5.5 ps, 4 min at 1.9 GB), update_exec (27,356 cells, +401 / +9.5 ps, 25 min at 11.2 GB) and update_axi (25,242 cells, 2 macros, +1,096 / +13.8 ps, 26 min at 8.6 GB, second run with a 35 ps hold margin), and all eleven parser designs on the mended RTL: glue (3,030 cells, +1,537 / +0.8 ps, 5 min at 2.5 GB), entry register (9,482 cells, +570 / +0.2 ps, 13 min at 8.2 GB), result register (5,897 cells, +1,260 / +1.3 ps, 10 min at 6.0 GB) and steps 8 to 1 (10,427 to 23,986 cells, worst setup +244 ps at the slow corner, hold +0.1 to +8.3 ps at the fast corner, 11 to 36 min at 5.2 to 11.0 GB), ecmp (21,543 cells, 6 macros, +785 / +1.1 ps, 47 min at 13.8 GB, second run with a 35 ps hold margin), key_build (50,257 cells, 3 macros, +307 / +12.8 ps, 73 min at 14.5 GB, second run with a 60 ps hold margin), csr_stats (37,354 cells, 32 macros, +548 / +27.7 ps, 72 min at 15.9 GB), and eighteen submodule designs: the EM flow stash (25,352 cells, +566 / +6.3 ps, 52 min at 8.6 GB), the ACL bucket bank (30,592 cells, 8 macros, +688 / +28.4 ps, 111 min at 16.3 GB, 45 um macro channels at 20 percent), the EM host table (53,559 cells, 8 macros, +448 / +12.3 ps, 120 min at 22.6 GB) and flow choice bank (30,209 cells, 8 macros, +353 / +28.3 ps, 134 min at 17.0 GB, second run, 45 um macro channels at 20 percent), LPM node stage 15 (IPv6, 29,323 cells, 8 macros, +363 / +24.6 ps, 60 min at 20.2 GB, port delays from a sink of its own and every pin on the upper core edge), the ACL bucket key line (2,104 cells, +1,902 / +2.0 ps, 5 min at 2.5 GB), glue (3,021 cells, +1,125 / +5.9 ps, 9 min at 2.2 GB) and slot compare (3,252 cells, +1,627 / +7.0 ps, 7 min at 2.6 GB), the ACL walk glue (13,689 cells, +1,072 / +4.1 ps, 25 min at 6.2 GB), the LPM glue (10,109 cells, +976 / +3.7 ps, 19 min at 3.9 GB) and result bank (2,948 cells, 4 macros, +1,092 / +2.8 ps, 14 min at 4.7 GB), the EM glue (6,044 cells, +1,148 / +5.1 ps, 16 min at 5.8 GB), flow table glue (3,532 cells, +1,182 / +8.9 ps, 8 min at 2.7 GB) and entry compare (7,554 cells, +1,590 / +4.0 ps, 13 min at 3.4 GB, second run with a buffer limit of 100 percent), and the four read return slices, which have no register: EM (4,050 cells, setup +680 ps, 8 min at 2.9 GB), LPM (10,056 cells, +537 ps, 25 min at 4.9 GB), ACL bucket (2,942 cells, +959 ps, 10 min at 4.3 GB) and ACL walk (3,542 cells, +949 ps, 12 min at 5.4 GB). Ten of them passed in a later run after a miss in the first: admit (hold -1.4 ps), update_pnr_glue (hold -2.8 ps, and a run with a 20 ps margin stopped at the buffer limit of hold repair), update_exec (hold -4.7 ps), the parser entry register (stopped at the stock buffer limit of hold repair), parser step 8 (hold -0.1 ps), update_axi (hold -24.5 ps, met after global routing, into the command queue macros), ecmp (hold -11.2 ps with a 10 ps margin, met after global routing, into a table macro's write data and at the slot outputs), the EM entry compare (stopped at the 40 percent buffer limit of hold repair, 1.4 ps short) key_build (hold -5.5 ps with a 35 ps margin, met after global routing, from `init_i` into a VRF macro's write enable) and the EM flow choice bank (global routing ended with 355 overflows with 30 um macro channels at 25 percent, after hold repair had added 13,857 buffers). Without a passing layout at these constraints: the ACL walk level, LPM node stages 1, 2 and 3 (IPv4) and 1 (IPv6) and the LPM level-0 bank (known issues) | `make pnr PNR_UNITS=<design>`, `PNR_CORES=4` for route_sel, resolve, result_fifo, admit and update_cmd, 5 for the EM host table, `PNR_CORES=2` or `3` with `PNR_ROUTE_CORES=6 PNR_ROUTE_LOCK=<file>` for csr_stats, the EM flow choice bank and LPM node stage 15, and 7 for the others |
-| Whole-block tests at BW_CFG_MIN with designs laid out at 2,777 ps (row above) replaced by their routed ASAP7 netlists, the rest RTL | results equal to the reference model; every control output known after reset; at least half of the headers walked to step 8 | route_sel, resolve, result_fifo, admit and ecc, each alone in top_smoke: 200 results, 0 errors each, 6 to 8 min at 1.25 to 1.28 GB. The parser with its glue, entry and result registers: 200 results, 0 errors, 7 min at 1.26 GB. The update unit with its glue, command and execution designs and update_axi RTL: 200 results, 0 errors, 8 min at 1.23 GB. Each parser step from 8 to 1 alone in top_deep_walk: 240 results, 0 errors, 206 headers walked to step 8, 30 to step 7 and 4 to step 6, 6 to 8 min at 1.26 to 1.37 GB each. From unknown registers and memories in Icarus with route_sel, resolve, result_fifo, admit, ecc, the update glue and command designs and the parser glue, entry and result registers together: every control output known for 600 cycles after reset, 2 min at 2.07 GB. ecmp alone in top_smoke: 200 results, 0 errors, 11 min at 1.36 GB. The EM unit with its glue, flow table glue and the three entry compares from their netlists, each alone and the three together: 200 results, 0 errors each, 10 to 14 min at 1.34 to 1.36 GB. From unknown registers and memories with ecmp, the EM glue, flow table glue and entry compare together: every control output known for 600 cycles after reset, 2 min at 1.82 GB. The LPM with its glue, five return slices and result bank from their netlists, each alone and the three together: 200 results, 0 errors each, 18 to 29 min at 1.5 to 2.6 GB. The ACL bucket with its glue, three return slices and eight slot compares, each alone and together, and the ACL walk with its glue and three return slices, each alone and together: 200 results, 0 errors each, 12 to 15 min at 1.3 to 1.4 GB (the bucket key line, walk levels, bucket banks, LPM stages and level-0 bank RTL). From unknown registers and memories with those eight LPM and ACL designs together: every control output known for 600 cycles after reset, 3.5 min at 2.6 GB. These runs are of the layouts of this row, no run had every laid-out design in place at once, key_build alone in top_smoke, after the other runs: 200 results, 0 errors, 14 min at 1.42 GB, and from unknown registers and memories alone: every control output known for 600 cycles after reset, 111 s at 1.79 GB. The EM flow stash alone in top_smoke: 200 results, 0 errors, 11 min at 1.30 GB, and with the EM glue, flow table glue and entry compares from their netlists: 200 results, 0 errors, 11 min at 1.37 GB. From unknown registers and memories with the EM glue, flow table glue, entry compare, flow stash and key_build together: every control output known for 600 cycles after reset, 141 s at 2.20 GB. The ACL bucket with its glue, three return slices, eight slot compares and bank 0 from their netlists: 200 results, 0 errors, 15 min at 1.44 GB beside a CI run, and from unknown registers and memories with those four designs together: every control output known for 600 cycles after reset, 142 s at 1.89 GB. The EM host table and the flow choice bank, each alone in top_smoke from its netlist: 200 results, 0 errors each, 10 and 7 min at 1.37 GB, and csr_stats alone: 200 results, 0 errors, 9 min at 1.37 GB. From unknown registers and memories with the host table alone: every control output known for 600 cycles after reset, 125 s at 1.84 GB, with the host table and choice bank together, 101 s at 2.09 GB, and with csr_stats, the host table and the choice bank together, 137 s at 2.48 GB. These layouts were made on a later machine than the rest of this row, so no run had them beside the other netlists. The update unit from all four netlists was not run with the update_axi layout at these constraints | `make netlist-unit NETLIST_FILE=6_final.v NETLIST_UNIT=<unit>`, `make netlist-parts NETLIST_FILE=6_final.v NETLIST_PARTS="bw_em_pnr_glue bw_em_pnr_flow_glue bw_em_pnr_flow_match"`, `make netlist-reset-units NETLIST_FILE=6_final.v NETLIST_UNITS="bw_ecmp bw_em_pnr_glue bw_em_pnr_flow_glue bw_em_pnr_flow_match"`, `NETLIST_UNITS=bw_key_build`, `NETLIST_UNITS="bw_em_pnr_glue bw_em_pnr_flow_glue bw_em_pnr_flow_match bw_em_pnr_flow_stash bw_key_build"`, `make netlist-parts NETLIST_FILE=6_final.v NETLIST_PARTS=bw_em_pnr_flow_stash` and `NETLIST_PARTS="bw_em_pnr_glue bw_em_pnr_flow_glue bw_em_pnr_flow_match bw_em_pnr_flow_stash"`, `NETLIST_PARTS="bw_acl_bucket_pnr_glue bw_acl_bucket_ret bw_acl_bucket_pnr_match bw_acl_bucket_pnr_bank:0"` and the same four as `NETLIST_UNITS` of `make netlist-reset-units`, `NETLIST_PARTS="bw_lpm_pnr_glue bw_lpm_ret bw_lpm_pnr_result_bank"`, `"bw_acl_bucket_pnr_glue bw_acl_bucket_ret bw_acl_bucket_pnr_match"`, `"bw_acl_walk_pnr_glue bw_acl_walk_ret"`, `NETLIST_UNITS="bw_lpm_pnr_glue bw_lpm_ret bw_lpm_pnr_result_bank bw_acl_bucket_pnr_glue bw_acl_bucket_ret bw_acl_bucket_pnr_match bw_acl_walk_pnr_glue bw_acl_walk_ret"`, `make netlist-parts NETLIST_FILE=6_final.v NETLIST_PARTS="bw_hdr_parse_pnr_glue bw_hdr_entry bw_hdr_result"`, `NETLIST_PARTS="bw_update_pnr_glue bw_update_cmd bw_update_exec"`, `NETLIST_TEST=top_deep_walk NETLIST_PARTS=bw_hdr_parse_pnr_step:<N>`, `make netlist-reset-units NETLIST_FILE=6_final.v NETLIST_UNITS="bw_route_sel bw_resolve bw_result_fifo bw_admit bw_update_pnr_glue bw_update_cmd bw_hdr_parse_pnr_glue bw_hdr_result bw_ecc bw_hdr_entry"`,, `make netlist-parts NETLIST_FILE=6_final.v NETLIST_PARTS=bw_em_pnr_host`, `NETLIST_PARTS=bw_em_pnr_flow_choice:0`, `make netlist-unit NETLIST_FILE=6_final.v NETLIST_UNIT=bw_csr_stats`, `make netlist-reset-units NETLIST_FILE=6_final.v NETLIST_UNITS=bw_em_pnr_host`, `NETLIST_UNITS="bw_em_pnr_host bw_em_pnr_flow_choice:0"` and `NETLIST_UNITS="bw_csr_stats bw_em_pnr_host bw_em_pnr_flow_choice:0"`, each with `PNR_WORK=<layout folder>` |
+| Whole-block tests at BW_CFG_MIN with designs laid out at 2,777 ps (row above) replaced by their routed ASAP7 netlists, the rest RTL | results equal to the reference model; every control output known after reset; at least half of the headers walked to step 8 | route_sel, resolve, result_fifo, admit and ecc, each alone in top_smoke: 200 results, 0 errors each, 6 to 8 min at 1.25 to 1.28 GB. The parser with its glue, entry and result registers: 200 results, 0 errors, 7 min at 1.26 GB. The update unit with its glue, command and execution designs and update_axi RTL: 200 results, 0 errors, 8 min at 1.23 GB. Each parser step from 8 to 1 alone in top_deep_walk: 240 results, 0 errors, 206 headers walked to step 8, 30 to step 7 and 4 to step 6, 6 to 8 min at 1.26 to 1.37 GB each. From unknown registers and memories in Icarus with route_sel, resolve, result_fifo, admit, ecc, the update glue and command designs and the parser glue, entry and result registers together: every control output known for 600 cycles after reset, 2 min at 2.07 GB. ecmp alone in top_smoke: 200 results, 0 errors, 11 min at 1.36 GB. The EM unit with its glue, flow table glue and the three entry compares from their netlists, each alone and the three together: 200 results, 0 errors each, 10 to 14 min at 1.34 to 1.36 GB. From unknown registers and memories with ecmp, the EM glue, flow table glue and entry compare together: every control output known for 600 cycles after reset, 2 min at 1.82 GB. The LPM with its glue, five return slices and result bank from their netlists, each alone and the three together: 200 results, 0 errors each, 18 to 29 min at 1.5 to 2.6 GB. The ACL bucket with its glue, three return slices and eight slot compares, each alone and together, and the ACL walk with its glue and three return slices, each alone and together: 200 results, 0 errors each, 12 to 15 min at 1.3 to 1.4 GB (the bucket key line, walk levels, bucket banks, LPM stages and level-0 bank RTL). From unknown registers and memories with those eight LPM and ACL designs together: every control output known for 600 cycles after reset, 3.5 min at 2.6 GB. These runs are of the layouts of this row, no run had every laid-out design in place at once, key_build alone in top_smoke, after the other runs: 200 results, 0 errors, 14 min at 1.42 GB, and from unknown registers and memories alone: every control output known for 600 cycles after reset, 111 s at 1.79 GB. The EM flow stash alone in top_smoke: 200 results, 0 errors, 11 min at 1.30 GB, and with the EM glue, flow table glue and entry compares from their netlists: 200 results, 0 errors, 11 min at 1.37 GB. From unknown registers and memories with the EM glue, flow table glue, entry compare, flow stash and key_build together: every control output known for 600 cycles after reset, 141 s at 2.20 GB. The ACL bucket with its glue, three return slices, eight slot compares and bank 0 from their netlists: 200 results, 0 errors, 15 min at 1.44 GB beside a CI run, and from unknown registers and memories with those four designs together: every control output known for 600 cycles after reset, 142 s at 1.89 GB. The EM host table and the flow choice bank, each alone in top_smoke from its netlist: 200 results, 0 errors each, 10 and 7 min at 1.37 GB, csr_stats alone: 200 results, 0 errors, 9 min at 1.37 GB, and LPM node stage 15 alone: 200 results, 0 errors, 9 min at 1.65 GB. From unknown registers and memories with the host table alone: every control output known for 600 cycles after reset, 125 s at 1.84 GB, with the host table and choice bank together, 101 s at 2.09 GB, and with csr_stats, the host table and the choice bank together, 137 s at 2.48 GB. These layouts were made on a later machine than the rest of this row, so no run had them beside the other netlists. The update unit from all four netlists was not run with the update_axi layout at these constraints | `make netlist-unit NETLIST_FILE=6_final.v NETLIST_UNIT=<unit>`, `make netlist-parts NETLIST_FILE=6_final.v NETLIST_PARTS="bw_em_pnr_glue bw_em_pnr_flow_glue bw_em_pnr_flow_match"`, `make netlist-reset-units NETLIST_FILE=6_final.v NETLIST_UNITS="bw_ecmp bw_em_pnr_glue bw_em_pnr_flow_glue bw_em_pnr_flow_match"`, `NETLIST_UNITS=bw_key_build`, `NETLIST_UNITS="bw_em_pnr_glue bw_em_pnr_flow_glue bw_em_pnr_flow_match bw_em_pnr_flow_stash bw_key_build"`, `make netlist-parts NETLIST_FILE=6_final.v NETLIST_PARTS=bw_em_pnr_flow_stash` and `NETLIST_PARTS="bw_em_pnr_glue bw_em_pnr_flow_glue bw_em_pnr_flow_match bw_em_pnr_flow_stash"`, `NETLIST_PARTS="bw_acl_bucket_pnr_glue bw_acl_bucket_ret bw_acl_bucket_pnr_match bw_acl_bucket_pnr_bank:0"` and the same four as `NETLIST_UNITS` of `make netlist-reset-units`, `NETLIST_PARTS="bw_lpm_pnr_glue bw_lpm_ret bw_lpm_pnr_result_bank"`, `"bw_acl_bucket_pnr_glue bw_acl_bucket_ret bw_acl_bucket_pnr_match"`, `"bw_acl_walk_pnr_glue bw_acl_walk_ret"`, `NETLIST_UNITS="bw_lpm_pnr_glue bw_lpm_ret bw_lpm_pnr_result_bank bw_acl_bucket_pnr_glue bw_acl_bucket_ret bw_acl_bucket_pnr_match bw_acl_walk_pnr_glue bw_acl_walk_ret"`, `make netlist-parts NETLIST_FILE=6_final.v NETLIST_PARTS="bw_hdr_parse_pnr_glue bw_hdr_entry bw_hdr_result"`, `NETLIST_PARTS="bw_update_pnr_glue bw_update_cmd bw_update_exec"`, `NETLIST_TEST=top_deep_walk NETLIST_PARTS=bw_hdr_parse_pnr_step:<N>`, `make netlist-reset-units NETLIST_FILE=6_final.v NETLIST_UNITS="bw_route_sel bw_resolve bw_result_fifo bw_admit bw_update_pnr_glue bw_update_cmd bw_hdr_parse_pnr_glue bw_hdr_result bw_ecc bw_hdr_entry"`,, `make netlist-parts NETLIST_FILE=6_final.v NETLIST_PARTS=bw_em_pnr_host`, `NETLIST_PARTS=bw_em_pnr_flow_choice:0`, `NETLIST_PARTS=bw_lpm_pnr_node:15_1`, `make netlist-unit NETLIST_FILE=6_final.v NETLIST_UNIT=bw_csr_stats`, `make netlist-reset-units NETLIST_FILE=6_final.v NETLIST_UNITS=bw_em_pnr_host`, `NETLIST_UNITS="bw_em_pnr_host bw_em_pnr_flow_choice:0"` and `NETLIST_UNITS="bw_csr_stats bw_em_pnr_host bw_em_pnr_flow_choice:0"`, each with `PNR_WORK=<layout folder>` |
 | top_smoke with bw_ecmp replaced by its synthesized ASAP7 netlist, BW_CFG_MIN | results equal to the reference model | 200 results, 0 errors | `make netlist-unit` (top_smoke_netlist_bw_ecmp) |
 | top_smoke with one laid-out unit replaced by its routed ASAP7 netlist, BW_CFG_MIN, layouts at 2,780 ps | results equal to the reference model | route_sel, resolve, result_fifo, admit, ecc, ecmp, csr_stats and key_build: 200 results, 0 errors each (admit on its earlier layout, resolve and result_fifo on both of theirs). The key_build netlist and the earlier ecmp netlist are of their RTL before the bucket mix, the reads during the parse and the one-read ECMP tree, so those two runs are no pass for the current RTL. Repeated on the RTL after those changes: route_sel with its layout of that RTL, 8 min at 1.2 GB, ecmp with its layout of that RTL, 200 results, 0 errors, 7 min at 1.5 GB, and key_build with its layout of that RTL, 200 results, 0 errors, 25 min at 1.7 GB. None of the others was repeated | `make netlist-unit NETLIST_FILE=6_final.v NETLIST_UNIT=<unit>`, one run per unit (top_smoke_netlist_bw_route_sel, top_smoke_netlist_bw_resolve, top_smoke_netlist_bw_result_fifo, top_smoke_netlist_bw_admit, top_smoke_netlist_bw_ecc, top_smoke_netlist_bw_ecmp, top_smoke_netlist_bw_csr_stats, top_smoke_netlist_bw_key_build) |
 | top_smoke with a unit laid out in parts rebuilt from the routed ASAP7 netlists of its designs, BW_CFG_MIN, layouts at 2,780 ps | results equal to the reference model | update unit from its four netlists (glue, command, execution, AXI): 200 results, 0 errors, 29 min at 1.4 GB; parser with step 6, 7 or 8 from its netlist and the rest RTL: 200 results, 0 errors each, 23 to 24 min at 1.1 to 1.3 GB, and with the three together: 200 results, 0 errors, 47 min at 1.3 GB; the LPM result bank, the ACL slot compare (its eight instances) and the EM glue, each from its netlist and the rest RTL: pass on tree 06d6112 (the run exited 0; its logs were not kept, so its result count and run time are not given). On a later tree: the ACL bucket with its glue, key line, three return slices and eight slot compares from their netlists and its banks RTL: pass, 14 min at 1.4 GB; the ACL walk with its glue and return slices from their netlists and its levels RTL: pass, 9 min at 1.3 GB; the LPM with its glue and five return slices from their netlists and its stages and banks RTL: pass, 10 min at 1.7 GB; the parser with its glue, entry and result registers from their netlists and its steps RTL: pass, 5 min at 1.2 GB; the ACL walk with level 0 from its routed netlist and the rest RTL: 200 results, 0 errors, 9 min at 1.7 GB. The EM flow table, a glue inside the EM unit, is rebuilt in the same way. From synthesized netlists (the flow's synthesis at BW_CFG_MIN, not routed): the flow table with its glue, entry compare, stash, return merge and choice bank 0 from their netlists, choice bank 1 and the rest of the EM unit RTL: 200 results, 0 errors, 12 min at 2.0 GB; the EM unit with those designs, its glue and its host table from their netlists: 200 results, 0 errors, 15 min at 2.5 GB. Each of these layouts elaborated at BW_CFG_MIN to the same Verilog as the RTL of its run | `make netlist-parts NETLIST_FILE=6_final.v PNR_WORK=<layout folder> NETLIST_PARTS="bw_update_pnr_glue bw_update_cmd bw_update_exec bw_update_axi"`, and `NETLIST_PARTS=bw_hdr_parse_pnr_step:6`, `:7`, `:8` and `"bw_hdr_parse_pnr_step:6 bw_hdr_parse_pnr_step:7 bw_hdr_parse_pnr_step:8"`, and `NETLIST_PARTS=bw_lpm_pnr_result_bank`, `bw_acl_bucket_pnr_match` and `bw_em_pnr_glue`, `NETLIST_PARTS="bw_acl_bucket_pnr_glue bw_acl_bucket_key bw_acl_bucket_ret bw_acl_bucket_pnr_match"`, `"bw_acl_walk_pnr_glue bw_acl_walk_ret"`, `bw_acl_walk_pnr_level:0`, `"bw_lpm_pnr_glue bw_lpm_ret"` and `"bw_hdr_parse_pnr_glue bw_hdr_entry bw_hdr_result"`, and with `NETLIST_FILE=1_2_yosys.v` `NETLIST_PARTS="bw_em_pnr_flow_glue bw_em_pnr_flow_match bw_em_pnr_flow_stash bw_em_ret bw_em_pnr_flow_choice:0"` and the same with `bw_em_pnr_glue bw_em_pnr_host` (top_smoke_netlist_bw_em_pnr_flow_glue, top_smoke_netlist_bw_update, top_smoke_netlist_bw_hdr_parse, top_smoke_netlist_bw_acl_bucket, top_smoke_netlist_bw_acl_walk, top_smoke_netlist_bw_acl_walk_pnr_level_0, top_smoke_netlist_bw_lpm, top_smoke_netlist_bw_lpm_pnr_result_bank, top_smoke_netlist_bw_acl_bucket_pnr_match, top_smoke_netlist_bw_em, top_smoke_netlist_bw_hdr_parse_pnr_step_6, top_smoke_netlist_bw_hdr_parse_pnr_step_7, top_smoke_netlist_bw_hdr_parse_pnr_step_8) |
